@@ -1,0 +1,509 @@
+// Shared widths, bundles, states and constant tables of Uvarovite-LBIST
+package uvl_pkg;
+
+  // Partition and datapath sizes
+  localparam int unsigned NUM_CHAINS = 512;
+  localparam int unsigned CHAIN_LEN_MAX = 200;
+  localparam int unsigned SHIFT_LEN_W = 8;
+  localparam int unsigned RING_W = 64;
+  localparam int unsigned MISR_W = 64;
+  localparam int unsigned NUM_CHANNELS = 8;
+  localparam int unsigned CHAIN_GROUP_W = 64;
+  localparam int unsigned NUM_CHAIN_GROUPS = NUM_CHAINS / CHAIN_GROUP_W;
+  localparam int unsigned DIAG_GROUP_W = 16;
+  localparam int unsigned NUM_DIAG_GROUPS = NUM_CHAINS / DIAG_GROUP_W;
+  localparam int unsigned SLOT_CYCLES = 4;
+  localparam int unsigned SLOT_PHASE_W = 2;
+
+  // Run dimensions
+  localparam int unsigned NUM_INTERVALS_MAX = 16;
+  localparam int unsigned INTERVAL_W = 4;
+  localparam int unsigned PATTERNS_MAX = 256;
+  localparam int unsigned PATTERN_W = 8;
+  localparam int unsigned RETRY_W = 2;
+  localparam int unsigned NUM_QPORTS_DEFAULT = 2;
+
+  // Bus widths
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned OTP_ADDR_W = 16;
+  localparam int unsigned OTP_DATA_W = 64;
+  localparam int unsigned OTP_CHECK_W = 8;
+  localparam int unsigned WDOG_W = 16;
+  localparam int unsigned CAUSE_W = 32;
+
+  // Ring generator and MISR characteristic polynomials, low 64 coefficients
+  // PRPG: x^64 + x^63 + x^61 + x^60 + 1, MISR: x^64 + x^4 + x^3 + x + 1
+  localparam logic [RING_W-1:0] PRPG_POLY = 64'hB000_0000_0000_0001;
+  localparam logic [MISR_W-1:0] MISR_POLY = 64'h0000_0000_0000_001B;
+
+  // Decompressor injection: channel c enters ring bits 8c and 8c+4
+  localparam int unsigned INJECT_STRIDE = 8;
+  localparam int unsigned INJECT_OFFSET = 4;
+
+  // Capture window
+  localparam int unsigned SCAN_EN_STAGES_BLOCK = 1;
+  localparam int unsigned SCAN_EN_STAGES_PART_MAX = 2;
+  localparam int unsigned CAPTURE_OVERHEAD_MAX = 16;
+  localparam int unsigned CAPTURE_SPAN_MAX = 15;
+
+  // Manufacturing mode tester framing
+  localparam int unsigned WARMUP_SLOTS = 8;
+  localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_EVEN = 8'hA5;
+  localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_ODD = 8'h5A;
+  localparam int unsigned TESTER_OUT_LATENCY_SLOTS = 2;
+
+  // OTP image
+  localparam logic [31:0] OTP_MAGIC = 32'h5556_4C42;
+  localparam logic [7:0] OTP_VERSION = 8'h01;
+  localparam logic [OTP_ADDR_W-1:0] OTP_HEADER_ADDR = 16'h0000;
+  localparam logic [OTP_ADDR_W-1:0] OTP_RECORD_BASE = 16'h0010;
+  localparam int unsigned OTP_RECORD_STRIDE_LOG2 = 4;
+  localparam int unsigned OTP_RECORD_WORDS = 11;
+  localparam int unsigned REC_WORD_CONTROL = 0;
+  localparam int unsigned REC_WORD_SEED = 1;
+  localparam int unsigned REC_WORD_SIGNATURE = 2;
+  localparam int unsigned REC_WORD_MASK = 3;
+
+  // Identification
+  localparam logic [31:0] UVL_ID = 32'h5556_4C42;
+  localparam logic [31:0] UVL_VERSION = 32'h0001_0000;
+  localparam logic [31:0] TAP_IDCODE = 32'h1554_2001;
+
+  // Register map, byte addresses
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_MODE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_RUN = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_CAPTURE = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_WDOG_QCH = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_WDOG_OTP = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_WDOG_RESET = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_WDOG_PROGRESS = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_CAUSE = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_CLASS_LO = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_CLASS_HI = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_RETRIES = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_LO = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_SIG_HI = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_OTP_STATUS = 12'h05C;
+
+  // Register reset values
+  localparam logic [SHIFT_LEN_W-1:0] SHIFT_LEN_RESET = 8'd200;
+  localparam logic [INTERVAL_W-1:0] INTERVAL_LAST_RESET = 4'd15;
+  localparam logic [PATTERN_W-1:0] PATTERN_LAST_RESET = 8'd255;
+  localparam logic [WDOG_W-1:0] WDOG_QCH_RESET = 16'd4096;
+  localparam logic [WDOG_W-1:0] WDOG_OTP_RESET = 16'd1024;
+  localparam logic [WDOG_W-1:0] WDOG_RESET_RESET = 16'd65535;
+  localparam logic [WDOG_W-1:0] WDOG_PROGRESS_RESET = 16'd4096;
+  localparam logic [11:0] DROOP_RESUME_RESET = 12'd64;
+  localparam logic [15:0] DROOP_LIMIT_RESET = 16'd4096;
+  localparam int unsigned GUARD_BACKSTOP_CYCLES = 128;
+
+  // Modes and owners
+  typedef enum logic {
+    MODE_BIST = 1'b0,
+    MODE_MFG  = 1'b1
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    OWNER_NONE = 2'd0,
+    OWNER_APB  = 2'd1,
+    OWNER_TAP  = 2'd2
+  } owner_e;
+
+  typedef enum logic {
+    REQUESTER_APB = 1'b0,
+    REQUESTER_TAP = 1'b1
+  } requester_e;
+
+  // Run result and interval class codes
+  typedef enum logic [2:0] {
+    RESULT_NONE         = 3'd0,
+    RESULT_PASS         = 3'd1,
+    RESULT_INTERMITTENT = 3'd2,
+    RESULT_FAIL         = 3'd3,
+    RESULT_BIST_FAULT   = 3'd4,
+    RESULT_ABORTED      = 3'd5,
+    RESULT_COMPLETE     = 3'd6,
+    RESULT_RUNNING      = 3'd7
+  } result_e;
+
+  // Cause bits of the sticky log
+  localparam int unsigned CAUSE_MISMATCH = 0;
+  localparam int unsigned CAUSE_ABORT = 1;
+  localparam int unsigned CAUSE_QDENY = 2;
+  localparam int unsigned CAUSE_DROOP = 3;
+  localparam int unsigned CAUSE_TIMEOUT_QCH = 4;
+  localparam int unsigned CAUSE_TIMEOUT_OTP = 5;
+  localparam int unsigned CAUSE_TIMEOUT_ACK = 6;
+  localparam int unsigned CAUSE_TIMEOUT_PROGRESS = 7;
+  localparam int unsigned CAUSE_OTP_UNCORRECTABLE = 8;
+  localparam int unsigned CAUSE_OTP_HEADER = 9;
+  localparam int unsigned CAUSE_RECORD_INDEX = 10;
+  localparam int unsigned CAUSE_ONEHOT = 11;
+  localparam int unsigned CAUSE_PRPG_PARITY = 12;
+  localparam int unsigned CAUSE_MISR_PARITY = 13;
+  localparam int unsigned CAUSE_COUNT = 14;
+  localparam int unsigned CAUSE_CONFIG_PAIR = 15;
+  localparam int unsigned CAUSE_RAILS = 16;
+  localparam int unsigned CAUSE_CLKB_PHASE = 17;
+  localparam int unsigned CAUSE_ABORT_EARLY = 18;
+
+  // Configuration
+  typedef struct packed {
+    logic [2:0] stagger;
+    logic       b_first;
+    logic [1:0] pulses_b_m1;
+    logic [1:0] pulses_a_m1;
+  } cap_cfg_t;
+
+  typedef struct packed {
+    mode_e                  mode;
+    logic [INTERVAL_W-1:0]  interval_last;
+    logic [PATTERN_W-1:0]   pattern_last;
+    logic [SHIFT_LEN_W-1:0] shift_len;
+  } cfg_len_t;
+
+  typedef struct packed {
+    cfg_len_t          len;
+    logic              diag_enable;
+    logic              stop_on_fail;
+    logic [RETRY_W-1:0] retry_limit;
+    cap_cfg_t          capture;
+    logic [11:0]       droop_resume;
+    logic [15:0]       droop_limit;
+    logic [WDOG_W-1:0] wdog_qch;
+    logic [WDOG_W-1:0] wdog_otp;
+    logic [WDOG_W-1:0] wdog_reset;
+    logic [WDOG_W-1:0] wdog_progress;
+  } cfg_t;
+
+  typedef struct packed {
+    logic       start;
+    logic       abort;
+    logic       log_clear;
+    requester_e requester;
+  } cmd_t;
+
+  // Interval record as staged from OTP
+  typedef struct packed {
+    logic [INTERVAL_W-1:0] index;
+    cap_cfg_t              capture;
+    logic [2:0]            low_toggle;
+    logic [7:0]            override_count;
+    logic [OTP_ADDR_W-1:0] override_addr;
+    logic [OTP_ADDR_W-1:0] diag_addr;
+    logic [RING_W-1:0]     seed;
+    logic [MISR_W-1:0]     signature;
+    logic [NUM_CHAINS-1:0] mask;
+  } record_t;
+
+  // Unload window tag, travels with the response data
+  typedef struct packed {
+    logic                  unload_valid;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0]  pattern;
+    logic                  pattern_first;
+    logic                  pattern_last;
+    logic                  slot_first;
+    logic                  slot_last;
+  } win_tag_t;
+
+  // uvl_seq -> uvl_store
+  typedef struct packed {
+    logic                  start;
+    logic                  restart;
+    logic                  stop;
+    logic [INTERVAL_W-1:0] first_index;
+    logic [INTERVAL_W-1:0] last_index;
+    logic                  release_stage;
+  } seq_store_t;
+
+  // uvl_store -> uvl_seq
+  typedef struct packed {
+    logic    head_valid;
+    record_t head;
+  } store_seq_t;
+
+  // uvl_store -> uvl_guard
+  typedef struct packed {
+    logic        otp_wait;
+    logic        header_ok;
+    logic        bad_header;
+    logic        uncorrectable;
+    logic        corrected;
+    logic        index_error;
+    logic [15:0] corrected_count;
+  } store_guard_t;
+
+  // uvl_seq -> uvl_prpg
+  typedef struct packed {
+    logic              clear;
+    logic              reseed;
+    logic              step;
+    logic [RING_W-1:0] seed;
+    logic [NUM_CHAIN_GROUPS-1:0] hold_groups;
+  } seq_prpg_t;
+
+  // uvl_decomp -> uvl_prpg
+  typedef struct packed {
+    logic              valid;
+    logic [RING_W-1:0] inject;
+  } decomp_prpg_t;
+
+  // uvl_prpg -> uvl_guard
+  typedef struct packed {
+    logic parity_predicted;
+    logic parity_actual;
+  } prpg_guard_t;
+
+  // uvl_seq -> uvl_compact, uvl_xmask
+  typedef struct packed {
+    logic     sample;
+    win_tag_t tag;
+  } seq_unload_t;
+
+  // uvl_seq -> uvl_xmask, load-side commit of the mask base
+  typedef struct packed {
+    logic                  commit;
+    logic [NUM_CHAINS-1:0] mask;
+  } seq_xmask_t;
+
+  // uvl_compact -> uvl_misr
+  typedef struct packed {
+    logic              valid;
+    logic [MISR_W-1:0] data;
+    win_tag_t          tag;
+  } compact_misr_t;
+
+  // uvl_misr -> uvl_guard
+  typedef struct packed {
+    logic              sig_valid;
+    logic [MISR_W-1:0] signature;
+    win_tag_t          tag;
+    logic              parity_error;
+  } misr_guard_t;
+
+  // uvl_seq -> uvl_occ
+  typedef struct packed {
+    logic     run;
+    logic     shift;
+    logic     capture;
+    cap_cfg_t capture_cfg;
+    logic     stop;
+  } seq_occ_t;
+
+  // uvl_occ -> uvl_seq
+  typedef struct packed {
+    logic capture_busy;
+    logic capture_done;
+    logic test_clocks;
+  } occ_seq_t;
+
+  // uvl_isol -> uvl_occ
+  typedef struct packed {
+    logic takeover;
+    logic handback;
+  } isol_occ_t;
+
+  // uvl_occ -> uvl_isol
+  typedef struct packed {
+    logic test_clocks;
+    logic functional_clocks;
+  } occ_isol_t;
+
+  // uvl_occ -> uvl_guard
+  typedef struct packed {
+    logic shift_pulse;
+    logic capture_pulse_a;
+    logic capture_pulse_b;
+    logic capture_start;
+    logic phase_error;
+  } occ_guard_t;
+
+  // uvl_seq -> uvl_isol
+  typedef struct packed {
+    logic entry;
+    logic cancel;
+    logic exit;
+    logic scan_en;
+    logic windows;
+  } seq_isol_t;
+
+  // uvl_isol -> uvl_seq
+  typedef struct packed {
+    logic entry_done;
+    logic cancelled;
+    logic exit_done;
+    logic pause;
+    logic denied;
+    logic droop_abort;
+  } isol_seq_t;
+
+  // uvl_isol -> uvl_guard
+  typedef struct packed {
+    logic qch_wait;
+    logic ack_wait;
+    logic all_accepted;
+    logic handoff_request;
+    logic pause;
+    logic denied;
+    logic cancelled;
+    logic droop_abort;
+    logic busy;
+  } isol_guard_t;
+
+  // uvl_guard -> uvl_seq
+  typedef struct packed {
+    logic                  exit_run;
+    logic                  retry;
+    logic [INTERVAL_W-1:0] retry_interval;
+    logic                  stop;
+    logic                  qch_timeout;
+  } guard_seq_t;
+
+  // uvl_guard -> uvl_isol and top-level backstop
+  typedef struct packed {
+    logic force_safe;
+    logic hold_quiesce;
+  } guard_isol_t;
+
+  // uvl_seq -> uvl_guard
+  typedef struct packed {
+    logic                  run_active;
+    logic                  load_commit;
+    logic                  pending_load;
+    logic                  window_start;
+    logic                  retry_start;
+    logic                  progress;
+    logic                  record_wait;
+    logic                  flush_done;
+    logic [INTERVAL_W-1:0] interval;
+  } seq_guard_t;
+
+  // Sticky log, read through uvl_access
+  typedef struct packed {
+    result_e                                 result;
+    logic [CAUSE_W-1:0]                      cause;
+    logic [NUM_INTERVALS_MAX-1:0][2:0]       interval_class;
+    logic [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] interval_retries;
+    logic [MISR_W-1:0]                       signature;
+    logic                                    error;
+  } log_t;
+
+  // Status summary, read through uvl_access
+  typedef struct packed {
+    logic                  run_active;
+    logic                  isol_busy;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0]  pattern;
+  } status_t;
+
+  // One-hot state encodings
+  typedef enum logic [8:0] {
+    SEQ_IDLE    = 9'b0_0000_0001,
+    SEQ_ENTRY   = 9'b0_0000_0010,
+    SEQ_RECORD  = 9'b0_0000_0100,
+    SEQ_WARMUP  = 9'b0_0000_1000,
+    SEQ_SHIFT   = 9'b0_0001_0000,
+    SEQ_CAPTURE = 9'b0_0010_0000,
+    SEQ_DRAIN   = 9'b0_0100_0000,
+    SEQ_EXIT    = 9'b0_1000_0000,
+    SEQ_CANCEL  = 9'b1_0000_0000
+  } seq_state_e;
+
+  typedef enum logic [5:0] {
+    OCC_FUNCTIONAL = 6'b00_0001,
+    OCC_TO_TEST    = 6'b00_0010,
+    OCC_TEST       = 6'b00_0100,
+    OCC_CAPTURE    = 6'b00_1000,
+    OCC_TO_FUNC    = 6'b01_0000,
+    OCC_HALT       = 6'b10_0000
+  } occ_state_e;
+
+  typedef enum logic [13:0] {
+    ISOL_IDLE        = 14'b00_0000_0000_0001,
+    ISOL_QUIESCE     = 14'b00_0000_0000_0010,
+    ISOL_CANCEL_WAIT = 14'b00_0000_0000_0100,
+    ISOL_CANCEL_RUN  = 14'b00_0000_0000_1000,
+    ISOL_CLAMP       = 14'b00_0000_0001_0000,
+    ISOL_TAKEOVER    = 14'b00_0000_0010_0000,
+    ISOL_ACTIVE      = 14'b00_0000_0100_0000,
+    ISOL_SE_OFF      = 14'b00_0000_1000_0000,
+    ISOL_HANDOFF     = 14'b00_0001_0000_0000,
+    ISOL_HANDBACK    = 14'b00_0010_0000_0000,
+    ISOL_RELEASE     = 14'b00_0100_0000_0000,
+    ISOL_UNCLAMP     = 14'b00_1000_0000_0000,
+    ISOL_WAKE        = 14'b01_0000_0000_0000,
+    ISOL_SAFE        = 14'b10_0000_0000_0000
+  } isol_state_e;
+
+  typedef enum logic [5:0] {
+    STORE_IDLE   = 6'b00_0001,
+    STORE_HEADER = 6'b00_0010,
+    STORE_FETCH  = 6'b00_0100,
+    STORE_WAIT   = 6'b00_1000,
+    STORE_FULL   = 6'b01_0000,
+    STORE_ERROR  = 6'b10_0000
+  } store_state_e;
+
+  // Constant tables
+  localparam int unsigned PS_OFFSET_1_BASE = 3;
+  localparam int unsigned PS_OFFSET_1_STEP = 2;
+  localparam int unsigned PS_OFFSET_2_BASE = 23;
+  localparam int unsigned PS_OFFSET_2_STEP = 5;
+  localparam int unsigned CP_OFFSET_1_BASE = 1;
+  localparam int unsigned CP_OFFSET_1_STEP = 1;
+  localparam int unsigned CP_OFFSET_2_BASE = 9;
+  localparam int unsigned CP_OFFSET_2_STEP = 7;
+
+  // Ring bit k (0..2) of chain j's phase-shifter XOR
+  function automatic int unsigned ps_tap(input int unsigned chain, input int unsigned k);
+    int unsigned group;
+    int unsigned row;
+    group = chain / CHAIN_GROUP_W;
+    row   = chain % CHAIN_GROUP_W;
+    case (k)
+      0: ps_tap = row;
+      1: ps_tap = (row + PS_OFFSET_1_BASE + PS_OFFSET_1_STEP * group) % RING_W;
+      default: ps_tap = (row + PS_OFFSET_2_BASE + PS_OFFSET_2_STEP * group) % RING_W;
+    endcase
+  endfunction
+
+  // MISR input k (0..2) that chain j feeds through the compactor
+  function automatic int unsigned cp_tap(input int unsigned chain, input int unsigned k);
+    int unsigned group;
+    int unsigned row;
+    group = chain / CHAIN_GROUP_W;
+    row   = chain % CHAIN_GROUP_W;
+    case (k)
+      0: cp_tap = row;
+      1: cp_tap = (row + CP_OFFSET_1_BASE + CP_OFFSET_1_STEP * group) % MISR_W;
+      default: cp_tap = (row + CP_OFFSET_2_BASE + CP_OFFSET_2_STEP * group) % MISR_W;
+    endcase
+  endfunction
+
+  // Compactor column of chain j as a 64-bit mask
+  function automatic logic [MISR_W-1:0] cp_column(input int unsigned chain);
+    cp_column = '0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      cp_column[cp_tap(chain, k)] = 1'b1;
+    end
+  endfunction
+
+  // Second compactor level: MISR input m drives tester output m mod 8
+  function automatic int unsigned tester_tap(input int unsigned misr_bit);
+    tester_tap = misr_bit % NUM_CHANNELS;
+  endfunction
+
+  // Galois step: multiply by x modulo the polynomial
+  function automatic logic [63:0] galois_step(input logic [63:0] state, input logic [63:0] poly);
+    galois_step = {state[62:0], 1'b0} ^ (state[63] ? poly : 64'h0);
+  endfunction
+
+endpackage
