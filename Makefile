@@ -1,0 +1,215 @@
+# Uvarovite-LBIST build, lint and test targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+# Tools
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON ?= python3
+
+# Design and build
+ROOT ?= .
+BUILD ?= build
+TOP ?= uvl_top
+TOP_F ?= rtl/uvl_top.f
+CHECK_F ?= rtl/uvl_check.f
+SEED ?= 1
+VL_JOBS ?= 2
+TEST_TIMEOUT ?= 600
+MUTANT_JOBS ?= 4
+
+ABS_ROOT := $(abspath $(ROOT))
+ABS_BUILD := $(abspath $(BUILD))
+RESULTS := $(ABS_BUILD)/results
+
+# Verilator flags shared by every simulation build
+# Random initial state comes from --x-initial unique and the seed plusargs.
+VL_SIM_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(VL_JOBS)
+VL_RUN_ARGS := +verilator+quiet +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Check goals given together run in the order given, each in parallel inside
+ordered_goals := $(filter lint elab test test-unit test-top test-model mutants format-check,$(MAKECMDGOALS))
+$(foreach index,$(wordlist 2,$(words $(ordered_goals)),$(shell seq 1 $(words $(ordered_goals)))), \
+  $(eval $(word $(index),$(ordered_goals)): | $(word $(shell expr $(index) - 1),$(ordered_goals))))
+
+.PHONY: help lint elab test test-unit test-top test-model format format-check mutants clean FORCE
+
+help:
+	@echo "targets: lint elab test test-unit test-top test-model format format-check mutants clean"
+
+# Lint
+lint:
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(TOP_F) -f $(CHECK_F) --top-module $(TOP)
+	$(SLANG) --quiet -f $(TOP_F) -f $(CHECK_F) --top $(TOP)
+
+# Structural elaboration
+# slang names variables that are never assigned and nets that are never driven
+# before Yosys runs, because Yosys sees the first kind as driven by x.
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(SLANG) --quiet -Wunassigned-variable -Wundriven-net -Werror=unassigned-variable \
+	  -Werror=undriven-net -f $(TOP_F) --top $(TOP)
+	TOP_F=$(TOP_F) TOP=$(TOP) BUILD=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: no unintended latch, loop, undriven or multiply driven net in $(TOP)"
+
+# Formatting
+SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace $(SV_FILES)
+
+format-check:
+	@status=0; for file in $(SV_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format --verify $$file > /dev/null 2>&1 || \
+	    { echo "needs formatting: $$file"; status=1; }; \
+	done; exit $$status
+
+# Unit tests
+# A unit test is a folder dv/unit/NAME with files.f and tb_NAME.sv, plus main.cpp
+# when it is driven from C++. It passes when it exits 0 and its last line, not
+# counting the simulator's own "- " lines, is PASS.
+UNIT_NAMES := $(sort $(notdir $(patsubst %/,%,$(wildcard $(ROOT)/dv/unit/*/))))
+UNIT_RESULTS := $(UNIT_NAMES:%=$(RESULTS)/unit/%)
+
+define unit_build
+cd $(ABS_ROOT) && tb=dv/unit/$(1)/tb_$(1).sv && \
+  if grep -q "tb_$(1)\.sv" dv/unit/$(1)/files.f; then tb=; fi && \
+  if [ -f dv/unit/$(1)/main.cpp ]; then \
+    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module tb_$(1) \
+      --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
+      -f dv/unit/$(1)/files.f $$tb $(ABS_ROOT)/dv/unit/$(1)/main.cpp; \
+  else \
+    $(VERILATOR) --binary $(VL_SIM_FLAGS) --top-module tb_$(1) \
+      --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
+      -f dv/unit/$(1)/files.f $$tb; \
+  fi
+endef
+
+# Result files hold pass, fail, timeout or no-build.
+$(RESULTS)/unit/%: FORCE
+	@mkdir -p $(@D) $(ABS_BUILD)/unit/$*
+	@rm -f $@
+	@log=$(ABS_BUILD)/unit/$*; \
+	if [ ! -f $(ROOT)/dv/unit/$*/files.f ]; then \
+	  echo "missing dv/unit/$*/files.f" > $$log/build.log; echo no-build > $@; \
+	elif ! ( $(call unit_build,$*) ) > $$log/build.log 2>&1; then \
+	  echo no-build > $@; \
+	else \
+	  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) ./Vtb_$* $(VL_RUN_ARGS)) > $$log/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
+	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
+	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
+	  else echo fail > $@; fi; \
+	fi; \
+	echo "unit/$*: $$(cat $@) (logs in $$log)"
+
+# Top-level tests
+# dv/top/top.mk sets TOP_TESTS, TOP_BIN and a rule that builds TOP_BIN, and may
+# set TOP_ARGS_<test>. Each test runs TOP_BIN with its arguments.
+TOP_TESTS :=
+TOP_MK_MISSING :=
+ifneq ($(wildcard $(ROOT)/dv/top/.),)
+ifneq ($(wildcard $(ROOT)/dv/top/top.mk),)
+include $(ROOT)/dv/top/top.mk
+else
+TOP_MK_MISSING := 1
+endif
+endif
+TOP_RESULTS := $(TOP_TESTS:%=$(RESULTS)/top/%)
+ifneq ($(TOP_MK_MISSING),)
+TOP_RESULTS += $(RESULTS)/top/top.mk
+endif
+
+$(RESULTS)/top/top.mk: FORCE
+	@mkdir -p $(@D)
+	@echo "dv/top exists but dv/top/top.mk is missing"
+	@echo fail > $@
+
+$(RESULTS)/top-build: FORCE
+	@mkdir -p $(@D) $(ABS_BUILD)/top
+	@if $(MAKE) --no-print-directory $(TOP_BIN) > $(ABS_BUILD)/top/build.log 2>&1; then \
+	  echo pass > $@; else echo no-build > $@; fi
+
+$(RESULTS)/top/%: $(RESULTS)/top-build FORCE
+	@mkdir -p $(@D) $(ABS_BUILD)/top/$*
+	@rm -f $@
+	@log=$(ABS_BUILD)/top/$*; \
+	if [ "$$(cat $<)" != pass ]; then echo no-build > $@; \
+	else \
+	  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) $(abspath $(TOP_BIN)) \
+	    $(if $(TOP_ARGS_$*),$(TOP_ARGS_$*),+test=$* +seed=$(SEED))) > $$log/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
+	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
+	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
+	  else echo fail > $@; fi; \
+	fi; \
+	echo "top/$*: $$(cat $@) (logs in $$log)"
+
+# Python model checks
+MODEL_NAMES := $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/model/*.py))))
+MODEL_RESULTS := $(MODEL_NAMES:%=$(RESULTS)/model/%)
+
+$(RESULTS)/model/%: FORCE
+	@mkdir -p $(@D) $(ABS_BUILD)/model
+	@rm -f $@
+	@log=$(ABS_BUILD)/model/$*.log; rc=0; \
+	(cd $(ABS_ROOT) && timeout $(TEST_TIMEOUT) $(PYTHON) dv/model/$*.py) > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo timeout > $@; \
+	elif [ $$rc -eq 0 ]; then echo pass > $@; else echo fail > $@; fi; \
+	echo "model/$*: $$(cat $@) (log in $$log)"
+
+# Summary
+# Known failures are listed in dv/known_failures.txt as "name # reason".
+define summarize
+@known=$$(if [ -f $(ROOT)/dv/known_failures.txt ]; then \
+  awk '/^[[:space:]]*(#|$$)/ {next} !/#[[:space:]]*[^[:space:]]/ {print "BAD:" $$0; next} {print $$1}' \
+  $(ROOT)/dv/known_failures.txt; fi); \
+if grep -q '^BAD:' <<< "$$known"; then \
+  echo "dv/known_failures.txt has an entry without a reason:"; grep '^BAD:' <<< "$$known"; exit 1; fi; \
+pass=0; fail=0; \
+for result in $(1); do \
+  name=$${result#$(RESULTS)/}; \
+  status=$$(cat $$result 2>/dev/null || echo missing); \
+  if [ "$$status" = pass ]; then \
+    pass=$$((pass + 1)); \
+    if grep -qx "$$name" <<< "$$known"; then echo "known failure now passes: $$name"; fi; \
+  elif grep -qx "$$name" <<< "$$known"; then \
+    echo "known failure: $$name ($$status)"; \
+  else \
+    echo "FAILED: $$name ($$status)"; fail=$$((fail + 1)); \
+  fi; \
+done; \
+echo "$$pass passed, $$fail failed"; \
+[ $$fail -eq 0 ]
+endef
+
+ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(MODEL_RESULTS)
+
+test: $(ALL_RESULTS)
+	$(call summarize,$(ALL_RESULTS))
+
+test-unit: $(UNIT_RESULTS)
+	$(call summarize,$(UNIT_RESULTS))
+
+test-top: $(TOP_RESULTS)
+	$(call summarize,$(TOP_RESULTS))
+
+test-model: $(MODEL_RESULTS)
+	$(call summarize,$(MODEL_RESULTS))
+
+$(UNIT_NAMES:%=unit-%): unit-%: $(RESULTS)/unit/%
+	@[ "$$(cat $<)" = pass ]
+
+# Mutants
+# Deliberate one-line faults on copies of rtl/, listed in dv/mutants/table.tsv.
+mutants:
+	MAKE="$(MAKE)" BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) SEED=$(SEED) scripts/mutant_run.sh dv/mutants/table.tsv
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

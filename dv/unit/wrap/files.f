@@ -1,0 +1,6 @@
+rtl/wrap/uvl_clock_gate.sv
+rtl/wrap/uvl_sync.sv
+rtl/wrap/uvl_reset_sync.sv
+rtl/wrap/uvl_handshake.sv
+rtl/check/uvl_handshake_check.sv
+dv/unit/wrap/tb_wrap.sv

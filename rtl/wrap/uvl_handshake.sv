@@ -1,0 +1,185 @@
+// Four-phase level handshake from tck to clk
+//
+// The tck side raises a request level with its data word held, and the clk side
+// executes once on a rising synchronized request and answers with an
+// acknowledge level and a held response. Both levels return to zero before the
+// next access. Each side waits after its own reset until its synchronizer has
+// refilled, so a level left over from before the reset can neither start an
+// access on the clk side nor complete a new one on the tck side.
+module uvl_handshake #(
+    parameter int unsigned REQ_WIDTH = 1,
+    parameter int unsigned RSP_WIDTH = 1,
+    parameter int unsigned STAGES    = 2
+) (
+    input  logic                 tck,
+    input  logic                 trst_n,
+    input  logic                 tck_req_valid,
+    input  logic [REQ_WIDTH-1:0] tck_req_data,
+    output logic                 tck_busy,
+    output logic                 tck_rsp_valid,
+    output logic [RSP_WIDTH-1:0] tck_rsp_data,
+
+    input  logic                 clk,
+    input  logic                 rst_n,
+    output logic                 clk_req_valid,
+    output logic [REQ_WIDTH-1:0] clk_req_data,
+    input  logic [RSP_WIDTH-1:0] clk_rsp_data
+);
+
+  // tck side
+  logic [     STAGES:0] tck_ready_q;
+  logic                 tck_ready;
+  logic                 tck_pending_q;
+  logic [REQ_WIDTH-1:0] tck_pending_data_q;
+  logic                 tck_clk_req_level_q;
+  logic [REQ_WIDTH-1:0] tck_clk_req_data_q;
+  logic                 clk_tck_ack_level_sync;
+  logic                 tck_req_accept;
+  logic                 tck_req_raise;
+  logic                 tck_ack_seen;
+  logic                 tck_rsp_valid_q;
+  logic [RSP_WIDTH-1:0] tck_rsp_data_q;
+
+  // clk side
+  logic [     STAGES:0] clk_settle_q;
+  logic                 clk_settled;
+  logic                 clk_tck_req_level_sync;
+  logic                 clk_req_seen_q;
+  logic                 clk_tck_ack_level_q;
+  logic                 clk_ack_stale;
+  logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q;
+
+  // tck request path
+  assign tck_ready      = tck_ready_q[STAGES];
+  assign tck_busy       = tck_pending_q | tck_clk_req_level_q;
+  assign tck_req_accept = tck_req_valid & ~tck_busy;
+  assign tck_req_raise  = tck_pending_q & tck_ready & ~clk_tck_ack_level_sync;
+  assign tck_ack_seen   = tck_clk_req_level_q & clk_tck_ack_level_sync;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_ready_q <= '0;
+    end else if (!tck_ready) begin
+      tck_ready_q <= {tck_ready_q[STAGES-1:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_pending_q <= 1'b0;
+    end else if (tck_req_accept || tck_req_raise) begin
+      tck_pending_q <= tck_req_accept;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_pending_data_q <= '0;
+    end else if (tck_req_accept) begin
+      tck_pending_data_q <= tck_req_data;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_clk_req_level_q <= 1'b0;
+    end else if (tck_req_raise || tck_ack_seen) begin
+      tck_clk_req_level_q <= tck_req_raise;
+    end
+  end
+
+  // The crossing data word has no reset. Clearing it on trst_n could change it
+  // while the clk side samples a request that trst_n has just cut short.
+  always_ff @(posedge tck) begin
+    if (tck_req_raise) begin
+      tck_clk_req_data_q <= tck_pending_data_q;
+    end
+  end
+
+  uvl_sync #(
+      .WIDTH (1),
+      .STAGES(STAGES)
+  ) u_ack_sync (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(clk_tck_ack_level_q),
+      .sync_out(clk_tck_ack_level_sync)
+  );
+
+  // tck response
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_rsp_valid_q <= 1'b0;
+    end else begin
+      tck_rsp_valid_q <= tck_ack_seen;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_rsp_data_q <= '0;
+    end else if (tck_ack_seen) begin
+      tck_rsp_data_q <= clk_tck_rsp_data_q;
+    end
+  end
+
+  assign tck_rsp_valid = tck_rsp_valid_q;
+  assign tck_rsp_data  = tck_rsp_data_q;
+
+  // clk request detection
+  uvl_sync #(
+      .WIDTH (1),
+      .STAGES(STAGES)
+  ) u_req_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(tck_clk_req_level_q),
+      .sync_out(clk_tck_req_level_sync)
+  );
+
+  assign clk_settled = clk_settle_q[STAGES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_settle_q <= '0;
+    end else if (!clk_settled) begin
+      clk_settle_q <= {clk_settle_q[STAGES-1:0], 1'b1};
+    end
+  end
+
+  // The edge detector resets to seen and stays there until the synchronizer
+  // has refilled. A request still high from before rst_n is then acknowledged
+  // without a clk_req_valid pulse, so it is never executed twice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_req_seen_q <= 1'b1;
+    end else if (clk_settled) begin
+      clk_req_seen_q <= clk_tck_req_level_sync;
+    end
+  end
+
+  assign clk_req_valid = clk_settled & clk_tck_req_level_sync & ~clk_req_seen_q;
+  assign clk_ack_stale = clk_settled & clk_tck_req_level_sync & clk_req_seen_q &
+      ~clk_tck_ack_level_q;
+  assign clk_req_data = tck_clk_req_data_q;
+
+  // clk acknowledge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_tck_ack_level_q <= 1'b0;
+    end else if (clk_settled) begin
+      clk_tck_ack_level_q <= clk_tck_req_level_sync;
+    end
+  end
+
+  // The response word has no reset for the same reason as the request word.
+  // A request acknowledged without execution returns all zeros.
+  always_ff @(posedge clk) begin
+    if (clk_req_valid) begin
+      clk_tck_rsp_data_q <= clk_rsp_data;
+    end else if (clk_ack_stale) begin
+      clk_tck_rsp_data_q <= '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Runs every mutant of the table against its unit test on a copy of rtl/
+set -euo pipefail
+
+table=${1:-dv/mutants/table.tsv}
+out=$(realpath -m "${BUILD:-build}/mutants")
+jobs=${MUTANT_JOBS:-4}
+make=${MAKE:-make}
+export table out make
+
+# Unit test on a source tree, prints pass, fail, timeout or no-build
+run_test() {
+  local root=$1 test=$2
+  $make -s --no-print-directory ROOT="$root" BUILD="$root/build" "unit-${test#unit/}" \
+    > "$root.log" 2>&1 || true
+  cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build
+}
+
+# One mutant: copy, apply, build and run
+run_mutant() {
+  local id=$1 file line operator old new test status root current indent result
+  IFS=$'\t' read -r _ file line operator old new test status \
+    < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  root=$out/$id
+  rm -rf "$root"
+  mkdir -p "$root"
+  cp -r rtl "$root/rtl"
+  ln -s "$PWD/dv" "$root/dv"
+  current=$(sed -n "${line}p" "$root/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    result=line-gone
+  else
+    indent=$(sed -n "${line}p" "$root/$file" | sed 's/[^[:space:]].*//')
+    NEW_TEXT="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+      "rtl/${file#rtl/}" > "$root/$file"
+    case $(run_test "$root" "$test") in
+      pass) result=survived ;;
+      fail) result=killed ;;
+      *) result=$(cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build) ;;
+    esac
+  fi
+  printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
+  echo "$id: $result"
+}
+export -f run_test run_mutant
+
+[ -f "$table" ] || { echo "mutants: $table is missing" >&2; exit 1; }
+mkdir -p "$out"
+rows=$(awk -F'\t' '$1 !~ /^#/ && $1 != "id" && NF' "$table")
+if [ -z "$rows" ]; then
+  echo "mutants: the table has no rows yet"
+  exit 0
+fi
+
+# Row checks
+bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^unit\/[A-Za-z0-9_]+$/ || ($8 != "active" && $8 !~ /^waived: ./)' <<< "$rows")
+[ -z "$bad" ] || { echo "mutants: malformed rows:"; echo "$bad"; exit 1; }
+waived=$(awk -F'\t' '$8 ~ /^waived/' <<< "$rows" | wc -l)
+[ "$waived" -le 2 ] || { echo "mutants: $waived waived rows, at most 2 allowed"; exit 1; }
+
+# Each test must pass on the unmutated design first
+failed=0
+for test in $(cut -f7 <<< "$rows" | sort -u); do
+  base=$out/baseline-${test#unit/}
+  rm -rf "$base"
+  mkdir -p "$base"
+  cp -r rtl "$base/rtl"
+  ln -s "$PWD/dv" "$base/dv"
+  result=$(run_test "$base" "$test")
+  echo "baseline $test: $result"
+  [ "$result" = pass ] || failed=1
+done
+[ $failed -eq 0 ] || { echo "mutants: a baseline test does not pass"; exit 1; }
+
+cut -f1 <<< "$rows" | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {}
+
+# Summary
+killed=0
+problems=0
+while IFS=$'\t' read -r id _ _ _ _ _ _ status; do
+  result=$(cut -f2 "$out/$id.result" 2>/dev/null || echo missing)
+  case $result in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [[ $status == waived:* ]]; then
+        echo "survivor $id is waived (${status#waived: })"
+      else
+        echo "SURVIVOR: $id"
+        problems=$((problems + 1))
+      fi ;;
+    no-build | line-gone) echo "REMOVE ROW: $id ($result)"; problems=$((problems + 1)) ;;
+    *) echo "NOT DECIDED: $id ($result)"; problems=$((problems + 1)) ;;
+  esac
+done <<< "$rows"
+echo "$(wc -l <<< "$rows") mutants, $killed killed, $problems problems"
+[ $problems -eq 0 ]
