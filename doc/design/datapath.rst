@@ -1,0 +1,167 @@
+Datapath
+~~~~~~~~
+
+The datapath is four units with no state machine among them. ``uvl_prpg``
+fills the chains, and ``uvl_xmask``, ``uvl_compact`` and ``uvl_misr`` take the
+responses apart again. Every flop runs on ``clk`` and loads only on a
+sequencer strobe or on a valid bit that travels with the data, so the slot
+timing lives entirely in ``uvl_seq``. The deepest logic between two flops is
+a 64-input XOR tree (six gate levels, in the parity paths), which is well
+inside one 320 MHz cycle on ASAP7.
+
+.. list-table:: Edges of one shift ``k`` with shift edge ``e``
+   :header-rows: 1
+
+   * - Edge
+     - ``uvl_prpg``
+     - ``uvl_xmask``
+     - ``uvl_compact``
+     - ``uvl_misr``
+   * - ``e-1`` (``sample``)
+     -
+     - active mask switches if the tag starts an interval
+     - stage 0 registers ``chain_so`` and the tag
+     -
+   * - ``e``
+     -
+     -
+     - stage 1 registers the 64 MISR inputs
+     -
+   * - ``e+1``
+     -
+     -
+     - stage 2 registers ``tester_so``
+     - fold, snapshot if ``slot_last``
+   * - ``e+2`` (``step``)
+     - ``chain_si`` for shift ``k+1``, ring steps
+     -
+     -
+     -
+
+uvl_prpg
+^^^^^^^^
+
+The ring is a 64-bit Galois register that multiplies by ``x`` modulo the PRPG
+polynomial. Three strobes load it: ``clear`` to zero, ``reseed`` with
+``seq_prpg_t.seed``, and ``step``. The sequencer never raises two together
+(the checker asserts it). At a step the ring takes its stepped value XORed
+with ``decomp_prpg_t.inject`` when ``valid`` is set, and at the same edge
+``chain_si`` takes the phase-shifter output of the ring state before the step.
+The reseed therefore comes before the step that prepares shift 0, and that
+step puts the phase shift of the seed on the chains. Injection without a step
+is ignored.
+
+Each chain input is the XOR of three ring bits from ``ps_tap``. A 64-chain
+group whose ``hold_groups`` bit is set keeps its ``chain_si`` at a step. The
+ring and ``chain_si`` are reset to zero, so ``chain_si`` meets its port reset
+value and the parity pair agrees from the first cycle.
+
+The parity duplicate is one flop. At a step it takes its own value XORed with
+``R[63]`` (the bit the shift drops, since the polynomial has even weight) and
+with the parity of the injected word. A clear loads 0 and a reseed loads the
+parity of the seed. The actual parity is the XOR of the 64 ring flops.
+Building the prediction on the predicted flop rather than on the actual
+parity means that a flipped ring bit keeps the pair apart until the next
+clear or reseed, so the guard cannot miss it between two compares.
+
+uvl_xmask
+^^^^^^^^^
+
+The mask has three stages, each 512 bits wide where it holds a whole mask.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Loaded by
+     - From
+   * - shadow
+     - ``seq_xmask_t.commit``
+     - ``seq_xmask_t.mask``
+   * - override entry (pattern, group, word, valid)
+     - nothing in this release
+     -
+   * - active (``xmask_compact_mask``)
+     - ``sample`` with ``unload_valid``, ``pattern_first`` and ``slot_first``
+     - shadow, with the override entry's word in its group when the pattern
+       matches
+
+The active mask switches on the same edge that registers the first response
+of the interval in ``uvl_compact``, and the compactor applies the mask one
+cycle later, so that response already sees the new mask. A commit between
+two switches only changes the shadow. When commit and switch fall on one edge
+the active mask takes the old shadow.
+
+The override stage is in place for per-pattern overrides. When an entry
+matches the pattern that starts unloading, the active mask reloads with the
+entry's word in its group, and at the next pattern start it reloads from the
+shadow to undo it. The shadow still holds the base of the interval being
+unloaded at that point, because the next commit comes only at the capture of
+the window that unloads the interval's last pattern. In this release the
+entry register has no source and stays invalid, so the active mask moves only
+at interval switches.
+
+uvl_compact
+^^^^^^^^^^^
+
+Stage 0 registers ``chain_so`` (512 flops with ``sample`` as enable) and the
+tag. Stage 1 masks the responses and folds them into 64 bits through the
+``cp_tap`` columns. Every chain has three distinct MISR inputs and every MISR
+input collects 24 chains. Stage 2 folds the 64 bits into 8 through
+``tester_tap`` and registers ``tester_so``. A valid bit and the tag move with
+the data at each stage, so ``compact_misr_t`` carries word and tag from the
+same sample two edges after it. ``tester_so`` shows the folded word for the
+one cycle after a valid word whose tag has ``unload_valid``, and is 0 in every
+other cycle. The response and word registers are not reset, because nothing
+reads them without the valid bit.
+
+uvl_misr
+^^^^^^^^
+
+The MISR folds when ``compact_misr_t.valid`` and ``tag.unload_valid`` are both
+set, as ``M' = x * M + c`` modulo the MISR polynomial. A fold whose tag has
+``pattern_first`` and ``slot_first`` starts from zero instead of ``M``. The
+fold with ``slot_last`` also loads a snapshot register with the new value and
+the tag, and raises ``misr_guard_t.sig_valid`` for one cycle. The snapshot
+holds until the next one, so the guard sees the signature of every pattern,
+and compares it when ``pattern_last`` is set.
+
+The parity duplicate follows the same rule as in the ring generator: the
+predicted flop takes its own value XORed with ``M[63]`` and the parity of the
+input word at every fold, and 0 XOR the word's parity at a restart. The
+actual parity is compared with it in every cycle, and a difference sets
+``parity_error`` on the next edge. ``parity_error`` then stays set until
+``rst_n``, so a restart that brings the pair back into agreement does not
+hide the fault.
+
+Verification
+^^^^^^^^^^^^
+
+Each unit has its own testbench in ``dv/unit``. The expected values are
+computed in the testbench from the formulas in the interface specification
+(section Datapath): polynomial products reduced by long division, the
+phase-shifter and column formulas, and the window schedule of the unit
+contracts. Each test runs with resets in mid-traffic and an access in the
+first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``prpg``
+     - ring and every ``chain_si`` bit in every cycle, ``x^64`` from seed 1,
+       reseed and clear in mid-stream, hold groups, injection, the parity
+       pair in every cycle, and the ring against ``seed * x^n mod p(x)``
+   * - ``xmask``
+     - after every valid sample the mask of the tag's interval, with ``P =
+       1``, commits moved into the previous interval's unload or onto the
+       switch edge, and unload-invalid samples carrying first flags
+   * - ``compact``
+     - a single-chain error on each of the 512 chains reaching exactly its
+       column, masked chains with random values, word, tag and tester output
+       of random traffic at the stated latency
+   * - ``misr``
+     - folds and snapshots, restart at interval start, invalid words
+       ignored, and a forced MISR flop reported on the next edge and kept
+       until reset

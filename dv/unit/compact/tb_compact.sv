@@ -1,0 +1,290 @@
+// Compactor unit testbench
+//
+// Expected MISR inputs and tester outputs are computed from the column and
+// tester formulas of the specification. Every sample pushes its expected
+// word, tag and tester value into a queue, and the outputs must match them
+// exactly two and three cycles later, with nothing in between. Directed
+// phases send a single-chain error down each of the 512 chains, and drive
+// random X-like values on masked chains against a fixed unmasked pattern.
+module tb_compact;
+  import uvl_pkg::*;
+
+  bind uvl_compact uvl_compact_check u_compact_check (.*);
+
+  // The models update with blocking assignments at the clock edge, and the
+  // reset pulses use random delays that are never zero.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off ZERODLY */
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned ClkHalfPeriod = 1562;
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned RandomSamples = 4000;
+  localparam int unsigned Latency = 2;
+
+  logic                             clk;
+  logic                             rst_n;
+  int unsigned                      seed;
+  int unsigned                      error_count;
+  int unsigned                      cycle_count;
+  int unsigned                      word_check_count;
+
+  logic          [  NUM_CHAINS-1:0] chain_so;
+  seq_unload_t                      seq_unload_tag;
+  logic          [  NUM_CHAINS-1:0] xmask_compact_mask;
+  compact_misr_t                    compact_misr_data;
+  logic          [NUM_CHANNELS-1:0] tester_so;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkHalfPeriod) clk = ~clk;
+  end
+
+  initial cycle_count = 0;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > WatchdogCycles) begin
+      $display("FAIL: cycle watchdog after %0d cycles", cycle_count);
+      $fatal(1);
+    end
+  end
+
+  uvl_compact dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .chain_so          (chain_so),
+      .seq_unload_tag    (seq_unload_tag),
+      .xmask_compact_mask(xmask_compact_mask),
+      .compact_misr_data (compact_misr_data),
+      .tester_so         (tester_so)
+  );
+
+  task automatic report_error(input string message);
+    error_count++;
+    $display("ERROR at cycle %0d: %s", cycle_count, message);
+    if (error_count > 20) begin
+      $display("FAIL: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // Column of chain j = 64g + r: {r, (r + 1 + g) mod 64, (r + 9 + 7g) mod 64}
+  function automatic logic [63:0] column(input int j);
+    int          g = j / 64;
+    int          r = j % 64;
+    logic [63:0] result = '0;
+    result[r]            = 1'b1;
+    result[(r+1+g)%64]   = 1'b1;
+    result[(r+9+7*g)%64] = 1'b1;
+    return result;
+  endfunction
+
+  function automatic logic [63:0] compact_model(input logic [NUM_CHAINS-1:0] response,
+                                                input logic [NUM_CHAINS-1:0] mask);
+    logic [63:0] result = '0;
+    for (int j = 0; j < NUM_CHAINS; j++) begin
+      if (response[j] && !mask[j]) result ^= column(j);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [7:0] tester_model(input logic [63:0] word);
+    logic [7:0] result = '0;
+    for (int i = 0; i < 64; i++) begin
+      result[i%8] ^= word[i];
+    end
+    return result;
+  endfunction
+
+  // Expected outputs by arrival cycle
+  typedef struct {
+    int unsigned due_cycle;
+    logic [63:0] word;
+    win_tag_t    tag;
+  } expect_t;
+
+  expect_t expect_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_queue.delete();
+    end else if (seq_unload_tag.sample) begin
+      expect_t entry;
+      entry.due_cycle = cycle_count + Latency;
+      entry.word      = compact_model(chain_so, xmask_compact_mask);
+      entry.tag       = seq_unload_tag.tag;
+      expect_queue.push_back(entry);
+    end
+  end
+
+  // The tester value of a word is due one cycle after the word
+  logic       tester_due;
+  logic [7:0] tester_expected;
+
+  always @(negedge rst_n) tester_due = 1'b0;
+
+  always @(negedge clk) begin
+    logic valid_expected;
+    if (!rst_n) begin
+      tester_due = 1'b0;
+    end else begin
+      valid_expected = expect_queue.size() != 0 && expect_queue[0].due_cycle == cycle_count;
+      if (compact_misr_data.valid !== valid_expected) begin
+        report_error($sformatf("valid %b, expected %b", compact_misr_data.valid, valid_expected));
+      end
+      if (tester_so !== (tester_due ? tester_expected : 8'h00)) begin
+        report_error($sformatf(
+                     "tester_so %h, expected %h", tester_so, tester_due ? tester_expected : 8'h00));
+      end
+      tester_due = 1'b0;
+      if (valid_expected) begin
+        word_check_count++;
+        if (compact_misr_data.data !== expect_queue[0].word) begin
+          report_error($sformatf(
+                       "word %h, expected %h", compact_misr_data.data, expect_queue[0].word));
+        end
+        if (compact_misr_data.tag !== expect_queue[0].tag) begin
+          report_error("tag did not travel with its word");
+        end
+        tester_due      = expect_queue[0].tag.unload_valid;
+        tester_expected = tester_model(expect_queue[0].word);
+        void'(expect_queue.pop_front());
+      end
+    end
+  end
+
+  // Stimulus: the mask changes only together with a sample, as the active
+  // mask of uvl_xmask does, and holds in the cycle after it
+  task automatic drive_quiet();
+    seq_unload_tag.sample = 1'b0;
+    seq_unload_tag.tag    = win_tag_t'($urandom);
+    chain_so              = {16{$urandom}};
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    drive_quiet();
+  endtask
+
+  task automatic sample (input logic [NUM_CHAINS-1:0] response, input logic [NUM_CHAINS-1:0] mask,
+                         input logic unload_valid);
+    seq_unload_tag.sample           = 1'b1;
+    seq_unload_tag.tag              = win_tag_t'($urandom);
+    seq_unload_tag.tag.unload_valid = unload_valid;
+    chain_so                        = response;
+    xmask_compact_mask              = mask;
+    cycle();
+    cycle();
+  endtask
+
+  // The distance between samples is random from two cycles up
+  task automatic random_traffic(input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      sample ({16{$urandom}}, ($urandom_range(0, 2) == 0) ? '0 : {16{$urandom}}, $urandom_range(0, 5
+              ) != 0);
+      repeat ($urandom_range(0, 3)) cycle();
+    end
+  endtask
+
+  initial begin
+    logic [NUM_CHAINS-1:0] base_response;
+    logic [NUM_CHAINS-1:0] x_mask;
+    logic [          63:0] columns_seen  [$];
+    error_count      = 0;
+    word_check_count = 0;
+    seed             = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_compact seed %0d", seed);
+    rst_n              = 1'b0;
+    xmask_compact_mask = '0;
+    drive_quiet();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Sample in the first cycle after reset
+    sample ('0, '0, 1'b1);
+
+    // Columns are distinct and of weight three
+    for (int j = 0; j < NUM_CHAINS; j++) begin
+      if ($countones(column(j)) != 3) report_error($sformatf("column %0d weight", j));
+      foreach (columns_seen[k]) begin
+        if (columns_seen[k] == column(j)) report_error($sformatf("column %0d repeated", j));
+      end
+      columns_seen.push_back(column(j));
+    end
+
+    // A single-chain error reaches exactly its three MISR inputs
+    base_response = {16{$urandom}};
+    for (int j = 0; j < NUM_CHAINS; j++) begin
+      logic [63:0] reference;
+      sample (base_response, '0, 1'b1);
+      reference = compact_misr_data.data;
+      sample (base_response ^ (NUM_CHAINS'(1) << j), '0, 1'b1);
+      if ((compact_misr_data.data ^ reference) !== column(j)) begin
+        report_error($sformatf("chain %0d reached %h", j, compact_misr_data.data ^ reference));
+      end
+      // Masked, the same error reaches nothing
+      x_mask = NUM_CHAINS'(1) << j;
+      sample (base_response ^ (NUM_CHAINS'(1) << j), x_mask, 1'b1);
+      if (compact_misr_data.data !== compact_model(base_response, x_mask)) begin
+        report_error($sformatf("masked chain %0d leaked", j));
+      end
+    end
+
+    // Random X-like values on masked chains leave the word unchanged
+    x_mask        = {16{$urandom}};
+    base_response = {16{$urandom}};
+    sample (base_response, x_mask, 1'b1);
+    begin
+      logic [63:0] reference;
+      reference = compact_misr_data.data;
+      for (int trial = 0; trial < 200; trial++) begin
+        sample ((base_response & ~x_mask) | ({16{$urandom}} & x_mask), x_mask, 1'b1);
+        if (compact_misr_data.data !== reference) begin
+          report_error("X-like values on masked chains changed the word");
+        end
+      end
+    end
+
+    // Back-to-back samples and random traffic
+    for (int index = 0; index < 20; index++) begin
+      seq_unload_tag.sample = 1'b1;
+      seq_unload_tag.tag    = win_tag_t'($urandom);
+      chain_so              = {16{$urandom}};
+      @(negedge clk);
+    end
+    drive_quiet();
+    cycle();
+    random_traffic(RandomSamples / 2);
+
+    // Resets in mid-traffic
+    for (int trial = 0; trial < 10; trial++) begin
+      fork
+        random_traffic($urandom_range(5, 60));
+        begin
+          repeat ($urandom_range(1, 100)) @(negedge clk);
+          #($urandom_range(1, 2 * ClkHalfPeriod - 1));
+          rst_n = 1'b0;
+          #($urandom_range(1, 4 * ClkHalfPeriod));
+          @(posedge clk);
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+    end
+    random_traffic(RandomSamples / 2);
+    repeat (4) cycle();
+
+    $display("tb_compact: %0d words checked", word_check_count);
+    if (word_check_count == 0) report_error("no word was checked");
+    if (error_count != 0) begin
+      $display("FAIL: %0d errors", error_count);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

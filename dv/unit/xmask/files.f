@@ -1,0 +1,4 @@
+rtl/uvl_pkg.sv
+rtl/uvl_xmask.sv
+rtl/check/uvl_xmask_check.sv
+dv/unit/xmask/tb_xmask.sv

@@ -1,0 +1,48 @@
+// MISR checks
+module uvl_misr_check
+  import uvl_pkg::*;
+// Checkers take whole bundles and read only some fields
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input compact_misr_t              compact_misr_data,
+    input misr_guard_t                misr_guard_sig,
+    input logic          [MISR_W-1:0] misr_signature_q,
+    input logic                       misr_parity_q
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic misr_check_fold;
+
+  assign misr_check_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid;
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(compact_misr_data.valid));
+
+  // Parity duplicate
+  a_parity_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) misr_parity_q == ^misr_signature_q);
+
+  a_parity_error_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misr_guard_sig.parity_error |=> misr_guard_sig.parity_error);
+
+  // Folds and snapshots
+  a_no_fold_without_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !misr_check_fold |=> $stable(
+      misr_signature_q
+  ) && $stable(
+      misr_parity_q
+  ));
+
+  a_snapshot_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) misr_guard_sig.sig_valid |-> $past(
+      misr_check_fold && compact_misr_data.tag.slot_last
+  ));
+
+  a_snapshot_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misr_guard_sig.sig_valid |-> misr_guard_sig.signature == misr_signature_q);
+
+endmodule
