@@ -7,3 +7,27 @@
 // caught.
 lint_off -rule SYNCASYNCNET -file "*" -match "*: '*rst_n'"
 lint_off -rule SYNCASYNCNET -file "*" -match "*: '*rst_b_n'"
+
+// Reset synchronizer output stage
+// The last stage of each reset synchronizer drives asynchronous resets, and
+// the checkers bound to the units watch the same net in their disable iff.
+lint_off -rule SYNCASYNCNET -file "*" -match "*: '*reset_stage_q'"
+
+// TAP and tester channel inputs
+// The TAP and the manufacturing-mode decompressor are not part of this
+// release, so these ports are accepted and not yet used.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tck'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'trst_n'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tms'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tdi'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'tester_si'"
+
+// Package constants
+// The package also carries the constants of the specification that only the
+// testbenches and the units outside this release use.
+lint_off -rule UNUSEDPARAM -file "*rtl/uvl_pkg.sv"
+
+// Field name abort
+// The name clashes only with a reserved word of the generated simulation code,
+// which Verilator renames on its own.
+lint_off -rule SYMRSVDWORD -file "*rtl/uvl_pkg.sv" -match "*'abort'"

@@ -1,0 +1,198 @@
+OTP reader and register views
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``uvl_store`` reads the OTP image for the sequencer and ``uvl_access`` holds
+the registers that software and the tester see. Both sit at the edge of the
+block and neither touches the scan data.
+
+OTP reader
+^^^^^^^^^^
+
+``uvl_store`` is split in three modules so that later tables (per-pattern
+overrides, diagnostic words) can share the read path with the record fetch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``uvl_store_read``
+     - the OTP port, one read outstanding, tag and flush
+   * - ``uvl_store_secded``
+     - the (72,64) decoder in two register stages
+   * - ``uvl_store``
+     - header check, record assembly, staging buffer and state machine
+
+A client hands the read engine an address and a tag. The engine raises
+``otp_req`` for one cycle from a flop and keeps the read outstanding until
+``otp_rvalid``. An answer in the cycle of the request itself is not taken,
+because the OTP answers at the earliest one cycle later, and an answer with no
+read outstanding is dropped. The next request can leave in the cycle after
+the answer, so a word costs at least two cycles. ``otp_wait`` is high from the
+cycle of ``otp_req`` up to and including the cycle of the answer.
+
+A flush (start, stop, restart or an error) cannot take back a read that the
+OTP has already seen, and the port carries no tag. We therefore keep a
+flushed read outstanding, mark it to be discarded and send nothing new until
+its answer has come and gone. Otherwise a late answer from before a restart
+would be taken for the first word after it. The guard's OTP watchdog still
+covers a flushed read that is never answered.
+
+The decoder registers the word with its syndrome and overall parity in the
+first stage and corrects and classifies it in the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - 7-bit syndrome (recomputed check bits XOR received bits 0 to 6) and the
+       parity of all 72 bits, straight from the port
+   * - 2
+     - flip the data bit whose position equals the syndrome, classify as
+       clean, corrected or uncorrectable (``otp_rerror``, double error, or odd
+       parity with a syndrome above 71)
+
+A corrected word includes a single error in a check bit, where the data is
+already right. Every corrected word pulses ``store_guard_t.corrected`` and
+adds one to ``corrected_count``, which saturates at 65535 and is cleared only
+by ``rst_n``.
+
+Record fetch
+^^^^^^^^^^^^
+
+On ``seq_store_t.start`` we latch ``last_index``, read the header at 0x0000
+and check magic, version and a record count above ``last_index``. Then
+records ``first_index`` to ``last_index`` are read in order, word 0 to word
+10 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
+record index it was read for and the word number, so the write side needs no
+counter of its own and the index check compares against the tag.
+
+The staging buffer has two stages of one ``record_t`` each, in flops. A
+stage becomes busy when word 0 of a record is requested for it and valid when
+word 10 has been written without an error. ``store_seq_t.head`` shows the
+stage under the head pointer, and ``release_stage`` frees it and moves the
+pointer. Word 0 of the next record is requested only into a stage that is not
+busy, so with a slow consumer at most two records are ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - ``STORE_IDLE``
+     - no run
+   * - ``STORE_HEADER``
+     - header read requested or under check
+   * - ``STORE_FETCH``
+     - requesting record words
+   * - ``STORE_FULL``
+     - next record waits for its stage to be released
+   * - ``STORE_WAIT``
+     - every record up to ``last_index`` requested
+   * - ``STORE_ERROR``
+     - an error was found, no more reads until start or stop
+
+.. list-table:: Errors
+   :header-rows: 1
+
+   * - Finding
+     - Pulse
+   * - uncorrectable word, header included
+     - ``uncorrectable``
+   * - wrong magic or version, record count not above ``last_index``
+     - ``bad_header``
+   * - ``STAGGER`` of 7 in word 0
+     - ``bad_header`` (bad record field)
+   * - ``INDEX`` in word 0 differs from the index read for
+     - ``index_error``
+
+An error flushes the read path and moves to ``STORE_ERROR``. A record with
+an error never becomes valid, while records completed before it stay in the
+buffer. A word that meets a start or stop in the same cycle belongs to the
+dropped run and raises no pulse. Header fields other than magic, version and
+count, and reserved record bits, are not checked, because the specification
+defines a bad header and a bad record by those fields only. ``LOW_TOGGLE`` is
+passed on as read.
+
+``restart`` drops both stages and any read in flight and fetches again from
+the new ``first_index`` without reading the header. A restart before the
+header has been checked reads the header again. A restart in ``STORE_IDLE``
+or ``STORE_ERROR`` is ignored. ``stop`` drops everything and returns to
+``STORE_IDLE``. ``header_ok`` is cleared by a start and by ``rst_n`` only, so
+``OTP_STATUS.HEADER_OK`` still reads 1 after the run.
+
+Register views
+^^^^^^^^^^^^^^
+
+``uvl_access`` is the APB slave in front of ``uvl_access_regs``, a register
+file with two requester ports. Each port presents a request (valid, write,
+address, data) and gets error and read data in the same cycle. The TAP port
+is tied off in this release and ``tap_tdo`` and ``tap_tdo_en`` are 0.
+
+The APB side has no wait states. A transfer is served in its setup phase, so
+the answer is registered and ``apb_pready``, ``apb_prdata`` and
+``apb_pslverr`` all come from flops in the access phase. ``apb_pready`` resets
+to 0. A transfer whose access phase met ``rst_n`` sees ``apb_pready`` low,
+and the slave serves it in the first cycle after reset (``psel`` and
+``penable`` high with ``apb_pready`` low) and completes it one cycle later. A
+write with ``apb_pstrb`` other than 4'b1111 or ``apb_pprot[0]`` low is
+refused in the APB front end and never reaches the register file.
+
+In one cycle the register file serves APB first and then the TAP request
+against the state that APB left. Both passes use one function, applied twice,
+which gives the next state (configuration, complemented copy, owner, run
+lock) and the command. When both sides write ``START`` while unowned, APB
+takes ownership and starts, and the TAP sees a run already active and is
+refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Reset
+     - Changed by
+   * - configuration (``cfg_t``)
+     - register reset values
+     - accepted configuration write, reset values on an ownership take
+   * - complemented copy (``cfg_len_t``)
+     - complement of the reset values
+     - the same writes, from its own flops
+   * - owner
+     - none
+     - take on configuration write or ``START`` while unowned, ``RELEASE``
+   * - run lock
+     - 0
+     - set by an accepted ``START``, cleared once ``run_active`` is seen
+
+The run is active while the run lock or ``seq_access_status.run_active`` is
+high. The lock covers the cycles between the accepted ``START`` and the
+sequencer's ``run_active``, so no second ``START`` or configuration write can
+slip in, and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on.
+``START`` also needs ``guard_access_log.result`` to be 0 as the guard shows
+it in that cycle, so a ``START`` in the same cycle as the other side's
+``LOG_CLEAR`` is refused. ``ABORT`` with no run active is accepted and sends
+no pulse. ``CTRL`` written with 0 is accepted and does nothing, and a write
+with more than one of its 32 bits set is refused. Reserved bits of a
+configuration write are dropped.
+
+Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
+``requester`` names the side whose ``START`` or ``ABORT`` was accepted.
+``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0. ``STATUS.Q_ACTIVE``
+reads 0, because the synchronized ``q_active`` does not reach this unit in
+``uvl_top``.
+
+Tests
+^^^^^
+
+``dv/unit/store`` runs a behavioural OTP with its own SECDED encoder, random
+latency, stray answers, corrupted and failed words and a stuck address bit,
+against a sequencer model with random release delays. It checks every
+presented record field by field, the request order and the stage limit,
+``otp_wait`` each cycle and the error pulses of each case. ``dv/unit/access``
+drives ``uvl_access`` over APB and a second ``uvl_access_regs`` on both ports,
+and predicts every answer, the configuration, its complement and every
+command from a register model, with small sequencer and log models answering
+the commands. Both start from random state, reset in mid-traffic and access in
+the first cycle after reset.

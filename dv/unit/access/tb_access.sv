@@ -1,0 +1,1058 @@
+// uvl_access unit testbench
+//
+// One bench drives uvl_access over APB and a second copy of its register file
+// on both requester ports directly, for requests that meet in one cycle. A
+// register model written from the register map predicts every answer, the
+// configuration and its complement, and every command pulse. Small models of
+// the sequencer and the guard log answer START, ABORT and LOG_CLEAR.
+module tb_access;
+  timeunit 1ps; timeprecision 1ps;
+  import uvl_pkg::*;
+
+  localparam int unsigned ClkHalfPeriod = 1562;
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned RandomTransfers = 20_000;
+
+  // Clock, reset, seed
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle_count = 0;
+  int unsigned     seed = 1;
+  int unsigned     error_count = 0;
+
+  always #(ClkHalfPeriod) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > WatchdogCycles) begin
+      $display("FAIL: cycle watchdog after %0d cycles", cycle_count);
+      $fatal(1);
+    end
+  end
+
+  task automatic report_error(input string message);
+    error_count++;
+    $display("ERROR at cycle %0d: %s", cycle_count, message);
+    if (error_count > 20) begin
+      $display("FAIL: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // Register model
+  localparam int unsigned OwnerNone = 0;
+  localparam int unsigned OwnerApb = 1;
+  localparam int unsigned OwnerTap = 2;
+
+  typedef struct {
+    logic [31:0] mode;
+    logic [31:0] run;
+    logic [31:0] capture;
+    logic [31:0] droop;
+    logic [31:0] wdog_qch;
+    logic [31:0] wdog_otp;
+    logic [31:0] wdog_reset;
+    logic [31:0] wdog_progress;
+  } model_cfg_t;
+
+  typedef struct {
+    model_cfg_t  cfg;
+    int unsigned owner;
+    bit          lock;
+    bit          cmd_start;
+    bit          cmd_abort;
+    bit          cmd_clear;
+    bit          cmd_tap;
+  } model_t;
+
+  // Environment seen by the register file in one cycle
+  typedef struct {
+    bit          run_active;
+    bit          isol_busy;
+    logic [3:0]  interval;
+    logic [7:0]  pattern;
+    logic [2:0]  result;
+    bit          error;
+    logic [31:0] cause;
+    logic [47:0] class_bits;
+    logic [31:0] retries;
+    logic [63:0] signature;
+    logic [15:0] corrected;
+    bit          header_ok;
+  } env_t;
+
+  function automatic model_cfg_t cfg_reset();
+    model_cfg_t cfg;
+    cfg.mode          = 32'h0000_0000;
+    cfg.run           = 32'h00C8_FF0F;
+    cfg.capture       = 32'h0000_0000;
+    cfg.droop         = 32'h1000_0040;
+    cfg.wdog_qch      = 32'd4096;
+    cfg.wdog_otp      = 32'd1024;
+    cfg.wdog_reset    = 32'd65535;
+    cfg.wdog_progress = 32'd4096;
+    return cfg;
+  endfunction
+
+  function automatic void model_reset(ref model_t model);
+    model.cfg       = cfg_reset();
+    model.owner     = OwnerNone;
+    model.lock      = 1'b0;
+    model.cmd_start = 1'b0;
+    model.cmd_abort = 1'b0;
+    model.cmd_clear = 1'b0;
+    model.cmd_tap   = 1'b0;
+  endfunction
+
+  // One access; bus_ok is the APB strobe and protection condition
+  function automatic void model_access(ref model_t model, input bit tap, input bit write,
+                                       input logic [11:0] addr, input logic [31:0] wdata,
+                                       input bit bus_ok, input env_t env, output bit error,
+                                       output logic [31:0] rdata);
+    int unsigned       self;
+    bit                active;
+    bit                may_own;
+    bit                legal;
+    bit                config_reg;
+    logic        [9:0] word;
+    model_cfg_t        base;
+    self    = tap ? OwnerTap : OwnerApb;
+    active  = model.lock || env.run_active;
+    may_own = (model.owner == self) || (model.owner == OwnerNone);
+    word    = addr[11:2];
+    error   = 1'b0;
+    rdata   = '0;
+    base    = (model.owner == OwnerNone) ? cfg_reset() : model.cfg;
+
+    if (!write) begin
+      case (word)
+        10'h000: rdata = 32'h5556_4C42;
+        10'h001: rdata = 32'h0001_0000;
+        10'h002: rdata = '0;
+        10'h003:
+        rdata = {
+          12'b0,
+          2'b0,
+          (env.result != 0),
+          env.error,
+          env.pattern,
+          env.interval,
+          env.isol_busy,
+          active,
+          2'(model.owner)
+        };
+        10'h004: rdata = model.cfg.mode;
+        10'h005: rdata = model.cfg.run;
+        10'h006: rdata = model.cfg.capture;
+        10'h007: rdata = model.cfg.droop;
+        10'h008: rdata = model.cfg.wdog_qch;
+        10'h009: rdata = model.cfg.wdog_otp;
+        10'h00A: rdata = model.cfg.wdog_reset;
+        10'h00B: rdata = model.cfg.wdog_progress;
+        10'h010: rdata = {27'b0, env.error, 1'b0, env.result};
+        10'h011: rdata = env.cause;
+        10'h012: begin
+          for (int n = 0; n < 8; n++) rdata[4*n+:3] = env.class_bits[3*n+:3];
+        end
+        10'h013: begin
+          for (int n = 0; n < 8; n++) rdata[4*n+:3] = env.class_bits[24+3*n+:3];
+        end
+        10'h014: rdata = env.retries;
+        10'h015: rdata = env.signature[31:0];
+        10'h016: rdata = env.signature[63:32];
+        10'h017: rdata = {15'b0, env.header_ok, env.corrected};
+        default: error = 1'b1;
+      endcase
+      return;
+    end
+
+    if (!bus_ok) begin
+      error = 1'b1;
+      return;
+    end
+
+    config_reg = 1'b1;
+    legal      = 1'b1;
+    case (word)
+      10'h004: base.mode = wdata & 32'h0000_0037;
+      10'h005: begin
+        base.run = wdata & 32'h00FF_FF0F;
+        legal    = (wdata[23:16] >= 1) && (wdata[23:16] <= 200);
+      end
+      10'h006: begin
+        base.capture = wdata & 32'h0000_00FF;
+        legal        = wdata[7:5] != 3'd7;
+      end
+      10'h007: begin
+        base.droop = wdata & 32'hFFFF_0FFF;
+        legal      = wdata[31:16] != 0;
+      end
+      10'h008: begin
+        base.wdog_qch = wdata & 32'h0000_FFFF;
+        legal         = wdata[15:0] != 0;
+      end
+      10'h009: begin
+        base.wdog_otp = wdata & 32'h0000_FFFF;
+        legal         = wdata[15:0] != 0;
+      end
+      10'h00A: begin
+        base.wdog_reset = wdata & 32'h0000_FFFF;
+        legal           = wdata[15:0] != 0;
+      end
+      10'h00B: begin
+        base.wdog_progress = wdata & 32'h0000_FFFF;
+        legal              = wdata[15:0] != 0;
+      end
+      default: config_reg = 1'b0;
+    endcase
+
+    if (config_reg) begin
+      if (may_own && !active && legal) begin
+        model.cfg   = base;
+        model.owner = self;
+      end else begin
+        error = 1'b1;
+      end
+      return;
+    end
+
+    if (word != 10'h002) begin
+      error = 1'b1;
+      return;
+    end
+    if ($countones(wdata) > 1) begin
+      error = 1'b1;
+    end else if (wdata == 32'h1) begin
+      if (may_own && !active && env.result == 0) begin
+        model.cfg       = (model.owner == OwnerNone) ? cfg_reset() : model.cfg;
+        model.owner     = self;
+        model.lock      = 1'b1;
+        model.cmd_start = 1'b1;
+        model.cmd_tap   = tap;
+      end else begin
+        error = 1'b1;
+      end
+    end else if (wdata == 32'h2) begin
+      if (!tap || model.owner == OwnerTap) begin
+        if (active) begin
+          if (!model.cmd_start && !model.cmd_abort) begin
+            model.cmd_tap = tap;
+          end
+          model.cmd_abort = 1'b1;
+        end
+      end else begin
+        error = 1'b1;
+      end
+    end else if (wdata == 32'h4) begin
+      if ((!tap || model.owner == self) && !active) begin
+        model.owner = OwnerNone;
+      end else begin
+        error = 1'b1;
+      end
+    end else if (wdata == 32'h8) begin
+      if ((!tap || may_own) && !active) begin
+        model.cmd_clear = 1'b1;
+      end else begin
+        error = 1'b1;
+      end
+    end
+  endfunction
+
+  // Lock update at the end of a cycle
+  function automatic void model_end_cycle(ref model_t model, input env_t env);
+    if (!model.cmd_start && env.run_active) begin
+      model.lock = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_clear_cmd(ref model_t model);
+    model.cmd_start = 1'b0;
+    model.cmd_abort = 1'b0;
+    model.cmd_clear = 1'b0;
+    model.cmd_tap   = 1'b0;
+  endfunction
+
+  // Sequencer and guard log models
+  typedef struct {
+    env_t        env;
+    int unsigned run_left;
+    int unsigned rise_delay;
+    bit          starting;
+  } world_t;
+
+  function automatic void world_reset(ref world_t world);
+    world.env.run_active = 1'b0;
+    world.env.result     = 3'd0;
+    world.env.error      = 1'b0;
+    world.run_left       = 0;
+    world.starting       = 1'b0;
+  endfunction
+
+  // Next cycle's environment from the commands seen in this cycle
+  function automatic void world_step(ref world_t world, input cmd_t cmd);
+    world.env.isol_busy  = 1'($urandom());
+    world.env.interval   = 4'($urandom());
+    world.env.pattern    = 8'($urandom());
+    world.env.cause      = $urandom();
+    world.env.class_bits = 48'({$urandom(), $urandom()});
+    world.env.retries    = $urandom();
+    world.env.signature  = {$urandom(), $urandom()};
+    world.env.corrected  = 16'($urandom());
+    world.env.header_ok  = 1'($urandom());
+    if (world.starting) begin
+      if (world.rise_delay == 0) begin
+        world.starting       = 1'b0;
+        world.env.run_active = 1'b1;
+        world.env.result     = 3'd7;
+        world.run_left       = $urandom_range(2, 40);
+      end else begin
+        world.rise_delay--;
+      end
+    end else if (world.env.run_active) begin
+      if (cmd.abort && world.run_left > 3) begin
+        world.run_left = 3;
+      end
+      if (world.run_left == 0) begin
+        world.env.run_active = 1'b0;
+        world.env.result     = 3'($urandom_range(1, 6));
+        world.env.error      = world.env.result > 1;
+      end else begin
+        world.run_left--;
+      end
+    end
+    if (cmd.start) begin
+      world.starting   = 1'b1;
+      world.rise_delay = $urandom_range(0, 2);
+    end
+    if (cmd.log_clear) begin
+      world.env.result = 3'd0;
+      world.env.error  = 1'b0;
+    end
+    // A BIST fault logged outside a run now and then
+    if (!world.env.run_active && !world.starting && world.env.result == 0 && $urandom_range(
+            0, 999
+        ) == 0) begin
+      world.env.result = 3'd4;
+      world.env.error  = 1'b1;
+    end
+  endfunction
+
+  function automatic status_t env_status(input env_t env);
+    status_t status;
+    status.run_active = env.run_active;
+    status.isol_busy  = env.isol_busy;
+    status.interval   = env.interval;
+    status.pattern    = env.pattern;
+    return status;
+  endfunction
+
+  function automatic log_t env_log(input env_t env);
+    log_t log;
+    log.result = result_e'(env.result);
+    log.cause  = env.cause;
+    for (int n = 0; n < 16; n++) begin
+      log.interval_class[n]   = env.class_bits[3*n+:3];
+      log.interval_retries[n] = env.retries[2*n+:2];
+    end
+    log.signature = env.signature;
+    log.error     = env.error;
+    return log;
+  endfunction
+
+  function automatic store_guard_t env_store(input env_t env);
+    store_guard_t store;
+    store                 = '0;
+    store.corrected_count = env.corrected;
+    store.header_ok       = env.header_ok;
+    store.corrected       = 1'($urandom());
+    return store;
+  endfunction
+
+  // Checks of the configuration outputs against the model
+  task automatic check_cfg(input string name, input model_cfg_t cfg, input cfg_t dut_cfg,
+                           input cfg_len_t dut_inv);
+    cfg_len_t len;
+    len.mode          = mode_e'(cfg.mode[0]);
+    len.interval_last = cfg.run[3:0];
+    len.pattern_last  = cfg.run[15:8];
+    len.shift_len     = cfg.run[23:16];
+    if (dut_cfg.len != len || dut_cfg.diag_enable != cfg.mode[1] ||
+        dut_cfg.stop_on_fail != cfg.mode[2] || dut_cfg.retry_limit != cfg.mode[5:4] ||
+        dut_cfg.capture.pulses_a_m1 != cfg.capture[1:0] ||
+        dut_cfg.capture.pulses_b_m1 != cfg.capture[3:2] ||
+        dut_cfg.capture.b_first != cfg.capture[4] || dut_cfg.capture.stagger != cfg.capture[7:5] ||
+        dut_cfg.droop_resume != cfg.droop[11:0] || dut_cfg.droop_limit != cfg.droop[31:16] ||
+        dut_cfg.wdog_qch != cfg.wdog_qch[15:0] || dut_cfg.wdog_otp != cfg.wdog_otp[15:0] ||
+        dut_cfg.wdog_reset != cfg.wdog_reset[15:0] ||
+        dut_cfg.wdog_progress != cfg.wdog_progress[15:0]) begin
+      report_error($sformatf("%s: configuration differs from the model", name));
+    end
+    if (dut_inv != ~len) begin
+      report_error($sformatf("%s: complemented copy is not the complement", name));
+    end
+  endtask
+
+  task automatic check_cmd(input string name, input model_t model, input cmd_t cmd);
+    if (cmd.start != model.cmd_start || cmd.abort != model.cmd_abort ||
+        cmd.log_clear != model.cmd_clear ||
+        ((cmd.start || cmd.abort) && (cmd.requester != requester_e'(model.cmd_tap)))) begin
+      report_error($sformatf(
+                   "%s: command %b, expected start %b abort %b clear %b tap %b",
+                   name,
+                   cmd,
+                   model.cmd_start,
+                   model.cmd_abort,
+                   model.cmd_clear,
+                   model.cmd_tap
+                   ));
+    end
+  endtask
+
+  // Coverage counters
+  int unsigned                   count_refused;
+  int unsigned                   count_accepted_write;
+  int unsigned                   count_start;
+  int unsigned                   count_start_refused_log;
+  int unsigned                   count_take_reset;
+  int unsigned                   count_same_cycle;
+  int unsigned                   count_same_start;
+  int unsigned                   count_reset_meet;
+
+  //--------------------------------------------------------------------------
+  // APB bench
+  //--------------------------------------------------------------------------
+  logic         [APB_ADDR_W-1:0] apb_paddr;
+  logic                          apb_psel;
+  logic                          apb_penable;
+  logic                          apb_pwrite;
+  logic         [APB_DATA_W-1:0] apb_pwdata;
+  logic         [           3:0] apb_pstrb;
+  logic         [           2:0] apb_pprot;
+  logic         [APB_DATA_W-1:0] apb_prdata;
+  logic                          apb_pready;
+  logic                          apb_pslverr;
+  logic                          tap_tdo;
+  logic                          tap_tdo_en;
+  status_t                       a_status;
+  log_t                          a_log;
+  store_guard_t                  a_store;
+  cfg_t                          a_cfg;
+  cfg_len_t                      a_cfg_inv;
+  cmd_t                          a_cmd;
+
+  uvl_access u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tck                 (1'b0),
+      .trst_n              (1'b0),
+      .apb_paddr           (apb_paddr),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr),
+      .tap_tms             (1'b0),
+      .tap_tdi             (1'b0),
+      .tap_tdo             (tap_tdo),
+      .tap_tdo_en          (tap_tdo_en),
+      .seq_access_status   (a_status),
+      .guard_access_log    (a_log),
+      .store_access_status (a_store),
+      .access_unit_cfg     (a_cfg),
+      .access_guard_cfg_inv(a_cfg_inv),
+      .access_unit_cmd     (a_cmd)
+  );
+
+  bind uvl_access uvl_access_check u_access_check (.*);
+
+  // APB transfers queued by the test sequence
+  typedef struct {
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+    logic [2:0]  prot;
+    int unsigned gap;
+  } transfer_t;
+
+  transfer_t   apb_queue           [$];
+  model_t      apb_model;
+  world_t      apb_world;
+  bit          apb_reset_req;
+  int unsigned apb_reset_cycles;
+  bit          apb_reset_in_access;
+
+  // Per-cycle bench state
+  typedef enum {
+    PHASE_IDLE,
+    PHASE_SETUP,
+    PHASE_ACCESS
+  } phase_e;
+
+  phase_e      phase;
+  transfer_t   current;
+  int unsigned gap_left;
+  bit          in_reset;
+  int unsigned reset_left;
+
+  // Expected outputs of a cycle and the model state behind them
+  typedef struct {
+    bit          check;
+    bit          ready;
+    bit          error;
+    logic [31:0] rdata;
+    bit          read;
+    transfer_t   transfer;
+    model_t      model;
+  } expect_t;
+
+  expect_t exp_next;
+  expect_t exp_now;
+
+  task automatic apb_drive_env();
+    a_status <= env_status(apb_world.env);
+    a_log    <= env_log(apb_world.env);
+    a_store  <= env_store(apb_world.env);
+  endtask
+
+  always @(posedge clk) begin
+    bit          serve;
+    bit          error;
+    logic [31:0] rdata;
+    bit          reset_now;
+    bit          ready_now;
+
+    // Outputs of the cycle that just ended
+    if (exp_now.check) begin
+      if (apb_pready !== exp_now.ready) begin
+        report_error($sformatf("apb: pready %b, expected %b", apb_pready, exp_now.ready));
+      end
+      if (exp_now.ready && apb_pslverr !== exp_now.error) begin
+        report_error($sformatf(
+                     "apb: pslverr %b, expected %b (addr 0x%03x write %b data 0x%08x)",
+                     apb_pslverr,
+                     exp_now.error,
+                     exp_now.transfer.addr,
+                     exp_now.transfer.write,
+                     exp_now.transfer.wdata
+                     ));
+      end
+      if (exp_now.ready && exp_now.read && !exp_now.error && apb_prdata !== exp_now.rdata) begin
+        report_error($sformatf(
+                     "apb: read 0x%03x gave 0x%08x, expected 0x%08x",
+                     exp_now.transfer.addr,
+                     apb_prdata,
+                     exp_now.rdata
+                     ));
+      end
+      check_cfg("apb", exp_now.model.cfg, a_cfg, a_cfg_inv);
+      check_cmd("apb", exp_now.model, a_cmd);
+    end
+    if (in_reset && cycle_count > 2 && (apb_pready !== 1'b0 || a_cmd !== '0)) begin
+      report_error("apb: pready or a command during reset");
+    end
+    ready_now = exp_next.ready;
+    exp_now   = exp_next;
+
+    // Protocol: leave the access phase when pready was seen
+    if (phase == PHASE_ACCESS && apb_pready && !in_reset) begin
+      phase = PHASE_IDLE;
+    end else if (phase == PHASE_SETUP) begin
+      phase = PHASE_ACCESS;
+    end
+
+    // Environment follows the commands of the cycle that just ended
+    if (!in_reset) begin
+      world_step(apb_world, a_cmd);
+    end
+
+    // Reset requests from the sequence
+    reset_now = 1'b0;
+    if (apb_reset_req && (!apb_reset_in_access || phase == PHASE_ACCESS)) begin
+      apb_reset_req = 1'b0;
+      reset_now     = 1'b1;
+      in_reset      = 1'b1;
+      reset_left    = apb_reset_cycles;
+      if (phase == PHASE_ACCESS) begin
+        count_reset_meet++;
+      end
+    end else if (in_reset) begin
+      if (reset_left == 0) begin
+        in_reset = 1'b0;
+      end else begin
+        reset_left--;
+      end
+    end
+    if (reset_now) begin
+      exp_now.check = 1'b0;
+    end
+
+    // Start the next transfer
+    if (phase == PHASE_IDLE && !in_reset) begin
+      if (gap_left != 0) begin
+        gap_left--;
+      end else if (apb_queue.size() != 0) begin
+        current  = apb_queue.pop_front();
+        gap_left = current.gap;
+        phase    = PHASE_SETUP;
+      end
+    end
+
+    apb_psel    <= phase != PHASE_IDLE;
+    apb_penable <= phase == PHASE_ACCESS;
+    apb_pwrite  <= current.write;
+    apb_paddr   <= current.addr;
+    apb_pwdata  <= current.wdata;
+    apb_pstrb   <= current.strb;
+    apb_pprot   <= current.prot;
+    rst_n       <= !in_reset;
+    apb_drive_env();
+
+    // Predict the outputs of the next cycle
+    model_clear_cmd(apb_model);
+    exp_next.check    = 1'b1;
+    exp_next.ready    = 1'b0;
+    exp_next.error    = 1'b0;
+    exp_next.read     = 1'b0;
+    exp_next.transfer = current;
+    if (in_reset) begin
+      model_reset(apb_model);
+      world_reset(apb_world);
+    end else begin
+      serve = (phase == PHASE_SETUP) || (phase == PHASE_ACCESS && !ready_now);
+      if (serve) begin
+        model_access(apb_model, 1'b0, current.write, current.addr, current.wdata,
+                     (current.strb == 4'hF) && current.prot[0], apb_world.env, error, rdata);
+        exp_next.ready = 1'b1;
+        exp_next.error = error;
+        exp_next.rdata = rdata;
+        exp_next.read  = !current.write;
+        tally(current.write, current.addr, current.wdata, error, apb_world.env);
+      end
+      model_end_cycle(apb_model, apb_world.env);
+    end
+    exp_next.model = apb_model;
+  end
+
+  function automatic void tally(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                                input bit error, input env_t env);
+    if (error) begin
+      count_refused++;
+      if (write && addr[11:2] == 10'h002 && wdata == 32'h1 && env.result != 0) begin
+        count_start_refused_log++;
+      end
+    end else if (write && addr[11:2] >= 10'h004 && addr[11:2] <= 10'h00B) begin
+      count_accepted_write++;
+    end else if (write && addr[11:2] == 10'h002 && wdata == 32'h1) begin
+      count_start++;
+    end
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Two-requester bench on the register file alone
+  //--------------------------------------------------------------------------
+  logic                          r_apb_valid;
+  logic                          r_apb_write;
+  logic         [APB_ADDR_W-1:0] r_apb_addr;
+  logic         [APB_DATA_W-1:0] r_apb_wdata;
+  logic                          r_apb_error;
+  logic         [APB_DATA_W-1:0] r_apb_rdata;
+  logic                          r_tap_valid;
+  logic                          r_tap_write;
+  logic         [APB_ADDR_W-1:0] r_tap_addr;
+  logic         [APB_DATA_W-1:0] r_tap_wdata;
+  logic                          r_tap_error;
+  logic         [APB_DATA_W-1:0] r_tap_rdata;
+  status_t                       r_status;
+  log_t                          r_log;
+  store_guard_t                  r_store;
+  cfg_t                          r_cfg;
+  cfg_len_t                      r_cfg_inv;
+  cmd_t                          r_cmd;
+  logic                          r_rst_n = 1'b0;
+
+  uvl_access_regs u_regs_dual (
+      .clk                 (clk),
+      .rst_n               (r_rst_n),
+      .apb_req_valid       (r_apb_valid),
+      .apb_req_write       (r_apb_write),
+      .apb_req_addr        (r_apb_addr),
+      .apb_req_wdata       (r_apb_wdata),
+      .apb_rsp_error       (r_apb_error),
+      .apb_rsp_rdata       (r_apb_rdata),
+      .tap_req_valid       (r_tap_valid),
+      .tap_req_write       (r_tap_write),
+      .tap_req_addr        (r_tap_addr),
+      .tap_req_wdata       (r_tap_wdata),
+      .tap_rsp_error       (r_tap_error),
+      .tap_rsp_rdata       (r_tap_rdata),
+      .seq_access_status   (r_status),
+      .guard_access_log    (r_log),
+      .store_access_status (r_store),
+      .access_unit_cfg     (r_cfg),
+      .access_guard_cfg_inv(r_cfg_inv),
+      .access_unit_cmd     (r_cmd)
+  );
+
+  typedef struct {
+    bit        apb_valid;
+    transfer_t apb;
+    bit        tap_valid;
+    transfer_t tap;
+  } dual_t;
+
+  dual_t         dual_queue           [$];
+  model_t        dual_model;
+  world_t        dual_world;
+  bit            dual_running;
+  dual_t         dual_now;
+  bit            dual_exp_apb_error;
+  logic   [31:0] dual_exp_apb_rdata;
+  bit            dual_exp_tap_error;
+  logic   [31:0] dual_exp_tap_rdata;
+  bit            dual_check_rsp;
+  model_t        dual_exp_model;
+  model_t        dual_exp_model_now;
+  bit            dual_check_state;
+  bit            dual_check_state_now;
+
+  always @(posedge clk) begin
+    bit          error;
+    logic [31:0] rdata;
+
+    // Answers of the cycle that just ended, and the state it left
+    if (dual_check_rsp) begin
+      if (dual_now.apb_valid && (r_apb_error !== dual_exp_apb_error ||
+          (!dual_now.apb.write && !dual_exp_apb_error && r_apb_rdata !== dual_exp_apb_rdata))) begin
+        report_error($sformatf(
+                     "dual apb: error %b data 0x%08x, expected %b 0x%08x (addr 0x%03x)",
+                     r_apb_error,
+                     r_apb_rdata,
+                     dual_exp_apb_error,
+                     dual_exp_apb_rdata,
+                     dual_now.apb.addr
+                     ));
+      end
+      if (dual_now.tap_valid && (r_tap_error !== dual_exp_tap_error ||
+          (!dual_now.tap.write && !dual_exp_tap_error && r_tap_rdata !== dual_exp_tap_rdata))) begin
+        report_error($sformatf(
+                     "dual tap: error %b data 0x%08x, expected %b 0x%08x (addr 0x%03x)",
+                     r_tap_error,
+                     r_tap_rdata,
+                     dual_exp_tap_error,
+                     dual_exp_tap_rdata,
+                     dual_now.tap.addr
+                     ));
+      end
+    end
+    if (dual_check_state_now) begin
+      check_cfg("dual", dual_exp_model_now.cfg, r_cfg, r_cfg_inv);
+      check_cmd("dual", dual_exp_model_now, r_cmd);
+    end
+    dual_exp_model_now   = dual_exp_model;
+    dual_check_state_now = dual_check_state;
+
+    if (dual_running) begin
+      world_step(dual_world, r_cmd);
+    end
+
+    // Next requests, evaluated against the environment of the cycle
+    dual_now = '{default: '0};
+    if (dual_running && dual_queue.size() != 0) begin
+      dual_now = dual_queue.pop_front();
+    end
+    r_apb_valid <= dual_now.apb_valid;
+    r_apb_write <= dual_now.apb.write;
+    r_apb_addr  <= dual_now.apb.addr;
+    r_apb_wdata <= dual_now.apb.wdata;
+    r_tap_valid <= dual_now.tap_valid;
+    r_tap_write <= dual_now.tap.write;
+    r_tap_addr  <= dual_now.tap.addr;
+    r_tap_wdata <= dual_now.tap.wdata;
+    r_status    <= env_status(dual_world.env);
+    r_log       <= env_log(dual_world.env);
+    r_store     <= env_store(dual_world.env);
+
+    model_clear_cmd(dual_model);
+    dual_check_rsp   = dual_running;
+    dual_check_state = dual_running;
+    if (dual_running) begin
+      if (dual_now.apb_valid) begin
+        model_access(dual_model, 1'b0, dual_now.apb.write, dual_now.apb.addr, dual_now.apb.wdata,
+                     1'b1, dual_world.env, error, rdata);
+        dual_exp_apb_error = error;
+        dual_exp_apb_rdata = rdata;
+      end
+      if (dual_now.tap_valid) begin
+        if (dual_now.apb_valid) begin
+          count_same_cycle++;
+          if (dual_now.apb.write && dual_now.tap.write && dual_now.apb.addr[11:2] == 10'h002 &&
+              dual_now.tap.addr[11:2] == 10'h002 && dual_now.apb.wdata == 1 &&
+              dual_now.tap.wdata == 1 && !error) begin
+            count_same_start++;
+          end
+        end
+        if (dual_now.tap.write && dual_now.tap.addr[11:2] >= 10'h004 &&
+            dual_now.tap.addr[11:2] <= 10'h00B && dual_model.owner == OwnerNone) begin
+          count_take_reset++;
+        end
+        model_access(dual_model, 1'b1, dual_now.tap.write, dual_now.tap.addr, dual_now.tap.wdata,
+                     1'b1, dual_world.env, error, rdata);
+        dual_exp_tap_error = error;
+        dual_exp_tap_rdata = rdata;
+      end
+      model_end_cycle(dual_model, dual_world.env);
+    end
+    dual_exp_model = dual_model;
+  end
+
+  //--------------------------------------------------------------------------
+  // Stimulus
+  //--------------------------------------------------------------------------
+  localparam logic [11:0] AddrCtrl = 12'h008;
+
+  function automatic transfer_t make(input bit write, input logic [11:0] addr,
+                                     input logic [31:0] wdata);
+    transfer_t t;
+    t.write = write;
+    t.addr  = addr;
+    t.wdata = wdata;
+    t.strb  = 4'hF;
+    t.prot  = 3'b001;
+    t.gap   = 0;
+    return t;
+  endfunction
+
+  // A random access, weighted towards the interesting cases
+  function automatic transfer_t random_transfer();
+    transfer_t          t;
+    int unsigned        pick;
+    logic        [11:0] config_addr;
+    config_addr = 12'h010 + 12'(4 * $urandom_range(0, 7));
+    pick        = $urandom_range(0, 99);
+    if (pick < 30) begin
+      t = make(1'b0, 12'(4 * $urandom_range(0, 30)) | 12'($urandom_range(0, 3)), 32'h0);
+    end else if (pick < 55) begin
+      t = make(1'b1, config_addr, $urandom());
+      if ($urandom_range(0, 1) == 1) begin
+        // Mostly legal values
+        t.wdata[23:16] = 8'($urandom_range(1, 200));
+        t.wdata[7:5]   = 3'($urandom_range(0, 6));
+        t.wdata[31:16] = (config_addr == 12'h01C) ? 16'($urandom_range(1, 65535)) : t.wdata[31:16];
+        t.wdata[15:0]  = (config_addr >= 12'h020) ? 16'($urandom_range(1, 65535)) : t.wdata[15:0];
+      end
+    end else if (pick < 85) begin
+      t = make(1'b1, AddrCtrl, 32'h1 << $urandom_range(0, 3));
+    end else if (pick < 90) begin
+      t = make(1'b1, AddrCtrl, $urandom() & 32'h0000_000F);
+    end else if (pick < 95) begin
+      t = make(1'b1, 12'(4 * $urandom_range(0, 30)), $urandom());
+    end else begin
+      t      = make(1'b1, config_addr, $urandom());
+      t.strb = 4'($urandom());
+      t.prot = 3'($urandom());
+    end
+    t.gap = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 4) : 0;
+    return t;
+  endfunction
+
+  task automatic apb_wait_idle();
+    int unsigned waited;
+    waited = 0;
+    while ((apb_queue.size() != 0 || phase != PHASE_IDLE) && waited < 1_000_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic apb_reset(input int unsigned cycles, input bit in_access);
+    apb_reset_cycles    = cycles;
+    apb_reset_in_access = in_access;
+    apb_reset_req       = 1'b1;
+    while (apb_reset_req) begin
+      if (in_access && apb_queue.size() == 0) begin
+        apb_queue.push_back(random_transfer());
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic dual_wait_idle();
+    while (dual_queue.size() != 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic dual_t dual_pair(input bit apb_valid, input transfer_t apb,
+                                      input bit tap_valid, input transfer_t tap);
+    dual_t d;
+    d.apb_valid = apb_valid;
+    d.apb       = apb;
+    d.tap_valid = tap_valid;
+    d.tap       = tap;
+    return d;
+  endfunction
+
+  initial begin
+    transfer_t none;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_access seed %0d", seed);
+
+    none          = make(1'b0, 12'h000, 32'h0);
+    phase         = PHASE_IDLE;
+    gap_left      = 0;
+    in_reset      = 1'b1;
+    reset_left    = 3;
+    apb_reset_req = 1'b0;
+    exp_next      = '{default: '0};
+    exp_now       = '{default: '0};
+    current       = none;
+    dual_running  = 1'b0;
+    model_reset(apb_model);
+    world_reset(apb_world);
+    model_reset(dual_model);
+    world_reset(dual_world);
+
+    // Reset values and access types, with a read in the first cycle after reset
+    for (int unsigned a = 0; a < 32; a++) begin
+      apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
+    end
+    for (int unsigned a = 0; a < 32; a++) begin
+      if (a < 4 || a > 11) begin
+        apb_queue.push_back(make(1'b1, 12'(4 * a), 32'hFFFF_FFFF));
+      end
+    end
+    apb_wait_idle();
+
+    // Illegal values, bus conditions and CTRL with several bits
+    apb_queue.push_back(make(1'b1, 12'h014, 32'h0000_FF0F));
+    apb_queue.push_back(make(1'b1, 12'h014, 32'h00C9_FF0F));
+    apb_queue.push_back(make(1'b1, 12'h018, 32'h0000_00E0));
+    apb_queue.push_back(make(1'b1, 12'h01C, 32'h0000_0040));
+    for (int unsigned a = 8; a < 12; a++) begin
+      apb_queue.push_back(make(1'b1, 12'(4 * a), 32'hFFFF_0000));
+    end
+    begin
+      transfer_t t;
+      t      = make(1'b1, 12'h010, 32'h1);
+      t.strb = 4'b0111;
+      apb_queue.push_back(t);
+      t.strb = 4'hF;
+      t.prot = 3'b000;
+      apb_queue.push_back(t);
+    end
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h3));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h9));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h0));
+    for (int unsigned a = 0; a < 32; a++) begin
+      apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
+    end
+    apb_wait_idle();
+
+    // Ownership take with configuration reset, then a run and its lock
+    apb_queue.push_back(make(1'b1, 12'h014, 32'h0010_0203));
+    apb_queue.push_back(make(1'b1, 12'h018, 32'h0000_00C5));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b0, 12'h014, 32'h0));
+    apb_queue.push_back(make(1'b1, 12'h010, 32'h0000_0035));
+    apb_queue.push_back(make(1'b0, 12'h014, 32'h0));
+    apb_queue.push_back(make(1'b0, 12'h018, 32'h0));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
+    apb_queue.push_back(make(1'b1, 12'h014, 32'h0010_0203));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b0, 12'h00C, 32'h0));
+    apb_wait_idle();
+    repeat (60) @(posedge clk);
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h2));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h2));
+    apb_wait_idle();
+
+    // Access phase that meets reset, and transfers right after reset
+    for (int unsigned trial = 0; trial < 20; trial++) begin
+      for (int unsigned k = 0; k < 6; k++) begin
+        apb_queue.push_back(random_transfer());
+      end
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+      apb_reset($urandom_range(0, 3), 1'b1);
+      apb_wait_idle();
+      apb_reset($urandom_range(0, 3), 1'b0);
+      apb_queue.push_back(make(1'b0, 12'h014, 32'h0));
+      apb_queue.push_back(make(1'b1, 12'h014, 32'h0020_0101));
+      apb_wait_idle();
+    end
+
+    // Random traffic with resets in mid-traffic
+    for (int unsigned n = 0; n < RandomTransfers; n++) begin
+      apb_queue.push_back(random_transfer());
+      if (n % 2000 == 1999) begin
+        apb_reset($urandom_range(0, 3), 1'($urandom_range(0, 1)));
+      end
+    end
+    apb_wait_idle();
+
+    // Same-cycle requests on the register file
+    dual_running = 1'b0;
+    r_rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    r_rst_n <= 1'b1;
+    dual_running = 1'b1;
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b1, AddrCtrl, 32'h1), 1'b1, make(1'b1, AddrCtrl, 32'h1)));
+    dual_wait_idle();
+    repeat (80) @(posedge clk);
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h8), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h014, 32'h0001_0101)));
+    dual_queue.push_back(
+        dual_pair(1'b1, make(1'b1, 12'h014, 32'h0002_0202), 1'b1, make(1'b0, 12'h014, 32'h0)));
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b1, AddrCtrl, 32'h1), 1'b1, make(1'b1, AddrCtrl, 32'h4)));
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b1, make(1'b1, AddrCtrl, 32'h1)));
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b0, 12'h00C, 32'h0), 1'b1, make(1'b1, AddrCtrl, 32'h2)));
+    dual_wait_idle();
+    repeat (80) @(posedge clk);
+    for (int unsigned n = 0; n < RandomTransfers; n++) begin
+      dual_queue.push_back(
+          dual_pair(
+          1'($urandom_range(0, 1)), random_transfer(), 1'($urandom_range(0, 1)), random_transfer()
+          ));
+      if (n % 500 == 499) begin
+        dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h8), 1'b0, none));
+        dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+        dual_queue.push_back(dual_pair(
+                             1'b1, make(1'b1, AddrCtrl, 32'h1), 1'b1, make(1'b1, AddrCtrl, 32'h1)));
+      end
+    end
+    dual_wait_idle();
+
+    $display("refused %0d, config writes %0d, starts %0d, starts refused for the log %0d",
+             count_refused, count_accepted_write, count_start, count_start_refused_log);
+    $display("same cycle %0d, both START %0d, TAP takes with reset %0d, reset in access %0d",
+             count_same_cycle, count_same_start, count_take_reset, count_reset_meet);
+    if (count_start == 0 || count_start_refused_log == 0 || count_same_start == 0 ||
+        count_take_reset == 0 || count_reset_meet == 0 || count_accepted_write == 0) begin
+      report_error("a directed case never happened");
+    end
+    if (error_count != 0) begin
+      $display("FAIL: %0d errors", error_count);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+rtl/check/uvl_handshake_check.sv
+rtl/check/uvl_prpg_check.sv
+rtl/check/uvl_xmask_check.sv
+rtl/check/uvl_compact_check.sv
+rtl/check/uvl_misr_check.sv
+rtl/check/uvl_store_check.sv
+rtl/check/uvl_access_check.sv
+rtl/check/uvl_seq_check.sv
+rtl/check/uvl_occ_check.sv
+rtl/check/uvl_isol_check.sv
+rtl/check/uvl_guard_check.sv
+rtl/check/uvl_binds.sv

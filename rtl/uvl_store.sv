@@ -1,0 +1,417 @@
+// OTP reader for the interval records
+//
+// On a start we read and check the header, then read records first_index to
+// last_index in order, word by word through the read engine, into a two-stage
+// staging buffer. The oldest complete and checked stage is presented to the
+// sequencer until it is released, and a record is fetched only into a free
+// stage. Any uncorrectable word, bad header, bad record field or wrong record
+// index stops the fetch until the next start or stop.
+module uvl_store
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input seq_store_t seq_store_ctrl,
+
+    output logic                   otp_req,
+    output logic [ OTP_ADDR_W-1:0] otp_addr,
+    input  logic                   otp_rvalid,
+    input  logic [ OTP_DATA_W-1:0] otp_rdata,
+    input  logic [OTP_CHECK_W-1:0] otp_rcheck,
+    input  logic                   otp_rerror,
+
+    output store_seq_t   store_seq_record,
+    output store_guard_t store_guard_status,
+    output store_state_e store_guard_state
+);
+
+  localparam int unsigned NumStages = 2;
+  localparam int unsigned WordW = 4;
+  localparam int unsigned RecordWordLast = OTP_RECORD_WORDS - 1;
+  localparam int unsigned CountW = 16;
+
+  // Header fields
+  localparam int unsigned HeaderMagicLsb = 32;
+  localparam int unsigned HeaderVersionLsb = 24;
+  localparam int unsigned HeaderCountLsb = 16;
+  localparam int unsigned HeaderCountW = 5;
+
+  // Record word 0 fields
+  localparam int unsigned ControlIndexLsb = 0;
+  localparam int unsigned ControlPulsesALsb = 8;
+  localparam int unsigned ControlPulsesBLsb = 10;
+  localparam int unsigned ControlBFirstBit = 12;
+  localparam int unsigned ControlStaggerLsb = 13;
+  localparam int unsigned ControlLowToggleLsb = 16;
+  localparam int unsigned ControlOverrideCountLsb = 24;
+  localparam int unsigned ControlOverrideAddrLsb = 32;
+  localparam int unsigned ControlDiagAddrLsb = 48;
+  localparam logic [2:0] StaggerRefused = 3'd7;
+
+  // Read tag
+  typedef struct packed {
+    logic                  header;
+    logic                  stage;
+    logic [INTERVAL_W-1:0] index;
+    logic [WordW-1:0]      word;
+  } read_tag_t;
+
+  localparam int unsigned TagW = $bits(read_tag_t);
+
+  // Commands
+  logic cmd_start;
+  logic cmd_stop;
+  logic cmd_restart;
+  logic cmd_release;
+
+  assign cmd_stop    = seq_store_ctrl.stop;
+  assign cmd_start   = seq_store_ctrl.start && !cmd_stop;
+  assign cmd_restart = seq_store_ctrl.restart && !cmd_stop && !cmd_start;
+  assign cmd_release = seq_store_ctrl.release_stage;
+
+  // State
+  store_state_e                  state_q;
+  store_state_e                  state_d;
+  logic                          header_requested_q;
+  logic         [INTERVAL_W-1:0] last_index_q;
+  logic         [INTERVAL_W-1:0] fetch_index_q;
+  logic         [     WordW-1:0] fetch_word_q;
+  logic                          fetch_stage_q;
+  logic                          head_stage_q;
+  logic         [ NumStages-1:0] stage_busy_q;
+  logic         [ NumStages-1:0] stage_valid_q;
+  record_t      [ NumStages-1:0] stage_record_q;
+
+  logic                          state_idle;
+  logic                          state_header;
+  logic                          state_fetch;
+  logic                          state_full;
+  logic                          state_wait;
+  logic                          state_error;
+
+  assign state_idle   = state_q[$clog2(STORE_IDLE)];
+  assign state_header = state_q[$clog2(STORE_HEADER)];
+  assign state_fetch  = state_q[$clog2(STORE_FETCH)];
+  assign state_full   = state_q[$clog2(STORE_FULL)];
+  assign state_wait   = state_q[$clog2(STORE_WAIT)];
+  assign state_error  = state_q[$clog2(STORE_ERROR)];
+
+  // Read engine
+  logic                       read_req_valid;
+  logic      [OTP_ADDR_W-1:0] read_req_addr;
+  read_tag_t                  read_req_tag;
+  logic                       read_req_ready;
+  logic                       read_flush;
+  logic                       read_rsp_valid;
+  logic      [OTP_DATA_W-1:0] read_rsp_data;
+  read_tag_t                  read_rsp_tag;
+  logic                       read_rsp_corrected;
+  logic                       read_rsp_uncorrectable;
+  logic                       read_otp_wait;
+
+  uvl_store_read #(
+      .TAG_W(TagW)
+  ) u_read (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .client_req_valid        (read_req_valid),
+      .client_req_addr         (read_req_addr),
+      .client_req_tag          (read_req_tag),
+      .client_req_ready        (read_req_ready),
+      .client_flush            (read_flush),
+      .client_rsp_valid        (read_rsp_valid),
+      .client_rsp_data         (read_rsp_data),
+      .client_rsp_tag          (read_rsp_tag),
+      .client_rsp_corrected    (read_rsp_corrected),
+      .client_rsp_uncorrectable(read_rsp_uncorrectable),
+      .otp_req                 (otp_req),
+      .otp_addr                (otp_addr),
+      .otp_rvalid              (otp_rvalid),
+      .otp_rdata               (otp_rdata),
+      .otp_rcheck              (otp_rcheck),
+      .otp_rerror              (otp_rerror),
+      .otp_wait                (read_otp_wait)
+  );
+
+  // Response checks
+  logic                    rsp_header;
+  logic                    rsp_record;
+  logic                    rsp_control;
+  logic [HeaderCountW-1:0] rsp_header_count;
+  logic                    rsp_header_good;
+  logic                    rsp_uncorrectable;
+  logic                    rsp_bad_header;
+  logic                    rsp_bad_field;
+  logic                    rsp_index_error;
+  logic                    rsp_error;
+  logic                    rsp_record_done;
+
+  assign rsp_header = read_rsp_valid && !read_rsp_uncorrectable && read_rsp_tag.header;
+  assign rsp_record = read_rsp_valid && !read_rsp_uncorrectable && !read_rsp_tag.header;
+  assign rsp_control = rsp_record && (read_rsp_tag.word == WordW'(REC_WORD_CONTROL));
+  assign rsp_header_count = read_rsp_data[HeaderCountLsb+:HeaderCountW];
+
+  assign rsp_header_good =
+      (read_rsp_data[HeaderMagicLsb+:32] == OTP_MAGIC) &&
+      (read_rsp_data[HeaderVersionLsb+:8] == OTP_VERSION) &&
+      (rsp_header_count > HeaderCountW'(last_index_q));
+
+  assign rsp_uncorrectable = read_rsp_valid && read_rsp_uncorrectable;
+  assign rsp_bad_header = rsp_header && !rsp_header_good;
+  assign rsp_bad_field = rsp_control && (read_rsp_data[ControlStaggerLsb+:3] == StaggerRefused);
+  assign rsp_index_error = rsp_control &&
+      (read_rsp_data[ControlIndexLsb+:INTERVAL_W] != read_rsp_tag.index);
+  assign rsp_error = rsp_uncorrectable || rsp_bad_header || rsp_bad_field || rsp_index_error;
+  assign rsp_record_done = rsp_record && !rsp_error &&
+      (read_rsp_tag.word == WordW'(RecordWordLast));
+
+  // Request side
+  logic fetch_stage_free;
+  logic fetch_last_word;
+  logic fetch_issue;
+  logic header_issue;
+
+  assign fetch_stage_free = (fetch_word_q != '0) || !stage_busy_q[fetch_stage_q];
+  assign fetch_last_word  = fetch_word_q == WordW'(RecordWordLast);
+  assign header_issue     = state_header && !header_requested_q && read_req_ready && !read_flush;
+  assign fetch_issue      = state_fetch && fetch_stage_free && read_req_ready && !read_flush;
+
+  always_comb begin
+    read_req_valid      = 1'b0;
+    read_req_addr       = OTP_HEADER_ADDR;
+    read_req_tag        = '0;
+    read_req_tag.header = 1'b1;
+    if (state_header) begin
+      read_req_valid = !header_requested_q && !read_flush;
+    end else if (state_fetch) begin
+      read_req_valid      = fetch_stage_free && !read_flush;
+      read_req_addr       = OTP_RECORD_BASE + OTP_ADDR_W'({fetch_index_q, fetch_word_q});
+      read_req_tag.header = 1'b0;
+      read_req_tag.stage  = fetch_stage_q;
+      read_req_tag.index  = fetch_index_q;
+      read_req_tag.word   = fetch_word_q;
+    end
+  end
+
+  // Every command and every error drops the reads in flight
+  assign read_flush = cmd_stop || cmd_start || (cmd_restart && !state_idle &&
+      !state_error) || rsp_error;
+
+  // State machine
+  always_comb begin
+    state_d = state_q;
+    case (1'b1)
+      state_idle:  ;
+      state_header: begin
+        if (rsp_header && rsp_header_good) begin
+          state_d = (fetch_index_q > last_index_q) ? STORE_WAIT : STORE_FETCH;
+        end
+      end
+      state_fetch: begin
+        if (fetch_issue && fetch_last_word && (fetch_index_q == last_index_q)) begin
+          state_d = STORE_WAIT;
+        end else if (!fetch_stage_free) begin
+          state_d = STORE_FULL;
+        end
+      end
+      state_full: begin
+        if (!stage_busy_q[fetch_stage_q]) begin
+          state_d = STORE_FETCH;
+        end
+      end
+      state_wait:  ;
+      state_error: ;
+      default:     state_d = STORE_ERROR;
+    endcase
+
+    // An error found in the same cycle as a restart still stops the fetch
+    if (cmd_restart) begin
+      if (state_fetch || state_full || state_wait) begin
+        state_d = STORE_FETCH;
+      end else if (state_header) begin
+        state_d = STORE_HEADER;
+      end
+    end
+    if (rsp_error) begin
+      state_d = STORE_ERROR;
+    end
+    if (cmd_start) begin
+      state_d = STORE_HEADER;
+    end
+    if (cmd_stop) begin
+      state_d = STORE_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STORE_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Header request and run bounds
+  logic restart_taken;
+  logic drop_stages;
+
+  assign restart_taken = cmd_restart && (state_header || state_fetch || state_full || state_wait);
+  assign drop_stages   = cmd_stop || cmd_start || restart_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_requested_q <= 1'b0;
+      last_index_q       <= '0;
+    end else begin
+      if (cmd_start || cmd_stop || (restart_taken && state_header)) begin
+        header_requested_q <= 1'b0;
+      end else if (header_issue) begin
+        header_requested_q <= 1'b1;
+      end
+
+      if (cmd_start) begin
+        last_index_q <= seq_store_ctrl.last_index;
+      end
+    end
+  end
+
+  // Fetch position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_index_q <= '0;
+      fetch_word_q  <= '0;
+      fetch_stage_q <= 1'b0;
+    end else begin
+      if (cmd_start || restart_taken) begin
+        fetch_index_q <= seq_store_ctrl.first_index;
+        fetch_word_q  <= '0;
+        fetch_stage_q <= 1'b0;
+      end else if (fetch_issue) begin
+        if (fetch_last_word) begin
+          fetch_index_q <= fetch_index_q + 1'b1;
+          fetch_word_q  <= '0;
+          fetch_stage_q <= !fetch_stage_q;
+        end else begin
+          fetch_word_q <= fetch_word_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stage occupancy
+  logic head_release;
+
+  assign head_release = cmd_release && stage_valid_q[head_stage_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_busy_q  <= '0;
+      stage_valid_q <= '0;
+      head_stage_q  <= 1'b0;
+    end else if (drop_stages) begin
+      stage_busy_q  <= '0;
+      stage_valid_q <= '0;
+      head_stage_q  <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < NumStages; s++) begin
+        if (head_release && (head_stage_q == s[0])) begin
+          stage_busy_q[s]  <= 1'b0;
+          stage_valid_q[s] <= 1'b0;
+        end else begin
+          if (fetch_issue && (fetch_word_q == '0) && (fetch_stage_q == s[0])) begin
+            stage_busy_q[s] <= 1'b1;
+          end
+          if (rsp_record_done && (read_rsp_tag.stage == s[0])) begin
+            stage_valid_q[s] <= 1'b1;
+          end
+        end
+      end
+      if (head_release) begin
+        head_stage_q <= !head_stage_q;
+      end
+    end
+  end
+
+  // Stage contents
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < NumStages; s++) begin
+      if (rsp_record && (read_rsp_tag.stage == s[0])) begin
+        if (read_rsp_tag.word == WordW'(REC_WORD_CONTROL)) begin
+          stage_record_q[s].index <= read_rsp_data[ControlIndexLsb+:INTERVAL_W];
+          stage_record_q[s].capture.pulses_a_m1 <= read_rsp_data[ControlPulsesALsb+:2];
+          stage_record_q[s].capture.pulses_b_m1 <= read_rsp_data[ControlPulsesBLsb+:2];
+          stage_record_q[s].capture.b_first <= read_rsp_data[ControlBFirstBit];
+          stage_record_q[s].capture.stagger <= read_rsp_data[ControlStaggerLsb+:3];
+          stage_record_q[s].low_toggle <= read_rsp_data[ControlLowToggleLsb+:3];
+          stage_record_q[s].override_count <= read_rsp_data[ControlOverrideCountLsb+:8];
+          stage_record_q[s].override_addr <= read_rsp_data[ControlOverrideAddrLsb+:OTP_ADDR_W];
+          stage_record_q[s].diag_addr <= read_rsp_data[ControlDiagAddrLsb+:OTP_ADDR_W];
+        end
+        if (read_rsp_tag.word == WordW'(REC_WORD_SEED)) begin
+          stage_record_q[s].seed <= read_rsp_data;
+        end
+        if (read_rsp_tag.word == WordW'(REC_WORD_SIGNATURE)) begin
+          stage_record_q[s].signature <= read_rsp_data;
+        end
+        for (int unsigned n = 0; n < NUM_CHAIN_GROUPS; n++) begin
+          if (read_rsp_tag.word == WordW'(REC_WORD_MASK + n)) begin
+            stage_record_q[s].mask[n*CHAIN_GROUP_W+:CHAIN_GROUP_W] <= read_rsp_data;
+          end
+        end
+      end
+    end
+  end
+
+  assign store_seq_record.head_valid = stage_valid_q[head_stage_q];
+  assign store_seq_record.head       = stage_record_q[head_stage_q];
+
+  // Error and status flags
+  logic              rsp_dropped;
+  logic              header_ok_q;
+  logic              bad_header_q;
+  logic              uncorrectable_q;
+  logic              corrected_q;
+  logic              index_error_q;
+  logic [CountW-1:0] corrected_count_q;
+
+  assign rsp_dropped = cmd_start || cmd_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_ok_q       <= 1'b0;
+      bad_header_q      <= 1'b0;
+      uncorrectable_q   <= 1'b0;
+      corrected_q       <= 1'b0;
+      index_error_q     <= 1'b0;
+      corrected_count_q <= '0;
+    end else begin
+      if (cmd_start) begin
+        header_ok_q <= 1'b0;
+      end else if (rsp_header && rsp_header_good) begin
+        header_ok_q <= 1'b1;
+      end
+
+      // A word that meets a start or stop belongs to the dropped run
+      bad_header_q    <= (rsp_bad_header || rsp_bad_field) && !rsp_dropped;
+      uncorrectable_q <= rsp_uncorrectable && !rsp_dropped;
+      index_error_q   <= rsp_index_error && !rsp_dropped;
+      corrected_q     <= read_rsp_valid && read_rsp_corrected;
+
+      if (read_rsp_valid && read_rsp_corrected && (corrected_count_q != '1)) begin
+        corrected_count_q <= corrected_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign store_guard_status.otp_wait        = read_otp_wait;
+  assign store_guard_status.header_ok       = header_ok_q;
+  assign store_guard_status.bad_header      = bad_header_q;
+  assign store_guard_status.uncorrectable   = uncorrectable_q;
+  assign store_guard_status.corrected       = corrected_q;
+  assign store_guard_status.index_error     = index_error_q;
+  assign store_guard_status.corrected_count = corrected_count_q;
+
+  assign store_guard_state                  = state_q;
+
+endmodule

@@ -1,0 +1,26 @@
+rtl/uvl_pkg.sv
+rtl/wrap/uvl_clock_gate.sv
+rtl/wrap/uvl_sync.sv
+rtl/wrap/uvl_reset_sync.sv
+rtl/wrap/uvl_handshake.sv
+rtl/uvl_access_regs.sv
+rtl/uvl_access.sv
+rtl/uvl_seq.sv
+rtl/uvl_prpg.sv
+rtl/uvl_xmask.sv
+rtl/uvl_compact.sv
+rtl/uvl_misr.sv
+rtl/uvl_store_secded.sv
+rtl/uvl_store_read.sv
+rtl/uvl_store.sv
+rtl/uvl_occ.sv
+rtl/uvl_isol.sv
+rtl/uvl_guard_timer.sv
+rtl/uvl_guard_watchdog.sv
+rtl/uvl_guard_compare.sv
+rtl/uvl_guard_count.sv
+rtl/uvl_guard_health.sv
+rtl/uvl_guard_log.sv
+rtl/uvl_guard_backstop.sv
+rtl/uvl_guard.sv
+rtl/uvl_top.sv
