@@ -298,11 +298,12 @@ package uvl_pkg;
     logic     stop;
   } seq_occ_t;
 
-  // uvl_occ -> uvl_seq
+  // uvl_occ -> uvl_seq, b_edge is high in every cycle that ends at a B edge
   typedef struct packed {
     logic capture_busy;
     logic capture_done;
     logic test_clocks;
+    logic b_edge;
   } occ_seq_t;
 
   // uvl_isol -> uvl_occ
@@ -405,16 +406,17 @@ package uvl_pkg;
   } status_t;
 
   // One-hot state encodings
-  typedef enum logic [8:0] {
-    SEQ_IDLE    = 9'b0_0000_0001,
-    SEQ_ENTRY   = 9'b0_0000_0010,
-    SEQ_RECORD  = 9'b0_0000_0100,
-    SEQ_WARMUP  = 9'b0_0000_1000,
-    SEQ_SHIFT   = 9'b0_0001_0000,
-    SEQ_CAPTURE = 9'b0_0010_0000,
-    SEQ_DRAIN   = 9'b0_0100_0000,
-    SEQ_EXIT    = 9'b0_1000_0000,
-    SEQ_CANCEL  = 9'b1_0000_0000
+  typedef enum logic [9:0] {
+    SEQ_IDLE    = 10'b00_0000_0001,
+    SEQ_ENTRY   = 10'b00_0000_0010,
+    SEQ_SETTLE  = 10'b00_0000_0100,
+    SEQ_RECORD  = 10'b00_0000_1000,
+    SEQ_SHIFT   = 10'b00_0001_0000,
+    SEQ_CAPTURE = 10'b00_0010_0000,
+    SEQ_DRAIN   = 10'b00_0100_0000,
+    SEQ_HALT    = 10'b00_1000_0000,
+    SEQ_EXIT    = 10'b01_0000_0000,
+    SEQ_CANCEL  = 10'b10_0000_0000
   } seq_state_e;
 
   typedef enum logic [5:0] {
@@ -426,21 +428,23 @@ package uvl_pkg;
     OCC_HALT       = 6'b10_0000
   } occ_state_e;
 
-  typedef enum logic [13:0] {
-    ISOL_IDLE        = 14'b00_0000_0000_0001,
-    ISOL_QUIESCE     = 14'b00_0000_0000_0010,
-    ISOL_CANCEL_WAIT = 14'b00_0000_0000_0100,
-    ISOL_CANCEL_RUN  = 14'b00_0000_0000_1000,
-    ISOL_CLAMP       = 14'b00_0000_0001_0000,
-    ISOL_TAKEOVER    = 14'b00_0000_0010_0000,
-    ISOL_ACTIVE      = 14'b00_0000_0100_0000,
-    ISOL_SE_OFF      = 14'b00_0000_1000_0000,
-    ISOL_HANDOFF     = 14'b00_0001_0000_0000,
-    ISOL_HANDBACK    = 14'b00_0010_0000_0000,
-    ISOL_RELEASE     = 14'b00_0100_0000_0000,
-    ISOL_UNCLAMP     = 14'b00_1000_0000_0000,
-    ISOL_WAKE        = 14'b01_0000_0000_0000,
-    ISOL_SAFE        = 14'b10_0000_0000_0000
+  typedef enum logic [15:0] {
+    ISOL_IDLE        = 16'b0000_0000_0000_0001,
+    ISOL_QUIESCE     = 16'b0000_0000_0000_0010,
+    ISOL_CANCEL_WAIT = 16'b0000_0000_0000_0100,
+    ISOL_CANCEL_RUN  = 16'b0000_0000_0000_1000,
+    ISOL_CLAMP       = 16'b0000_0000_0001_0000,
+    ISOL_TAKEOVER    = 16'b0000_0000_0010_0000,
+    ISOL_ACTIVE      = 16'b0000_0000_0100_0000,
+    ISOL_SE_OFF      = 16'b0000_0000_1000_0000,
+    ISOL_HANDOFF     = 16'b0000_0001_0000_0000,
+    ISOL_HANDBACK    = 16'b0000_0010_0000_0000,
+    ISOL_RELEASE     = 16'b0000_0100_0000_0000,
+    ISOL_UNCLAMP     = 16'b0000_1000_0000_0000,
+    ISOL_WAKE        = 16'b0001_0000_0000_0000,
+    ISOL_SAFE        = 16'b0010_0000_0000_0000,
+    ISOL_EXIT_DONE   = 16'b0100_0000_0000_0000,
+    ISOL_CANCEL_DONE = 16'b1000_0000_0000_0000
   } isol_state_e;
 
   typedef enum logic [5:0] {

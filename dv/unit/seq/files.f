@@ -1,0 +1,10 @@
+rtl/uvl_pkg.sv
+rtl/wrap/uvl_clock_gate.sv
+rtl/wrap/uvl_sync.sv
+rtl/wrap/uvl_reset_sync.sv
+rtl/uvl_seq.sv
+rtl/uvl_occ.sv
+rtl/check/uvl_seq_check.sv
+rtl/check/uvl_occ_check.sv
+dv/unit/seq/seq_env.sv
+dv/unit/seq/tb_seq.sv

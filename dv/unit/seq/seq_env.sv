@@ -1,0 +1,937 @@
+// Sequencer test environment for one partition scan-enable depth
+module seq_env
+  import uvl_pkg::*;
+#(
+    parameter int unsigned PART_STAGES = 1,
+    parameter bit          REAL_OCC    = 1'b0
+) (
+    input  logic clk,
+    input  logic clk_b,
+    input  int   seed,
+    output logic done,
+    output int   errors
+);
+
+  localparam int K = 1 + PART_STAGES;
+  localparam int HIST = 1024;
+  localparam int DRAIN_LIMIT = 60;
+
+  // DUT
+  logic        rst_n;
+  cfg_t        cfg;
+  cmd_t        cmd;
+  store_seq_t  store;
+  occ_seq_t    occ;
+  isol_seq_t   isol;
+  guard_seq_t  guard;
+  seq_store_t  to_store;
+  seq_prpg_t   to_prpg;
+  seq_unload_t to_unload;
+  seq_xmask_t  to_xmask;
+  seq_occ_t    to_occ;
+  seq_isol_t   to_isol;
+  seq_guard_t  to_guard;
+  seq_state_e  state;
+  status_t     status;
+
+  uvl_seq #(
+      .SCAN_EN_PART_STAGES(PART_STAGES)
+  ) u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .access_unit_cfg  (cfg),
+      .access_unit_cmd  (cmd),
+      .store_seq_record (store),
+      .occ_seq_status   (occ),
+      .isol_seq_status  (isol),
+      .guard_seq_ctrl   (guard),
+      .seq_store_ctrl   (to_store),
+      .seq_prpg_ctrl    (to_prpg),
+      .seq_unload_tag   (to_unload),
+      .seq_xmask_base   (to_xmask),
+      .seq_occ_ctrl     (to_occ),
+      .seq_isol_ctrl    (to_isol),
+      .seq_guard_events (to_guard),
+      .seq_guard_state  (state),
+      .seq_access_status(status)
+  );
+
+  // Reporting
+  int cyc;
+  initial errors = 0;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors < 20) begin
+      $display("K=%0d cycle %0d: ERROR %s", K, cyc, what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+  end
+
+  // Spec capture window, offsets in clk edges after the last shift edge
+  typedef struct packed {
+    int unsigned last;
+    int unsigned next;
+    logic [31:0] a_mask;
+    logic [31:0] b_mask;
+  } plan_t;
+
+  function automatic plan_t plan_capture(input cap_cfg_t c, input bit mfg);
+    plan_t p;
+    int t0, b_start, a_start;
+    p  = '0;
+    t0 = K + 1;
+    if (c.b_first) begin
+      if (t0 % 2 != 0) t0++;
+      b_start = t0;
+      a_start = t0 + int'(c.stagger);
+    end else begin
+      a_start = t0;
+      b_start = t0 + int'(c.stagger);
+      if (b_start % 2 != 0) b_start++;
+    end
+    for (int j = 0; j <= int'(c.pulses_a_m1); j++) p.a_mask[a_start+j] = 1'b1;
+    for (int j = 0; j <= int'(c.pulses_b_m1); j++) p.b_mask[b_start+2*j] = 1'b1;
+    for (int t = 0; t < 32; t++) if (p.a_mask[t] || p.b_mask[t]) p.last = t;
+    p.next = p.last + K + 1;
+    if (mfg) while (p.next % 4 != 0) p.next++;
+    else if (p.next % 2 != 0) p.next++;
+    return p;
+  endfunction
+
+  // Test settings
+  int run_i, run_p, run_l;
+  bit       run_mfg;
+  cap_cfg_t rec_cap [16];
+  cap_cfg_t mfg_cap [16];
+  int fetch_min, fetch_max;
+  int pause_rate;  // percent chance per 16 cycles to start a pause
+  int entry_delay;
+  bit entry_deny;
+  int retry_on_interval;  // -1 for none
+  bit retry_done;
+  int exit_at_cycle;  // -1 for none
+  bit qch_timeout_mode;
+
+  // Records
+  function automatic logic [RING_W-1:0] seed_of(input int i);
+    return {48'h5EED_0123_4567, 16'(i)};
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] mask_of(input int i);
+    logic [NUM_CHAINS-1:0] m;
+    for (int g = 0; g < 16; g++) m[g*32+:32] = 32'hC0DE_0000 | 32'(i * 16 + g);
+    return m;
+  endfunction
+
+  // Store model
+  int stage_q[$];
+  int next_fetch, last_fetch, fetch_wait;
+  bit store_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q.delete();
+      store_active <= 1'b0;
+      store        <= '0;
+    end else begin
+      if (to_store.start) begin
+        stage_q.delete();
+        store_active = 1'b1;
+        next_fetch   = int'(to_store.first_index);
+        last_fetch   = int'(to_store.last_index);
+        fetch_wait   = fetch_min + ($urandom % (fetch_max - fetch_min + 1));
+      end else if (to_store.restart) begin
+        stage_q.delete();
+        next_fetch = int'(to_store.first_index);
+        fetch_wait = fetch_min + ($urandom % (fetch_max - fetch_min + 1));
+      end else if (to_store.stop) begin
+        stage_q.delete();
+        store_active = 1'b0;
+      end else begin
+        if (to_store.release_stage) begin
+          if (stage_q.size() == 0) fail("release with no stage");
+          else void'(stage_q.pop_front());
+        end
+        if (store_active && stage_q.size() < 2 && next_fetch <= last_fetch) begin
+          if (fetch_wait > 0) fetch_wait--;
+          else begin
+            stage_q.push_back(next_fetch);
+            next_fetch++;
+            fetch_wait = fetch_min + ($urandom % (fetch_max - fetch_min + 1));
+          end
+        end
+      end
+      store.head_valid <= (stage_q.size() > 0);
+      if (stage_q.size() > 0) begin
+        store.head.index     <= 4'(stage_q[0]);
+        store.head.capture   <= rec_cap[stage_q[0]];
+        store.head.seed      <= seed_of(stage_q[0]);
+        store.head.signature <= {32'(stage_q[0]), 32'hFACE};
+        store.head.mask      <= mask_of(stage_q[0]);
+      end else begin
+        store.head <= '0;
+      end
+    end
+  end
+
+  // Isolation model with droop pauses
+  int entry_count, exit_count, pause_left;
+  isol_occ_t isol_to_occ;
+  occ_isol_t occ_to_isol;
+  bit        took_over;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      isol        <= '0;
+      isol_to_occ <= '0;
+      took_over   = 1'b0;
+      entry_count = 0;
+      exit_count  = 0;
+      pause_left  = 0;
+    end else begin
+      if (!to_isol.entry) begin
+        isol <= '0;
+        entry_count = 0;
+        exit_count  = 0;
+        took_over   = 1'b0;
+      end else begin
+        entry_count++;
+        if (entry_deny && entry_count == entry_delay) isol.cancelled <= 1'b1;
+        if (!entry_deny && entry_count == entry_delay && !to_isol.cancel && !to_isol.exit) begin
+          if (REAL_OCC) begin
+            isol_to_occ.takeover <= 1'b1;
+            took_over = 1'b1;
+          end else isol.entry_done <= 1'b1;
+        end
+        if (isol_to_occ.takeover && occ_to_isol.test_clocks) begin
+          isol_to_occ.takeover <= 1'b0;
+          if (!to_isol.cancel && !to_isol.exit) isol.entry_done <= 1'b1;
+        end
+        if ((to_isol.exit || to_isol.cancel) && took_over && !isol_to_occ.takeover) begin
+          isol_to_occ.handback <= !occ_to_isol.functional_clocks;
+        end
+        if ((to_isol.exit || to_isol.cancel) && !isol_to_occ.takeover
+            && (!took_over || occ_to_isol.functional_clocks)) begin
+          exit_count++;
+          if (exit_count == 5) begin
+            if (to_isol.exit) isol.exit_done <= 1'b1;
+            else isol.cancelled <= 1'b1;
+          end
+        end
+      end
+      if (to_isol.windows && pause_left == 0 && pause_rate > 0 && ($urandom % 1600) < pause_rate)
+        pause_left = 4 + ($urandom % 24);
+      if (pause_left > 0) pause_left--;
+      isol.pause <= to_isol.windows && (pause_left > 0);
+    end
+  end
+
+  // OCC model: busy from the capture strobe until the last pulse
+  int   busy_left;
+  logic occ_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_busy <= 1'b0;
+      busy_left = 0;
+    end else begin
+      if (to_occ.stop || !to_occ.run) busy_left = 0;
+      else if (to_occ.capture) begin
+        plan_t p;
+        p         = plan_capture(to_occ.capture_cfg, run_mfg);
+        busy_left = int'(p.last) - (K - 1);
+      end else if (busy_left > 0) busy_left--;
+      occ_busy <= (busy_left > 0);
+    end
+  end
+
+  // After edge n the cycle ends at edge n+1, a B edge when n+1 is even
+  occ_seq_t occ_real;
+
+  always_comb begin
+    if (REAL_OCC) begin
+      occ = occ_real;
+    end else begin
+      occ              = '0;
+      occ.capture_busy = occ_busy;
+      occ.test_clocks  = 1'b1;
+      occ.b_edge       = cyc[0];
+    end
+  end
+
+
+  // Guard model
+  int pending_retry_at;
+  int capture_exit_delay;
+  int capture_exit_at;
+  int retry_interval_value;
+  int stop_at;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard <= '0;
+    end else begin
+      guard.retry <= 1'b0;
+      guard.stop  <= 1'b0;
+      if (pending_retry_at >= 0 && cyc + 1 == pending_retry_at) begin
+        guard.retry          <= 1'b1;
+        guard.retry_interval <= 4'(retry_interval_value);
+      end
+      if (stop_at >= 0 && cyc + 1 == stop_at) guard.stop <= 1'b1;
+      // An abort placed inside a capture train, between its pulses
+      if (capture_exit_delay < 0) capture_exit_at = -1;
+      else if (to_occ.capture && capture_exit_at < 0)
+        capture_exit_at = cyc + 1 + capture_exit_delay;
+      guard.exit_run <= ((exit_at_cycle >= 0 && cyc + 1 >= exit_at_cycle)
+          || (capture_exit_at >= 0 && cyc + 1 >= capture_exit_at)) && status.run_active;
+      guard.qch_timeout <= qch_timeout_mode && exit_at_cycle >= 0 && cyc + 1 >= exit_at_cycle
+          && status.run_active;
+    end
+  end
+
+  // Manufacturing mode capture setting per interval
+  cfg_len_t cfg_len;
+
+  always_comb begin
+    cfg         = '0;
+    cfg.len     = cfg_len;
+    cfg.capture = mfg_cap[status.interval];
+  end
+
+  // Reference and monitor
+  bit hist_intent[HIST];
+  bit hist_pause [HIST];
+  bit hist_head  [HIST];
+  int ring_id, ring_index, chain_id, chain_index;
+
+  // Expected position: window ref_w of the current segment, shift ref_k
+  int ref_w, ref_k, seg_start;
+  bit ref_active, ref_done;
+  int prev_shift, reseed_edge;
+  bit after_capture, first_shift_of_run;
+  plan_t window_plan;
+  int    capture_seen_at;
+  int    expect_step     [$];
+  int exit_seen_at, stop_seen_at, retry_seen_at, retry_take;
+  int commits, releases, reseeds, flush_done_count, retry_starts, restarts;
+  int d_checked, d_max;
+  bit    commit_open;
+  int    capture_check_at;
+  int    capture_s;
+  plan_t capture_plan;
+  int    run_shifts;
+  int    record_waits;
+
+  function automatic cap_cfg_t cap_of_window(input int w);
+    return run_mfg ? mfg_cap[w/run_p] : rec_cap[w/run_p];
+  endfunction
+
+  function automatic bit justified(input int boundary, input bit load_window);
+    int b;
+    b = (boundary - 4) % HIST;
+    if (b < 0) return 1'b1;
+    return hist_pause[b] || (load_window && !hist_head[b]) || retry_seen_at >= 0
+        || stop_seen_at >= 0;
+  endfunction
+
+  function automatic void apply_retry();
+    seg_start        = retry_take * run_p;
+    ref_w            = seg_start;
+    ref_k            = 0;
+    ref_done         = 1'b0;
+    retry_seen_at    = -1;
+    after_capture    = 1'b0;
+    prev_shift       = -100;
+    flush_done_count = 0;
+  endfunction
+
+  task automatic reset_reference();
+    ref_w              = 0;
+    ref_k              = 0;
+    seg_start          = 0;
+    ref_active         = 1'b1;
+    ref_done           = 1'b0;
+    prev_shift         = -100;
+    after_capture      = 1'b0;
+    first_shift_of_run = 1'b1;
+    expect_step.delete();
+    exit_seen_at     = -1;
+    stop_seen_at     = -1;
+    retry_seen_at    = -1;
+    retry_take       = -1;
+    commits          = 0;
+    releases         = 0;
+    reseeds          = 0;
+    flush_done_count = 0;
+    retry_starts     = 0;
+    restarts         = 0;
+    commit_open      = 1'b0;
+    capture_check_at = -1;
+    capture_seen_at  = -1;
+    run_shifts       = 0;
+    reseed_edge      = -100;
+  endtask
+
+  always @(posedge clk) begin
+    int e_now;
+    e_now = cyc + 1;
+    if (rst_n) begin
+      hist_intent[e_now%HIST] = to_isol.scan_en;
+      hist_pause[e_now%HIST]  = isol.pause;
+      hist_head[e_now%HIST]   = store.head_valid;
+
+      // Guard requests as seen by the sequencer
+      if (guard.exit_run && exit_seen_at < 0 && ref_active && status.run_active)
+        exit_seen_at = e_now;
+      if (guard.stop && stop_seen_at < 0) stop_seen_at = e_now;
+      if (guard.retry) begin
+        retry_seen_at = e_now;
+        retry_take    = int'(guard.retry_interval);
+      end
+
+      // The exit follows an exit request within four cycles
+      if (exit_seen_at >= 0 && e_now == exit_seen_at + 4 && to_isol.entry && !to_isol.exit
+          && !to_isol.cancel && !isol.exit_done && !isol.cancelled)
+        fail("exit later than four cycles after exit_run");
+      if (to_guard.record_wait) begin
+        record_waits++;
+        if (to_occ.shift || to_prpg.reseed) fail("slot strobes while waiting for a record");
+      end
+
+      // Strobes never meet
+      if (int'(to_prpg.reseed) + int'(to_prpg.step) + int'(to_prpg.clear) > 1)
+        fail("prpg strobes together");
+      if (to_unload.sample != to_occ.shift) fail("sample and shift strobes differ");
+      if (to_isol.exit && to_isol.cancel) fail("exit and cancel together");
+
+      // Ring model
+      if (to_prpg.reseed) begin
+        if (retry_seen_at >= 0 && e_now > retry_seen_at + 1) apply_retry();
+        ring_id     = int'(to_prpg.seed[15:0]);
+        ring_index  = 0;
+        reseed_edge = e_now;
+        reseeds++;
+        if (!store.head_valid) fail("reseed without a record");
+        if (to_guard.load_commit !== 1'b1) fail("reseed without load_commit");
+        if (ref_k != 0 || (ref_w % run_p) != 0 || ref_w >= run_i * run_p)
+          fail($sformatf("reseed outside an interval start w=%0d k=%0d", ref_w, ref_k));
+        else if (int'(store.head.index) != ref_w / run_p)
+          fail($sformatf("reseed with record %0d for window %0d", store.head.index, ref_w));
+        if (commit_open) fail("reseed before the previous shadow load");
+        commit_open = 1'b1;
+      end
+      if (to_prpg.step) begin
+        chain_id    = ring_id;
+        chain_index = ring_index;
+        ring_index++;
+        if (expect_step.size() > 0 && expect_step[0] == e_now) void'(expect_step.pop_front());
+        else
+        if (e_now == reseed_edge + 1) begin
+        end else if (exit_seen_at < 0 && stop_seen_at < 0) fail("unexpected ring step");
+        if (e_now == prev_shift || e_now == prev_shift + 1 || e_now == prev_shift - 1)
+          fail("ring step next to a shift edge");
+      end
+      if (expect_step.size() > 0 && expect_step[0] < e_now) begin
+        if (exit_seen_at < 0 && stop_seen_at < 0) fail("missing ring step");
+        void'(expect_step.pop_front());
+      end
+
+      // Shadow loads
+      if (to_xmask.commit) begin
+        commits++;
+        if (!commit_open) fail("shadow load without a reseed");
+        if (to_guard.pending_load !== 1'b1) fail("commit without pending_load");
+        if (ref_k != 0) fail("shadow load inside a window");
+        if (to_xmask.mask != mask_of(int'(store.head.index))) fail("shadow mask is not the head's");
+      end
+      if (to_store.release_stage) begin
+        releases++;
+        if (releases != commits || !commit_open) fail("release_stage out of order");
+        commit_open = 1'b0;
+      end
+      if (to_store.restart) begin
+        restarts++;
+        commit_open = 1'b0;
+        if (retry_seen_at < 0) fail("store restart without a retry");
+        else if (int'(to_store.first_index) != retry_take) fail("restart index wrong");
+      end
+      if (to_guard.retry_start) retry_starts++;
+      if (to_guard.flush_done) begin
+        flush_done_count++;
+        if (!(ref_done && ref_k == 0)) fail("flush_done before the flush window ended");
+      end
+
+      // Capture strobe sits K-1 edges after the last shift edge
+      if (to_occ.capture) begin
+        capture_seen_at = e_now;
+        if (e_now != prev_shift + K - 1)
+          fail($sformatf("capture strobe at s+%0d", e_now - prev_shift));
+        if (to_occ.capture_cfg != cap_of_window(ref_w - 1)) fail("capture setting wrong");
+      end
+
+      // Capture window scan enable, checked once it is over
+      if (capture_check_at == e_now) begin
+        capture_check_at = -1;
+        if (exit_seen_at < 0 && stop_seen_at < 0) begin
+          for (int t = 1; t <= int'(capture_plan.last); t++)
+          if (hist_intent[(capture_s+t)%HIST] != 1'b0) fail("scan_en high inside the capture");
+          if (hist_intent[(capture_s+int'(capture_plan.last)+1)%HIST] != 1'b1)
+            fail("scan_en did not rise at the last pulse");
+          if (hist_intent[capture_s%HIST] != 1'b1) fail("scan_en not high at the last shift");
+          for (int t = 0; t < 32; t++)
+          if ((capture_plan.a_mask[t] || capture_plan.b_mask[t])
+                && hist_intent[(capture_s+t-K)%HIST] != 1'b0)
+            fail("capture pulse sees scan_en high");
+          if (capture_seen_at != capture_s + K - 1) fail("no capture strobe");
+        end
+      end
+
+      // Shift strobe: the shift edge is the next edge
+      if (to_occ.shift) begin
+        int e;
+        e = e_now + 1;
+        run_shifts++;
+        if (e % 2 != 0) fail("shift edge is not a B edge");
+        if (exit_seen_at >= 0 && e_now > exit_seen_at) fail("shift after exit_run");
+        if (stop_seen_at >= 0 && e_now > stop_seen_at + 3) fail("shift after stop");
+        if (hist_intent[(e-K)%HIST] != 1'b1) fail("shift sees scan_en low");
+        if (first_shift_of_run && hist_intent[(e-K-1)%HIST] != 1'b1)
+          fail("first shift without a settling edge");
+        if (hist_pause[(e-4)%HIST]) fail("shift decided during a pause");
+
+        // A retry replays from a reseed, which must come first
+        if (retry_seen_at >= 0 && e_now > retry_seen_at + 3) begin
+          fail("shift after a retry without a reseed");
+          apply_retry();
+        end
+
+        if (ref_done) fail("shift after the flush window");
+        else begin
+          win_tag_t exp_tag;
+          int       uw;
+          uw = ref_w - 1;
+          exp_tag.unload_valid = (ref_w != seg_start);
+          exp_tag.interval = (ref_w != seg_start) ? 4'(uw / run_p) : to_unload.tag.interval;
+          exp_tag.pattern = (ref_w != seg_start) ? 8'(uw % run_p) : to_unload.tag.pattern;
+          exp_tag.pattern_first = (ref_w != seg_start) ? (uw % run_p == 0)
+              : to_unload.tag.pattern_first;
+          exp_tag.pattern_last = (ref_w != seg_start) ? (uw % run_p == run_p - 1)
+              : to_unload.tag.pattern_last;
+          exp_tag.slot_first = (ref_k == 0);
+          exp_tag.slot_last = (ref_k == run_l - 1);
+          if (to_unload.tag != exp_tag)
+            fail($sformatf("tag %p, expected %p (w=%0d k=%0d)", to_unload.tag, exp_tag, ref_w, ref_k
+                 ));
+
+          // Data schedule: pattern n of interval i shifts ring states n*L+k
+          if (ref_w < run_i * run_p) begin
+            if (chain_id != ref_w / run_p || chain_index != (ref_w % run_p) * run_l + ref_k)
+              fail($sformatf(
+                   "chain data %0d/%0d, expected %0d/%0d",
+                   chain_id,
+                   chain_index,
+                   ref_w / run_p,
+                   (ref_w % run_p) * run_l + ref_k
+                   ));
+          end
+
+          // Slot grid
+          if (ref_k == 0 && ref_w % run_p == 0 && ref_w < run_i * run_p) begin
+            if (reseed_edge != e - 3) fail("reseed not three edges before the window");
+            if (!hist_head[(e-4)%HIST]) fail("window started without a record");
+          end
+          if (ref_k > 0) begin
+            if ((e - prev_shift) % 4 != 0 || e - prev_shift < 4) fail("shift off the slot grid");
+            for (int b = prev_shift + 4; b < e; b += 4)
+            if (!justified(b, 1'b0)) fail("slot skipped without a pause");
+          end else if (after_capture) begin
+            int d;
+            d = e - prev_shift;
+            if (d < int'(window_plan.next) || (d - int'(window_plan.next)) % 4 != 0)
+              fail($sformatf("capture window d=%0d, spec %0d", d, window_plan.next));
+            for (int b = prev_shift + int'(window_plan.next); b < e; b += 4)
+            if (!justified(b, (ref_w % run_p) == 0 && ref_w < run_i * run_p))
+              fail("first shift delayed without a reason");
+            if (d == int'(window_plan.next)) begin
+              d_checked++;
+              if (d > d_max) d_max = d;
+            end
+            if (window_plan.next > 20) fail("spec d above 20");
+            if (run_mfg && d % 4 != 0) fail("manufacturing d not a multiple of 4");
+          end
+
+          expect_step.push_back(e + 2);
+          prev_shift         = e;
+          first_shift_of_run = 1'b0;
+          after_capture      = 1'b0;
+          ref_k++;
+          if (ref_k == run_l) begin
+            ref_k = 0;
+            if (ref_w == run_i * run_p) ref_done = 1'b1;
+            else begin
+              after_capture    = 1'b1;
+              window_plan      = plan_capture(cap_of_window(ref_w), run_mfg);
+              capture_plan     = window_plan;
+              capture_s        = e;
+              capture_check_at = e + int'(window_plan.last) + 3;
+              ref_w++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Reset values
+  task automatic check_reset_values();
+    if (to_isol.entry || to_isol.scan_en || to_isol.exit || to_isol.cancel || to_occ.shift
+        || to_occ.capture || to_prpg.step || to_prpg.reseed || to_unload.sample
+        || to_store.start || status.run_active || state != SEQ_IDLE)
+      fail("outputs not at reset values");
+  endtask
+
+  // One run from start to idle
+  task automatic start_run();
+    cmd       <= '0;
+    cmd.start <= 1'b1;
+    @(posedge clk);
+    cmd.start <= 1'b0;
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int n;
+    n = 0;
+    @(posedge clk);
+    while (status.run_active && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (status.run_active) fail("run did not end");
+  endtask
+
+  task automatic set_run(input int i_count, input int p_count, input int l_len, input bit mfg);
+    run_i   = i_count;
+    run_p   = p_count;
+    run_l   = l_len;
+    run_mfg = mfg;
+    cfg_len.interval_last <= 4'(i_count - 1);
+    cfg_len.pattern_last  <= 8'(p_count - 1);
+    cfg_len.shift_len     <= 8'(l_len);
+    cfg_len.mode          <= mfg ? MODE_MFG : MODE_BIST;
+  endtask
+
+  task automatic clear_scenario();
+    retry_on_interval  = -1;
+    pending_retry_at   = -1;
+    stop_at            = -1;
+    exit_at_cycle      = -1;
+    qch_timeout_mode   = 1'b0;
+    entry_deny         = 1'b0;
+    entry_delay        = 3 + ($urandom % 6);
+    retry_done         = 1'b0;
+    capture_exit_delay = -1;
+  endtask
+
+  task automatic normal_run(input int i_count, input int p_count, input int l_len, input bit mfg,
+                            input string name);
+    int limit;
+    set_run(i_count, p_count, l_len, mfg);
+    @(posedge clk);
+    reset_reference();
+    start_run();
+    limit = (i_count * p_count + 2) * (l_len * 4 + 24) * 12 + 2000;
+    wait_idle(limit);
+    if (!ref_done) fail({name, ": flush window not reached"});
+    if (flush_done_count != 1) fail({name, ": flush_done count"});
+    if (commits != reseeds || releases != reseeds) fail({name, ": shadow loads do not match"});
+    check_reset_values_idle();
+  endtask
+
+  task automatic check_reset_values_idle();
+    if (to_isol.entry || to_isol.scan_en || state != SEQ_IDLE) fail("not idle after the run");
+  endtask
+
+  // Retry on the compare of one interval: the guard answers a few cycles after
+  // the sample that carries the interval's last slot
+  always @(posedge clk) begin
+    if (rst_n && retry_on_interval >= 0 && !retry_done && to_unload.sample
+        && to_unload.tag.unload_valid && to_unload.tag.pattern_last && to_unload.tag.slot_last
+        && int'(to_unload.tag.interval) == retry_on_interval) begin
+      retry_done           <= 1'b1;
+      pending_retry_at     <= cyc + 4 + ($urandom % 8);
+      retry_interval_value <= retry_on_interval;
+    end
+  end
+
+  // The real clock controller, checked pulse by pulse against the strobes
+  if (REAL_OCC) begin : g_real_occ
+    logic        part_clk_a;
+    logic        part_clk_b;
+    occ_guard_t  occ_events;
+    occ_state_e  occ_state;
+    guard_isol_t force_none;
+    bit          expect_a   [int];
+    bit          expect_b   [int];
+
+    assign force_none = '0;
+
+    uvl_occ u_occ (
+        .clk             (clk),
+        .clk_b           (clk_b),
+        .rst_n           (rst_n),
+        .rst_b_n         (1'b1),
+        .seq_occ_ctrl    (to_occ),
+        .isol_occ_ctrl   (isol_to_occ),
+        .guard_isol_force(force_none),
+        .part_clk_a      (part_clk_a),
+        .part_clk_b      (part_clk_b),
+        .occ_seq_status  (occ_real),
+        .occ_isol_status (occ_to_isol),
+        .occ_guard_events(occ_events),
+        .occ_guard_state (occ_state)
+    );
+
+    always @(posedge clk) begin
+      int e_now;
+      e_now = cyc + 1;
+      if (!rst_n || !status.run_active) begin
+        expect_a.delete();
+        expect_b.delete();
+      end else begin
+        if (to_occ.shift) begin
+          expect_a[e_now+1] = 1'b1;
+          expect_b[e_now+1] = 1'b1;
+        end
+        if (to_occ.capture) begin
+          plan_t p;
+          p = plan_capture(to_occ.capture_cfg, run_mfg);
+          for (int t = 0; t < 32; t++) begin
+            if (p.a_mask[t]) expect_a[e_now-K+1+t] = 1'b1;
+            if (p.b_mask[t]) expect_b[e_now-K+1+t] = 1'b1;
+          end
+        end
+        if (exit_seen_at < 0 && stop_seen_at < 0) begin
+          if (expect_a.exists(e_now - 2)) fail("expected part_clk_a pulse missing");
+          if (expect_b.exists(e_now - 2)) fail("expected part_clk_b pulse missing");
+        end
+        if (occ_events.phase_error) fail("phase error");
+      end
+    end
+
+    // The partition sees scan_en K edges late: high at a shift, low at a capture
+    always @(posedge part_clk_a) begin
+      int t;
+      t = cyc + 1;
+      if (rst_n && occ_to_isol.test_clocks) begin
+        if (!expect_a.exists(t)) fail("unrequested part_clk_a pulse");
+        else expect_a.delete(t);
+      end
+    end
+
+    always @(posedge part_clk_b) begin
+      int t;
+      t = cyc + 1;
+      if (rst_n && occ_to_isol.test_clocks) begin
+        if (t % 2 != 0) fail("part_clk_b pulse off a B edge");
+        if (!expect_b.exists(t)) fail("unrequested part_clk_b pulse");
+        else expect_b.delete(t);
+      end
+    end
+  end else begin : g_model_occ
+    assign occ_to_isol = '0;
+    assign occ_real    = '0;
+  end
+
+  // Test program
+  initial begin
+    done       = 1'b0;
+    rst_n      = 1'b0;
+    cmd        = '0;
+    cfg_len    = '0;
+    fetch_min  = 0;
+    fetch_max  = 3;
+    pause_rate = 0;
+    d_checked  = 0;
+    d_max      = 0;
+    for (int i = 0; i < 16; i++) begin
+      rec_cap[i] = cap_cfg_t'(8'(i * 37 + 5));
+      if (rec_cap[i].stagger == 3'd7) rec_cap[i].stagger = 3'd6;
+      mfg_cap[i] = rec_cap[i];
+    end
+    clear_scenario();
+    void'($urandom(seed + K));
+    repeat (3) @(posedge clk);
+
+    // Start in the first cycle after reset
+    rst_n <= 1'b1;
+    set_run(2, 3, 5, 1'b0);
+    reset_reference();
+    start_run();
+    wait_idle(20000);
+    if (!ref_done || flush_done_count != 1) fail("first run after reset incomplete");
+
+    // Short shapes
+    normal_run(3, 1, 1, 1'b0, "P=1 L=1");
+    normal_run(1, 1, 1, 1'b0, "I=1 P=1 L=1");
+    normal_run(2, 4, 1, 1'b0, "L=1");
+    normal_run(3, 1, 6, 1'b0, "P=1");
+    normal_run(1, 2, 200, 1'b0, "L=200");
+
+    // Record waits
+    fetch_min    = 20;
+    fetch_max    = 90;
+    record_waits = 0;
+    normal_run(4, 2, 3, 1'b0, "record wait");
+    if (record_waits == 0) fail("record wait never seen");
+    fetch_min  = 0;
+    fetch_max  = 3;
+
+    // Droop pauses, including interval boundaries
+    pause_rate = 300;
+    normal_run(4, 3, 4, 1'b0, "droop");
+    normal_run(6, 1, 2, 1'b0, "droop boundary");
+    fetch_min = 5;
+    fetch_max = 40;
+    normal_run(3, 2, 7, 1'b0, "droop record wait");
+    fetch_min  = 0;
+    fetch_max  = 3;
+    pause_rate = 0;
+
+    // Random shapes
+    for (int n = 0; n < 6; n++) begin
+      pause_rate = ($urandom % 2) * 200;
+      fetch_max  = 1 + ($urandom % 30);
+      normal_run(1 + $urandom % 4, 1 + $urandom % 4, 1 + $urandom % 9, 1'b0, "random");
+    end
+    pause_rate = 0;
+    fetch_max  = 3;
+
+    // Capture window for every legal setting in both modes
+    for (int m = 0; m < 2; m++) begin
+      for (int base = 0; base < 256; base += 16) begin
+        for (int i = 0; i < 16; i++) begin
+          cap_cfg_t c;
+          c = cap_cfg_t'(8'(base + i));
+          if (c.stagger == 3'd7) c.stagger = 3'd0;
+          rec_cap[i] = c;
+          mfg_cap[i] = c;
+        end
+        normal_run(16, 1, 1, m[0], "capture sweep");
+      end
+    end
+    $display("K=%0d: %0d capture windows measured at the spec distance, largest %0d", K, d_checked,
+             d_max);
+    if (d_max > 20) fail("capture window above 20");
+
+    // Retry of a middle interval and of the last interval
+    for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'(i * 37 + 5) & 8'h7F);
+    clear_scenario();
+    retry_on_interval = 1;
+    normal_run(3, 2, 4, 1'b0, "retry middle");
+    if (restarts != 1 || retry_starts != 1) fail("retry middle: no restart");
+    clear_scenario();
+    retry_on_interval = 2;
+    normal_run(3, 2, 3, 1'b0, "retry last");
+    if (restarts != 1) fail("retry last: no restart");
+    clear_scenario();
+    retry_on_interval = 0;
+    pause_rate        = 300;
+    normal_run(2, 1, 1, 1'b0, "retry P=1 L=1 droop");
+    if (restarts != 1) fail("retry P=1: no restart");
+    pause_rate = 0;
+
+    // Stop after a failed interval
+    clear_scenario();
+    set_run(4, 2, 5, 1'b0);
+    @(posedge clk);
+    reset_reference();
+    stop_at = cyc + 200;
+    start_run();
+    wait_idle(20000);
+    if (ref_done || flush_done_count != 0) fail("stop ran to the flush");
+    if (stop_seen_at < 0) fail("stop not raised");
+
+    // Exit in each phase of the run
+    for (int n = 0; n < 12; n++) begin
+      int at;
+      clear_scenario();
+      set_run(3, 2, 6, 1'b0);
+      @(posedge clk);
+      reset_reference();
+      at               = cyc + 2 + (n < 3 ? n * 3 : 10 + $urandom % 200);
+      exit_at_cycle    = at;
+      qch_timeout_mode = (n == 1);
+      if (n == 2) fetch_min = 200;
+      start_run();
+      wait_idle(5000);
+      fetch_min = 0;
+      if (exit_seen_at < 0) fail($sformatf("exit %0d not seen", n));
+    end
+
+    // Abort between the launch and capture pulses of a train
+    for (int n = 0; n < 6; n++) begin
+      clear_scenario();
+      for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'h3F);
+      set_run(2, 2, 3, 1'b0);
+      @(posedge clk);
+      reset_reference();
+      capture_exit_delay = 1 + n;
+      start_run();
+      wait_idle(5000);
+      capture_exit_delay = -1;
+      if (exit_seen_at < 0) fail("abort in a capture train not seen");
+      else if (capture_seen_at < 0 || exit_seen_at > capture_seen_at + 8)
+        fail("abort not inside the capture train");
+    end
+
+    // Cancel before entry, and an isol deny
+    clear_scenario();
+    entry_delay   = 30;
+    exit_at_cycle = cyc + 6;
+    reset_reference();
+    start_run();
+    repeat (10) @(posedge clk);
+    if (!to_isol.cancel) fail("no cancel before entry_done");
+    wait_idle(200);
+    clear_scenario();
+    entry_delay      = 30;
+    exit_at_cycle    = cyc + 6;
+    qch_timeout_mode = 1'b1;
+    reset_reference();
+    start_run();
+    repeat (10) @(posedge clk);
+    if (!to_isol.exit || to_isol.cancel) fail("no exit on a Q-channel timeout");
+    wait_idle(200);
+    clear_scenario();
+    entry_deny = 1'b1;
+    reset_reference();
+    start_run();
+    wait_idle(200);
+    clear_scenario();
+
+    // Reset in mid-run, then a start in the first cycle after it
+    for (int n = 0; n < 4; n++) begin
+      set_run(3, 2, 5, 1'b0);
+      reset_reference();
+      start_run();
+      repeat (20 + $urandom % 400) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      #1;
+      check_reset_values();
+      @(posedge clk);
+      rst_n <= 1'b1;
+      reset_reference();
+      start_run();
+      wait_idle(20000);
+      if (!ref_done) fail("run after a mid-run reset incomplete");
+    end
+
+    done = 1'b1;
+  end
+
+endmodule

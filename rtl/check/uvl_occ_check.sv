@@ -1,0 +1,128 @@
+// Clock controller checks
+module uvl_occ_check
+  import uvl_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    // Only a few fields of each bundle are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_occ_t    seq_occ_ctrl,
+    input isol_occ_t   isol_occ_ctrl,
+    input guard_isol_t guard_isol_force,
+    input occ_isol_t   occ_isol_status,
+    input occ_guard_t  occ_guard_events,
+    input occ_state_e  occ_guard_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        b_edge_q,
+    input logic        phase_lock_q,
+    input logic        gate_a_enable_q,
+    input logic        gate_b_enable_q
+);
+
+  localparam int unsigned OFF_CYCLES = 6;
+
+  // Encoding
+  a_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(occ_guard_state));
+
+  // B pulses and shifts land on B edges of a locked phase
+  a_shift_on_b_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occ_guard_events.shift_pulse |-> b_edge_q && phase_lock_q);
+
+  a_capture_b_on_b_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occ_guard_events.capture_pulse_b |-> b_edge_q && phase_lock_q);
+
+  a_pulse_events_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_a) |-> gate_a_enable_q);
+
+  a_pulse_b_events_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_b) |-> gate_b_enable_q);
+
+  // In test mode a gate opens only for a counted pulse
+  a_gate_a_only_for_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_a_enable_q && !occ_guard_state[0] |->
+      occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_a);
+
+  a_gate_b_only_for_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_b_enable_q && !occ_guard_state[0] |->
+      occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_b);
+
+  // Safe state closes both gates
+  a_force_safe_gates_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_isol_force.force_safe |=> !gate_a_enable_q && !gate_b_enable_q);
+
+  // Handover leaves both gates closed for OFF_CYCLES
+  logic [3:0] closed_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_count_q <= '0;
+    end else if (gate_a_enable_q || gate_b_enable_q) begin
+      closed_count_q <= '0;
+    end else if (closed_count_q != '1) begin
+      closed_count_q <= closed_count_q + 4'd1;
+    end
+  end
+
+  a_test_clocks_after_off_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      occ_isol_status.test_clocks
+  ) |-> closed_count_q >= 4'(OFF_CYCLES));
+
+  a_functional_after_off_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      occ_isol_status.functional_clocks
+  ) |-> closed_count_q >= 4'(OFF_CYCLES));
+
+  // Pulses per train never above the programmed count
+  logic [1:0] train_pulses_a_m1_q;
+  logic [1:0] train_pulses_b_m1_q;
+  logic [2:0] train_a_count_q;
+  logic [2:0] train_b_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_pulses_a_m1_q <= '0;
+      train_pulses_b_m1_q <= '0;
+      train_a_count_q     <= '0;
+      train_b_count_q     <= '0;
+    end else if (occ_guard_events.capture_start) begin
+      train_pulses_a_m1_q <= seq_occ_ctrl.capture_cfg.pulses_a_m1;
+      train_pulses_b_m1_q <= seq_occ_ctrl.capture_cfg.pulses_b_m1;
+      train_a_count_q     <= '0;
+      train_b_count_q     <= '0;
+    end else begin
+      if (occ_guard_events.capture_pulse_a) begin
+        train_a_count_q <= train_a_count_q + 3'd1;
+      end
+      if (occ_guard_events.capture_pulse_b) begin
+        train_b_count_q <= train_b_count_q + 3'd1;
+      end
+    end
+  end
+
+  a_train_a_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_a_count_q <= {1'b0, train_pulses_a_m1_q} + 3'd1);
+
+  a_train_b_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_b_count_q <= {1'b0, train_pulses_b_m1_q} + 3'd1);
+
+  a_no_pulse_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ_ctrl.stop |=> !occ_guard_events.capture_pulse_a && !occ_guard_events.capture_pulse_b
+      && !occ_guard_events.shift_pulse);
+
+  a_takeover_handback_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(isol_occ_ctrl.takeover && isol_occ_ctrl.handback));
+
+endmodule

@@ -1,0 +1,145 @@
+// Sequencer checks
+module uvl_seq_check
+  import uvl_pkg::*;
+#(
+    parameter int unsigned SCAN_EN_PART_STAGES = 1
+) (
+    input logic        clk,
+    input logic        rst_n,
+    // Only a few fields of each bundle are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input store_seq_t  store_seq_record,
+    input occ_seq_t    occ_seq_status,
+    input isol_seq_t   isol_seq_status,
+    input seq_store_t  seq_store_ctrl,
+    input seq_prpg_t   seq_prpg_ctrl,
+    input seq_unload_t seq_unload_tag,
+    input seq_xmask_t  seq_xmask_base,
+    input seq_occ_t    seq_occ_ctrl,
+    input seq_isol_t   seq_isol_ctrl,
+    input seq_guard_t  seq_guard_events,
+    input seq_state_e  seq_guard_state
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned K = SCAN_EN_STAGES_BLOCK + SCAN_EN_PART_STAGES;
+
+  logic scan_en;
+  assign scan_en = seq_isol_ctrl.scan_en;
+
+  // Encoding
+  a_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(seq_guard_state));
+
+  // Strobes
+  a_ring_strobes_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {seq_prpg_ctrl.clear, seq_prpg_ctrl.reseed, seq_prpg_ctrl.step}
+  ));
+
+  a_sample_with_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_unload_tag.sample == seq_occ_ctrl.shift);
+
+  a_shift_before_b_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ_ctrl.shift |-> !occ_seq_status.b_edge);
+
+  a_reseed_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_prpg_ctrl.reseed |-> store_seq_record.head_valid && seq_guard_events.load_commit);
+
+  a_release_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_store_ctrl.release_stage |-> $past(
+      seq_xmask_base.commit
+  ));
+
+  // Scan enable around the pulses
+  // The partition flops see the intent K edges late, so the intent must have
+  // been steady for K cycles when a shift strobe is issued.
+  logic [K-2:0] scan_en_history_q;
+
+  if (K == 2) begin : g_history_one
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scan_en_history_q <= '0;
+      end else begin
+        scan_en_history_q <= scan_en;
+      end
+    end
+  end else begin : g_history_many
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scan_en_history_q <= '0;
+      end else begin
+        scan_en_history_q <= {scan_en_history_q[K-3:0], scan_en};
+      end
+    end
+  end
+
+  a_shift_scan_en_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ_ctrl.shift |-> scan_en && (&scan_en_history_q[K-2:0]));
+
+  a_capture_scan_en_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ_ctrl.capture |-> !scan_en && ((K < 3) || !scan_en_history_q[0]));
+
+  // The intent stays low until the last pulse of the train has been seen
+  logic [4:0] low_left_q;
+  logic [4:0] train_last;
+
+  always_comb begin
+    logic [4:0] first_pulse;
+    logic [4:0] last_a;
+    logic [4:0] start_b;
+    logic [4:0] last_b;
+    first_pulse = 5'(K + 1);
+    start_b     = '0;
+    if (seq_occ_ctrl.capture_cfg.b_first) begin
+      first_pulse = first_pulse + {4'd0, first_pulse[0]};
+      last_b = first_pulse + {2'd0, seq_occ_ctrl.capture_cfg.pulses_b_m1, 1'b0};
+      last_a = first_pulse + {2'd0, seq_occ_ctrl.capture_cfg.stagger}
+          + {3'd0, seq_occ_ctrl.capture_cfg.pulses_a_m1};
+    end else begin
+      last_a  = first_pulse + {3'd0, seq_occ_ctrl.capture_cfg.pulses_a_m1};
+      start_b = first_pulse + {2'd0, seq_occ_ctrl.capture_cfg.stagger};
+      start_b = start_b + {4'd0, start_b[0]};
+      last_b  = start_b + {2'd0, seq_occ_ctrl.capture_cfg.pulses_b_m1, 1'b0};
+    end
+    train_last = (last_a > last_b) ? last_a : last_b;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_left_q <= '0;
+    end else if (seq_occ_ctrl.capture) begin
+      low_left_q <= train_last - 5'(K) + 5'd1;
+    end else if (low_left_q != '0) begin
+      low_left_q <= low_left_q - 5'd1;
+    end
+  end
+
+  a_scan_en_low_in_train :
+  assert property (@(posedge clk) disable iff (!rst_n) (low_left_q != '0) |-> !scan_en);
+
+  a_no_shift_in_train :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (low_left_q != '0) |-> !seq_occ_ctrl.shift && !seq_occ_ctrl.capture);
+
+  // Isolation requests
+  a_exit_not_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(seq_isol_ctrl.exit && seq_isol_ctrl.cancel));
+
+  a_scan_en_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_en |-> seq_isol_ctrl.entry && seq_guard_events.run_active);
+
+  a_entry_ends_after_isol :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_isol_ctrl.entry
+  ) |-> $past(
+      isol_seq_status.exit_done || isol_seq_status.cancelled
+  ));
+
+endmodule
