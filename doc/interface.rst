@@ -271,7 +271,7 @@ from flops, except ``part_clk_a`` and ``part_clk_b`` (clock-gate outputs) and
 
 The asynchronous inputs pass through two-flop synchronizers, so the block
 reacts to them two or three ``clk`` edges after they change. ``q_active`` is
-synchronized and shown in ``STATUS`` but starts nothing.
+accepted for completeness of the Q-channel and starts nothing in this block.
 
 Normal operation
 ----------------
@@ -711,7 +711,7 @@ refused access changes nothing. Read data of write-only fields is 0.
      - 0
      - [1:0] ``OWNER`` (0 none, 1 APB, 2 TAP), [2] ``RUN_ACTIVE``, [3]
        ``ISOLATED``, [7:4] ``INTERVAL``, [15:8] ``PATTERN``, [16] ``ERROR``,
-       [17] ``START_BLOCKED``, [19:18] ``Q_ACTIVE``
+       [17] ``START_BLOCKED``
    * - 0x010
      - ``MODE``
      - RW
@@ -801,8 +801,9 @@ The configuration registers are ``MODE``, ``RUN``, ``CAPTURE``, ``DROOP`` and
 the four ``WDOG`` registers. A write with an illegal value (``SHIFT_LEN`` of 0
 or above 200, ``STAGGER`` of 7, a zero ``LIMIT`` or watchdog) is refused.
 Reserved bits are written as 0 and read as 0. The log registers (``RESULT``
-to ``OTP_STATUS``) and ``STATUS.ERROR`` keep their values until a
-``LOG_CLEAR`` or ``rst_n``.
+to ``SIG_HI``) and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or
+``rst_n``. ``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared
+by every ``START``.
 
 Ownership and the run lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

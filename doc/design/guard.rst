@@ -1,0 +1,241 @@
+Guard
+~~~~~
+
+``uvl_guard`` decides whether a run passed. It compares each interval
+signature, counts what the run really did, watches every wait, checks the
+health of the other units, applies the retry policy and keeps the sticky log
+with the dual-rail error. Every reason to end a run early leaves through
+``guard_seq_t.exit_run``, and the guard has its own path to the safe state in
+case the normal exit does not come. The unit has no state machine. It is a set
+of small pipelines and flags, each at most one 16-bit add or one 64-bit
+reduction deep per stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``uvl_guard_compare``
+     - expected signature registers and the two compare trees
+   * - ``uvl_guard_count``
+     - shift, capture, compare and record-index counts, configuration pair
+   * - ``uvl_guard_watchdog``
+     - four watchdogs, each a ``uvl_guard_timer``
+   * - ``uvl_guard_health``
+     - one-hot states, PRPG and MISR parity, ``clk_b`` phase, OTP errors
+   * - ``uvl_guard_log``
+     - run tracking, retry policy, classification, log and error rails
+   * - ``uvl_guard_backstop``
+     - own path to ``force_safe`` and ``hold_quiesce``
+
+Signature compare
+^^^^^^^^^^^^^^^^^
+
+The expected signature is held twice, once true and once complemented, and
+each copy has a pending and an active register. ``pending_load`` loads
+``head.signature`` and, separately, its complement. A ``sample`` whose tag has
+``unload_valid``, ``pattern_first`` and ``slot_first`` moves both pending
+copies to active, in the same cycle as ``uvl_xmask`` switches its mask.
+
+The compare runs on ``sig_valid`` with ``pattern_last``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Tree A
+     - Tree B
+   * - 1
+     - eight 8-bit equalities of the signature against the true active copy
+     - eight 8-bit mismatch ORs of the complemented signature against the
+       complemented active copy
+   * - 2
+     - AND of the chunks into rail flop A (pass)
+     - OR of the chunks into rail flop B (fail)
+   * - 3
+     - class path A, sets ``safe_err_p``
+     - class path B, clears ``safe_err_n``
+
+Stage 1 reads the MISR output flops directly, so there is no copy of the
+expected value per compare. This is safe because the next active switch comes
+at the first sample after the capture window, at least two edges after stage 1
+has loaded (the bound checker asserts it). In stage 3 the rails must disagree:
+A pass with B not failing is a pass, A failing with B failing is a mismatch,
+and anything else is a rails fault (cause 16). A single stuck node on either
+tree or either class path therefore turns a mismatch into a BIST fault, never
+into a pass. The two paths have the same logic function, so synthesis must
+not merge them. No keep constraint for this is applied yet.
+
+Counts
+^^^^^^
+
+Every length comes from the complemented configuration copy. The true copy
+is only compared with it, every cycle, whether a run is active or not
+(cause 15).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Reset at
+     - Checked at
+     - Must equal
+   * - shift pulses
+     - run start, ``capture_start``, first commit of a retry
+     - ``capture_start`` and ``flush_done``
+     - ``L``
+   * - captures
+     - run start, every ``load_commit``
+     - every ``load_commit`` except the first of a run or retry, and
+       ``flush_done``
+     - ``P``
+   * - record commits
+     - run start, set to the retried interval by a retry
+     - every ``load_commit``, against ``head.index``
+     - the index (cause 10), and ``I`` at run end
+   * - compares
+     - run start, set to the retried interval by a retry
+     - every compare, against ``tag.interval``, and run end
+     - the tag interval, and ``I`` at run end
+
+A run that ends without a ``flush_done`` and without an exit or stop is a
+count fault too. Checks stop once ``exit_run`` or ``stop`` is raised, because
+the sequencer then cuts its window short. A retry cuts a window short as well,
+so the shift count is dropped at the retry's first commit. All count faults
+are cause 14 except the index.
+
+The record index closes the stuck-address case. If bit 3 of the sequencer's
+record index is stuck at 0 in a 16-interval run, interval 8 commits record 0,
+whose index matches the request, but our own commit count says 8 and the run
+exits as a BIST fault at that commit. In manufacturing mode there are no
+records and no compares, so only the shifts per window and the flush are
+counted there.
+
+Watchdogs
+^^^^^^^^^
+
+Each timer counts while its registered wait is in force and returns to zero
+when the wait ends, so every wait starts from zero. A wait that lasts more
+than the register's value in cycles fires one strobe. A wait of exactly the
+register's value is therefore still within the limit. The cause reaches the
+log and ``exit_run`` within three cycles of the limit being passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timer
+     - Runs while
+     - Register
+     - Cause
+   * - Q-channel
+     - ``isol_guard_t.qch_wait``
+     - ``WDOG_QCH``
+     - 4, also raises ``qch_timeout``
+   * - OTP
+     - ``store_guard_t.otp_wait``
+     - ``WDOG_OTP``
+     - 5
+   * - reset acknowledge
+     - ``isol_guard_t.ack_wait``
+     - ``WDOG_RESET``
+     - 6
+   * - progress
+     - a run is active (from ``START`` or ``run_active``) and none of the
+       waits above nor a droop pause is in force; every ``progress`` strobe
+       restarts it
+     - ``WDOG_PROGRESS``
+     - 7
+
+Health checks
+^^^^^^^^^^^^^
+
+The four state vectors, the PRPG parity pair, the MISR parity error, the
+phase error and the OTP error flags are registered once and checked in the
+next stage. These run at all times, because a broken encoding or a lost
+``clk_b`` phase matters to a partition in functional use as well.
+
+Classification and retry
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A run is tracked from an accepted ``START`` until ``run_active`` is seen low
+after having been high. ``RESULT`` reads running during that time and for one
+more cycle, which lets the end-of-run count check reach the cause register
+first.
+
+On a mismatch of interval ``i``, if the retries used by ``i`` are below
+``RETRY_LIMIT`` and no exit or stop is in force, the guard pulses
+``retry`` for one cycle with ``retry_interval = i`` and counts the retry.
+Otherwise the interval is logged as fail, and ``stop`` is raised and held for
+the rest of the run if ``STOP_ON_FAIL`` is set. A matching compare logs pass,
+or intermittent when the interval has used a retry. ``DIAG_EN`` has no effect
+in this release.
+
+The run result is computed from the log: aborted if any of causes 1, 2, 3 or
+18 is set, then BIST fault for any other cause except 0, then fail, then
+intermittent, then complete for a manufacturing run and pass otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - In a run
+     - Outside a run
+   * - ``ABORT`` before any ``all_accepted``
+     - cause 18, exit
+     - ignored
+   * - ``ABORT`` after ``all_accepted``
+     - cause 1, exit
+     - ignored
+   * - ``ABORT`` once exit or stop is in force, or from ``flush_done`` on
+     - ignored, but kept aside after ``flush_done`` and taken as cause 1 if a
+       retry of the last interval reopens the windows
+     - ignored
+   * - ``denied``, ``droop_abort``
+     - cause 2 or 3, exit
+     - ignored
+   * - any BIST fault cause
+     - logged, exit
+     - logged, result BIST fault, error set, no exit and no backstop
+
+``exit_run`` rises in the cycle after the cause is detected and stays high
+until the run ends. ``qch_timeout`` is held with it after a Q-channel
+timeout. A ``LOG_CLEAR`` returns the log to result none and the error pair to
+``(0, 1)``, except that a cause detected in the same cycle is kept.
+
+Error rails
+^^^^^^^^^^^
+
+``safe_err_p`` and ``safe_err_n`` come from two flops. Path A sets the first
+and path B clears the second, each on its own compare rail or on any new
+cause other than a mismatch, with the cause reduction built separately for
+each. Both flops load at the same edge, so the pair is complementary in every
+cycle unless one of them is broken. ``log_t.error`` is set when either rail
+shows the error.
+
+Backstop
+^^^^^^^^
+
+The backstop arms when a run in which every port accepted has ``exit_run``
+raised, or after a Q-channel timeout, as long as ``handoff_request`` has not
+been seen in this run. It is a level, so a port that accepts after the exit
+was ordered still arms it. If ``handoff_request`` has not risen after
+``GUARD_BACKSTOP_CYCLES`` (128) armed cycles, ``force_safe`` and
+``hold_quiesce`` are set and kept until ``rst_n``, not even ``LOG_CLEAR``
+clears them. An ``ABORT`` sampled at edge ``t`` sets ``force_safe`` at edge
+``t+128``, and ``uvl_isol`` takes it into ``rh_req`` one edge later. A fault
+found by the health checks adds their two register stages, which is still far
+inside the specification's 256 cycles. A quiesce cancel never arms it, because
+nothing was clamped, and neither does a cause after the handoff, such as a
+wake-up timeout.
+
+Choices where the specification is silent
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* ``retry`` is a one-cycle strobe and ``stop`` a level held to the end of the
+  run.
+* A rails fault logs the interval's class as BIST fault.
+* Cause 0 is set by any mismatch, including one that a retry later turns into
+  intermittent.
+* If ``run_active`` never rises after ``START``, the progress watchdog still
+  logs cause 7 and sets the error, but ``RESULT`` stays at running until
+  ``rst_n``.

@@ -1,0 +1,11 @@
+rtl/uvl_pkg.sv
+rtl/uvl_guard_compare.sv
+rtl/uvl_guard_timer.sv
+rtl/uvl_guard_watchdog.sv
+rtl/uvl_guard_health.sv
+rtl/uvl_guard_count.sv
+rtl/uvl_guard_log.sv
+rtl/uvl_guard_backstop.sv
+rtl/uvl_guard.sv
+rtl/check/uvl_guard_check.sv
+dv/unit/guard/tb_guard.sv

@@ -1,0 +1,1114 @@
+// Guard unit testbench
+//
+// We drive every input bundle from a small model of a run: windows of shift
+// pulses and captures, record commits with their index, unload tags and
+// signatures, and the isolation handshakes around them. The model follows the
+// guard's retry, stop and exit orders like the sequencer does. Expected log
+// contents come from the classification rules written out again below, and
+// timings are checked against the figures of the interface specification.
+module tb_guard;
+  import uvl_pkg::*;
+  bind uvl_guard uvl_guard_check u_guard_check (.*);
+
+  localparam int unsigned ClkHalfPeriod = 1562;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned CompareLatency = 3;
+  localparam int unsigned DecisionWait = 6;
+  localparam longint unsigned ExitLatencyMax = 4;
+  localparam longint unsigned HandoffBound = 256;
+  localparam int unsigned RandomRuns = 100;
+
+  // Clock, reset and bookkeeping
+  logic            clk;
+  logic            rst_n = 1'b0;
+  int unsigned     seed = 1;
+  int unsigned     error_count = 0;
+  int unsigned     check_count = 0;
+  longint unsigned cycle;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+  end
+
+  always #(ClkHalfPeriod) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: cycle watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic report_error(input string message);
+    error_count++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic expect_true(input bit condition, input string message);
+    check_count++;
+    if (!condition) report_error(message);
+  endtask
+
+  // Guard inputs
+  cfg_t         cfg;
+  cfg_len_t     cfg_inv;
+  cmd_t         cmd;
+  seq_guard_t   seq_events;
+  seq_state_e   seq_state;
+  seq_unload_t  unload;
+  store_seq_t   record;
+  store_guard_t store_status;
+  store_state_e store_state;
+  prpg_guard_t  prpg_parity;
+  misr_guard_t  misr_sig;
+  occ_guard_t   occ_events;
+  occ_state_e   occ_state;
+  isol_guard_t  isol_status;
+  isol_state_e  isol_state;
+
+  // Guard outputs
+  guard_seq_t   guard_seq;
+  guard_isol_t  guard_force;
+  log_t         guard_log;
+  logic         safe_err_p;
+  logic         safe_err_n;
+
+  uvl_guard u_guard (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .access_unit_cfg     (cfg),
+      .access_guard_cfg_inv(cfg_inv),
+      .access_unit_cmd     (cmd),
+      .seq_guard_events    (seq_events),
+      .seq_guard_state     (seq_state),
+      .seq_unload_tag      (unload),
+      .store_seq_record    (record),
+      .store_guard_status  (store_status),
+      .store_guard_state   (store_state),
+      .prpg_guard_parity   (prpg_parity),
+      .misr_guard_sig      (misr_sig),
+      .occ_guard_events    (occ_events),
+      .occ_guard_state     (occ_state),
+      .isol_guard_status   (isol_status),
+      .isol_guard_state    (isol_state),
+      .guard_seq_ctrl      (guard_seq),
+      .guard_isol_force    (guard_force),
+      .guard_access_log    (guard_log),
+      .safe_err_p          (safe_err_p),
+      .safe_err_n          (safe_err_n)
+  );
+
+  // Output monitor
+  bit              retry_seen;
+  int unsigned     retry_interval_seen;
+  int unsigned     retry_strobes;
+  bit              exit_seen;
+  longint unsigned exit_cycle;
+  bit              stop_seen;
+  bit              force_seen;
+  longint unsigned force_cycle;
+  bit              pair_bad_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (guard_seq.retry) begin
+        retry_seen          <= 1'b1;
+        retry_interval_seen <= int'(guard_seq.retry_interval);
+        retry_strobes       <= retry_strobes + 1;
+      end
+      if (guard_seq.exit_run && !exit_seen) begin
+        exit_seen  <= 1'b1;
+        exit_cycle <= cycle + 1;
+      end
+      if (guard_seq.stop) stop_seen <= 1'b1;
+      if (guard_force.force_safe && !force_seen) begin
+        force_seen  <= 1'b1;
+        force_cycle <= cycle + 1;
+      end
+      if (safe_err_p == safe_err_n) pair_bad_seen <= 1'b1;
+    end
+  end
+
+  task automatic clear_monitor();
+    retry_seen    = 1'b0;
+    retry_strobes = 0;
+    exit_seen     = 1'b0;
+    stop_seen     = 1'b0;
+    force_seen    = 1'b0;
+    pair_bad_seen = 1'b0;
+  endtask
+
+  // Cycle stepping
+  // Inputs change at the falling edge. Strobes last exactly one cycle.
+  task automatic step();
+    @(negedge clk);
+    cmd.start                = 1'b0;
+    cmd.abort                = 1'b0;
+    cmd.log_clear            = 1'b0;
+    seq_events.load_commit   = 1'b0;
+    seq_events.pending_load  = 1'b0;
+    seq_events.window_start  = 1'b0;
+    seq_events.retry_start   = 1'b0;
+    seq_events.progress      = 1'b0;
+    seq_events.flush_done    = 1'b0;
+    unload.sample            = 1'b0;
+    misr_sig.sig_valid       = 1'b0;
+    occ_events.shift_pulse   = 1'b0;
+    occ_events.capture_start = 1'b0;
+  endtask
+
+  task automatic steps(input int unsigned count);
+    repeat (count) step();
+  endtask
+
+  // Configuration
+  task automatic set_config(input int unsigned intervals, input int unsigned patterns,
+                            input logic [SHIFT_LEN_W-1:0] shift_len,
+                            input logic [RETRY_W-1:0] retry_limit, input bit stop_on_fail);
+    cfg                   = '0;
+    cfg.len.mode          = MODE_BIST;
+    cfg.len.interval_last = INTERVAL_W'(intervals - 1);
+    cfg.len.pattern_last  = PATTERN_W'(patterns - 1);
+    cfg.len.shift_len     = shift_len;
+    cfg.retry_limit       = retry_limit;
+    cfg.stop_on_fail      = stop_on_fail;
+    cfg.droop_resume      = DROOP_RESUME_RESET;
+    cfg.droop_limit       = DROOP_LIMIT_RESET;
+    cfg.wdog_qch          = 16'd200;
+    cfg.wdog_otp          = 16'd150;
+    cfg.wdog_reset        = 16'd300;
+    cfg.wdog_progress     = 16'd400;
+    cfg_inv               = ~cfg.len;
+  endtask
+
+  task automatic drive_idle();
+    cmd          = '0;
+    seq_events   = '0;
+    seq_state    = SEQ_IDLE;
+    unload       = '0;
+    record       = '0;
+    store_status = '0;
+    store_state  = STORE_IDLE;
+    prpg_parity  = '0;
+    misr_sig     = '0;
+    occ_events   = '0;
+    occ_state    = OCC_FUNCTIONAL;
+    isol_status  = '0;
+    isol_state   = ISOL_IDLE;
+  endtask
+
+  task automatic apply_reset(input int unsigned low_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_idle();
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    clear_monitor();
+  endtask
+
+  // Reference classification
+  typedef struct {
+    int unsigned intervals;
+    int unsigned patterns;
+    int unsigned shift_len;
+    int unsigned retry_limit;
+    bit          stop_on_fail;
+    bit [3:0]    mismatch[NUM_INTERVALS_MAX];
+    bit          index_stuck;
+    bit          tag_stuck;
+  } plan_t;
+
+  typedef struct {
+    result_e          result;
+    bit [CAUSE_W-1:0] cause;
+    bit [2:0]         interval_class[NUM_INTERVALS_MAX];
+    bit [RETRY_W-1:0] retries[NUM_INTERVALS_MAX];
+    bit               error;
+    int unsigned      retries_total;
+    int               last_compared;
+    int unsigned      last_attempt;
+  } expect_t;
+
+  function automatic expect_t classify(input plan_t plan);
+    expect_t     expected;
+    int unsigned attempt;
+    bit          any_fail;
+    bit          any_intermittent;
+    expected.cause         = '0;
+    expected.retries_total = 0;
+    expected.last_compared = -1;
+    expected.last_attempt  = 0;
+    any_fail               = 1'b0;
+    any_intermittent       = 1'b0;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      expected.interval_class[i] = RESULT_NONE;
+      expected.retries[i]        = '0;
+    end
+    for (int i = 0; i < int'(plan.intervals); i++) begin
+      attempt = 0;
+      while (plan.mismatch[i][attempt] && attempt < plan.retry_limit) attempt++;
+      expected.retries[i] = RETRY_W'(attempt);
+      expected.retries_total += attempt;
+      expected.last_compared = i;
+      expected.last_attempt  = attempt;
+      if (attempt > 0 || plan.mismatch[i][attempt]) expected.cause[CAUSE_MISMATCH] = 1'b1;
+      if (plan.mismatch[i][attempt]) begin
+        expected.interval_class[i] = RESULT_FAIL;
+        any_fail                   = 1'b1;
+        if (plan.stop_on_fail) break;
+      end else if (attempt > 0) begin
+        expected.interval_class[i] = RESULT_INTERMITTENT;
+        any_intermittent           = 1'b1;
+      end else begin
+        expected.interval_class[i] = RESULT_PASS;
+      end
+    end
+    if (any_fail) expected.result = RESULT_FAIL;
+    else if (any_intermittent) expected.result = RESULT_INTERMITTENT;
+    else expected.result = RESULT_PASS;
+    expected.error = expected.result != RESULT_PASS;
+    return expected;
+  endfunction
+
+  // Run model
+  logic            [MISR_W-1:0] signatures            [NUM_INTERVALS_MAX];
+  logic            [MISR_W-1:0] last_driven_signature;
+  int unsigned                  attempts              [NUM_INTERVALS_MAX];
+  longint unsigned              cause_cycle;
+  bit                           flush_enable;
+  bit                           abort_after_flush;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_ABORT_WINDOWS,
+    FAULT_ABORT_QUIESCE,
+    FAULT_DENY,
+    FAULT_DROOP,
+    FAULT_PHASE,
+    FAULT_CONFIG,
+    FAULT_ABORT_AND_PARITY,
+    FAULT_SHORT_WINDOW,
+    FAULT_MISSING_CAPTURE,
+    FAULT_EARLY_END,
+    FAULT_EXTRA_WINDOW,
+    FAULT_NO_FLUSH,
+    FAULT_ABORT_IN_EXIT,
+    FAULT_WAKE_TIMEOUT
+  } fault_e;
+
+  typedef enum int {
+    STUCK_NONE,
+    STUCK_ISOL,
+    STUCK_SEQ
+  } stuck_e;
+
+  task automatic start_run();
+    step();
+    cmd.start = 1'b1;
+    step();
+    seq_events.run_active = 1'b1;
+    seq_state             = SEQ_ENTRY;
+    isol_state            = ISOL_QUIESCE;
+  endtask
+
+  // Quiesce with the ports answering after a few cycles
+  task automatic quiesce(input int unsigned answer_cycles);
+    isol_status.qch_wait = 1'b1;
+    isol_status.busy     = 1'b1;
+    steps(answer_cycles);
+    isol_status.qch_wait     = 1'b0;
+    isol_status.all_accepted = 1'b1;
+    isol_state               = ISOL_ACTIVE;
+    seq_state                = SEQ_SHIFT;
+    occ_state                = OCC_TEST;
+    seq_events.progress      = 1'b1;
+    step();
+  endtask
+
+  // Exit: handoff, acknowledge and wake-up as uvl_isol reports them
+  task automatic exit_sequence(input stuck_e stuck, input bit wake_timeout = 1'b0);
+    seq_state  = SEQ_EXIT;
+    isol_state = ISOL_HANDOFF;
+    steps(3);
+    if (stuck == STUCK_NONE) begin
+      isol_status.handoff_request = 1'b1;
+      isol_status.ack_wait        = 1'b1;
+      steps(10);
+      isol_status.ack_wait = 1'b0;
+      seq_events.progress  = 1'b1;
+      steps(4);
+      isol_status.handoff_request = 1'b0;
+      isol_status.all_accepted    = 1'b0;
+      steps(4);
+      if (wake_timeout) begin
+        // A port that never wakes: logged, and no forced state after the handoff
+        isol_status.qch_wait = 1'b1;
+        steps(int'(cfg.wdog_qch) + 8);
+        isol_status.qch_wait = 1'b0;
+        steps(int'(HandoffBound));
+      end
+    end else begin
+      // Nothing answers, the guard's own path has to act
+      steps(int'(HandoffBound) + 20);
+    end
+    seq_events.run_active = 1'b0;
+    isol_status.busy      = 1'b0;
+    seq_state             = SEQ_IDLE;
+    isol_state            = ISOL_IDLE;
+    occ_state             = OCC_FUNCTIONAL;
+    steps(6);
+  endtask
+
+  // One window: optional record commit, unload tag, shifts, capture, compare
+  task automatic run_window(input plan_t plan, input int unsigned window, input bit unload_valid,
+                            input int unsigned shifts, input bit capture);
+    int unsigned                      interval;
+    int unsigned                      pattern;
+    int unsigned                      unload_interval;
+    int unsigned                      unload_pattern;
+    logic        [    INTERVAL_W-1:0] record_interval;
+    bit                               loads;
+    bit                               compares;
+    logic        [$clog2(MISR_W)-1:0] flip_bit;
+
+    interval        = window / plan.patterns;
+    pattern         = window % plan.patterns;
+    loads           = window < plan.intervals * plan.patterns;
+    unload_interval = (window - 1) / plan.patterns;
+    unload_pattern  = (window - 1) % plan.patterns;
+    compares        = unload_valid && unload_pattern == plan.patterns - 1;
+    record_interval = INTERVAL_W'(plan.index_stuck ? (interval & 7) : interval);
+
+    // Record commit at the first window of an interval
+    if (loads && pattern == 0) begin
+      record.head_valid       = 1'b1;
+      record.head.index       = record_interval;
+      record.head.signature   = signatures[record_interval];
+      seq_events.load_commit  = 1'b1;
+      seq_events.window_start = 1'b1;
+      seq_events.progress     = 1'b1;
+      step();
+    end
+
+    // Unload tag of the first shift
+    if (unload_valid) begin
+      unload.sample = 1'b1;
+      unload.tag.unload_valid = 1'b1;
+      unload.tag.interval = INTERVAL_W'(plan.tag_stuck ? (unload_interval & 7) : unload_interval);
+      unload.tag.pattern = PATTERN_W'(unload_pattern);
+      unload.tag.pattern_first = unload_pattern == 0;
+      unload.tag.pattern_last = unload_pattern == plan.patterns - 1;
+      unload.tag.slot_first = 1'b1;
+      unload.tag.slot_last = 1'b0;
+    end
+    step();
+
+    // Shifts, two cycles apart to keep the test short
+    for (int unsigned shift = 0; shift < shifts; shift++) begin
+      occ_events.shift_pulse = 1'b1;
+      seq_events.progress    = 1'b1;
+      steps(2);
+    end
+
+    // Capture with the pending load of the interval's unload side
+    if (capture) begin
+      occ_events.capture_start = 1'b1;
+      seq_events.progress      = 1'b1;
+      if (loads && pattern == 0) seq_events.pending_load = 1'b1;
+      step();
+    end
+
+    // The flush is reported before the last compare arrives, as the sequencer
+    // does while it drains
+    if (!loads) begin
+      seq_events.flush_done = flush_enable;
+      step();
+      if (abort_after_flush) begin
+        cmd.abort = 1'b1;
+        step();
+      end
+    end
+
+    // Compare of the interval whose last pattern this window unloaded
+    if (compares) begin
+      steps(CompareLatency - 1);
+      misr_sig.sig_valid = 1'b1;
+      misr_sig.tag = unload.tag;
+      misr_sig.tag.pattern_last = 1'b1;
+      misr_sig.tag.slot_last = 1'b1;
+      misr_sig.signature = signatures[plan.index_stuck?(unload_interval&7) : unload_interval];
+      if (plan.mismatch[unload_interval][attempts[unload_interval]]) begin
+        flip_bit                     = 6'($urandom_range(0, MISR_W - 1));
+        misr_sig.signature[flip_bit] = ~misr_sig.signature[flip_bit];
+      end
+      last_driven_signature = misr_sig.signature;
+      step();
+    end
+    steps(DecisionWait);
+  endtask
+
+  // Whole run as the sequencer would run it
+  task automatic run_plan(input plan_t plan, input fault_e fault, input stuck_e stuck,
+                          input int unsigned fault_window);
+    int unsigned window;
+    bit          unload_valid;
+    int unsigned cut_shifts;
+    int unsigned last_window;
+
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      signatures[i] = {$urandom, $urandom};
+      attempts[i]   = 0;
+    end
+    last_window = plan.intervals * plan.patterns;
+    set_config(plan.intervals, plan.patterns, SHIFT_LEN_W'(plan.shift_len),
+               RETRY_W'(plan.retry_limit), plan.stop_on_fail);
+    flush_enable      = fault != FAULT_NO_FLUSH;
+    abort_after_flush = fault == FAULT_ABORT_IN_EXIT;
+    clear_monitor();
+    start_run();
+
+    if (fault == FAULT_ABORT_QUIESCE || fault == FAULT_DENY) begin
+      isol_status.qch_wait = 1'b1;
+      steps(5);
+      cause_cycle = cycle + 1;
+      if (fault == FAULT_DENY) begin
+        isol_status.denied = 1'b1;
+      end else begin
+        cmd.abort = 1'b1;
+      end
+      step();
+      isol_status.denied = 1'b0;
+      // The ports take longer than the backstop time to return to run, which
+      // must not force anything because nothing was clamped
+      steps(GUARD_BACKSTOP_CYCLES + 30);
+      // Quiesce cancel: ports return to run, no handoff
+      isol_status.qch_wait  = 1'b0;
+      isol_status.cancelled = 1'b1;
+      steps(4);
+      isol_status.cancelled = 1'b0;
+      seq_events.run_active = 1'b0;
+      seq_state             = SEQ_IDLE;
+      isol_state            = ISOL_IDLE;
+      steps(6);
+      return;
+    end
+
+    quiesce(8);
+    window       = 0;
+    unload_valid = 1'b0;
+    forever begin
+      if (fault != FAULT_NONE && window == fault_window && !exit_seen) begin
+        cause_cycle = cycle + 1;
+        case (fault)
+          FAULT_ABORT_WINDOWS: cmd.abort = 1'b1;
+          FAULT_DROOP:         isol_status.droop_abort = 1'b1;
+          FAULT_PHASE:         occ_events.phase_error = 1'b1;
+          FAULT_CONFIG:        cfg_inv.pattern_last[0] = ~cfg_inv.pattern_last[0];
+          FAULT_ABORT_AND_PARITY: begin
+            cmd.abort                    = 1'b1;
+            prpg_parity.parity_predicted = 1'b1;
+          end
+          default:             ;
+        endcase
+        step();
+        isol_status.droop_abort      = 1'b0;
+        occ_events.phase_error       = 1'b0;
+        prpg_parity.parity_predicted = 1'b0;
+      end
+      if (fault == FAULT_EXTRA_WINDOW && window == fault_window) begin
+        // One pattern too many in the interval, with full shifts and capture
+        cause_cycle = cycle + 1;
+        for (int unsigned shift = 0; shift < plan.shift_len; shift++) begin
+          occ_events.shift_pulse = 1'b1;
+          seq_events.progress    = 1'b1;
+          steps(2);
+        end
+        occ_events.capture_start = 1'b1;
+        steps(4);
+      end
+      if (fault == FAULT_SHORT_WINDOW && window == fault_window) begin
+        cause_cycle = cycle + 1;
+        run_window(plan, window, unload_valid, plan.shift_len - 1, window < last_window);
+      end else begin
+        run_window(
+            plan, window, unload_valid, plan.shift_len,
+            window < last_window && !(fault == FAULT_MISSING_CAPTURE && window == fault_window));
+      end
+      if (exit_seen && stuck != STUCK_SEQ) break;
+      if (retry_seen) begin
+        retry_seen = 1'b0;
+        if (retry_interval_seen >= plan.intervals) begin
+          report_error($sformatf("retry of interval %0d", retry_interval_seen));
+          break;
+        end
+        attempts[retry_interval_seen]++;
+        // Window cut short at a slot boundary, then the retry's first window
+        cut_shifts = $urandom_range(0, plan.shift_len - 1);
+        for (int unsigned shift = 0; shift < cut_shifts; shift++) begin
+          occ_events.shift_pulse = 1'b1;
+          seq_events.progress    = 1'b1;
+          steps(2);
+        end
+        seq_events.retry_start = 1'b1;
+        step();
+        window       = retry_interval_seen * plan.patterns;
+        unload_valid = 1'b0;
+        continue;
+      end
+      if (stop_seen && stuck != STUCK_SEQ) break;
+      if (window == last_window) break;
+      if (fault == FAULT_EARLY_END && window == fault_window) break;
+      window++;
+      unload_valid = 1'b1;
+    end
+    exit_sequence(stuck, fault == FAULT_WAKE_TIMEOUT);
+    cfg_inv = ~cfg.len;
+  endtask
+
+  // Log checks
+  task automatic check_log(input string name, input expect_t expected,
+                           input bit [CAUSE_W-1:0] cause_care);
+    expect_true(guard_log.result == expected.result, $sformatf(
+                "%s: result %0d, expected %0d", name, guard_log.result, expected.result));
+    expect_true((guard_log.cause & cause_care) == (expected.cause & cause_care), $sformatf(
+                "%s: cause 0x%08h, expected 0x%08h under 0x%08h",
+                name,
+                guard_log.cause,
+                expected.cause,
+                cause_care
+                ));
+    expect_true(guard_log.error == expected.error, $sformatf("%s: log error bit", name));
+    expect_true(safe_err_p == expected.error && safe_err_n == !expected.error, $sformatf(
+                "%s: error pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    expect_true(!pair_bad_seen, $sformatf("%s: error pair was not complementary", name));
+  endtask
+
+  task automatic check_classes(input string name, input expect_t expected);
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      expect_true(guard_log.interval_class[i] == expected.interval_class[i], $sformatf(
+                  "%s: interval %0d class %0d, expected %0d",
+                  name,
+                  i,
+                  guard_log.interval_class[i],
+                  expected.interval_class[i]
+                  ));
+      expect_true(guard_log.interval_retries[i] == expected.retries[i], $sformatf(
+                  "%s: interval %0d retries %0d, expected %0d",
+                  name,
+                  i,
+                  guard_log.interval_retries[i],
+                  expected.retries[i]
+                  ));
+    end
+    expect_true(retry_strobes == expected.retries_total, $sformatf(
+                "%s: %0d retries ordered, expected %0d", name, retry_strobes, expected.retries_total
+                ));
+    if (expected.last_compared >= 0) begin
+      expect_true(guard_log.signature == last_driven_signature, $sformatf(
+                  "%s: logged signature", name));
+    end
+    expect_true(stop_seen == (expected.result == RESULT_FAIL && cfg.stop_on_fail), $sformatf(
+                "%s: stop %0b", name, stop_seen));
+  endtask
+
+  task automatic clear_log();
+    step();
+    cmd.log_clear = 1'b1;
+    step();
+    step();
+    expect_true(guard_log.result == RESULT_NONE && guard_log.cause == '0,
+                "log clear leaves the log empty");
+    expect_true(safe_err_p == 1'b0 && safe_err_n == 1'b1, "log clear leaves the pair at (0, 1)");
+    expect_true(
+        guard_log.signature == '0 && guard_log.interval_class == '0
+                && guard_log.interval_retries == '0 && !guard_log.error,
+        "log clear leaves classes, retries and signature at zero");
+    clear_monitor();
+  endtask
+
+  function automatic plan_t clean_plan(input int unsigned intervals, input int unsigned patterns,
+                                       input int unsigned shift_len);
+    plan_t plan;
+    plan.intervals    = intervals;
+    plan.patterns     = patterns;
+    plan.shift_len    = shift_len;
+    plan.retry_limit  = 0;
+    plan.stop_on_fail = 1'b0;
+    plan.index_stuck  = 1'b0;
+    plan.tag_stuck    = 1'b0;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) plan.mismatch[i] = '0;
+    return plan;
+  endfunction
+
+  // Plan run with the reference classification and an end check
+  task automatic run_and_check(input string name, input plan_t plan);
+    expect_t expected;
+    expected = classify(plan);
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    check_log(name, expected, '1);
+    check_classes(name, expected);
+    expect_true(!exit_seen, $sformatf("%s: no exit_run in a run without a cause", name));
+    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    clear_log();
+  endtask
+
+  // Early end with an expected result and cause bits
+  task automatic run_fault(input string name, input plan_t plan, input fault_e fault,
+                           input int unsigned fault_window, input result_e result,
+                           input bit [CAUSE_W-1:0] causes, input bit exit_expected);
+    expect_t expected;
+    expected        = classify(plan);
+    expected.result = result;
+    expected.cause  = causes;
+    expected.error  = 1'b1;
+    run_plan(plan, fault, STUCK_NONE, fault_window);
+    check_log(name, expected, '1);
+    expect_true(exit_seen == exit_expected, $sformatf("%s: exit_run %0b", name, exit_seen));
+    if (exit_expected && exit_seen && fault != FAULT_NONE && fault != FAULT_EARLY_END
+        && fault != FAULT_SHORT_WINDOW && fault != FAULT_MISSING_CAPTURE
+        && fault != FAULT_EXTRA_WINDOW && fault != FAULT_WAKE_TIMEOUT) begin
+      expect_true(exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
+                  "%s: exit_run %0d cycles after the cause", name, exit_cycle - cause_cycle));
+    end
+    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    clear_log();
+  endtask
+
+  // Watchdog on one wait, exactly at the limit and one cycle over it
+  typedef enum int {
+    WAIT_QCH,
+    WAIT_OTP,
+    WAIT_ACK,
+    WAIT_PROGRESS
+  } wait_e;
+
+  task automatic set_wait(input wait_e which, input bit level);
+    case (which)
+      WAIT_QCH: isol_status.qch_wait = level;
+      WAIT_OTP: store_status.otp_wait = level;
+      WAIT_ACK: isol_status.ack_wait = level;
+      default:  ;
+    endcase
+  endtask
+
+  task automatic watchdog_case(input string name, input wait_e which, input int unsigned limit,
+                               input int unsigned cause_bit);
+    longint unsigned wait_start;
+    set_config(2, 2, 4, 0, 1'b0);
+    case (which)
+      WAIT_QCH: cfg.wdog_qch = WDOG_W'(limit);
+      WAIT_OTP: cfg.wdog_otp = WDOG_W'(limit);
+      WAIT_ACK: cfg.wdog_reset = WDOG_W'(limit);
+      default:  cfg.wdog_progress = WDOG_W'(limit);
+    endcase
+    clear_monitor();
+    start_run();
+    if (which == WAIT_PROGRESS) begin
+      // A droop pause holds the progress timer, then progress strobes that
+      // leave exactly the limit between them keep it quiet
+      isol_status.pause = 1'b1;
+      steps(2 * limit);
+      isol_status.pause   = 1'b0;
+      seq_events.progress = 1'b1;
+      step();
+      steps(limit);
+      seq_events.progress = 1'b1;
+      step();
+      steps(limit);
+      seq_events.progress = 1'b1;
+      step();
+    end else begin
+      // A wait of exactly the limit passes
+      set_wait(which, 1'b1);
+      steps(limit);
+      set_wait(which, 1'b0);
+    end
+    steps(8);
+    expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
+                "%s: a wait of %0d cycles is within the limit", name, limit));
+    // The restarted wait runs one cycle over
+    if (which == WAIT_PROGRESS) begin
+      seq_events.progress = 1'b1;
+      step();
+    end
+    wait_start = cycle + 1;
+    set_wait(which, 1'b1);
+    steps(limit + 1);
+    set_wait(which, 1'b0);
+    steps(int'(ExitLatencyMax));
+    $display("%s: exit_run seen %0d cycles after the last cycle within the limit", name,
+             exit_cycle - (wait_start + longint'(limit)));
+    expect_true(exit_seen && guard_log.cause[cause_bit], $sformatf(
+                "%s: a wait of %0d cycles times out", name, limit + 1));
+    expect_true(exit_seen && exit_cycle - (wait_start + longint'(limit)) <= ExitLatencyMax,
+                $sformatf(
+                "%s: exit_run %0d cycles after the wait passed the limit",
+                name,
+                exit_cycle - (wait_start + longint'(limit))
+                ));
+    expect_true((guard_log.cause & ~(CAUSE_W'(1) << cause_bit)) == '0, $sformatf(
+                "%s: only the timeout cause, 0x%08h", name, guard_log.cause));
+    expect_true(guard_seq.qch_timeout == (which == WAIT_QCH), $sformatf(
+                "%s: qch_timeout %0b", name, guard_seq.qch_timeout));
+    if (which == WAIT_QCH) begin
+      // The Q-channel timeout exits through the handoff
+      isol_status.all_accepted = 1'b1;
+    end
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf("%s: result", name));
+    expect_true(!force_seen, $sformatf("%s: the handoff came, no forced safe state", name));
+    clear_log();
+  endtask
+
+  // A fault outside a run is logged and nothing else happens
+  task automatic idle_fault_case(input string name, input int unsigned cause_bit);
+    clear_monitor();
+    step();
+    case (cause_bit)
+      CAUSE_ONEHOT:            ;
+      CAUSE_PRPG_PARITY:       prpg_parity.parity_actual = 1'b1;
+      CAUSE_MISR_PARITY:       misr_sig.parity_error = 1'b1;
+      CAUSE_CLKB_PHASE:        occ_events.phase_error = 1'b1;
+      CAUSE_OTP_UNCORRECTABLE: store_status.uncorrectable = 1'b1;
+      CAUSE_OTP_HEADER:        store_status.bad_header = 1'b1;
+      CAUSE_RECORD_INDEX:      store_status.index_error = 1'b1;
+      CAUSE_CONFIG_PAIR:       cfg_inv.shift_len[3] = ~cfg_inv.shift_len[3];
+      default:                 ;
+    endcase
+    step();
+    prpg_parity.parity_actual  = 1'b0;
+    misr_sig.parity_error      = 1'b0;
+    occ_events.phase_error     = 1'b0;
+    store_status.uncorrectable = 1'b0;
+    store_status.bad_header    = 1'b0;
+    store_status.index_error   = 1'b0;
+    cfg_inv                    = ~cfg.len;
+    seq_state                  = SEQ_IDLE;
+    occ_state                  = OCC_FUNCTIONAL;
+    isol_state                 = ISOL_IDLE;
+    store_state                = STORE_IDLE;
+    steps(8);
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d", name, guard_log.result));
+    expect_true(guard_log.cause == (CAUSE_W'(1) << cause_bit), $sformatf(
+                "%s: cause 0x%08h", name, guard_log.cause));
+    expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf("%s: error set", name));
+    expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    steps(int'(HandoffBound));
+    expect_true(!force_seen, $sformatf("%s: no forced state later either", name));
+    clear_log();
+  endtask
+
+  // Signature faults with a forced internal node
+  typedef enum int {
+    FORCE_TREE_A_EQUAL,
+    FORCE_TREE_A_UNEQUAL,
+    FORCE_TREE_B_MATCH,
+    FORCE_TREE_B_MISMATCH,
+    FORCE_PATH_A_PASS,
+    FORCE_PATH_B_PASS
+  } force_e;
+
+  task automatic apply_force(input force_e node);
+    case (node)
+      FORCE_TREE_A_EQUAL:    force u_guard.u_compare.tree_a_equal = 1'b1;
+      FORCE_TREE_A_UNEQUAL:  force u_guard.u_compare.tree_a_equal = 1'b0;
+      FORCE_TREE_B_MATCH:    force u_guard.u_compare.tree_b_mismatch = 1'b0;
+      FORCE_TREE_B_MISMATCH: force u_guard.u_compare.tree_b_mismatch = 1'b1;
+      FORCE_PATH_A_PASS:     force u_guard.u_log.path_a_fail = 1'b0;
+      default:               force u_guard.u_log.path_b_fail = 1'b0;
+    endcase
+  endtask
+
+  task automatic release_force();
+    release u_guard.u_compare.tree_a_equal;
+    release u_guard.u_compare.tree_b_mismatch;
+    release u_guard.u_log.path_a_fail;
+    release u_guard.u_log.path_b_fail;
+  endtask
+
+  task automatic forced_node_case(input string name, input force_e node, input bit mismatch);
+    plan_t plan;
+    plan = clean_plan(2, 2, 3);
+    if (mismatch) plan.mismatch[0] = 4'b0001;
+    apply_force(node);
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release_force();
+    expect_true(guard_log.result == RESULT_FAIL || guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d is not fail or BIST fault", name, guard_log.result));
+    expect_true(guard_log.cause[CAUSE_RAILS], $sformatf("%s: rails disagree", name));
+    expect_true(safe_err_p && !safe_err_n, $sformatf("%s: error pair set", name));
+    clear_log();
+  endtask
+
+  // Backstop with isolation or sequencer stuck
+  task automatic backstop_case(input string name, input stuck_e stuck, input fault_e fault);
+    plan_t plan;
+    plan = clean_plan(4, 2, 3);
+    run_plan(plan, fault, stuck, 2);
+    expect_true(force_seen, $sformatf("%s: safe state forced", name));
+    $display("%s: force_safe seen %0d cycles after the cause", name, force_cycle - cause_cycle);
+    // uvl_isol takes force_safe into its output flops, one more edge to rh_req
+    expect_true(force_seen && force_cycle - cause_cycle + 1 <= HandoffBound, $sformatf(
+                "%s: rh_req forced %0d cycles after the cause", name, force_cycle - cause_cycle + 1
+                ));
+    expect_true(force_seen && force_cycle - cause_cycle >= longint'(GUARD_BACKSTOP_CYCLES),
+                $sformatf("%s: forced after only %0d cycles", name, force_cycle - cause_cycle));
+    steps(50);
+    expect_true(guard_force.force_safe && guard_force.hold_quiesce, $sformatf(
+                "%s: safe state held", name));
+    step();
+    cmd.log_clear = 1'b1;
+    steps(3);
+    expect_true(guard_force.force_safe, $sformatf("%s: log clear keeps the safe state", name));
+    apply_reset(3);
+    step();
+    expect_true(!guard_force.force_safe && !guard_force.hold_quiesce, $sformatf(
+                "%s: rst_n releases the safe state", name));
+  endtask
+
+  // Manufacturing run: no records, no compares, complete without error
+  task automatic manufacturing_case();
+    set_config(2, 3, 4, 0, 1'b0);
+    cfg.len.mode = MODE_MFG;
+    cfg_inv      = ~cfg.len;
+    clear_monitor();
+    start_run();
+    quiesce(4);
+    for (int unsigned window = 0; window <= 6; window++) begin
+      for (int unsigned shift = 0; shift < 4; shift++) begin
+        occ_events.shift_pulse = 1'b1;
+        seq_events.progress    = 1'b1;
+        steps(2);
+      end
+      if (window < 6) occ_events.capture_start = 1'b1;
+      steps(6);
+    end
+    seq_events.flush_done = 1'b1;
+    step();
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_COMPLETE && guard_log.cause == '0, $sformatf(
+                "manufacturing run: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
+    expect_true(!safe_err_p && safe_err_n && !guard_log.error,
+                "manufacturing run: complete sets no error");
+    clear_log();
+  endtask
+
+  // Random plans against the reference classification
+  function automatic plan_t random_plan();
+    plan_t plan;
+    plan = clean_plan($urandom_range(1, 16), $urandom_range(1, 3), $urandom_range(1, 5));
+    plan.retry_limit = $urandom_range(0, 3);
+    plan.stop_on_fail = 1'($urandom_range(0, 1));
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      for (int a = 0; a < 4; a++) plan.mismatch[i][a] = $urandom_range(0, 5) == 0;
+    end
+    return plan;
+  endfunction
+
+  // Test sequence
+  initial begin
+    plan_t   plan;
+    expect_t expected;
+
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+    $display("tb_guard: seed %0d", seed);
+    drive_idle();
+    set_config(2, 2, 4, 0, 1'b0);
+    apply_reset(5);
+
+    // Start in the first cycle after reset, clean run
+    cmd.start = 1'b1;
+    step();
+    seq_events.run_active = 1'b1;
+    expect_true(guard_log.result == RESULT_RUNNING, "running right after a start at reset release");
+    steps(3);
+    seq_events.run_active = 1'b0;
+    steps(4);
+    // That start had no run behind it, so a run that ends without a flush is a count fault
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT],
+                "a run that ends without its windows is a count fault");
+    clear_log();
+
+    run_and_check("clean run", clean_plan(3, 2, 4));
+    run_and_check("clean run 16 x 1", clean_plan(16, 1, 2));
+
+    plan             = clean_plan(4, 2, 3);
+    plan.mismatch[1] = 4'b0001;
+    run_and_check("mismatch without retries", plan);
+
+    plan.retry_limit = 2;
+    run_and_check("mismatch then match", plan);
+
+    plan.mismatch[2] = 4'b0111;
+    run_and_check("retries exhausted, continue", plan);
+
+    plan.stop_on_fail = 1'b1;
+    run_and_check("retries exhausted, stop", plan);
+
+    plan             = clean_plan(3, 2, 3);
+    plan.retry_limit = 1;
+    plan.mismatch[2] = 4'b0001;
+    run_and_check("last interval retried after the flush", plan);
+
+    // Stuck index bit 3 in a 16-interval run
+    plan             = clean_plan(16, 2, 2);
+    plan.index_stuck = 1'b1;
+    run_fault("stuck index", plan, FAULT_NONE, 0, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_RECORD_INDEX, 1'b1);
+    plan.tag_stuck = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RECORD_INDEX],
+                "stuck index with stuck tag: BIST fault with the index cause");
+    clear_log();
+
+    // Aborts and the other aborted causes
+    plan = clean_plan(4, 2, 3);
+    run_fault("abort in the windows", plan, FAULT_ABORT_WINDOWS, 3, RESULT_ABORTED,
+              CAUSE_W'(1) << CAUSE_ABORT, 1'b1);
+    run_fault("abort in quiesce", plan, FAULT_ABORT_QUIESCE, 0, RESULT_ABORTED,
+              CAUSE_W'(1) << CAUSE_ABORT_EARLY, 1'b1);
+    run_fault("deny", plan, FAULT_DENY, 0, RESULT_ABORTED, CAUSE_W'(1) << CAUSE_QDENY, 1'b1);
+    run_fault("droop abort", plan, FAULT_DROOP, 2, RESULT_ABORTED, CAUSE_W'(1) << CAUSE_DROOP,
+              1'b1);
+    run_fault("abort with a parity fault", plan, FAULT_ABORT_AND_PARITY, 2, RESULT_ABORTED,
+              (CAUSE_W'(1) << CAUSE_ABORT) | (CAUSE_W'(1) << CAUSE_PRPG_PARITY), 1'b1);
+
+    // BIST faults inside a run
+    run_fault("phase error in a run", plan, FAULT_PHASE, 2, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_CLKB_PHASE, 1'b1);
+    run_fault("configuration copy in a run", plan, FAULT_CONFIG, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_CONFIG_PAIR, 1'b1);
+    run_fault("short window", plan, FAULT_SHORT_WINDOW, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    run_fault("missing capture", plan, FAULT_MISSING_CAPTURE, 1, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    run_fault("run ends early", plan, FAULT_EARLY_END, 5, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
+    run_fault("extra pattern in an interval", plan, FAULT_EXTRA_WINDOW, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    run_fault("flush never reported", plan, FAULT_NO_FLUSH, 0, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
+
+    run_fault("Q-channel timeout at wake-up", plan, FAULT_WAKE_TIMEOUT, 0, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_TIMEOUT_QCH, 1'b1);
+    plan.mismatch[1] = 4'b0001;
+    expected         = classify(plan);
+    run_plan(plan, FAULT_ABORT_IN_EXIT, STUCK_NONE, 0);
+    check_log("abort during the exit", expected, '1);
+    expect_true(!exit_seen, "abort during the exit: no exit_run");
+    clear_log();
+    plan.mismatch[1] = 4'b0000;
+
+    // An abort after the flush is taken when a retry of the last interval reopens the run
+    plan.retry_limit = 1;
+    plan.mismatch[3] = 4'b0001;
+    run_plan(plan, FAULT_ABORT_IN_EXIT, STUCK_NONE, 0);
+    expect_true(
+        guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT]
+                && retry_strobes == 1 && exit_seen,
+        $sformatf("abort before a last-interval retry: result %0d", guard_log.result));
+    clear_log();
+    plan           = clean_plan(4, 2, 3);
+
+    // Unload tag interval stuck, records and signatures consistent
+    plan           = clean_plan(16, 1, 2);
+    plan.tag_stuck = 1'b1;
+    run_fault("stuck tag interval", plan, FAULT_NONE, 0, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    plan = clean_plan(4, 2, 3);
+
+    // Faults outside a run
+    for (int unsigned state_input = 0; state_input < 4; state_input++) begin
+      step();
+      case (state_input)
+        0:       seq_state = seq_state_e'(9'b0_0001_0001);
+        1:       occ_state = occ_state_e'(6'b00_0000);
+        2:       isol_state = isol_state_e'(14'b00_0000_0110_0000);
+        default: store_state = store_state_e'(6'b11_0000);
+      endcase
+      idle_fault_case($sformatf("one-hot %0d", state_input), CAUSE_ONEHOT);
+    end
+    idle_fault_case("PRPG parity", CAUSE_PRPG_PARITY);
+    idle_fault_case("MISR parity", CAUSE_MISR_PARITY);
+    idle_fault_case("phase error outside a run", CAUSE_CLKB_PHASE);
+    idle_fault_case("OTP uncorrectable", CAUSE_OTP_UNCORRECTABLE);
+    idle_fault_case("OTP bad header", CAUSE_OTP_HEADER);
+    idle_fault_case("record index from the store", CAUSE_RECORD_INDEX);
+    idle_fault_case("configuration copy outside a run", CAUSE_CONFIG_PAIR);
+
+    // Watchdogs
+    watchdog_case("Q-channel watchdog", WAIT_QCH, 37, CAUSE_TIMEOUT_QCH);
+    watchdog_case("OTP watchdog", WAIT_OTP, 23, CAUSE_TIMEOUT_OTP);
+    watchdog_case("reset acknowledge watchdog", WAIT_ACK, 51, CAUSE_TIMEOUT_ACK);
+    watchdog_case("progress watchdog", WAIT_PROGRESS, 45, CAUSE_TIMEOUT_PROGRESS);
+
+    // Forced nodes on the compare trees and class paths
+    forced_node_case("tree A stuck equal", FORCE_TREE_A_EQUAL, 1'b1);
+    forced_node_case("tree A stuck unequal", FORCE_TREE_A_UNEQUAL, 1'b0);
+    forced_node_case("tree B stuck match", FORCE_TREE_B_MATCH, 1'b1);
+    forced_node_case("tree B stuck mismatch", FORCE_TREE_B_MISMATCH, 1'b0);
+    forced_node_case("path A stuck pass", FORCE_PATH_A_PASS, 1'b1);
+    forced_node_case("path B stuck pass", FORCE_PATH_B_PASS, 1'b1);
+
+    // Backstop
+    backstop_case("backstop, isol stuck", STUCK_ISOL, FAULT_ABORT_WINDOWS);
+    backstop_case("backstop, seq stuck", STUCK_SEQ, FAULT_PHASE);
+
+    // Reset in mid-run, then a start in the first cycle after it
+    plan = clean_plan(4, 2, 3);
+    set_config(4, 2, 3, 0, 1'b0);
+    start_run();
+    quiesce(4);
+    run_window(plan, 0, 1'b0, 3, 1'b1);
+    cmd.abort = 1'b1;
+    steps(3);
+    expect_true(guard_seq.exit_run && safe_err_p, "abort before the mid-run reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    expect_true(
+        !guard_seq.exit_run && !safe_err_p && safe_err_n && !guard_force.force_safe
+                && guard_log.result == RESULT_NONE && guard_log.cause == '0,
+        "outputs and log at their reset values while rst_n is low");
+    drive_idle();
+    set_config(4, 2, 3, 0, 1'b0);
+    steps(3);
+    rst_n = 1'b1;
+    clear_monitor();
+    cmd.start = 1'b1;
+    step();
+    seq_events.run_active = 1'b1;
+    quiesce(4);
+    // Windows driven one by one, because this start was issued by hand
+    flush_enable      = 1'b1;
+    abort_after_flush = 1'b0;
+    for (int unsigned window = 0; window <= 8; window++) begin
+      run_window(plan, window, window != 0, 3, window < 8);
+    end
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_PASS && !safe_err_p && safe_err_n, $sformatf(
+                "start right after reset: result %0d", guard_log.result));
+    clear_log();
+
+    manufacturing_case();
+
+    // Random plans
+    for (int run = 0; run < RandomRuns; run++) begin
+      run_and_check($sformatf("random run %0d", run), random_plan());
+    end
+
+    $display("tb_guard: %0d checks, %0d errors", check_count, error_count);
+    if (error_count != 0) begin
+      $display("FAIL");
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,99 @@
+// Guard invariants
+module uvl_guard_check
+  import uvl_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    // Shared bundles, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_unload_t  seq_unload_tag,
+    input misr_guard_t  misr_guard_sig,
+    input seq_state_e   seq_guard_state,
+    input occ_state_e   occ_guard_state,
+    input isol_state_e  isol_guard_state,
+    input store_state_e store_guard_state,
+    input guard_seq_t   guard_seq_ctrl,
+    input guard_isol_t  guard_isol_force,
+    input log_t         guard_access_log,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         safe_err_p,
+    input logic         safe_err_n,
+    input logic         log_in_run
+);
+
+  logic states_onehot;
+  logic expected_switch;
+  logic compare_strobe;
+
+  assign states_onehot = $onehot(
+      seq_guard_state
+  ) && $onehot(
+      occ_guard_state
+  ) && $onehot(
+      isol_guard_state
+  ) && $onehot(
+      store_guard_state
+  );
+  assign expected_switch = seq_unload_tag.sample && seq_unload_tag.tag.unload_valid
+                        && seq_unload_tag.tag.pattern_first && seq_unload_tag.tag.slot_first;
+  assign compare_strobe = misr_guard_sig.sig_valid && misr_guard_sig.tag.pattern_last;
+
+  // Dual-rail error
+  // Both rail flops load in the same cycle from the same causes, so the pair
+  // is complementary in every cycle unless one of its flops is broken.
+  a_error_pair_complementary :
+  assert property (@(posedge clk) disable iff (!rst_n) safe_err_p != safe_err_n);
+
+  a_cause_sets_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.cause != '0 |-> safe_err_p && guard_access_log.error);
+
+  // One-hot states reach the log
+  a_onehot_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !states_onehot |-> ##3 guard_access_log.cause[CAUSE_ONEHOT]);
+
+  // Safe state
+  a_force_safe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_isol_force.force_safe |=> guard_isol_force.force_safe);
+
+  a_hold_quiesce_with_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_isol_force.hold_quiesce == guard_isol_force.force_safe);
+
+  // Run control
+  a_exit_run_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      guard_seq_ctrl.exit_run
+  ) |-> !$past(
+      log_in_run
+  ));
+
+  a_exit_run_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      guard_seq_ctrl.exit_run
+  ) |-> $past(
+      log_in_run
+  ));
+
+  a_qch_timeout_with_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_seq_ctrl.qch_timeout |-> guard_seq_ctrl.exit_run);
+
+  a_retry_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_seq_ctrl.retry |=> !guard_seq_ctrl.retry);
+
+  a_result_running_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_in_run |-> guard_access_log.result == RESULT_RUNNING);
+
+  // The active expected value never switches under a compare
+  a_switch_apart_from_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare_strobe |-> !expected_switch && !$past(
+      expected_switch
+  ));
+
+endmodule

@@ -1,0 +1,210 @@
+// Self-checks, retry policy and the sticky result log
+//
+// The guard compares each interval signature on two independent trees,
+// counts what the run actually did against the complemented configuration
+// copy, watches every wait of the run and the health of the other units, and
+// classifies the run into the log and the dual-rail error. Every reason to
+// end a run early leaves through exit_run, and its own backstop forces the
+// safe state if the reset handoff does not follow.
+module uvl_guard
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input cfg_t         access_unit_cfg,
+    input cfg_len_t     access_guard_cfg_inv,
+    input cmd_t         access_unit_cmd,
+    input seq_guard_t   seq_guard_events,
+    input seq_state_e   seq_guard_state,
+    input seq_unload_t  seq_unload_tag,
+    input store_seq_t   store_seq_record,
+    input store_guard_t store_guard_status,
+    input store_state_e store_guard_state,
+    input prpg_guard_t  prpg_guard_parity,
+    input misr_guard_t  misr_guard_sig,
+    input occ_guard_t   occ_guard_events,
+    input occ_state_e   occ_guard_state,
+    input isol_guard_t  isol_guard_status,
+    input isol_state_e  isol_guard_state,
+
+    output guard_seq_t  guard_seq_ctrl,
+    output guard_isol_t guard_isol_force,
+    output log_t        guard_access_log,
+    output logic        safe_err_p,
+    output logic        safe_err_n
+);
+
+  // Compare
+  logic                  compare_valid_q1;
+  logic [INTERVAL_W-1:0] compare_interval_q1;
+  logic [    MISR_W-1:0] compare_signature_q1;
+  logic                  compare_valid_q2;
+  logic [INTERVAL_W-1:0] compare_interval_q2;
+  logic                  compare_rail_a_pass_q2;
+  logic                  compare_rail_b_fail_q2;
+
+  // Watchdogs
+  logic                  watchdog_qch_expired_q;
+  logic                  watchdog_otp_expired_q;
+  logic                  watchdog_ack_expired_q;
+  logic                  watchdog_progress_expired_q;
+
+  // Health
+  logic                  health_onehot_error_q;
+  logic                  health_prpg_parity_error_q;
+  logic                  health_misr_parity_error_q;
+  logic                  health_phase_error_q;
+  logic                  health_otp_uncorrectable_q;
+  logic                  health_otp_bad_header_q;
+  logic                  health_record_index_error_q;
+
+  // Counts
+  logic                  count_error_q;
+  logic                  count_index_error_q;
+  logic                  count_config_error_q;
+  logic                  count_flush_seen_q;
+
+  // Run state
+  logic                  log_run_start;
+  logic                  log_in_run;
+  logic                  log_run_end;
+  logic                  log_exit_run_q;
+  logic                  log_stop_q;
+  logic                  log_retry_q;
+  logic [INTERVAL_W-1:0] log_retry_interval_q;
+  logic                  log_qch_timeout_q;
+
+  logic [   CAUSE_W-1:0] check_cause;
+
+  uvl_guard_compare u_compare (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_guard_events      (seq_guard_events),
+      .seq_unload_tag        (seq_unload_tag),
+      .store_seq_record      (store_seq_record),
+      .misr_guard_sig        (misr_guard_sig),
+      .compare_valid_q1      (compare_valid_q1),
+      .compare_interval_q1   (compare_interval_q1),
+      .compare_signature_q1  (compare_signature_q1),
+      .compare_valid_q2      (compare_valid_q2),
+      .compare_interval_q2   (compare_interval_q2),
+      .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
+      .compare_rail_b_fail_q2(compare_rail_b_fail_q2)
+  );
+
+  uvl_guard_watchdog u_watchdog (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .access_unit_cfg            (access_unit_cfg),
+      .seq_guard_events           (seq_guard_events),
+      .store_guard_status         (store_guard_status),
+      .isol_guard_status          (isol_guard_status),
+      .log_in_run                 (log_in_run),
+      .watchdog_qch_expired_q     (watchdog_qch_expired_q),
+      .watchdog_otp_expired_q     (watchdog_otp_expired_q),
+      .watchdog_ack_expired_q     (watchdog_ack_expired_q),
+      .watchdog_progress_expired_q(watchdog_progress_expired_q)
+  );
+
+  uvl_guard_health u_health (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .seq_guard_state            (seq_guard_state),
+      .occ_guard_state            (occ_guard_state),
+      .isol_guard_state           (isol_guard_state),
+      .store_guard_state          (store_guard_state),
+      .prpg_guard_parity          (prpg_guard_parity),
+      .misr_guard_sig             (misr_guard_sig),
+      .occ_guard_events           (occ_guard_events),
+      .store_guard_status         (store_guard_status),
+      .health_onehot_error_q      (health_onehot_error_q),
+      .health_prpg_parity_error_q (health_prpg_parity_error_q),
+      .health_misr_parity_error_q (health_misr_parity_error_q),
+      .health_phase_error_q       (health_phase_error_q),
+      .health_otp_uncorrectable_q (health_otp_uncorrectable_q),
+      .health_otp_bad_header_q    (health_otp_bad_header_q),
+      .health_record_index_error_q(health_record_index_error_q)
+  );
+
+  uvl_guard_count u_count (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .access_unit_cfg     (access_unit_cfg),
+      .access_guard_cfg_inv(access_guard_cfg_inv),
+      .seq_guard_events    (seq_guard_events),
+      .store_seq_record    (store_seq_record),
+      .occ_guard_events    (occ_guard_events),
+      .log_run_start       (log_run_start),
+      .log_in_run          (log_in_run),
+      .log_run_end         (log_run_end),
+      .log_exit_run_q      (log_exit_run_q),
+      .log_stop_q          (log_stop_q),
+      .log_retry_q         (log_retry_q),
+      .log_retry_interval_q(log_retry_interval_q),
+      .compare_valid_q1    (compare_valid_q1),
+      .compare_interval_q1 (compare_interval_q1),
+      .count_error_q       (count_error_q),
+      .count_index_error_q (count_index_error_q),
+      .count_config_error_q(count_config_error_q),
+      .count_flush_seen_q  (count_flush_seen_q)
+  );
+
+  // Causes from the checks
+  always_comb begin
+    check_cause                          = '0;
+    check_cause[CAUSE_TIMEOUT_QCH]       = watchdog_qch_expired_q;
+    check_cause[CAUSE_TIMEOUT_OTP]       = watchdog_otp_expired_q;
+    check_cause[CAUSE_TIMEOUT_ACK]       = watchdog_ack_expired_q;
+    check_cause[CAUSE_TIMEOUT_PROGRESS]  = watchdog_progress_expired_q;
+    check_cause[CAUSE_OTP_UNCORRECTABLE] = health_otp_uncorrectable_q;
+    check_cause[CAUSE_OTP_HEADER]        = health_otp_bad_header_q;
+    check_cause[CAUSE_RECORD_INDEX]      = health_record_index_error_q | count_index_error_q;
+    check_cause[CAUSE_ONEHOT]            = health_onehot_error_q;
+    check_cause[CAUSE_PRPG_PARITY]       = health_prpg_parity_error_q;
+    check_cause[CAUSE_MISR_PARITY]       = health_misr_parity_error_q;
+    check_cause[CAUSE_COUNT]             = count_error_q;
+    check_cause[CAUSE_CONFIG_PAIR]       = count_config_error_q;
+    check_cause[CAUSE_CLKB_PHASE]        = health_phase_error_q;
+  end
+
+  uvl_guard_log u_log (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .access_unit_cfg       (access_unit_cfg),
+      .access_unit_cmd       (access_unit_cmd),
+      .seq_guard_events      (seq_guard_events),
+      .isol_guard_status     (isol_guard_status),
+      .check_cause           (check_cause),
+      .compare_valid_q2      (compare_valid_q2),
+      .compare_interval_q2   (compare_interval_q2),
+      .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
+      .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
+      .compare_signature_q1  (compare_signature_q1),
+      .count_flush_seen_q    (count_flush_seen_q),
+      .log_run_start         (log_run_start),
+      .log_in_run            (log_in_run),
+      .log_run_end           (log_run_end),
+      .log_exit_run_q        (log_exit_run_q),
+      .log_stop_q            (log_stop_q),
+      .log_retry_q           (log_retry_q),
+      .log_retry_interval_q  (log_retry_interval_q),
+      .log_qch_timeout_q     (log_qch_timeout_q),
+      .guard_seq_ctrl        (guard_seq_ctrl),
+      .guard_access_log      (guard_access_log),
+      .safe_err_p            (safe_err_p),
+      .safe_err_n            (safe_err_n)
+  );
+
+  uvl_guard_backstop u_backstop (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .isol_guard_status(isol_guard_status),
+      .log_run_start    (log_run_start),
+      .log_in_run       (log_in_run),
+      .log_exit_run_q   (log_exit_run_q),
+      .log_qch_timeout_q(log_qch_timeout_q),
+      .guard_isol_force (guard_isol_force)
+  );
+
+endmodule

@@ -1,0 +1,80 @@
+// Own path to the safe state
+//
+// Once a run whose ports have all accepted is leaving early, or a Q-channel
+// timeout has been taken, the reset handoff must be requested. If uvl_isol has
+// not raised it within GUARD_BACKSTOP_CYCLES, we force the safe state into
+// the isolation and clock-gate output flops and keep it until rst_n.
+module uvl_guard_backstop
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Shared bundles, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input isol_guard_t isol_guard_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic log_run_start,
+    input logic log_in_run,
+    input logic log_exit_run_q,
+    input logic log_qch_timeout_q,
+
+    output guard_isol_t guard_isol_force
+);
+
+  localparam int unsigned BACKSTOP_W = $clog2(GUARD_BACKSTOP_CYCLES + 1);
+  localparam logic [BACKSTOP_W-1:0] BACKSTOP_LAST = BACKSTOP_W'(GUARD_BACKSTOP_CYCLES - 1);
+
+  logic                  backstop_accepted_seen_q;
+  logic                  backstop_handoff_seen_q;
+  logic                  backstop_armed;
+  logic [BACKSTOP_W-1:0] backstop_count_q;
+  logic                  backstop_force_q;
+
+  // Run history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backstop_accepted_seen_q <= 1'b0;
+      backstop_handoff_seen_q  <= 1'b0;
+    end else if (log_run_start) begin
+      backstop_accepted_seen_q <= 1'b0;
+      backstop_handoff_seen_q  <= 1'b0;
+    end else begin
+      if (log_in_run && isol_guard_status.all_accepted) begin
+        backstop_accepted_seen_q <= 1'b1;
+      end
+      if (isol_guard_status.handoff_request) begin
+        backstop_handoff_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // The arm condition is a level, so a port that accepts after the exit was
+  // ordered still arms the timer.
+  assign backstop_armed = !backstop_handoff_seen_q && !isol_guard_status.handoff_request
+                        && ((log_exit_run_q && backstop_accepted_seen_q) || log_qch_timeout_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backstop_count_q <= '0;
+    end else if (!backstop_armed) begin
+      backstop_count_q <= '0;
+    end else if (backstop_count_q != BACKSTOP_LAST) begin
+      backstop_count_q <= backstop_count_q + 1'b1;
+    end
+  end
+
+  // Safe state, released only by rst_n
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backstop_force_q <= 1'b0;
+    end else if (backstop_armed && backstop_count_q == BACKSTOP_LAST) begin
+      backstop_force_q <= 1'b1;
+    end
+  end
+
+  assign guard_isol_force.force_safe   = backstop_force_q;
+  assign guard_isol_force.hold_quiesce = backstop_force_q;
+
+endmodule

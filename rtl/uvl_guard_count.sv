@@ -1,0 +1,231 @@
+// Own counts of shifts, captures, intervals and record indices
+//
+// We count what the clock controller and the sequencer actually did and test
+// it against the run length taken from the complemented configuration copy,
+// never from the true copy, so one stuck configuration bit cannot agree with
+// itself. The interval index of every committed record is tested against our
+// own interval count, which a retry sets back to the retried interval.
+module uvl_guard_count
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Shared bundles, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t       access_unit_cfg,
+    input cfg_len_t   access_guard_cfg_inv,
+    input seq_guard_t seq_guard_events,
+    input store_seq_t store_seq_record,
+    input occ_guard_t occ_guard_events,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Run state from the log
+    input logic                  log_run_start,
+    input logic                  log_in_run,
+    input logic                  log_run_end,
+    input logic                  log_exit_run_q,
+    input logic                  log_stop_q,
+    input logic                  log_retry_q,
+    input logic [INTERVAL_W-1:0] log_retry_interval_q,
+
+    // First compare stage
+    input logic                  compare_valid_q1,
+    input logic [INTERVAL_W-1:0] compare_interval_q1,
+
+    output logic count_error_q,
+    output logic count_index_error_q,
+    output logic count_config_error_q,
+    output logic count_flush_seen_q
+);
+
+  localparam int unsigned INTERVAL_COUNT_W = INTERVAL_W + 1;
+  localparam int unsigned PATTERN_COUNT_W = PATTERN_W + 1;
+
+  // Expected lengths from the complemented copy
+  logic [     SHIFT_LEN_W-1:0] count_shift_len_q;
+  logic [ PATTERN_COUNT_W-1:0] count_patterns_q;
+  logic [INTERVAL_COUNT_W-1:0] count_intervals_q;
+  logic                        count_bist_q;
+
+  // Registered events
+  logic                        count_shift_pulse_q;
+  logic                        count_capture_start_q;
+  logic                        count_load_commit_q;
+  logic                        count_flush_done_q;
+  logic [      INTERVAL_W-1:0] count_record_index_q;
+
+  // Counters
+  logic [     SHIFT_LEN_W-1:0] count_shifts_q;
+  logic [ PATTERN_COUNT_W-1:0] count_captures_q;
+  logic [INTERVAL_COUNT_W-1:0] count_commits_q;
+  logic [INTERVAL_COUNT_W-1:0] count_compares_q;
+  logic                        count_skip_commit_q;
+  logic                        count_retry_pending_q;
+
+  // Checks
+  logic                        count_checking;
+  logic                        count_shift_bad;
+  logic                        count_capture_bad;
+  logic                        count_window_error;
+  logic                        count_commit_error;
+  logic                        count_flush_error;
+  logic                        count_compare_error;
+  logic                        count_end_error;
+  logic                        count_index_bad;
+
+  // Configuration pair and lengths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_config_error_q <= 1'b0;
+      count_shift_len_q    <= '0;
+      count_patterns_q     <= '0;
+      count_intervals_q    <= '0;
+      count_bist_q         <= 1'b1;
+    end else begin
+      count_config_error_q <= (access_guard_cfg_inv ^ access_unit_cfg.len) != '1;
+      count_shift_len_q    <= ~access_guard_cfg_inv.shift_len;
+      count_patterns_q     <= {1'b0, ~access_guard_cfg_inv.pattern_last} + 1'b1;
+      count_intervals_q    <= {1'b0, ~access_guard_cfg_inv.interval_last} + 1'b1;
+      // The complemented copy holds MODE_MFG in a BIST run
+      count_bist_q         <= access_guard_cfg_inv.mode == MODE_MFG;
+    end
+  end
+
+  // Event registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_shift_pulse_q   <= 1'b0;
+      count_capture_start_q <= 1'b0;
+      count_load_commit_q   <= 1'b0;
+      count_flush_done_q    <= 1'b0;
+    end else begin
+      count_shift_pulse_q   <= occ_guard_events.shift_pulse;
+      count_capture_start_q <= occ_guard_events.capture_start;
+      count_load_commit_q   <= seq_guard_events.load_commit;
+      count_flush_done_q    <= seq_guard_events.flush_done;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_record_index_q <= '0;
+    end else if (seq_guard_events.load_commit) begin
+      count_record_index_q <= store_seq_record.head.index;
+    end
+  end
+
+  // A window cut short by an exit, a stop or a retry is not checked
+  assign count_checking    = log_in_run & !log_exit_run_q & !log_stop_q;
+
+  assign count_shift_bad   = count_shifts_q != count_shift_len_q;
+  assign count_capture_bad = count_captures_q != count_patterns_q;
+
+  // Shifts per window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_shifts_q <= '0;
+    end else if (log_run_start || count_capture_start_q
+                 || (count_load_commit_q && count_retry_pending_q)) begin
+      count_shifts_q <= '0;
+    end else if (count_shift_pulse_q && count_shifts_q != '1) begin
+      count_shifts_q <= count_shifts_q + 1'b1;
+    end
+  end
+
+  // Captures per interval
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_captures_q <= '0;
+    end else if (log_run_start || count_load_commit_q) begin
+      count_captures_q <= '0;
+    end else if (count_capture_start_q && count_captures_q != '1) begin
+      count_captures_q <= count_captures_q + 1'b1;
+    end
+  end
+
+  // Record commits and their index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_commits_q <= '0;
+    end else if (log_run_start) begin
+      count_commits_q <= '0;
+    end else if (log_retry_q) begin
+      count_commits_q <= {1'b0, log_retry_interval_q};
+    end else if (count_load_commit_q && count_commits_q != '1) begin
+      count_commits_q <= count_commits_q + 1'b1;
+    end
+  end
+
+  // The first commit of a run and of a retry has no full interval before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_skip_commit_q   <= 1'b1;
+      count_retry_pending_q <= 1'b0;
+    end else if (log_run_start) begin
+      count_skip_commit_q   <= 1'b1;
+      count_retry_pending_q <= 1'b0;
+    end else if (log_retry_q) begin
+      count_skip_commit_q   <= 1'b1;
+      count_retry_pending_q <= 1'b1;
+    end else if (count_load_commit_q) begin
+      count_skip_commit_q   <= 1'b0;
+      count_retry_pending_q <= 1'b0;
+    end
+  end
+
+  // Compared intervals
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_compares_q <= '0;
+    end else if (log_run_start) begin
+      count_compares_q <= '0;
+    end else if (log_retry_q) begin
+      count_compares_q <= {1'b0, log_retry_interval_q};
+    end else if (compare_valid_q1 && count_compares_q != '1) begin
+      count_compares_q <= count_compares_q + 1'b1;
+    end
+  end
+
+  // Flush seen, cleared when a retry reopens the run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_flush_seen_q <= 1'b0;
+    end else if (log_run_start || log_retry_q) begin
+      count_flush_seen_q <= 1'b0;
+    end else if (seq_guard_events.flush_done && log_in_run) begin
+      count_flush_seen_q <= 1'b1;
+    end
+  end
+
+  // Count checks
+  assign count_window_error = count_checking & count_capture_start_q & count_shift_bad;
+  assign count_commit_error  = count_checking & count_load_commit_q & !count_skip_commit_q
+                             & count_capture_bad;
+  // Manufacturing mode has no records and no compares, so only its shifts
+  // per window and its flush are counted
+  assign count_flush_error   = count_checking & count_flush_done_q
+                             & (count_shift_bad | (count_bist_q & count_capture_bad));
+  assign count_compare_error = log_in_run & compare_valid_q1
+                             & ({1'b0, compare_interval_q1} != count_compares_q);
+  assign count_end_error     = log_run_end & !log_exit_run_q & !log_stop_q
+                             & (!count_flush_seen_q
+                                | (count_bist_q & (count_compares_q != count_intervals_q))
+                                | (count_bist_q & (count_commits_q != count_intervals_q)));
+
+  // Index check
+  assign count_index_bad = log_in_run & count_load_commit_q
+                         & ({1'b0, count_record_index_q} != count_commits_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_error_q       <= 1'b0;
+      count_index_error_q <= 1'b0;
+    end else begin
+      count_error_q       <= count_window_error | count_commit_error | count_flush_error
+                           | count_compare_error | count_end_error;
+      count_index_error_q <= count_index_bad;
+    end
+  end
+
+endmodule

@@ -1,0 +1,105 @@
+// State encoding, parity, clock phase and OTP error checks
+//
+// Every input is registered once and checked in the next stage, so each
+// error flop sees one short cone. The checks run whether or not a run is
+// active, because a broken state machine or a lost clk_b phase matters to
+// the partition in functional operation as well.
+module uvl_guard_health
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input seq_state_e   seq_guard_state,
+    input occ_state_e   occ_guard_state,
+    input isol_state_e  isol_guard_state,
+    input store_state_e store_guard_state,
+    input prpg_guard_t  prpg_guard_parity,
+    // Shared bundles, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input misr_guard_t  misr_guard_sig,
+    input occ_guard_t   occ_guard_events,
+    input store_guard_t store_guard_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic health_onehot_error_q,
+    output logic health_prpg_parity_error_q,
+    output logic health_misr_parity_error_q,
+    output logic health_phase_error_q,
+    output logic health_otp_uncorrectable_q,
+    output logic health_otp_bad_header_q,
+    output logic health_record_index_error_q
+);
+
+  // Registered inputs
+  seq_state_e         health_seq_state_q;
+  occ_state_e         health_occ_state_q;
+  isol_state_e        health_isol_state_q;
+  store_state_e       health_store_state_q;
+  logic               health_prpg_parity_diff_q;
+  logic               health_misr_parity_q;
+  logic               health_phase_q;
+  logic               health_uncorrectable_q;
+  logic               health_bad_header_q;
+  logic               health_index_q;
+  logic         [3:0] health_onehot_ok;
+
+  // Exactly one bit set, without a population count
+  function automatic logic is_onehot(input logic [15:0] vector);
+    is_onehot = (vector != '0) && ((vector & (vector - 1'b1)) == '0);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_seq_state_q        <= SEQ_IDLE;
+      health_occ_state_q        <= OCC_FUNCTIONAL;
+      health_isol_state_q       <= ISOL_IDLE;
+      health_store_state_q      <= STORE_IDLE;
+      health_prpg_parity_diff_q <= 1'b0;
+      health_misr_parity_q      <= 1'b0;
+      health_phase_q            <= 1'b0;
+      health_uncorrectable_q    <= 1'b0;
+      health_bad_header_q       <= 1'b0;
+      health_index_q            <= 1'b0;
+    end else begin
+      health_seq_state_q <= seq_guard_state;
+      health_occ_state_q <= occ_guard_state;
+      health_isol_state_q <= isol_guard_state;
+      health_store_state_q <= store_guard_state;
+      health_prpg_parity_diff_q <= prpg_guard_parity.parity_predicted
+                                 ^ prpg_guard_parity.parity_actual;
+      health_misr_parity_q <= misr_guard_sig.parity_error;
+      health_phase_q <= occ_guard_events.phase_error;
+      health_uncorrectable_q <= store_guard_status.uncorrectable;
+      health_bad_header_q <= store_guard_status.bad_header;
+      health_index_q <= store_guard_status.index_error;
+    end
+  end
+
+  // One-hot checks
+  assign health_onehot_ok[0] = is_onehot(16'(health_seq_state_q));
+  assign health_onehot_ok[1] = is_onehot(16'(health_occ_state_q));
+  assign health_onehot_ok[2] = is_onehot(16'(health_isol_state_q));
+  assign health_onehot_ok[3] = is_onehot(16'(health_store_state_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_onehot_error_q       <= 1'b0;
+      health_prpg_parity_error_q  <= 1'b0;
+      health_misr_parity_error_q  <= 1'b0;
+      health_phase_error_q        <= 1'b0;
+      health_otp_uncorrectable_q  <= 1'b0;
+      health_otp_bad_header_q     <= 1'b0;
+      health_record_index_error_q <= 1'b0;
+    end else begin
+      health_onehot_error_q       <= !(&health_onehot_ok);
+      health_prpg_parity_error_q  <= health_prpg_parity_diff_q;
+      health_misr_parity_error_q  <= health_misr_parity_q;
+      health_phase_error_q        <= health_phase_q;
+      health_otp_uncorrectable_q  <= health_uncorrectable_q;
+      health_otp_bad_header_q     <= health_bad_header_q;
+      health_record_index_error_q <= health_index_q;
+    end
+  end
+
+endmodule

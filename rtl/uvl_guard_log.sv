@@ -1,0 +1,354 @@
+// Retry policy, classification, sticky log and the dual-rail error
+//
+// The two compare rails enter two separately built class paths. Path A feeds
+// the safe_err_p flop and path B the safe_err_n flop, and a compare whose
+// paths disagree is a rails fault, so a stuck node on one path turns a
+// mismatch into a BIST fault rather than a pass. Every cause detected while a
+// run is active raises exit_run for the rest of the run, while a BIST fault
+// outside a run is only logged.
+module uvl_guard_log
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Shared bundles, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t        access_unit_cfg,
+    input cmd_t        access_unit_cmd,
+    input seq_guard_t  seq_guard_events,
+    input isol_guard_t isol_guard_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Causes found by the other checks
+    input logic [CAUSE_W-1:0] check_cause,
+
+    // Compare rails
+    input logic                  compare_valid_q2,
+    input logic [INTERVAL_W-1:0] compare_interval_q2,
+    input logic                  compare_rail_a_pass_q2,
+    input logic                  compare_rail_b_fail_q2,
+    input logic [    MISR_W-1:0] compare_signature_q1,
+    input logic                  count_flush_seen_q,
+
+    // Run state for the counts and the backstop
+    output logic                  log_run_start,
+    output logic                  log_in_run,
+    output logic                  log_run_end,
+    output logic                  log_exit_run_q,
+    output logic                  log_stop_q,
+    output logic                  log_retry_q,
+    output logic [INTERVAL_W-1:0] log_retry_interval_q,
+    output logic                  log_qch_timeout_q,
+
+    output guard_seq_t guard_seq_ctrl,
+    output log_t       guard_access_log,
+    output logic       safe_err_p,
+    output logic       safe_err_n
+);
+
+  localparam logic [CAUSE_W-1:0] CAUSE_ABORTED_MASK = CAUSE_W'(
+      (1 << CAUSE_ABORT) | (1 << CAUSE_QDENY) | (1 << CAUSE_DROOP) | (1 << CAUSE_ABORT_EARLY));
+  localparam logic [CAUSE_W-1:0] CAUSE_MISMATCH_MASK = CAUSE_W'(1 << CAUSE_MISMATCH);
+  localparam logic [CAUSE_W-1:0] CAUSE_BIST_MASK = ~(CAUSE_ABORTED_MASK | CAUSE_MISMATCH_MASK);
+
+  // Run tracking
+  logic                                         log_running_q;
+  logic                                         log_run_seen_q;
+  logic                                         log_ending_q;
+  logic                                         log_run_active_q;
+  logic                                         log_all_accepted_q;
+  logic                                         log_accepted_seen_q;
+  logic                                         log_denied_q;
+  logic                                         log_droop_abort_q;
+  mode_e                                        log_mode_q;
+
+  // Local causes
+  logic                                         log_abort_taken;
+  logic                                         log_abort_exit;
+  logic                                         log_abort_active;
+  logic                                         log_abort_deferred_q;
+  logic                                         log_rails_fault;
+  logic                                         log_mismatch;
+  logic    [          CAUSE_W-1:0]              log_cause_new;
+  logic                                         log_exit_cause;
+
+  // Class paths
+  logic                                         path_a_fail;
+  logic                                         path_b_fail;
+  logic                                         path_a_error;
+  logic                                         path_b_error;
+  logic                                         log_compare;
+
+  // Retry policy
+  logic    [          RETRY_W-1:0]              log_retries_used;
+  logic                                         log_retry_allowed;
+  logic                                         log_final_fail;
+
+  // Sticky log
+  logic    [          CAUSE_W-1:0]              log_cause_q;
+  logic    [NUM_INTERVALS_MAX-1:0][        2:0] log_class_q;
+  logic    [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] log_retries_q;
+  logic    [           MISR_W-1:0]              log_signature_q;
+  logic                                         log_logged_q;
+  logic                                         log_any_fail_q;
+  logic                                         log_any_intermittent_q;
+  logic                                         log_err_p_q;
+  logic                                         log_err_n_q;
+  result_e                                      log_result;
+
+  // Registered status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_run_active_q   <= 1'b0;
+      log_all_accepted_q <= 1'b0;
+      log_denied_q       <= 1'b0;
+      log_droop_abort_q  <= 1'b0;
+    end else begin
+      log_run_active_q   <= seq_guard_events.run_active;
+      log_all_accepted_q <= isol_guard_status.all_accepted;
+      log_denied_q       <= isol_guard_status.denied;
+      log_droop_abort_q  <= isol_guard_status.droop_abort;
+    end
+  end
+
+  // Run tracking
+  // The run ends one cycle after run_active is seen low, which gives the end
+  // of run count check time to reach the cause register before RESULT leaves
+  // the running code.
+  assign log_run_start = access_unit_cmd.start;
+  assign log_in_run    = log_running_q & !log_ending_q;
+  assign log_run_end   = log_in_run & log_run_seen_q & !log_run_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_running_q  <= 1'b0;
+      log_run_seen_q <= 1'b0;
+      log_ending_q   <= 1'b0;
+    end else if (log_run_start) begin
+      log_running_q  <= 1'b1;
+      log_run_seen_q <= 1'b0;
+      log_ending_q   <= 1'b0;
+    end else if (log_ending_q) begin
+      log_running_q  <= 1'b0;
+      log_run_seen_q <= 1'b0;
+      log_ending_q   <= 1'b0;
+    end else begin
+      if (log_running_q && log_run_active_q) begin
+        log_run_seen_q <= 1'b1;
+      end
+      if (log_run_end) begin
+        log_ending_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_accepted_seen_q <= 1'b0;
+      log_mode_q          <= MODE_BIST;
+    end else if (log_run_start) begin
+      log_accepted_seen_q <= 1'b0;
+      log_mode_q          <= access_unit_cfg.len.mode;
+    end else if (log_in_run && log_all_accepted_q) begin
+      log_accepted_seen_q <= 1'b1;
+    end
+  end
+
+  // Class paths
+  assign log_compare = compare_valid_q2 & log_in_run;
+  assign path_a_fail = !compare_rail_a_pass_q2;
+  assign path_b_fail = compare_rail_b_fail_q2;
+  assign log_rails_fault = log_compare & (path_a_fail ^ path_b_fail);
+  assign log_mismatch = log_compare & path_a_fail & path_b_fail;
+
+  // Retry policy
+  assign log_retries_used = log_retries_q[compare_interval_q2];
+  assign log_retry_allowed = (log_retries_used < access_unit_cfg.retry_limit)
+                           & !log_exit_run_q & !log_stop_q;
+  assign log_final_fail = log_mismatch & !log_retry_allowed;
+
+  // Aborts are ignored once the exit has begun
+  // An abort after the flush is kept aside and only taken if a retry of the
+  // last interval reopens the windows.
+  assign log_abort_exit = count_flush_seen_q | seq_guard_events.flush_done;
+  assign log_abort_active = log_in_run & !log_exit_run_q & !log_stop_q;
+  assign log_abort_taken  = log_abort_active
+                          & ((access_unit_cmd.abort & !log_abort_exit)
+                             | (log_abort_deferred_q & log_retry_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_abort_deferred_q <= 1'b0;
+    end else if (log_run_start || log_abort_taken) begin
+      log_abort_deferred_q <= 1'b0;
+    end else if (access_unit_cmd.abort && log_abort_active && log_abort_exit) begin
+      log_abort_deferred_q <= 1'b1;
+    end
+  end
+
+  // New causes
+  always_comb begin
+    log_cause_new = check_cause & CAUSE_BIST_MASK;
+    log_cause_new[CAUSE_MISMATCH] = log_mismatch;
+    log_cause_new[CAUSE_RAILS] = check_cause[CAUSE_RAILS] | log_rails_fault;
+    log_cause_new[CAUSE_ABORT] = log_abort_taken & (log_accepted_seen_q | log_all_accepted_q);
+    log_cause_new[CAUSE_ABORT_EARLY]      = log_abort_taken
+                                          & !(log_accepted_seen_q | log_all_accepted_q);
+    log_cause_new[CAUSE_QDENY] = log_denied_q & log_in_run;
+    log_cause_new[CAUSE_DROOP] = log_droop_abort_q & log_in_run;
+  end
+
+  assign log_exit_cause = |(log_cause_new & ~CAUSE_MISMATCH_MASK);
+
+  // Error rails, each from its own class path
+  assign path_a_error   = (log_compare & path_a_fail) | log_exit_cause;
+  assign path_b_error   = (log_compare & path_b_fail) | ~&(~(log_cause_new & ~CAUSE_MISMATCH_MASK));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_err_p_q <= 1'b0;
+    end else if (path_a_error) begin
+      log_err_p_q <= 1'b1;
+    end else if (access_unit_cmd.log_clear) begin
+      log_err_p_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_err_n_q <= 1'b1;
+    end else if (path_b_error) begin
+      log_err_n_q <= 1'b0;
+    end else if (access_unit_cmd.log_clear) begin
+      log_err_n_q <= 1'b1;
+    end
+  end
+
+  assign safe_err_p = log_err_p_q;
+  assign safe_err_n = log_err_n_q;
+
+  // Run control to the sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_exit_run_q    <= 1'b0;
+      log_qch_timeout_q <= 1'b0;
+      log_stop_q        <= 1'b0;
+      log_retry_q       <= 1'b0;
+    end else if (log_run_start || !log_in_run) begin
+      log_exit_run_q    <= 1'b0;
+      log_qch_timeout_q <= 1'b0;
+      log_stop_q        <= 1'b0;
+      log_retry_q       <= 1'b0;
+    end else begin
+      log_exit_run_q    <= log_exit_run_q | log_exit_cause;
+      log_qch_timeout_q <= log_qch_timeout_q | log_cause_new[CAUSE_TIMEOUT_QCH];
+      log_stop_q        <= log_stop_q | (log_final_fail & access_unit_cfg.stop_on_fail);
+      log_retry_q       <= log_mismatch & log_retry_allowed;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_retry_interval_q <= '0;
+    end else if (log_mismatch && log_retry_allowed) begin
+      log_retry_interval_q <= compare_interval_q2;
+    end
+  end
+
+  assign guard_seq_ctrl.exit_run       = log_exit_run_q;
+  assign guard_seq_ctrl.retry          = log_retry_q;
+  assign guard_seq_ctrl.retry_interval = log_retry_interval_q;
+  assign guard_seq_ctrl.stop           = log_stop_q;
+  assign guard_seq_ctrl.qch_timeout    = log_qch_timeout_q;
+
+  // Causes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_cause_q <= '0;
+    end else if (access_unit_cmd.log_clear) begin
+      log_cause_q <= log_cause_new;
+    end else begin
+      log_cause_q <= log_cause_q | log_cause_new;
+    end
+  end
+
+  // Interval classes, retries and the compared signature
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_class_q            <= '0;
+      log_retries_q          <= '0;
+      log_any_fail_q         <= 1'b0;
+      log_any_intermittent_q <= 1'b0;
+    end else if (access_unit_cmd.log_clear) begin
+      log_class_q            <= '0;
+      log_retries_q          <= '0;
+      log_any_fail_q         <= 1'b0;
+      log_any_intermittent_q <= 1'b0;
+    end else if (log_compare) begin
+      if (log_rails_fault) begin
+        log_class_q[compare_interval_q2] <= RESULT_BIST_FAULT;
+      end else if (log_final_fail) begin
+        log_class_q[compare_interval_q2] <= RESULT_FAIL;
+        log_any_fail_q                   <= 1'b1;
+      end else if (log_mismatch) begin
+        log_retries_q[compare_interval_q2] <= log_retries_used + 1'b1;
+      end else if (log_retries_used != '0) begin
+        log_class_q[compare_interval_q2] <= RESULT_INTERMITTENT;
+        log_any_intermittent_q           <= 1'b1;
+      end else begin
+        log_class_q[compare_interval_q2] <= RESULT_PASS;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_signature_q <= '0;
+    end else if (access_unit_cmd.log_clear) begin
+      log_signature_q <= '0;
+    end else if (log_compare) begin
+      log_signature_q <= compare_signature_q1;
+    end
+  end
+
+  // A result is logged at the end of a run, or by a fault outside one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_logged_q <= 1'b0;
+    end else if (log_ending_q || (!log_running_q && (log_cause_new != '0))) begin
+      log_logged_q <= 1'b1;
+    end else if (access_unit_cmd.log_clear) begin
+      log_logged_q <= 1'b0;
+    end
+  end
+
+  // Run result, worst class first
+  always_comb begin
+    if (log_running_q) begin
+      log_result = RESULT_RUNNING;
+    end else if (!log_logged_q) begin
+      log_result = RESULT_NONE;
+    end else if ((log_cause_q & CAUSE_ABORTED_MASK) != '0) begin
+      log_result = RESULT_ABORTED;
+    end else if ((log_cause_q & CAUSE_BIST_MASK) != '0) begin
+      log_result = RESULT_BIST_FAULT;
+    end else if (log_any_fail_q) begin
+      log_result = RESULT_FAIL;
+    end else if (log_any_intermittent_q) begin
+      log_result = RESULT_INTERMITTENT;
+    end else if (log_mode_q == MODE_MFG) begin
+      log_result = RESULT_COMPLETE;
+    end else begin
+      log_result = RESULT_PASS;
+    end
+  end
+
+  assign guard_access_log.result           = log_result;
+  assign guard_access_log.cause            = log_cause_q;
+  assign guard_access_log.interval_class   = log_class_q;
+  assign guard_access_log.interval_retries = log_retries_q;
+  assign guard_access_log.signature        = log_signature_q;
+  assign guard_access_log.error            = log_err_p_q | !log_err_n_q;
+
+endmodule

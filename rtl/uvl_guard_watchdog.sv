@@ -1,0 +1,99 @@
+// Watchdogs on the run's waits
+//
+// Each wait named in the configuration has its own timer, restarted when the
+// wait starts. The progress timer runs while a run is active and none of the
+// other waits nor a droop pause is in force, and every progress strobe from
+// the sequencer restarts it.
+module uvl_guard_watchdog
+  import uvl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Shared bundles, only some fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t         access_unit_cfg,
+    input seq_guard_t   seq_guard_events,
+    input store_guard_t store_guard_status,
+    input isol_guard_t  isol_guard_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         log_in_run,
+
+    output logic watchdog_qch_expired_q,
+    output logic watchdog_otp_expired_q,
+    output logic watchdog_ack_expired_q,
+    output logic watchdog_progress_expired_q
+);
+
+  // Registered waits
+  logic watchdog_qch_wait_q;
+  logic watchdog_otp_wait_q;
+  logic watchdog_ack_wait_q;
+  logic watchdog_pause_q;
+  logic watchdog_run_active_q;
+  logic watchdog_progress_q;
+  logic watchdog_progress_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_qch_wait_q   <= 1'b0;
+      watchdog_otp_wait_q   <= 1'b0;
+      watchdog_ack_wait_q   <= 1'b0;
+      watchdog_pause_q      <= 1'b0;
+      watchdog_run_active_q <= 1'b0;
+      watchdog_progress_q   <= 1'b0;
+    end else begin
+      watchdog_qch_wait_q   <= isol_guard_status.qch_wait;
+      watchdog_otp_wait_q   <= store_guard_status.otp_wait;
+      watchdog_ack_wait_q   <= isol_guard_status.ack_wait;
+      watchdog_pause_q      <= isol_guard_status.pause;
+      watchdog_run_active_q <= seq_guard_events.run_active;
+      watchdog_progress_q   <= seq_guard_events.progress;
+    end
+  end
+
+  // A run counts as active from its start, so a sequencer that never raises
+  // run_active still times out.
+  assign watchdog_progress_wait = (watchdog_run_active_q | log_in_run)
+                                & !watchdog_qch_wait_q
+                                & !watchdog_otp_wait_q
+                                & !watchdog_ack_wait_q
+                                & !watchdog_pause_q;
+
+  uvl_guard_timer u_timer_qch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .timer_wait     (watchdog_qch_wait_q),
+      .timer_restart  (1'b0),
+      .timer_limit    (access_unit_cfg.wdog_qch),
+      .timer_expired_q(watchdog_qch_expired_q)
+  );
+
+  uvl_guard_timer u_timer_otp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .timer_wait     (watchdog_otp_wait_q),
+      .timer_restart  (1'b0),
+      .timer_limit    (access_unit_cfg.wdog_otp),
+      .timer_expired_q(watchdog_otp_expired_q)
+  );
+
+  uvl_guard_timer u_timer_ack (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .timer_wait     (watchdog_ack_wait_q),
+      .timer_restart  (1'b0),
+      .timer_limit    (access_unit_cfg.wdog_reset),
+      .timer_expired_q(watchdog_ack_expired_q)
+  );
+
+  uvl_guard_timer u_timer_progress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .timer_wait     (watchdog_progress_wait),
+      .timer_restart  (watchdog_progress_q),
+      .timer_limit    (access_unit_cfg.wdog_progress),
+      .timer_expired_q(watchdog_progress_expired_q)
+  );
+
+endmodule

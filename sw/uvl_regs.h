@@ -1,0 +1,135 @@
+/* Uvarovite-LBIST register map as seen from APB */
+#ifndef UVL_REGS_H
+#define UVL_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define UVL_ID_OFFSET             0x000u
+#define UVL_VERSION_OFFSET        0x004u
+#define UVL_CTRL_OFFSET           0x008u
+#define UVL_STATUS_OFFSET         0x00Cu
+#define UVL_MODE_OFFSET           0x010u
+#define UVL_RUN_OFFSET            0x014u
+#define UVL_CAPTURE_OFFSET        0x018u
+#define UVL_DROOP_OFFSET          0x01Cu
+#define UVL_WDOG_QCH_OFFSET       0x020u
+#define UVL_WDOG_OTP_OFFSET       0x024u
+#define UVL_WDOG_RESET_OFFSET     0x028u
+#define UVL_WDOG_PROGRESS_OFFSET  0x02Cu
+#define UVL_RESULT_OFFSET         0x040u
+#define UVL_CAUSE_OFFSET          0x044u
+#define UVL_CLASS_LO_OFFSET       0x048u
+#define UVL_CLASS_HI_OFFSET       0x04Cu
+#define UVL_RETRIES_OFFSET        0x050u
+#define UVL_SIG_LO_OFFSET         0x054u
+#define UVL_SIG_HI_OFFSET         0x058u
+#define UVL_OTP_STATUS_OFFSET     0x05Cu
+
+/* Fixed values */
+#define UVL_ID_VALUE              0x55564C42u
+#define UVL_VERSION_VALUE         0x00010000u
+
+/* CTRL, one bit per write */
+#define UVL_CTRL_START            (1u << 0)
+#define UVL_CTRL_ABORT            (1u << 1)
+#define UVL_CTRL_RELEASE          (1u << 2)
+#define UVL_CTRL_LOG_CLEAR        (1u << 3)
+
+/* STATUS */
+#define UVL_STATUS_OWNER_SHIFT    0
+#define UVL_STATUS_OWNER_MASK     (0x3u << UVL_STATUS_OWNER_SHIFT)
+#define UVL_OWNER_NONE            0u
+#define UVL_OWNER_APB             1u
+#define UVL_OWNER_TAP             2u
+#define UVL_STATUS_RUN_ACTIVE     (1u << 2)
+#define UVL_STATUS_ISOLATED       (1u << 3)
+#define UVL_STATUS_INTERVAL_SHIFT 4
+#define UVL_STATUS_INTERVAL_MASK  (0xFu << UVL_STATUS_INTERVAL_SHIFT)
+#define UVL_STATUS_PATTERN_SHIFT  8
+#define UVL_STATUS_PATTERN_MASK   (0xFFu << UVL_STATUS_PATTERN_SHIFT)
+#define UVL_STATUS_ERROR          (1u << 16)
+#define UVL_STATUS_START_BLOCKED  (1u << 17)
+
+/* MODE */
+#define UVL_MODE_MFG              (1u << 0)
+#define UVL_MODE_DIAG_EN          (1u << 1)
+#define UVL_MODE_STOP_ON_FAIL     (1u << 2)
+#define UVL_MODE_RETRY_LIMIT_SHIFT 4
+#define UVL_MODE_RETRY_LIMIT_MASK (0x3u << UVL_MODE_RETRY_LIMIT_SHIFT)
+
+/* RUN */
+#define UVL_RUN_INTERVAL_LAST_SHIFT 0
+#define UVL_RUN_INTERVAL_LAST_MASK  (0xFu << UVL_RUN_INTERVAL_LAST_SHIFT)
+#define UVL_RUN_PATTERN_LAST_SHIFT  8
+#define UVL_RUN_PATTERN_LAST_MASK   (0xFFu << UVL_RUN_PATTERN_LAST_SHIFT)
+#define UVL_RUN_SHIFT_LEN_SHIFT     16
+#define UVL_RUN_SHIFT_LEN_MASK      (0xFFu << UVL_RUN_SHIFT_LEN_SHIFT)
+#define UVL_RUN_RESET_VALUE         0x00C8FF0Fu
+
+/* CAPTURE */
+#define UVL_CAPTURE_PULSES_A_M1_SHIFT 0
+#define UVL_CAPTURE_PULSES_B_M1_SHIFT 2
+#define UVL_CAPTURE_B_FIRST           (1u << 4)
+#define UVL_CAPTURE_STAGGER_SHIFT     5
+#define UVL_CAPTURE_STAGGER_MAX       6u
+
+/* DROOP */
+#define UVL_DROOP_RESUME_SHIFT    0
+#define UVL_DROOP_RESUME_MASK     (0xFFFu << UVL_DROOP_RESUME_SHIFT)
+#define UVL_DROOP_LIMIT_SHIFT     16
+#define UVL_DROOP_LIMIT_MASK      (0xFFFFu << UVL_DROOP_LIMIT_SHIFT)
+
+/* RESULT and per-interval class codes */
+#define UVL_RESULT_CODE_MASK      0x7u
+#define UVL_RESULT_ERROR          (1u << 4)
+#define UVL_RESULT_NONE           0u
+#define UVL_RESULT_PASS           1u
+#define UVL_RESULT_INTERMITTENT   2u
+#define UVL_RESULT_FAIL           3u
+#define UVL_RESULT_BIST_FAULT     4u
+#define UVL_RESULT_ABORTED        5u
+#define UVL_RESULT_COMPLETE       6u
+#define UVL_RESULT_RUNNING        7u
+
+/* CAUSE bits */
+#define UVL_CAUSE_MISMATCH           (1u << 0)
+#define UVL_CAUSE_ABORT              (1u << 1)
+#define UVL_CAUSE_QDENY              (1u << 2)
+#define UVL_CAUSE_DROOP              (1u << 3)
+#define UVL_CAUSE_TIMEOUT_QCH        (1u << 4)
+#define UVL_CAUSE_TIMEOUT_OTP        (1u << 5)
+#define UVL_CAUSE_TIMEOUT_ACK        (1u << 6)
+#define UVL_CAUSE_TIMEOUT_PROGRESS   (1u << 7)
+#define UVL_CAUSE_OTP_UNCORRECTABLE  (1u << 8)
+#define UVL_CAUSE_OTP_FORMAT         (1u << 9)
+#define UVL_CAUSE_RECORD_INDEX       (1u << 10)
+#define UVL_CAUSE_ONEHOT             (1u << 11)
+#define UVL_CAUSE_PRPG_PARITY        (1u << 12)
+#define UVL_CAUSE_MISR_PARITY        (1u << 13)
+#define UVL_CAUSE_COUNT              (1u << 14)
+#define UVL_CAUSE_CONFIG_PAIR        (1u << 15)
+#define UVL_CAUSE_RAILS              (1u << 16)
+#define UVL_CAUSE_CLKB_PHASE         (1u << 17)
+#define UVL_CAUSE_ABORT_EARLY        (1u << 18)
+
+/* CLASS_LO/HI: interval n in bits [4(n%8)+2 : 4(n%8)] */
+#define UVL_CLASS_SHIFT(n)        (4u * ((n) & 7u))
+/* RETRIES: interval n in bits [2n+1 : 2n] */
+#define UVL_RETRIES_SHIFT(n)      (2u * (n))
+
+/* OTP_STATUS */
+#define UVL_OTP_CORRECTED_MASK    0xFFFFu
+#define UVL_OTP_HEADER_OK         (1u << 16)
+
+static inline uint32_t uvl_read(uintptr_t base, uint32_t offset)
+{
+    return *(volatile const uint32_t *)(base + offset);
+}
+
+static inline void uvl_write(uintptr_t base, uint32_t offset, uint32_t value)
+{
+    *(volatile uint32_t *)(base + offset) = value;
+}
+
+#endif /* UVL_REGS_H */
