@@ -152,6 +152,7 @@ $(RESULTS)/top/%: $(RESULTS)/top-build FORCE
 # Python model checks
 MODEL_NAMES := $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/model/*.py))))
 MODEL_RESULTS := $(MODEL_NAMES:%=$(RESULTS)/model/%)
+include $(ROOT)/dv/model/model.mk
 
 $(RESULTS)/model/%: FORCE
 	@mkdir -p $(@D) $(ABS_BUILD)/model

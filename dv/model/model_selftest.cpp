@@ -1,0 +1,686 @@
+// Reference model checks against hand-worked examples
+#include <cinttypes>
+#include <cstdio>
+#include <set>
+#include <string>
+
+#include "uvl_model.h"
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL  %s\n", name.c_str());
+  }
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%016" PRIx64, value);
+  return text;
+}
+
+uint64_t column_mask(int chain) {
+  uint64_t mask = 0;
+  for (int row : uvl::compactor_column(chain)) mask |= uint64_t{1} << row;
+  return mask;
+}
+
+// Phase shifter and compactor tables
+
+void check_tables() {
+  using Triple = std::array<int, 3>;
+  check(uvl::phase_shifter_taps(0) == Triple{0, 3, 23}, "phase shifter taps of chain 0");
+  check(uvl::phase_shifter_taps(63) == Triple{63, 2, 22}, "phase shifter taps of chain 63");
+  check(uvl::phase_shifter_taps(64) == Triple{0, 5, 28}, "phase shifter taps of chain 64");
+  check(uvl::phase_shifter_taps(300) == Triple{44, 55, 23}, "phase shifter taps of chain 300");
+  check(uvl::phase_shifter_taps(511) == Triple{63, 16, 57}, "phase shifter taps of chain 511");
+
+  // Ring bit 23 alone drives chain 0 through its third tap, and chain 20 through its second
+  const uvl::Bits512 single = uvl::phase_shift(uint64_t{1} << 23);
+  check(uvl::bit_of(single, 0) && uvl::bit_of(single, 20) && uvl::bit_of(single, 23) && !uvl::bit_of(single, 1),
+        "phase shifter output for ring bit 23");
+
+  std::set<uint64_t> triples;
+  bool three_distinct = true;
+  for (int chain = 0; chain < uvl::kNumChains; chain++) {
+    uint64_t taps = 0;
+    for (int tap : uvl::phase_shifter_taps(chain)) taps |= uint64_t{1} << tap;
+    three_distinct &= __builtin_popcountll(taps) == 3;
+    triples.insert(taps);
+  }
+  check(three_distinct, "every phase shifter triple has three distinct bits");
+  check(triples.size() == uvl::kNumChains, "phase shifter triples distinct");
+
+  check(uvl::compactor_column(0) == Triple{0, 1, 9}, "compactor column of chain 0");
+  check(uvl::compactor_column(64) == Triple{0, 2, 16}, "compactor column of chain 64");
+  check(uvl::compactor_column(511) == Triple{63, 7, 57}, "compactor column of chain 511");
+
+  std::set<uint64_t> columns;
+  bool weight_three = true;
+  bool tester_fanout = true;
+  bool single_chain = true;
+  for (int chain = 0; chain < uvl::kNumChains; chain++) {
+    const uint64_t mask = column_mask(chain);
+    weight_three &= __builtin_popcountll(mask) == 3;
+    columns.insert(mask);
+    const int outputs = __builtin_popcount(uvl::tester_outputs(mask));
+    tester_fanout &= outputs == 1 || outputs == 3;
+    uvl::Bits512 response{};
+    uvl::set_bit(response, chain, true);
+    single_chain &= uvl::compact(response) == mask;
+  }
+  check(weight_three, "every compactor column has weight 3");
+  check(columns.size() == uvl::kNumChains, "compactor columns distinct");
+  check(tester_fanout, "every chain reaches one or three tester outputs");
+  check(single_chain, "one chain compacts to its own column");
+
+  // Chains 0 and 64 share row 0, so they cancel there
+  uvl::Bits512 pair{};
+  uvl::set_bit(pair, 0, true);
+  uvl::set_bit(pair, 64, true);
+  check(uvl::compact(pair) == ((1ull << 1) | (1ull << 9) | (1ull << 2) | (1ull << 16)), "chains 0 and 64 compacted");
+  check(uvl::tester_outputs(0x0000000000000101ull) == 0 && uvl::tester_outputs(0x3ull) == 0x3,
+        "tester outputs fold rows modulo 8");
+
+  // Word-wide phase shifter and compactor against the per-chain definitions
+  uint64_t random = 0x243F6A8885A308D3ull;
+  bool shifter_words = true;
+  bool compactor_words = true;
+  for (int trial = 0; trial < 200; trial++) {
+    random = uvl::ring_step(random) * 0x9E3779B97F4A7C15ull + 1;
+    const uvl::Bits512 chains = uvl::phase_shift(random);
+    uvl::Bits512 response{};
+    uint64_t expected = 0;
+    for (int chain = 0; chain < uvl::kNumChains; chain++) {
+      const auto taps = uvl::phase_shifter_taps(chain);
+      const bool bit = ((random >> taps[0]) ^ (random >> taps[1]) ^ (random >> taps[2])) & 1u;
+      shifter_words &= uvl::bit_of(chains, chain) == bit;
+      const bool hit = ((random * (chain + 1)) >> 29) & 1u;
+      uvl::set_bit(response, chain, hit);
+      if (hit) expected ^= column_mask(chain);
+    }
+    compactor_words &= uvl::compact(response) == expected;
+  }
+  check(shifter_words, "word-wide phase shifter equals the per-chain taps");
+  check(compactor_words, "word-wide compactor equals the per-chain columns");
+}
+
+// Ring generator and MISR steps
+
+void check_steps() {
+  check(uvl::ring_step(1) == 2, "ring step without feedback");
+  check(uvl::ring_step(0x8000000000000000ull) == 0xB000000000000001ull, "ring step with feedback");
+  check(uvl::ring_step(0xC000000000000000ull) == 0x3000000000000001ull, "ring step with bit 62 and feedback");
+  check(uvl::misr_step(0x8000000000000000ull, 0) == 0x1Bull, "MISR step with feedback");
+  check(uvl::misr_step(0x1ull, 0x10ull) == 0x12ull, "MISR step with input");
+  check(uvl::misr_step(0, 0xFFull) == 0xFFull, "MISR step from zero");
+
+  uint64_t ring = 1;
+  for (int n = 0; n < 64; n++) ring = uvl::ring_step(ring);
+  check(ring == 0xB000000000000001ull, "x^64 mod p(x) after 64 ring steps from 1");
+}
+
+// SECDED
+
+void check_secded() {
+  check(uvl::secded_data_position(0) == 3 && uvl::secded_data_position(1) == 5 && uvl::secded_data_position(3) == 7 &&
+            uvl::secded_data_position(4) == 9 && uvl::secded_data_position(57) == 65 &&
+            uvl::secded_data_position(63) == 71,
+        "SECDED data positions");
+  check(uvl::secded_encode(0) == 0x00, "SECDED check bits of 0");
+  check(uvl::secded_encode(0x1) == 0x83, "SECDED check bits of data bit 0 (position 3)");
+  check(uvl::secded_encode(0x2) == 0x85, "SECDED check bits of data bit 1 (position 5)");
+  check(uvl::secded_encode(0x8) == 0x07, "SECDED check bits of data bit 3 (position 7)");
+  check(uvl::secded_encode(0x3) == 0x06, "SECDED check bits of data bits 0 and 1");
+  check(uvl::secded_encode(1ull << 57) == 0xC1, "SECDED check bits of data bit 57 (position 65)");
+  check(uvl::secded_encode(1ull << 63) == 0xC7, "SECDED check bits of data bit 63 (position 71)");
+
+  const uint64_t words[] = {0, ~0ull, 0x55564C4201100000ull, 0x0123456789ABCDEFull, 0x8000000000000001ull,
+                            0xB000000000000001ull};
+  for (uint64_t data : words) {
+    const uint8_t check_bits = uvl::secded_encode(data);
+    const uvl::DecodeResult clean = uvl::secded_decode(data, check_bits);
+    check(clean.data == data && !clean.corrected && !clean.uncorrectable, "SECDED clean word " + hex(data));
+
+    bool singles = true;
+    for (int bit = 0; bit < 72; bit++) {
+      uint64_t bad_data = data;
+      uint8_t bad_check = check_bits;
+      if (bit < 64)
+        bad_data ^= uint64_t{1} << bit;
+      else
+        bad_check ^= static_cast<uint8_t>(1u << (bit - 64));
+      const uvl::DecodeResult result = uvl::secded_decode(bad_data, bad_check);
+      singles &= result.corrected && !result.uncorrectable && result.data == data;
+    }
+    check(singles, "SECDED corrects every single-bit error of " + hex(data));
+
+    bool doubles = true;
+    for (int first = 0; first < 72; first++) {
+      for (int second = first + 1; second < 72; second++) {
+        uint64_t bad_data = data;
+        uint8_t bad_check = check_bits;
+        for (int bit : {first, second}) {
+          if (bit < 64)
+            bad_data ^= uint64_t{1} << bit;
+          else
+            bad_check ^= static_cast<uint8_t>(1u << (bit - 64));
+        }
+        const uvl::DecodeResult result = uvl::secded_decode(bad_data, bad_check);
+        doubles &= result.uncorrectable && !result.corrected;
+      }
+    }
+    check(doubles, "SECDED detects every double-bit error of " + hex(data));
+  }
+
+  // Seven flipped check bits give an odd error with syndrome 127, above every position
+  const uint64_t data = 0x0123456789ABCDEFull;
+  const uint8_t above = static_cast<uint8_t>(uvl::secded_encode(data) ^ 0x7F);
+  const uvl::DecodeResult high = uvl::secded_decode(data, above);
+  check(high.uncorrectable && !high.corrected, "SECDED odd error with syndrome 127 is uncorrectable");
+}
+
+// Capture window
+
+void check_capture() {
+  uvl::CaptureCfg worst_k2;
+  worst_k2.pulses_a = 1;
+  worst_k2.pulses_b = 4;
+  worst_k2.stagger = 6;
+  check(uvl::capture_distance(worst_k2, 0, 2) == 20, "capture distance of the K=2 worst case");
+  const auto schedule_k2 = uvl::capture_schedule(worst_k2, 2);
+  bool k2_edges = schedule_k2.size() == 5 && schedule_k2[0].offset == 3 && schedule_k2[0].pulse_a &&
+                  !schedule_k2[0].pulse_b;
+  for (int n = 0; n < 4 && k2_edges; n++) {
+    k2_edges &= schedule_k2[n + 1].offset == 10 + 2 * n && schedule_k2[n + 1].pulse_b && !schedule_k2[n + 1].pulse_a;
+  }
+  check(k2_edges, "K=2 worst case pulses A at 3, B at 10, 12, 14 and 16");
+
+  uvl::CaptureCfg worst_k3;
+  worst_k3.pulses_a = 4;
+  worst_k3.pulses_b = 4;
+  worst_k3.stagger = 6;
+  check(uvl::capture_distance(worst_k3, 0, 3) == 20, "capture distance of the K=3 worst case");
+  const auto schedule_k3 = uvl::capture_schedule(worst_k3, 3);
+  std::set<int> a_edges, b_edges;
+  for (const auto& pulse : schedule_k3) {
+    if (pulse.pulse_a) a_edges.insert(pulse.offset);
+    if (pulse.pulse_b) b_edges.insert(pulse.offset);
+  }
+  check(a_edges == std::set<int>{4, 5, 6, 7} && b_edges == std::set<int>{10, 12, 14, 16},
+        "K=3 worst case pulses A at 4 to 7, B at 10 to 16");
+
+  uvl::CaptureCfg single;
+  check(uvl::capture_distance(single, 0, 2) == 8 && uvl::capture_overhead(single, 0, 2) == 4,
+        "one pulse each, K=2: A at 3, B at 4, d = 8");
+
+  uvl::CaptureCfg b_first;
+  b_first.b_first = true;
+  b_first.pulses_a = 2;
+  b_first.stagger = 3;
+  const auto schedule_b = uvl::capture_schedule(b_first, 2);
+  check(schedule_b.size() == 3 && schedule_b[0].offset == 4 && schedule_b[0].pulse_b && schedule_b[1].offset == 7 &&
+            schedule_b[2].offset == 8 && uvl::capture_distance(b_first, 0, 2) == 12 &&
+            uvl::capture_distance(b_first, 1, 2) == 12,
+        "B first, stagger 3, K=2: B at 4, A at 7 and 8, d = 12");
+
+  uvl::CaptureCfg manufacturing;
+  manufacturing.pulses_a = 2;
+  check(uvl::capture_distance(manufacturing, 0, 2) == 8 && uvl::capture_distance(manufacturing, 1, 2) == 8 &&
+            uvl::capture_distance(worst_k2, 1, 3) == 20 && uvl::capture_distance(single, 1, 3) == 8,
+        "manufacturing mode rounds d to a multiple of 4");
+
+  for (int k = 2; k <= 3; k++) {
+    int worst = 0;
+    int worst_overhead = 0;
+    bool legal_edges = true;
+    for (int mode = 0; mode <= 1; mode++) {
+      for (int pulses_a = 1; pulses_a <= 4; pulses_a++) {
+        for (int pulses_b = 1; pulses_b <= 4; pulses_b++) {
+          for (int order = 0; order <= 1; order++) {
+            for (int stagger = 0; stagger <= 6; stagger++) {
+              uvl::CaptureCfg cap;
+              cap.pulses_a = pulses_a;
+              cap.pulses_b = pulses_b;
+              cap.b_first = order != 0;
+              cap.stagger = stagger;
+              const int distance = uvl::capture_distance(cap, mode, k);
+              worst = std::max(worst, distance);
+              worst_overhead = std::max(worst_overhead, uvl::capture_overhead(cap, mode, k));
+              int count_a = 0, count_b = 0;
+              for (const auto& pulse : uvl::capture_schedule(cap, k)) {
+                legal_edges &= pulse.offset >= k + 1 && pulse.offset <= distance - k - 1;
+                if (pulse.pulse_b) legal_edges &= pulse.offset % 2 == 0;
+                count_a += pulse.pulse_a;
+                count_b += pulse.pulse_b;
+              }
+              legal_edges &= count_a == pulses_a && count_b == pulses_b && distance % (mode == 0 ? 2 : 4) == 0;
+            }
+          }
+        }
+      }
+    }
+    check(worst == 20, "largest capture distance over every legal setting is 20, K=" + std::to_string(k));
+    check(worst_overhead == 16, "largest pattern overhead is 16 cycles, K=" + std::to_string(k));
+    check(legal_edges, "B pulses on B edges and pulse counts right over every legal setting, K=" + std::to_string(k));
+  }
+}
+
+// OTP image
+
+void check_image() {
+  uvl::IntervalRecord record;
+  record.index = 5;
+  record.cap.pulses_a = 2;
+  record.cap.pulses_b = 4;
+  record.cap.b_first = true;
+  record.cap.stagger = 6;
+  record.seed = 0x0123456789ABCDEFull;
+  record.signature = 0xFEDCBA9876543210ull;
+  record.mask[0] = 0x1;
+  record.mask[7] = 0x8000000000000000ull;
+  record.diag_addr = 0x0400;
+
+  check(uvl::record_word0(record) == 0x040000000000DD05ull, "record word 0 fields");
+  check(uvl::header_word(16) == 0x55564C4201100000ull, "header word with 16 records");
+
+  std::vector<uvl::IntervalRecord> records(6, uvl::IntervalRecord{});
+  for (int i = 0; i < 6; i++) records[i].index = i;
+  records[5] = record;
+  const uvl::OtpImage image = uvl::build_image(records, 6);
+  check(image.word(0) == uvl::header_word(6), "image header");
+  check(image.word(0x0010 + 16 * 5 + 1) == record.seed && image.word(0x0010 + 16 * 5 + 2) == record.signature &&
+            image.word(0x0010 + 16 * 5 + 3) == 0x1 && image.word(0x0010 + 16 * 5 + 10) == 0x8000000000000000ull,
+        "image record 5 at 0x0060");
+  check(image.word(0x0010 + 16 * 5 + 11) == 0 && image.data.count(0x0010 + 16 * 5 + 11) == 0,
+        "record gap words left blank");
+
+  bool checks = true;
+  for (const auto& entry : image.data) checks &= image.check_bits(entry.first) == uvl::secded_encode(entry.second);
+  check(checks && image.data.size() == 1 + 6 * 11, "image check bits on every word");
+
+  std::array<uint64_t, uvl::kRecordWords> words{};
+  for (int n = 0; n < uvl::kRecordWords; n++) words[n] = image.word(0x0010 + 16 * 5 + n);
+  const uvl::IntervalRecord back = uvl::record_from_words(words);
+  check(back.index == 5 && back.cap.pulses_a == 2 && back.cap.pulses_b == 4 && back.cap.b_first &&
+            back.cap.stagger == 6 && back.seed == record.seed && back.mask == record.mask && back.diag_addr == 0x0400,
+        "record decodes back");
+}
+
+// Run structure
+
+std::vector<uvl::IntervalRecord> make_records(int intervals) {
+  std::vector<uvl::IntervalRecord> records(intervals);
+  for (int i = 0; i < intervals; i++) {
+    records[i].index = i;
+    records[i].seed = 0x9E3779B97F4A7C15ull * static_cast<uint64_t>(i + 1);
+    records[i].cap.pulses_a = 1 + i % 4;
+    records[i].cap.pulses_b = 1 + (i + 1) % 4;
+    records[i].cap.b_first = i % 2;
+    records[i].cap.stagger = (2 * i) % 7;
+  }
+  return records;
+}
+
+void apply_capture(uvl::Partition& partition, const uvl::CaptureCfg& cap, int k) {
+  for (const auto& pulse : uvl::capture_schedule(cap, k)) partition.capture_edge(pulse.pulse_a, pulse.pulse_b);
+  partition.end_capture();
+}
+
+// A second, flat walk through the windows of a run without retries
+std::vector<uint64_t> trace_signatures(const uvl::RunConfig& cfg, const std::vector<uvl::IntervalRecord>& records,
+                                       const uvl::PartitionConfig& part) {
+  const int intervals = cfg.interval_last + 1;
+  const int patterns = cfg.pattern_last + 1;
+  const int k = 1 + cfg.scan_en_part_stages;
+  uvl::Partition partition(part);
+  partition.reset();
+  partition.set_x_seed(cfg.x_seed);
+
+  std::vector<uint64_t> signatures(intervals, 0);
+  uint64_t ring = 0;
+  uint64_t misr = 0;
+  for (int window = 0; window <= intervals * patterns; window++) {
+    const bool loads = window < intervals * patterns;
+    const bool unloads = window > 0;
+    const int load_interval = window / patterns;
+    const int unload_interval = (window - 1) / patterns;
+    if (loads && window % patterns == 0) ring = records[load_interval].seed;
+    if (unloads && (window - 1) % patterns == 0) misr = 0;
+
+    for (int shift = 0; shift < cfg.shift_len; shift++) {
+      if (unloads) {
+        uvl::Bits512 response = partition.so();
+        for (int n = 0; n < 8; n++) response[n] &= ~records[unload_interval].mask[n];
+        misr = uvl::misr_step(misr, uvl::compact(response));
+      }
+      partition.shift(loads ? uvl::phase_shift(ring) : uvl::Bits512{});
+      ring = uvl::ring_step(ring);
+    }
+
+    if (unloads && window % patterns == 0) signatures[unload_interval] = misr;
+    if (loads) apply_capture(partition, records[load_interval].cap, k);
+  }
+  return signatures;
+}
+
+void check_run_structure() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  cfg.pattern_last = 2;
+  cfg.shift_len = 7;
+  uvl::PartitionConfig part;
+  part.length = 7;
+  part.logic_seed = 11;
+  auto records = make_records(3);
+  records[1].mask[2] = 0xF0F0F0F0F0F0F0F0ull;
+  records[2].mask[5] = ~0ull;
+
+  const auto good = uvl::good_signatures(cfg, records, part);
+  const auto trace = trace_signatures(cfg, records, part);
+  check(good == trace, "signatures equal a flat window walk, 3 intervals of 3 patterns, L=7");
+  check(good[0] != good[1] && good[1] != good[2] && good[0] != 0, "signatures differ between intervals");
+
+  const uvl::RunPrediction clean = uvl::predict(cfg, records, part);
+  check(clean.result == uvl::kResultPass && clean.cause == 0 && clean.class_lo == 0x111 && clean.class_hi == 0 &&
+            clean.retries_reg == 0 && clean.last_signature == good[2],
+        "fault-free run passes with every interval class pass");
+  check(clean.windows == 10 && clean.captures == 9, "I*P+1 windows and I*P captures");
+
+  // Full-length chains take the same path
+  uvl::RunConfig full = cfg;
+  full.interval_last = 0;
+  full.pattern_last = 1;
+  full.shift_len = 200;
+  uvl::PartitionConfig full_part;
+  auto full_records = make_records(1);
+  check(uvl::good_signatures(full, full_records, full_part) == trace_signatures(full, full_records, full_part),
+        "signature equals a flat window walk at L=200");
+
+  // Load-side fields reach their own interval's signature only
+  auto reseeded = records;
+  reseeded[1].seed ^= 1;
+  const auto changed = uvl::good_signatures(cfg, reseeded, part);
+  check(changed[0] == good[0] && changed[1] != good[1] && changed[2] == good[2],
+        "seed of interval 1 changes interval 1 only");
+
+  auto recaptured = records;
+  recaptured[2].cap.stagger = 0;
+  recaptured[2].cap.pulses_a = 3;
+  const auto changed_capture = uvl::good_signatures(cfg, recaptured, part);
+  check(changed_capture[0] == good[0] && changed_capture[1] == good[1] && changed_capture[2] != good[2],
+        "capture configuration of interval 2 changes interval 2 only");
+
+  // The mask of interval 1 covers the boundary window of interval 2
+  auto remasked = records;
+  remasked[2].mask[5] = 0;
+  const auto unmasked = uvl::good_signatures(cfg, remasked, part);
+  check(unmasked[0] == good[0] && unmasked[1] == good[1] && unmasked[2] != good[2],
+        "mask of interval 2 reaches only interval 2's unloads");
+}
+
+// Retry, stop on fail and classification
+
+uvl::PartitionConfig faulty_partition(int first_capture, int last_capture) {
+  uvl::PartitionConfig part;
+  part.length = 6;
+  part.logic_seed = 5;
+  for (int chain = 0; chain < uvl::kNumChains; chain += 37) {
+    part.faults.push_back({chain % 2 ? uvl::Fault::STUCK1 : uvl::Fault::STUCK0, chain, chain % 6, first_capture,
+                           last_capture});
+  }
+  return part;
+}
+
+void check_retry() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  cfg.pattern_last = 1;
+  cfg.shift_len = 6;
+  auto records = make_records(3);
+  uvl::good_signatures(cfg, records, faulty_partition(0, -1));
+
+  // Permanent fault in every capture
+  const uvl::PartitionConfig permanent = faulty_partition(0, 1000000);
+  const uvl::RunPrediction hard = uvl::predict(cfg, records, permanent);
+  check(hard.result == uvl::kResultFail && hard.cause == uvl::kCauseMismatch && hard.class_lo == 0x333,
+        "permanent fault fails every interval");
+
+  cfg.retry_limit = 2;
+  const uvl::RunPrediction hard_retry = uvl::predict(cfg, records, permanent);
+  check(hard_retry.result == uvl::kResultFail && hard_retry.retries_reg == 0x2A &&
+            hard_retry.attempt_signatures[0].size() == 3 &&
+            hard_retry.attempt_signatures[0][0] == hard_retry.attempt_signatures[0][2],
+        "permanent fault fails after two retries of each interval");
+
+  // Intermittent fault in the captures of interval 0's first attempt (captures 0 and 1)
+  cfg.retry_limit = 1;
+  const uvl::RunPrediction soft = uvl::predict(cfg, records, faulty_partition(0, 1));
+  check(soft.result == uvl::kResultIntermittent && soft.cause == uvl::kCauseMismatch && soft.class_lo == 0x112 &&
+            soft.retries_reg == 0x1 && soft.signature[0] == records[0].signature &&
+            soft.attempt_signatures[0][0] != records[0].signature,
+        "mismatch that passes on retry is intermittent");
+  // Windows 0, 1, 2 (boundary, captured), retry windows 0, 1, 2, then 3, 4, 5 and the flush
+  check(soft.windows == 10 && soft.captures == 9, "retry reruns the unload-invalid window and the boundary window");
+
+  uvl::RunConfig early = cfg;
+  early.retry_after_boundary_capture = false;
+  const uvl::RunPrediction soft_early = uvl::predict(early, records, faulty_partition(0, 1));
+  check(soft_early.result == uvl::kResultIntermittent && soft_early.captures == 8,
+        "retry before the boundary capture skips one capture");
+
+  // Fault in interval 1's first attempt only (captures 2 and 3)
+  const uvl::RunPrediction middle = uvl::predict(cfg, records, faulty_partition(2, 3));
+  check(middle.result == uvl::kResultIntermittent && middle.class_lo == 0x121 && middle.retries_reg == 0x4,
+        "intermittent interval 1 alone");
+
+  // No retries, fault in interval 0 only
+  cfg.retry_limit = 0;
+  const uvl::RunPrediction go_on = uvl::predict(cfg, records, faulty_partition(0, 1));
+  check(go_on.result == uvl::kResultFail && go_on.class_lo == 0x113 && go_on.windows == 7,
+        "failing interval 0 without stop on fail runs to the end");
+
+  cfg.stop_on_fail = true;
+  const uvl::RunPrediction stopped = uvl::predict(cfg, records, faulty_partition(0, 1));
+  check(stopped.result == uvl::kResultFail && stopped.class_lo == 0x003 && stopped.windows == 3 &&
+            stopped.last_signature == stopped.signature[0],
+        "stop on fail ends the run after interval 0");
+}
+
+// X tracking
+
+void check_x() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 1;
+  cfg.pattern_last = 1;
+  cfg.shift_len = 8;
+  uvl::PartitionConfig part;
+  part.length = 8;
+  part.logic_seed = 3;
+  auto records = make_records(2);
+
+  // X in chain 70 at the last capture of interval 0 (capture 1), unloaded in the first window of interval 1
+  part.xs.push_back({70, 5, 1, 1});
+  const auto masks = uvl::x_masks(cfg, records, part);
+  check(uvl::bit_of(masks[0], 70) && masks[1] == uvl::Bits512{}, "X of capture 1 lands in interval 0's unloads only");
+
+  const uvl::RunPrediction open = uvl::predict(cfg, records, part);
+  check(open.x_reached_misr && open.x_reached_per_interval[0] && !open.x_reached_per_interval[1],
+        "unmasked X reaches the MISR");
+
+  auto covered = records;
+  covered[0].mask = masks[0];
+  const uvl::RunPrediction masked = uvl::predict(cfg, covered, part);
+  check(!masked.x_reached_misr, "X on a masked chain does not reach the MISR");
+
+  uvl::RunConfig other_seed = cfg;
+  other_seed.x_seed = 99;
+  check(uvl::predict(other_seed, covered, part).signature == masked.signature,
+        "masked X leaves the signatures independent of the X values");
+
+  auto wrong = records;
+  wrong[1].mask = masks[0];
+  check(uvl::predict(cfg, wrong, part).x_reached_misr, "the next interval's mask does not cover the boundary unload");
+
+  // X from the first capture of interval 1 (capture 2) needs interval 1's mask
+  uvl::PartitionConfig late = part;
+  late.xs = {{70, 5, 2, 2}};
+  const auto late_masks = uvl::x_masks(cfg, records, late);
+  check(late_masks[0] == uvl::Bits512{} && uvl::bit_of(late_masks[1], 70), "X of capture 2 lands in interval 1");
+  auto late_covered = records;
+  late_covered[1].mask = late_masks[1];
+  check(!uvl::predict(cfg, late_covered, late).x_reached_misr, "interval 1's mask covers its own X");
+}
+
+
+// OTP scan
+
+void check_scan() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  auto records = make_records(3);
+  const uvl::OtpImage good = uvl::build_image(records, 3);
+  const uvl::OtpScan clean = uvl::scan_image(good, cfg);
+  check(clean.cause == 0 && clean.corrected_words == 0 && clean.bad_record == -1, "clean image scans clean");
+
+  uvl::OtpImage single = good;
+  single.data[0x0010 + 16 + 4] ^= 1ull << 17;
+  const uvl::OtpScan corrected = uvl::scan_image(single, cfg);
+  check(corrected.cause == 0 && corrected.corrected_words == 1,
+        "single-bit error in record 1 is corrected and counted");
+
+  uvl::OtpImage double_error = good;
+  double_error.data[0x0010 + 16 + 4] ^= 0x3;
+  const uvl::OtpScan uncorrectable = uvl::scan_image(double_error, cfg);
+  check(uncorrectable.cause == uvl::kCauseOtpUncorrectable && uncorrectable.bad_record == 1,
+        "double-bit error in record 1 is uncorrectable");
+
+  uvl::OtpImage header_double = good;
+  header_double.check[0] ^= 0x03;
+  check(uvl::scan_image(header_double, cfg).cause == uvl::kCauseOtpUncorrectable, "double-bit error in the header");
+
+  uvl::OtpImage magic = good;
+  magic.put(0, uvl::header_word(3) ^ (1ull << 40));
+  check(uvl::scan_image(magic, cfg).cause == uvl::kCauseBadHeader, "wrong magic is a bad header");
+
+  uvl::OtpImage version = good;
+  version.put(0, uvl::header_word(3) + (1ull << 24));
+  check(uvl::scan_image(version, cfg).cause == uvl::kCauseBadHeader, "wrong version is a bad header");
+
+  const uvl::OtpImage short_count = uvl::build_image(records, 2);
+  check(uvl::scan_image(short_count, cfg).cause == uvl::kCauseBadHeader, "record count below the interval count");
+
+  auto misnumbered = records;
+  misnumbered[2].index = 3;
+  const uvl::OtpScan index = uvl::scan_image(uvl::build_image(misnumbered, 3), cfg);
+  check(index.cause == uvl::kCauseRecordIndex && index.bad_record == 2, "record 2 with INDEX 3");
+
+  auto stagger = records;
+  stagger[0].cap.stagger = 7;
+  const uvl::OtpScan bad_field = uvl::scan_image(uvl::build_image(stagger, 3), cfg);
+  check(bad_field.cause == uvl::kCauseBadRecordField && bad_field.bad_record == 0, "record 0 with STAGGER 7");
+}
+
+// Manufacturing mode
+
+void check_manufacturing() {
+  uvl::RunConfig cfg;
+  cfg.mode = 1;
+  cfg.shift_len = 1;
+  cfg.mfg_capture.pulses_a = 2;
+  uvl::PartitionConfig part;
+  part.length = 1;
+  part.logic_seed = 9;
+
+  check(uvl::injection_bits(0x01) == 0x11 && uvl::injection_bits(0x80) == 0x1100000000000000ull,
+        "channel c injects into ring bits 8c and 8c+4");
+
+  std::vector<uint8_t> tester_si(64, 0);
+  const auto quiet = uvl::predict_manufacturing(cfg, {}, part, tester_si);
+  bool warm_up = true;
+  for (int n = 0; n < 8; n++) warm_up &= quiet.slot_kind[n] == 'W' && quiet.tester_so[n] == (n % 2 ? 0x5A : 0xA5);
+  check(warm_up, "warm-up slots show 0xA5 and 0x5A");
+  // A, A at 3 and 4, B at 4, d = 8, so one capture slot after the window's last shift slot
+  const std::string kinds(quiet.slot_kind.begin(), quiet.slot_kind.end());
+  check(kinds == "WWWWWWWWSCSTT" && quiet.capture_slots == 1, "slot sequence of one pattern with L=1");
+  bool zeros = true;
+  for (size_t n = 8; n < quiet.tester_so.size(); n++) zeros &= quiet.tester_so[n] == 0;
+  check(zeros, "zero channels keep the ring and every response at zero");
+
+  // Channel bits in warm-up slots 0 and 3 and in the first shift slot
+  tester_si[0] = 0x01;
+  tester_si[3] = 0x80;
+  tester_si[8] = 0x3C;
+  const auto driven = uvl::predict_manufacturing(cfg, {}, part, tester_si);
+  uint64_t ring = 0;
+  for (int n = 0; n < 8; n++) ring = uvl::ring_step(ring) ^ uvl::injection_bits(tester_si[n]);
+  uvl::Partition partition(part);
+  partition.reset();
+  partition.shift(uvl::phase_shift(ring));
+  apply_capture(partition, cfg.mfg_capture, 2);
+  const uint8_t expected = uvl::tester_outputs(uvl::compact(partition.so()));
+  check(driven.tester_so[12] == expected && driven.tester_so[10] == 0, "flush response on tester_so two slots later");
+}
+
+// Diagnostic words
+
+void check_diag() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 1;
+  cfg.pattern_last = 2;
+  cfg.shift_len = 5;
+  uvl::PartitionConfig part;
+  part.length = 5;
+  part.logic_seed = 21;
+  auto records = make_records(2);
+  records[1].mask[3] = 0xFFFF0000FFFF0000ull;
+  uvl::good_signatures(cfg, records, part);
+  const auto words = uvl::good_diag_words(cfg, records, part);
+
+  // Pattern 0 unloads the same response in a run of one pattern
+  uvl::RunConfig single = cfg;
+  single.interval_last = 0;
+  single.pattern_last = 0;
+  auto first = records;
+  first.resize(1);
+  const uint64_t signature = uvl::good_signatures(single, first, part)[0];
+  check(words.size() == 6 && static_cast<uint32_t>(words[0]) ==
+                                 (static_cast<uint32_t>(signature) ^ static_cast<uint32_t>(signature >> 32)),
+        "diagnostic word folds the signature of the pattern alone");
+
+  // Groups 13 and 15 (chains 208 to 223 and 240 to 255) are masked in interval 1
+  bool masked_groups = true;
+  for (int pattern = 3; pattern < 6; pattern++) {
+    masked_groups &= ((words[pattern] >> (32 + 13)) & 1u) == 0 && ((words[pattern] >> (32 + 15)) & 1u) == 0;
+  }
+  check(masked_groups, "masked 16-chain groups have even parity");
+
+  const uvl::RunPrediction clean = uvl::predict(cfg, records, part);
+  check(clean.diag_words == words, "diagnostic words of a clean run");
+}
+
+}  // namespace
+
+int main() {
+  check_tables();
+  check_steps();
+  check_secded();
+  check_capture();
+  check_image();
+  check_run_structure();
+  check_retry();
+  check_x();
+  check_scan();
+  check_manufacturing();
+  check_diag();
+
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

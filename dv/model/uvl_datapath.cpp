@@ -1,0 +1,244 @@
+// Datapath primitives, SECDED and the OTP image
+#include "uvl_model.h"
+
+#include <cstddef>
+
+namespace uvl {
+
+namespace {
+
+constexpr uint64_t kRingFeedback = 0xB000000000000001ull;
+constexpr uint64_t kMisrFeedback = 0x000000000000001Bull;
+
+int parity64(uint64_t value) { return __builtin_parityll(value); }
+
+std::array<int, 64> make_data_positions() {
+  std::array<int, 64> positions{};
+  int bit = 0;
+  for (int position = 1; position <= 71; position++) {
+    if ((position & (position - 1)) == 0) continue;
+    positions[bit++] = position;
+  }
+  return positions;
+}
+
+const std::array<int, 64>& data_positions() {
+  static const std::array<int, 64> positions = make_data_positions();
+  return positions;
+}
+
+uint8_t hamming_bits(uint64_t data) {
+  uint8_t bits = 0;
+  for (int i = 0; i < 64; i++) {
+    if ((data >> i) & 1u) bits ^= static_cast<uint8_t>(data_positions()[i] & 0x7F);
+  }
+  return bits;
+}
+
+uint64_t rotate_right(uint64_t value, int amount) {
+  return amount == 0 ? value : (value >> amount) | (value << (64 - amount));
+}
+
+uint64_t rotate_left(uint64_t value, int amount) { return rotate_right(value, (64 - amount) % 64); }
+
+int round_up(int value, int multiple) { return (value + multiple - 1) / multiple * multiple; }
+
+}  // namespace
+
+// SECDED
+
+int secded_data_position(int bit) { return data_positions()[bit]; }
+
+uint8_t secded_encode(uint64_t data) {
+  const uint8_t low = hamming_bits(data);
+  const int overall = parity64(data) ^ __builtin_parity(low);
+  return static_cast<uint8_t>(low | (overall << 7));
+}
+
+DecodeResult secded_decode(uint64_t data, uint8_t check) {
+  DecodeResult result{data, false, false};
+  const int syndrome = (hamming_bits(data) ^ check) & 0x7F;
+  const int overall = parity64(data) ^ __builtin_parity(check);
+
+  if (syndrome == 0 && overall == 0) return result;
+
+  if (overall == 0) {
+    result.uncorrectable = true;
+    return result;
+  }
+
+  if (syndrome > 71) {
+    result.uncorrectable = true;
+    return result;
+  }
+
+  result.corrected = true;
+  if (syndrome != 0 && (syndrome & (syndrome - 1)) != 0) {
+    for (int i = 0; i < 64; i++) {
+      if (data_positions()[i] == syndrome) result.data ^= uint64_t{1} << i;
+    }
+  }
+  return result;
+}
+
+// Ring generator and phase shifter
+
+uint64_t ring_step(uint64_t ring) { return (ring << 1) ^ ((ring >> 63) ? kRingFeedback : 0); }
+
+std::array<int, 3> phase_shifter_taps(int chain) {
+  const int group = chain / 64;
+  const int row = chain % 64;
+  return {row, (row + 3 + 2 * group) % 64, (row + 23 + 5 * group) % 64};
+}
+
+bool phase_shifter_bit(uint64_t ring, int chain) {
+  const auto taps = phase_shifter_taps(chain);
+  return ((ring >> taps[0]) ^ (ring >> taps[1]) ^ (ring >> taps[2])) & 1u;
+}
+
+// Word g of the output is chain_si[64g+63:64g]. Chain r of group g takes ring
+// bit (r + a) mod 64, which is ring rotated right by a.
+Bits512 phase_shift(uint64_t ring) {
+  Bits512 bits{};
+  for (int group = 0; group < kChainGroups; group++) {
+    bits[group] = ring ^ rotate_right(ring, (3 + 2 * group) % 64) ^ rotate_right(ring, (23 + 5 * group) % 64);
+  }
+  return bits;
+}
+
+// Compactor and MISR
+
+std::array<int, 3> compactor_column(int chain) {
+  const int group = chain / 64;
+  const int row = chain % 64;
+  return {row, (row + 1 + group) % 64, (row + 9 + 7 * group) % 64};
+}
+
+// Chain r of group g reaches rows r, r + 1 + g and r + 9 + 7g (mod 64), so a
+// group's word lands on the rows rotated left by those offsets.
+uint64_t compact(const Bits512& masked_response) {
+  uint64_t compacted = 0;
+  for (int group = 0; group < kChainGroups; group++) {
+    const uint64_t word = masked_response[group];
+    compacted ^= word ^ rotate_left(word, (1 + group) % 64) ^ rotate_left(word, (9 + 7 * group) % 64);
+  }
+  return compacted;
+}
+
+uint8_t tester_outputs(uint64_t compacted) {
+  uint8_t outputs = 0;
+  for (int i = 0; i < 64; i++) {
+    if ((compacted >> i) & 1u) outputs ^= static_cast<uint8_t>(1u << (i % 8));
+  }
+  return outputs;
+}
+
+uint64_t misr_step(uint64_t misr, uint64_t compacted) {
+  return (misr << 1) ^ ((misr >> 63) ? kMisrFeedback : 0) ^ compacted;
+}
+
+// Capture window
+
+std::vector<CapturePulse> capture_schedule(const CaptureCfg& cap, int k) {
+  int start = k + 1;
+  if (cap.b_first) start = round_up(start, 2);
+
+  std::map<int, CapturePulse> edges;
+  auto add = [&edges](int offset, bool domain_b) {
+    auto& pulse = edges.emplace(offset, CapturePulse{offset, false, false}).first->second;
+    if (domain_b)
+      pulse.pulse_b = true;
+    else
+      pulse.pulse_a = true;
+  };
+
+  if (!cap.b_first) {
+    for (int n = 0; n < cap.pulses_a; n++) add(start + n, false);
+    const int b_start = round_up(start + cap.stagger, 2);
+    for (int n = 0; n < cap.pulses_b; n++) add(b_start + 2 * n, true);
+  } else {
+    for (int n = 0; n < cap.pulses_b; n++) add(start + 2 * n, true);
+    for (int n = 0; n < cap.pulses_a; n++) add(start + cap.stagger + n, false);
+  }
+
+  std::vector<CapturePulse> schedule;
+  for (const auto& entry : edges) schedule.push_back(entry.second);
+  return schedule;
+}
+
+int capture_distance(const CaptureCfg& cap, int mode, int k) {
+  const auto schedule = capture_schedule(cap, k);
+  const int last = schedule.back().offset;
+  return round_up(last + k + 1, mode == 0 ? 2 : 4);
+}
+
+int capture_overhead(const CaptureCfg& cap, int mode, int k) { return capture_distance(cap, mode, k) - 4; }
+
+// OTP image
+
+uint64_t OtpImage::word(uint32_t a) const {
+  const auto found = data.find(a);
+  return found == data.end() ? 0 : found->second;
+}
+
+uint8_t OtpImage::check_bits(uint32_t a) const {
+  const auto found = check.find(a);
+  return found == check.end() ? secded_encode(word(a)) : found->second;
+}
+
+void OtpImage::put(uint32_t a, uint64_t value) {
+  data[a] = value;
+  check[a] = secded_encode(value);
+}
+
+uint64_t header_word(int record_count) {
+  return (uint64_t{kHeaderMagic} << 32) | (uint64_t{kHeaderVersion} << 24) |
+         (static_cast<uint64_t>(record_count & 0x1F) << 16);
+}
+
+uint64_t record_word0(const IntervalRecord& record) {
+  uint64_t word = static_cast<uint64_t>(record.index & 0xF);
+  word |= static_cast<uint64_t>((record.cap.pulses_a - 1) & 0x3) << 8;
+  word |= static_cast<uint64_t>((record.cap.pulses_b - 1) & 0x3) << 10;
+  word |= static_cast<uint64_t>(record.cap.b_first ? 1 : 0) << 12;
+  word |= static_cast<uint64_t>(record.cap.stagger & 0x7) << 13;
+  word |= static_cast<uint64_t>(record.low_toggle & 0x7) << 16;
+  word |= static_cast<uint64_t>(record.override_count & 0xFF) << 24;
+  word |= static_cast<uint64_t>(record.override_addr & 0xFFFF) << 32;
+  word |= static_cast<uint64_t>(record.diag_addr & 0xFFFF) << 48;
+  return word;
+}
+
+IntervalRecord record_from_words(const std::array<uint64_t, kRecordWords>& words) {
+  IntervalRecord record;
+  const uint64_t word = words[0];
+  record.index = static_cast<int>(word & 0xF);
+  record.cap.pulses_a = static_cast<int>((word >> 8) & 0x3) + 1;
+  record.cap.pulses_b = static_cast<int>((word >> 10) & 0x3) + 1;
+  record.cap.b_first = (word >> 12) & 1u;
+  record.cap.stagger = static_cast<int>((word >> 13) & 0x7);
+  record.low_toggle = static_cast<int>((word >> 16) & 0x7);
+  record.override_count = static_cast<int>((word >> 24) & 0xFF);
+  record.override_addr = static_cast<uint32_t>((word >> 32) & 0xFFFF);
+  record.diag_addr = static_cast<uint32_t>((word >> 48) & 0xFFFF);
+  record.seed = words[1];
+  record.signature = words[2];
+  for (int n = 0; n < kChainGroups; n++) record.mask[n] = words[3 + n];
+  return record;
+}
+
+OtpImage build_image(const std::vector<IntervalRecord>& records, int record_count) {
+  OtpImage image;
+  image.put(0x0000, header_word(record_count));
+  for (size_t i = 0; i < records.size(); i++) {
+    const IntervalRecord& record = records[i];
+    const uint32_t base = kRecordBase + kRecordStride * static_cast<uint32_t>(i);
+    image.put(base + 0, record_word0(record));
+    image.put(base + 1, record.seed);
+    image.put(base + 2, record.signature);
+    for (int n = 0; n < kChainGroups; n++) image.put(base + 3 + n, record.mask[n]);
+  }
+  return image;
+}
+
+}  // namespace uvl

@@ -1,0 +1,244 @@
+// Top-level harness: clocks, environment models and partition-side checks
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "../model/uvl_model.h"
+#include "partition.h"
+
+class Vuvl_top;
+class VerilatedContext;
+
+namespace uvl {
+
+constexpr int kNumQPorts = 2;
+constexpr int kScanEnPartStages = 1;
+constexpr int kScanEnK = 1 + kScanEnPartStages;
+
+// Register map
+enum RegAddr : uint32_t {
+  kRegId = 0x000,
+  kRegVersion = 0x004,
+  kRegCtrl = 0x008,
+  kRegStatus = 0x00C,
+  kRegMode = 0x010,
+  kRegRun = 0x014,
+  kRegCapture = 0x018,
+  kRegDroop = 0x01C,
+  kRegWdogQch = 0x020,
+  kRegWdogOtp = 0x024,
+  kRegWdogReset = 0x028,
+  kRegWdogProgress = 0x02C,
+  kRegResult = 0x040,
+  kRegCause = 0x044,
+  kRegClassLo = 0x048,
+  kRegClassHi = 0x04C,
+  kRegRetries = 0x050,
+  kRegSigLo = 0x054,
+  kRegSigHi = 0x058,
+  kRegOtpStatus = 0x05C,
+};
+
+enum CtrlBit : uint32_t { kCtrlStart = 1, kCtrlAbort = 2, kCtrlRelease = 4, kCtrlLogClear = 8 };
+
+struct ApbResult {
+  uint32_t rdata = 0;
+  bool slverr = false;
+  bool ok = false;     // completed before the driver gave up
+  int wait_cycles = 0;  // access-phase cycles with pready low
+};
+
+// OTP with programmable latency, bit errors and a no-answer mode
+struct OtpModel {
+  OtpImage image;
+  int records = 16;  // records in the image, for the address check
+  int latency = 2;
+  std::map<uint32_t, uint64_t> data_flip;
+  std::map<uint32_t, uint8_t> check_flip;
+  std::set<uint32_t> read_error;
+  std::set<uint32_t> silent;  // never answered
+  bool silent_all = false;
+  int reads = 0;
+  std::map<uint32_t, int> reads_of;
+  uint64_t bad_response_cycle = 0;  // first answer with an injected error
+
+  bool busy = false;
+  uint32_t pending_addr = 0;
+  int countdown = 0;
+};
+
+enum class QMode { ACCEPT, DENY, NO_ANSWER, NO_WAKE };
+
+struct QPortModel {
+  QMode mode = QMode::ACCEPT;
+  int latency = 3;
+  bool acceptn = true;
+  bool deny = false;
+  bool seen_reqn = true;
+  int countdown = -1;
+};
+
+enum class ResetMode { NORMAL, NEVER_ACK, NEVER_RELEASE };
+
+struct ResetControllerModel {
+  ResetMode mode = ResetMode::NORMAL;
+  int latency = 6;
+  bool ack = false;
+  bool partition_reset = false;
+  bool seen_req = false;
+  int countdown = -1;
+};
+
+// Partition-side record of one capture window
+struct CaptureWindow {
+  uint64_t last_shift_cycle = 0;
+  std::vector<CapturePulse> pulses;  // offsets from the last shift edge
+  int next_shift_offset = -1;        // -1 when the window ended without a shift
+};
+
+class Harness {
+ public:
+  Harness(int argc, char** argv, uint64_t seed, const PartitionConfig& part);
+  ~Harness();
+
+  // Time
+  void tick();
+  void ticks(int count);
+  bool wait_for(const std::function<bool()>& condition, uint64_t max_cycles, const char* what);
+  uint64_t cycle() const { return cycle_; }
+
+  // APB
+  ApbResult apb(bool write, uint32_t addr, uint32_t wdata, uint32_t pprot = 1, uint32_t pstrb = 0xF,
+                int max_wait = 64);
+  uint32_t read(uint32_t addr);
+  bool write(uint32_t addr, uint32_t data);  // true when accepted
+  void start_apb(bool write, uint32_t addr, uint32_t wdata, uint32_t pprot = 1,
+                 uint32_t pstrb = 0xF);
+  bool apb_done() const { return apb_phase_ == 0; }
+  ApbResult apb_last() const { return apb_result_; }
+
+  // Resets
+  void set_rst_n(bool level);
+  void set_rst_b_n(bool level);
+  void set_trst_n(bool level);
+  void power_on_reset();
+
+  // Run helpers
+  void begin_run();                         // partition bookkeeping at START
+  bool wait_run_end(uint64_t max_cycles);   // RESULT no longer 7 and the block idle
+
+  // Environment
+  Partition part;
+  OtpModel otp;
+  QPortModel qport[kNumQPorts];
+  ResetControllerModel resetctl;
+  bool droop_warn = false;
+  uint8_t q_active = 0;
+
+  // Checks
+  void error(const std::string& message);
+  int errors() const { return errors_; }
+  bool strict_timing = true;  // exact slot spacing, no stalls expected
+  std::vector<CaptureCfg> allowed_captures;
+  bool check_b_clock = true;
+  uint64_t reset_release_limit = 0;  // WDOG_RESET when a test holds rh_ack high
+  uint64_t cycle_limit = 6000000;
+  bool trace = false;
+
+  // Observed outputs
+  bool clamp_en() const;
+  bool scan_en() const;
+  bool rh_req() const;
+  uint8_t q_reqn() const;
+  bool safe_err_p() const;
+  bool safe_err_n() const;
+  bool otp_req() const;
+  bool apb_pready() const;
+
+  // Partition-side record
+  uint64_t shifts = 0;
+  uint64_t shifts_this_run = 0;
+  uint64_t first_shift_cycle = 0;
+  uint64_t last_shift_cycle = 0;
+  uint64_t rh_req_rise_cycle = 0;
+  uint64_t rh_req_rise_count = 0;
+  uint64_t clamp_rise_count = 0;
+  uint64_t last_pulse_a_cycle = 0;
+  uint64_t last_pulse_b_cycle = 0;
+  std::vector<CaptureWindow> windows;
+  int max_overhead = -1;
+  bool in_test = false;  // from the first shift until the handoff completes
+  bool handoff_done = false;
+  bool capture_open = false;
+  uint64_t droop_cycles = 0;
+  uint64_t start_cycle = 0;
+  uint64_t wake_cycle = 0;
+  uint64_t quiesce_count = 0;
+
+  std::mt19937_64 rng;
+
+ private:
+  void edge_checks_pre();
+  void partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, const Bits512& si);
+  void environment_step();
+  void drive_inputs();
+  void apb_step_pre_edge();
+  void apb_step_post_edge();
+  void check_invariants();
+  Bits512 chain_si_now() const;
+  uint64_t output_signature() const;
+  void drive_chain_so(const Bits512& value);
+  void eval();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vuvl_top> top_;
+  uint64_t cycle_ = 0;
+  uint64_t time_ps_ = 0;
+  double tck_phase_ps_ = 0;
+  bool clk_b_level_ = false;
+  int errors_ = 0;
+
+  // Partition-side scan-enable stage
+  bool scan_en_stage_ = false;
+  bool prev_part_clk_a_ = false;
+  bool prev_part_clk_b_ = false;
+  Bits512 si_history_[3];
+  bool so_pending_ = false;
+  bool si_check_next_ = false;
+
+  // APB driver
+  int apb_phase_ = 0;  // 0 idle, 1 setup, 2 access
+  bool apb_write_ = false;
+  uint32_t apb_addr_ = 0, apb_wdata_ = 0, apb_pprot_ = 1, apb_pstrb_ = 0xF;
+  ApbResult apb_result_;
+
+  // Bookkeeping for checks
+  bool prev_rh_req_ = false;
+  bool otp_req_prev_ = false;
+  uint64_t scan_en_fall_cycle_ = 0;
+  uint64_t scan_en_rise_cycle_ = 0;
+  uint64_t rh_req_fall_cycle_ = 0;
+  bool prev_clamp_ = false;
+  uint8_t prev_q_reqn_ = 0xFF;
+  bool rst_n_ = false;
+  uint64_t rst_n_release_cycle_ = 0;
+  bool rst_b_n_ = false;
+  uint64_t rst_b_n_release_cycle_ = 0;
+  bool ack_fell_after_req_fell_ = false;
+  bool otp_outstanding_ = false;
+  bool run_shifted_ = false;
+  bool handback_seen_ = false;
+  bool handback_checked_ = false;
+  bool b_reset_seen_ = false;
+  uint64_t error_limit_ = 20;
+};
+
+}  // namespace uvl

@@ -1,0 +1,1304 @@
+// Top-level tests
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "harness.h"
+
+namespace uvl {
+
+namespace {
+
+struct TestContext {
+  int argc;
+  char** argv;
+  uint64_t seed;
+};
+
+// Figures the README quotes, printed as "metric name value"
+void metric(const char* name, long long value) { std::printf("metric %s %lld\n", name, value); }
+
+struct RunSpec {
+  RunConfig cfg;
+  PartitionConfig part;  // fault-free partition with its X sources
+  std::vector<Fault> faults;
+  std::vector<IntervalRecord> records;
+  uint32_t droop = 0x10000040;
+  uint32_t wdog_qch = 4096, wdog_otp = 1024, wdog_reset = 65535, wdog_progress = 4096;
+};
+
+CaptureCfg random_capture(std::mt19937_64& rng) {
+  CaptureCfg cap;
+  cap.pulses_a = 1 + int(rng() % 4);
+  cap.pulses_b = 1 + int(rng() % 4);
+  cap.b_first = rng() & 1;
+  cap.stagger = int(rng() % 7);
+  return cap;
+}
+
+uint32_t run_register(const RunConfig& cfg) {
+  return uint32_t(cfg.interval_last) | uint32_t(cfg.pattern_last) << 8 |
+         uint32_t(cfg.shift_len) << 16;
+}
+
+uint32_t mode_register(const RunConfig& cfg) {
+  return uint32_t(cfg.mode) | uint32_t(cfg.stop_on_fail) << 2 | uint32_t(cfg.retry_limit) << 4;
+}
+
+// Records with random seeds and capture settings, masks that cover the X map
+// plus a few random chains, and expected signatures from the model
+void make_records(RunSpec& spec, std::mt19937_64& rng, bool random_caps = true,
+                  int extra_masked = 4) {
+  int intervals = spec.cfg.interval_last + 1;
+  if (spec.records.empty()) {
+    spec.records.resize(intervals);
+    for (int i = 0; i < intervals; ++i) {
+      IntervalRecord& record = spec.records[i];
+      record.index = i;
+      if (random_caps) record.cap = random_capture(rng);
+      record.seed = rng() | 1;
+    }
+  }
+  std::vector<Bits512> x = x_masks(spec.cfg, spec.records, spec.part);
+  for (int i = 0; i < intervals; ++i) {
+    IntervalRecord& record = spec.records[i];
+    record.mask = x[i];
+    for (int n = 0; n < extra_masked; ++n) set_bit(record.mask, int(rng() % kNumChains), true);
+  }
+  good_signatures(spec.cfg, spec.records, spec.part);
+}
+
+PartitionConfig faulty(const RunSpec& spec) {
+  PartitionConfig part = spec.part;
+  part.faults = spec.faults;
+  return part;
+}
+
+void configure(Harness& h, const RunSpec& spec) {
+  if (!h.write(kRegMode, mode_register(spec.cfg))) h.error("MODE write refused");
+  if (!h.write(kRegRun, run_register(spec.cfg))) h.error("RUN write refused");
+  if (!h.write(kRegDroop, spec.droop)) h.error("DROOP write refused");
+  if (!h.write(kRegWdogQch, spec.wdog_qch)) h.error("WDOG_QCH write refused");
+  if (!h.write(kRegWdogOtp, spec.wdog_otp)) h.error("WDOG_OTP write refused");
+  if (!h.write(kRegWdogReset, spec.wdog_reset)) h.error("WDOG_RESET write refused");
+  if (!h.write(kRegWdogProgress, spec.wdog_progress)) h.error("WDOG_PROGRESS write refused");
+}
+
+void load_image(Harness& h, const RunSpec& spec) {
+  h.otp.image = build_image(spec.records, int(spec.records.size()));
+  h.otp.records = int(spec.records.size());
+  h.allowed_captures.clear();
+  for (auto& record : spec.records) h.allowed_captures.push_back(record.cap);
+}
+
+void start(Harness& h) {
+  h.begin_run();
+  if (!h.write(kRegCtrl, kCtrlStart)) h.error("START refused");
+}
+
+struct Log {
+  uint32_t result, cause, class_lo, class_hi, retries, sig_lo, sig_hi, otp_status, status;
+};
+
+Log read_log(Harness& h) {
+  Log log;
+  log.result = h.read(kRegResult);
+  log.cause = h.read(kRegCause);
+  log.class_lo = h.read(kRegClassLo);
+  log.class_hi = h.read(kRegClassHi);
+  log.retries = h.read(kRegRetries);
+  log.sig_lo = h.read(kRegSigLo);
+  log.sig_hi = h.read(kRegSigHi);
+  log.otp_status = h.read(kRegOtpStatus);
+  log.status = h.read(kRegStatus);
+  return log;
+}
+
+void expect_eq(Harness& h, const char* what, uint64_t seen, uint64_t expected) {
+  if (seen != expected) {
+    char text[200];
+    std::snprintf(text, sizeof text, "%s: expected 0x%llx, seen 0x%llx", what,
+                  (unsigned long long)expected, (unsigned long long)seen);
+    h.error(text);
+  }
+}
+
+void expect_error_pair(Harness& h, bool error) {
+  expect_eq(h, "safe_err_p", h.safe_err_p(), error);
+  expect_eq(h, "safe_err_n", h.safe_err_n(), !error);
+}
+
+// After a run the partition is back in functional mode
+void expect_idle_outputs(Harness& h) {
+  expect_eq(h, "clamp_en after the run", h.clamp_en(), 0);
+  expect_eq(h, "scan_en after the run", h.scan_en(), 0);
+  expect_eq(h, "rh_req after the run", h.rh_req(), 0);
+  expect_eq(h, "q_reqn after the run", h.q_reqn(), (1u << kNumQPorts) - 1);
+}
+
+// Whole-log comparison against the model
+void expect_prediction(Harness& h, const Log& log, const RunPrediction& p) {
+  expect_eq(h, "RESULT", log.result & 7, uint32_t(p.result));
+  expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1,
+            p.result != kResultPass && p.result != kResultComplete);
+  expect_eq(h, "CAUSE", log.cause, p.cause);
+  expect_eq(h, "CLASS_LO", log.class_lo, p.class_lo);
+  expect_eq(h, "CLASS_HI", log.class_hi, p.class_hi);
+  expect_eq(h, "RETRIES", log.retries, p.retries_reg);
+  expect_eq(h, "SIG_LO", log.sig_lo, uint32_t(p.last_signature));
+  expect_eq(h, "SIG_HI", log.sig_hi, uint32_t(p.last_signature >> 32));
+  expect_eq(h, "STATUS.ERROR", (log.status >> 16) & 1,
+            p.result != kResultPass && p.result != kResultComplete);
+  expect_error_pair(h, p.result != kResultPass && p.result != kResultComplete);
+  if (p.x_reached_misr) h.error("test setup lets an X reach the MISR");
+}
+
+// Cycle budget of a run without stalls: every window shifts L times, slots are
+// 4 edges and each capture costs the model's d
+void expect_shift_span(Harness& h, const RunSpec& spec) {
+  int intervals = spec.cfg.interval_last + 1, patterns = spec.cfg.pattern_last + 1;
+  long long span = 0;
+  int windows = intervals * patterns + 1;
+  for (int w = 0; w < windows; ++w) {
+    span += 4LL * (spec.cfg.shift_len - 1);
+    if (w + 1 < windows)
+      span += capture_distance(spec.records[w / patterns].cap, 0, kScanEnK);
+  }
+  expect_eq(h, "edges from the first to the last shift", h.last_shift_cycle - h.first_shift_cycle,
+            uint64_t(span));
+  expect_eq(h, "shift pulses", h.shifts_this_run, uint64_t(windows) * spec.cfg.shift_len);
+}
+
+// A complete run from reset, checked against the model
+RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on = true,
+                            uint64_t max_cycles = 2000000) {
+  load_image(h, spec);
+  if (power_on) h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(max_cycles);
+  h.ticks(16);
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  expect_idle_outputs(h);
+  if (!h.handoff_done && h.rh_req_rise_count) h.error("reset handoff did not complete");
+  return p;
+}
+
+RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed) {
+  RunSpec spec;
+  spec.cfg.shift_len = length;
+  spec.cfg.interval_last = intervals - 1;
+  spec.cfg.pattern_last = patterns - 1;
+  spec.cfg.x_seed = seed;
+  spec.part.length = length;
+  spec.part.logic_seed = seed * 977 + 3;
+  return spec;
+}
+
+// Tests
+
+int test_registers(const TestContext& t) {
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
+  h.power_on_reset();
+  expect_eq(h, "ID", h.read(kRegId), 0x55564C42);
+  expect_eq(h, "VERSION", h.read(kRegVersion), 0x00010000);
+  expect_eq(h, "STATUS", h.read(kRegStatus) & ~(3u << 18), 0);
+  expect_eq(h, "MODE", h.read(kRegMode), 0);
+  expect_eq(h, "RUN", h.read(kRegRun), 0x00C8FF0F);
+  expect_eq(h, "CAPTURE", h.read(kRegCapture), 0);
+  expect_eq(h, "DROOP", h.read(kRegDroop), 0x10000040);
+  expect_eq(h, "WDOG_QCH", h.read(kRegWdogQch), 4096);
+  expect_eq(h, "WDOG_OTP", h.read(kRegWdogOtp), 1024);
+  expect_eq(h, "WDOG_RESET", h.read(kRegWdogReset), 65535);
+  expect_eq(h, "WDOG_PROGRESS", h.read(kRegWdogProgress), 4096);
+  for (uint32_t addr = kRegResult; addr <= kRegOtpStatus; addr += 4)
+    expect_eq(h, "log register after reset", h.read(addr), 0);
+  expect_eq(h, "CTRL reads 0", h.read(kRegCtrl), 0);
+  expect_error_pair(h, false);
+
+  // q_active starts nothing and has no status bit
+  h.q_active = 2;
+  h.ticks(10);
+  expect_eq(h, "STATUS with port 1 active", h.read(kRegStatus), 0);
+  h.q_active = 3;
+  h.ticks(10);
+  expect_eq(h, "STATUS with both ports active", h.read(kRegStatus), 0);
+  return h.errors();
+}
+
+int test_bist_l200(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(200, 1, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  metric("l200_p4_start_to_rh_req_cycles", (long long)(h.rh_req_rise_cycle - h.start_cycle));
+  metric("l200_p4_start_to_wake_cycles", (long long)(h.wake_cycle - h.start_cycle));
+  metric("l200_p4_first_to_last_shift_cycles",
+         (long long)(h.last_shift_cycle - h.first_shift_cycle));
+  return h.errors();
+}
+
+// The default run size, 16 intervals of 256 patterns at L = 200, measured for
+// the cycle budget
+int test_bist_full(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(200, 16, 256, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  RunPrediction p = run_and_check(h, spec, true, 5000000);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  long long shift_span = (long long)(h.last_shift_cycle - h.first_shift_cycle);
+  long long budget = 4096LL * 816;
+  metric("full_run_start_to_rh_req_cycles", (long long)(h.rh_req_rise_cycle - h.start_cycle));
+  metric("full_run_first_to_last_shift_cycles", shift_span);
+  metric("full_run_patterns_budget_cycles", budget);
+  if (shift_span - 4LL * 199 > budget) h.error("4,096 patterns take more than 4,096 x 816 cycles");
+  return h.errors();
+}
+
+int test_bist_short(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  int length = 1 + int(rng() % 24);
+  RunSpec spec = basic_spec(length, 1, 16, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  std::printf("shift length %d\n", length);
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  return h.errors();
+}
+
+int test_bist_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  int length = 1 + int(rng() % 40);
+  int intervals = 1 + int(rng() % 4);
+  int patterns = 1 + int(rng() % 6);
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.otp.latency = 1 + int(rng() % 8);
+  for (auto& q : h.qport) q.latency = 1 + int(rng() % 20);
+  h.resetctl.latency = 1 + int(rng() % 30);
+  std::printf("L %d I %d P %d\n", length, intervals, patterns);
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  return h.errors();
+}
+
+int test_partition_fault(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(24, 1, 8, t.seed);
+  make_records(spec, rng);
+
+  // Pick a stuck-at fault on an unmasked chain that the model sees
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 24), 0, 1 << 30};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultFail) break;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultFail);
+  return h.errors();
+}
+
+int test_multi_interval_xmask(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 3;
+  RunSpec spec = basic_spec(16, 4, patterns, t.seed);
+
+  // X sources per interval. The one in chain 77 is captured in the last
+  // pattern of interval 1, which is unloaded in the first window of interval 2
+  // under interval 1's mask.
+  spec.part.xs = {{5, 3, 0, patterns - 1},
+                  {300, 15, patterns, 2 * patterns - 1},
+                  {77, 9, 2 * patterns - 1, 2 * patterns - 1},
+                  {450, 0, 2 * patterns, 3 * patterns - 1},
+                  {130, 15, 3 * patterns + 1, 3 * patterns + 1}};
+  make_records(spec, rng, true, 8);
+  std::vector<Bits512> x = x_masks(spec.cfg, spec.records, spec.part);
+  for (int i = 2; i < 4; ++i)
+    if (!bit_of(x[i], 77)) set_bit(spec.records[i].mask, 77, false);
+  good_signatures(spec.cfg, spec.records, spec.part);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (!bit_of(x[1], 77)) h.error("model X map misses chain 77 in interval 1");
+  if (bit_of(spec.records[2].mask, 77)) h.error("chain 77 is masked in interval 2");
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  return h.errors();
+}
+
+// Abort at a chosen point, returns cycles from the ABORT write to rh_req
+enum class AbortAt { QUIESCE, SHIFT, LAUNCH_CAPTURE, CAPTURE, EXIT };
+
+int run_abort(const TestContext& t, AbortAt where) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(20, 2, 6, t.seed);
+  spec.records.resize(2);
+  for (int i = 0; i < 2; ++i) {
+    spec.records[i].index = i;
+    spec.records[i].seed = rng() | 1;
+    // Launch on B at 4, capture on B at 10, A at 10 to 13
+    spec.records[i].cap = CaptureCfg{4, 4, true, 6};
+  }
+  make_records(spec, rng, false);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  if (where == AbortAt::QUIESCE)
+    for (auto& q : h.qport) q.latency = 300;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+
+  bool ok = true;
+  switch (where) {
+    case AbortAt::QUIESCE:
+      ok = h.wait_for([&] { return h.q_reqn() == 0; }, 200, "q_reqn low");
+      h.ticks(20);
+      break;
+    case AbortAt::SHIFT:
+      ok = h.wait_for([&] { return h.shifts_this_run > 70; }, 20000, "mid-window shift");
+      break;
+    case AbortAt::LAUNCH_CAPTURE:
+      ok = h.wait_for([&] { return h.windows.size() >= 3 && h.capture_open; }, 20000,
+                      "launch pulse");
+      break;
+    case AbortAt::CAPTURE:
+      ok = h.wait_for(
+          [&] {
+            return h.windows.size() >= 5 && h.capture_open && h.windows.back().pulses.size() >= 3;
+          },
+          20000, "capture pulses");
+      break;
+    case AbortAt::EXIT:
+      ok = h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req");
+      break;
+  }
+  if (!ok) return h.errors();
+  size_t pulses_before = h.capture_open ? h.windows.back().pulses.size() : 0;
+  uint64_t rh_req_count = h.rh_req_rise_count;
+  ApbResult abort = h.apb(true, kRegCtrl, kCtrlAbort);
+  uint64_t abort_cycle = h.cycle();
+  if (abort.slverr) h.error("ABORT refused");
+  if (where == AbortAt::LAUNCH_CAPTURE) {
+    auto& pulses = h.windows.back().pulses;
+    if (pulses_before != 1 || pulses.size() > 2)
+      h.error("abort did not land between the launch and capture pulses");
+  }
+
+  if (where != AbortAt::QUIESCE && where != AbortAt::EXIT) {
+    h.wait_for([&] { return h.rh_req_rise_count > rh_req_count; }, 1000, "rh_req after ABORT");
+    long long cycles = (long long)(h.rh_req_rise_cycle - abort_cycle);
+    std::printf("abort to rh_req %lld cycles\n", cycles);
+    metric("abort_to_rh_req_cycles", cycles);
+    if (cycles > 256) h.error("abort to rh_req over 256 cycles");
+  }
+  h.wait_run_end(100000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_idle_outputs(h);
+  if (where == AbortAt::EXIT) {
+    RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+    expect_prediction(h, log, p);
+    return h.errors();
+  }
+  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "CAUSE", log.cause, where == AbortAt::QUIESCE ? kCauseAbortQuiesce : kCauseAbort);
+  expect_error_pair(h, true);
+  if (where == AbortAt::QUIESCE) {
+    expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+    expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
+  } else if (!h.handoff_done) {
+    h.error("reset handoff did not complete after ABORT");
+  }
+  return h.errors();
+}
+
+int test_abort_quiesce(const TestContext& t) { return run_abort(t, AbortAt::QUIESCE); }
+int test_abort_shift(const TestContext& t) { return run_abort(t, AbortAt::SHIFT); }
+int test_abort_launch_capture(const TestContext& t) {
+  return run_abort(t, AbortAt::LAUNCH_CAPTURE);
+}
+int test_abort_capture(const TestContext& t) { return run_abort(t, AbortAt::CAPTURE); }
+int test_abort_exit(const TestContext& t) { return run_abort(t, AbortAt::EXIT); }
+
+int test_qdeny(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.qport[1].mode = QMode::DENY;
+  h.qport[1].latency = 7;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "CAUSE", log.cause, kCauseDeny);
+  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
+  expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+  expect_idle_outputs(h);
+  expect_eq(h, "port 1 QDENY released", h.qport[1].deny, 0);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+int test_qch_timeout(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  spec.wdog_qch = 200;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.qport[1].mode = QMode::NO_ANSWER;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseQchTimeout);
+  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 1);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+// Droop pause in mid-shift or across a reseed, data unchanged
+int run_droop(const TestContext& t, bool at_reseed) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 3;
+  RunSpec spec = basic_spec(16, 2, patterns, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  bool ok;
+  if (at_reseed)
+    ok = h.wait_for([&] { return h.windows.size() == size_t(patterns) && h.capture_open; }, 20000,
+                    "capture of the last window of interval 0");
+  else
+    ok = h.wait_for([&] { return h.shifts_this_run == 40; }, 20000, "mid-window shift");
+  if (!ok) return h.errors();
+  uint64_t shifts_at_droop = h.shifts_this_run;
+  h.droop_warn = true;
+  h.ticks(40);
+  h.droop_warn = false;
+  uint64_t release_cycle = h.cycle();
+  uint64_t paused_shifts = h.shifts_this_run - shifts_at_droop;
+  if (paused_shifts > 3) h.error("shifting did not pause on the droop warning");
+
+  // DROOP.RESUME is 64 cycles, plus the synchronizer and the slot alignment
+  h.wait_for([&] { return h.shifts_this_run > shifts_at_droop + paused_shifts; }, 1000,
+             "shifting after the droop warning");
+  uint64_t resume = h.last_shift_cycle - release_cycle;
+  std::printf("first shift %llu cycles after the warning fell\n", (unsigned long long)resume);
+  if (resume < 64 || resume > 64 + 12)
+    h.error("shifting resumed " + std::to_string(resume) + " cycles after the warning fell");
+  h.wait_run_end(100000);
+  h.ticks(16);
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
+int test_droop_shift(const TestContext& t) { return run_droop(t, false); }
+int test_droop_reseed(const TestContext& t) { return run_droop(t, true); }
+
+// A droop pause longer than DROOP.LIMIT aborts the run through the exit
+int test_droop_limit(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(16, 1, 6, t.seed);
+  spec.droop = (200u << 16) | 16;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.shifts_this_run == 30; }, 20000, "mid-window shift"))
+    return h.errors();
+  h.droop_warn = true;
+  uint64_t droop_cycle = h.cycle();
+  h.wait_for([&] { return h.rh_req(); }, 1000, "rh_req after a droop pause over the limit");
+  uint64_t cycles = h.cycle() - droop_cycle;
+  std::printf("droop warning to rh_req %llu cycles (LIMIT 200)\n", (unsigned long long)cycles);
+  if (cycles < 200) h.error("run aborted before DROOP.LIMIT cycles of pause");
+  if (cycles > 200 + 256) h.error("droop abort reached rh_req over 256 cycles after the limit");
+  h.ticks(50);
+  h.droop_warn = false;
+  h.wait_run_end(20000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "CAUSE", log.cause, kCauseDroop);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+// Random droop warnings during a run change only its timing
+int test_droop_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8 + int(rng() % 33), 1 + int(rng() % 3), 2 + int(rng() % 4), t.seed);
+  spec.droop = 0x10000000u | uint32_t(1 + rng() % 64);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  int pulses = 0;
+  while (!h.rh_req_rise_count && h.cycle() < 400000) {
+    h.ticks(20 + int(rng() % 300));
+    h.droop_warn = true;
+    h.ticks(1 + int(rng() % 80));
+    h.droop_warn = false;
+    ++pulses;
+  }
+  std::printf("%d droop warnings\n", pulses);
+  h.wait_run_end(100000);
+  h.ticks(16);
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
+// rst_n alone at a random point of a run, then a fresh run passes
+int test_reset_rst_n_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8 + int(rng() % 17), 1 + int(rng() % 2), 2 + int(rng() % 3), t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  uint64_t length = 2 * 4 * uint64_t(spec.cfg.shift_len) *
+                    (spec.cfg.interval_last + 1) * (spec.cfg.pattern_last + 2);
+  uint64_t delay = rng() % length;
+  h.ticks(int(delay));
+  std::printf("rst_n %llu cycles after START, rh_req %d clamp %d\n", (unsigned long long)delay,
+              h.rh_req(), h.clamp_en());
+  h.set_rst_n(false);
+  h.ticks(1 + int(rng() % 4));
+  h.set_rst_n(true);
+  h.start_apb(false, kRegResult, 0);
+  h.wait_for([&] { return h.apb_done(); }, 20, "APB read right after rst_n");
+  expect_eq(h, "RESULT after rst_n", h.apb_last().rdata, 0);
+  h.wait_for([&] { return !h.resetctl.ack && !h.resetctl.seen_req; }, 200, "reset controller idle");
+  RunPrediction p = run_and_check(h, spec, false);
+  expect_eq(h, "model result", p.result, kResultPass);
+  return h.errors();
+}
+
+// ABORT at a random point: cause 18 before the ports accept, cause 1 in the
+// windows, ignored once the exit has started
+int test_abort_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8 + int(rng() % 17), 1 + int(rng() % 2), 2 + int(rng() % 3), t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  for (auto& q : h.qport) q.latency = 1 + int(rng() % 60);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  uint64_t total_shifts = uint64_t(spec.cfg.shift_len) *
+                          ((spec.cfg.interval_last + 1) * (spec.cfg.pattern_last + 1) + 1);
+  switch (rng() % 4) {
+    case 0:
+      h.ticks(int(rng() % 30));
+      break;
+    case 1:
+      h.wait_for([&] { return h.shifts_this_run >= total_shifts; }, 100000, "last shift");
+      h.ticks(int(rng() % 40));
+      break;
+    default: {
+      uint64_t target = 1 + rng() % total_shifts;
+      h.wait_for([&] { return h.shifts_this_run >= target; }, 100000, "shift");
+      h.ticks(int(rng() % 4));
+      break;
+    }
+  }
+  bool before_accept = h.qport[0].acceptn || h.qport[1].acceptn;
+  bool clamped = h.clamp_en();
+  bool exit_started = h.rh_req_rise_count > 0;
+  bool near_exit = h.shifts_this_run + 2 * spec.cfg.shift_len >=
+                   uint64_t(spec.cfg.shift_len) * ((spec.cfg.interval_last + 1) *
+                                                       (spec.cfg.pattern_last + 1) + 1);
+  uint64_t rh_count = h.rh_req_rise_count;
+  h.write(kRegCtrl, kCtrlAbort);
+  uint64_t abort_cycle = h.cycle();
+  std::printf("ABORT at cycle %llu: before accept %d, clamped %d, exit started %d\n",
+              (unsigned long long)abort_cycle, before_accept, clamped, exit_started);
+  if (clamped && !exit_started) {
+    h.wait_for([&] { return h.rh_req_rise_count > rh_count; }, 1000, "rh_req after ABORT");
+    long long cycles = (long long)(h.rh_req_rise_cycle - abort_cycle);
+    metric("abort_to_rh_req_cycles", cycles);
+    if (cycles > 256) h.error("abort to rh_req over 256 cycles");
+  }
+  h.wait_run_end(100000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_idle_outputs(h);
+  uint32_t result = log.result & 7;
+  if (exit_started) {
+    expect_eq(h, "RESULT after ABORT in the exit", result, kResultPass);
+  } else if (before_accept) {
+    expect_eq(h, "RESULT", result, kResultAborted);
+    expect_eq(h, "CAUSE", log.cause, kCauseAbortQuiesce);
+  } else if (clamped && !near_exit) {
+    expect_eq(h, "RESULT", result, kResultAborted);
+    expect_eq(h, "CAUSE", log.cause, kCauseAbort);
+  } else if (!(result == kResultAborted || result == kResultPass)) {
+    h.error("RESULT " + std::to_string(result) + " after an ABORT at a phase boundary");
+  }
+  return h.errors();
+}
+
+// A reset controller that never releases the partition reset: logged, and the
+// exit goes on to its end
+int test_rh_ack_stuck(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  spec.wdog_reset = 300;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.resetctl.mode = ResetMode::NEVER_RELEASE;
+  h.reset_release_limit = 300;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseResetTimeout);
+  expect_eq(h, "SIG_LO", log.sig_lo, uint32_t(spec.records[0].signature));
+  expect_eq(h, "SIG_HI", log.sig_hi, uint32_t(spec.records[0].signature >> 32));
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+// A port that never wakes is logged as a Q-channel timeout at the end
+int test_qch_wake_timeout(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  spec.wdog_qch = 300;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.qport[0].mode = QMode::NO_WAKE;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseQchTimeout);
+  expect_eq(h, "CLASS_LO", log.class_lo & 7, kResultPass);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  expect_eq(h, "q_reqn after the run", h.q_reqn(), (1u << kNumQPorts) - 1);
+  expect_eq(h, "clamp_en after the run", h.clamp_en(), 0);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+// Capture rules read again from the specification, to cross-check the model's
+// schedule that the harness compares each window against
+int independent_schedule_errors(Harness& h) {
+  auto round_even = [](int edge) { return (edge + 1) & ~1; };
+  int mismatches = 0;
+  for (int k = 2; k <= 3; ++k)
+    for (int a = 1; a <= 4; ++a)
+      for (int b = 1; b <= 4; ++b)
+        for (int order = 0; order < 2; ++order)
+          for (int stagger = 0; stagger <= 6; ++stagger) {
+            CaptureCfg cap{a, b, bool(order), stagger};
+            int first = order ? round_even(k + 1) : k + 1;
+            int first_a = order ? first + stagger : first;
+            int first_b = order ? first : round_even(first + stagger);
+            int last = std::max(first_a + a - 1, first_b + 2 * (b - 1));
+            std::vector<CapturePulse> mine;
+            for (int edge = 0; edge <= last; ++edge) {
+              bool pulse_a = edge >= first_a && edge < first_a + a;
+              bool pulse_b =
+                  edge >= first_b && (edge - first_b) % 2 == 0 && edge <= first_b + 2 * (b - 1);
+              if (pulse_a || pulse_b) mine.push_back(CapturePulse{edge, pulse_a, pulse_b});
+            }
+            auto model = capture_schedule(cap, k);
+            bool same = model.size() == mine.size() &&
+                        capture_distance(cap, 0, k) == round_even(last + k + 1);
+            for (size_t n = 0; same && n < mine.size(); ++n)
+              same = model[n].offset == mine[n].offset && model[n].pulse_a == mine[n].pulse_a &&
+                     model[n].pulse_b == mine[n].pulse_b;
+            if (!same) ++mismatches;
+          }
+  if (mismatches)
+    h.error(std::to_string(mismatches) + " capture settings where the model's schedule differs");
+  return mismatches;
+}
+
+// Every legal capture setting, each window's pulses and next shift against
+// the capture rules, the worst overhead against 16 cycles
+int test_capture_sweep(const TestContext& t) {
+  std::vector<CaptureCfg> settings;
+  for (int a = 1; a <= 4; ++a)
+    for (int b = 1; b <= 4; ++b)
+      for (int order = 0; order < 2; ++order)
+        for (int stagger = 0; stagger <= 6; ++stagger)
+          settings.push_back(CaptureCfg{a, b, bool(order), stagger});
+  int worst = -1, worst_k2_case = -1;
+  int errors = 0;
+  for (size_t first = 0; first < settings.size(); first += 16) {
+    std::mt19937_64 rng(t.seed + first);
+    int intervals = int(std::min<size_t>(16, settings.size() - first));
+    RunSpec spec = basic_spec(3, intervals, 2, t.seed + first);
+    spec.records.resize(intervals);
+    for (int i = 0; i < intervals; ++i) {
+      spec.records[i].index = i;
+      spec.records[i].seed = rng() | 1;
+      spec.records[i].cap = settings[first + i];
+    }
+    make_records(spec, rng, false);
+    Harness h(t.argc, t.argv, t.seed + first, faulty(spec));
+    if (first == 0) independent_schedule_errors(h);
+    run_and_check(h, spec);
+    expect_shift_span(h, spec);
+    for (size_t w = 0; w < h.windows.size(); ++w) {
+      int overhead = h.windows[w].next_shift_offset - 4;
+      worst = std::max(worst, overhead);
+      const CaptureCfg& cap = spec.records[w / 2].cap;
+      if (cap.pulses_a == 1 && cap.pulses_b == 4 && !cap.b_first && cap.stagger == 6)
+        worst_k2_case = overhead;
+    }
+    if (h.max_overhead > 16) h.error("capture overhead over 16 cycles");
+    errors += h.errors();
+  }
+  std::printf("capture overhead worst over all settings %d, one A, stagger 6, four B: %d\n", worst,
+              worst_k2_case);
+  metric("capture_overhead_worst_cycles", worst);
+  metric("capture_overhead_1a_s6_4b_cycles", worst_k2_case);
+  if (worst > 16 || worst < 0) ++errors;
+  return errors;
+}
+
+// rst_n alone in mid-run, then an access and a start right after it
+int test_reset_rst_n(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(20, 1, 8, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.shifts_this_run == 50; }, 20000, "mid-run shift")) return 1;
+  h.set_rst_n(false);
+  h.ticks(3);
+  h.resetctl = ResetControllerModel{};
+  h.set_rst_n(true);
+
+  // The first access waits for the controller
+  h.start_apb(false, kRegRun, 0);
+  h.wait_for([&] { return h.apb_done(); }, 20, "APB read right after rst_n");
+  ApbResult first = h.apb_last();
+  expect_eq(h, "RUN after rst_n", first.rdata, 0x00C8FF0F);
+  expect_eq(h, "slverr after rst_n", first.slverr, 0);
+  expect_eq(h, "RESULT after rst_n", h.read(kRegResult), 0);
+  expect_eq(h, "STATUS after rst_n", h.read(kRegStatus) & 0x3FFFF, 0);
+
+  // A fresh run passes
+  RunPrediction p = run_and_check(h, spec, false);
+  expect_eq(h, "model result", p.result, kResultPass);
+  return h.errors();
+}
+
+// A start in the first cycle after rst_n ends
+int test_reset_rst_n_start(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(10, 1, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  // RUN keeps its reset value, so the image holds 16 records
+  spec.records.resize(16);
+  for (int i = 0; i < 16; ++i) {
+    spec.records[i].index = i;
+    spec.records[i].seed = rng() | 1;
+  }
+  load_image(h, spec);
+  h.power_on_reset();
+  h.set_rst_n(false);
+  h.ticks(2);
+  h.set_rst_n(true);
+  h.begin_run();
+  h.start_apb(true, kRegCtrl, kCtrlStart);
+  h.wait_for([&] { return h.apb_done(); }, 20, "START right after rst_n");
+  expect_eq(h, "START slverr", h.apb_last().slverr, 0);
+  h.wait_for([&] { return h.q_reqn() == 0; }, 50, "q_reqn low after START");
+  // Abort this default-length run and check its class
+  h.wait_for([&] { return h.shifts_this_run > 10; }, 5000, "shifting");
+  h.write(kRegCtrl, kCtrlAbort);
+  h.wait_run_end(20000);
+  expect_eq(h, "RESULT", h.read(kRegResult) & 7, kResultAborted);
+  return h.errors();
+}
+
+int test_reset_rst_b_n(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(20, 1, 8, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.shifts_this_run == 50; }, 20000, "mid-run shift")) return 1;
+  h.set_rst_b_n(false);
+  h.ticks(6);
+  uint64_t reset_cycle = h.cycle();
+  h.set_rst_b_n(true);
+  h.start_apb(false, kRegId, 0);
+  h.wait_for([&] { return h.apb_done(); }, 20, "APB read right after rst_b_n");
+  expect_eq(h, "ID after rst_b_n", h.apb_last().rdata, 0x55564C42);
+  h.wait_for([&] { return h.rh_req_rise_count > 0; }, 1000, "rh_req after a lost clk_b phase");
+  std::printf("rst_b_n to rh_req %llu cycles\n",
+              (unsigned long long)(h.rh_req_rise_cycle - reset_cycle + 6));
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE.CLK_B_LOST", (log.cause >> 17) & 1, 1);
+  expect_error_pair(h, true);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
+// rst_b_n with no run active is logged, blocks starts, and no handoff is asked
+int test_reset_rst_b_n_idle(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(6, 1, 2, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  h.ticks(20);
+  h.set_rst_b_n(false);
+  h.ticks(8);
+  h.set_rst_b_n(true);
+  h.start_apb(false, kRegStatus, 0);
+  h.wait_for([&] { return h.apb_done(); }, 20, "APB read right after rst_b_n");
+  h.ticks(20);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseClkBLost);
+  expect_eq(h, "STATUS.START_BLOCKED", (log.status >> 17) & 1, 1);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
+  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+  expect_error_pair(h, true);
+  configure(h, spec);
+  if (h.write(kRegCtrl, kCtrlStart)) h.error("START accepted with a BIST fault logged");
+  if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+  expect_error_pair(h, false);
+  RunPrediction p = run_and_check(h, spec, false);
+  expect_eq(h, "model result", p.result, kResultPass);
+  return h.errors();
+}
+
+int test_reset_trst_n(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(20, 1, 8, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.shifts_this_run == 50; }, 20000, "mid-run shift")) return 1;
+  h.set_trst_n(false);
+  h.ticks(40);
+  h.set_trst_n(true);
+  h.start_apb(false, kRegStatus, 0);
+  h.wait_for([&] { return h.apb_done(); }, 20, "APB read right after trst_n");
+  expect_eq(h, "STATUS.RUN_ACTIVE after trst_n", (h.apb_last().rdata >> 2) & 1, 1);
+  h.wait_run_end(100000);
+  h.ticks(16);
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
+int test_apb_refusal(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 1, 8, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  auto refused = [&](const char* what, bool write, uint32_t addr, uint32_t data,
+                     uint32_t pprot = 1, uint32_t pstrb = 0xF) {
+    ApbResult result = h.apb(write, addr, data, pprot, pstrb);
+    if (!result.slverr) h.error(std::string(what) + " accepted");
+  };
+
+  // Access rules while unowned and idle
+  refused("write without pprot[0]", true, kRegMode, 4, 0);
+  refused("write with a partial strobe", true, kRegMode, 4, 1, 0x3);
+  refused("SHIFT_LEN 0", true, kRegRun, 0x0000FF0F);
+  refused("SHIFT_LEN 201", true, kRegRun, 0x00C9FF0F);
+  refused("STAGGER 7", true, kRegCapture, 7u << 5);
+  refused("DROOP.LIMIT 0", true, kRegDroop, 0x40);
+  refused("WDOG_QCH 0", true, kRegWdogQch, 0);
+  refused("WDOG_OTP 0", true, kRegWdogOtp, 0);
+  refused("WDOG_RESET 0", true, kRegWdogReset, 0);
+  refused("WDOG_PROGRESS 0", true, kRegWdogProgress, 0);
+  refused("CTRL with two bits", true, kRegCtrl, kCtrlStart | kCtrlLogClear);
+  refused("write to ID", true, kRegId, 0);
+  refused("write to RESULT", true, kRegResult, 0);
+  refused("write to unmapped", true, 0x100, 0);
+  refused("read of unmapped", false, 0x030, 0);
+  expect_eq(h, "OWNER after refused writes", h.read(kRegStatus) & 3, 0);
+  expect_eq(h, "MODE unchanged", h.read(kRegMode), 0);
+
+  // Ownership resets the configuration
+  if (!h.write(kRegRun, 0x00080103)) h.error("RUN write refused");
+  expect_eq(h, "OWNER", h.read(kRegStatus) & 3, 1);
+  if (!h.write(kRegCtrl, kCtrlRelease)) h.error("RELEASE refused");
+  expect_eq(h, "OWNER after RELEASE", h.read(kRegStatus) & 3, 0);
+  expect_eq(h, "RUN kept after RELEASE", h.read(kRegRun), 0x00080103);
+  if (!h.write(kRegMode, 0)) h.error("MODE write refused");
+  expect_eq(h, "RUN back to reset when ownership is taken", h.read(kRegRun), 0x00C8FF0F);
+  if (h.write(kRegCtrl, kCtrlAbort) == false) h.error("ABORT with no run refused");
+
+  // Run lock
+  configure(h, spec);
+  start(h);
+  h.ticks(30);
+  refused("MODE write during the run", true, kRegMode, 0);
+  refused("RUN write during the run", true, kRegRun, run_register(spec.cfg));
+  refused("LOG_CLEAR during the run", true, kRegCtrl, kCtrlLogClear);
+  refused("START during the run", true, kRegCtrl, kCtrlStart);
+  refused("RELEASE during the run", true, kRegCtrl, kCtrlRelease);
+  h.wait_run_end(50000);
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  refused("START with the log not clear", true, kRegCtrl, kCtrlStart);
+  if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+  expect_eq(h, "RESULT after LOG_CLEAR", h.read(kRegResult), 0);
+  RunPrediction again = run_and_check(h, spec, false);
+  expect_eq(h, "model result", again.result, kResultPass);
+  return h.errors();
+}
+
+// A fault active only in the first attempt of interval 1 passes on retry
+int test_retry_intermittent(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 4;
+  RunSpec spec = basic_spec(16, 3, patterns, t.seed);
+  spec.cfg.retry_limit = 2;
+  make_records(spec, rng);
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 16), patterns,
+                2 * patterns - 1};
+    if (bit_of(spec.records[1].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultIntermittent);
+
+  // The retry reads record 1 again, and record 2 for the boundary window
+  for (int i = 0; i < 3; ++i)
+    for (uint32_t word = 0; word < kRecordWords; ++word)
+      expect_eq(h, ("reads of record " + std::to_string(i)).c_str(),
+                h.otp.reads_of[kRecordBase + kRecordStride * i + word], i == 0 ? 1 : 2);
+  expect_eq(h, "header reads", h.otp.reads_of[0], 1);
+  return h.errors();
+}
+
+// A fault in every attempt is a fail after the retries
+int test_retry_fail(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 3, 3, t.seed);
+  spec.cfg.retry_limit = 1;
+  spec.cfg.stop_on_fail = true;
+  make_records(spec, rng);
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 12), 0, 1 << 30};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultFail) break;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultFail);
+  return h.errors();
+}
+
+int test_otp_single_bit(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 2, 3, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.otp.data_flip[0x11] = uint64_t(1) << (rng() % 64);  // record 0 seed
+  h.otp.check_flip[0x22] = uint8_t(1u << (rng() % 8));  // record 1 signature
+  h.otp.data_flip[0x0000] = uint64_t(1) << 63;          // header magic
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  uint32_t corrected = h.otp.reads_of[0x11] + h.otp.reads_of[0x22] + h.otp.reads_of[0x0000];
+  uint32_t status = h.read(kRegOtpStatus);
+  expect_eq(h, "OTP_STATUS corrected count", status & 0xFFFF, corrected);
+  expect_eq(h, "OTP_STATUS.HEADER_OK", (status >> 16) & 1, 1);
+  return h.errors();
+}
+
+// Uncorrectable errors in a prefetched record, found after every port accepted
+int run_otp_uncorrectable(const TestContext& t, bool read_error) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 2, 3, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  if (read_error)
+    h.otp.read_error.insert(0x25);
+  else
+    h.otp.data_flip[0x25] = 0x0000010000000100ull;  // record 1 mask word, two bits
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req after an uncorrectable word");
+  long long cycles = (long long)(h.rh_req_rise_cycle - h.otp.bad_response_cycle);
+  std::printf("uncorrectable word to rh_req %lld cycles\n", cycles);
+  metric("bist_fault_to_rh_req_cycles", cycles);
+  if (!h.otp.bad_response_cycle || cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseOtpUncorrectable);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+int test_otp_double_bit(const TestContext& t) { return run_otp_uncorrectable(t, false); }
+int test_otp_read_error(const TestContext& t) { return run_otp_uncorrectable(t, true); }
+
+int test_otp_no_answer(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 2, 3, t.seed);
+  spec.wdog_otp = 100;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  for (uint32_t word = 0; word < 11; ++word) h.otp.silent.insert(0x20 + word);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseOtpTimeout);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+// A reset acknowledge that never comes leaves the partition safe
+int test_rh_ack_never(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  spec.wdog_reset = 300;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.resetctl.mode = ResetMode::NEVER_ACK;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req")) return h.errors();
+  h.ticks(1000);
+  uint64_t shifts = h.shifts;
+  uint64_t pulse_a = h.last_pulse_a_cycle, pulse_b = h.last_pulse_b_cycle;
+  h.ticks(2000);
+  expect_eq(h, "rh_req held", h.rh_req(), 1);
+  expect_eq(h, "clamp_en held", h.clamp_en(), 1);
+  expect_eq(h, "q_reqn held low", h.q_reqn(), 0);
+  expect_eq(h, "scan_en", h.scan_en(), 0);
+  expect_eq(h, "shifts in the safe state", h.shifts - shifts, 0);
+  expect_eq(h, "part_clk_a pulses in the safe state", h.last_pulse_a_cycle, pulse_a);
+  expect_eq(h, "part_clk_b pulses in the safe state", h.last_pulse_b_cycle, pulse_b);
+  expect_error_pair(h, true);
+  uint32_t cause = h.read(kRegCause);
+  expect_eq(h, "CAUSE.RESET_TIMEOUT", (cause >> 6) & 1, 1);
+  uint32_t result = h.read(kRegResult) & 7;
+  std::printf("RESULT in the safe state %u\n", result);
+  if (result != kResultBistFault && result != kResultRunning)
+    h.error("RESULT neither BIST fault nor running in the safe state");
+  return h.errors();
+}
+
+// A slow-to-rise or slow-to-fall flop caught by launch-on-capture pulses
+int test_transition_fault(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(16, 1, 12, t.seed);
+  spec.records.resize(1);
+  spec.records[0].index = 0;
+  spec.records[0].seed = rng() | 1;
+  spec.records[0].cap = CaptureCfg{3, 2, false, 1};
+  make_records(spec, rng, false);
+  int found = kResultNone;
+  for (int attempt = 0; attempt < 200 && found != kResultFail; ++attempt) {
+    Fault fault{rng() & 1 ? Fault::SLOW_RISE : Fault::SLOW_FALL, int(rng() % 256), int(rng() % 16),
+                0, 1 << 30};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    found = predict(spec.cfg, spec.records, faulty(spec)).result;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultFail);
+  return h.errors();
+}
+
+// A failing interval without STOP_ON_FAIL, the run goes on to the end
+int test_fail_continue(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 4;
+  RunSpec spec = basic_spec(12, 3, patterns, t.seed);
+  make_records(spec, rng);
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 12), 0, patterns - 1};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultFail) break;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultFail);
+  expect_eq(h, "model class of interval 2", p.interval_class[2], kResultPass);
+  expect_shift_span(h, spec);
+  return h.errors();
+}
+
+// A slow OTP still keeps the run at full speed once records are prefetched
+int test_otp_slow(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(64, 3, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.otp.latency = 40;
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  return h.errors();
+}
+
+using TestFunction = int (*)(const TestContext&);
+
+const std::map<std::string, TestFunction>& registry() {
+  static const std::map<std::string, TestFunction> tests = {
+      {"registers", test_registers},
+      {"bist_l200", test_bist_l200},
+      {"bist_full", test_bist_full},
+      {"bist_short", test_bist_short},
+      {"bist_random", test_bist_random},
+      {"partition_fault", test_partition_fault},
+      {"transition_fault", test_transition_fault},
+      {"fail_continue", test_fail_continue},
+      {"otp_slow", test_otp_slow},
+      {"multi_interval_xmask", test_multi_interval_xmask},
+      {"abort_quiesce", test_abort_quiesce},
+      {"abort_shift", test_abort_shift},
+      {"abort_launch_capture", test_abort_launch_capture},
+      {"abort_capture", test_abort_capture},
+      {"abort_exit", test_abort_exit},
+      {"qdeny", test_qdeny},
+      {"qch_timeout", test_qch_timeout},
+      {"droop_shift", test_droop_shift},
+      {"droop_reseed", test_droop_reseed},
+      {"droop_limit", test_droop_limit},
+      {"droop_random", test_droop_random},
+      {"reset_rst_n_random", test_reset_rst_n_random},
+      {"abort_random", test_abort_random},
+      {"capture_sweep", test_capture_sweep},
+      {"reset_rst_n", test_reset_rst_n},
+      {"reset_rst_n_start", test_reset_rst_n_start},
+      {"reset_rst_b_n", test_reset_rst_b_n},
+      {"reset_rst_b_n_idle", test_reset_rst_b_n_idle},
+      {"reset_trst_n", test_reset_trst_n},
+      {"apb_refusal", test_apb_refusal},
+      {"retry_intermittent", test_retry_intermittent},
+      {"retry_fail", test_retry_fail},
+      {"otp_single_bit", test_otp_single_bit},
+      {"otp_double_bit", test_otp_double_bit},
+      {"otp_read_error", test_otp_read_error},
+      {"otp_no_answer", test_otp_no_answer},
+      {"rh_ack_never", test_rh_ack_never},
+      {"rh_ack_stuck", test_rh_ack_stuck},
+      {"qch_wake_timeout", test_qch_wake_timeout},
+  };
+  return tests;
+}
+
+}  // namespace
+
+int run_test(const std::string& name, int argc, char** argv, uint64_t seed) {
+  // A numbered variant such as bist_random_s3 runs bist_random
+  std::string base = name;
+  size_t cut = name.rfind("_s");
+  if (!registry().count(base) && cut != std::string::npos) base = name.substr(0, cut);
+  auto found = registry().find(base);
+  if (found == registry().end()) {
+    std::printf("unknown test %s\n", name.c_str());
+    return 1;
+  }
+  return found->second(TestContext{argc, argv, seed});
+}
+
+}  // namespace uvl

@@ -1,0 +1,91 @@
+# Top-level harness build and test list
+
+ROOT ?= .
+BUILD ?= build
+VERILATOR ?= verilator
+TOP_F ?= rtl/uvl_top.f
+CHECK_F ?= rtl/uvl_check.f
+TOP_ROOT := $(abspath $(ROOT))
+TOP_BUILD := $(abspath $(BUILD))/top
+
+TOP_BIN := $(TOP_BUILD)/obj/Vuvl_top_harness
+TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
+           $(sort $(wildcard $(TOP_ROOT)/dv/model/uvl_*.cpp))
+
+# Fixed seeds: --x-initial unique draws the random initial state from the seed
+TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert \
+                --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+                -CFLAGS "-O2 -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
+
+# Test list, "name seed" per line. A line without a seed gets an argument that
+# the runner refuses, so it fails instead of running with a default.
+TOP_TEST_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" ($$2 == "" ? "none" : $$2)}' \
+                    $(TOP_ROOT)/dv/top/tests.txt 2>/dev/null)
+TOP_TESTS := $(foreach line,$(TOP_TEST_LINES),$(firstword $(subst :, ,$(line))))
+ifeq ($(strip $(TOP_TESTS)),)
+# A missing or empty list runs a test name the runner does not know, which fails
+TOP_TEST_LINES := missing_test_list:1
+TOP_TESTS := missing_test_list
+endif
+$(foreach line,$(TOP_TEST_LINES),$(eval \
+  TOP_ARGS_$(firstword $(subst :, ,$(line))) := +test=$(firstword $(subst :, ,$(line))) \
+    +seed=$(lastword $(subst :, ,$(line))) +verilator+seed+$(lastword $(subst :, ,$(line))) \
+    +verilator+rand+reset+2))
+
+.PHONY: top-build top-metrics FORCE
+
+$(TOP_BIN): FORCE
+	@mkdir -p $(TOP_BUILD)/obj
+	cd $(TOP_ROOT) && $(VERILATOR) $(TOP_VL_FLAGS) --Mdir $(TOP_BUILD)/obj -o $(TOP_BIN) \
+	  -f $(TOP_F) -f $(CHECK_F) $(TOP_CPP)
+
+top-build: $(TOP_BIN)
+
+# The default run size (16 intervals of 256 patterns, L = 200) for the cycle
+# budget. It takes several minutes, so it is not in the test list.
+.PHONY: top-full
+top-full: $(TOP_BIN)
+	@mkdir -p $(TOP_BUILD)/bist_full
+	@cd $(TOP_BUILD)/bist_full && $(TOP_BIN) +test=bist_full +seed=27 +verilator+seed+27 \
+	  +verilator+rand+reset+2 > run.log 2>&1; rc=$$?; \
+	grep -e '^metric ' -e ERROR run.log || true; \
+	last=$$(tail -n 1 run.log); echo "bist_full: $$last"; [ $$rc -eq 0 ] && [ "$$last" = PASS ]
+
+# Measured figures from the last test-top run
+TOP_METRIC_TESTS := bist_l200 capture_sweep abort_shift abort_launch_capture abort_capture \
+                    otp_double_bit otp_read_error
+
+top-metrics:
+	@for test in $(TOP_METRIC_TESTS); do \
+	  log=$(TOP_BUILD)/$$test/run.log; \
+	  if [ -f $$log ] && grep -q '^metric ' $$log; then \
+	    grep '^metric ' $$log | sed "s/^metric /$$test: /"; \
+	  else echo "$$test: no measurement (test not run or failed early)"; fi; \
+	done
+	@worst=$$(cat $(TOP_BUILD)/*/run.log 2>/dev/null | \
+	  awk '/^metric (abort|bist_fault)_to_rh_req_cycles/ {seen = 1; if ($$3 > w) w = $$3} \
+	       END {if (seen) print w; else print "none"}'); \
+	echo "abort or BIST fault to rh_req, worst seen: $$worst cycles (limit 256)"
+
+ifeq ($(origin VL_SIM_FLAGS),undefined)
+# Standalone use, make -f dv/top/top.mk test-top
+SHELL := bash
+.PHONY: test-top
+test-top: $(TOP_BIN)
+	@fail=0; known=$$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(TOP_ROOT)/dv/known_failures.txt 2>/dev/null); \
+	for line in $(TOP_TEST_LINES); do \
+	  name=$${line%%:*}; seed=$${line##*:}; mkdir -p $(TOP_BUILD)/$$name; \
+	  if (cd $(TOP_BUILD)/$$name && $(TOP_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
+	      +verilator+rand+reset+2 > run.log 2>&1) && [ "$$(tail -n 1 $(TOP_BUILD)/$$name/run.log)" = PASS ]; then \
+	    echo "$$name: PASS"; \
+	  elif grep -qx "top/$$name" <<< "$$known"; then echo "$$name: FAIL (known failure)"; \
+	  else echo "$$name: FAIL (log in $(TOP_BUILD)/$$name/run.log)"; fail=$$((fail + 1)); fi; \
+	done; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) top-metrics; \
+	[ $$fail -eq 0 ]
+FORCE:
+else
+# Print the measured figures after the project's test-top summary inputs
+top-metrics: $(TOP_TESTS:%=$(RESULTS)/top/%)
+test-top: top-metrics
+endif
