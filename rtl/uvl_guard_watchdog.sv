@@ -1,7 +1,8 @@
 // Watchdogs on the run's waits
 //
 // Each wait named in the configuration has its own timer, restarted when the
-// wait starts. The progress timer runs while a run is active and none of the
+// wait starts. The OTP timer also restarts on every read issued, because
+// back-to-back reads keep the wait high and the limit is per read. The progress timer runs while a run is active and none of the
 // other waits nor a droop pause is in force, and every progress strobe from
 // the sequencer restarts it.
 module uvl_guard_watchdog
@@ -28,6 +29,7 @@ module uvl_guard_watchdog
   // Registered waits
   logic watchdog_qch_wait_q;
   logic watchdog_otp_wait_q;
+  logic watchdog_otp_issue_q;
   logic watchdog_ack_wait_q;
   logic watchdog_pause_q;
   logic watchdog_run_active_q;
@@ -38,6 +40,7 @@ module uvl_guard_watchdog
     if (!rst_n) begin
       watchdog_qch_wait_q   <= 1'b0;
       watchdog_otp_wait_q   <= 1'b0;
+      watchdog_otp_issue_q  <= 1'b0;
       watchdog_ack_wait_q   <= 1'b0;
       watchdog_pause_q      <= 1'b0;
       watchdog_run_active_q <= 1'b0;
@@ -45,6 +48,7 @@ module uvl_guard_watchdog
     end else begin
       watchdog_qch_wait_q   <= isol_guard_status.qch_wait;
       watchdog_otp_wait_q   <= store_guard_status.otp_wait;
+      watchdog_otp_issue_q  <= store_guard_status.otp_issue;
       watchdog_ack_wait_q   <= isol_guard_status.ack_wait;
       watchdog_pause_q      <= isol_guard_status.pause;
       watchdog_run_active_q <= seq_guard_events.run_active;
@@ -73,7 +77,7 @@ module uvl_guard_watchdog
       .clk            (clk),
       .rst_n          (rst_n),
       .timer_wait     (watchdog_otp_wait_q),
-      .timer_restart  (1'b0),
+      .timer_restart  (watchdog_otp_issue_q),
       .timer_limit    (access_unit_cfg.wdog_otp),
       .timer_expired_q(watchdog_otp_expired_q)
   );

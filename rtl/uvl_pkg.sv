@@ -233,6 +233,7 @@ package uvl_pkg;
   // uvl_store -> uvl_guard
   typedef struct packed {
     logic        otp_wait;
+    logic        otp_issue;
     logic        header_ok;
     logic        bad_header;
     logic        uncorrectable;

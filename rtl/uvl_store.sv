@@ -405,6 +405,7 @@ module uvl_store
   end
 
   assign store_guard_status.otp_wait        = read_otp_wait;
+  assign store_guard_status.otp_issue       = otp_req;
   assign store_guard_status.header_ok       = header_ok_q;
   assign store_guard_status.bad_header      = bad_header_q;
   assign store_guard_status.uncorrectable   = uncorrectable_q;
