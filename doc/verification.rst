@@ -1,0 +1,191 @@
+Verification plan
+=================
+
+The block is verified at two levels. Every unit has its own self-checking
+SystemVerilog testbench under Verilator, with a bound checker module carrying
+the unit's concurrent assertions. The top level runs in a C++ Verilator
+harness against a transaction-level reference model of the whole subsystem.
+The model and the top-level tests were written from the interface
+specification and the top level's ports only, without reading the RTL. Where
+model and RTL disagreed, the specification decided which one was changed.
+
+Expected values never come from the design. Unit testbenches compute them
+with their own implementation of the specification (the ring generator as a
+polynomial product, for example), and the top-level tests take them from the
+reference model. The ring generator and MISR polynomials and sequences are
+also checked with the Python ``galois`` package, independently of the C++
+model.
+
+Environment
+-----------
+
+The top-level harness drives ``clk`` at 320 MHz, ``clk_b`` at 160 MHz aligned
+to it and an unrelated ``tck``. It contains:
+
+* the partition model: 512 chains of programmable length in two clock
+  domains, clocked by ``part_clk_a`` and ``part_clk_b``, a pseudo-random
+  next-state function with paths inside and across the domains, X sources at
+  declared flops driven with random values, stuck-at and transition faults
+  active over a chosen range of captures, and one partition-side scan-enable
+  stage;
+* an OTP model serving an image built by the reference model, with
+  programmable latency, bit errors in chosen words and a no-answer mode;
+* a Q-channel model per bus port (accept, deny or no answer, with latency), a
+  reset controller model (acknowledge latency, or never) and a droop source;
+* an APB4 driver and a cycle watchdog per test.
+
+Every cycle the harness checks the partition-side invariant: from the first
+shift pulse until the reset handoff completes, ``clamp_en`` is high and every
+``q_reqn`` is low.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Where it is checked
+   * - A fault-free run matches the model's signature in every interval
+     - every top-level run test compares ``SIG_LO``/``SIG_HI``, ``RESULT``,
+       ``CLASS_LO``/``CLASS_HI`` and the error pair with the model
+   * - No X reaches the MISR while the masks cover the X map
+     - the model tracks X-derived bits and the harness drives random values
+       on X sources, so a leak changes the signature
+   * - The partition stays quiesced and clamped from the first shift until
+       the handoff completes
+     - the harness, every cycle of every test, and the ``uvl_isol`` checker
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+   * - One interval end to end, full and short chains
+     - ``bist_l200``, ``bist_short``, ``bist_random``
+   * - Partition faults
+     - ``partition_fault`` (stuck-at), ``transition_fault``,
+       ``fail_continue``
+   * - Intervals, reseed, masks, X sources
+     - ``multi_interval_xmask`` (an X source in a chain masked only in the
+       previous interval)
+   * - Retry
+     - ``retry_intermittent`` (a mismatch that passes on retry),
+       ``retry_fail``
+   * - Aborts and the 256-cycle bound
+     - ``abort_quiesce``, ``abort_shift``, ``abort_launch_capture`` (between
+       the launch and capture pulses), ``abort_capture``, ``abort_exit``,
+       ``abort_random_*``
+   * - Q-channel
+     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
+   * - Droop
+     - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
+       pause), ``droop_limit``, ``droop_random_*``
+   * - Capture overhead
+     - ``capture_sweep`` (every legal pulse, order and stagger setting, each
+       overhead at most 16 cycles)
+   * - OTP
+     - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
+       ``otp_no_answer``, ``otp_slow``
+   * - Reset handoff
+     - ``rh_ack_never``, ``rh_ack_stuck``
+   * - Resets of one domain, and an access in the first cycle after
+     - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
+       ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_trst_n``
+   * - Registers and ownership
+     - ``registers``, ``apb_refusal``; same-cycle APB and TAP requests in unit
+       test ``access``
+
+Cover points
+------------
+
+Each cover point below is reached by the test named with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Abort between the launch and capture pulses
+     - ``abort_launch_capture``
+   * - X source in a chain whose mask belongs to the previous interval
+     - ``multi_interval_xmask``
+   * - Reseed that coincides with a droop pause
+     - ``droop_reseed``
+   * - APB and TAP requesting a run in the same cycle
+     - unit test ``access`` (register file with both request ports)
+   * - Mismatch that passes on retry, reported as intermittent
+     - ``retry_intermittent``
+   * - Worst capture window (one A pulse, stagger 6, four B pulses)
+     - ``capture_sweep``, unit tests ``seq`` and ``occ``
+   * - Manufacturing-mode capture distance a multiple of 4
+     - unit test ``seq``
+   * - Stuck interval index repeating records 0 to 7
+     - unit test ``guard``
+   * - BIST fault with no run active
+     - ``reset_rst_b_n_idle``, unit test ``guard``
+   * - TAP request held through ``rst_n``
+     - unit test ``wrap``
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``prpg``
+     - ring sequence against a polynomial model, reseed in mid-stream, phase
+       shifter, group hold, injection, parity prediction in every cycle
+   * - ``xmask``
+     - mask switch at the exact unload boundary, shadow load never leaking
+       early, one-pattern intervals
+   * - ``compact``
+     - a single-chain error reaching exactly its three MISR inputs for every
+       chain, masked random values leaving the output unchanged, tester
+       outputs, tag latency
+   * - ``misr``
+     - folding against a polynomial model, interval restart, snapshot, a
+       forced MISR flop caught by the parity duplicate
+   * - ``seq``
+     - slot schedule and data per shift, tags, staging order, flush, record
+       wait, retry, stop, exit and cancel, droop pause, every legal capture
+       setting in both modes and for two and three scan-enable stages
+   * - ``occ``
+     - pulse placement for every legal setting, glitch-free gating, handover
+       off time, stop at a pulse boundary, ``clk_b`` phase loss
+   * - ``isol``
+     - entry and exit order, quiesce cancel on deny and abort, timeout exit,
+       backstop from every state, droop pause, resume and limit
+   * - ``store``
+     - SECDED on every bit position, single and double errors in seed,
+       signature and control words, header and record checks, prefetch,
+       restart and stop
+   * - ``access``
+     - reset values, refusals, ownership, run lock, same-cycle APB and TAP
+       requests, an access in the first cycle after reset
+   * - ``guard``
+     - compare trees and class paths under forced faults, the configuration
+       copy, counts, the stuck-index case, watchdogs, retry policy,
+       classification, backstop with a stuck sequencer or isolation unit
+   * - ``wrap``
+     - clock gate without glitches, four-phase handshake under every reset
+
+Mutants
+-------
+
+``make mutants`` applies each row of the mutant table (deliberate test bugs,
+one line each) to a copy of the RTL and runs the unit test named in the row.
+A row is killed when that test fails, including by its cycle watchdog. A build
+error or a wall-clock time-out is not a kill.
+
+What is not run
+---------------
+
+Coverage, formal proofs and layout are not part of this release. The TAP,
+manufacturing mode, per-pattern mask overrides, low-toggle shift and
+diagnostics are not built, so nothing here exercises them at the top level.
