@@ -1010,7 +1010,9 @@ is acknowledged and dropped, never executed.
 
 ``rst_b_n`` alone stops the ``clk_b`` toggle. Once the block has seen the
 toggle running, a missing toggle is a lost ``clk_b`` phase, a BIST fault: in a
-run the exit follows, and with no run active it is logged.
+run the exit follows, and with no run active it is logged. A run that reaches
+the clock takeover while the toggle has never been seen also ends with a lost
+``clk_b`` phase, because the test clocks cannot be placed.
 
 ``trst_n`` alone resets the TAP. An access in flight is dropped, and no access
 reaches the register file that the TAP did not request. A run continues and

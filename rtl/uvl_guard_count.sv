@@ -53,6 +53,7 @@ module uvl_guard_count
   logic                        count_capture_start_q;
   logic                        count_load_commit_q;
   logic                        count_flush_done_q;
+  logic                        count_retry_start_q;
   logic [      INTERVAL_W-1:0] count_record_index_q;
 
   // Counters
@@ -62,6 +63,7 @@ module uvl_guard_count
   logic [INTERVAL_COUNT_W-1:0] count_compares_q;
   logic                        count_skip_commit_q;
   logic                        count_retry_pending_q;
+  logic                        count_retry_wait_q;
 
   // Checks
   logic                        count_checking;
@@ -99,11 +101,13 @@ module uvl_guard_count
       count_capture_start_q <= 1'b0;
       count_load_commit_q   <= 1'b0;
       count_flush_done_q    <= 1'b0;
+      count_retry_start_q   <= 1'b0;
     end else begin
       count_shift_pulse_q   <= occ_guard_events.shift_pulse;
       count_capture_start_q <= occ_guard_events.capture_start;
       count_load_commit_q   <= seq_guard_events.load_commit;
       count_flush_done_q    <= seq_guard_events.flush_done;
+      count_retry_start_q   <= seq_guard_events.retry_start;
     end
   end
 
@@ -115,8 +119,23 @@ module uvl_guard_count
     end
   end
 
+  // Retry in flight
+  // The sequencer takes a retry at its next slot boundary, so a window and
+  // even a record commit of the abandoned flow can still arrive after we
+  // ordered it. Counts are set back when the sequencer reports the retry
+  // start, and nothing is checked in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_retry_wait_q <= 1'b0;
+    end else if (log_run_start || count_retry_start_q) begin
+      count_retry_wait_q <= 1'b0;
+    end else if (log_retry_q) begin
+      count_retry_wait_q <= 1'b1;
+    end
+  end
+
   // A window cut short by an exit, a stop or a retry is not checked
-  assign count_checking    = log_in_run & !log_exit_run_q & !log_stop_q;
+  assign count_checking    = log_in_run & !log_exit_run_q & !log_stop_q & !count_retry_wait_q;
 
   assign count_shift_bad   = count_shifts_q != count_shift_len_q;
   assign count_capture_bad = count_captures_q != count_patterns_q;
@@ -150,7 +169,7 @@ module uvl_guard_count
       count_commits_q <= '0;
     end else if (log_run_start) begin
       count_commits_q <= '0;
-    end else if (log_retry_q) begin
+    end else if (count_retry_start_q) begin
       count_commits_q <= {1'b0, log_retry_interval_q};
     end else if (count_load_commit_q && count_commits_q != '1) begin
       count_commits_q <= count_commits_q + 1'b1;
@@ -165,7 +184,7 @@ module uvl_guard_count
     end else if (log_run_start) begin
       count_skip_commit_q   <= 1'b1;
       count_retry_pending_q <= 1'b0;
-    end else if (log_retry_q) begin
+    end else if (count_retry_start_q) begin
       count_skip_commit_q   <= 1'b1;
       count_retry_pending_q <= 1'b1;
     end else if (count_load_commit_q) begin
@@ -180,7 +199,7 @@ module uvl_guard_count
       count_compares_q <= '0;
     end else if (log_run_start) begin
       count_compares_q <= '0;
-    end else if (log_retry_q) begin
+    end else if (count_retry_start_q) begin
       count_compares_q <= {1'b0, log_retry_interval_q};
     end else if (compare_valid_q1 && count_compares_q != '1) begin
       count_compares_q <= count_compares_q + 1'b1;
@@ -191,7 +210,7 @@ module uvl_guard_count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_flush_seen_q <= 1'b0;
-    end else if (log_run_start || log_retry_q) begin
+    end else if (log_run_start || count_retry_start_q) begin
       count_flush_seen_q <= 1'b0;
     end else if (seq_guard_events.flush_done && log_in_run) begin
       count_flush_seen_q <= 1'b1;
@@ -209,12 +228,12 @@ module uvl_guard_count
   assign count_compare_error = log_in_run & compare_valid_q1
                              & ({1'b0, compare_interval_q1} != count_compares_q);
   assign count_end_error     = log_run_end & !log_exit_run_q & !log_stop_q
-                             & (!count_flush_seen_q
+                             & (!count_flush_seen_q | count_retry_wait_q
                                 | (count_bist_q & (count_compares_q != count_intervals_q))
                                 | (count_bist_q & (count_commits_q != count_intervals_q)));
 
   // Index check
-  assign count_index_bad = log_in_run & count_load_commit_q
+  assign count_index_bad = log_in_run & count_load_commit_q & !count_retry_wait_q
                          & ({1'b0, count_record_index_q} != count_commits_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1239,6 +1239,54 @@ int test_otp_slow(const TestContext& t) {
   return h.errors();
 }
 
+// P = 1 with the default capture (d = 8): the retry order reaches the
+// sequencer after the next window has already committed its record
+int test_retry_intermittent_p1(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(16, 4, 1, t.seed);
+  spec.cfg.retry_limit = 2;
+  make_records(spec, rng, false);
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 16), 0, 0};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultIntermittent);
+  return h.errors();
+}
+
+// rst_b_n held from power-on, so the clk_b phase is never seen, then a run:
+// the takeover cannot complete and the run ends as a BIST fault
+int test_reset_rst_b_n_held(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.set_rst_n(false);
+  h.set_rst_b_n(true);
+  h.set_rst_b_n(false);
+  h.set_trst_n(false);
+  h.ticks(4);
+  h.set_trst_n(true);
+  h.set_rst_n(true);
+  h.ticks(40);
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(50000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE clk_b phase", (log.cause >> 17) & 1, 1);
+  expect_error_pair(h, true);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
 using TestFunction = int (*)(const TestContext&);
 
 const std::map<std::string, TestFunction>& registry() {
@@ -1274,6 +1322,8 @@ const std::map<std::string, TestFunction>& registry() {
       {"reset_trst_n", test_reset_trst_n},
       {"apb_refusal", test_apb_refusal},
       {"retry_intermittent", test_retry_intermittent},
+      {"retry_intermittent_p1", test_retry_intermittent_p1},
+      {"reset_rst_b_n_held", test_reset_rst_b_n_held},
       {"retry_fail", test_retry_fail},
       {"otp_single_bit", test_otp_single_bit},
       {"otp_double_bit", test_otp_double_bit},
