@@ -6,7 +6,8 @@ requirements and the plan in hand. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan later added
 four cases. Each row gives the failing case, its severity, the fix now in the
 specification or the design, and the test or run that covers it. A test named
-here is in ``make test`` unless the row says otherwise.
+here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
+a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -25,15 +26,15 @@ here is in ``make test`` unless the row says otherwise.
      - Unload-side fields go into pending registers, switched by the window
        tag. The stage is freed only after that, and records are read by index
        so that a retry reads record ``i`` again.
-     - ``top_multi_interval_masks``, ``top_x_previous_mask``,
-       ``top_retry_intermittent``, unit tests ``xmask``, ``store``
+     - ``top/multi_interval_xmask``, ``top/retry_intermittent``,
+       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``
    * - R2
      - A toggle handshake between ``tck`` and ``clk`` replays or invents a
        TAP access when one side is reset alone.
      - high
      - Four-phase level handshake, acting only on a rising request, with the
        edge detector held in the seen state after ``rst_n``.
-     - unit test ``wrap`` (handshake under each reset); the TAP itself is not
+     - ``unit/wrap`` (handshake under each reset); the TAP itself is not
        built yet
    * - R3
      - APB and the TAP both write configuration, and a run mixes their
@@ -42,8 +43,8 @@ here is in ``make test`` unless the row says otherwise.
      - Ownership taken by the first accepted configuration write or start,
        configuration reset when it is taken, the other side refused, APB
        first in the same cycle.
-     - unit test ``access`` (same-cycle requests, non-owner refusal),
-       ``top_apb_refusals``
+     - ``unit/access`` (same-cycle requests, non-owner refusal),
+       ``top/apb_refusal``
    * - R4
      - A stuck bit in the interval count halves the run, and the guard checks
        its counts against the same register, so the run passes.
@@ -51,7 +52,7 @@ here is in ``make test`` unless the row says otherwise.
      - Run-length fields are held with a complemented copy that the guard
        checks, the guard counts against that copy, and each record carries
        its own index.
-     - unit test ``guard`` (forced bit in the copy), unit test ``store``
+     - ``unit/guard`` (forced bit in the copy), ``unit/store``
        (index mismatch)
    * - R5
      - A droop pause in manufacturing mode breaks the tester's lockstep, and a
@@ -59,7 +60,7 @@ here is in ``make test`` unless the row says otherwise.
      - medium
      - In manufacturing mode a droop warning aborts the run with the droop
        cause.
-     - unit test ``isol`` (manufacturing droop abort); manufacturing mode is
+     - ``unit/isol`` (manufacturing droop abort); manufacturing mode is
        not built yet
    * - R6
      - A manufacturing run has no signature, so it can never pass and the
@@ -67,7 +68,7 @@ here is in ``make test`` unless the row says otherwise.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - unit test ``guard``; manufacturing mode is not built yet
+     - ``unit/guard``; manufacturing mode is not built yet
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -77,21 +78,21 @@ here is in ``make test`` unless the row says otherwise.
        answer, raises QREQn everywhere and ends aborted without clamp, clock
        takeover or handoff. A port that never answers is a timeout and takes
        the exit with QREQn held low.
-     - ``top_qdeny_one_port``, ``top_abort_quiesce``, unit test ``isol``
+     - ``top/qdeny``, ``top/abort_quiesce``, ``top/qch_timeout``, ``unit/isol``
    * - R8
      - One stuck node in the compare, or one class line feeding both error
        flops, reports a pass for a failing part.
      - high
      - Two compare trees, two separately built class paths, one per error
        flop, and disagreeing rails as a BIST fault.
-     - unit test ``guard`` (forced fault on each tree and class path)
+     - ``unit/guard`` (forced fault on each tree and class path)
    * - R9
      - Four scan-enable stages push the capture window to 18 cycles.
      - medium
      - The partition side is capped at two stages and the stagger at 6, so
        every legal setting stays within 16 cycles.
-     - unit test ``seq`` (every legal setting, both stage counts),
-       ``top_capture_overhead``
+     - ``unit/seq`` (every legal setting, both stage counts),
+       ``top/capture_sweep``
    * - S1
      - A stuck bit in the interval index between sequencer and store makes
        intervals 8 to 15 repeat records 0 to 7, each consistent with its
@@ -99,7 +100,7 @@ here is in ``make test`` unless the row says otherwise.
      - high
      - The guard keeps its own interval count, retries included, and compares
        it with the index stored in every record used.
-     - unit test ``guard`` (index sequence 0 to 7 twice)
+     - ``unit/guard`` (index sequence 0 to 7 twice)
    * - S2
      - A BIST fault with no run active, or during quiesce, raises the handoff
        and the partition is reset in mid-transaction with its outputs live.
@@ -108,15 +109,15 @@ here is in ``make test`` unless the row says otherwise.
        handoff is requested. During quiesce every cause except a Q-channel
        timeout cancels the quiesce, and the timeout clamps before the
        handoff with QREQn held low.
-     - unit test ``guard`` (phase error outside a run), unit test ``isol``
-       (timeout exit order), ``top_rst_b_idle``
+     - ``unit/guard`` (phase error outside a run), ``unit/isol``
+       (timeout exit order), ``top/reset_rst_b_n_idle``, ``top/reset_rst_b_n_held``
    * - S3
      - In manufacturing mode a capture window rounded only to a ``clk_b``
        edge moves the tester off its 4-cycle bit grid.
      - high
      - In manufacturing mode the distance from the last shift to the next is
        rounded up to a multiple of 4, at most 20 edges.
-     - unit test ``seq`` (every legal setting in manufacturing mode)
+     - ``unit/seq`` (every legal setting in manufacturing mode)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.
@@ -124,4 +125,4 @@ here is in ``make test`` unless the row says otherwise.
      - The edge detector is held in the seen state until the synchronizer has
        refilled, and a request already high is acknowledged without being
        executed.
-     - unit test ``wrap`` (``rst_n`` alone just after an executed request)
+     - ``unit/wrap`` (``rst_n`` alone just after an executed request)

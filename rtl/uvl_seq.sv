@@ -112,16 +112,16 @@ module uvl_seq
 
     start_b          = '0;
     first_pulse      = TIMER_W'(SCAN_EN_K + 1);
-    first_pulse_even = first_pulse + {4'd0, first_pulse[0]};
+    first_pulse_even = first_pulse + TIMER_W'(first_pulse[0]);
     if (capture_cfg_new.b_first) begin
-      last_b = first_pulse_even + {2'd0, capture_cfg_new.pulses_b_m1, 1'b0};
-      last_a = first_pulse_even + {2'd0, capture_cfg_new.stagger}
-          + {3'd0, capture_cfg_new.pulses_a_m1};
+      last_b = first_pulse_even + TIMER_W'({capture_cfg_new.pulses_b_m1, 1'b0});
+      last_a = first_pulse_even + TIMER_W'(capture_cfg_new.stagger)
+          + TIMER_W'(capture_cfg_new.pulses_a_m1);
     end else begin
-      last_a  = first_pulse + {3'd0, capture_cfg_new.pulses_a_m1};
-      start_b = first_pulse + {2'd0, capture_cfg_new.stagger};
-      start_b = start_b + {4'd0, start_b[0]};
-      last_b  = start_b + {2'd0, capture_cfg_new.pulses_b_m1, 1'b0};
+      last_a  = first_pulse + TIMER_W'(capture_cfg_new.pulses_a_m1);
+      start_b = first_pulse + TIMER_W'(capture_cfg_new.stagger);
+      start_b = start_b + TIMER_W'(start_b[0]);
+      last_b  = start_b + TIMER_W'({capture_cfg_new.pulses_b_m1, 1'b0});
     end
     capture_last_new = (last_a > last_b) ? last_a : last_b;
     next_raw         = capture_last_new + TIMER_W'(SCAN_EN_K + 1);
@@ -130,7 +130,7 @@ module uvl_seq
     if (mode_mfg) begin
       capture_next_new = (next_raw + TIMER_W'(3)) & ~TIMER_W'(3);
     end else begin
-      capture_next_new = next_raw + {4'd0, next_raw[0]};
+      capture_next_new = next_raw + TIMER_W'(next_raw[0]);
     end
   end
 
