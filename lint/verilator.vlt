@@ -31,3 +31,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/uvl_pkg.sv"
 // The name clashes only with a reserved word of the generated simulation code,
 // which Verilator renames on its own.
 lint_off -rule SYMRSVDWORD -file "*rtl/uvl_pkg.sv" -match "*'abort'"
+
+// Q-channel QACTIVE
+// The block only ever requests quiesce, so the port's own wish to leave it
+// starts nothing here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_isol.sv" -match "*: 'q_active'"

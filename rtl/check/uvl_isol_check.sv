@@ -1,0 +1,94 @@
+// Isolation order and state checks for uvl_isol
+module uvl_isol_check
+  import uvl_pkg::*;
+#(
+    parameter int unsigned NUM_QPORTS = NUM_QPORTS_DEFAULT
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input guard_isol_t                  guard_isol_force,
+    input logic        [NUM_QPORTS-1:0] q_reqn,
+    input logic                         clamp_en,
+    input logic                         scan_en,
+    input logic                         rh_req,
+    input isol_occ_t                    isol_occ_ctrl,
+    // Only entry_done, exit_done and cancelled are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input isol_seq_t                    isol_seq_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input isol_state_e                  state_q,
+    input logic        [NUM_QPORTS-1:0] port_acceptn_sync,
+    input logic        [NUM_QPORTS-1:0] port_deny_sync
+);
+
+  logic force_safe;
+  logic quiesced;
+
+  assign force_safe = guard_isol_force.force_safe;
+  assign quiesced   = (q_reqn == '0);
+
+  // State encoding
+  a_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(state_q));
+
+  // Isolation order
+  a_scan_en_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_en |-> clamp_en && quiesced);
+
+  a_clamp_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n) clamp_en && !force_safe |-> quiesced);
+
+  a_rh_req_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n) rh_req |-> clamp_en);
+
+  a_rh_req_after_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rh_req
+  ) && !$past(
+      force_safe
+  ) |-> $past(
+      clamp_en
+  ) && !$past(
+      scan_en
+  ));
+
+  a_takeover_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      isol_occ_ctrl.takeover |-> clamp_en && !rh_req);
+
+  a_handback_in_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) isol_occ_ctrl.handback |-> rh_req);
+
+  a_entry_done_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      isol_seq_status.entry_done |-> clamp_en && quiesced);
+
+  a_ports_together :
+  assert property (@(posedge clk) disable iff (!rst_n) (q_reqn == '0) || (q_reqn == '1));
+
+  // Q-channel: the cancel raises QREQn only on ports that have answered
+  a_cancel_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      state_q == ISOL_CANCEL_RUN
+  ) |-> $past(
+      (~port_acceptn_sync | port_deny_sync) == '1
+  ));
+
+  // Guard overrides
+  a_force_safe_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      force_safe |=> clamp_en && rh_req && !scan_en && quiesced);
+
+  a_hold_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_isol_force.hold_quiesce |=> quiesced);
+
+  a_safe_terminal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ISOL_SAFE |=> state_q == ISOL_SAFE);
+
+  // Done and busy levels
+  a_done_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(isol_seq_status.exit_done && isol_seq_status.cancelled));
+
+endmodule
