@@ -2,8 +2,9 @@
 # Draws mutant lines of rtl/uvl_UNIT.sv and appends them to the mutant table
 set -euo pipefail
 
-unit=${1:?usage: mutant_draw.sh UNIT COUNT}
-count=${2:?usage: mutant_draw.sh UNIT COUNT}
+unit=${1:?usage: mutant_draw.sh UNIT COUNT [TEST]}
+count=${2:?usage: mutant_draw.sh UNIT COUNT [TEST]}
+test=${3:-$unit}
 file=rtl/uvl_${unit}.sv
 table=dv/mutants/table.tsv
 operators=dv/mutants/operators.txt
@@ -76,6 +77,6 @@ while read -r _ line operator; do
     new_line=$(awk -v o="$old" -v n="$new" '{ i = index($0, o); print substr($0, 1, i - 1) n substr($0, i + length(o)) }' <<< "$old_line")
   fi
   printf '%s-%02d\t%s\t%s\t%s\t%s\t%s\tunit/%s\tactive\n' "$unit" "$next_id" "$file" "$line" \
-    "$operator" "$old_line" "$new_line" "$unit" >> "$table"
+    "$operator" "$old_line" "$new_line" "$test" >> "$table"
   next_id=$((next_id + 1))
 done <<< "$drawn"
