@@ -39,7 +39,7 @@ $(foreach index,$(wordlist 2,$(words $(ordered_goals)),$(shell seq 1 $(words $(o
 .PHONY: help lint elab test test-unit test-top test-model format format-check mutants clean FORCE
 
 help:
-	@echo "targets: lint elab test test-unit test-top test-model format format-check mutants clean"
+	@echo "targets: lint elab test test-unit test-top test-model format format-check mutants synth clean"
 
 # Lint
 lint:
@@ -214,3 +214,15 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# Synthesis and slow-corner timing on the OpenROAD flow, outside CI
+SYNTH_CORES ?= 4
+FLOW_MAKE = $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk NUM_CORES=$(SYNTH_CORES)
+
+.PHONY: synth
+synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	$(FLOW_MAKE) floorplan
+	$(FLOW_MAKE) run RUN_SCRIPT=$(ABS_ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=sta

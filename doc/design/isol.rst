@@ -197,8 +197,8 @@ one pause. In manufacturing mode ``w`` high raises ``droop_abort`` at once and
 Known limits
 ^^^^^^^^^^^^
 
-* ``STATUS.Q_ACTIVE`` has no path from this unit to ``uvl_access`` in the
-  present bundles. ``q_active`` is synchronized here and goes no further.
+* ``q_active`` is accepted and unused. The block only ever asks a port to
+  quiesce, so a port's wish to leave quiesce has nothing to start here.
 * The unit test holds the OCC to a level handshake (``test_clocks`` and
   ``functional_clocks`` stay high once reached). A pulse answer also works as
   long as it comes while the request is high.

@@ -1,0 +1,50 @@
+# Slow-corner timing of the floorplan netlist
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+set corner WC
+set path_count 10
+
+# Every check
+report_worst_slack -max -digits 1
+report_tns -digits 1
+check_setup -verbose -unconstrained_endpoints
+
+# Data paths only
+# Recovery checks wait for placement, because the reset net is not buffered
+# until then and its slew here means nothing.
+set sta_recovery_removal_checks_enabled 0
+report_worst_slack -max -digits 1
+report_tns -digits 1
+
+# Worst paths
+puts "slack_ps depth startpoint endpoint"
+set path_ends [find_timing_paths -path_delay max -corner $corner \
+  -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+foreach path_end [lrange $path_ends 0 [expr {$path_count - 1}]] {
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+      incr depth
+    }
+  }
+  # The launching flop's output is not a logic level
+  if {![get_property [get_property $path_end startpoint] is_port]} {
+    incr depth -1
+  }
+  puts [format "%.1f %d %s %s" [get_property $path_end slack] $depth \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+report_checks -path_delay max -corner $corner -fields {fanout slew cap}
+
+# Size
+report_cell_usage
+puts "flops: [llength [all_registers -edge_triggered]]"
+
+if {[worst_slack -max] < 0} {
+  puts "synth: negative setup slack"
+  exit 1
+}
