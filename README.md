@@ -1,0 +1,132 @@
+# Uvarovite-LBIST
+
+Uvarovite-LBIST is an at-speed logic BIST and scan-compression controller for
+one processor partition of 512 scan chains of 200 flops. A 64-bit ring
+generator fills the chains through a phase shifter, the partition captures
+with launch-on-capture pulses in two clock domains, and the responses are
+X-masked, compacted from 512 to 64 bits and folded into a 64-bit MISR. A run
+is up to 16 intervals of up to 256 patterns, each with its own seed, mask and
+expected signature from OTP. The block quiesces and clamps the partition
+before the first shift and hands it to the reset controller at the end, and
+its self-checks turn every internal fault into a reported BIST fault rather
+than a pass.
+
+```
+ APB ─────┐                                     ┌──── safe_err_p/n
+ TAP ─────┴── uvl_access ── config, commands ───┴── uvl_guard ── backstop ─┐
+                                 │                     ▲ counts, states,   │
+ OTP ─────── uvl_store ── record ┤                     │ signature, errors │
+                                 ▼                     │                   │
+                              uvl_seq ── slot strobes, tag ───┐            │
+                               │   │                          │            │
+              reseed, step     │   └── uvl_occ ── part_clk_a, part_clk_b   │
+                               ▼       uvl_isol ─ q_reqn, clamp_en,  ◄─────┘
+                           uvl_prpg ─────────────► chain_si[511:0]
+                                                   scan_en, rh_req
+ chain_so[511:0] ──► uvl_compact ◄── uvl_xmask
+                        │     └────────────────► tester_so[7:0]
+                        ▼
+                     uvl_misr ── signature ──► uvl_guard
+```
+
+## Features
+
+Working in this release:
+
+- BIST runs of 1 to 16 intervals of 1 to 256 patterns, shift length 1 to 200,
+  with load and unload overlapped and a flush window at the end.
+- 64-bit ring generator (x^64 + x^63 + x^61 + x^60 + 1) with per-interval
+  reseed and a three-tap phase shifter to 512 chains.
+- Per-interval X-mask switched by the unload window tag, so the last pattern
+  of an interval is unloaded under its own interval's mask.
+- 512-to-64 odd-fanout compactor and 64-to-8 tester output level, pipelined.
+- 64-bit MISR (x^64 + x^4 + x^3 + x + 1) with an intermediate signature after
+  every pattern and a parity-predicted duplicate.
+- Launch-on-capture with 1 to 4 pulses per domain, either order, stagger 0 to
+  6 edges, glitch-free clock gating and the functional and test clock
+  handover.
+- Q-channel quiesce on every bus port with the quiesce cancel, clamp,
+  pipelined scan enable, four-phase reset handoff and droop pause.
+- OTP reader with SECDED (72,64) correction and counting, header and record
+  checks, two-record staging with prefetch.
+- Guard: dual compare trees and class paths to a dual-rail error, the
+  complemented configuration copy, its own counts of shifts, patterns and
+  intervals, the record index check, four watchdogs, retry with the
+  intermittent class, the sticky log and its own path to the reset handoff.
+- APB4 register view with ownership, run lock and the refusal rules, designed
+  for a second (TAP) requester.
+
+The interface is specified in [doc/interface.rst](doc/interface.rst), the
+microarchitecture in [doc/design.rst](doc/design.rst), the test plan in
+[doc/verification.rst](doc/verification.rst) and the review findings in
+[doc/design_review.rst](doc/design_review.rst). Software sees the block
+through [sw/uvl_regs.h](sw/uvl_regs.h).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the RTL, `uvl_top.f` (shipped build) and `uvl_check.f` (bound checkers) |
+| `rtl/wrap/` | clock gate, synchronizer, reset synchronizer and handshake wrappers |
+| `rtl/check/` | checker modules with the concurrent assertions, and their binds |
+| `dv/unit/` | one self-checking testbench per unit |
+| `dv/top/` | the C++ Verilator harness, partition and environment models, top-level tests |
+| `dv/model/` | the C++ reference model, SECDED and OTP image builder, galois check |
+| `dv/mutants/` | the mutant table (deliberate test bugs) and the operator list |
+| `syn/` | the Yosys elaboration check, the SDC, and the OpenROAD flow configuration and timing script for `make synth` |
+| `doc/` | specification, design, verification plan, design review |
+| `sw/` | the C register header |
+
+## Build and test
+
+The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
+Verible, g++ and Python 3.11 with `galois` 0.4.11 from PyPI. CI runs `.ci/run`,
+which installs what is missing and then runs the test command:
+
+```
+make lint elab test mutants
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build with the checkers; waivers with their reasons are in `lint/verilator.vlt` |
+| `make elab` | Yosys reads the whole design and fails on any latch other than the clock gate's, a combinational loop, or an undriven or multiply driven net |
+| `make test` | every unit test, every top-level test, the model self-test and the galois check; prints `N passed, N failed` |
+| `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its unit test |
+| `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
+| `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
+| `make format` | Verible formatting of every SystemVerilog file |
+
+Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
+known to fail, each with its reason; they run and are reported but do not fail
+`make test`.
+
+## Measured results
+
+| Figure | Measured | Target | Measured by |
+|---|---|---|---|
+| Capture overhead per pattern, worst of all 224 legal settings | 16 cycles | at most 16 | `make test` (`top/capture_sweep`) |
+| Abort to `rh_req`, worst seen | 5 cycles | at most 256 | `make test` (`top/abort_*`) |
+| BIST fault (uncorrectable OTP word) to `rh_req` | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`) |
+| Cause to the guard's backstop (`force_safe`, which sets `rh_req` one cycle later) with a stuck isolation unit or sequencer | 129 and 131 cycles | at most 256 | `make test` (`unit/guard`) |
+| Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
+| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,593 ps (24,719 cells, 5,118 flops) | 0 or more | `make synth` |
+
+## Known issues
+
+- The TAP (IEEE 1149.1 controller, instruction register and the register
+  access TDR) is not built. `tap_tdo_en` stays low, the TAP ports are unused,
+  and the register file's TAP request port is tied off. The four-phase
+  handshake wrapper it will use is built and tested.
+- Manufacturing mode is not built: no decompressor injection, warm-up, sync
+  word or tester output framing. Only its capture rounding to a multiple of 4
+  is in the sequencer.
+- Per-pattern mask overrides, low-toggle shift and diagnostics are not built.
+  The override stage in `uvl_xmask` is in place and disabled, and the
+  `DIAG_EN` and `LOW_TOGGLE` fields have no effect.
+- Coverage, formal proofs and layout (`make pnr`) have not been run. The
+  `make synth` slack is taken after floorplan, before placement, clock tree
+  and routing, so it is not a sign-off figure, and hold was not checked.
+- The two error paths of the guard are built from separate logic with
+  separate inputs, but no keep attribute stops synthesis from sharing gates
+  between them.
