@@ -170,17 +170,17 @@ package uvl_pkg;
   } cfg_len_t;
 
   typedef struct packed {
-    cfg_len_t          len;
-    logic              diag_enable;
-    logic              stop_on_fail;
+    cfg_len_t           len;
+    logic               diag_enable;
+    logic               stop_on_fail;
     logic [RETRY_W-1:0] retry_limit;
-    cap_cfg_t          capture;
-    logic [11:0]       droop_resume;
-    logic [15:0]       droop_limit;
-    logic [WDOG_W-1:0] wdog_qch;
-    logic [WDOG_W-1:0] wdog_otp;
-    logic [WDOG_W-1:0] wdog_reset;
-    logic [WDOG_W-1:0] wdog_progress;
+    cap_cfg_t           capture;
+    logic [11:0]        droop_resume;
+    logic [15:0]        droop_limit;
+    logic [WDOG_W-1:0]  wdog_qch;
+    logic [WDOG_W-1:0]  wdog_otp;
+    logic [WDOG_W-1:0]  wdog_reset;
+    logic [WDOG_W-1:0]  wdog_progress;
   } cfg_t;
 
   typedef struct packed {
@@ -244,10 +244,10 @@ package uvl_pkg;
 
   // uvl_seq -> uvl_prpg
   typedef struct packed {
-    logic              clear;
-    logic              reseed;
-    logic              step;
-    logic [RING_W-1:0] seed;
+    logic                        clear;
+    logic                        reseed;
+    logic                        step;
+    logic [RING_W-1:0]           seed;
     logic [NUM_CHAIN_GROUPS-1:0] hold_groups;
   } seq_prpg_t;
 
@@ -265,8 +265,8 @@ package uvl_pkg;
 
   // uvl_seq -> uvl_compact, uvl_xmask
   typedef struct packed {
-    logic     sample;
-    win_tag_t tag;
+    logic sample;
+    win_tag_t     tag;
   } seq_unload_t;
 
   // uvl_seq -> uvl_xmask, load-side commit of the mask base
@@ -390,12 +390,12 @@ package uvl_pkg;
 
   // Sticky log, read through uvl_access
   typedef struct packed {
-    result_e                                 result;
-    logic [CAUSE_W-1:0]                      cause;
-    logic [NUM_INTERVALS_MAX-1:0][2:0]       interval_class;
+    result_e                                   result;
+    logic [CAUSE_W-1:0]                        cause;
+    logic [NUM_INTERVALS_MAX-1:0][2:0]         interval_class;
     logic [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] interval_retries;
-    logic [MISR_W-1:0]                       signature;
-    logic                                    error;
+    logic [MISR_W-1:0]                         signature;
+    logic                                      error;
   } log_t;
 
   // Status summary, read through uvl_access
@@ -474,8 +474,8 @@ package uvl_pkg;
     group = chain / CHAIN_GROUP_W;
     row   = chain % CHAIN_GROUP_W;
     case (k)
-      0: ps_tap = row;
-      1: ps_tap = (row + PS_OFFSET_1_BASE + PS_OFFSET_1_STEP * group) % RING_W;
+      0:       ps_tap = row;
+      1:       ps_tap = (row + PS_OFFSET_1_BASE + PS_OFFSET_1_STEP * group) % RING_W;
       default: ps_tap = (row + PS_OFFSET_2_BASE + PS_OFFSET_2_STEP * group) % RING_W;
     endcase
   endfunction
@@ -487,8 +487,8 @@ package uvl_pkg;
     group = chain / CHAIN_GROUP_W;
     row   = chain % CHAIN_GROUP_W;
     case (k)
-      0: cp_tap = row;
-      1: cp_tap = (row + CP_OFFSET_1_BASE + CP_OFFSET_1_STEP * group) % MISR_W;
+      0:       cp_tap = row;
+      1:       cp_tap = (row + CP_OFFSET_1_BASE + CP_OFFSET_1_STEP * group) % MISR_W;
       default: cp_tap = (row + CP_OFFSET_2_BASE + CP_OFFSET_2_STEP * group) % MISR_W;
     endcase
   endfunction

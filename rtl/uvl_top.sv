@@ -2,7 +2,7 @@
 module uvl_top
   import uvl_pkg::*;
 #(
-    parameter int unsigned NUM_QPORTS = NUM_QPORTS_DEFAULT,
+    parameter int unsigned NUM_QPORTS          = NUM_QPORTS_DEFAULT,
     parameter int unsigned SCAN_EN_PART_STAGES = 1
 ) (
     // Clocks and resets
@@ -68,50 +68,50 @@ module uvl_top
 );
 
   // Controller reset
-  logic rst_sync_n;
+  logic                           rst_sync_n;
 
   // Configuration and commands
-  cfg_t access_unit_cfg;
-  cfg_len_t access_guard_cfg_inv;
-  cmd_t access_unit_cmd;
+  cfg_t                           access_unit_cfg;
+  cfg_len_t                       access_guard_cfg_inv;
+  cmd_t                           access_unit_cmd;
 
   // Sequencer bundles
-  seq_store_t seq_store_ctrl;
-  seq_prpg_t seq_prpg_ctrl;
-  seq_unload_t seq_unload_tag;
-  seq_xmask_t seq_xmask_base;
-  seq_occ_t seq_occ_ctrl;
-  seq_isol_t seq_isol_ctrl;
-  seq_guard_t seq_guard_events;
-  status_t seq_access_status;
-  seq_state_e seq_guard_state;
+  seq_store_t                     seq_store_ctrl;
+  seq_prpg_t                      seq_prpg_ctrl;
+  seq_unload_t                    seq_unload_tag;
+  seq_xmask_t                     seq_xmask_base;
+  seq_occ_t                       seq_occ_ctrl;
+  seq_isol_t                      seq_isol_ctrl;
+  seq_guard_t                     seq_guard_events;
+  status_t                        seq_access_status;
+  seq_state_e                     seq_guard_state;
 
   // Datapath bundles
-  decomp_prpg_t decomp_prpg_inject;
-  prpg_guard_t prpg_guard_parity;
-  logic [NUM_CHAINS-1:0] xmask_compact_mask;
-  compact_misr_t compact_misr_data;
-  misr_guard_t misr_guard_sig;
+  decomp_prpg_t                   decomp_prpg_inject;
+  prpg_guard_t                    prpg_guard_parity;
+  logic          [NUM_CHAINS-1:0] xmask_compact_mask;
+  compact_misr_t                  compact_misr_data;
+  misr_guard_t                    misr_guard_sig;
 
   // Store bundles
-  store_seq_t store_seq_record;
-  store_guard_t store_guard_status;
-  store_state_e store_guard_state;
+  store_seq_t                     store_seq_record;
+  store_guard_t                   store_guard_status;
+  store_state_e                   store_guard_state;
 
   // Run control bundles
-  occ_seq_t occ_seq_status;
-  occ_isol_t occ_isol_status;
-  occ_guard_t occ_guard_events;
-  occ_state_e occ_guard_state;
-  isol_seq_t isol_seq_status;
-  isol_occ_t isol_occ_ctrl;
-  isol_guard_t isol_guard_status;
-  isol_state_e isol_guard_state;
+  occ_seq_t                       occ_seq_status;
+  occ_isol_t                      occ_isol_status;
+  occ_guard_t                     occ_guard_events;
+  occ_state_e                     occ_guard_state;
+  isol_seq_t                      isol_seq_status;
+  isol_occ_t                      isol_occ_ctrl;
+  isol_guard_t                    isol_guard_status;
+  isol_state_e                    isol_guard_state;
 
   // Guard bundles
-  guard_seq_t guard_seq_ctrl;
-  guard_isol_t guard_isol_force;
-  log_t guard_access_log;
+  guard_seq_t                     guard_seq_ctrl;
+  guard_isol_t                    guard_isol_force;
+  log_t                           guard_access_log;
 
   uvl_reset_sync u_rst_sync (
       .clk        (clk),
@@ -206,18 +206,18 @@ module uvl_top
   );
 
   uvl_store u_store (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .seq_store_ctrl     (seq_store_ctrl),
-      .otp_req            (otp_req),
-      .otp_addr           (otp_addr),
-      .otp_rvalid         (otp_rvalid),
-      .otp_rdata          (otp_rdata),
-      .otp_rcheck         (otp_rcheck),
-      .otp_rerror         (otp_rerror),
-      .store_seq_record   (store_seq_record),
-      .store_guard_status (store_guard_status),
-      .store_guard_state  (store_guard_state)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .seq_store_ctrl    (seq_store_ctrl),
+      .otp_req           (otp_req),
+      .otp_addr          (otp_addr),
+      .otp_rvalid        (otp_rvalid),
+      .otp_rdata         (otp_rdata),
+      .otp_rcheck        (otp_rcheck),
+      .otp_rerror        (otp_rerror),
+      .store_seq_record  (store_seq_record),
+      .store_guard_status(store_guard_status),
+      .store_guard_state (store_guard_state)
   );
 
   uvl_occ u_occ (
