@@ -84,7 +84,7 @@ Verible, g++ and Python 3.11 with `galois` 0.4.11 from PyPI. CI runs `.ci/run`,
 which installs what is missing and then runs the test command:
 
 ```
-make lint elab test mutants
+make format-check lint elab test mutants
 ```
 
 | Target | What it does |
@@ -95,7 +95,7 @@ make lint elab test mutants
 | `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its unit test |
 | `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
 | `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
-| `make format` | Verible formatting of every SystemVerilog file |
+| `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
 
 Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
 known to fail, each with its reason; they run and are reported but do not fail
