@@ -180,8 +180,23 @@ Mutants
 
 ``make mutants`` applies each row of the mutant table (deliberate test bugs,
 one line each) to a copy of the RTL and runs the unit test named in the row.
-A row is killed when that test fails, including by its cycle watchdog. A build
-error or a wall-clock time-out is not a kill.
+A row is killed when that test fails, including by its cycle watchdog or a
+bound assertion. A build error or a wall-clock time-out is not a kill. The
+rows were drawn once with ``shuf`` (``scripts/mutant_draw.sh``), three per
+unit, about half in control logic, and the table was committed before the
+first run.
+
+A row whose status names an ``eqy`` script is proved equivalent instead of
+tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
+on the original and the mutated copy, and an undecided or failed proof counts
+as a survivor. Four rows are proved this way: the two in the disabled
+per-pattern override stage of ``uvl_xmask``, a domain-B train end moved by one
+edge of the wrong parity in ``uvl_occ``, and the reset value of a compare rail
+that the guard reads only with its valid bit. One row is waived: the reset
+value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles after
+``rst_n``, while the warning is read only during the windows of a run, which
+cannot start that early. The last full run gave 30 rows, 25 killed by tests,
+4 proved equivalent and 1 waived (``make mutants``).
 
 What is not run
 ---------------

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every mutant of the table against its unit test on a copy of rtl/
+# Runs every mutant of the table on a copy of rtl/, against its unit test or its
+# eqy proof of equivalence
 set -euo pipefail
 
 table=${1:-dv/mutants/table.tsv}
@@ -14,6 +15,19 @@ run_test() {
   $make -s --no-print-directory ROOT="$root" BUILD="$root/build" "unit-${test#unit/}" \
     > "$root.log" 2>&1 || true
   cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build
+}
+
+# Equivalence proof of the mutant in root/rtl against rtl/, prints equivalent
+# only when eqy proves the designs equivalent
+run_proof() {
+  local root=$1 proof=$PWD/$2
+  ln -s "$PWD/rtl" "$root/gold"
+  if (cd "$root" && timeout "${PROOF_TIMEOUT:-1200}" eqy -f -d eqy "$proof") > "$root.log" 2>&1 \
+    && [ -f "$root/eqy/PASS" ]; then
+    echo equivalent
+  else
+    echo not-proved
+  fi
 }
 
 # One mutant: copy, apply, build and run
@@ -33,16 +47,20 @@ run_mutant() {
     indent=$(sed -n "${line}p" "$root/$file" | sed 's/[^[:space:]].*//')
     NEW_TEXT="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
       "rtl/${file#rtl/}" > "$root/$file"
-    case $(run_test "$root" "$test") in
-      pass) result=survived ;;
-      fail) result=killed ;;
-      *) result=$(cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build) ;;
-    esac
+    if [[ $status == equivalent:* ]]; then
+      result=$(run_proof "$root" "${status#equivalent: }")
+    else
+      case $(run_test "$root" "$test") in
+        pass) result=survived ;;
+        fail) result=killed ;;
+        *) result=$(cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build) ;;
+      esac
+    fi
   fi
   printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
   echo "$id: $result"
 }
-export -f run_test run_mutant
+export -f run_test run_proof run_mutant
 
 [ -f "$table" ] || { echo "mutants: $table is missing" >&2; exit 1; }
 mkdir -p "$out"
@@ -53,7 +71,8 @@ if [ -z "$rows" ]; then
 fi
 
 # Row checks
-bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^unit\/[A-Za-z0-9_]+$/ || ($8 != "active" && $8 !~ /^waived: ./)' <<< "$rows")
+bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^unit\/[A-Za-z0-9_]+$/ || ($8 != "active" \
+  && $8 !~ /^waived: ./ && $8 != "equivalent: dv/mutants/eqy/" $1 ".eqy")' <<< "$rows")
 [ -z "$bad" ] || { echo "mutants: malformed rows:"; echo "$bad"; exit 1; }
 waived=$(awk -F'\t' '$8 ~ /^waived/' <<< "$rows" | wc -l)
 [ "$waived" -le 2 ] || { echo "mutants: $waived waived rows, at most 2 allowed"; exit 1; }
@@ -80,7 +99,7 @@ problems=0
 while IFS=$'\t' read -r id _ _ _ _ _ _ status; do
   result=$(cut -f2 "$out/$id.result" 2>/dev/null || echo missing)
   case $result in
-    killed) killed=$((killed + 1)) ;;
+    killed | equivalent) killed=$((killed + 1)) ;;
     survived)
       if [[ $status == waived:* ]]; then
         echo "survivor $id is waived (${status#waived: })"

@@ -48,6 +48,16 @@ module uvl_seq_check
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_prpg_ctrl.reseed |-> store_seq_record.head_valid && seq_guard_events.load_commit);
 
+  logic [3:0] store_strobes;
+  assign store_strobes = {
+    seq_store_ctrl.start, seq_store_ctrl.restart, seq_store_ctrl.stop, seq_store_ctrl.release_stage
+  };
+
+  a_store_strobes_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (store_strobes & $past(
+      store_strobes
+  )) == '0);
+
   a_release_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n) seq_store_ctrl.release_stage |-> $past(
       seq_xmask_base.commit

@@ -92,7 +92,7 @@ make format-check lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the shipped build with the checkers; waivers with their reasons are in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on any latch other than the clock gate's, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every unit test, every top-level test, the model self-test and the galois check; prints `N passed, N failed` |
-| `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its unit test |
+| `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its unit test, or runs its `eqy` equivalence proof |
 | `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
 | `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
@@ -110,6 +110,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | BIST fault (uncorrectable OTP word) to `rh_req` | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`) |
 | Cause to the guard's backstop (`force_safe`, which sets `rh_req` one cycle later) with a stuck isolation unit or sequencer | 129 and 131 cycles | at most 256 | `make test` (`unit/guard`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
+| Mutants (one-line RTL faults) | 30 rows: 25 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
 | Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,593 ps (24,719 cells, 5,118 flops) | 0 or more | `make synth` |
 
 ## Known issues
