@@ -131,3 +131,16 @@ known to fail, each with its reason; they run and are reported but do not fail
 - The two error paths of the guard are built from separate logic with
   separate inputs, but no keep attribute stops synthesis from sharing gates
   between them.
+- The self-check causes inside the block (state not one-hot, PRPG and MISR
+  parity, configuration copy, compare rails) are injected only in the unit
+  tests of the guard, the ring generator and the MISR, not through the top
+  level.
+- The OTP port carries no read tag. An OTP that is not reset with `rst_n` and
+  answers a read from before the reset after a new start would have that
+  answer taken as the header. The specification expects the OTP to be reset
+  with the controller.
+- If the sequencer never reports its run as active after an accepted start,
+  the progress watchdog logs a BIST fault and sets the error, but `RESULT`
+  reads running until `rst_n`.
+- The full 16 x 256 run takes about six minutes in simulation, so CI runs
+  shortened runs and `make top-full` is run by hand.
