@@ -586,7 +586,8 @@ The block raises ``otp_req`` for one cycle with ``otp_addr``. At most one read
 is outstanding. The OTP answers with ``otp_rvalid`` high for one cycle, at
 least one cycle after the request, with ``otp_rdata``, ``otp_rcheck`` and
 ``otp_rerror``. A response with no read outstanding is ignored. A read that is
-not answered within ``WDOG_OTP`` cycles is an OTP timeout. Records are
+not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
+no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted. Records are
 prefetched an interval ahead, so any latency up to the timeout keeps a run at
 full speed. Per-pattern overrides and diagnostic words need a response within
 47 cycles.

@@ -137,8 +137,8 @@ known to fail, each with its reason; they run and are reported but do not fail
   level.
 - The OTP port carries no read tag. An OTP that is not reset with `rst_n` and
   answers a read from before the reset after a new start would have that
-  answer taken as the header. The specification expects the OTP to be reset
-  with the controller.
+  answer taken as the header, so the specification requires the OTP to drop
+  a read in flight on `rst_n`.
 - If the sequencer never reports its run as active after an accepted start,
   the progress watchdog logs a BIST fault and sets the error, but `RESULT`
   reads running until `rst_n`.
