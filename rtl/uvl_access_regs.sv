@@ -94,7 +94,7 @@ module uvl_access_regs
           REG_STATUS
       ): begin
         data[1:0]  = owner;
-        data[2]    = run_pending || status.run_active;
+        data[2]    = run_pending || status.run_active || (log.result == RESULT_RUNNING);
         data[3]    = status.isol_busy;
         data[7:4]  = status.interval;
         data[15:8] = status.pattern;
@@ -334,7 +334,9 @@ module uvl_access_regs
 
     word        = word_of(addr);
     self        = (requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
-    run_active  = state_in.run_pending || status.run_active;
+    // The guard settles the result a few cycles after the sequencer ends the
+    // run, so the lock holds until the result leaves running.
+    run_active  = state_in.run_pending || status.run_active || (log.result == RESULT_RUNNING);
     may_own     = (state_in.owner == self) || (state_in.owner == OWNER_NONE);
     cfg_base    = (state_in.owner == OWNER_NONE) ? CfgReset : state_in.cfg;
     cfg_new     = write_config(cfg_base, word, wdata, legal);
@@ -440,7 +442,8 @@ module uvl_access_regs
 
     state_d = state_tap;
     state_d.run_pending = cmd_apb.start || cmd_tap.start ||
-        (state_q.run_pending && !seq_access_status.run_active);
+        (state_q.run_pending && !seq_access_status.run_active
+         && (guard_access_log.result != RESULT_RUNNING));
 
     cmd_d.start = cmd_apb.start || cmd_tap.start;
     cmd_d.abort = cmd_apb.abort || cmd_tap.abort;

@@ -172,6 +172,7 @@ module uvl_guard
       .clk                   (clk),
       .rst_n                 (rst_n),
       .access_unit_cfg       (access_unit_cfg),
+      .access_guard_cfg_inv  (access_guard_cfg_inv),
       .access_unit_cmd       (access_unit_cmd),
       .seq_guard_events      (seq_guard_events),
       .isol_guard_status     (isol_guard_status),

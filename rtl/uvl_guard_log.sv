@@ -15,6 +15,7 @@ module uvl_guard_log
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t        access_unit_cfg,
+    input cfg_len_t    access_guard_cfg_inv,
     input cmd_t        access_unit_cmd,
     input seq_guard_t  seq_guard_events,
     input isol_guard_t isol_guard_status,
@@ -68,6 +69,9 @@ module uvl_guard_log
   logic                                         log_abort_exit;
   logic                                         log_abort_active;
   logic                                         log_abort_deferred_q;
+  logic                                         log_retry_wait_q;
+  logic                                         log_classes_complete;
+  logic                                         log_classes_missing;
   logic                                         log_rails_fault;
   logic                                         log_mismatch;
   logic    [          CAUSE_W-1:0]              log_cause_new;
@@ -117,8 +121,11 @@ module uvl_guard_log
   // of run count check time to reach the cause register before RESULT leaves
   // the running code.
   assign log_run_start = access_unit_cmd.start;
-  assign log_in_run    = log_running_q & !log_ending_q;
-  assign log_run_end   = log_in_run & log_run_seen_q & !log_run_active_q;
+  assign log_in_run = log_running_q & !log_ending_q;
+  // A sequencer that never reports its run active ends the run at the progress
+  // timeout, so RESULT and the run lock cannot stay at running until rst_n.
+  assign log_run_end   = log_in_run & ((log_run_seen_q & !log_run_active_q)
+                                     | (!log_run_seen_q & check_cause[CAUSE_TIMEOUT_PROGRESS]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,11 +178,24 @@ module uvl_guard_log
   // Aborts are ignored once the exit has begun
   // An abort after the flush is kept aside and only taken if a retry of the
   // last interval reopens the windows.
-  assign log_abort_exit = count_flush_seen_q | seq_guard_events.flush_done;
+  // A retry is in flight from our order until the sequencer starts it, and
+  // the flush flag of the count checks stays set until then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_retry_wait_q <= 1'b0;
+    end else if (log_run_start || seq_guard_events.retry_start) begin
+      log_retry_wait_q <= 1'b0;
+    end else if (log_retry_q) begin
+      log_retry_wait_q <= 1'b1;
+    end
+  end
+
+  assign log_abort_exit = (count_flush_seen_q | seq_guard_events.flush_done)
+                        & !log_retry_q & !log_retry_wait_q;
   assign log_abort_active = log_in_run & !log_exit_run_q & !log_stop_q;
   assign log_abort_taken  = log_abort_active
                           & ((access_unit_cmd.abort & !log_abort_exit)
-                             | (log_abort_deferred_q & log_retry_q));
+                             | (log_abort_deferred_q & (log_retry_q | log_retry_wait_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,6 +212,7 @@ module uvl_guard_log
     log_cause_new = check_cause & CAUSE_BIST_MASK;
     log_cause_new[CAUSE_MISMATCH] = log_mismatch;
     log_cause_new[CAUSE_RAILS] = check_cause[CAUSE_RAILS] | log_rails_fault;
+    log_cause_new[CAUSE_COUNT] = check_cause[CAUSE_COUNT] | log_classes_missing;
     log_cause_new[CAUSE_ABORT] = log_abort_taken & (log_accepted_seen_q | log_all_accepted_q);
     log_cause_new[CAUSE_ABORT_EARLY]      = log_abort_taken
                                           & !(log_accepted_seen_q | log_all_accepted_q);
@@ -311,6 +332,25 @@ module uvl_guard_log
       log_signature_q <= compare_signature_q1;
     end
   end
+
+  // Classes of a finished run
+  // A BIST run that ends with no cause and no fail must have classified every
+  // interval as pass or intermittent. Otherwise a stuck compare valid, or a
+  // stuck stop or exit flop, would end a run with nothing compared as a pass.
+  always_comb begin
+    log_classes_complete = 1'b1;
+    for (int unsigned interval = 0; interval < NUM_INTERVALS_MAX; interval++) begin
+      if ((INTERVAL_W'(interval) <= ~access_guard_cfg_inv.interval_last)
+          && (log_class_q[interval] != RESULT_PASS)
+          && (log_class_q[interval] != RESULT_INTERMITTENT)) begin
+        log_classes_complete = 1'b0;
+      end
+    end
+  end
+
+  assign log_classes_missing = log_ending_q & (log_mode_q == MODE_BIST) & !log_any_fail_q
+                             & ((log_cause_q & ~CAUSE_MISMATCH_MASK) == '0)
+                             & !log_classes_complete;
 
   // A result is logged at the end of a run, or by a fault outside one
   always_ff @(posedge clk or negedge rst_n) begin

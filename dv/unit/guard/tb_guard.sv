@@ -273,12 +273,13 @@ module tb_guard;
   endfunction
 
   // Run model
-  logic            [MISR_W-1:0] signatures            [NUM_INTERVALS_MAX];
+  logic            [MISR_W-1:0] signatures                      [NUM_INTERVALS_MAX];
   logic            [MISR_W-1:0] last_driven_signature;
-  int unsigned                  attempts              [NUM_INTERVALS_MAX];
+  int unsigned                  attempts                        [NUM_INTERVALS_MAX];
   longint unsigned              cause_cycle;
   bit                           flush_enable;
   bit                           abort_after_flush;
+  bit                           abort_before_retry_start = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -550,6 +551,10 @@ module tb_guard;
           occ_events.shift_pulse = 1'b1;
           seq_events.progress    = 1'b1;
           steps(2);
+        end
+        if (abort_before_retry_start) begin
+          cmd.abort = 1'b1;
+          step();
         end
         seq_events.retry_start = 1'b1;
         step();
@@ -1096,6 +1101,63 @@ module tb_guard;
     clear_log();
 
     manufacturing_case();
+
+    // Single stuck nodes on the compare valid, the log gate and the stop and
+    // exit flops: a run whose intervals mismatch must never end as a pass
+    plan             = clean_plan(2, 2, 3);
+    plan.mismatch[0] = 4'b0001;
+    force u_guard.u_compare.compare_valid_q2 = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_compare.compare_valid_q2;
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT] && safe_err_p,
+                "compare valid stuck at 0: BIST fault with the count cause");
+    clear_log();
+
+    force u_guard.u_log.log_compare = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_compare;
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT] && safe_err_p,
+                "log compare stuck at 0: BIST fault with the count cause");
+    clear_log();
+
+    plan = clean_plan(4, 2, 3);
+    for (int i = 0; i < 4; i++) plan.mismatch[i] = 4'b1111;
+    force u_guard.u_log.log_stop_q = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_stop_q;
+    expect_true(guard_log.result != RESULT_PASS && safe_err_p, "stop stuck at 1: never a pass");
+    clear_log();
+
+    // The forced flop breaks the checker's exit-only-in-a-run rule by construction
+    $assertoff;
+    force u_guard.u_log.log_exit_run_q = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_exit_run_q;
+    $asserton;
+    expect_true(guard_log.result != RESULT_PASS && safe_err_p, "exit stuck at 1: never a pass");
+    clear_log();
+
+    // An abort between the retry order and the retry start of the last interval
+    plan                     = clean_plan(4, 2, 3);
+    plan.retry_limit         = 1;
+    plan.mismatch[3]         = 4'b0001;
+    abort_before_retry_start = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    abort_before_retry_start = 1'b0;
+    expect_true(guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT],
+                "abort before the retry start of the last interval: aborted");
+    clear_log();
+
+    // A start that the sequencer never takes ends at the progress timeout
+    set_config(2, 2, 4, 0, 1'b0);
+    clear_monitor();
+    step();
+    cmd.start = 1'b1;
+    step();
+    steps(4 * int'(cfg.wdog_progress));
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_TIMEOUT_PROGRESS],
+                "sequencer never active: BIST fault with the progress cause, not running");
+    clear_log();
 
     // Random plans
     for (int run = 0; run < RandomRuns; run++) begin
