@@ -850,7 +850,7 @@ therefore never mix the two sides' settings.
      - refused
 
 A run is active from an accepted ``START`` until the isolation sequence has
-ended (``STATUS.RUN_ACTIVE``). ``START`` is refused while the log holds any
+ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). ``START`` is refused while the log holds any
 result, so software reads and clears the log before each run, and a BIST
 fault logged outside a run blocks starts until it is cleared
 (``STATUS.START_BLOCKED``).
@@ -988,7 +988,9 @@ ended. A pass needs every interval's signature to match and the block's own
 counts of shift pulses, patterns and intervals to agree with the
 configuration. The count check works from the configuration's complemented
 copy and from the interval index stored in each record, so a stuck bit in a
-configuration field or an interval index cannot shorten a run into a pass.
+configuration field or an interval index cannot shorten a run into a pass. A
+BIST run that ends with no cause and no fail but with an interval of the
+configured count left unclassified is a BIST fault with cause 14.
 
 The error outputs are a complementary pair from two flops: ``(0, 1)`` means
 no error, ``(1, 0)`` means error, and equal values mean the block itself is
