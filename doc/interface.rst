@@ -902,7 +902,7 @@ Errors and classification
      - fail, or intermittent if a retry matches
      - retry, then stop or continue by ``STOP_ON_FAIL``
    * - 1
-     - ``ABORT`` after every port accepted
+     - ``ABORT`` that ends in the exit
      - aborted
      - exit
    * - 2
@@ -970,12 +970,15 @@ Errors and classification
      - BIST fault
      - exit
    * - 18
-     - ``ABORT`` before every port accepted
+     - ``ABORT`` that ends in a quiesce cancel
      - aborted
      - cancel the quiesce
 
-Bits 19 to 31 are 0. An OTP single-bit error is corrected and counted and has
-no class. Before every port has accepted, every cause other than a Q-channel
+Bits 19 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
+one that meets the last accept in the input synchronizers can still end in
+either a quiesce cancel or the exit. An OTP single-bit error is corrected and
+counted and has no class. Every answered read counts, including one whose word
+is dropped because a retry or a stop restarted the reads. Before every port has accepted, every cause other than a Q-channel
 timeout cancels the quiesce instead of taking the exit. With no run active, a
 BIST fault (a lost ``clk_b`` phase, say) is logged with result BIST fault and
 sets the error, but no handoff is requested, because the partition is working
@@ -1034,7 +1037,9 @@ Requests that meet
        (for example both ``START`` while unowned: APB owns and starts, the TAP
        is refused)
    * - ``ABORT`` during quiesce, before every port accepted
-     - quiesce cancel, aborted, cause 18
+     - quiesce cancel, aborted, cause 18; an ``ABORT`` within the synchronizer
+       delay of the last accept ends either way, with the cause of the way
+       taken
    * - ``ABORT`` during the windows or the capture window
      - exit at the next pulse boundary, aborted, cause 1
    * - ``ABORT`` during the exit

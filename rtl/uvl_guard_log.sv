@@ -70,6 +70,9 @@ module uvl_guard_log
   logic                                         log_abort_active;
   logic                                         log_abort_deferred_q;
   logic                                         log_retry_wait_q;
+  logic                                         log_abort_pending_q;
+  logic                                         log_abort_late;
+  logic                                         log_abort_early;
   logic                                         log_classes_complete;
   logic                                         log_classes_missing;
   logic                                         log_rails_fault;
@@ -207,24 +210,44 @@ module uvl_guard_log
     end
   end
 
-  // New causes
-  always_comb begin
-    log_cause_new = check_cause & CAUSE_BIST_MASK;
-    log_cause_new[CAUSE_MISMATCH] = log_mismatch;
-    log_cause_new[CAUSE_RAILS] = check_cause[CAUSE_RAILS] | log_rails_fault;
-    log_cause_new[CAUSE_COUNT] = check_cause[CAUSE_COUNT] | log_classes_missing;
-    log_cause_new[CAUSE_ABORT] = log_abort_taken & (log_accepted_seen_q | log_all_accepted_q);
-    log_cause_new[CAUSE_ABORT_EARLY]      = log_abort_taken
-                                          & !(log_accepted_seen_q | log_all_accepted_q);
-    log_cause_new[CAUSE_QDENY] = log_denied_q & log_in_run;
-    log_cause_new[CAUSE_DROOP] = log_droop_abort_q & log_in_run;
+  // Abort cause by outcome
+  // An abort that meets the last accept in the synchronizers can still end in
+  // either a quiesce cancel or the exit, so until every port is known to have
+  // accepted the cause waits for the isolation unit to take one of the two.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_abort_pending_q <= 1'b0;
+    end else if (log_run_start || log_abort_early || log_abort_late) begin
+      log_abort_pending_q <= 1'b0;
+    end else if (log_abort_taken && !log_accepted_seen_q) begin
+      log_abort_pending_q <= 1'b1;
+    end
   end
 
-  assign log_exit_cause = |(log_cause_new & ~CAUSE_MISMATCH_MASK);
+  assign log_abort_late  = (log_abort_taken & log_accepted_seen_q)
+                         | (log_abort_pending_q
+                            & (isol_guard_status.handoff_request | log_run_end));
+  assign log_abort_early = log_abort_pending_q & isol_guard_status.cancelled
+                         & !isol_guard_status.handoff_request;
+
+  // New causes
+  always_comb begin
+    log_cause_new                    = check_cause & CAUSE_BIST_MASK;
+    log_cause_new[CAUSE_MISMATCH]    = log_mismatch;
+    log_cause_new[CAUSE_RAILS]       = check_cause[CAUSE_RAILS] | log_rails_fault;
+    log_cause_new[CAUSE_COUNT]       = check_cause[CAUSE_COUNT] | log_classes_missing;
+    log_cause_new[CAUSE_ABORT]       = log_abort_late;
+    log_cause_new[CAUSE_ABORT_EARLY] = log_abort_early;
+    log_cause_new[CAUSE_QDENY]       = log_denied_q & log_in_run;
+    log_cause_new[CAUSE_DROOP]       = log_droop_abort_q & log_in_run;
+  end
+
+  assign log_exit_cause = (|(log_cause_new & ~CAUSE_MISMATCH_MASK)) | log_abort_taken;
 
   // Error rails, each from its own class path
-  assign path_a_error   = (log_compare & path_a_fail) | log_exit_cause;
-  assign path_b_error   = (log_compare & path_b_fail) | ~&(~(log_cause_new & ~CAUSE_MISMATCH_MASK));
+  assign path_a_error = (log_compare & path_a_fail) | log_exit_cause;
+  assign path_b_error   = (log_compare & path_b_fail) | ~&(~(log_cause_new & ~CAUSE_MISMATCH_MASK))
+                        | log_abort_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

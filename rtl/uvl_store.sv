@@ -107,6 +107,7 @@ module uvl_store
   logic      [OTP_DATA_W-1:0] read_rsp_data;
   read_tag_t                  read_rsp_tag;
   logic                       read_rsp_corrected;
+  logic                       read_rsp_seen;
   logic                       read_rsp_uncorrectable;
   logic                       read_otp_wait;
 
@@ -124,6 +125,7 @@ module uvl_store
       .client_rsp_data         (read_rsp_data),
       .client_rsp_tag          (read_rsp_tag),
       .client_rsp_corrected    (read_rsp_corrected),
+      .client_rsp_seen         (read_rsp_seen),
       .client_rsp_uncorrectable(read_rsp_uncorrectable),
       .otp_req                 (otp_req),
       .otp_addr                (otp_addr),
@@ -396,9 +398,11 @@ module uvl_store
       bad_header_q    <= (rsp_bad_header || rsp_bad_field) && !rsp_dropped;
       uncorrectable_q <= rsp_uncorrectable && !rsp_dropped;
       index_error_q   <= rsp_index_error && !rsp_dropped;
-      corrected_q     <= read_rsp_valid && read_rsp_corrected;
+      corrected_q     <= read_rsp_seen && read_rsp_corrected;
 
-      if (read_rsp_valid && read_rsp_corrected && (corrected_count_q != '1)) begin
+      // Words dropped by a restart or stop were read all the same, so their
+      // corrected errors count too
+      if (read_rsp_seen && read_rsp_corrected && (corrected_count_q != '1)) begin
         corrected_count_q <= corrected_count_q + 1'b1;
       end
     end

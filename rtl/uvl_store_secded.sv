@@ -3,7 +3,8 @@
 // The first stage registers the word with its syndrome and overall parity, and
 // the second corrects a single data bit and classifies the word. A tag rides
 // along so that the client knows which read each word answers. A flush empties
-// both stages.
+// both stages for the client, while every answered word still reaches the
+// seen output so that its single-bit error is counted.
 module uvl_store_secded
   import uvl_pkg::*;
 #(
@@ -13,11 +14,13 @@ module uvl_store_secded
     input  logic                   rst_n,
     input  logic                   flush,
     input  logic                   in_valid,
+    input  logic                   in_seen,
     input  logic [ OTP_DATA_W-1:0] in_data,
     input  logic [OTP_CHECK_W-1:0] in_check,
     input  logic                   in_error,
     input  logic [      TAG_W-1:0] in_tag,
     output logic                   out_valid,
+    output logic                   out_seen,
     output logic [ OTP_DATA_W-1:0] out_data,
     output logic [      TAG_W-1:0] out_tag,
     output logic                   out_corrected,
@@ -71,6 +74,7 @@ module uvl_store_secded
   assign in_parity = ^{in_data, in_check};
 
   logic                  s1_valid_q;
+  logic                  s1_seen_q;
   logic [OTP_DATA_W-1:0] s1_data_q;
   logic [ SyndromeW-1:0] s1_syndrome_q;
   logic                  s1_parity_q;
@@ -80,13 +84,15 @@ module uvl_store_secded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_seen_q  <= 1'b0;
     end else begin
       s1_valid_q <= in_valid && !flush;
+      s1_seen_q  <= in_seen;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
+    if (in_seen) begin
       s1_data_q     <= in_data;
       s1_syndrome_q <= in_syndrome;
       s1_parity_q   <= in_parity;
@@ -112,6 +118,7 @@ module uvl_store_secded
   end
 
   logic                  s2_valid_q;
+  logic                  s2_seen_q;
   logic [OTP_DATA_W-1:0] s2_data_q;
   logic                  s2_corrected_q;
   logic                  s2_uncorrectable_q;
@@ -120,13 +127,15 @@ module uvl_store_secded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
+      s2_seen_q  <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q && !flush;
+      s2_seen_q  <= s1_seen_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
+    if (s1_seen_q) begin
       s2_data_q          <= s1_data_q ^ s1_flip;
       s2_corrected_q     <= s1_single && !s1_error_q;
       s2_uncorrectable_q <= s1_error_q || s1_double || (s1_parity_q && s1_beyond);
@@ -135,6 +144,7 @@ module uvl_store_secded
   end
 
   assign out_valid         = s2_valid_q;
+  assign out_seen          = s2_seen_q;
   assign out_data          = s2_data_q;
   assign out_tag           = s2_tag_q;
   assign out_corrected     = s2_corrected_q;
