@@ -1,4 +1,5 @@
 // Top-level tests
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -156,10 +157,10 @@ void expect_prediction(Harness& h, const Log& log, const RunPrediction& p) {
 
 // Cycle budget of a run without stalls: every window shifts L times, slots are
 // 4 edges and each capture costs the model's d
-void expect_shift_span(Harness& h, const RunSpec& spec) {
+void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0) {
   int intervals = spec.cfg.interval_last + 1, patterns = spec.cfg.pattern_last + 1;
   long long span = 0;
-  int windows = intervals * patterns + 1;
+  if (!windows) windows = intervals * patterns + 1;
   for (int w = 0; w < windows; ++w) {
     span += 4LL * (spec.cfg.shift_len - 1);
     if (w + 1 < windows)
@@ -1287,6 +1288,380 @@ int test_reset_rst_b_n_held(const TestContext& t) {
   return h.errors();
 }
 
+// Constrained-random setup shared by the stress families
+
+struct StressSetup {
+  RunSpec spec;
+  int otp_latency = 2;
+  int q_latency[kNumQPorts] = {3, 3};
+  int reset_latency = 6;
+  std::map<uint32_t, uint64_t> data_flip;
+  std::map<uint32_t, uint8_t> check_flip;
+  // The compare latency is the block's own, so the boundary capture before a
+  // retry may run or not: both predictions are kept
+  RunPrediction after_capture, before_capture;
+};
+
+RunPrediction predict_retry_timing(const RunSpec& spec, bool after_boundary_capture) {
+  RunConfig cfg = spec.cfg;
+  cfg.retry_after_boundary_capture = after_boundary_capture;
+  return predict(cfg, spec.records, faulty(spec));
+}
+
+// Capture range for an X source or a fault: whole run, or a short stretch
+void random_capture_range(std::mt19937_64& rng, int captures, int patterns, int& first, int& last) {
+  if (rng() % 3 == 0) {
+    first = 0;
+    last = 1 << 30;
+    return;
+  }
+  first = int(rng() % uint64_t(captures + patterns));
+  last = first + int(rng() % uint64_t(patterns + 1));
+}
+
+StressSetup random_setup(std::mt19937_64& rng, uint64_t seed) {
+  StressSetup s;
+  int length = 1 + int(rng() % 40);
+  int intervals = 1 + int(rng() % 4);
+  int patterns = 1 + int(rng() % 6);
+  s.spec = basic_spec(length, intervals, patterns, seed);
+  RunSpec& spec = s.spec;
+  spec.cfg.retry_limit = int(rng() % 4);
+  spec.cfg.stop_on_fail = rng() & 1;
+  int captures = intervals * patterns;
+
+  // X map
+  int x_count = int(rng() % 4);
+  for (int n = 0; n < x_count; ++n) {
+    XSource x{int(rng() % kNumChains), int(rng() % uint64_t(length)), 0, 0};
+    random_capture_range(rng, captures, patterns, x.first_capture, x.last_capture);
+    spec.part.xs.push_back(x);
+  }
+
+  // Faults, some of them active in a few captures only
+  int fault_pick = int(rng() % 10);
+  int fault_count = fault_pick < 3 ? 0 : fault_pick < 8 ? 1 : 2;
+  for (int n = 0; n < fault_count; ++n) {
+    Fault fault{Fault::Kind(rng() % 4), int(rng() % kNumChains), int(rng() % uint64_t(length)), 0,
+                0};
+    random_capture_range(rng, captures, patterns, fault.first_capture, fault.last_capture);
+    spec.faults.push_back(fault);
+  }
+
+  // Records, then masks that cover the X chains of the good run and of both
+  // retry timings of the faulty run
+  spec.records.resize(intervals);
+  for (int i = 0; i < intervals; ++i) {
+    spec.records[i].index = i;
+    spec.records[i].cap = random_capture(rng);
+    spec.records[i].seed = rng() | 1;
+  }
+  std::vector<Bits512> extra(intervals, Bits512{});
+  for (auto& mask : extra)
+    for (int n = int(rng() % 6); n > 0; --n) set_bit(mask, int(rng() % kNumChains), true);
+  std::vector<Bits512> cover = x_masks(spec.cfg, spec.records, spec.part);
+  for (int round = 0; round < 8; ++round) {
+    for (int i = 0; i < intervals; ++i)
+      for (int n = 0; n < kChainWords; ++n)
+        spec.records[i].mask[n] = cover[i][n] | extra[i][n];
+    good_signatures(spec.cfg, spec.records, spec.part);
+    s.after_capture = predict_retry_timing(spec, true);
+    s.before_capture = predict_retry_timing(spec, false);
+    if (!s.after_capture.x_reached_misr && !s.before_capture.x_reached_misr) break;
+    for (const RunPrediction* p : {&s.after_capture, &s.before_capture})
+      for (int i = 0; i < intervals; ++i)
+        for (int n = 0; n < kChainWords; ++n) cover[i][n] |= p->x_chains_per_interval[i][n];
+  }
+
+  // Environment
+  s.otp_latency = 1 + int(rng() % 40);
+  for (auto& latency : s.q_latency) latency = 1 + int(rng() % 60);
+  s.reset_latency = 1 + int(rng() % 60);
+  if (rng() % 3 == 0) {
+    for (int n = 1 + int(rng() % 3); n > 0; --n) {
+      uint32_t addr = 0;
+      if (rng() % 4) {
+        int record = int(rng() % uint64_t(intervals));
+        addr = kRecordBase + kRecordStride * record + uint32_t(rng() % kRecordWords);
+      }
+      if (s.data_flip.count(addr) || s.check_flip.count(addr)) continue;
+      if (rng() % 4)
+        s.data_flip[addr] = uint64_t(1) << (rng() % 64);
+      else
+        s.check_flip[addr] = uint8_t(1u << (rng() % 8));
+    }
+  }
+  return s;
+}
+
+void print_setup(const StressSetup& s) {
+  const RunSpec& spec = s.spec;
+  std::printf("L %d I %d P %d retry %d stop_on_fail %d otp %d q %d %d rh_ack %d droop 0x%08x\n",
+              spec.cfg.shift_len, spec.cfg.interval_last + 1, spec.cfg.pattern_last + 1,
+              spec.cfg.retry_limit, int(spec.cfg.stop_on_fail), s.otp_latency, s.q_latency[0],
+              s.q_latency[1], s.reset_latency, spec.droop);
+  for (auto& record : spec.records)
+    std::printf("record %d: A %d B %d b_first %d stagger %d\n", record.index, record.cap.pulses_a,
+                record.cap.pulses_b, int(record.cap.b_first), record.cap.stagger);
+  for (auto& x : spec.part.xs)
+    std::printf("X chain %d flop %d captures %d..%d\n", x.chain, x.flop, x.first_capture,
+                x.last_capture);
+  for (auto& fault : spec.faults)
+    std::printf("fault kind %d chain %d flop %d captures %d..%d\n", int(fault.kind), fault.chain,
+                fault.flop, fault.first_capture, fault.last_capture);
+  for (auto& flip : s.data_flip)
+    std::printf("OTP 0x%04x data flip 0x%016llx\n", flip.first, (unsigned long long)flip.second);
+  for (auto& flip : s.check_flip)
+    std::printf("OTP 0x%04x check flip 0x%02x\n", flip.first, flip.second);
+  const RunPrediction& p = s.after_capture;
+  std::printf("model: RESULT %d CAUSE 0x%x CLASS 0x%08x RETRIES 0x%x windows %d (other timing "
+              "RESULT %d windows %d)\n",
+              p.result, p.cause, p.class_lo, p.retries_reg, p.windows, s.before_capture.result,
+              s.before_capture.windows);
+}
+
+void apply_environment(Harness& h, const StressSetup& s) {
+  load_image(h, s.spec);
+  h.otp.latency = s.otp_latency;
+  h.otp.data_flip = s.data_flip;
+  h.otp.check_flip = s.check_flip;
+  for (int port = 0; port < kNumQPorts; ++port) h.qport[port].latency = s.q_latency[port];
+  h.resetctl.latency = s.reset_latency;
+}
+
+bool log_matches(const Log& log, const RunPrediction& p) {
+  bool error = p.result != kResultPass && p.result != kResultComplete;
+  return (log.result & 7) == uint32_t(p.result) && ((log.result >> 4) & 1) == uint32_t(error) &&
+         log.cause == p.cause && log.class_lo == p.class_lo && log.class_hi == p.class_hi &&
+         log.retries == p.retries_reg && log.sig_lo == uint32_t(p.last_signature) &&
+         log.sig_hi == uint32_t(p.last_signature >> 32) &&
+         ((log.status >> 16) & 1) == uint32_t(error);
+}
+
+// Whole log against the model, under either retry timing
+void expect_stress_prediction(Harness& h, const Log& log, const StressSetup& s) {
+  if (!log_matches(log, s.after_capture) && log_matches(log, s.before_capture))
+    expect_prediction(h, log, s.before_capture);
+  else
+    expect_prediction(h, log, s.after_capture);
+}
+
+// Corrected single-bit errors in every word the OTP answered
+void expect_otp_status(Harness& h, const StressSetup& s) {
+  uint32_t corrected = 0;
+  for (auto& flip : s.data_flip) corrected += h.otp.reads_of[flip.first];
+  for (auto& flip : s.check_flip) corrected += h.otp.reads_of[flip.first];
+  uint32_t status = h.read(kRegOtpStatus);
+  expect_eq(h, "OTP_STATUS corrected count", status & 0xFFFF, corrected);
+  expect_eq(h, "OTP_STATUS.HEADER_OK", (status >> 16) & 1, 1);
+}
+
+// A random legal run with faults, X sources, slow answers, corrected OTP
+// errors and droop pauses, checked against the model
+int test_stress_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  StressSetup s = random_setup(rng, t.seed);
+  RunSpec& spec = s.spec;
+  bool droop = rng() & 1;
+  spec.droop = uint32_t(1024 + rng() % 3072) << 16 | uint32_t(1 + rng() % 100);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  print_setup(s);
+  if (s.after_capture.x_reached_misr || s.before_capture.x_reached_misr)
+    h.error("test setup lets an X reach the MISR");
+
+  // Full speed is owed only without pauses and retries, and with records read
+  // well inside one interval
+  bool retried = s.after_capture.retries_reg || s.before_capture.retries_reg;
+  int patterns = spec.cfg.pattern_last + 1;
+  bool otp_keeps_up = patterns * 4 * spec.cfg.shift_len >= 11 * (s.otp_latency + 4) + 64;
+  h.strict_timing = !droop && !retried && otp_keeps_up;
+
+  apply_environment(h, s);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  int pulses = 0;
+  if (droop) {
+    while (!h.rh_req_rise_count && h.cycle() < 400000) {
+      h.ticks(20 + int(rng() % 600));
+      h.droop_warn = true;
+      h.ticks(1 + int(rng() % 100));
+      h.droop_warn = false;
+      ++pulses;
+    }
+  }
+  std::printf("%d droop warnings, strict timing %d\n", pulses, int(h.strict_timing));
+  h.wait_run_end(400000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_stress_prediction(h, log, s);
+  expect_otp_status(h, s);
+  expect_idle_outputs(h);
+  if (!h.handoff_done && h.rh_req_rise_count) h.error("reset handoff did not complete");
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
+  // A stop on fail comes after the compare, whose latency is the block's own,
+  // so only full runs have a fixed shift count
+  int full_windows = (spec.cfg.interval_last + 1) * patterns + 1;
+  uint64_t model_shifts = uint64_t(s.after_capture.windows) * spec.cfg.shift_len;
+  if (h.strict_timing && s.after_capture.windows == full_windows) expect_shift_span(h, spec);
+  if (h.shifts_this_run < model_shifts) h.error("fewer shift pulses than the model's windows");
+  return h.errors();
+}
+
+// What an event that must abort leaves in the log
+void expect_aborted_log(Harness& h, const Log& log, const StressSetup& s, uint32_t cause_bit) {
+  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
+  expect_eq(h, "STATUS.ERROR", (log.status >> 16) & 1, 1);
+  expect_error_pair(h, true);
+  if (!(log.cause & cause_bit)) h.error("CAUSE lacks the abort cause");
+  uint32_t allowed = cause_bit | s.after_capture.cause | s.before_capture.cause;
+  if (log.cause & ~allowed) {
+    char text[120];
+    std::snprintf(text, sizeof text, "CAUSE 0x%x has bits the run cannot have raised", log.cause);
+    h.error(text);
+  }
+
+  // Intervals already decided keep the model's class, retries never exceed it
+  int intervals = s.spec.cfg.interval_last + 1;
+  for (int i = 0; i < intervals; ++i) {
+    uint32_t reg = i < 8 ? log.class_lo : log.class_hi;
+    int seen = int(reg >> (4 * (i % 8))) & 7;
+    int model_a = s.after_capture.interval_class[i], model_b = s.before_capture.interval_class[i];
+    if (seen != kResultNone && seen != kResultAborted && seen != model_a && seen != model_b)
+      h.error("class of interval " + std::to_string(i) + " is " + std::to_string(seen) +
+              ", not one the model allows");
+    int retries = int(log.retries >> (2 * i)) & 3;
+    if (retries > std::max(s.after_capture.retries[i], s.before_capture.retries[i]))
+      h.error("RETRIES of interval " + std::to_string(i) + " above the model's");
+  }
+  uint64_t sig = uint64_t(log.sig_hi) << 32 | log.sig_lo;
+  bool known = sig == 0;
+  for (const RunPrediction* p : {&s.after_capture, &s.before_capture})
+    for (auto& attempts : p->attempt_signatures)
+      for (uint64_t value : attempts) known = known || value == sig;
+  if (!known) h.error("SIG_HI:SIG_LO is no signature the run compared");
+}
+
+// ABORT or a droop pause over DROOP.LIMIT at a random point of a random run
+int test_stress_abort(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  StressSetup s = random_setup(rng, t.seed);
+  RunSpec& spec = s.spec;
+  bool droop_event = rng() & 1;
+  uint32_t limit = 16 + uint32_t(rng() % 400);
+  if (droop_event) spec.droop = limit << 16 | uint32_t(1 + rng() % 64);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  print_setup(s);
+  if (s.after_capture.x_reached_misr || s.before_capture.x_reached_misr)
+    h.error("test setup lets an X reach the MISR");
+  h.strict_timing = false;
+  apply_environment(h, s);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+
+  // Last port accept as the ports drive it, and the clamp that follows it
+  uint64_t accept_cycle = 0, clamp_cycle = 0;
+  auto track = [&] {
+    if (!accept_cycle && !h.qport[0].acceptn && !h.qport[1].acceptn) accept_cycle = h.cycle();
+    if (!clamp_cycle && h.clamp_en()) clamp_cycle = h.cycle();
+  };
+  uint64_t total_shifts = uint64_t(spec.cfg.shift_len) *
+                          uint64_t(std::min(s.after_capture.windows, s.before_capture.windows));
+  int phase = droop_event ? 1 + int(rng() % 3) : int(rng() % 4);
+  switch (phase) {
+    case 0:
+      for (int n = int(rng() % 80); n > 0; --n) {
+        h.tick();
+        track();
+      }
+      break;
+    case 3:
+      h.wait_for([&] { track(); return h.shifts_this_run >= total_shifts; }, 400000, "last shift");
+      for (int n = int(rng() % 80); n > 0; --n) h.tick();
+      break;
+    default: {
+      uint64_t target = 1 + rng() % total_shifts;
+      h.wait_for([&] { track(); return h.shifts_this_run >= target; }, 400000, "shift");
+      for (int n = int(rng() % 4); n > 0; --n) h.tick();
+      break;
+    }
+  }
+  track();
+  bool exit_started = h.rh_req_rise_count > 0;
+  uint64_t shifts = h.shifts_this_run;
+  uint64_t event_cycle = 0;
+  if (droop_event) {
+    h.droop_warn = true;
+    event_cycle = h.cycle();
+  } else {
+    h.write(kRegCtrl, kCtrlAbort);
+    event_cycle = h.cycle();
+    track();
+  }
+  std::printf("%s at cycle %llu after %llu of %llu shifts, accept at %llu, clamp at %llu, exit "
+              "started %d\n",
+              droop_event ? "droop" : "ABORT", (unsigned long long)event_cycle,
+              (unsigned long long)shifts, (unsigned long long)total_shifts,
+              (unsigned long long)accept_cycle, (unsigned long long)clamp_cycle,
+              int(exit_started));
+
+  // Which outcome the specification fixes
+  bool in_windows = !exit_started && shifts + 3 <= total_shifts;
+  bool before_accept = !accept_cycle || accept_cycle > event_cycle;
+  // clamp_en high before the ABORT means the block had seen every accept
+  bool clamped = clamp_cycle && clamp_cycle < event_cycle;
+  bool after_accept = (accept_cycle && accept_cycle + 4 <= event_cycle) || clamped;
+  if (droop_event) {
+    before_accept = false;
+    after_accept = true;
+    in_windows = in_windows && shifts > 0;
+  }
+  if (droop_event) {
+    h.wait_for([&] { return h.rh_req_rise_count > 0; }, limit + 400000, "rh_req");
+    h.ticks(int(rng() % 100));
+    h.droop_warn = false;
+  }
+  h.wait_run_end(400000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_idle_outputs(h);
+  if (h.rh_req_rise_count > 1) h.error("rh_req rose more than once");
+  uint32_t cause_bit = droop_event ? kCauseDroop : before_accept ? kCauseAbortQuiesce : kCauseAbort;
+  bool aborted = (log.result & 7) == kResultAborted;
+  if (exit_started) {
+    expect_stress_prediction(h, log, s);
+    return h.errors();
+  }
+  if (!droop_event && !before_accept && !after_accept)
+    cause_bit = log.cause & kCauseAbortQuiesce ? kCauseAbortQuiesce : kCauseAbort;
+  if (!in_windows && (after_accept || droop_event) && !aborted) {
+    // Near the end of the windows the run may finish first
+    expect_stress_prediction(h, log, s);
+    return h.errors();
+  }
+  expect_aborted_log(h, log, s, cause_bit);
+  if (cause_bit == kCauseAbortQuiesce) {
+    expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+    expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
+    return h.errors();
+  }
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
+  if (h.shifts_this_run && !h.handoff_done) h.error("reset handoff did not complete");
+  long long cycles = (long long)(h.rh_req_rise_cycle - event_cycle);
+  std::printf("event to rh_req %lld cycles\n", cycles);
+  if (droop_event) {
+    if (cycles < (long long)limit) h.error("run aborted before DROOP.LIMIT cycles of pause");
+    // Synchronizer and the slot or capture train under way, then the bound
+    if (cycles > (long long)limit + 3 + 24 + 256)
+      h.error("droop abort reached rh_req over 256 cycles after the limit");
+  } else if (cycles > 256) {
+    h.error("abort to rh_req over 256 cycles");
+  }
+  return h.errors();
+}
+
 using TestFunction = int (*)(const TestContext&);
 
 const std::map<std::string, TestFunction>& registry() {
@@ -1332,6 +1707,8 @@ const std::map<std::string, TestFunction>& registry() {
       {"rh_ack_never", test_rh_ack_never},
       {"rh_ack_stuck", test_rh_ack_stuck},
       {"qch_wake_timeout", test_qch_wake_timeout},
+      {"stress_random", test_stress_random},
+      {"stress_abort", test_stress_abort},
   };
   return tests;
 }
