@@ -70,6 +70,7 @@ module uvl_guard_log
   logic                                         log_abort_active;
   logic                                         log_abort_deferred_q;
   logic                                         log_retry_wait_q;
+  logic                                         log_retry_start_q;
   logic                                         log_abort_pending_q;
   logic                                         log_abort_late;
   logic                                         log_abort_early;
@@ -182,11 +183,20 @@ module uvl_guard_log
   // An abort after the flush is kept aside and only taken if a retry of the
   // last interval reopens the windows.
   // A retry is in flight from our order until the sequencer starts it, and
-  // the flush flag of the count checks stays set until then.
+  // the flush flag of the count checks stays set until then. The start is
+  // registered here as in the count checks, so both flags drop together.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_retry_start_q <= 1'b0;
+    end else begin
+      log_retry_start_q <= seq_guard_events.retry_start;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_retry_wait_q <= 1'b0;
-    end else if (log_run_start || seq_guard_events.retry_start) begin
+    end else if (log_run_start || log_retry_start_q) begin
       log_retry_wait_q <= 1'b0;
     end else if (log_retry_q) begin
       log_retry_wait_q <= 1'b1;

@@ -1662,6 +1662,82 @@ int test_stress_abort(const TestContext& t) {
   return h.errors();
 }
 
+// ABORT swept over the cycles after the first flush of a run whose last
+// interval mismatches once and is retried: the retried windows are still to
+// come, so every offset must end aborted
+int test_abort_retry_gap(const TestContext& t) {
+  int not_aborted = 0;
+  for (int offset = 0; offset <= 40; ++offset) {
+    std::mt19937_64 rng(t.seed);
+    const int patterns = 2, intervals = 2, length = 8;
+    RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+    spec.cfg.retry_limit = 1;
+    make_records(spec, rng);
+    bool found = false;
+    for (int attempt = 0; attempt < 256 && !found; ++attempt) {
+      Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length),
+                  (intervals - 1) * patterns, intervals * patterns - 1};
+      if (bit_of(spec.records[intervals - 1].mask, fault.chain)) continue;
+      spec.faults = {fault};
+      found = predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent;
+    }
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    if (!found) h.error("no fault found that the retry clears");
+    h.strict_timing = false;
+    load_image(h, spec);
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    uint64_t flush_shifts = uint64_t(intervals * patterns + 1) * length;
+    h.wait_for([&] { return h.shifts_this_run >= flush_shifts; }, 400000, "flush last shift");
+    h.ticks(offset);
+    if (!h.write(kRegCtrl, kCtrlAbort)) h.error("ABORT refused");
+    h.wait_run_end(400000);
+    h.ticks(16);
+    Log log = read_log(h);
+    if ((log.result & 7) != kResultAborted) {
+      std::printf("offset %d: RESULT %u CAUSE 0x%05x\n", offset, log.result & 7, log.cause);
+      ++not_aborted;
+    }
+    if (h.errors()) ++not_aborted;
+  }
+  return not_aborted;
+}
+
+// LOG_CLEAR written back to back from the start of a failing run: the clear
+// that is finally accepted must leave an empty log
+int test_log_clear_end_race(const TestContext& t) {
+  int wrong = 0;
+  for (int delay = 0; delay < 4; ++delay) {
+    std::mt19937_64 rng(t.seed);
+    RunSpec spec = basic_spec(24, 1, 8, t.seed);
+    make_records(spec, rng);
+    for (int attempt = 0; attempt < 64; ++attempt) {
+      Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 24), 0, 1 << 30};
+      if (bit_of(spec.records[0].mask, fault.chain)) continue;
+      spec.faults = {fault};
+      if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultFail) break;
+    }
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    load_image(h, spec);
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    h.ticks(delay);
+    int refused = 0;
+    while (h.apb(true, kRegCtrl, kCtrlLogClear).slverr && refused < 200000) ++refused;
+    h.ticks(8);
+    Log log = read_log(h);
+    if ((log.result & 7) != kResultNone || log.cause != 0 || h.safe_err_p() || !h.safe_err_n()) {
+      std::printf("delay %d: RESULT %u CAUSE 0x%05x after the accepted clear\n", delay,
+                  log.result & 7, log.cause);
+      ++wrong;
+    }
+    if (h.errors()) ++wrong;
+  }
+  return wrong;
+}
+
 using TestFunction = int (*)(const TestContext&);
 
 const std::map<std::string, TestFunction>& registry() {
@@ -1696,6 +1772,8 @@ const std::map<std::string, TestFunction>& registry() {
       {"reset_rst_b_n_idle", test_reset_rst_b_n_idle},
       {"reset_trst_n", test_reset_trst_n},
       {"apb_refusal", test_apb_refusal},
+      {"abort_retry_gap", test_abort_retry_gap},
+      {"log_clear_end_race", test_log_clear_end_race},
       {"retry_intermittent", test_retry_intermittent},
       {"retry_intermittent_p1", test_retry_intermittent_p1},
       {"reset_rst_b_n_held", test_reset_rst_b_n_held},
