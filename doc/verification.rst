@@ -74,7 +74,9 @@ Test plan
        previous interval)
    * - Retry
      - ``retry_intermittent`` (a mismatch that passes on retry),
-       ``retry_fail``
+       ``retry_intermittent_p1`` (one pattern per interval, shortest capture
+       window), ``retry_fail``, ``abort_retry_gap`` (an abort swept around the
+       retry of the last interval)
    * - Aborts and the 256-cycle bound
      - ``abort_quiesce``, ``abort_shift``, ``abort_launch_capture`` (between
        the launch and capture pulses), ``abort_capture``, ``abort_exit``,
@@ -94,10 +96,16 @@ Test plan
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
-       ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_trst_n``
+       ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
+       ``reset_trst_n``
    * - Registers and ownership
-     - ``registers``, ``apb_refusal``; same-cycle APB and TAP requests in unit
-       test ``access``
+     - ``registers``, ``apb_refusal``, ``log_clear_end_race``; same-cycle APB
+       and TAP requests in unit test ``access``
+   * - Constrained random
+     - ``stress_random_*`` (random legal configuration, capture settings, X
+       map and masks, intermittent faults, OTP latency and single-bit errors,
+       Q-channel and reset latencies, droop pulses), ``stress_abort_*`` (the
+       same with an abort or a droop over the limit at a random cycle)
 
 Cover points
 ------------
