@@ -14,6 +14,7 @@ module uvl_guard_check
     input store_state_e store_guard_state,
     input guard_seq_t   guard_seq_ctrl,
     input guard_isol_t  guard_isol_force,
+    input isol_guard_t  isol_guard_status,
     input log_t         guard_access_log,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         safe_err_p,
@@ -52,6 +53,38 @@ module uvl_guard_check
   a_onehot_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       !states_onehot |-> ##3 guard_access_log.cause[CAUSE_ONEHOT]);
+
+  // Exit bound
+  // Once every port has accepted, an exit request reaches the reset handoff,
+  // by the isolation unit or by the backstop, well inside 256 cycles.
+  localparam int unsigned EXIT_BOUND = 250;
+
+  logic       accepted_seen_q;
+  logic       handoff_seen_q;
+  logic [8:0] exit_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_seen_q <= 1'b0;
+      handoff_seen_q  <= 1'b0;
+      exit_wait_q     <= '0;
+    end else if (!log_in_run) begin
+      accepted_seen_q <= 1'b0;
+      handoff_seen_q  <= 1'b0;
+      exit_wait_q     <= '0;
+    end else begin
+      accepted_seen_q <= accepted_seen_q | isol_guard_status.all_accepted;
+      handoff_seen_q  <= handoff_seen_q | isol_guard_status.handoff_request
+                       | guard_isol_force.force_safe;
+      if (guard_seq_ctrl.exit_run && accepted_seen_q && !handoff_seen_q
+          && (exit_wait_q != '1)) begin
+        exit_wait_q <= exit_wait_q + 1'b1;
+      end
+    end
+  end
+
+  a_exit_reaches_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) exit_wait_q < 9'(EXIT_BOUND));
 
   // Safe state
   a_force_safe_held :
