@@ -128,9 +128,9 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
-- The two error paths of the guard are built from separate logic with
-  separate inputs, but no keep attribute stops synthesis from sharing gates
-  between them.
+- The two compare rails of the guard come from separately stored inputs, but
+  both error flops take the same reduction of the non-compare causes, and no
+  keep attribute stops synthesis from sharing gates between the two paths.
 - The self-check causes inside the block (state not one-hot, PRPG and MISR
   parity, configuration copy, compare rails) are injected only in the unit
   tests of the guard, the ring generator and the MISR, not through the top
@@ -139,8 +139,5 @@ known to fail, each with its reason; they run and are reported but do not fail
   answers a read from before the reset after a new start would have that
   answer taken as the header, so the specification requires the OTP to drop
   a read in flight on `rst_n`.
-- If the sequencer never reports its run as active after an accepted start,
-  the progress watchdog logs a BIST fault and sets the error, but `RESULT`
-  reads running until `rst_n`.
 - The full 16 x 256 run takes about six minutes in simulation, so CI runs
   shortened runs and `make top-full` is run by hand.
