@@ -236,6 +236,14 @@ Choices where the specification is silent
 * A rails fault logs the interval's class as BIST fault.
 * Cause 0 is set by any mismatch, including one that a retry later turns into
   intermittent.
-* If ``run_active`` never rises after ``START``, the progress watchdog still
-  logs cause 7 and sets the error, but ``RESULT`` stays at running until
-  ``rst_n``.
+* If ``run_active`` never rises after ``START``, the progress watchdog logs
+  cause 7 and that timeout also ends the run, so ``RESULT`` and the run lock
+  do not stay at running.
+* A BIST run that ends with no cause and no fail must have classified every
+  configured interval (counted from the complemented copy) as pass or
+  intermittent, or cause 14 is logged. This turns a stuck compare valid, or a
+  stuck stop or exit flop, into a BIST fault instead of a pass.
+* An ``ABORT`` before every port is known to have accepted is held until the
+  isolation unit either cancels the quiesce (cause 18) or raises the handoff
+  request (cause 1), because an abort that meets the last accept in the
+  synchronizers can still end either way. ``exit_run`` rises at once.

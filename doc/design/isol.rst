@@ -12,7 +12,7 @@ counters around it.
 Inputs and outputs
 ^^^^^^^^^^^^^^^^^^
 
-The five asynchronous inputs (``q_acceptn``, ``q_deny``, ``q_active``,
+The four asynchronous inputs that the unit uses (``q_acceptn``, ``q_deny``,
 ``rh_ack``, ``droop_warn``) each pass through a two-stage ``uvl_sync``, so the
 state machine reacts to a change at the second ``clk`` edge after it is
 captured. The synchronizers reset to the idle values of the signals

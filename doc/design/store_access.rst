@@ -164,10 +164,12 @@ refused.
      - take on configuration write or ``START`` while unowned, ``RELEASE``
    * - run lock
      - 0
-     - set by an accepted ``START``, cleared once ``run_active`` is seen
+     - set by an accepted ``START``, cleared once ``run_active`` or a running
+       result is seen
 
 The run is active while the run lock or ``seq_access_status.run_active`` is
-high. The lock covers the cycles between the accepted ``START`` and the
+high, or while the guard's result reads running, which covers the cycles the
+guard takes to settle the result after the sequencer has ended the run. The lock covers the cycles between the accepted ``START`` and the
 sequencer's ``run_active``, so no second ``START`` or configuration write can
 slip in, and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on.
 ``START`` also needs ``guard_access_log.result`` to be 0 as the guard shows
@@ -179,9 +181,7 @@ configuration write are dropped.
 
 Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
 ``requester`` names the side whose ``START`` or ``ABORT`` was accepted.
-``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0. ``STATUS.Q_ACTIVE``
-reads 0, because the synchronized ``q_active`` does not reach this unit in
-``uvl_top``.
+``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0.
 
 Tests
 ^^^^^
