@@ -64,6 +64,7 @@ module uvl_guard
   logic                  count_index_error_q;
   logic                  count_config_error_q;
   logic                  count_flush_seen_q;
+  logic                  count_retry_wait_q;
 
   // Run state
   logic                  log_run_start;
@@ -147,7 +148,8 @@ module uvl_guard
       .count_error_q       (count_error_q),
       .count_index_error_q (count_index_error_q),
       .count_config_error_q(count_config_error_q),
-      .count_flush_seen_q  (count_flush_seen_q)
+      .count_flush_seen_q  (count_flush_seen_q),
+      .count_retry_wait_q  (count_retry_wait_q)
   );
 
   // Causes from the checks
@@ -183,6 +185,7 @@ module uvl_guard
       .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
       .compare_signature_q1  (compare_signature_q1),
       .count_flush_seen_q    (count_flush_seen_q),
+      .count_retry_wait_q    (count_retry_wait_q),
       .log_run_start         (log_run_start),
       .log_in_run            (log_in_run),
       .log_run_end           (log_run_end),

@@ -36,7 +36,8 @@ module uvl_guard_count
     output logic count_error_q,
     output logic count_index_error_q,
     output logic count_config_error_q,
-    output logic count_flush_seen_q
+    output logic count_flush_seen_q,
+    output logic count_retry_wait_q
 );
 
   localparam int unsigned INTERVAL_COUNT_W = INTERVAL_W + 1;
@@ -63,7 +64,6 @@ module uvl_guard_count
   logic [INTERVAL_COUNT_W-1:0] count_compares_q;
   logic                        count_skip_commit_q;
   logic                        count_retry_pending_q;
-  logic                        count_retry_wait_q;
 
   // Checks
   logic                        count_checking;

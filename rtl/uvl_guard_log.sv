@@ -31,6 +31,7 @@ module uvl_guard_log
     input logic                  compare_rail_b_fail_q2,
     input logic [    MISR_W-1:0] compare_signature_q1,
     input logic                  count_flush_seen_q,
+    input logic                  count_retry_wait_q,
 
     // Run state for the counts and the backstop
     output logic                  log_run_start,
@@ -69,8 +70,6 @@ module uvl_guard_log
   logic                                         log_abort_exit;
   logic                                         log_abort_active;
   logic                                         log_abort_deferred_q;
-  logic                                         log_retry_wait_q;
-  logic                                         log_retry_start_q;
   logic                                         log_abort_pending_q;
   logic                                         log_abort_late;
   logic                                         log_abort_early;
@@ -183,32 +182,13 @@ module uvl_guard_log
   // An abort after the flush is kept aside and only taken if a retry of the
   // last interval reopens the windows.
   // A retry is in flight from our order until the sequencer starts it, and
-  // the flush flag of the count checks stays set until then. The start is
-  // registered here as in the count checks, so both flags drop together.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_retry_start_q <= 1'b0;
-    end else begin
-      log_retry_start_q <= seq_guard_events.retry_start;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_retry_wait_q <= 1'b0;
-    end else if (log_run_start || log_retry_start_q) begin
-      log_retry_wait_q <= 1'b0;
-    end else if (log_retry_q) begin
-      log_retry_wait_q <= 1'b1;
-    end
-  end
-
+  // the count checks keep their flush flag set until then.
   assign log_abort_exit = (count_flush_seen_q | seq_guard_events.flush_done)
-                        & !log_retry_q & !log_retry_wait_q;
+                        & !log_retry_q & !count_retry_wait_q;
   assign log_abort_active = log_in_run & !log_exit_run_q & !log_stop_q;
   assign log_abort_taken  = log_abort_active
                           & ((access_unit_cmd.abort & !log_abort_exit)
-                             | (log_abort_deferred_q & (log_retry_q | log_retry_wait_q)));
+                             | (log_abort_deferred_q & (log_retry_q | count_retry_wait_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
