@@ -73,6 +73,14 @@ module uvl_access_regs
     return cfg;
   endfunction
 
+  // Run lock
+  // The guard settles the result a few cycles after the sequencer ends the
+  // run, so the lock holds until the result leaves running.
+  function automatic logic run_locked(input logic run_pending, input logic seq_run_active,
+                                      input result_e result);
+    return run_pending || seq_run_active || (result == RESULT_RUNNING);
+  endfunction
+
   // Byte address bits [1:0] are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WordAddrW-1:0] word_of(input logic [APB_ADDR_W-1:0] addr);
@@ -94,7 +102,7 @@ module uvl_access_regs
           REG_STATUS
       ): begin
         data[1:0]  = owner;
-        data[2]    = run_pending || status.run_active || (log.result == RESULT_RUNNING);
+        data[2]    = run_locked(run_pending, status.run_active, log.result);
         data[3]    = status.isol_busy;
         data[7:4]  = status.interval;
         data[15:8] = status.pattern;
@@ -334,9 +342,7 @@ module uvl_access_regs
 
     word        = word_of(addr);
     self        = (requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
-    // The guard settles the result a few cycles after the sequencer ends the
-    // run, so the lock holds until the result leaves running.
-    run_active  = state_in.run_pending || status.run_active || (log.result == RESULT_RUNNING);
+    run_active  = run_locked(state_in.run_pending, status.run_active, log.result);
     may_own     = (state_in.owner == self) || (state_in.owner == OWNER_NONE);
     cfg_base    = (state_in.owner == OWNER_NONE) ? CfgReset : state_in.cfg;
     cfg_new     = write_config(cfg_base, word, wdata, legal);
