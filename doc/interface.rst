@@ -458,11 +458,53 @@ masked. It applies to the unload of every pattern of its own interval (windows
 ``i*P+1`` to ``i*P+P``). A masked chain contributes 0 to the compactor.
 
 Per-pattern overrides replace one 64-chain group's mask word for the unload of
-exactly one pattern. In BIST mode they come from the record's override table,
-in manufacturing mode from the override registers. An entry is two OTP words,
-``{pattern[7:0], group[2:0]}`` in bits [10:0] of the first and the mask word in
-the second. Entries are sorted by pattern. Overrides are not part of this
-release (see the known issues of the README).
+exactly one pattern. An override word replaces the base word of its group, and
+the groups without an override keep the base. Overrides never accumulate: the
+next pattern starts again from the base.
+
+In BIST mode the overrides of interval ``i`` come from its record's override
+table, ``COUNT`` entries (0 to 255) of two words at the table address, entry
+``e`` at ``ADDR + 2e``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [7:0]
+     - pattern ``p`` of the interval
+   * - 0
+     - [10:8]
+     - group ``g``
+   * - 1
+     - [63:0]
+     - mask word, bit ``b`` masks chain ``64g + b``
+
+The entry applies to the unload of pattern ``p`` of interval ``i`` (window
+``i*P + p + 1``). For ``p = P-1`` that unload falls into the first window of
+interval ``i+1``, and the override is still interval ``i``'s. The entries must
+be sorted by pattern (non-decreasing), the groups of one pattern must be
+distinct, and ``p`` must not exceed ``PATTERN_LAST``. An entry that breaks one
+of these rules, or has other bits of word 0 set, makes the record bad (cause
+9, a BIST fault) when it is read, so a pattern has at most eight entries.
+
+The entries of a pattern must be staged by the time the window that unloads
+it is due. If they are not, the block waits before that window's first shift,
+as it does for a record, bounded by ``WDOG_OTP`` for each read. A wait changes
+timing only. A retry and a diagnostic re-run read the table again from its
+first entry.
+
+In manufacturing mode the mask base and the overrides come from the
+registers ``MFG_MASK_0`` to ``MFG_MASK_15`` and ``MFG_OVR_*`` (see
+`Registers`_). The base applies to the unload of every pattern of the run.
+Entry ``e`` (0 to ``MFG_OVR_COUNT - 1``) applies to the unload of run
+pattern ``u = interval*P + pattern`` equal to its ``PATTERN`` field, in group
+``GROUP``. The entries need not be sorted. Where two entries name the same
+pattern and group, the higher-numbered entry wins. A run may be longer than
+the table: patterns that no entry names are unloaded under the base, so a
+tester that needs more than eight overrides splits its run.
 
 The block guarantees that no X reaches the MISR as long as the masks in force
 cover every X source's chain for the pattern being unloaded.
@@ -471,39 +513,124 @@ Low-toggle shift
 ----------------
 
 In BIST mode the record's ``LOW_TOGGLE`` field ``n`` (0 to 7) holds ``n`` of
-the eight 64-chain groups at a constant ``chain_si`` for a whole pattern. The
-held groups are chosen per pattern from an auxiliary 8-bit generator seeded
-with the interval index. A held chain repeats the value it received at shift 0
-of the pattern. Low-toggle shift is not part of this release, and a record
-with ``LOW_TOGGLE`` other than 0 is treated as 0.
+the eight 64-chain groups at a constant ``chain_si`` for a whole pattern. A
+held chain repeats in shifts 1 to ``L-1`` the value it received at shift 0 of
+the pattern. The ring steps as usual, so the chains that are not held, and
+every later pattern, see exactly the values they would see with ``n = 0``.
+
+The held groups come from an 8-bit selector ``S`` that steps once per
+pattern as ``S' = (S << 1) XOR (S[7] ? 0x1D : 0)`` (the polynomial
+``x^8 + x^4 + x^3 + x^2 + 1``). Pattern ``p`` of interval ``i`` uses
+``S_p``, the selector after ``p`` steps from ``0x80 | i``, and holds the
+groups ``(S_p[2:0] + k) mod 8`` for ``k = 0`` to ``n-1``. For example pattern
+0 of interval 3 with ``n = 2`` has ``S_0 = 0x83`` and holds groups 3 and 4,
+and pattern 1 has ``S_1 = 0x1B`` and holds groups 3 and 4 as well, pattern 2
+has ``S_2 = 0x36`` and holds groups 6 and 7. A retry or a diagnostic re-run
+repeats the selection of the first attempt. No group is held in
+manufacturing mode or in the flush window.
 
 Manufacturing mode
 ------------------
 
-Manufacturing mode is selected by ``MODE.MODE = 1``. The ring is cleared to
-zero at run start and is not reseeded between patterns. The run has ``I*P``
-patterns with the capture configuration of the ``CAPTURE`` register. Time is
-divided into slots of four ``clk`` edges from the run's first slot ``E_0``,
-without gaps, because the capture window is a whole number of slots. Each
-slot is a warm-up, shift or capture slot.
+Manufacturing mode is selected by ``MODE.MODE = 1``. The run reads nothing
+from OTP (``OTP_STATUS.HEADER_OK`` stays 0). The ring is cleared to zero at
+run start and is not reseeded between patterns. The run has ``I*P`` patterns
+with the capture configuration of the ``CAPTURE`` register, and the masks of
+the ``MFG_*`` registers. Time is divided into slots of four ``clk`` edges
+from the run's first slot, whose first edge ``E_0`` is a B edge, without gaps,
+because the capture window is a whole number of slots. Slot ``n`` starts at
+edge ``E_n = E_0 + 4n``, and each slot is a warm-up, shift or capture slot.
 
 * The first 8 slots are warm-up slots. The ring steps with injection and no
-  shift happens. During them ``tester_so`` shows ``0xA5`` in even slots and
-  ``0x5A`` in odd slots, and the tester aligns to this sequence.
-* In a shift slot ``n`` the shift edge is ``E_n``, and ``tester_si`` is sampled
-  at ``E_n + 2``. Channel ``c`` is XORed into ring bits ``8c`` and ``8c+4`` as
-  the ring steps after that slot's shift.
-* Capture slots carry no shift and no ring step, and the channel bits sampled
-  in them are ignored.
-* The compacted tester value of the response bit sampled before the shift of
-  slot ``n`` is driven on ``tester_so`` from edge ``E_(n+2) + 2`` until edge
-  ``E_(n+3) + 2``. Outside the slots that carry such a value ``tester_so`` is 0.
+  shift happens. In warm-up slot ``n``, ``tester_so`` shows ``0xA5`` if ``n``
+  is even and ``0x5A`` if ``n`` is odd, from edge ``E_n + 2`` until edge
+  ``E_(n+1) + 2``. The tester aligns to this sequence.
+* Slot 8 is the first shift slot. In a shift slot ``n`` the shift edge is
+  ``E_n``. Window ``w`` has ``L`` shift slots, and every window but the last
+  is followed by ``d/4 - 1`` capture slots, where ``d`` is the capture
+  distance of `Capture window`_ (a multiple of 4 in this mode).
+* In every warm-up and shift slot ``n``, ``tester_si`` is sampled at edge
+  ``E_n + 1``, and channel ``c`` is XORed into ring bits ``8c`` and ``8c+4``
+  as the ring steps at edge ``E_n + 2``:
+  ``R' = step(R) XOR inject``, with ``inject`` bit ``8c`` and ``8c+4`` equal
+  to channel ``c``. The tester must hold ``tester_si`` stable from edge
+  ``E_n`` to edge ``E_n + 2``.
+* Capture slots carry no shift and no ring step, and ``tester_si`` is
+  ignored in them.
+* The chain inputs of the shift at ``E_n`` are the phase-shifter output of
+  the ring as it stands after every earlier step, so the first shift loads
+  the ring after the 8 warm-up steps.
+* The compacted tester value ``t`` of the response bit sampled before the
+  shift of slot ``n`` (at edge ``E_n - 1``) is driven on ``tester_so`` from
+  edge ``E_(n+2) + 2`` until edge ``E_(n+3) + 2``. Outside the warm-up slots
+  and the slots that carry such a value ``tester_so`` is 0. The shift slots
+  of window 0 unload nothing, so their values are 0, and the ``L`` shift
+  slots of the flush window carry the last pattern's response.
 
-The MISR is idle and no signature is compared. A manufacturing run ends as
-complete when every self-check held, and a complete run does not set the
-dual-rail error. The tester cannot be stalled, so a droop warning aborts the
-run. Manufacturing mode is not part of this release (see the known issues of
-the README).
+The MISR is idle, no signature is compared, ``SIG_LO``, ``SIG_HI``,
+``CLASS_LO``, ``CLASS_HI`` and ``RETRIES`` stay 0, and ``MODE.DIAG_EN`` and
+``MODE.RETRY_LIMIT`` have no effect. A manufacturing run ends as complete
+when every self-check held, the shift and pattern counts included, and a
+complete run does not set the dual-rail error. The tester cannot be stalled,
+so a droop warning from the first warm-up slot to the end of the flush window
+aborts the run (cause 3) through the normal exit. The override table of the
+registers is small enough that the register access path of the TAP loads it
+in well under a millisecond at any ``tck`` rate above 1 MHz, so there is no
+private data register for it.
+
+Diagnostics
+-----------
+
+With ``MODE.DIAG_EN`` set, an interval whose final class is fail (every
+attempt mismatched) is re-run once in diagnostic mode before the run goes
+on. An interval whose record has a diagnostic table address of 0 is not
+re-run, and its bit in ``DIAG_RUN.NO_TABLE`` is set.
+
+A re-run of interval ``i`` reads record ``i`` again and runs exactly as a
+retry does: one unload-invalid window, the windows of patterns 0 to ``P-1``,
+and the boundary window, which loads pattern 0 of interval ``i+1`` again from
+a fresh read of record ``i+1``, or the flush window after the last interval.
+It uses the same masks, overrides, capture setting and low-toggle selection
+as the first attempt. During the re-run, for every pattern ``p``:
+
+* the MISR is set to 0 before the pattern's first unloaded shift, and the
+  folded signature ``F = M[31:0] XOR M[63:32]`` after its last unloaded shift
+  is compared with bits [31:0] of table word ``p`` (OTP address
+  ``DIAG_ADDR + p``);
+* the parity ``G[k]`` of group ``k`` (0 to 31) is the XOR, over the ``L``
+  shifts of the unload, of the masked response bits ``m[j]`` of chains
+  ``16k`` to ``16k+15``, and it is compared with bit ``32+k`` of the table
+  word;
+* if ``F`` or any ``G[k]`` differs, the entry ``{interval i, pattern p,
+  GROUPS = G XOR word[63:32]}`` is pushed into the fail FIFO. An entry whose
+  ``GROUPS`` is 0 (only ``F`` differs) is pushed too.
+
+After the re-run bit ``i`` of ``DIAG_RUN.RERUN`` is set, and if no pattern
+failed bit ``i`` of ``DIAG_CLEAN`` is set as well. The interval stays a fail
+in both cases, because the run's result comes from the normal pass and its
+retries only. A re-run changes none of ``RESULT``, ``CAUSE``, ``CLASS_*``,
+``RETRIES`` and ``SIG_*``. With ``MODE.STOP_ON_FAIL`` the run stops after
+the re-run's last unload.
+
+The table word of pattern ``p`` must be staged when the window that unloads
+``p`` is due, or that window waits before its first shift, bounded by
+``WDOG_OTP`` for each read. A droop pause, an abort, a BIST fault or an
+uncorrectable table word (cause 8) during a re-run act as they do in a normal
+window. A re-run of an interval of ``P`` patterns adds ``P + 1`` windows and
+one record read to the run.
+
+The fail FIFO holds 16 entries. A push into a full FIFO is dropped and
+counted in ``FIFO_STATUS.DROPPED``, which saturates at 0xFFFF.
+``FIFO_HEAD`` shows the oldest entry without removing it, and a read of
+``FIFO_POP`` returns the oldest entry's ``GROUPS`` and removes it. A read of
+``FIFO_POP`` with the FIFO empty returns 0 and removes nothing. When a push
+and a read of ``FIFO_POP`` meet in one cycle, the read sees the FIFO as it was
+before the push: with the FIFO empty the read returns 0 and the pushed entry
+stays, and with the FIFO full the read removes the oldest entry and the push
+is kept, not dropped. A read from the TAP pops exactly as one from APB. The
+FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN`` are part of the log: they
+keep their values until ``LOG_CLEAR`` or ``rst_n``, and ``LOG_CLEAR``
+empties the FIFO.
 
 Isolation
 ---------
@@ -588,9 +715,14 @@ least one cycle after the request, with ``otp_rdata``, ``otp_rcheck`` and
 ``otp_rerror``. A response with no read outstanding is ignored. A read that is
 not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
 no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted. Records are
-prefetched an interval ahead, so any latency up to the timeout keeps a run at
-full speed. Per-pattern overrides and diagnostic words need a response within
-47 cycles.
+prefetched an interval ahead, so any latency up to the timeout keeps a run
+without overrides or diagnostics at full speed. A pattern needs at most 16
+override words and one diagnostic word within its 814 cycles, so the OTP must
+return a word every 47 cycles or faster to keep those windows from waiting.
+The record read of the next interval (11 words) comes on top, so a short
+interval with many overrides can wait at its boundary even then. Reads are
+issued in the cycle after the previous response, in the order the words are
+needed.
 
 SECDED code
 ~~~~~~~~~~~
@@ -671,9 +803,11 @@ Image format
 Bits not listed are 0. The header is read and checked at every run start: a
 wrong magic or version, or a record count below the run's interval count, is a
 bad header. A record whose ``INDEX`` differs from the interval it was read
-for, or whose ``STAGGER`` is 7, is a bad record. A diagnostic table holds one
-word per pattern: [31:0] the folded signature ``M[31:0] XOR M[63:32]`` of the
-pattern alone and [63:32] the parities of the 32 chain groups of 16 chains.
+for, or whose ``STAGGER`` is 7, is a bad record, and so is a record with a
+broken override table (see `X-masking`_). A diagnostic table holds one word
+per pattern: [31:0] the folded signature ``M[31:0] XOR M[63:32]`` of the
+pattern alone and [63:32] the parities of the 32 chain groups of 16 chains
+(see `Diagnostics`_).
 
 Registers
 ---------
@@ -797,13 +931,67 @@ refused access changes nothing. Read data of write-only fields is 0.
      - RO
      - 0
      - [15:0] corrected single-bit errors (saturating), [16] ``HEADER_OK``
+   * - 0x060
+     - ``DIAG_RUN``
+     - RO
+     - 0
+     - [15:0] ``RERUN``, interval ``n`` was re-run in bit ``n``; [31:16]
+       ``NO_TABLE``, interval ``n`` failed without a diagnostic table in bit
+       ``16+n``
+   * - 0x064
+     - ``DIAG_CLEAN``
+     - RO
+     - 0
+     - [15:0] interval ``n``'s re-run found no failing pattern in bit ``n``
+   * - 0x068
+     - ``FIFO_STATUS``
+     - RO
+     - 0
+     - [4:0] ``COUNT``, entries held (0 to 16); [31:16] ``DROPPED``
+   * - 0x06C
+     - ``FIFO_HEAD``
+     - RO
+     - 0
+     - [0] ``VALID``, [11:8] ``INTERVAL``, [23:16] ``PATTERN`` of the oldest
+       entry, all 0 when the FIFO is empty
+   * - 0x070
+     - ``FIFO_POP``
+     - RO, read pops
+     - 0
+     - ``GROUPS`` of the oldest entry, which the read removes
+   * - 0x100 + 4n, n = 0 to 15
+     - ``MFG_MASK_n``
+     - RW
+     - 0
+     - bit ``b`` masks chain ``32n + b`` in manufacturing mode
+   * - 0x140
+     - ``MFG_OVR_COUNT``
+     - RW
+     - 0
+     - [3:0] entries in use, 0 to 8
+   * - 0x180 + 16e, e = 0 to 7
+     - ``MFG_OVR_SEL_e``
+     - RW
+     - 0
+     - [11:0] ``PATTERN``, the run pattern number; [14:12] ``GROUP``
+   * - 0x184 + 16e
+     - ``MFG_OVR_LO_e``
+     - RW
+     - 0
+     - mask word bits [31:0] of entry ``e``
+   * - 0x188 + 16e
+     - ``MFG_OVR_HI_e``
+     - RW
+     - 0
+     - mask word bits [63:32] of entry ``e``
 
-The configuration registers are ``MODE``, ``RUN``, ``CAPTURE``, ``DROOP`` and
-the four ``WDOG`` registers. A write with an illegal value (``SHIFT_LEN`` of 0
-or above 200, ``STAGGER`` of 7, a zero ``LIMIT`` or watchdog) is refused.
-Reserved bits are written as 0 and read as 0. The log registers (``RESULT``
-to ``SIG_HI``) and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or
-``rst_n``. ``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared
+The configuration registers are ``MODE``, ``RUN``, ``CAPTURE``, ``DROOP``, the
+four ``WDOG`` registers and the ``MFG_*`` registers. A write with an illegal
+value (``SHIFT_LEN`` of 0 or above 200, ``STAGGER`` of 7, a zero ``LIMIT`` or
+watchdog, an ``MFG_OVR_COUNT`` above 8) is refused. Address ``0x18C + 16e``
+is unmapped. Reserved bits are written as 0 and read as 0. The log registers
+(``RESULT`` to ``SIG_HI``, ``DIAG_RUN`` to ``FIFO_POP`` and the FIFO itself)
+and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``. ``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared
 by every ``START``.
 
 Ownership and the run lock
@@ -858,7 +1046,14 @@ fault logged outside a run blocks starts until it is cleared
 TAP
 ~~~
 
-The TAP follows IEEE 1149.1 with a 5-bit instruction register that resets to
+The TAP follows IEEE 1149.1 with a 5-bit instruction register. The 16-state
+controller is reset asynchronously by ``trst_n`` and synchronously by five
+``tck`` rising edges with ``tap_tms`` high. ``tap_tms`` and ``tap_tdi`` are
+sampled on the rising edge of ``tck``, and ``tap_tdo`` and ``tap_tdo_en``
+change on the falling edge. ``tap_tdo_en`` is high exactly in the Shift-IR
+and Shift-DR states (as seen after the falling edge), and ``tap_tdo`` is 0
+whenever ``tap_tdo_en`` is low. Every register shifts least significant bit
+first. Capture-IR loads ``0b00001``, and Test-Logic-Reset selects
 ``IDCODE``.
 
 .. list-table::
@@ -875,17 +1070,24 @@ The TAP follows IEEE 1149.1 with a 5-bit instruction register that resets to
      - 45 bits
    * - ``BYPASS``
      - 0x1F and every other code
-     - 1 bit
+     - 1 bit, captures 0
 
 The ``REG_ACCESS`` register shifts in ``{WRITE, ADDR[11:0], WDATA[31:0]}``
-(``WDATA`` bit 0 first). Update-DR starts the access unless one is in flight,
-in which case the update is dropped and ``OVERRUN`` is set. Capture-DR loads
-``RDATA[31:0]`` of the last completed access in bits [31:0], [32] ``ERROR``
-(it was refused), [33] ``BUSY`` (an access is in flight) and [34] ``OVERRUN``
-(cleared by this capture). TAP accesses obey the same rules as APB accesses,
-without the ``apb_pprot`` and ``apb_pstrb`` conditions. The TAP is not part
-of this release (see the known issues of the README); ``tap_tdo_en`` stays
-low.
+(``WDATA`` bit 0 first, ``ADDR`` a byte address as on APB). Update-DR starts
+the access unless one is in flight, in which case the update is dropped and
+``OVERRUN`` is set. Capture-DR loads ``RDATA[31:0]`` of the last completed
+access in bits [31:0], [32] ``ERROR`` (it was refused), [33] ``BUSY`` (an
+access is in flight) and [34] ``OVERRUN`` (cleared by this capture), and 0 in
+bits [44:35]. A write returns ``RDATA`` 0. TAP accesses obey the same rules
+as APB accesses, without the ``apb_pprot`` and ``apb_pstrb`` conditions, and
+the TAP side is ``OWNER`` 2.
+
+An access crosses into ``clk`` through a four-phase handshake and is served
+by the register file against the state that every earlier APB access left,
+so the rules of `Requests that meet`_ hold. With ``tck`` at 40 MHz an access
+started at Update-DR has completed by the next Capture-DR that follows a
+pass through Run-Test/Idle of at least 2 ``tck`` cycles. Whatever the rate,
+``BUSY`` tells a tester whether the access has completed.
 
 Errors and classification
 -------------------------
@@ -1012,7 +1214,8 @@ integrator must reset the partition together with ``rst_n``, because a run in
 progress is dropped without its exit sequence. An APB transfer whose access
 phase meets the reset waits (``apb_pready`` low) and completes once the
 controller runs. A TAP request that was already held when ``rst_n`` released
-is acknowledged and dropped, never executed.
+is acknowledged and dropped, never executed, and the TAP sees it complete with
+``ERROR`` set and ``RDATA`` 0.
 
 ``rst_b_n`` alone stops the ``clk_b`` toggle. Once the block has seen the
 toggle running, a missing toggle is a lost ``clk_b`` phase, a BIST fault: in a
@@ -1020,9 +1223,13 @@ run the exit follows, and with no run active it is logged. A run that reaches
 the clock takeover while the toggle has never been seen also ends with a lost
 ``clk_b`` phase, because the test clocks cannot be placed.
 
-``trst_n`` alone resets the TAP. An access in flight is dropped, and no access
-reaches the register file that the TAP did not request. A run continues and
-its result stays readable.
+``trst_n`` alone resets the TAP: the controller goes to Test-Logic-Reset, the
+instruction becomes ``IDCODE``, and ``BUSY``, ``OVERRUN``, ``ERROR`` and
+``RDATA`` are cleared. An access in flight is either served once on the
+``clk`` side or not at all (the order with the reset is free), its answer is
+lost, and no access reaches the register file that the TAP did not request. A
+run continues and its result stays readable. A TAP access in the first
+``tck`` cycles after ``trst_n`` rises is served normally.
 
 Requests that meet
 ------------------
@@ -1058,3 +1265,11 @@ Requests that meet
      - refused
    * - OTP error in the prefetch of a later record
      - the BIST fault is taken when it is found, not when the record is used
+   * - TAP ``REG_ACCESS`` Update-DR while the previous access is in flight
+     - the update is dropped and ``OVERRUN`` is set
+   * - push into the fail FIFO and a read of ``FIFO_POP`` in one cycle
+     - the read sees the FIFO before the push (see `Diagnostics`_)
+   * - a record's override entries or diagnostic word late
+     - the window that needs them waits before its first shift
+   * - droop warning in manufacturing mode
+     - aborted, cause 3, normal exit

@@ -292,6 +292,7 @@ module uvl_guard_log
 
   assign guard_seq_ctrl.exit_run       = log_exit_run_q;
   assign guard_seq_ctrl.retry          = log_retry_q;
+  assign guard_seq_ctrl.retry_diag     = 1'b0;
   assign guard_seq_ctrl.retry_interval = log_retry_interval_q;
   assign guard_seq_ctrl.stop           = log_stop_q;
   assign guard_seq_ctrl.qch_timeout    = log_qch_timeout_q;

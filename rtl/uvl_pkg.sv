@@ -22,6 +22,8 @@ package uvl_pkg;
   localparam int unsigned PATTERN_W = 8;
   localparam int unsigned RETRY_W = 2;
   localparam int unsigned NUM_QPORTS_DEFAULT = 2;
+  localparam int unsigned RUN_PATTERN_W = INTERVAL_W + PATTERN_W;
+  localparam int unsigned GROUP_W = $clog2(NUM_CHAIN_GROUPS);
 
   // Bus widths
   localparam int unsigned APB_ADDR_W = 12;
@@ -52,6 +54,20 @@ package uvl_pkg;
   localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_EVEN = 8'hA5;
   localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_ODD = 8'h5A;
   localparam int unsigned TESTER_OUT_LATENCY_SLOTS = 2;
+
+  // Manufacturing-mode override table in the register file
+  localparam int unsigned MFG_OVERRIDES = 8;
+  localparam int unsigned MFG_OVR_COUNT_W = 4;
+
+  // Low-toggle group selector: x^8 + x^4 + x^3 + x^2 + 1, seeded with 0x80 | interval
+  localparam int unsigned TOGGLE_W = 8;
+  localparam logic [TOGGLE_W-1:0] TOGGLE_POLY = 8'h1D;
+  localparam logic [TOGGLE_W-1:0] TOGGLE_SEED_BASE = 8'h80;
+
+  // Diagnostics
+  localparam int unsigned FAIL_FIFO_DEPTH = 16;
+  localparam int unsigned FAIL_COUNT_W = $clog2(FAIL_FIFO_DEPTH + 1);
+  localparam int unsigned FAIL_DROP_W = 16;
 
   // OTP image
   localparam logic [31:0] OTP_MAGIC = 32'h5556_4C42;
@@ -91,6 +107,18 @@ package uvl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SIG_LO = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_SIG_HI = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_OTP_STATUS = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_DIAG_RUN = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_DIAG_CLEAN = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_FIFO_STATUS = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_FIFO_HEAD = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_FIFO_POP = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_MFG_MASK_BASE = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_MFG_OVR_COUNT = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_MFG_OVR_BASE = 12'h180;
+  localparam int unsigned REG_MFG_OVR_STRIDE = 16;
+  localparam int unsigned REG_MFG_OVR_SEL = 0;
+  localparam int unsigned REG_MFG_OVR_LO = 4;
+  localparam int unsigned REG_MFG_OVR_HI = 8;
 
   // Register reset values
   localparam logic [SHIFT_LEN_W-1:0] SHIFT_LEN_RESET = 8'd200;
@@ -206,6 +234,7 @@ package uvl_pkg;
   // Unload window tag, travels with the response data
   typedef struct packed {
     logic                  unload_valid;
+    logic                  diag;
     logic [INTERVAL_W-1:0] interval;
     logic [PATTERN_W-1:0]  pattern;
     logic                  pattern_first;
@@ -213,6 +242,14 @@ package uvl_pkg;
     logic                  slot_first;
     logic                  slot_last;
   } win_tag_t;
+
+  // Pattern that the next window unloads, held by uvl_seq from the decision
+  // of one window's first slot until the decision of the next one
+  typedef struct packed {
+    logic                  valid;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0]  pattern;
+  } unload_next_t;
 
   // uvl_seq -> uvl_store
   typedef struct packed {
@@ -222,12 +259,18 @@ package uvl_pkg;
     logic [INTERVAL_W-1:0] first_index;
     logic [INTERVAL_W-1:0] last_index;
     logic                  release_stage;
+    logic                  diag;
+    unload_next_t          unload_next;
   } seq_store_t;
 
   // uvl_store -> uvl_seq
+  // unload_ready is high while everything that the unload of unload_next
+  // needs from OTP (its override entries, and its diagnostic word in a
+  // diagnostic re-run) is staged.
   typedef struct packed {
     logic    head_valid;
     record_t head;
+    logic    unload_ready;
   } store_seq_t;
 
   // uvl_store -> uvl_guard
@@ -364,6 +407,7 @@ package uvl_pkg;
   typedef struct packed {
     logic                  exit_run;
     logic                  retry;
+    logic                  retry_diag;
     logic [INTERVAL_W-1:0] retry_interval;
     logic                  stop;
     logic                  qch_timeout;
@@ -387,6 +431,73 @@ package uvl_pkg;
     logic                  flush_done;
     logic [INTERVAL_W-1:0] interval;
   } seq_guard_t;
+
+  // BIST-mode mask override entry from an interval record's table
+  typedef struct packed {
+    logic [INTERVAL_W-1:0]    interval;
+    logic [PATTERN_W-1:0]     pattern;
+    logic [GROUP_W-1:0]       group;
+    logic [CHAIN_GROUP_W-1:0] word;
+  } override_entry_t;
+
+  // Manufacturing-mode override register entry, keyed by run pattern number
+  typedef struct packed {
+    logic [RUN_PATTERN_W-1:0] pattern;
+    logic [GROUP_W-1:0]       group;
+    logic [CHAIN_GROUP_W-1:0] word;
+  } mfg_override_t;
+
+  // uvl_access -> uvl_xmask, manufacturing-mode mask registers
+  typedef struct packed {
+    logic [NUM_CHAINS-1:0]             mask;
+    logic [MFG_OVR_COUNT_W-1:0]        override_count;
+    mfg_override_t [MFG_OVERRIDES-1:0] overrides;
+  } access_xmask_t;
+
+  // uvl_store -> uvl_diag, diagnostic table word of one pattern
+  typedef struct packed {
+    logic                  valid;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0]  pattern;
+    logic [OTP_DATA_W-1:0] word;
+  } store_diag_t;
+
+  // uvl_compact -> uvl_diag, parity of each 16-chain group of one masked
+  // response shift, registered with the compactor output and its tag
+  typedef struct packed {
+    logic                       valid;
+    logic [NUM_DIAG_GROUPS-1:0] parity;
+    win_tag_t                   tag;
+  } compact_diag_t;
+
+  // uvl_seq -> uvl_compact, manufacturing-mode tester framing
+  // sync is high for one cycle per warm-up slot, at edge E_n + 1 of the slot,
+  // with odd set in odd warm-up slots
+  typedef struct packed {
+    logic sync;
+    logic odd;
+  } seq_tester_t;
+
+  // Fail FIFO entry
+  typedef struct packed {
+    logic [INTERVAL_W-1:0]      interval;
+    logic [PATTERN_W-1:0]       pattern;
+    logic [NUM_DIAG_GROUPS-1:0] groups;
+  } fail_entry_t;
+
+  // uvl_diag -> uvl_access
+  typedef struct packed {
+    logic                         head_valid;
+    fail_entry_t                  head;
+    logic [FAIL_COUNT_W-1:0]      count;
+    logic [FAIL_DROP_W-1:0]       dropped;
+    logic [NUM_INTERVALS_MAX-1:0] rerun;
+    logic [NUM_INTERVALS_MAX-1:0] no_table;
+    logic [NUM_INTERVALS_MAX-1:0] clean;
+  } diag_access_t;
+
+  // uvl_access -> uvl_diag, pop of the FIFO head by a read of FIFO_POP
+  typedef struct packed {logic pop;} access_diag_t;
 
   // Sticky log, read through uvl_access
   typedef struct packed {

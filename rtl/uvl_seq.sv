@@ -22,8 +22,8 @@ module uvl_seq
     input  store_seq_t  store_seq_record,
     input  occ_seq_t    occ_seq_status,
     input  isol_seq_t   isol_seq_status,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  guard_seq_t  guard_seq_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
     output seq_store_t  seq_store_ctrl,
     output seq_prpg_t   seq_prpg_ctrl,
     output seq_unload_t seq_unload_tag,
@@ -424,6 +424,7 @@ module uvl_seq
       tag_q <= '0;
     end else if (decide_go) begin
       tag_q.unload_valid  <= unload_valid_q;
+      tag_q.diag          <= 1'b0;
       tag_q.interval      <= unload_interval_q;
       tag_q.pattern       <= unload_pattern_q;
       tag_q.pattern_first <= (unload_pattern_q == '0);

@@ -365,8 +365,9 @@ module uvl_store
     end
   end
 
-  assign store_seq_record.head_valid = stage_valid_q[head_stage_q];
-  assign store_seq_record.head       = stage_record_q[head_stage_q];
+  assign store_seq_record.head_valid   = stage_valid_q[head_stage_q];
+  assign store_seq_record.head         = stage_record_q[head_stage_q];
+  assign store_seq_record.unload_ready = 1'b1;
 
   // Error and status flags
   logic              rsp_dropped;

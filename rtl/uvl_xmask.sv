@@ -16,7 +16,6 @@ module uvl_xmask
     output logic        [NUM_CHAINS-1:0] xmask_compact_mask
 );
 
-  localparam int unsigned GROUP_W = $clog2(NUM_CHAIN_GROUPS);
 
   typedef struct packed {
     logic                     valid;
