@@ -13,14 +13,16 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: '*rst_b_n'"
 // the checkers bound to the units watch the same net in their disable iff.
 lint_off -rule SYNCASYNCNET -file "*" -match "*: '*reset_stage_q'"
 
-// TAP and tester channel inputs
-// The TAP and the manufacturing-mode decompressor are not part of this
-// release, so these ports are accepted and not yet used.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tck'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'trst_n'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tms'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tdi'"
+// Tester channel inputs
+// The manufacturing-mode decompressor is not part of this release, so the
+// port is accepted and not yet used.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'tester_si'"
+
+// Register file outputs to units not yet in the build
+// The manufacturing mask registers go to uvl_xmask and the FIFO pop to
+// uvl_diag, and neither unit takes them yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'access_xmask_mfg'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'access_diag_pop'"
 
 // Package constants
 // The package also carries the constants of the specification that only the

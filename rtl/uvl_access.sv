@@ -2,10 +2,12 @@
 //
 // The APB slave has no wait states. It serves a transfer in its setup phase,
 // or in an access phase that reset held back, and presents the registered
-// answer in the access phase. The register file has a second requester port
-// for the TAP, which is tied off in this build.
+// answer in the access phase. The TAP runs on tck, and its REG_ACCESS requests
+// cross to clk through the four-phase handshake into the register file's
+// second requester port.
 module uvl_access
   import uvl_pkg::*;
+  import uvl_tap_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -34,15 +36,20 @@ module uvl_access
     input status_t      seq_access_status,
     input log_t         guard_access_log,
     input store_guard_t store_access_status,
+    input diag_access_t diag_access_status,
 
     // Configuration and commands
-    output cfg_t     access_unit_cfg,
-    output cfg_len_t access_guard_cfg_inv,
-    output cmd_t     access_unit_cmd
+    output cfg_t          access_unit_cfg,
+    output cfg_len_t      access_guard_cfg_inv,
+    output cmd_t          access_unit_cmd,
+    output access_xmask_t access_xmask_mfg,
+    output access_diag_t  access_diag_pop
 );
 
   localparam logic [3:0] StrobeAll = 4'b1111;
   localparam int unsigned ProtPrivilegedBit = 0;
+  localparam int unsigned TapReqW = $bits(tap_access_req_t);
+  localparam int unsigned TapRspW = $bits(tap_access_rsp_t);
 
   // APB transfer
   logic                  apb_serve;
@@ -77,14 +84,52 @@ module uvl_access
   assign apb_pslverr = apb_pslverr_q;
   assign apb_prdata  = apb_prdata_q;
 
-  // TAP requester, not built in this release
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  tap_regs_error;
-  logic [APB_DATA_W-1:0] tap_regs_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // TAP and its crossing to clk
+  logic            tap_handshake_req_valid;
+  tap_access_req_t tap_handshake_req;
+  logic            handshake_tap_busy;
+  tap_access_rsp_t handshake_tap_rsp;
+  logic            handshake_regs_req_valid;
+  tap_access_req_t handshake_regs_req;
+  logic            regs_handshake_rsp_valid;
+  tap_access_rsp_t regs_handshake_rsp;
 
-  assign tap_tdo    = 1'b0;
-  assign tap_tdo_en = 1'b0;
+  // The handshake's own response pulse is not needed, because the TDR
+  // captures the held response and the busy level.
+  /* verilator lint_off PINCONNECTEMPTY */
+  uvl_tap u_tap (
+      .tck                    (tck),
+      .trst_n                 (trst_n),
+      .tap_tms                (tap_tms),
+      .tap_tdi                (tap_tdi),
+      .tap_tdo                (tap_tdo),
+      .tap_tdo_en             (tap_tdo_en),
+      .tap_handshake_req_valid(tap_handshake_req_valid),
+      .tap_handshake_req      (tap_handshake_req),
+      .handshake_tap_busy     (handshake_tap_busy),
+      .handshake_tap_rsp      (handshake_tap_rsp)
+  );
+
+  uvl_handshake #(
+      .REQ_WIDTH(TapReqW),
+      .RSP_WIDTH(TapRspW),
+      .RSP_STALE(TAP_ACCESS_RSP_DROPPED)
+  ) u_tap_handshake (
+      .tck          (tck),
+      .trst_n       (trst_n),
+      .tck_req_valid(tap_handshake_req_valid),
+      .tck_req_data (tap_handshake_req),
+      .tck_busy     (handshake_tap_busy),
+      .tck_rsp_valid(),
+      .tck_rsp_data (handshake_tap_rsp),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clk_req_valid(handshake_regs_req_valid),
+      .clk_req_data (handshake_regs_req),
+      .clk_rsp_valid(regs_handshake_rsp_valid),
+      .clk_rsp_data (regs_handshake_rsp)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Register file
   uvl_access_regs u_regs (
@@ -96,18 +141,22 @@ module uvl_access
       .apb_req_wdata       (apb_pwdata),
       .apb_rsp_error       (apb_regs_error),
       .apb_rsp_rdata       (apb_regs_rdata),
-      .tap_req_valid       (1'b0),
-      .tap_req_write       (1'b0),
-      .tap_req_addr        ('0),
-      .tap_req_wdata       ('0),
-      .tap_rsp_error       (tap_regs_error),
-      .tap_rsp_rdata       (tap_regs_rdata),
+      .tap_req_valid       (handshake_regs_req_valid),
+      .tap_req_write       (handshake_regs_req.write),
+      .tap_req_addr        (handshake_regs_req.addr),
+      .tap_req_wdata       (handshake_regs_req.wdata),
+      .tap_rsp_valid       (regs_handshake_rsp_valid),
+      .tap_rsp_error       (regs_handshake_rsp.error),
+      .tap_rsp_rdata       (regs_handshake_rsp.rdata),
       .seq_access_status   (seq_access_status),
       .guard_access_log    (guard_access_log),
       .store_access_status (store_access_status),
+      .diag_access_status  (diag_access_status),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
-      .access_unit_cmd     (access_unit_cmd)
+      .access_unit_cmd     (access_unit_cmd),
+      .access_xmask_mfg    (access_xmask_mfg),
+      .access_diag_pop     (access_diag_pop)
   );
 
 endmodule

@@ -1,10 +1,11 @@
 // Register file shared by the APB and TAP requesters
 //
-// Each port presents at most one request per cycle and gets its answer in the
-// same cycle. We serve APB first and then the TAP request against the state
-// that APB left, so both can meet in one cycle. Ownership, the run lock and the
-// refusal rules are applied here, and accepted commands leave as registered
-// one-cycle pulses.
+// One request is served per cycle, against the registered state, so every
+// answer comes from one pass of the refusal rules. APB has no wait states and
+// always takes the cycle. A TAP request that meets an APB request waits one
+// cycle, in which APB cannot present another one, and is then served against
+// the state that APB left. Ownership, the run lock and the refusal rules are
+// applied here, and accepted commands leave as registered one-cycle pulses.
 module uvl_access_regs
   import uvl_pkg::*;
 (
@@ -19,11 +20,12 @@ module uvl_access_regs
     output logic                  apb_rsp_error,
     output logic [APB_DATA_W-1:0] apb_rsp_rdata,
 
-    // TAP requester
+    // TAP requester, one-cycle request with its fields held until the answer
     input  logic                  tap_req_valid,
     input  logic                  tap_req_write,
     input  logic [APB_ADDR_W-1:0] tap_req_addr,
     input  logic [APB_DATA_W-1:0] tap_req_wdata,
+    output logic                  tap_rsp_valid,
     output logic                  tap_rsp_error,
     output logic [APB_DATA_W-1:0] tap_rsp_rdata,
 
@@ -34,11 +36,14 @@ module uvl_access_regs
     /* verilator lint_off UNUSEDSIGNAL */
     input store_guard_t store_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input diag_access_t diag_access_status,
 
     // Configuration and commands
-    output cfg_t     access_unit_cfg,
-    output cfg_len_t access_guard_cfg_inv,
-    output cmd_t     access_unit_cmd
+    output cfg_t          access_unit_cfg,
+    output cfg_len_t      access_guard_cfg_inv,
+    output cmd_t          access_unit_cmd,
+    output access_xmask_t access_xmask_mfg,
+    output access_diag_t  access_diag_pop
 );
 
   localparam int unsigned WordAddrW = APB_ADDR_W - 2;
@@ -48,6 +53,16 @@ module uvl_access_regs
   localparam int unsigned CtrlLogClearBit = 3;
   localparam logic [SHIFT_LEN_W-1:0] ShiftLenMax = SHIFT_LEN_W'(CHAIN_LEN_MAX);
   localparam logic [2:0] StaggerRefused = 3'd7;
+  localparam int unsigned MaskWords = NUM_CHAINS / APB_DATA_W;
+  localparam int unsigned OverrideWordStride = REG_MFG_OVR_STRIDE / 4;
+  localparam int unsigned OverrideWords = MFG_OVERRIDES * OverrideWordStride;
+  localparam int unsigned FieldW = $clog2(OverrideWordStride);
+  localparam int unsigned EntryW = $clog2(MFG_OVERRIDES);
+  localparam int unsigned MaskWordW = $clog2(MaskWords);
+  localparam int unsigned SelectField = REG_MFG_OVR_SEL / 4;
+  localparam int unsigned LowField = REG_MFG_OVR_LO / 4;
+  localparam int unsigned HighField = REG_MFG_OVR_HI / 4;
+  localparam logic [MFG_OVR_COUNT_W-1:0] OverrideCountMax = MFG_OVR_COUNT_W'(MFG_OVERRIDES);
 
   // Register state seen by one request
   typedef struct packed {
@@ -88,11 +103,85 @@ module uvl_access_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam logic [WordAddrW-1:0] MaskWordFirst = word_of(REG_MFG_MASK_BASE);
+  localparam logic [WordAddrW-1:0] OverrideWordFirst = word_of(REG_MFG_OVR_BASE);
+
+  // Manufacturing mask and override words
+  function automatic logic is_mfg_mask(input logic [WordAddrW-1:0] word);
+    return (word >= MaskWordFirst) && (word < MaskWordFirst + WordAddrW'(MaskWords));
+  endfunction
+
+  function automatic logic is_mfg_override(input logic [WordAddrW-1:0] word);
+    logic [WordAddrW-1:0] offset;
+    offset = word - OverrideWordFirst;
+    return (word >= OverrideWordFirst) && (offset < WordAddrW'(OverrideWords)) &&
+        (int'(offset[FieldW-1:0]) <= HighField);
+  endfunction
+
+  function automatic logic is_mfg(input logic [WordAddrW-1:0] word);
+    return is_mfg_mask(word) || is_mfg_override(word) || (word == word_of(REG_MFG_OVR_COUNT));
+  endfunction
+
+  // Read view of the manufacturing registers
+  function automatic logic [APB_DATA_W-1:0] read_mfg(input access_xmask_t mfg,
+                                                     input logic [WordAddrW-1:0] word);
+    logic          [   APB_DATA_W-1:0] data;
+    logic          [    MaskWordW-1:0] mask_index;
+    logic          [FieldW+EntryW-1:0] offset;
+    mfg_override_t                     entry;
+    data       = '0;
+    mask_index = MaskWordW'(word - MaskWordFirst);
+    offset     = (FieldW + EntryW)'(word - OverrideWordFirst);
+    entry      = mfg.overrides[offset[FieldW+:EntryW]];
+    if (is_mfg_mask(word)) begin
+      data = mfg.mask[APB_DATA_W*mask_index+:APB_DATA_W];
+    end else if (is_mfg_override(word)) begin
+      unique case (int'(offset[FieldW-1:0]))
+        SelectField: data[RUN_PATTERN_W+GROUP_W-1:0] = {entry.group, entry.pattern};
+        LowField:    data = entry.word[APB_DATA_W-1:0];
+        default:     data = entry.word[CHAIN_GROUP_W-1:APB_DATA_W];
+      endcase
+    end else if (word == word_of(REG_MFG_OVR_COUNT)) begin
+      data[MFG_OVR_COUNT_W-1:0] = mfg.override_count;
+    end
+    return data;
+  endfunction
+
+  // Manufacturing register write, applied to a base that an ownership take
+  // has already returned to its reset value
+  function automatic access_xmask_t write_mfg(input access_xmask_t mfg_in,
+                                              input logic [WordAddrW-1:0] word,
+                                              input logic [APB_DATA_W-1:0] wdata);
+    access_xmask_t                     mfg;
+    logic          [    MaskWordW-1:0] mask_index;
+    logic          [FieldW+EntryW-1:0] offset;
+    logic          [       EntryW-1:0] entry;
+    mfg        = mfg_in;
+    mask_index = MaskWordW'(word - MaskWordFirst);
+    offset     = (FieldW + EntryW)'(word - OverrideWordFirst);
+    entry      = offset[FieldW+:EntryW];
+    if (is_mfg_mask(word)) begin
+      mfg.mask[APB_DATA_W*mask_index+:APB_DATA_W] = wdata;
+    end else if (is_mfg_override(word)) begin
+      unique case (int'(offset[FieldW-1:0]))
+        SelectField: begin
+          mfg.overrides[entry].pattern = wdata[RUN_PATTERN_W-1:0];
+          mfg.overrides[entry].group   = wdata[RUN_PATTERN_W+:GROUP_W];
+        end
+        LowField: mfg.overrides[entry].word[APB_DATA_W-1:0] = wdata;
+        default:  mfg.overrides[entry].word[CHAIN_GROUP_W-1:APB_DATA_W] = wdata;
+      endcase
+    end else if (word == word_of(REG_MFG_OVR_COUNT)) begin
+      mfg.override_count = wdata[MFG_OVR_COUNT_W-1:0];
+    end
+    return mfg;
+  endfunction
+
   // Read view of one register
   function automatic logic [APB_DATA_W-1:0] read_view(
-      input cfg_t cfg, input owner_e owner, input logic run_pending,
+      input cfg_t cfg, input access_xmask_t mfg, input owner_e owner, input logic run_pending,
       input logic [WordAddrW-1:0] word, input status_t status, input log_t log,
-      input logic [15:0] corrected_count, input logic header_ok);
+      input logic [15:0] corrected_count, input logic header_ok, input diag_access_t diag);
     logic [APB_DATA_W-1:0] data;
     data = '0;
     unique case (word)
@@ -178,7 +267,23 @@ module uvl_access_regs
         data[15:0] = corrected_count;
         data[16]   = header_ok;
       end
-      default:                    data = '0;
+      word_of(REG_DIAG_RUN):      data = {diag.no_table, diag.rerun};
+      word_of(REG_DIAG_CLEAN):    data[NUM_INTERVALS_MAX-1:0] = diag.clean;
+      word_of(
+          REG_FIFO_STATUS
+      ): begin
+        data[FAIL_COUNT_W-1:0] = diag.count;
+        data[31:16]            = diag.dropped;
+      end
+      word_of(
+          REG_FIFO_HEAD
+      ): begin
+        data[0]     = diag.head_valid;
+        data[11:8]  = diag.head_valid ? diag.head.interval : '0;
+        data[23:16] = diag.head_valid ? diag.head.pattern : '0;
+      end
+      word_of(REG_FIFO_POP):      data = diag.head_valid ? diag.head.groups : '0;
+      default:                    data = read_mfg(mfg, word);
     endcase
     return data;
   endfunction
@@ -225,9 +330,19 @@ module uvl_access_regs
           REG_SIG_HI
       ), word_of(
           REG_OTP_STATUS
+      ), word_of(
+          REG_DIAG_RUN
+      ), word_of(
+          REG_DIAG_CLEAN
+      ), word_of(
+          REG_FIFO_STATUS
+      ), word_of(
+          REG_FIFO_HEAD
+      ), word_of(
+          REG_FIFO_POP
       ):
       return 1'b1;
-      default: return 1'b0;
+      default: return is_mfg(word);
     endcase
   endfunction
 
@@ -251,7 +366,7 @@ module uvl_access_regs
           REG_WDOG_PROGRESS
       ):
       return 1'b1;
-      default: return 1'b0;
+      default: return is_mfg(word);
     endcase
   endfunction
 
@@ -318,20 +433,24 @@ module uvl_access_regs
         cfg.wdog_progress = wdata[WDOG_W-1:0];
         legal             = wdata[WDOG_W-1:0] != '0;
       end
-      default: legal = 1'b0;
+      word_of(REG_MFG_OVR_COUNT): legal = wdata[MFG_OVR_COUNT_W-1:0] <= OverrideCountMax;
+      default:                    legal = is_mfg(word);
     endcase
     return cfg;
   endfunction
 
   localparam cfg_t CfgReset = cfg_reset_value();
 
-  // One request against a state, giving the next state and the command
+  // One request against the registered state, giving the next state and the
+  // command. claim is high when the request takes ownership, which returns
+  // every configuration register to its reset value first.
   function automatic void serve(
       input regs_state_t state_in, input requester_e requester, input logic valid,
       input logic write, input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
       input status_t status, input log_t log, input logic [15:0] corrected_count,
-      input logic header_ok, output regs_state_t state_out, output logic error,
-      output logic [APB_DATA_W-1:0] rdata, output cmd_t cmd, output logic cfg_written);
+      input logic header_ok, input access_xmask_t mfg, input diag_access_t diag,
+      output regs_state_t state_out, output logic error, output logic [APB_DATA_W-1:0] rdata,
+      output cmd_t cmd, output logic cfg_written, output logic claim, output logic pop);
     logic   [WordAddrW-1:0] word;
     owner_e                 self;
     logic                   run_active;
@@ -352,25 +471,31 @@ module uvl_access_regs
     rdata       = '0;
     cmd         = '0;
     cfg_written = 1'b0;
+    claim       = 1'b0;
+    pop         = 1'b0;
 
     if (valid && !write) begin
       error = !is_mapped(word);
       rdata = read_view(
           state_in.cfg,
+          mfg,
           state_in.owner,
           state_in.run_pending,
           word,
           status,
           log,
           corrected_count,
-          header_ok
+          header_ok,
+          diag
       );
+      pop = (word == word_of(REG_FIFO_POP)) && diag.head_valid;
     end else if (valid && is_config(word)) begin
       if (may_own && !run_active && legal) begin
         state_out.cfg     = cfg_new;
         state_out.cfg_inv = ~cfg_new.len;
         state_out.owner   = self;
         cfg_written       = 1'b1;
+        claim             = state_in.owner == OWNER_NONE;
       end else begin
         error = 1'b1;
       end
@@ -385,6 +510,7 @@ module uvl_access_regs
           state_out.run_pending = 1'b1;
           cmd.start             = 1'b1;
           cfg_written           = 1'b1;
+          claim                 = state_in.owner == OWNER_NONE;
           cmd.requester         = requester;
         end else begin
           error = 1'b1;
@@ -415,47 +541,72 @@ module uvl_access_regs
   endfunction
 
   // State
-  cfg_t        cfg_q;
-  cfg_len_t    cfg_inv_q;
-  owner_e      owner_q;
-  logic        run_pending_q;
-  regs_state_t state_q;
-  regs_state_t state_apb;
-  regs_state_t state_tap;
-  regs_state_t state_d;
-  cmd_t        cmd_apb;
-  cmd_t        cmd_tap;
-  cmd_t        cmd_d;
-  cmd_t        cmd_q;
-  logic        cfg_written_apb;
-  logic        cfg_written_tap;
+  cfg_t                           cfg_q;
+  cfg_len_t                       cfg_inv_q;
+  owner_e                         owner_q;
+  logic                           run_pending_q;
+  access_xmask_t                  mfg_q;
+  access_xmask_t                  mfg_d;
+  regs_state_t                    state_q;
+  regs_state_t                    state_served;
+  regs_state_t                    state_d;
+  cmd_t                           cmd_served;
+  cmd_t                           cmd_q;
+  logic                           cfg_written;
+  logic                           mfg_written;
+  logic                           claim;
+  logic                           pop;
+
+  // Arbitration
+  logic                           tap_wait_q;
+  logic                           tap_serve;
+  logic                           req_valid;
+  requester_e                     req_requester;
+  logic                           req_write;
+  logic          [APB_ADDR_W-1:0] req_addr;
+  logic          [APB_DATA_W-1:0] req_wdata;
+  logic                           rsp_error;
+  logic          [APB_DATA_W-1:0] rsp_rdata;
 
   assign state_q.cfg         = cfg_q;
   assign state_q.cfg_inv     = cfg_inv_q;
   assign state_q.owner       = owner_q;
   assign state_q.run_pending = run_pending_q;
 
-  // APB first, then the TAP against what APB left
-  always_comb begin
-    serve(state_q, REQUESTER_APB, apb_req_valid, apb_req_write, apb_req_addr, apb_req_wdata,
-          seq_access_status, guard_access_log, store_access_status.corrected_count,
-          store_access_status.header_ok, state_apb, apb_rsp_error, apb_rsp_rdata, cmd_apb,
-          cfg_written_apb);
-    serve(state_apb, REQUESTER_TAP, tap_req_valid, tap_req_write, tap_req_addr, tap_req_wdata,
-          seq_access_status, guard_access_log, store_access_status.corrected_count,
-          store_access_status.header_ok, state_tap, tap_rsp_error, tap_rsp_rdata, cmd_tap,
-          cfg_written_tap);
+  // APB takes the cycle, a TAP request that meets it waits
+  assign tap_serve           = (tap_req_valid || tap_wait_q) && !apb_req_valid;
+  assign req_valid           = apb_req_valid || tap_serve;
+  assign req_requester       = apb_req_valid ? REQUESTER_APB : REQUESTER_TAP;
+  assign req_write           = apb_req_valid ? apb_req_write : tap_req_write;
+  assign req_addr            = apb_req_valid ? apb_req_addr : tap_req_addr;
+  assign req_wdata           = apb_req_valid ? apb_req_wdata : tap_req_wdata;
 
-    state_d = state_tap;
-    state_d.run_pending = cmd_apb.start || cmd_tap.start ||
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_wait_q <= 1'b0;
+    end else if (tap_req_valid || tap_wait_q) begin
+      tap_wait_q <= apb_req_valid;
+    end
+  end
+
+  // One pass
+  always_comb begin
+    serve(state_q, req_requester, req_valid, req_write, req_addr, req_wdata, seq_access_status,
+          guard_access_log, store_access_status.corrected_count, store_access_status.header_ok,
+          mfg_q, diag_access_status, state_served, rsp_error, rsp_rdata, cmd_served, cfg_written,
+          claim, pop);
+
+    state_d = state_served;
+    state_d.run_pending = cmd_served.start ||
         (state_q.run_pending && !seq_access_status.run_active
          && (guard_access_log.result != RESULT_RUNNING));
-
-    cmd_d.start = cmd_apb.start || cmd_tap.start;
-    cmd_d.abort = cmd_apb.abort || cmd_tap.abort;
-    cmd_d.log_clear = cmd_apb.log_clear || cmd_tap.log_clear;
-    cmd_d.requester = (cmd_apb.start || cmd_apb.abort) ? cmd_apb.requester : cmd_tap.requester;
   end
+
+  assign apb_rsp_error = rsp_error;
+  assign apb_rsp_rdata = rsp_rdata;
+  assign tap_rsp_valid = tap_serve;
+  assign tap_rsp_error = rsp_error;
+  assign tap_rsp_rdata = rsp_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,7 +616,7 @@ module uvl_access_regs
     end else begin
       owner_q       <= state_d.owner;
       run_pending_q <= state_d.run_pending;
-      cmd_q         <= cmd_d;
+      cmd_q         <= cmd_served;
     end
   end
 
@@ -475,14 +626,28 @@ module uvl_access_regs
     if (!rst_n) begin
       cfg_q     <= CfgReset;
       cfg_inv_q <= ~CfgReset.len;
-    end else if (cfg_written_apb || cfg_written_tap) begin
+    end else if (cfg_written) begin
       cfg_q     <= state_d.cfg;
       cfg_inv_q <= state_d.cfg_inv;
+    end
+  end
+
+  // Manufacturing registers
+  assign mfg_written = cfg_written && is_mfg(word_of(req_addr)) && req_write;
+  assign mfg_d       = write_mfg(claim ? access_xmask_t'('0) : mfg_q, word_of(req_addr), req_wdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mfg_q <= '0;
+    end else if (claim || mfg_written) begin
+      mfg_q <= mfg_written ? mfg_d : '0;
     end
   end
 
   assign access_unit_cfg      = cfg_q;
   assign access_guard_cfg_inv = cfg_inv_q;
   assign access_unit_cmd      = cmd_q;
+  assign access_xmask_mfg     = mfg_q;
+  assign access_diag_pop.pop  = pop;
 
 endmodule

@@ -1,8 +1,13 @@
 rtl/uvl_pkg.sv
+rtl/uvl_tap_pkg.sv
 rtl/wrap/uvl_clock_gate.sv
 rtl/wrap/uvl_sync.sv
 rtl/wrap/uvl_reset_sync.sv
 rtl/wrap/uvl_handshake.sv
+rtl/uvl_tap_ctrl.sv
+rtl/uvl_tap_ir.sv
+rtl/uvl_tap_access.sv
+rtl/uvl_tap.sv
 rtl/uvl_access_regs.sv
 rtl/uvl_access.sv
 rtl/uvl_seq.sv

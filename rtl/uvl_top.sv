@@ -74,6 +74,9 @@ module uvl_top
   cfg_t                           access_unit_cfg;
   cfg_len_t                       access_guard_cfg_inv;
   cmd_t                           access_unit_cmd;
+  access_xmask_t                  access_xmask_mfg;
+  access_diag_t                   access_diag_pop;
+  diag_access_t                   diag_access_status;
 
   // Sequencer bundles
   seq_store_t                     seq_store_ctrl;
@@ -119,6 +122,9 @@ module uvl_top
       .sync_rst_n (rst_sync_n)
   );
 
+  // Until uvl_diag lands
+  assign diag_access_status = '0;
+
   uvl_access u_access (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -141,9 +147,12 @@ module uvl_top
       .seq_access_status   (seq_access_status),
       .guard_access_log    (guard_access_log),
       .store_access_status (store_guard_status),
+      .diag_access_status  (diag_access_status),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
-      .access_unit_cmd     (access_unit_cmd)
+      .access_unit_cmd     (access_unit_cmd),
+      .access_xmask_mfg    (access_xmask_mfg),
+      .access_diag_pop     (access_diag_pop)
   );
 
   uvl_seq #(

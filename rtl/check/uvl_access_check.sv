@@ -1,21 +1,30 @@
 // Register view checks
 module uvl_access_check
   import uvl_pkg::*;
+  import uvl_tap_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     apb_psel,
-    input logic     apb_penable,
-    input logic     apb_pready,
-    input logic     apb_pslverr,
-    input logic     tap_tdo_en,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             apb_psel,
+    input logic                             apb_penable,
+    input logic                             apb_pready,
+    input logic                             apb_pslverr,
+    input logic                             apb_pwrite,
+    input logic                             apb_regs_valid,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input status_t  seq_access_status,
-    input log_t     guard_access_log,
-    input cfg_t     access_unit_cfg,
-    input cfg_len_t access_guard_cfg_inv,
-    input cmd_t     access_unit_cmd
+    input status_t                          seq_access_status,
+    input log_t                             guard_access_log,
+    input cfg_t                             access_unit_cfg,
+    input cfg_len_t                         access_guard_cfg_inv,
+    input cmd_t                             access_unit_cmd,
+    input logic            [APB_ADDR_W-1:0] apb_paddr,
+    input diag_access_t                     diag_access_status,
+    input access_xmask_t                    access_xmask_mfg,
+    input access_diag_t                     access_diag_pop,
+    input logic                             handshake_regs_req_valid,
+    input tap_access_req_t                  handshake_regs_req,
+    input logic                             regs_handshake_rsp_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -28,8 +37,28 @@ module uvl_access_check
   a_slverr_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
 
-  a_tap_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !tap_tdo_en);
+  // TAP requests, each served exactly once and at most one cycle late
+  a_tap_served_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake_regs_req_valid && !regs_handshake_rsp_valid |=> regs_handshake_rsp_valid);
+
+  a_tap_answer_for_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_handshake_rsp_valid |-> handshake_regs_req_valid || $past(
+      handshake_regs_req_valid && !regs_handshake_rsp_valid
+  ));
+
+  a_tap_waits_for_apb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_handshake_rsp_valid |-> !apb_regs_valid);
+
+  // Fail FIFO pop, one cycle per read of FIFO_POP that finds an entry
+  a_pop_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_diag_pop.pop == (diag_access_status.head_valid && (
+      (apb_regs_valid && !apb_pwrite && (apb_paddr[APB_ADDR_W-1:2] == REG_FIFO_POP[APB_ADDR_W-1:2]))
+      || (regs_handshake_rsp_valid && !handshake_regs_req.write
+          && (handshake_regs_req.addr[APB_ADDR_W-1:2] == REG_FIFO_POP[APB_ADDR_W-1:2])))));
 
   // Configuration pair and legality
   a_cfg_inv_exact :
@@ -42,12 +71,18 @@ module uvl_access_check
       (access_unit_cfg.len.shift_len <= SHIFT_LEN_W'(CHAIN_LEN_MAX)) &&
       (access_unit_cfg.capture.stagger != 3'd7) && (access_unit_cfg.droop_limit != '0) &&
       (access_unit_cfg.wdog_qch != '0) && (access_unit_cfg.wdog_otp != '0) &&
-      (access_unit_cfg.wdog_reset != '0) && (access_unit_cfg.wdog_progress != '0));
+      (access_unit_cfg.wdog_reset != '0) && (access_unit_cfg.wdog_progress != '0) &&
+      (access_xmask_mfg.override_count <= MFG_OVR_COUNT_W'(MFG_OVERRIDES)));
 
   // Run lock
   a_cfg_locked_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) seq_access_status.run_active |=> $stable(
       access_unit_cfg
+  ));
+
+  a_mfg_locked_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_access_status.run_active |=> $stable(
+      access_xmask_mfg
   ));
 
   a_start_needs_clear_log :

@@ -15,6 +15,8 @@ module uvl_handshake_check #(
     input logic                 rst_n,
     input logic                 clk_req_valid,
     input logic [REQ_WIDTH-1:0] clk_req_data,
+    input logic                 clk_rsp_valid,
+    input logic                 clk_exec_q,
     input logic                 clk_tck_req_level_sync,
     input logic                 clk_tck_ack_level_q,
     input logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q
@@ -60,6 +62,16 @@ module uvl_handshake_check #(
   ) |-> $stable(
       clk_req_data
   ));
+
+  a_exec_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) clk_req_valid |-> !clk_exec_q);
+
+  a_rsp_for_exec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clk_rsp_valid |-> clk_exec_q || clk_req_valid);
+
+  a_ack_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(clk_tck_ack_level_q) |-> !clk_exec_q);
 
   a_ack_follows_req :
   assert property (@(posedge clk) disable iff (!rst_n) clk_tck_ack_level_q |-> $past(

@@ -1,15 +1,17 @@
 // Four-phase level handshake from tck to clk
 //
 // The tck side raises a request level with its data word held, and the clk side
-// executes once on a rising synchronized request and answers with an
-// acknowledge level and a held response. Both levels return to zero before the
-// next access. Each side waits after its own reset until its synchronizer has
+// executes once on a rising synchronized request. The consumer answers with
+// clk_rsp_valid in that cycle or later, and only then does the acknowledge level
+// rise with the response held. Both levels return to zero before the next
+// access. Each side waits after its own reset until its synchronizer has
 // refilled, so a level left over from before the reset can neither start an
 // access on the clk side nor complete a new one on the tck side.
 module uvl_handshake #(
-    parameter int unsigned REQ_WIDTH = 1,
-    parameter int unsigned RSP_WIDTH = 1,
-    parameter int unsigned STAGES    = 2
+    parameter int unsigned                 REQ_WIDTH = 1,
+    parameter int unsigned                 RSP_WIDTH = 1,
+    parameter int unsigned                 STAGES    = 2,
+    parameter logic        [RSP_WIDTH-1:0] RSP_STALE = '0
 ) (
     input  logic                 tck,
     input  logic                 trst_n,
@@ -23,6 +25,7 @@ module uvl_handshake #(
     input  logic                 rst_n,
     output logic                 clk_req_valid,
     output logic [REQ_WIDTH-1:0] clk_req_data,
+    input  logic                 clk_rsp_valid,
     input  logic [RSP_WIDTH-1:0] clk_rsp_data
 );
 
@@ -45,6 +48,9 @@ module uvl_handshake #(
   logic                 clk_settled;
   logic                 clk_tck_req_level_sync;
   logic                 clk_req_seen_q;
+  logic                 clk_req_seen_d;
+  logic                 clk_exec_q;
+  logic                 clk_exec_d;
   logic                 clk_tck_ack_level_q;
   logic                 clk_ack_stale;
   logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q;
@@ -53,7 +59,7 @@ module uvl_handshake #(
   assign tck_ready      = tck_ready_q[STAGES];
   assign tck_busy       = tck_pending_q | tck_clk_req_level_q;
   assign tck_req_accept = tck_req_valid & ~tck_busy;
-  assign tck_req_raise  = tck_pending_q & tck_ready & ~clk_tck_ack_level_sync;
+  assign tck_req_raise  = (tck_pending_q | tck_req_accept) & tck_ready & ~clk_tck_ack_level_sync;
   assign tck_ack_seen   = tck_clk_req_level_q & clk_tck_ack_level_sync;
 
   always_ff @(posedge tck or negedge trst_n) begin
@@ -68,7 +74,7 @@ module uvl_handshake #(
     if (!trst_n) begin
       tck_pending_q <= 1'b0;
     end else if (tck_req_accept || tck_req_raise) begin
-      tck_pending_q <= tck_req_accept;
+      tck_pending_q <= !tck_req_raise;
     end
   end
 
@@ -92,7 +98,7 @@ module uvl_handshake #(
   // while the clk side samples a request that trst_n has just cut short.
   always_ff @(posedge tck) begin
     if (tck_req_raise) begin
-      tck_clk_req_data_q <= tck_pending_data_q;
+      tck_clk_req_data_q <= tck_pending_q ? tck_pending_data_q : tck_req_data;
     end
   end
 
@@ -149,36 +155,49 @@ module uvl_handshake #(
 
   // The edge detector resets to seen and stays there until the synchronizer
   // has refilled. A request still high from before rst_n is then acknowledged
-  // without a clk_req_valid pulse, so it is never executed twice.
+  // without a clk_req_valid pulse, so it is never executed twice. While an
+  // access executes the detector holds, so a request that trst_n cut short and
+  // the tck side raised again waits for the answer of the first.
+  assign clk_req_seen_d = (clk_settled && !clk_exec_q) ? clk_tck_req_level_sync : clk_req_seen_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_req_seen_q <= 1'b1;
-    end else if (clk_settled) begin
-      clk_req_seen_q <= clk_tck_req_level_sync;
+    end else begin
+      clk_req_seen_q <= clk_req_seen_d;
     end
   end
 
-  assign clk_req_valid = clk_settled & clk_tck_req_level_sync & ~clk_req_seen_q;
-  assign clk_ack_stale = clk_settled & clk_tck_req_level_sync & clk_req_seen_q &
+  assign clk_req_valid = clk_settled & ~clk_exec_q & clk_tck_req_level_sync & ~clk_req_seen_q;
+  assign clk_exec_d = (clk_exec_q | clk_req_valid) & ~clk_rsp_valid;
+  assign clk_ack_stale = clk_settled & ~clk_exec_q & clk_tck_req_level_sync & clk_req_seen_q &
       ~clk_tck_ack_level_q;
   assign clk_req_data = tck_clk_req_data_q;
 
-  // clk acknowledge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_exec_q <= 1'b0;
+    end else begin
+      clk_exec_q <= clk_exec_d;
+    end
+  end
+
+  // clk acknowledge, raised once the access has its answer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_tck_ack_level_q <= 1'b0;
     end else if (clk_settled) begin
-      clk_tck_ack_level_q <= clk_tck_req_level_sync;
+      clk_tck_ack_level_q <= clk_tck_req_level_sync & clk_req_seen_d & ~clk_exec_d;
     end
   end
 
   // The response word has no reset for the same reason as the request word.
-  // A request acknowledged without execution returns all zeros.
+  // A request acknowledged without execution returns RSP_STALE.
   always_ff @(posedge clk) begin
-    if (clk_req_valid) begin
+    if (clk_rsp_valid && (clk_exec_q || clk_req_valid)) begin
       clk_tck_rsp_data_q <= clk_rsp_data;
     end else if (clk_ack_stale) begin
-      clk_tck_rsp_data_q <= '0;
+      clk_tck_rsp_data_q <= RSP_STALE;
     end
   end
 
