@@ -13,14 +13,18 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: '*rst_b_n'"
 // the checkers bound to the units watch the same net in their disable iff.
 lint_off -rule SYNCASYNCNET -file "*" -match "*: '*reset_stage_q'"
 
-// TAP and tester channel inputs
-// The TAP and the manufacturing-mode decompressor are not part of this
-// release, so these ports are accepted and not yet used.
+// TAP inputs
+// The TAP is not part of this release, so these ports are accepted and not
+// yet used.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tck'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'trst_n'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tms'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tdi'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'tester_si'"
+
+// Tester output framing
+// uvl_compact takes the warm-up framing of the sequencer for the tester
+// outputs. Until its port is connected the bundle has no load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'seq_compact_tester'"
 
 // Package constants
 // The package also carries the constants of the specification that only the

@@ -1,5 +1,6 @@
 rtl/check/uvl_handshake_check.sv
 rtl/check/uvl_prpg_check.sv
+rtl/check/uvl_decomp_check.sv
 rtl/check/uvl_xmask_check.sv
 rtl/check/uvl_compact_check.sv
 rtl/check/uvl_misr_check.sv

@@ -471,8 +471,9 @@ package uvl_pkg;
   } compact_diag_t;
 
   // uvl_seq -> uvl_compact, manufacturing-mode tester framing
-  // sync is high for one cycle per warm-up slot, at edge E_n + 1 of the slot,
-  // with odd set in odd warm-up slots
+  // sync is high in the cycle that ends at edge E_n + 2 of each warm-up slot
+  // n, so the framing register loads at E_n + 2, and odd is set with it for
+  // odd n
   typedef struct packed {
     logic sync;
     logic odd;

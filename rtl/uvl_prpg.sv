@@ -2,10 +2,11 @@
 //
 // The 64-bit ring multiplies by x modulo the PRPG polynomial at every step,
 // with the decompressor injection XORed into the next state. At the same step
-// the phase shifter output of the current ring state is registered on
-// chain_si, except for the 64-chain groups held by the sequencer. A parity
-// duplicate of the ring is carried from the ring's own next-state equations
-// and compared with the real parity in the guard every cycle.
+// the phase shifter output is registered on chain_si, except for the 64-chain
+// groups held by the sequencer. A BIST step shifts out the current ring state
+// and a decompressor step the injected next state. A parity duplicate of the
+// ring is carried from the ring's own next-state equations and compared with
+// the real parity in the guard every cycle.
 module uvl_prpg
   import uvl_pkg::*;
 (
@@ -28,6 +29,7 @@ module uvl_prpg
   logic                  prpg_parity_q;
   logic                  prpg_parity_stepped;
   logic                  prpg_parity_d;
+  logic [    RING_W-1:0] prpg_ring_phase;
   logic [NUM_CHAINS-1:0] prpg_chain_phase;
   logic [NUM_CHAINS-1:0] prpg_chain_si_q;
   logic [NUM_CHAINS-1:0] prpg_chain_load;
@@ -84,14 +86,20 @@ module uvl_prpg
   end
 
   assign prpg_guard_parity.parity_predicted = prpg_parity_q;
-  assign prpg_guard_parity.parity_actual    = ^prpg_ring_q;
+  assign prpg_guard_parity.parity_actual = ^prpg_ring_q;
 
   // Phase shifter
+  // In manufacturing mode the tester's bits for a shift arrive only one slot
+  // ahead, so the ring cannot run a step ahead of the chains as it does in
+  // BIST mode. A decompressor step therefore loads the chains from the ring
+  // state that it produces.
+  assign prpg_ring_phase = decomp_prpg_inject.valid ? prpg_ring_stepped : prpg_ring_q;
+
   always_comb begin
     for (int unsigned chain = 0; chain < NUM_CHAINS; chain++) begin
       prpg_chain_phase[chain] = 1'b0;
       for (int unsigned tap = 0; tap < PS_TAPS; tap++) begin
-        prpg_chain_phase[chain] ^= prpg_ring_q[ps_tap(chain, tap)];
+        prpg_chain_phase[chain] ^= prpg_ring_phase[ps_tap(chain, tap)];
       end
     end
   end

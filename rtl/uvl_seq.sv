@@ -1,13 +1,12 @@
-// Run sequencer: run state machine, window, pattern and shift counters
+// Run sequencer: run state machine and slot decisions
 //
 // A run walks through I*P windows and a flush window, each of L shift slots of
-// four clk cycles. Every slot is decided four cycles ahead of its shift edge,
-// at a slot boundary, where a droop pause, a missing record, a retry or a stop
-// can hold it back. A decided slot then runs a fixed strobe pattern: reseed and
-// an extra ring step at a window that starts an interval, sample and shift
-// strobes one cycle before the shift edge, and the ring step two cycles after.
-// Between windows the capture timer places the OCC strobe and the scan enable
-// edges and decides the next window's first slot.
+// four clk cycles, after eight warm-up slots in manufacturing mode. Every slot
+// is decided four cycles ahead of its shift edge, at a slot boundary, where a
+// droop pause, a missing record or override, a retry or a stop can hold it
+// back. A decided slot then runs a fixed strobe pattern from the slot
+// pipeline, and between windows the capture timer places the OCC strobe and
+// the scan enable edges and decides the next window's first slot.
 module uvl_seq
   import uvl_pkg::*;
 #(
@@ -26,6 +25,8 @@ module uvl_seq
     /* verilator lint_on UNUSEDSIGNAL */
     output seq_store_t  seq_store_ctrl,
     output seq_prpg_t   seq_prpg_ctrl,
+    output logic        seq_decomp_sample,
+    output seq_tester_t seq_compact_tester,
     output seq_unload_t seq_unload_tag,
     output seq_xmask_t  seq_xmask_base,
     output seq_occ_t    seq_occ_ctrl,
@@ -45,9 +46,7 @@ module uvl_seq
     $error("uvl_seq supports at most two partition scan-enable stages");
   end
 
-  localparam int unsigned TIMER_W = 5;
   localparam int unsigned DRAIN_W = 6;
-  localparam int unsigned RISE_W = 24;
 
   // The last compare of a run reaches the guard a few cycles after the
   // flush window's last sample. We hold the exit for DRAIN_CYCLES so that a
@@ -55,19 +54,6 @@ module uvl_seq
   // within that time.
   localparam int unsigned DRAIN_CYCLES = 36;
   localparam int unsigned FLUSH_DONE_COUNT = 4;
-
-  // Capture timer values, counted from 4 at the cycle that ends at the last
-  // shift edge of the window
-  localparam logic [TIMER_W-1:0] TimerStart = TIMER_W'(1);
-  localparam logic [TIMER_W-1:0] TimerScanOff = TIMER_W'(4);
-  localparam logic [TIMER_W-1:0] TimerCapture = TIMER_W'(SCAN_EN_K + 2);
-  localparam logic [TIMER_W-1:0] TimerCommit = TIMER_W'(4);
-  localparam logic [TIMER_W-1:0] TimerRelease = TIMER_W'(5);
-
-  // Slot pipeline taps, counted in cycles after the decision cycle
-  localparam int unsigned SLOT_PIPE_W = 6;
-  localparam int unsigned SlotShiftTap = 2;
-  localparam int unsigned SlotStepTap = 5;
 
   // State bits
   localparam int unsigned IdleBit = 0;
@@ -92,95 +78,65 @@ module uvl_seq
   assign shift_last    = access_unit_cfg.len.shift_len - 1'b1;
   assign mode_mfg      = (access_unit_cfg.len.mode == MODE_MFG);
 
-  // Capture window arithmetic
-  // tl is the last pulse and d the next shift edge, both in clk edges after
-  // the last shift edge. They are worked out once per interval, when the
-  // capture setting is latched.
-  cap_cfg_t               capture_cfg_new;
-  logic     [TIMER_W-1:0] capture_last_new;
-  logic     [TIMER_W-1:0] capture_next_new;
-
-  assign capture_cfg_new = mode_mfg ? access_unit_cfg.capture : store_seq_record.head.capture;
-
-  always_comb begin
-    logic [TIMER_W-1:0] first_pulse;
-    logic [TIMER_W-1:0] first_pulse_even;
-    logic [TIMER_W-1:0] last_a;
-    logic [TIMER_W-1:0] start_b;
-    logic [TIMER_W-1:0] last_b;
-    logic [TIMER_W-1:0] next_raw;
-
-    start_b          = '0;
-    first_pulse      = TIMER_W'(SCAN_EN_K + 1);
-    first_pulse_even = first_pulse + TIMER_W'(first_pulse[0]);
-    if (capture_cfg_new.b_first) begin
-      last_b = first_pulse_even + TIMER_W'({capture_cfg_new.pulses_b_m1, 1'b0});
-      last_a = first_pulse_even + TIMER_W'(capture_cfg_new.stagger)
-          + TIMER_W'(capture_cfg_new.pulses_a_m1);
-    end else begin
-      last_a  = first_pulse + TIMER_W'(capture_cfg_new.pulses_a_m1);
-      start_b = first_pulse + TIMER_W'(capture_cfg_new.stagger);
-      start_b = start_b + TIMER_W'(start_b[0]);
-      last_b  = start_b + TIMER_W'({capture_cfg_new.pulses_b_m1, 1'b0});
-    end
-    capture_last_new = (last_a > last_b) ? last_a : last_b;
-    next_raw         = capture_last_new + TIMER_W'(SCAN_EN_K + 1);
-
-    // Manufacturing mode keeps the tester on its slot grid
-    if (mode_mfg) begin
-      capture_next_new = (next_raw + TIMER_W'(3)) & ~TIMER_W'(3);
-    end else begin
-      capture_next_new = next_raw + TIMER_W'(next_raw[0]);
-    end
-  end
-
   // Registers
-  seq_state_e                    state_q;
-  seq_state_e                    state_d;
-  logic       [SLOT_PHASE_W-1:0] slot_phase_q;
-  logic       [     TIMER_W-1:0] capture_timer_q;
-  logic       [     DRAIN_W-1:0] drain_count_q;
-  logic       [ SLOT_PIPE_W-1:0] slot_pipe_q;
-  logic                          reseed_q;
-  logic                          prestep_q;
-  logic       [ SHIFT_LEN_W-1:0] shift_count_q;
-  logic       [  INTERVAL_W-1:0] load_interval_q;
-  logic       [   PATTERN_W-1:0] load_pattern_q;
-  logic                          unload_valid_q;
-  logic       [  INTERVAL_W-1:0] unload_interval_q;
-  logic       [   PATTERN_W-1:0] unload_pattern_q;
-  logic                          flush_q;
-  logic                          commit_pending_q;
-  cap_cfg_t                      capture_cfg_q;
-  logic       [     TIMER_W-1:0] capture_last_q;
-  logic       [     TIMER_W-1:0] capture_next_q;
-  logic                          retry_pending_q;
-  logic       [  INTERVAL_W-1:0] retry_interval_q;
-  logic                          stop_pending_q;
-  win_tag_t                      tag_q;
-  logic                          run_active_q;
+  seq_state_e                      state_q;
+  seq_state_e                      state_d;
+  logic         [SLOT_PHASE_W-1:0] slot_phase_q;
+  logic         [     DRAIN_W-1:0] drain_count_q;
+  logic                            retry_pending_q;
+  logic                            retry_diag_q;
+  logic         [  INTERVAL_W-1:0] retry_interval_q;
+  logic                            stop_pending_q;
+  logic                            run_active_q;
+
+  // Window and capture views
+  logic                            slot_warmup;
+  logic                            slot_warmup_odd;
+  logic                            slot_first;
+  logic                            shift_is_last;
+  logic                            window_load;
+  logic                            window_flush;
+  logic                            window_unload_valid;
+  logic         [  INTERVAL_W-1:0] load_interval;
+  logic         [   PATTERN_W-1:0] load_pattern;
+  win_tag_t                        window_tag;
+  unload_next_t                    window_unload_next;
+  logic                            window_store_diag;
+  cap_cfg_t                        capture_cfg;
+  logic                            capture_boundary;
+  logic                            capture_scan_off;
+  logic                            capture_strobe_due;
+  logic                            capture_commit;
+  logic                            capture_release;
+  logic                            capture_scan_rise;
 
   // Decision points
-  logic                          slot_boundary;
-  logic                          drain_done;
-  logic                          window_load;
-  logic                          shift_is_last;
-  logic                          run_windows;
-  logic                          exit_now;
+  logic                            slot_boundary;
+  logic                            drain_done;
+  logic                            run_windows;
+  logic                            exit_now;
+  logic                            record_missing;
+  logic                            unload_missing;
 
   assign drain_done = (drain_count_q >= DRAIN_W'(DRAIN_CYCLES));
-  assign window_load = (shift_count_q == '0) && (load_pattern_q == '0) && !flush_q;
-  assign shift_is_last = (shift_count_q == shift_last);
   assign run_windows = state_q[SettleBit] | state_q[RecordBit] | state_q[ShiftBit]
       | state_q[CaptureBit] | state_q[DrainBit];
-  assign exit_now = run_windows && guard_seq_ctrl.exit_run;
+
+  // A droop warning in manufacturing mode leaves at once, the guard logs it
+  assign exit_now = run_windows && (guard_seq_ctrl.exit_run || isol_seq_status.droop_abort);
+
+  // BIST mode waits for the interval's record and for the staged overrides
+  // of the pattern that the window unloads
+  assign record_missing = !mode_mfg && window_load && !store_seq_record.head_valid;
+  assign unload_missing = !mode_mfg && slot_first && window_unload_valid
+      && !store_seq_record.unload_ready;
 
   always_comb begin
     case (1'b1)
       state_q[SettleBit]: slot_boundary = occ_seq_status.b_edge;
       state_q[RecordBit], state_q[ShiftBit], state_q[DrainBit]:
       slot_boundary = (slot_phase_q == '0);
-      state_q[CaptureBit]: slot_boundary = (capture_timer_q == capture_next_q);
+      state_q[CaptureBit]: slot_boundary = capture_boundary;
       default: slot_boundary = 1'b0;
     endcase
   end
@@ -192,7 +148,9 @@ module uvl_seq
   logic decide_hold;
   logic decide_wait_record;
   logic decide_go;
+  logic decide_interval;
   logic decide_reseed;
+  logic decide_capture;
 
   always_comb begin
     decide_retry       = 1'b0;
@@ -210,7 +168,7 @@ module uvl_seq
         decide_drain_end = drain_done;
       end else if (isol_seq_status.pause) begin
         decide_hold = 1'b1;
-      end else if (window_load && !store_seq_record.head_valid) begin
+      end else if (record_missing || unload_missing) begin
         decide_wait_record = 1'b1;
       end else begin
         decide_go = 1'b1;
@@ -218,7 +176,9 @@ module uvl_seq
     end
   end
 
-  assign decide_reseed = decide_go && window_load;
+  assign decide_interval = decide_go && window_load;
+  assign decide_reseed   = decide_interval && !mode_mfg;
+  assign decide_capture  = decide_go && !slot_warmup && shift_is_last && !window_flush;
 
   // State machine
   always_comb begin
@@ -255,9 +215,9 @@ module uvl_seq
             state_d = SEQ_SHIFT;
           end
         end else if (decide_go) begin
-          if (!shift_is_last) begin
+          if (slot_warmup || !shift_is_last) begin
             state_d = SEQ_SHIFT;
-          end else if (flush_q) begin
+          end else if (window_flush) begin
             state_d = SEQ_DRAIN;
           end else begin
             state_d = SEQ_CAPTURE;
@@ -307,40 +267,6 @@ module uvl_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      capture_timer_q <= '0;
-    end else if (decide_go && shift_is_last && !flush_q) begin
-      capture_timer_q <= TimerStart;
-    end else if (state_q[CaptureBit]) begin
-      capture_timer_q <= capture_timer_q + 1'b1;
-    end
-  end
-
-  // A one-shift window latches its interval's setting at the same slot
-  logic [TIMER_W-1:0] capture_last;
-
-  assign capture_last = decide_reseed ? capture_last_new : capture_last_q;
-
-  // Scan enable rise schedule
-  // The rise can come one cycle after the decision of the next window's first
-  // slot, which may already start the next capture or latch the next
-  // interval's setting. Each capture therefore sets a bit in a shift register
-  // when it starts, and bit 0 raises the scan enable.
-  logic [RISE_W-1:0] scan_en_rise_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_en_rise_q <= '0;
-    end else if (!run_windows) begin
-      scan_en_rise_q <= '0;
-    end else if (decide_go && shift_is_last && !flush_q) begin
-      scan_en_rise_q <= (scan_en_rise_q >> 1) | (RISE_W'(1) << (capture_last + TIMER_W'(3)));
-    end else begin
-      scan_en_rise_q <= scan_en_rise_q >> 1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       drain_count_q <= '0;
     end else if (!state_d[DrainBit]) begin
       drain_count_q <= '0;
@@ -349,129 +275,105 @@ module uvl_seq
     end
   end
 
+  // Window counters and tag
+  uvl_seq_window u_window (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run_idle            (state_q[IdleBit]),
+      .mode_mfg            (mode_mfg),
+      .interval_last       (interval_last),
+      .pattern_last        (pattern_last),
+      .shift_last          (shift_last),
+      .decide_go           (decide_go),
+      .decide_retry        (decide_retry),
+      .retry_interval      (retry_interval_q),
+      .retry_diag          (retry_diag_q),
+      .slot_warmup         (slot_warmup),
+      .slot_warmup_odd     (slot_warmup_odd),
+      .slot_first          (slot_first),
+      .slot_last           (shift_is_last),
+      .window_load         (window_load),
+      .window_flush        (window_flush),
+      .window_unload_valid (window_unload_valid),
+      .window_load_interval(load_interval),
+      .window_load_pattern (load_pattern),
+      .window_tag          (window_tag),
+      .window_unload_next  (window_unload_next),
+      .window_store_diag   (window_store_diag)
+  );
+
+  // Capture timer
+  uvl_seq_capture #(
+      .SCAN_EN_K(SCAN_EN_K)
+  ) u_capture (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mode_mfg          (mode_mfg),
+      .run_windows       (run_windows),
+      .run_idle          (state_q[IdleBit]),
+      .capture_cfg_new   (mode_mfg ? access_unit_cfg.capture : store_seq_record.head.capture),
+      .capture_latch     (decide_interval),
+      .capture_start     (decide_capture),
+      .capture_active    (state_q[CaptureBit]),
+      .capture_abandon   (decide_retry),
+      .capture_cfg       (capture_cfg),
+      .capture_boundary  (capture_boundary),
+      .capture_scan_off  (capture_scan_off),
+      .capture_strobe_due(capture_strobe_due),
+      .capture_commit    (capture_commit),
+      .capture_release   (capture_release),
+      .capture_scan_rise (capture_scan_rise)
+  );
+
+  // Low-toggle selection of the window being loaded
+  logic [NUM_CHAIN_GROUPS-1:0] toggle_selection;
+
+  uvl_seq_toggle u_toggle (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .toggle_window_start  (decide_go && slot_first),
+      .toggle_interval_start(window_load),
+      .toggle_enable        (!mode_mfg && !window_flush),
+      .toggle_interval      (load_interval),
+      .toggle_share_new     (store_seq_record.head.low_toggle),
+      .toggle_selection     (toggle_selection)
+  );
+
   // Slot pipeline
-  logic slot_shift;
-  logic slot_step;
+  logic                               slot_shift;
+  logic                               slot_step;
+  logic                               slot_reseed;
+  logic                               slot_ring_clear;
+  logic        [NUM_CHAIN_GROUPS-1:0] slot_hold_groups;
+  logic                               slot_decomp_sample;
+  seq_tester_t                        slot_tester_frame;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_pipe_q <= '0;
-      reseed_q    <= 1'b0;
-      prestep_q   <= 1'b0;
-    end else if (state_d[HaltBit] || state_d[ExitBit] || state_d[IdleBit]) begin
-      slot_pipe_q <= '0;
-      reseed_q    <= 1'b0;
-      prestep_q   <= 1'b0;
-    end else begin
-      slot_pipe_q <= {slot_pipe_q[SLOT_PIPE_W-2:0], decide_go};
-      reseed_q    <= decide_reseed;
-      prestep_q   <= reseed_q;
-    end
-  end
-
-  assign slot_shift = slot_pipe_q[SlotShiftTap];
-  assign slot_step  = slot_pipe_q[SlotStepTap] | prestep_q;
-
-  // Window counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shift_count_q     <= '0;
-      load_interval_q   <= '0;
-      load_pattern_q    <= '0;
-      unload_valid_q    <= 1'b0;
-      unload_interval_q <= '0;
-      unload_pattern_q  <= '0;
-      flush_q           <= 1'b0;
-    end else if (state_q[IdleBit]) begin
-      shift_count_q     <= '0;
-      load_interval_q   <= '0;
-      load_pattern_q    <= '0;
-      unload_valid_q    <= 1'b0;
-      unload_interval_q <= '0;
-      unload_pattern_q  <= '0;
-      flush_q           <= 1'b0;
-    end else if (decide_retry) begin
-      shift_count_q   <= '0;
-      load_interval_q <= retry_interval_q;
-      load_pattern_q  <= '0;
-      unload_valid_q  <= 1'b0;
-      flush_q         <= 1'b0;
-    end else if (decide_go) begin
-      if (!shift_is_last) begin
-        shift_count_q <= shift_count_q + 1'b1;
-      end else begin
-        shift_count_q <= '0;
-        if (!flush_q) begin
-          unload_valid_q    <= 1'b1;
-          unload_interval_q <= load_interval_q;
-          unload_pattern_q  <= load_pattern_q;
-          if (load_pattern_q != pattern_last) begin
-            load_pattern_q <= load_pattern_q + 1'b1;
-          end else if (load_interval_q != interval_last) begin
-            load_pattern_q  <= '0;
-            load_interval_q <= load_interval_q + 1'b1;
-          end else begin
-            flush_q <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Unload tag of the slot, held until the next slot is decided
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_q <= '0;
-    end else if (decide_go) begin
-      tag_q.unload_valid  <= unload_valid_q;
-      tag_q.diag          <= 1'b0;
-      tag_q.interval      <= unload_interval_q;
-      tag_q.pattern       <= unload_pattern_q;
-      tag_q.pattern_first <= (unload_pattern_q == '0);
-      tag_q.pattern_last  <= (unload_pattern_q == pattern_last);
-      tag_q.slot_first    <= (shift_count_q == '0);
-      tag_q.slot_last     <= shift_is_last;
-    end
-  end
-
-  // Interval capture setting, latched with the reseed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_cfg_q  <= '0;
-      capture_last_q <= '0;
-      capture_next_q <= '0;
-    end else if (decide_reseed) begin
-      capture_cfg_q  <= capture_cfg_new;
-      capture_last_q <= capture_last_new;
-      capture_next_q <= capture_next_new;
-    end
-  end
-
-  // Shadow loads wait for the capture of the window that reseeded
-  logic capture_commit;
-  logic capture_release;
-
-  assign capture_commit  = state_q[CaptureBit] && (capture_timer_q == TimerCommit)
-      && commit_pending_q;
-  assign capture_release = state_q[CaptureBit] && (capture_timer_q == TimerRelease)
-      && commit_pending_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_pending_q <= 1'b0;
-    end else if (state_q[IdleBit] || decide_retry) begin
-      commit_pending_q <= 1'b0;
-    end else if (decide_reseed) begin
-      commit_pending_q <= 1'b1;
-    end else if (capture_release) begin
-      commit_pending_q <= 1'b0;
-    end
-  end
+  uvl_seq_slot u_slot (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_flush_pipe   (state_d[HaltBit] || state_d[ExitBit] || state_d[IdleBit]),
+      .mode_mfg          (mode_mfg),
+      .decide_go         (decide_go),
+      .decide_reseed     (decide_reseed),
+      .slot_warmup       (slot_warmup),
+      .slot_warmup_odd   (slot_warmup_odd),
+      .slot_hold         (!slot_warmup && !shift_is_last),
+      .slot_clear        (mode_mfg && state_d[SettleBit] && !state_q[SettleBit]),
+      .slot_selection    (toggle_selection),
+      .slot_shift        (slot_shift),
+      .slot_step         (slot_step),
+      .slot_reseed       (slot_reseed),
+      .slot_ring_clear   (slot_ring_clear),
+      .slot_hold_groups  (slot_hold_groups),
+      .slot_decomp_sample(slot_decomp_sample),
+      .slot_tester_frame (slot_tester_frame)
+  );
 
   // Retry and stop requests wait for the next slot boundary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_pending_q  <= 1'b0;
+      retry_diag_q     <= 1'b0;
       retry_interval_q <= '0;
       stop_pending_q   <= 1'b0;
     end else if (!run_windows) begin
@@ -480,6 +382,7 @@ module uvl_seq
     end else begin
       if (guard_seq_ctrl.retry) begin
         retry_pending_q  <= 1'b1;
+        retry_diag_q     <= guard_seq_ctrl.retry_diag;
         retry_interval_q <= guard_seq_ctrl.retry_interval;
       end else if (decide_retry) begin
         retry_pending_q <= 1'b0;
@@ -504,9 +407,9 @@ module uvl_seq
       scan_en_d = 1'b0;
     end else if (state_d[SettleBit] && !state_q[SettleBit]) begin
       scan_en_d = 1'b1;
-    end else if (state_q[CaptureBit] && (capture_timer_q == TimerScanOff)) begin
+    end else if (capture_scan_off) begin
       scan_en_d = 1'b0;
-    end else if (scan_en_rise_q[0]) begin
+    end else if (capture_scan_rise) begin
       scan_en_d = 1'b1;
     end
   end
@@ -570,16 +473,15 @@ module uvl_seq
       occ_run_q       <= state_d[SettleBit] | state_d[RecordBit] | state_d[ShiftBit]
           | state_d[CaptureBit] | state_d[DrainBit];
       occ_stop_q <= state_d[HaltBit];
-      occ_capture_q   <= state_q[CaptureBit] && state_d[CaptureBit]
-          && (capture_timer_q == TimerCapture);
-      store_start_q <= state_q[IdleBit] && state_d[EntryBit];
+      occ_capture_q <= capture_strobe_due && state_d[CaptureBit];
+      store_start_q <= state_q[IdleBit] && state_d[EntryBit] && !mode_mfg;
       store_restart_q <= decide_retry;
-      store_stop_q <= leaving_windows;
-      store_release_q <= capture_release && !exit_now;
+      store_stop_q <= leaving_windows && !mode_mfg;
+      store_release_q <= capture_release && !exit_now && !mode_mfg;
       xmask_commit_q <= capture_commit && !exit_now;
-      window_start_q <= decide_go && (shift_count_q == '0);
+      window_start_q <= decide_go && slot_first;
       retry_start_q <= decide_retry;
-      progress_q <= slot_shift | occ_capture_q | (state_d != state_q);
+      progress_q <= slot_shift | slot_step | occ_capture_q | (state_d != state_q);
       flush_done_q <= state_q[DrainBit] && (drain_count_q == DRAIN_W'(FLUSH_DONE_COUNT));
       run_active_q <= !state_d[IdleBit];
     end
@@ -604,16 +506,22 @@ module uvl_seq
     seq_store_ctrl.first_index    = store_first_q;
     seq_store_ctrl.last_index     = interval_last;
     seq_store_ctrl.release_stage  = store_release_q;
+    seq_store_ctrl.diag           = window_store_diag;
+    seq_store_ctrl.unload_next    = window_unload_next;
 
     seq_prpg_ctrl                 = '0;
-    seq_prpg_ctrl.reseed          = reseed_q;
+    seq_prpg_ctrl.clear           = slot_ring_clear;
+    seq_prpg_ctrl.reseed          = slot_reseed;
     seq_prpg_ctrl.step            = slot_step;
     seq_prpg_ctrl.seed            = store_seq_record.head.seed;
-    seq_prpg_ctrl.hold_groups     = '0;
+    seq_prpg_ctrl.hold_groups     = slot_hold_groups;
+
+    seq_decomp_sample             = slot_decomp_sample;
+    seq_compact_tester            = slot_tester_frame;
 
     seq_unload_tag                = '0;
     seq_unload_tag.sample         = slot_shift;
-    seq_unload_tag.tag            = tag_q;
+    seq_unload_tag.tag            = window_tag;
 
     seq_xmask_base                = '0;
     seq_xmask_base.commit         = xmask_commit_q;
@@ -623,7 +531,7 @@ module uvl_seq
     seq_occ_ctrl.run              = occ_run_q;
     seq_occ_ctrl.shift            = slot_shift;
     seq_occ_ctrl.capture          = occ_capture_q;
-    seq_occ_ctrl.capture_cfg      = capture_cfg_q;
+    seq_occ_ctrl.capture_cfg      = capture_cfg;
     seq_occ_ctrl.stop             = occ_stop_q;
 
     seq_isol_ctrl                 = '0;
@@ -635,20 +543,20 @@ module uvl_seq
 
     seq_guard_events              = '0;
     seq_guard_events.run_active   = run_active_q;
-    seq_guard_events.load_commit  = reseed_q;
+    seq_guard_events.load_commit  = slot_reseed;
     seq_guard_events.pending_load = xmask_commit_q;
     seq_guard_events.window_start = window_start_q;
     seq_guard_events.retry_start  = retry_start_q;
     seq_guard_events.progress     = progress_q;
     seq_guard_events.record_wait  = state_q[RecordBit];
     seq_guard_events.flush_done   = flush_done_q;
-    seq_guard_events.interval     = load_interval_q;
+    seq_guard_events.interval     = load_interval;
 
     seq_access_status             = '0;
     seq_access_status.run_active  = run_active_q;
     seq_access_status.isol_busy   = entry_q;
-    seq_access_status.interval    = load_interval_q;
-    seq_access_status.pattern     = load_pattern_q;
+    seq_access_status.interval    = load_interval;
+    seq_access_status.pattern     = load_pattern;
   end
 
   assign seq_guard_state = state_q;

@@ -5,7 +5,12 @@ rtl/wrap/uvl_reset_sync.sv
 rtl/wrap/uvl_handshake.sv
 rtl/uvl_access_regs.sv
 rtl/uvl_access.sv
+rtl/uvl_seq_window.sv
+rtl/uvl_seq_capture.sv
+rtl/uvl_seq_toggle.sv
+rtl/uvl_seq_slot.sv
 rtl/uvl_seq.sv
+rtl/uvl_decomp.sv
 rtl/uvl_prpg.sv
 rtl/uvl_xmask.sv
 rtl/uvl_compact.sv

@@ -78,6 +78,8 @@ module uvl_top
   // Sequencer bundles
   seq_store_t                     seq_store_ctrl;
   seq_prpg_t                      seq_prpg_ctrl;
+  logic                           seq_decomp_sample;
+  seq_tester_t                    seq_compact_tester;
   seq_unload_t                    seq_unload_tag;
   seq_xmask_t                     seq_xmask_base;
   seq_occ_t                       seq_occ_ctrl;
@@ -149,27 +151,34 @@ module uvl_top
   uvl_seq #(
       .SCAN_EN_PART_STAGES(SCAN_EN_PART_STAGES)
   ) u_seq (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .access_unit_cfg  (access_unit_cfg),
-      .access_unit_cmd  (access_unit_cmd),
-      .store_seq_record (store_seq_record),
-      .occ_seq_status   (occ_seq_status),
-      .isol_seq_status  (isol_seq_status),
-      .guard_seq_ctrl   (guard_seq_ctrl),
-      .seq_store_ctrl   (seq_store_ctrl),
-      .seq_prpg_ctrl    (seq_prpg_ctrl),
-      .seq_unload_tag   (seq_unload_tag),
-      .seq_xmask_base   (seq_xmask_base),
-      .seq_occ_ctrl     (seq_occ_ctrl),
-      .seq_isol_ctrl    (seq_isol_ctrl),
-      .seq_guard_events (seq_guard_events),
-      .seq_guard_state  (seq_guard_state),
-      .seq_access_status(seq_access_status)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .access_unit_cfg   (access_unit_cfg),
+      .access_unit_cmd   (access_unit_cmd),
+      .store_seq_record  (store_seq_record),
+      .occ_seq_status    (occ_seq_status),
+      .isol_seq_status   (isol_seq_status),
+      .guard_seq_ctrl    (guard_seq_ctrl),
+      .seq_store_ctrl    (seq_store_ctrl),
+      .seq_prpg_ctrl     (seq_prpg_ctrl),
+      .seq_decomp_sample (seq_decomp_sample),
+      .seq_compact_tester(seq_compact_tester),
+      .seq_unload_tag    (seq_unload_tag),
+      .seq_xmask_base    (seq_xmask_base),
+      .seq_occ_ctrl      (seq_occ_ctrl),
+      .seq_isol_ctrl     (seq_isol_ctrl),
+      .seq_guard_events  (seq_guard_events),
+      .seq_guard_state   (seq_guard_state),
+      .seq_access_status (seq_access_status)
   );
 
-  // Manufacturing-mode injection is not part of this build
-  assign decomp_prpg_inject = '0;
+  uvl_decomp u_decomp (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .tester_si         (tester_si),
+      .seq_decomp_sample (seq_decomp_sample),
+      .decomp_prpg_inject(decomp_prpg_inject)
+  );
 
   uvl_prpg u_prpg (
       .clk               (clk),

@@ -3,6 +3,7 @@
 bind uvl_handshake uvl_handshake_check #(.REQ_WIDTH(REQ_WIDTH), .RSP_WIDTH(RSP_WIDTH)) u_handshake_check (.*);
 // verilog_format: on
 bind uvl_prpg uvl_prpg_check u_prpg_check (.*);
+bind uvl_decomp uvl_decomp_check u_decomp_check (.*);
 bind uvl_xmask uvl_xmask_check u_xmask_check (.*);
 bind uvl_compact uvl_compact_check u_compact_check (.*);
 bind uvl_misr uvl_misr_check u_misr_check (.*);

@@ -8,11 +8,14 @@ module uvl_seq_check
     input logic        rst_n,
     // Only a few fields of each bundle are checked
     /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t        access_unit_cfg,
     input store_seq_t  store_seq_record,
     input occ_seq_t    occ_seq_status,
     input isol_seq_t   isol_seq_status,
     input seq_store_t  seq_store_ctrl,
     input seq_prpg_t   seq_prpg_ctrl,
+    input logic        seq_decomp_sample,
+    input seq_tester_t seq_compact_tester,
     input seq_unload_t seq_unload_tag,
     input seq_xmask_t  seq_xmask_base,
     input seq_occ_t    seq_occ_ctrl,
@@ -25,7 +28,9 @@ module uvl_seq_check
   localparam int unsigned K = SCAN_EN_STAGES_BLOCK + SCAN_EN_PART_STAGES;
 
   logic scan_en;
-  assign scan_en = seq_isol_ctrl.scan_en;
+  logic mode_mfg;
+  assign scan_en  = seq_isol_ctrl.scan_en;
+  assign mode_mfg = access_unit_cfg.len.mode == MODE_MFG;
 
   // Encoding
   a_state_onehot :
@@ -151,5 +156,96 @@ module uvl_seq_check
   ) |-> $past(
       isol_seq_status.exit_done || isol_seq_status.cancelled
   ));
+
+  // Manufacturing mode warm-up
+  localparam int unsigned WARMUP_COUNT_W = $clog2(WARMUP_SLOTS + 1);
+
+  logic [WARMUP_COUNT_W-1:0] warmup_seen_q;
+  logic                      shift_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warmup_seen_q <= '0;
+      shift_seen_q  <= 1'b0;
+    end else if (seq_guard_state == SEQ_IDLE) begin
+      warmup_seen_q <= '0;
+      shift_seen_q  <= 1'b0;
+    end else begin
+      if (seq_compact_tester.sync && warmup_seen_q != '1) begin
+        warmup_seen_q <= warmup_seen_q + 1'b1;
+      end
+      if (seq_occ_ctrl.shift) begin
+        shift_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  a_warmup_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ_ctrl.shift && !shift_seen_q && mode_mfg
+      |-> warmup_seen_q == WARMUP_COUNT_W'(WARMUP_SLOTS));
+
+  a_warmup_before_shifts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_compact_tester.sync |-> mode_mfg && !shift_seen_q && !seq_occ_ctrl.shift
+      && (warmup_seen_q < WARMUP_COUNT_W'(WARMUP_SLOTS)));
+
+  a_warmup_odd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_compact_tester.sync |-> seq_compact_tester.odd == warmup_seen_q[0]);
+
+  a_sync_with_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_compact_tester.sync |-> seq_prpg_ctrl.step && $past(
+      seq_decomp_sample
+  ));
+
+  // Injection only in warm-up and shift slots of manufacturing mode
+  a_inject_mfg_only :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_sample |-> mode_mfg);
+
+  // The slot pipeline is emptied when the windows are left, so an abort may
+  // drop the step of a sample
+  a_inject_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_sample && !$past(
+      seq_occ_ctrl.shift, 2
+  ) |=> seq_compact_tester.sync || seq_occ_ctrl.stop || !seq_occ_ctrl.run);
+
+  a_mfg_step_injects :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_prpg_ctrl.step && mode_mfg |-> $past(
+      seq_decomp_sample
+  ));
+
+  a_mfg_no_reseed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_mfg |-> !seq_prpg_ctrl.reseed && !seq_store_ctrl.start && !seq_store_ctrl.restart);
+
+  // Low-toggle hold
+  a_hold_bist_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_prpg_ctrl.hold_groups != '0 |-> !mode_mfg && seq_prpg_ctrl.step);
+
+  // Unload of the next window
+  a_unload_next_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      seq_store_ctrl.unload_next
+  ) |-> seq_guard_events.window_start || seq_guard_events.retry_start || $past(
+      seq_guard_state == SEQ_IDLE
+  ));
+
+  a_window_waits_unload_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_guard_events.window_start && !mode_mfg && $past(
+      seq_store_ctrl.unload_next.valid
+  ) |-> $past(
+      store_seq_record.unload_ready
+  ));
+
+  a_diag_tag_unloads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_unload_tag.sample && seq_unload_tag.tag.diag |-> seq_unload_tag.tag.unload_valid);
+
+  a_store_diag_bist_only :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_store_ctrl.diag |-> !mode_mfg);
 
 endmodule

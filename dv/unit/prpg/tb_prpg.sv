@@ -129,15 +129,18 @@ module tb_prpg;
       model_segment_clean <= 1'b1;
     end else if (seq_prpg_ctrl.step) begin
       logic [NUM_CHAINS-1:0] shifted;
-      shifted = phase_shift(model_ring);
+      logic [          63:0] next_ring;
+      next_ring = poly_mulmod(model_ring, 64'd2) ^
+          (decomp_prpg_inject.valid ? decomp_prpg_inject.inject : 64'd0);
+      // A BIST step shifts out the ring before the step, a decompressor
+      // step the ring after it
+      shifted = phase_shift(decomp_prpg_inject.valid ? next_ring : model_ring);
       for (int group = 0; group < NUM_CHAIN_GROUPS; group++) begin
         if (!seq_prpg_ctrl.hold_groups[group]) begin
           model_chain_si[group*64+:64] <= shifted[group*64+:64];
         end
       end
-      model_ring <= poly_mulmod(
-          model_ring, 64'd2
-      ) ^ (decomp_prpg_inject.valid ? decomp_prpg_inject.inject : 64'd0);
+      model_ring          <= next_ring;
       model_segment_steps <= model_segment_steps + 1;
       if (decomp_prpg_inject.valid && decomp_prpg_inject.inject != 0) begin
         model_segment_clean <= 1'b0;

@@ -26,6 +26,8 @@ module seq_env
   guard_seq_t  guard;
   seq_store_t  to_store;
   seq_prpg_t   to_prpg;
+  logic        to_decomp;
+  seq_tester_t to_tester;
   seq_unload_t to_unload;
   seq_xmask_t  to_xmask;
   seq_occ_t    to_occ;
@@ -37,23 +39,25 @@ module seq_env
   uvl_seq #(
       .SCAN_EN_PART_STAGES(PART_STAGES)
   ) u_seq (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .access_unit_cfg  (cfg),
-      .access_unit_cmd  (cmd),
-      .store_seq_record (store),
-      .occ_seq_status   (occ),
-      .isol_seq_status  (isol),
-      .guard_seq_ctrl   (guard),
-      .seq_store_ctrl   (to_store),
-      .seq_prpg_ctrl    (to_prpg),
-      .seq_unload_tag   (to_unload),
-      .seq_xmask_base   (to_xmask),
-      .seq_occ_ctrl     (to_occ),
-      .seq_isol_ctrl    (to_isol),
-      .seq_guard_events (to_guard),
-      .seq_guard_state  (state),
-      .seq_access_status(status)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .access_unit_cfg   (cfg),
+      .access_unit_cmd   (cmd),
+      .store_seq_record  (store),
+      .occ_seq_status    (occ),
+      .isol_seq_status   (isol),
+      .guard_seq_ctrl    (guard),
+      .seq_store_ctrl    (to_store),
+      .seq_prpg_ctrl     (to_prpg),
+      .seq_decomp_sample (to_decomp),
+      .seq_compact_tester(to_tester),
+      .seq_unload_tag    (to_unload),
+      .seq_xmask_base    (to_xmask),
+      .seq_occ_ctrl      (to_occ),
+      .seq_isol_ctrl     (to_isol),
+      .seq_guard_events  (to_guard),
+      .seq_guard_state   (state),
+      .seq_access_status (status)
   );
 
   // Reporting
@@ -108,13 +112,17 @@ module seq_env
   cap_cfg_t rec_cap [16];
   cap_cfg_t mfg_cap [16];
   int fetch_min, fetch_max;
-  int pause_rate;  // percent chance per 16 cycles to start a pause
-  int entry_delay;
-  bit entry_deny;
-  int retry_on_interval;  // -1 for none
-  bit retry_done;
-  int exit_at_cycle;  // -1 for none
-  bit qch_timeout_mode;
+  int         pause_rate;  // percent chance per 16 cycles to start a pause
+  int         entry_delay;
+  bit         entry_deny;
+  int         retry_on_interval;  // -1 for none
+  bit         retry_diag_mode;
+  int         ready_delay_max;  // 0 for overrides always staged
+  int         droop_abort_at;  // -1 for none
+  logic [2:0] rec_toggle                                                   [16];
+  bit         retry_done;
+  int         exit_at_cycle;  // -1 for none
+  bit         qch_timeout_mode;
 
   // Records
   function automatic logic [RING_W-1:0] seed_of(input int i);
@@ -130,14 +138,25 @@ module seq_env
   // Store model
   int stage_q[$];
   int next_fetch, last_fetch, fetch_wait;
-  bit store_active;
+  bit           store_active;
+  int           ready_left;
+  unload_next_t next_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q.delete();
       store_active <= 1'b0;
       store        <= '0;
+      ready_left = 0;
+      next_seen  = '0;
     end else begin
+      // Overrides of the next unload staged after a random delay
+      if (to_store.start || to_store.restart || to_store.unload_next != next_seen)
+        ready_left = (ready_delay_max > 0) ? ($urandom % (ready_delay_max + 1)) : 0;
+      else if (ready_left > 0) ready_left--;
+      next_seen = to_store.unload_next;
+      store.unload_ready <= (ready_left == 0);
+
       if (to_store.start) begin
         stage_q.delete();
         store_active = 1'b1;
@@ -167,11 +186,12 @@ module seq_env
       end
       store.head_valid <= (stage_q.size() > 0);
       if (stage_q.size() > 0) begin
-        store.head.index     <= 4'(stage_q[0]);
-        store.head.capture   <= rec_cap[stage_q[0]];
-        store.head.seed      <= seed_of(stage_q[0]);
-        store.head.signature <= {32'(stage_q[0]), 32'hFACE};
-        store.head.mask      <= mask_of(stage_q[0]);
+        store.head.index      <= 4'(stage_q[0]);
+        store.head.capture    <= rec_cap[stage_q[0]];
+        store.head.seed       <= seed_of(stage_q[0]);
+        store.head.signature  <= {32'(stage_q[0]), 32'hFACE};
+        store.head.mask       <= mask_of(stage_q[0]);
+        store.head.low_toggle <= rec_toggle[stage_q[0]];
       end else begin
         store.head <= '0;
       end
@@ -223,10 +243,14 @@ module seq_env
           end
         end
       end
-      if (to_isol.windows && pause_left == 0 && pause_rate > 0 && ($urandom % 1600) < pause_rate)
+      if (to_isol.windows && !run_mfg && pause_left == 0 && pause_rate > 0
+          && ($urandom % 1600) < pause_rate)
         pause_left = 4 + ($urandom % 24);
       if (pause_left > 0) pause_left--;
       isol.pause <= to_isol.windows && (pause_left > 0);
+      if (!to_isol.entry) isol.droop_abort <= 1'b0;
+      else if (droop_abort_at >= 0 && cyc + 1 >= droop_abort_at && to_isol.windows)
+        isol.droop_abort <= 1'b1;
     end
   end
 
@@ -279,6 +303,7 @@ module seq_env
       guard.stop  <= 1'b0;
       if (pending_retry_at >= 0 && cyc + 1 == pending_retry_at) begin
         guard.retry          <= 1'b1;
+        guard.retry_diag     <= retry_diag_mode;
         guard.retry_interval <= 4'(retry_interval_value);
       end
       if (stop_at >= 0 && cyc + 1 == stop_at) guard.stop <= 1'b1;
@@ -306,6 +331,9 @@ module seq_env
   bit hist_intent[HIST];
   bit hist_pause [HIST];
   bit hist_head  [HIST];
+  bit hist_uwait [HIST];
+  bit hist_shift [HIST];
+  bit hist_sample[HIST];
   int ring_id, ring_index, chain_id, chain_index;
 
   // Expected position: window ref_w of the current segment, shift ref_k
@@ -319,23 +347,46 @@ module seq_env
   int exit_seen_at, stop_seen_at, retry_seen_at, retry_take;
   int commits, releases, reseeds, flush_done_count, retry_starts, restarts;
   int d_checked, d_max;
-  bit    commit_open;
-  int    capture_check_at;
-  int    capture_s;
-  plan_t capture_plan;
-  int    run_shifts;
-  int    record_waits;
+  bit                           commit_open;
+  int                           capture_check_at;
+  int                           capture_s;
+  plan_t                        capture_plan;
+  int                           run_shifts;
+  int                           record_waits;
+  int                           ready_waits;
+  int                           clears;
+  int                           warmups;
+  int                           last_sync_edge;
+  logic  [NUM_CHAIN_GROUPS-1:0] expect_hold      [$];
+  bit                           retry_diag_seen;
+  bit                           diag_env;
+  int                           diag_take;
+  int                           diag_tags;
+  int                           hold_steps;
 
   function automatic cap_cfg_t cap_of_window(input int w);
     return run_mfg ? mfg_cap[w/run_p] : rec_cap[w/run_p];
   endfunction
 
-  function automatic bit justified(input int boundary, input bit load_window);
+  function automatic bit justified(input int boundary, input bit load_window, input bit first_slot);
     int b;
     b = (boundary - 4) % HIST;
     if (b < 0) return 1'b1;
-    return hist_pause[b] || (load_window && !hist_head[b]) || retry_seen_at >= 0
-        || stop_seen_at >= 0;
+    return hist_pause[b] || (load_window && !hist_head[b]) || (first_slot && hist_uwait[b])
+        || retry_seen_at >= 0 || stop_seen_at >= 0;
+  endfunction
+
+  // Low-toggle groups of run pattern w, from the selector rule
+  function automatic logic [NUM_CHAIN_GROUPS-1:0] toggle_groups(input int w);
+    logic [                 7:0] sel;
+    logic [NUM_CHAIN_GROUPS-1:0] groups;
+    int                          n;
+    sel = 8'h80 | 8'(w / run_p);
+    for (int p = 0; p < w % run_p; p++) sel = {sel[6:0], 1'b0} ^ (sel[7] ? 8'h1D : 8'h00);
+    n      = int'(rec_toggle[w/run_p]);
+    groups = '0;
+    for (int k = 0; k < n; k++) groups[(int'(sel[2:0])+k)%8] = 1'b1;
+    return groups;
   endfunction
 
   function automatic void apply_retry();
@@ -347,6 +398,8 @@ module seq_env
     after_capture    = 1'b0;
     prev_shift       = -100;
     flush_done_count = 0;
+    diag_env         = retry_diag_seen;
+    diag_take        = retry_take;
   endfunction
 
   task automatic reset_reference();
@@ -374,6 +427,13 @@ module seq_env
     capture_seen_at  = -1;
     run_shifts       = 0;
     reseed_edge      = -100;
+    clears           = 0;
+    warmups          = 0;
+    last_sync_edge   = -100;
+    expect_hold.delete();
+    retry_diag_seen = 1'b0;
+    diag_env        = 1'b0;
+    diag_take       = -1;
   endtask
 
   always @(posedge clk) begin
@@ -383,14 +443,19 @@ module seq_env
       hist_intent[e_now%HIST] = to_isol.scan_en;
       hist_pause[e_now%HIST]  = isol.pause;
       hist_head[e_now%HIST]   = store.head_valid;
+      hist_uwait[e_now%HIST]  = to_store.unload_next.valid && !store.unload_ready;
+      hist_shift[e_now%HIST]  = to_occ.shift;
+      hist_sample[e_now%HIST] = to_decomp;
 
       // Guard requests as seen by the sequencer
-      if (guard.exit_run && exit_seen_at < 0 && ref_active && status.run_active)
+      if ((guard.exit_run || isol.droop_abort) && exit_seen_at < 0 && ref_active
+          && status.run_active)
         exit_seen_at = e_now;
       if (guard.stop && stop_seen_at < 0) stop_seen_at = e_now;
       if (guard.retry) begin
-        retry_seen_at = e_now;
-        retry_take    = int'(guard.retry_interval);
+        retry_seen_at   = e_now;
+        retry_take      = int'(guard.retry_interval);
+        retry_diag_seen = guard.retry_diag;
       end
 
       // The exit follows an exit request within four cycles
@@ -399,6 +464,7 @@ module seq_env
         fail("exit later than four cycles after exit_run");
       if (to_guard.record_wait) begin
         record_waits++;
+        if (store.head_valid) ready_waits++;
         if (to_occ.shift || to_prpg.reseed) fail("slot strobes while waiting for a record");
       end
 
@@ -408,8 +474,37 @@ module seq_env
       if (to_unload.sample != to_occ.shift) fail("sample and shift strobes differ");
       if (to_isol.exit && to_isol.cancel) fail("exit and cancel together");
 
+      // Manufacturing mode: one clear, injection only in warm-up and shift slots
+      if (to_prpg.clear) begin
+        clears++;
+        if (!run_mfg) fail("ring clear in BIST mode");
+        if (clears > 1) fail("second ring clear");
+        if (warmups != 0 || run_shifts != 0) fail("ring clear after the first step");
+        ring_id    = -1;
+        ring_index = 0;
+      end
+      if (to_decomp && !run_mfg) fail("decompressor sample in BIST mode");
+      if (hist_sample[(e_now-1)%HIST] && !hist_shift[(e_now-3)%HIST] && !to_tester.sync
+          && exit_seen_at < 0 && stop_seen_at < 0)
+        fail("decompressor sample outside a warm-up or shift slot");
+      if (run_mfg && hist_shift[(e_now-2)%HIST] && !to_decomp && exit_seen_at < 0
+          && stop_seen_at < 0)
+        fail("shift slot without a decompressor sample");
+      if (to_prpg.hold_groups != '0 && !to_prpg.step) fail("hold groups without a step");
+      if (to_tester.sync) begin
+        if (!run_mfg) fail("warm-up framing in BIST mode");
+        if (!to_prpg.step) fail("warm-up slot without a ring step");
+        if (!hist_sample[(e_now-1)%HIST]) fail("warm-up step without a sample");
+        if (run_shifts != 0) fail("warm-up slot after the first shift");
+        if (to_tester.odd != warmups[0]) fail("warm-up odd flag wrong");
+        if (warmups > 0 && e_now != last_sync_edge + 4) fail("warm-up slots not on the grid");
+        warmups++;
+        last_sync_edge = e_now;
+      end
+
       // Ring model
       if (to_prpg.reseed) begin
+        if (run_mfg) fail("reseed in manufacturing mode");
         if (retry_seen_at >= 0 && e_now > retry_seen_at + 1) apply_retry();
         ring_id     = int'(to_prpg.seed[15:0]);
         ring_index  = 0;
@@ -425,12 +520,26 @@ module seq_env
         commit_open = 1'b1;
       end
       if (to_prpg.step) begin
-        chain_id    = ring_id;
-        chain_index = ring_index;
-        ring_index++;
-        if (expect_step.size() > 0 && expect_step[0] == e_now) void'(expect_step.pop_front());
-        else
-        if (e_now == reseed_edge + 1) begin
+        // A decompressor step loads the chains from the stepped ring
+        if (run_mfg) begin
+          ring_index++;
+          chain_id    = ring_id;
+          chain_index = ring_index;
+        end else begin
+          chain_id    = ring_id;
+          chain_index = ring_index;
+          ring_index++;
+        end
+        if (to_tester.sync) begin
+          if (to_prpg.hold_groups != '0) fail("hold in a warm-up step");
+        end else if (expect_step.size() > 0 && expect_step[0] == e_now) begin
+          void'(expect_step.pop_front());
+          if (to_prpg.hold_groups != expect_hold[0])
+            fail($sformatf("hold groups %b, expected %b", to_prpg.hold_groups, expect_hold[0]));
+          if (expect_hold[0] != '0) hold_steps++;
+          void'(expect_hold.pop_front());
+        end else if (e_now == reseed_edge + 1) begin
+          if (to_prpg.hold_groups != '0) fail("hold in the step after a reseed");
         end else if (exit_seen_at < 0 && stop_seen_at < 0) fail("unexpected ring step");
         if (e_now == prev_shift || e_now == prev_shift + 1 || e_now == prev_shift - 1)
           fail("ring step next to a shift edge");
@@ -438,16 +547,22 @@ module seq_env
       if (expect_step.size() > 0 && expect_step[0] < e_now) begin
         if (exit_seen_at < 0 && stop_seen_at < 0) fail("missing ring step");
         void'(expect_step.pop_front());
+        void'(expect_hold.pop_front());
       end
 
       // Shadow loads
       if (to_xmask.commit) begin
         commits++;
         if (!commit_open) fail("shadow load without a reseed");
+        if (run_mfg) commit_open = 1'b0;
         if (to_guard.pending_load !== 1'b1) fail("commit without pending_load");
         if (ref_k != 0) fail("shadow load inside a window");
-        if (to_xmask.mask != mask_of(int'(store.head.index))) fail("shadow mask is not the head's");
+        if (!run_mfg && to_xmask.mask != mask_of(int'(store.head.index)))
+          fail("shadow mask is not the head's");
       end
+      if (run_mfg && (to_store.start || to_store.restart || to_store.release_stage
+          || to_guard.load_commit))
+        fail("store or record event in manufacturing mode");
       if (to_store.release_stage) begin
         releases++;
         if (releases != commits || !commit_open) fail("release_stage out of order");
@@ -502,6 +617,11 @@ module seq_env
         if (first_shift_of_run && hist_intent[(e-K-1)%HIST] != 1'b1)
           fail("first shift without a settling edge");
         if (hist_pause[(e-4)%HIST]) fail("shift decided during a pause");
+        if (run_mfg && first_shift_of_run) begin
+          if (warmups != WARMUP_SLOTS) fail($sformatf("%0d warm-up slots", warmups));
+          if (e != last_sync_edge + 2) fail("first shift not in the slot after the warm-up");
+          if (clears != 1) fail("no ring clear before the warm-up");
+        end
 
         // A retry replays from a reseed, which must come first
         if (retry_seen_at >= 0 && e_now > retry_seen_at + 3) begin
@@ -523,12 +643,39 @@ module seq_env
               : to_unload.tag.pattern_last;
           exp_tag.slot_first = (ref_k == 0);
           exp_tag.slot_last = (ref_k == run_l - 1);
+          exp_tag.diag = diag_env && (ref_w > seg_start) && (ref_w <= seg_start + run_p);
+          if (exp_tag.diag) diag_tags++;
           if (to_unload.tag != exp_tag)
             fail($sformatf("tag %p, expected %p (w=%0d k=%0d)", to_unload.tag, exp_tag, ref_w, ref_k
                  ));
 
-          // Data schedule: pattern n of interval i shifts ring states n*L+k
-          if (ref_w < run_i * run_p) begin
+          // Next unload and the store's diag flag, set at the window's decision
+          if (ref_k == 0) begin
+            unload_next_t exp_next;
+            bit           exp_diag;
+            exp_next.valid    = (ref_w < run_i * run_p);
+            exp_next.interval = 4'(ref_w / run_p);
+            exp_next.pattern  = 8'(ref_w % run_p);
+            if (to_store.unload_next.valid != exp_next.valid
+                || (exp_next.valid && to_store.unload_next != exp_next))
+              fail($sformatf("unload_next %p, expected %p", to_store.unload_next, exp_next));
+            exp_diag = diag_env && (ref_w >= seg_start) && (ref_w < seg_start + run_p);
+            if (to_store.diag != exp_diag)
+              fail($sformatf("store diag %b in window %0d", to_store.diag, ref_w));
+            if (run_mfg && ref_w % run_p == 0 && ref_w < run_i * run_p) commit_open = 1'b1;
+          end
+
+          // Data schedule: pattern n of interval i shifts ring states n*L+k,
+          // and in manufacturing mode the ring runs on from the warm-up
+          if (run_mfg && ref_w < run_i * run_p) begin
+            if (chain_id != -1 || chain_index != WARMUP_SLOTS + ref_w * run_l + ref_k)
+              fail($sformatf(
+                   "manufacturing chain data %0d/%0d, expected step %0d",
+                   chain_id,
+                   chain_index,
+                   WARMUP_SLOTS + ref_w * run_l + ref_k
+                   ));
+          end else if (ref_w < run_i * run_p) begin
             if (chain_id != ref_w / run_p || chain_index != (ref_w % run_p) * run_l + ref_k)
               fail($sformatf(
                    "chain data %0d/%0d, expected %0d/%0d",
@@ -540,21 +687,21 @@ module seq_env
           end
 
           // Slot grid
-          if (ref_k == 0 && ref_w % run_p == 0 && ref_w < run_i * run_p) begin
+          if (!run_mfg && ref_k == 0 && ref_w % run_p == 0 && ref_w < run_i * run_p) begin
             if (reseed_edge != e - 3) fail("reseed not three edges before the window");
             if (!hist_head[(e-4)%HIST]) fail("window started without a record");
           end
           if (ref_k > 0) begin
             if ((e - prev_shift) % 4 != 0 || e - prev_shift < 4) fail("shift off the slot grid");
             for (int b = prev_shift + 4; b < e; b += 4)
-            if (!justified(b, 1'b0)) fail("slot skipped without a pause");
+            if (!justified(b, 1'b0, 1'b0)) fail("slot skipped without a pause");
           end else if (after_capture) begin
             int d;
             d = e - prev_shift;
             if (d < int'(window_plan.next) || (d - int'(window_plan.next)) % 4 != 0)
               fail($sformatf("capture window d=%0d, spec %0d", d, window_plan.next));
             for (int b = prev_shift + int'(window_plan.next); b < e; b += 4)
-            if (!justified(b, (ref_w % run_p) == 0 && ref_w < run_i * run_p))
+            if (!justified(b, (ref_w % run_p) == 0 && ref_w < run_i * run_p, 1'b1))
               fail("first shift delayed without a reason");
             if (d == int'(window_plan.next)) begin
               d_checked++;
@@ -565,6 +712,8 @@ module seq_env
           end
 
           expect_step.push_back(e + 2);
+          expect_hold.push_back(
+              (!run_mfg && ref_k < run_l - 1 && ref_w < run_i * run_p) ? toggle_groups(ref_w) : '0);
           prev_shift         = e;
           first_shift_of_run = 1'b0;
           after_capture      = 1'b0;
@@ -634,6 +783,8 @@ module seq_env
     entry_delay        = 3 + ($urandom % 6);
     retry_done         = 1'b0;
     capture_exit_delay = -1;
+    retry_diag_mode    = 1'b0;
+    droop_abort_at     = -1;
   endtask
 
   task automatic normal_run(input int i_count, input int p_count, input int l_len, input bit mfg,
@@ -647,7 +798,12 @@ module seq_env
     wait_idle(limit);
     if (!ref_done) fail({name, ": flush window not reached"});
     if (flush_done_count != 1) fail({name, ": flush_done count"});
-    if (commits != reseeds || releases != reseeds) fail({name, ": shadow loads do not match"});
+    if (run_mfg) begin
+      if (commits != i_count || releases != 0 || reseeds != 0 || clears != 1)
+        fail({name, ": manufacturing run with record events"});
+    end else if (commits != reseeds || releases != reseeds || clears != 0) begin
+      fail({name, ": shadow loads do not match"});
+    end
     check_reset_values_idle();
   endtask
 
@@ -748,17 +904,21 @@ module seq_env
 
   // Test program
   initial begin
-    done       = 1'b0;
-    rst_n      = 1'b0;
-    cmd        = '0;
-    cfg_len    = '0;
-    fetch_min  = 0;
-    fetch_max  = 3;
-    pause_rate = 0;
-    d_checked  = 0;
-    d_max      = 0;
+    done            = 1'b0;
+    rst_n           = 1'b0;
+    cmd             = '0;
+    cfg_len         = '0;
+    fetch_min       = 0;
+    fetch_max       = 3;
+    pause_rate      = 0;
+    d_checked       = 0;
+    d_max           = 0;
+    ready_delay_max = 0;
+    diag_tags       = 0;
+    hold_steps      = 0;
     for (int i = 0; i < 16; i++) begin
-      rec_cap[i] = cap_cfg_t'(8'(i * 37 + 5));
+      rec_toggle[i] = '0;
+      rec_cap[i]    = cap_cfg_t'(8'(i * 37 + 5));
       if (rec_cap[i].stagger == 3'd7) rec_cap[i].stagger = 3'd6;
       mfg_cap[i] = rec_cap[i];
     end
@@ -912,6 +1072,78 @@ module seq_env
     start_run();
     wait_idle(200);
     clear_scenario();
+
+    // Manufacturing mode: warm-up, injection and the slot grid
+    for (int i = 0; i < 16; i++) begin
+      mfg_cap[i] = cap_cfg_t'(8'($urandom));
+      if (mfg_cap[i].stagger == 3'd7) mfg_cap[i].stagger = 3'd5;
+      rec_toggle[i] = 3'($urandom);
+    end
+    clear_scenario();
+    normal_run(2, 3, 5, 1'b1, "mfg");
+    normal_run(1, 1, 1, 1'b1, "mfg I=1 P=1 L=1");
+    normal_run(3, 2, 1, 1'b1, "mfg L=1");
+    pause_rate = 300;
+    normal_run(2, 2, 9, 1'b1, "mfg droop model quiet");
+    pause_rate = 0;
+
+    // Droop warning in manufacturing mode takes the exit without the guard
+    for (int n = 0; n < 3; n++) begin
+      clear_scenario();
+      set_run(2, 2, 6, 1'b1);
+      @(posedge clk);
+      reset_reference();
+      droop_abort_at = cyc + 20 + n * 40;
+      start_run();
+      wait_idle(5000);
+      if (exit_seen_at < 0) fail("manufacturing droop abort not seen");
+      if (ref_done) fail("manufacturing droop abort ran to the flush");
+    end
+    clear_scenario();
+
+    // Overrides staged late hold the window's first slot
+    ready_delay_max = 60;
+    ready_waits     = 0;
+    normal_run(3, 3, 4, 1'b0, "unload_ready wait");
+    normal_run(2, 2, 1, 1'b0, "unload_ready wait L=1");
+    pause_rate = 200;
+    fetch_max  = 40;
+    normal_run(3, 2, 5, 1'b0, "unload_ready wait droop");
+    pause_rate = 0;
+    fetch_max  = 3;
+    if (ready_waits == 0) fail("unload_ready wait never seen");
+    ready_delay_max = 0;
+
+    // Low-toggle selection through retries and droop pauses
+    hold_steps      = 0;
+    normal_run(3, 4, 6, 1'b0, "low toggle");
+    pause_rate = 200;
+    normal_run(2, 5, 3, 1'b0, "low toggle droop");
+    pause_rate = 0;
+    clear_scenario();
+    retry_on_interval = 1;
+    normal_run(3, 3, 5, 1'b0, "low toggle retry");
+    if (restarts != 1) fail("low toggle retry: no restart");
+    if (hold_steps == 0) fail("no held step seen");
+
+    // Diagnostic re-run of a middle and of the last interval
+    clear_scenario();
+    diag_tags         = 0;
+    retry_on_interval = 1;
+    retry_diag_mode   = 1'b1;
+    ready_delay_max   = 20;
+    normal_run(3, 3, 4, 1'b0, "diag re-run");
+    if (restarts != 1) fail("diag re-run: no restart");
+    if (diag_tags != 3 * 4) fail($sformatf("diag re-run: %0d diag tags", diag_tags));
+    clear_scenario();
+    diag_tags         = 0;
+    retry_on_interval = 2;
+    retry_diag_mode   = 1'b1;
+    normal_run(3, 2, 3, 1'b0, "diag re-run last");
+    if (diag_tags != 2 * 3) fail($sformatf("diag re-run last: %0d diag tags", diag_tags));
+    clear_scenario();
+    ready_delay_max = 0;
+    for (int i = 0; i < 16; i++) rec_toggle[i] = '0;
 
     // Reset in mid-run, then a start in the first cycle after it
     for (int n = 0; n < 4; n++) begin
