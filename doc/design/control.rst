@@ -2,10 +2,31 @@ Run control
 ~~~~~~~~~~~
 
 Run control is two units. ``uvl_seq`` decides when every shift, capture,
-reseed and shadow load happens, and ``uvl_occ`` turns its strobes into clean
-pulses on ``part_clk_a`` and ``part_clk_b``. Neither unit touches data. The
-sequencer only counts and compares small numbers (8-bit shift and pattern
-counters, 5-bit capture timer), so every path is far shorter than a 32-bit add.
+reseed, injection and shadow load happens, and ``uvl_occ`` turns its strobes
+into clean pulses on ``part_clk_a`` and ``part_clk_b``. Neither unit touches
+data. The sequencer only counts and compares small numbers (8-bit shift and
+pattern counters, 5-bit capture timer, an 8-bit selector), so every path is
+far shorter than a 32-bit add.
+
+The sequencer is five modules. ``uvl_seq`` holds the run state machine, the
+slot decision and the output flops, and instantiates the other four:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``uvl_seq_window``
+     - shift, pattern and interval counters of the load and unload side, the
+       warm-up count, the unload tag, ``unload_next`` and the diagnostic
+       re-run flags
+   * - ``uvl_seq_capture``
+     - capture window arithmetic, capture timer, scan enable rise schedule
+       and the shadow-load timing
+   * - ``uvl_seq_slot``
+     - the slot pipeline that turns a decision into the per-slot strobes
+   * - ``uvl_seq_toggle``
+     - the low-toggle group selector
 
 Sequencer slots
 ^^^^^^^^^^^^^^^
@@ -14,9 +35,10 @@ A window is ``L`` slots of four ``clk`` cycles. We decide each slot four
 cycles ahead of its shift edge ``e``, in the cycle that ends at ``e-4``, and
 call that cycle the slot boundary. Everything that may hold a slot back is
 looked at there and only there: a retry or stop from the guard, the droop
-pause, and a missing record at the start of an interval. A slot that goes
-then runs a fixed pattern from a small shift register, so the per-shift
-strobes always keep their phase.
+pause, a missing record at the start of an interval, and overrides that are
+not yet staged at the start of a window. A slot that goes then runs a fixed
+pattern from the slot pipeline, so the per-shift strobes always keep their
+phase.
 
 .. list-table::
    :header-rows: 1
@@ -29,16 +51,19 @@ strobes always keep their phase.
      -
    * - ``e-3``
      - ``seq_prpg_t.reseed`` and ``seq_guard_t.load_commit``
-     - first slot of window ``i*P``
+     - first slot of window ``i*P``, BIST mode
    * - ``e-2``
      - ``seq_prpg_t.step`` for shift 0
-     - first slot of window ``i*P``
+     - first slot of window ``i*P``, BIST mode
    * - ``e-1``
      - ``seq_unload_t.sample`` with its tag, ``seq_occ_t.shift``
-     -
+     - not in a warm-up slot
+   * - ``e+1``
+     - ``seq_decomp_sample``
+     - manufacturing mode
    * - ``e+2``
-     - ``seq_prpg_t.step`` for the next shift
-     -
+     - ``seq_prpg_t.step`` for the next shift, with ``hold_groups``
+     - ``seq_tester_t.sync`` in a warm-up slot
 
 In a window the next boundary is the current shift edge, so the slots follow
 each other every four cycles. A paused slot keeps the grid and is decided
@@ -48,9 +73,13 @@ droop pause waits for the resume, as the specification asks. The ring step of
 a shift is never on a shift edge or next to one, and reseed and step never
 fall in one cycle (the bound checker asserts both).
 
+A slot's step is still in flight when the next slot is decided, so the slot
+pipeline keeps one short shift register per kind of strobe (shift, sample,
+step, hold, warm-up framing) rather than one register with a slot type.
+
 The unload tag is loaded at the boundary and held until the next one. It
 names the pattern loaded by the previous window, and it is unload-invalid in
-the first window of a run and of a retry.
+the first window of a run, of a retry and of a diagnostic re-run.
 
 Capture window
 ^^^^^^^^^^^^^^
@@ -59,7 +88,7 @@ The slot that shifts the last bit of a window starts the capture timer. The
 timer reads 4 in the cycle that ends at the last shift edge ``s``, so its
 value is the offset from ``s`` plus four. The capture setting of an interval,
 and the last pulse ``tl`` and next shift ``d`` of the specification's capture
-window, are worked out once, when the interval is reseeded.
+window, are worked out once, when the interval's first window is decided.
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +99,8 @@ window, are worked out once, when the interval is reseeded.
      - scan enable intent falls, so the port falls at ``s+1``
    * - 4, 5
      - ``seq_xmask_t.commit`` with ``pending_load``, then
-       ``seq_store_t.release_stage`` (only in window ``i*P``)
+       ``seq_store_t.release_stage`` (only in window ``i*P``, and the release
+       in BIST mode only)
    * - ``K+2``
      - ``seq_occ_t.capture``, the OCC places the first pulse at ``s+K+1``
    * - ``tl+4``
@@ -105,17 +135,18 @@ The states are one-hot (``seq_state_e``).
      - no run
      - accepted ``START``
    * - ``SEQ_ENTRY``
-     - ``seq_isol_t.entry`` and ``seq_store_t.start`` issued
+     - ``seq_isol_t.entry`` and, in BIST mode, ``seq_store_t.start`` issued
      - ``entry_done``, ``cancelled``, ``exit_done`` or ``exit_run``
    * - ``SEQ_SETTLE``
      - scan enable intent high, waiting for a B edge
      - first slot boundary
    * - ``SEQ_RECORD``
-     - waiting for ``head_valid`` before window ``i*P``
+     - waiting for ``head_valid`` before window ``i*P``, or for
+       ``unload_ready`` before a window that unloads
        (``seq_guard_t.record_wait``)
-     - slot boundary with the record
+     - slot boundary with the record and the overrides
    * - ``SEQ_SHIFT``
-     - slots of a window, paused slots included
+     - warm-up slots and the slots of a window, paused slots included
      - last slot decided
    * - ``SEQ_CAPTURE``
      - capture timer running
@@ -139,11 +170,15 @@ rises. With the specification's ``K`` of at most 3 the partition flops
 therefore see the scan enable high at least one edge before the first shift,
 and no extra settle counter is needed (a larger ``K`` stops elaboration).
 
-``guard_seq_t.exit_run`` is taken in any cycle, not only at a boundary. From
-the windows it goes to ``SEQ_HALT``, where the OCC stop takes effect at the
-next pulse boundary, and ``seq_isol_t.exit`` follows two or three cycles
-after the request. Before ``entry_done`` it raises ``cancel``, or ``exit`` when
-the guard flags a Q-channel timeout. A pulse whose strobe was already issued
+``guard_seq_t.exit_run`` and ``isol_seq_t.droop_abort`` are taken in any
+cycle, not only at a boundary. From the windows they go to ``SEQ_HALT``,
+where the OCC stop takes effect at the next pulse boundary, and
+``seq_isol_t.exit`` follows two or three cycles after the request. We take
+``droop_abort`` ourselves rather than waiting for the guard's order, so a
+manufacturing run stops within the slot in which the tester lost lockstep.
+The guard still logs the cause and orders the exit a cycle or two later.
+Before ``entry_done`` ``exit_run`` raises ``cancel``, or ``exit`` when the
+guard flags a Q-channel timeout. A pulse whose strobe was already issued
 completes, and no later strobe is issued.
 
 A retry waits for the next boundary, so a started capture train and its scan
@@ -161,6 +196,98 @@ covers the compactor, MISR and guard latency of the last compare, so that a
 retry of the last interval is still taken. The guard must answer a last
 compare with ``retry`` or ``stop`` within that time, counted from the flush
 window's last sample. ``retry`` and ``stop`` are read as one-cycle pulses.
+
+Manufacturing mode
+^^^^^^^^^^^^^^^^^^
+
+A manufacturing run never starts ``uvl_store`` and never waits for a record.
+We pulse ``seq_prpg_t.clear`` in the first settle cycle, and the first slot
+boundary then decides warm-up slot 0, whose first edge ``E_0`` is the B edge
+four cycles later. The eight warm-up slots are decided like shift slots, on
+the same grid, but the window counters stay at window 0 and neither a shift
+nor a sample is issued. Each warm-up slot ``n`` raises ``seq_decomp_sample``
+in the cycle that ends at ``E_n+1``, and ``seq_prpg_t.step`` together with
+``seq_tester_t.sync`` (``odd`` for odd ``n``) in the cycle that ends at
+``E_n+2``. The decision of warm-up slot 7 is followed four cycles later by
+the decision of shift 0 of window 0, so the first shift edge is ``E_8``.
+
+From there every shift slot samples ``tester_si`` and steps the ring with its
+injection exactly as a warm-up slot does. Capture slots have no decision, so
+they carry neither. The capture distance is rounded to a multiple of four
+and no droop pause, record or override wait exists in this mode, so the
+slots follow without gaps. Every interval's first window still latches the
+``CAPTURE`` register and issues ``seq_xmask_t.commit`` at its capture, so
+``uvl_xmask`` sees the same commit schedule in both modes. The commit then
+carries no record mask, and there is no reseed, ``load_commit`` or
+``release_stage``.
+
+The guard counts shifts per window and the flush in this mode, and those
+events are unchanged. The warm-up adds ring steps and no shift pulses.
+
+Low-toggle selection
+^^^^^^^^^^^^^^^^^^^^
+
+``uvl_seq_toggle`` computes the groups that a window holds at the decision
+of the window's first slot, in BIST mode and outside the flush window. At an
+interval's first window it restarts the 8-bit selector from
+``0x80 | interval`` and takes the share ``n`` from the record (``LOW_TOGGLE``),
+and at every later window it steps the selector once. The held groups are
+``n`` consecutive groups from ``S[2:0]``, a thermometer code rotated by the
+low three bits, and they are registered with the window.
+
+A held chain must repeat its shift-0 value, so the hold applies to the steps
+that prepare shifts 1 to ``L-1``: the steps after shift slots 0 to ``L-2``.
+The step after the last shift loads the next pattern's shift 0 and is never
+held, and neither is the extra step after a reseed. The slot pipeline carries
+one hold bit per decided slot, and ``hold_groups`` is the window's selection
+in the step cycle of a slot with that bit set. A retry and a diagnostic
+re-run start again at pattern 0 of the interval, so they repeat the
+selection. Only ``chain_si`` is held, the ring steps as usual, so the PRPG
+parity prediction needs no change.
+
+For example with ``L = 3`` and interval 3 at ``n = 2``, window ``3P``
+decides ``S = 0x83`` and holds groups 3 and 4 in the steps after its shifts 0
+and 1, and window ``3P+1`` steps to ``S = 0x1B`` and holds groups 3 and 4
+again.
+
+Next unload and the override wait
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``seq_store_t.unload_next`` names the pattern that the next window unloads
+(interval and pattern of the run) and changes only at the decision of a
+window's first slot, where it takes the pattern that this window loads. It
+is invalid before window 0, after a retry or re-run decision until the
+replay's first window is decided, and after the flush window has been
+decided. In BIST mode, at the first slot boundary of a window whose unload
+is valid, we hold the window in ``SEQ_RECORD`` while
+``store_seq_t.unload_ready`` is low, and look again at every slot boundary,
+four cycles apart. The wait only delays the window, every strobe keeps its
+place relative to the window's first shift.
+
+``unload_ready`` is sampled at the next first slot boundary, at least six
+cycles after ``unload_next`` changed (a one-shift window with the shortest
+capture). ``uvl_store`` must therefore drop ``unload_ready`` within five
+cycles of a change of ``unload_next``, or the sequencer may take a stale
+ready.
+
+Diagnostic re-run
+^^^^^^^^^^^^^^^^^
+
+A ``guard_seq_t.retry`` with ``retry_diag`` set is taken exactly as a retry:
+restart of the record read with ``first_index`` set to the interval,
+``retry_start`` to the guard, reseed, one unload-invalid window, patterns 0 to
+``P-1`` and the boundary window. Two flags make the difference:
+
+* ``seq_store_t.diag`` rises with the restart and falls at the decision of
+  the boundary window, when ``unload_next`` leaves the re-run's interval. It
+  is therefore high exactly while ``unload_next`` names a pattern of the
+  re-run, which is when ``uvl_store`` must stage a diagnostic word.
+* ``win_tag_t.diag`` is set on every unload of the re-run's interval, the
+  boundary window's unload of pattern ``P-1`` included, until the next retry
+  or the end of the run.
+
+The guard sees ``retry_start`` and the same record, window and flush events
+as for a retry.
 
 Clock controller
 ^^^^^^^^^^^^^^^^
@@ -228,13 +355,11 @@ takeover that finds no running toggle cannot place B pulses, so it waits in
 Limits of this release
 ^^^^^^^^^^^^^^^^^^^^^^
 
-* Manufacturing mode runs like BIST mode in the sequencer, without warm-up,
-  injection or tester framing. Only its capture setting (the ``CAPTURE``
-  register) and its capture rounding to a multiple of four are built.
-* Low-toggle hold is not built, so ``seq_prpg_t.hold_groups`` is 0.
 * The drain time assumes the guard's retry latency stated above. The unit
   tests use a guard model, so that latency is not checked against
   ``uvl_guard`` here.
+* The five-cycle limit on ``unload_ready`` after a change of ``unload_next``
+  is checked only against the store model of the seq unit test.
 
 Unit tests
 ^^^^^^^^^^
@@ -243,9 +368,34 @@ Both tests check against the specification's rules written again in the
 testbench (``make unit-seq`` and ``make unit-occ``). The seq test runs its
 program three times, with ``K = 2`` and ``K = 3`` against a model of the OCC,
 and with ``K = 2`` against the real ``uvl_occ``, where every gated edge must
-be one that a strobe asked for. It follows the ring state through reseeds and
-steps, so it checks the data schedule of every shift and not only the strobe
-timing, and it checks that every delayed slot had a pause, a missing record or
-a retry at its boundary. The OCC test checks the pulse placement of every
-legal capture setting, the gate latches, the handover gaps and the phase
-error cases directly on the gated clocks.
+be one that a strobe asked for. It follows the ring state through clears,
+reseeds and steps, so it checks the data schedule of every shift and not only
+the strobe timing, and it checks that every delayed slot had a pause, a
+missing record, unstaged overrides or a retry at its boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of the seq program
+     - What it checks
+   * - manufacturing runs
+     - one clear, eight warm-up slots four cycles apart with ``sync`` and
+       ``odd``, a sample and an injected step in every warm-up and shift
+       slot and in no other, no record or store event, the first shift on
+       ``E_8`` and the chains at ring step ``8 + wL + k``
+   * - manufacturing droop
+     - ``droop_abort`` alone ends the run through the exit
+   * - unload wait
+     - a store model that stages overrides after a random delay of up to 60
+       cycles, ``unload_next`` at every window and the hold of the window
+   * - low toggle
+     - ``hold_groups`` of every step against the selector written again in
+       the testbench, with random shares, droop pauses and a retry
+   * - diagnostic re-run
+     - the diag bit on exactly the ``P*L`` unloads of the re-run, and
+       ``seq_store_t.diag`` at every window, for a middle and the last
+       interval
+
+The OCC test checks the pulse placement of every legal capture setting, the
+gate latches, the handover gaps and the phase error cases directly on the
+gated clocks.

@@ -1,9 +1,10 @@
 Datapath
 ~~~~~~~~
 
-The datapath is four units with no state machine among them. ``uvl_prpg``
-fills the chains, and ``uvl_xmask``, ``uvl_compact`` and ``uvl_misr`` take the
-responses apart again. Every flop runs on ``clk`` and loads only on a
+The datapath is five units with no state machine among them. ``uvl_prpg``
+fills the chains, with ``uvl_decomp`` feeding the tester channels into it in
+manufacturing mode, and ``uvl_xmask``, ``uvl_compact`` and ``uvl_misr`` take
+the responses apart again. Every flop runs on ``clk`` and loads only on a
 sequencer strobe or on a valid bit that travels with the data, so the slot
 timing lives entirely in ``uvl_seq``. The deepest logic between two flops is
 a 64-input XOR tree (six gate levels, in the parity paths), which is well
@@ -28,7 +29,7 @@ inside one 320 MHz cycle on ASAP7.
      - stage 1 registers the 64 MISR inputs
      -
    * - ``e+1``
-     -
+     - ``uvl_decomp`` registers ``tester_si`` (manufacturing mode)
      -
      - stage 2 registers ``tester_so``
      - fold, snapshot if ``slot_last``
@@ -45,11 +46,19 @@ The ring is a 64-bit Galois register that multiplies by ``x`` modulo the PRPG
 polynomial. Three strobes load it: ``clear`` to zero, ``reseed`` with
 ``seq_prpg_t.seed``, and ``step``. The sequencer never raises two together
 (the checker asserts it). At a step the ring takes its stepped value XORed
-with ``decomp_prpg_t.inject`` when ``valid`` is set, and at the same edge
-``chain_si`` takes the phase-shifter output of the ring state before the step.
-The reseed therefore comes before the step that prepares shift 0, and that
-step puts the phase shift of the seed on the chains. Injection without a step
+with ``decomp_prpg_t.inject`` when ``valid`` is set. Injection without a step
 is ignored.
+
+At a BIST step ``chain_si`` takes the phase-shifter output of the ring state
+before the step, so the ring runs one step ahead of the chains. The reseed
+therefore comes before an extra step that prepares shift 0, and that step puts
+the phase shift of the seed on the chains. In manufacturing mode the ring
+cannot run ahead, because the channel bits of a slot arrive only one edge
+before its step. A step with ``valid`` set (a decompressor step) therefore
+loads ``chain_si`` from the phase shift of the injected next state. The mux
+sits in front of the phase shifter, so the deepest path is the feedback XOR,
+the injection XOR, the mux and the two XOR levels of a three-input phase
+shifter row, all inside one cycle.
 
 Each chain input is the XOR of three ring bits from ``ps_tap``. A 64-chain
 group whose ``hold_groups`` bit is set keeps its ``chain_si`` at a step. The
@@ -63,6 +72,18 @@ parity of the seed. The actual parity is the XOR of the 64 ring flops.
 Building the prediction on the predicted flop rather than on the actual
 parity means that a flipped ring bit keeps the pair apart until the next
 clear or reseed, so the guard cannot miss it between two compares.
+
+uvl_decomp
+^^^^^^^^^^
+
+The decompressor is eight flops and a valid flop. ``seq_decomp_sample``
+loads ``tester_si`` into the channel register at ``E_n+1`` of every warm-up
+and shift slot, and the valid flop follows it by one cycle, so
+``decomp_prpg_t.valid`` is high in the cycle of the ring step at ``E_n+2``.
+``inject`` is pure wiring from the channel register: channel ``c`` drives
+ring bits ``8c`` and ``8c+4`` (``INJECT_STRIDE`` and ``INJECT_OFFSET``). The
+register holds its value between samples, and nothing is injected in a
+capture slot because no sample comes there.
 
 uvl_xmask
 ^^^^^^^^^
@@ -151,8 +172,14 @@ first cycle after reset.
      - What it checks
    * - ``prpg``
      - ring and every ``chain_si`` bit in every cycle, ``x^64`` from seed 1,
-       reseed and clear in mid-stream, hold groups, injection, the parity
-       pair in every cycle, and the ring against ``seed * x^n mod p(x)``
+       reseed and clear in mid-stream, hold groups, injection with the chains
+       from the injected state, the parity pair in every cycle, and the ring
+       against ``seed * x^n mod p(x)``
+   * - ``decomp``
+     - ``uvl_decomp`` with the real ring generator on the manufacturing slot
+       schedule, each channel alone on its two ring bits, random channel
+       words changing outside the sample window, capture slots without
+       injection, and resets in mid-traffic
    * - ``xmask``
      - after every valid sample the mask of the tag's interval, with ``P =
        1``, commits moved into the previous interval's unload or onto the

@@ -42,6 +42,10 @@ Working in this release:
 - 512-to-64 odd-fanout compactor and 64-to-8 tester output level, pipelined.
 - 64-bit MISR (x^64 + x^4 + x^3 + x + 1) with an intermediate signature after
   every pattern and a parity-predicted duplicate.
+- Low-toggle shift: a per-pattern selection of held 64-chain groups from an
+  8-bit selector seeded with the interval.
+- Manufacturing-mode sequencing: ring clear, eight warm-up slots and
+  continuous-flow injection of the 8 tester channels into the ring generator.
 - Launch-on-capture with 1 to 4 pulses per domain, either order, stagger 0 to
   6 edges, glitch-free clock gating and the functional and test clock
   handover.
@@ -119,12 +123,16 @@ known to fail, each with its reason; they run and are reported but do not fail
   access TDR) is not built. `tap_tdo_en` stays low, the TAP ports are unused,
   and the register file's TAP request port is tied off. The four-phase
   handshake wrapper it will use is built and tested.
-- Manufacturing mode is not built: no decompressor injection, warm-up, sync
-  word or tester output framing. Only its capture rounding to a multiple of 4
-  is in the sequencer.
-- Per-pattern mask overrides, low-toggle shift and diagnostics are not built.
-  The override stage in `uvl_xmask` is in place and disabled, and the
-  `DIAG_EN` and `LOW_TOGGLE` fields have no effect.
+- Manufacturing mode has no tester output framing. The sequencer drives the
+  warm-up framing strobes (`seq_tester_t`), but `uvl_compact` does not take
+  them, so the sync words and the output latency of two slots are missing.
+  No top-level test runs manufacturing mode.
+- Per-pattern mask overrides and diagnostics are not built outside the
+  sequencer. The override stage in `uvl_xmask` is in place and disabled,
+  `uvl_store` ties `unload_ready` high and stages no override or diagnostic
+  word, the guard never orders a diagnostic re-run, and `DIAG_EN` has no
+  effect. The sequencer's side (`unload_next`, the wait on `unload_ready`,
+  the re-run and the tag's diag bit) is tested in `unit/seq` only.
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
