@@ -433,8 +433,10 @@ unload-valid, first and last pattern, first and last shift).
 Interval records are read from OTP ahead of use into a two-record staging
 buffer. A stage is freed only after its unload-side fields have taken effect.
 If record ``i`` is not ready when window ``i*P`` is due, the block waits
-before that window's first shift, bounded by the OTP timeout. No other wait
-happens in steady state.
+before that window's first shift, bounded by the OTP timeout. In BIST mode a
+window whose unload needs overrides or a diagnostic word that are not yet
+staged waits the same way (see `X-masking`_ and `Diagnostics`_). No other
+wait happens in steady state.
 
 Retry
 ~~~~~
