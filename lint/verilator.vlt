@@ -36,3 +36,9 @@ lint_off -rule SYMRSVDWORD -file "*rtl/uvl_pkg.sv" -match "*'abort'"
 // The block only ever requests quiesce, so the port's own wish to leave it
 // starts nothing here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_isol.sv" -match "*: 'q_active'"
+
+// Diagnostic bundles
+// The diagnostic word and the group parities go to uvl_diag, which is not
+// part of this release.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'store_diag_word'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'compact_diag_parity'"

@@ -1,9 +1,12 @@
-// Response register, X-mask and two-level XOR compactor
+// Response register, X-mask, two-level XOR compactor and tester framing
 //
 // Stage 0 registers chain_so and its window tag on the sequencer's sample.
-// Stage 1 masks the 512 responses and folds them into 64 MISR inputs, each
-// chain through its own weight-3 column. Stage 2 folds the 64 inputs into
-// the 8 tester outputs, which stay 0 unless valid unload data is behind them.
+// Stage 1 masks the 512 responses, folds them into 64 MISR inputs through the
+// weight-3 columns and into the 32 diagnostic group parities. Stage 2 folds the
+// 64 inputs into the 8 tester values, which in manufacturing mode travel down
+// a delay line to the tester_so register and are shown there for one slot,
+// two slots after their sample. The sync words of the warm-up slots go into
+// the same register.
 module uvl_compact
   import uvl_pkg::*;
 (
@@ -12,11 +15,23 @@ module uvl_compact
     input  logic          [  NUM_CHAINS-1:0] chain_so,
     input  seq_unload_t                      seq_unload_tag,
     input  logic          [  NUM_CHAINS-1:0] xmask_compact_mask,
+    input  mode_e                            access_compact_mode,
+    input  seq_tester_t                      seq_tester_frame,
     output compact_misr_t                    compact_misr_data,
+    output compact_diag_t                    compact_diag_parity,
     output logic          [NUM_CHANNELS-1:0] tester_so
 );
 
   localparam int unsigned CP_TAPS = 3;
+
+  // Cycles from stage 2 to tester_so: the value sampled at E_n - 1 is in
+  // stage 2 after E_n + 1 and must reach tester_so at E_(n+2) + 2
+  localparam int unsigned TESTER_DELAY = SLOT_CYCLES * TESTER_OUT_LATENCY_SLOTS;
+  localparam int unsigned SHOW_CYCLES_W = SLOT_PHASE_W;
+
+  logic mode_mfg;
+
+  assign mode_mfg = access_compact_mode == MODE_MFG;
 
   // Stage 0
   logic     [NUM_CHAINS-1:0] compact_chain_so_s0_q;
@@ -46,11 +61,13 @@ module uvl_compact
   end
 
   // Stage 1
-  logic     [NUM_CHAINS-1:0] compact_masked_s1;
-  logic     [    MISR_W-1:0] compact_space_s1;
-  logic     [    MISR_W-1:0] compact_space_s1_q;
-  logic                      compact_valid_s1_q;
-  win_tag_t                  compact_tag_s1_q;
+  logic     [     NUM_CHAINS-1:0] compact_masked_s1;
+  logic     [         MISR_W-1:0] compact_space_s1;
+  logic     [NUM_DIAG_GROUPS-1:0] compact_parity_s1;
+  logic     [         MISR_W-1:0] compact_space_s1_q;
+  logic     [NUM_DIAG_GROUPS-1:0] compact_parity_s1_q;
+  logic                           compact_valid_s1_q;
+  win_tag_t                       compact_tag_s1_q;
 
   assign compact_masked_s1 = compact_chain_so_s0_q & ~xmask_compact_mask;
 
@@ -63,9 +80,14 @@ module uvl_compact
     end
   end
 
+  for (genvar group = 0; group < NUM_DIAG_GROUPS; group++) begin : g_parity
+    assign compact_parity_s1[group] = ^compact_masked_s1[group*DIAG_GROUP_W+:DIAG_GROUP_W];
+  end
+
   always_ff @(posedge clk) begin
     if (compact_valid_s0_q) begin
-      compact_space_s1_q <= compact_space_s1;
+      compact_space_s1_q  <= compact_space_s1;
+      compact_parity_s1_q <= compact_parity_s1;
     end
   end
 
@@ -85,14 +107,18 @@ module uvl_compact
     end
   end
 
-  assign compact_misr_data.valid = compact_valid_s1_q;
-  assign compact_misr_data.data  = compact_space_s1_q;
-  assign compact_misr_data.tag   = compact_tag_s1_q;
+  assign compact_misr_data.valid    = compact_valid_s1_q;
+  assign compact_misr_data.data     = compact_space_s1_q;
+  assign compact_misr_data.tag      = compact_tag_s1_q;
+
+  assign compact_diag_parity.valid  = compact_valid_s1_q;
+  assign compact_diag_parity.parity = compact_parity_s1_q;
+  assign compact_diag_parity.tag    = compact_tag_s1_q;
 
   // Stage 2
   logic [NUM_CHANNELS-1:0] compact_tester_s2;
   logic [NUM_CHANNELS-1:0] compact_tester_s2_q;
-  logic                    compact_tester_valid_s2;
+  logic                    compact_tester_valid_s2_q;
 
   always_comb begin
     compact_tester_s2 = '0;
@@ -101,18 +127,62 @@ module uvl_compact
     end
   end
 
-  assign compact_tester_valid_s2 = compact_valid_s1_q & compact_tag_s1_q.unload_valid;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      compact_tester_s2_q <= '0;
-    end else if (compact_tester_valid_s2) begin
-      compact_tester_s2_q <= compact_tester_s2;
+      compact_tester_valid_s2_q <= 1'b0;
     end else begin
-      compact_tester_s2_q <= '0;
+      compact_tester_valid_s2_q <= compact_valid_s1_q && compact_tag_s1_q.unload_valid && mode_mfg;
     end
   end
 
-  assign tester_so = compact_tester_s2_q;
+  always_ff @(posedge clk) begin
+    if (compact_valid_s1_q) begin
+      compact_tester_s2_q <= compact_tester_s2;
+    end
+  end
+
+  // Delay line to the tester slot
+  logic [TESTER_DELAY-1:0]                   compact_delay_valid_q;
+  logic [TESTER_DELAY-1:0][NUM_CHANNELS-1:0] compact_delay_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compact_delay_valid_q <= '0;
+    end else begin
+      compact_delay_valid_q <= {compact_delay_valid_q[TESTER_DELAY-2:0], compact_tester_valid_s2_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    compact_delay_data_q <= {compact_delay_data_q[TESTER_DELAY-2:0], compact_tester_s2_q};
+  end
+
+  // Tester outputs, each value or sync word shown for one slot
+  logic                     compact_sync;
+  logic                     compact_show;
+  logic [ NUM_CHANNELS-1:0] tester_so_q;
+  logic [SHOW_CYCLES_W-1:0] compact_show_left_q;
+
+  assign compact_sync = seq_tester_frame.sync && mode_mfg;
+  assign compact_show = compact_delay_valid_q[TESTER_DELAY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tester_so_q         <= '0;
+      compact_show_left_q <= '0;
+    end else if (compact_sync) begin
+      tester_so_q         <= seq_tester_frame.odd ? SYNC_WORD_ODD : SYNC_WORD_EVEN;
+      compact_show_left_q <= SHOW_CYCLES_W'(SLOT_CYCLES - 1);
+    end else if (compact_show) begin
+      tester_so_q         <= compact_delay_data_q[TESTER_DELAY-1];
+      compact_show_left_q <= SHOW_CYCLES_W'(SLOT_CYCLES - 1);
+    end else if (compact_show_left_q != '0) begin
+      compact_show_left_q <= compact_show_left_q - 1'b1;
+    end else begin
+      tester_so_q <= '0;
+    end
+  end
+
+  assign tester_so = tester_so_q;
 
 endmodule

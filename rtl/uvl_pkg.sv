@@ -454,6 +454,23 @@ package uvl_pkg;
     mfg_override_t [MFG_OVERRIDES-1:0] overrides;
   } access_xmask_t;
 
+  // uvl_store -> uvl_xmask, override entries for the stage
+  // clear empties the stage, push writes one entry into it
+  typedef struct packed {
+    logic            clear;
+    logic            push;
+    override_entry_t entry;
+  } store_xmask_t;
+
+  // OTP read kinds of uvl_store
+  typedef enum logic [2:0] {
+    STORE_READ_HEADER = 3'd0,
+    STORE_READ_RECORD = 3'd1,
+    STORE_READ_KEY    = 3'd2,
+    STORE_READ_WORD   = 3'd3,
+    STORE_READ_DIAG   = 3'd4
+  } store_read_e;
+
   // uvl_store -> uvl_diag, diagnostic table word of one pattern
   typedef struct packed {
     logic                  valid;

@@ -1,18 +1,25 @@
-// OTP reader for the interval records
+// OTP reader for the interval records, override tables and diagnostic words
 //
 // On a start we read and check the header, then read records first_index to
 // last_index in order, word by word through the read engine, into a two-stage
 // staging buffer. The oldest complete and checked stage is presented to the
 // sequencer until it is released, and a record is fetched only into a free
-// stage. Any uncorrectable word, bad header, bad record field or wrong record
-// index stops the fetch until the next start or stop.
+// stage. The table reader shares the read engine and goes first, because its
+// words are needed one pattern ahead while a record is needed one interval
+// ahead. Any uncorrectable word, bad header, bad record field, broken override
+// table or wrong record index stops every read until the next start or stop.
 module uvl_store
   import uvl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input seq_store_t seq_store_ctrl,
+    input seq_store_t  seq_store_ctrl,
+    // Only the mode and the pattern count are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_len_t    access_store_len,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_unload_t seq_unload_tag,
 
     output logic                   otp_req,
     output logic [ OTP_ADDR_W-1:0] otp_addr,
@@ -23,7 +30,9 @@ module uvl_store
 
     output store_seq_t   store_seq_record,
     output store_guard_t store_guard_status,
-    output store_state_e store_guard_state
+    output store_state_e store_guard_state,
+    output store_xmask_t store_xmask_stage,
+    output store_diag_t  store_diag_word
 );
 
   localparam int unsigned NumStages = 2;
@@ -51,7 +60,7 @@ module uvl_store
 
   // Read tag
   typedef struct packed {
-    logic                  header;
+    store_read_e           kind;
     logic                  stage;
     logic [INTERVAL_W-1:0] index;
     logic [WordW-1:0]      word;
@@ -65,8 +74,10 @@ module uvl_store
   logic cmd_restart;
   logic cmd_release;
 
+  // A manufacturing run reads nothing from OTP, so a start in that mode is
+  // ignored even if it comes
   assign cmd_stop    = seq_store_ctrl.stop;
-  assign cmd_start   = seq_store_ctrl.start && !cmd_stop;
+  assign cmd_start   = seq_store_ctrl.start && !cmd_stop && (access_store_len.mode == MODE_BIST);
   assign cmd_restart = seq_store_ctrl.restart && !cmd_stop && !cmd_start;
   assign cmd_release = seq_store_ctrl.release_stage;
 
@@ -149,8 +160,15 @@ module uvl_store
   logic                    rsp_error;
   logic                    rsp_record_done;
 
-  assign rsp_header = read_rsp_valid && !read_rsp_uncorrectable && read_rsp_tag.header;
-  assign rsp_record = read_rsp_valid && !read_rsp_uncorrectable && !read_rsp_tag.header;
+  logic                    rsp_clean;
+  logic                    rsp_table;
+  logic                    rsp_table_bad;
+
+  assign rsp_clean = read_rsp_valid && !read_rsp_uncorrectable;
+  assign rsp_header = rsp_clean && (read_rsp_tag.kind == STORE_READ_HEADER);
+  assign rsp_record = rsp_clean && (read_rsp_tag.kind == STORE_READ_RECORD);
+  assign rsp_table = rsp_clean && (read_rsp_tag.kind inside {STORE_READ_KEY, STORE_READ_WORD,
+      STORE_READ_DIAG});
   assign rsp_control = rsp_record && (read_rsp_tag.word == WordW'(REC_WORD_CONTROL));
   assign rsp_header_count = read_rsp_data[HeaderCountLsb+:HeaderCountW];
 
@@ -164,35 +182,106 @@ module uvl_store
   assign rsp_bad_field = rsp_control && (read_rsp_data[ControlStaggerLsb+:3] == StaggerRefused);
   assign rsp_index_error = rsp_control &&
       (read_rsp_data[ControlIndexLsb+:INTERVAL_W] != read_rsp_tag.index);
-  assign rsp_error = rsp_uncorrectable || rsp_bad_header || rsp_bad_field || rsp_index_error;
+  assign rsp_error = rsp_uncorrectable || rsp_bad_header || rsp_bad_field || rsp_index_error ||
+      rsp_table_bad;
   assign rsp_record_done = rsp_record && !rsp_error &&
       (read_rsp_tag.word == WordW'(RecordWordLast));
+
+  // Table reader
+  logic                         table_enable;
+  logic                         table_start;
+  logic        [INTERVAL_W-1:0] table_interval;
+  logic                         table_desc_valid;
+  logic        [           7:0] table_desc_count;
+  logic        [OTP_ADDR_W-1:0] table_desc_addr;
+  logic        [OTP_ADDR_W-1:0] table_desc_diag_addr;
+  logic                         table_req_valid;
+  logic        [OTP_ADDR_W-1:0] table_req_addr;
+  store_read_e                  table_req_kind;
+  logic                         table_req_issue;
+  logic                         table_unload_staged;
+
+  assign table_enable = state_fetch || state_full || state_wait;
+
+  // The record of the table being read is whichever stage holds its index
+  always_comb begin
+    table_desc_valid     = 1'b0;
+    table_desc_count     = stage_record_q[0].override_count;
+    table_desc_addr      = stage_record_q[0].override_addr;
+    table_desc_diag_addr = stage_record_q[0].diag_addr;
+    for (int unsigned s = 0; s < NumStages; s++) begin
+      if (stage_valid_q[s] && (stage_record_q[s].index == table_interval)) begin
+        table_desc_valid     = 1'b1;
+        table_desc_count     = stage_record_q[s].override_count;
+        table_desc_addr      = stage_record_q[s].override_addr;
+        table_desc_diag_addr = stage_record_q[s].diag_addr;
+      end
+    end
+  end
+
+  uvl_store_table u_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .table_start        (table_start),
+      .table_stop         (cmd_stop),
+      .table_enable       (table_enable),
+      .table_diag         (seq_store_ctrl.diag),
+      .table_first_index  (seq_store_ctrl.first_index),
+      .table_last_index   (last_index_q),
+      .table_pattern_last (access_store_len.pattern_last),
+      .table_interval     (table_interval),
+      .desc_valid         (table_desc_valid),
+      .desc_count         (table_desc_count),
+      .desc_addr          (table_desc_addr),
+      .desc_diag_addr     (table_desc_diag_addr),
+      .table_req_valid    (table_req_valid),
+      .table_req_addr     (table_req_addr),
+      .table_req_kind     (table_req_kind),
+      .table_req_issue    (table_req_issue),
+      .table_rsp_valid    (rsp_table),
+      .table_rsp_kind     (read_rsp_tag.kind),
+      .table_rsp_data     (read_rsp_data),
+      .table_rsp_bad      (rsp_table_bad),
+      .seq_unload_tag     (seq_unload_tag),
+      .table_unload_next  (seq_store_ctrl.unload_next),
+      .table_unload_staged(table_unload_staged),
+      .store_xmask_stage  (store_xmask_stage),
+      .store_diag_word    (store_diag_word)
+  );
 
   // Request side
   logic fetch_stage_free;
   logic fetch_last_word;
   logic fetch_issue;
   logic header_issue;
+  logic table_want;
 
+  assign table_want = table_enable && table_req_valid;
   assign fetch_stage_free = (fetch_word_q != '0) || !stage_busy_q[fetch_stage_q];
-  assign fetch_last_word  = fetch_word_q == WordW'(RecordWordLast);
-  assign header_issue     = state_header && !header_requested_q && read_req_ready && !read_flush;
-  assign fetch_issue      = state_fetch && fetch_stage_free && read_req_ready && !read_flush;
+  assign fetch_last_word = fetch_word_q == WordW'(RecordWordLast);
+  assign header_issue = state_header && !header_requested_q && read_req_ready && !read_flush;
+  assign table_req_issue = table_want && read_req_ready && !read_flush;
+  assign fetch_issue = state_fetch && fetch_stage_free && !table_want && read_req_ready &&
+      !read_flush;
 
   always_comb begin
-    read_req_valid      = 1'b0;
-    read_req_addr       = OTP_HEADER_ADDR;
-    read_req_tag        = '0;
-    read_req_tag.header = 1'b1;
+    read_req_valid    = 1'b0;
+    read_req_addr     = OTP_HEADER_ADDR;
+    read_req_tag      = '0;
+    read_req_tag.kind = STORE_READ_HEADER;
     if (state_header) begin
       read_req_valid = !header_requested_q && !read_flush;
+    end else if (table_want) begin
+      read_req_valid    = !read_flush;
+      read_req_addr     = table_req_addr;
+      read_req_tag.kind = table_req_kind;
     end else if (state_fetch) begin
-      read_req_valid      = fetch_stage_free && !read_flush;
-      read_req_addr       = OTP_RECORD_BASE + OTP_ADDR_W'({fetch_index_q, fetch_word_q});
-      read_req_tag.header = 1'b0;
-      read_req_tag.stage  = fetch_stage_q;
-      read_req_tag.index  = fetch_index_q;
-      read_req_tag.word   = fetch_word_q;
+      read_req_valid     = fetch_stage_free && !read_flush;
+      read_req_addr      = OTP_RECORD_BASE + OTP_ADDR_W'({fetch_index_q, fetch_word_q});
+      read_req_tag.kind  = STORE_READ_RECORD;
+      read_req_tag.stage = fetch_stage_q;
+      read_req_tag.index = fetch_index_q;
+      read_req_tag.word  = fetch_word_q;
     end
   end
 
@@ -260,6 +349,7 @@ module uvl_store
 
   assign restart_taken = cmd_restart && (state_header || state_fetch || state_full || state_wait);
   assign drop_stages   = cmd_stop || cmd_start || restart_taken;
+  assign table_start   = cmd_start || restart_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,9 +455,25 @@ module uvl_store
     end
   end
 
-  assign store_seq_record.head_valid   = stage_valid_q[head_stage_q];
-  assign store_seq_record.head         = stage_record_q[head_stage_q];
-  assign store_seq_record.unload_ready = 1'b1;
+  assign store_seq_record.head_valid = stage_valid_q[head_stage_q];
+  assign store_seq_record.head       = stage_record_q[head_stage_q];
+  // Unload ready, registered toward the sequencer
+  // Nothing is staged before the header is checked or after an error. With no
+  // run of ours, as in manufacturing mode, nothing needs staging.
+  logic unload_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unload_ready_q <= 1'b1;
+    end else if (cmd_start || cmd_stop || restart_taken) begin
+      unload_ready_q <= cmd_stop;
+    end else begin
+      unload_ready_q <= state_idle || !seq_store_ctrl.unload_next.valid ||
+          (table_enable && table_unload_staged);
+    end
+  end
+
+  assign store_seq_record.unload_ready = unload_ready_q;
 
   // Error and status flags
   logic              rsp_dropped;
@@ -396,7 +502,7 @@ module uvl_store
       end
 
       // A word that meets a start or stop belongs to the dropped run
-      bad_header_q    <= (rsp_bad_header || rsp_bad_field) && !rsp_dropped;
+      bad_header_q    <= (rsp_bad_header || rsp_bad_field || rsp_table_bad) && !rsp_dropped;
       uncorrectable_q <= rsp_uncorrectable && !rsp_dropped;
       index_error_q   <= rsp_index_error && !rsp_dropped;
       corrected_q     <= read_rsp_seen && read_rsp_corrected;

@@ -12,6 +12,7 @@ rtl/uvl_compact.sv
 rtl/uvl_misr.sv
 rtl/uvl_store_secded.sv
 rtl/uvl_store_read.sv
+rtl/uvl_store_table.sv
 rtl/uvl_store.sv
 rtl/uvl_occ.sv
 rtl/uvl_isol.sv

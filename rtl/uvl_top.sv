@@ -91,12 +91,17 @@ module uvl_top
   prpg_guard_t                    prpg_guard_parity;
   logic          [NUM_CHAINS-1:0] xmask_compact_mask;
   compact_misr_t                  compact_misr_data;
+  compact_diag_t                  compact_diag_parity;
+  access_xmask_t                  access_xmask_mfg;
+  seq_tester_t                    seq_tester_frame;
   misr_guard_t                    misr_guard_sig;
 
   // Store bundles
   store_seq_t                     store_seq_record;
   store_guard_t                   store_guard_status;
   store_state_e                   store_guard_state;
+  store_xmask_t                   store_xmask_stage;
+  store_diag_t                    store_diag_word;
 
   // Run control bundles
   occ_seq_t                       occ_seq_status;
@@ -180,22 +185,34 @@ module uvl_top
       .prpg_guard_parity (prpg_guard_parity)
   );
 
+  // Until the register file lands
+  assign access_xmask_mfg = '0;
+
   uvl_xmask u_xmask (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .access_xmask_len  (access_unit_cfg.len),
+      .access_xmask_mfg  (access_xmask_mfg),
       .seq_xmask_base    (seq_xmask_base),
       .seq_unload_tag    (seq_unload_tag),
+      .store_xmask_stage (store_xmask_stage),
       .xmask_compact_mask(xmask_compact_mask)
   );
 
+  // Until the sequencer's tester framing lands
+  assign seq_tester_frame = '0;
+
   uvl_compact u_compact (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .chain_so          (chain_so),
-      .seq_unload_tag    (seq_unload_tag),
-      .xmask_compact_mask(xmask_compact_mask),
-      .compact_misr_data (compact_misr_data),
-      .tester_so         (tester_so)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .chain_so           (chain_so),
+      .seq_unload_tag     (seq_unload_tag),
+      .xmask_compact_mask (xmask_compact_mask),
+      .access_compact_mode(access_unit_cfg.len.mode),
+      .seq_tester_frame   (seq_tester_frame),
+      .compact_misr_data  (compact_misr_data),
+      .compact_diag_parity(compact_diag_parity),
+      .tester_so          (tester_so)
   );
 
   uvl_misr u_misr (
@@ -209,6 +226,8 @@ module uvl_top
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .seq_store_ctrl    (seq_store_ctrl),
+      .access_store_len  (access_unit_cfg.len),
+      .seq_unload_tag    (seq_unload_tag),
       .otp_req           (otp_req),
       .otp_addr          (otp_addr),
       .otp_rvalid        (otp_rvalid),
@@ -217,7 +236,9 @@ module uvl_top
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
       .store_guard_status(store_guard_status),
-      .store_guard_state (store_guard_state)
+      .store_guard_state (store_guard_state),
+      .store_xmask_stage (store_xmask_stage),
+      .store_diag_word   (store_diag_word)
   );
 
   uvl_occ u_occ (

@@ -14,7 +14,11 @@ module uvl_store_check
     input store_state_e       store_guard_state,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [1:0] stage_busy_q,
-    input logic         [1:0] stage_valid_q
+    input logic         [1:0] stage_valid_q,
+    input logic               state_idle,
+    input logic               state_error,
+    input logic               table_unload_staged,
+    input logic               cmd_start
 );
 
   logic store_cmd;
@@ -59,6 +63,45 @@ module uvl_store_check
   a_release_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_store_ctrl.release_stage && !store_cmd |-> store_seq_record.head_valid);
+
+  // A record that failed a check never becomes valid, and no stage does
+  // once an error has stopped the reads
+  a_no_valid_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_error && !store_cmd |=> (stage_valid_q & ~$past(
+      stage_valid_q
+  )) == '0);
+
+  // Unload ready
+  // The ready flop lags the staged test by one cycle, and the staged test
+  // only rises between commands while the named pattern holds.
+  a_ready_only_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_seq_record.unload_ready && seq_store_ctrl.unload_next.valid &&
+      $stable(
+      seq_store_ctrl.unload_next
+  ) && !store_cmd && !$past(
+      store_cmd
+  ) |-> state_idle || table_unload_staged);
+
+  a_no_ready_in_error :
+  assert property (@(posedge clk) disable iff (!rst_n) state_error && $past(
+      state_error
+  ) && seq_store_ctrl.unload_next.valid |-> !store_seq_record.unload_ready);
+
+  // Nothing is read without a start
+  logic otp_req_seen_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      otp_req_seen_start <= 1'b0;
+    end else if (cmd_start) begin
+      otp_req_seen_start <= 1'b1;
+    end
+  end
+
+  a_no_read_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n) otp_req |-> otp_req_seen_start);
 
   // Counter
   a_count_never_falls :

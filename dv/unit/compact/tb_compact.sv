@@ -1,11 +1,14 @@
 // Compactor unit testbench
 //
-// Expected MISR inputs and tester outputs are computed from the column and
-// tester formulas of the specification. Every sample pushes its expected
-// word, tag and tester value into a queue, and the outputs must match them
-// exactly two and three cycles later, with nothing in between. Directed
-// phases send a single-chain error down each of the 512 chains, and drive
-// random X-like values on masked chains against a fixed unmasked pattern.
+// Expected MISR inputs, group parities and tester outputs are computed from
+// the column, group and tester formulas of the specification. Every sample
+// pushes its expected word, parities and tag into a queue, and the outputs
+// must match them exactly two cycles later, with nothing in between. In BIST
+// mode tester_so must stay 0. Directed phases send a single-chain error down
+// each of the 512 chains, drive random X-like values on masked chains
+// against a fixed unmasked pattern, and play manufacturing runs on the slot
+// grid, where tester_so must show the sync words and the tester values in
+// exactly the slots and edges that the specification gives.
 module tb_compact;
   import uvl_pkg::*;
 
@@ -18,7 +21,7 @@ module tb_compact;
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned ClkHalfPeriod = 1562;
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned RandomSamples = 4000;
   localparam int unsigned Latency = 2;
 
@@ -32,7 +35,10 @@ module tb_compact;
   logic          [  NUM_CHAINS-1:0] chain_so;
   seq_unload_t                      seq_unload_tag;
   logic          [  NUM_CHAINS-1:0] xmask_compact_mask;
+  mode_e                            access_compact_mode;
+  seq_tester_t                      seq_tester_frame;
   compact_misr_t                    compact_misr_data;
+  compact_diag_t                    compact_diag_parity;
   logic          [NUM_CHANNELS-1:0] tester_so;
 
   initial begin
@@ -51,13 +57,16 @@ module tb_compact;
   end
 
   uvl_compact dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .chain_so          (chain_so),
-      .seq_unload_tag    (seq_unload_tag),
-      .xmask_compact_mask(xmask_compact_mask),
-      .compact_misr_data (compact_misr_data),
-      .tester_so         (tester_so)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .chain_so           (chain_so),
+      .seq_unload_tag     (seq_unload_tag),
+      .xmask_compact_mask (xmask_compact_mask),
+      .access_compact_mode(access_compact_mode),
+      .seq_tester_frame   (seq_tester_frame),
+      .compact_misr_data  (compact_misr_data),
+      .compact_diag_parity(compact_diag_parity),
+      .tester_so          (tester_so)
   );
 
   task automatic report_error(input string message);
@@ -97,11 +106,22 @@ module tb_compact;
     return result;
   endfunction
 
+  // Group k is chains 16k to 16k+15
+  function automatic logic [NUM_DIAG_GROUPS-1:0] parity_model(input logic [NUM_CHAINS-1:0] response,
+                                                              input logic [NUM_CHAINS-1:0] mask);
+    logic [NUM_DIAG_GROUPS-1:0] result = '0;
+    for (int j = 0; j < NUM_CHAINS; j++) begin
+      if (response[j] && !mask[j]) result[j/16] ^= 1'b1;
+    end
+    return result;
+  endfunction
+
   // Expected outputs by arrival cycle
   typedef struct {
-    int unsigned due_cycle;
-    logic [63:0] word;
-    win_tag_t    tag;
+    int unsigned                due_cycle;
+    logic [63:0]                word;
+    logic [NUM_DIAG_GROUPS-1:0] parity;
+    win_tag_t                   tag;
   } expect_t;
 
   expect_t expect_queue[$];
@@ -113,32 +133,41 @@ module tb_compact;
       expect_t entry;
       entry.due_cycle = cycle_count + Latency;
       entry.word      = compact_model(chain_so, xmask_compact_mask);
+      entry.parity    = parity_model(chain_so, xmask_compact_mask);
       entry.tag       = seq_unload_tag.tag;
       expect_queue.push_back(entry);
     end
   end
 
-  // The tester value of a word is due one cycle after the word
-  logic       tester_due;
-  logic [7:0] tester_expected;
-
-  always @(negedge rst_n) tester_due = 1'b0;
+  // Expected tester_so after each edge of a manufacturing run, 0 elsewhere
+  logic        [7:0] tester_at          [int unsigned];
+  int unsigned       tester_value_count;
 
   always @(negedge clk) begin
-    logic valid_expected;
-    if (!rst_n) begin
-      tester_due = 1'b0;
-    end else begin
+    logic       valid_expected;
+    logic [7:0] tester_expected;
+    if (rst_n) begin
+      tester_expected = tester_at.exists(cycle_count) ? tester_at[cycle_count] : 8'h00;
+      if (tester_so !== tester_expected) begin
+        report_error($sformatf("tester_so %h, expected %h", tester_so, tester_expected));
+      end
+      if (tester_expected != 0) tester_value_count++;
       valid_expected = expect_queue.size() != 0 && expect_queue[0].due_cycle == cycle_count;
       if (compact_misr_data.valid !== valid_expected) begin
         report_error($sformatf("valid %b, expected %b", compact_misr_data.valid, valid_expected));
       end
-      if (tester_so !== (tester_due ? tester_expected : 8'h00)) begin
-        report_error($sformatf(
-                     "tester_so %h, expected %h", tester_so, tester_due ? tester_expected : 8'h00));
+      if (compact_diag_parity.valid !== valid_expected) begin
+        report_error("group parity valid differs from the word's");
       end
-      tester_due = 1'b0;
       if (valid_expected) begin
+        if (compact_diag_parity.parity !== expect_queue[0].parity) begin
+          report_error(
+              $sformatf(
+              "group parity %h, expected %h", compact_diag_parity.parity, expect_queue[0].parity));
+        end
+        if (compact_diag_parity.tag !== expect_queue[0].tag) begin
+          report_error("tag did not travel with the group parity");
+        end
         word_check_count++;
         if (compact_misr_data.data !== expect_queue[0].word) begin
           report_error($sformatf(
@@ -147,8 +176,6 @@ module tb_compact;
         if (compact_misr_data.tag !== expect_queue[0].tag) begin
           report_error("tag did not travel with its word");
         end
-        tester_due      = expect_queue[0].tag.unload_valid;
-        tester_expected = tester_model(expect_queue[0].word);
         void'(expect_queue.pop_front());
       end
     end
@@ -157,6 +184,7 @@ module tb_compact;
   // Stimulus: the mask changes only together with a sample, as the active
   // mask of uvl_xmask does, and holds in the cycle after it
   task automatic drive_quiet();
+    seq_tester_frame      = '0;
     seq_unload_tag.sample = 1'b0;
     seq_unload_tag.tag    = win_tag_t'($urandom);
     chain_so              = {16{$urandom}};
@@ -187,6 +215,66 @@ module tb_compact;
     end
   endtask
 
+  // Manufacturing run on the slot grid: 8 warm-up slots, then windows of L
+  // shift slots, each but the last followed by capture slots. The first slot
+  // starts at edge E_0, slot n at E_0 + 4n. tester_at is keyed by the edge
+  // count at the negedge after an edge.
+  task automatic mfg_run(input int unsigned windows, input int unsigned shift_len,
+                         input int unsigned capture_slots);
+    int unsigned                  start_edge;
+    int unsigned                  slot;
+    logic        [NUM_CHAINS-1:0] response;
+    logic        [NUM_CHAINS-1:0] mask;
+    logic        [           7:0] value;
+
+    access_compact_mode = MODE_MFG;
+    repeat (3) cycle();
+    start_edge = cycle_count + 4;
+    slot       = 0;
+
+    // Warm-up: sync in the cycle that ends at E_n + 2
+    for (int unsigned n = 0; n < WARMUP_SLOTS; n++) begin
+      for (int unsigned e = 0; e < SLOT_CYCLES; e++) begin
+        tester_at[start_edge+4*n+2+e] = n[0] ? 8'h5A : 8'hA5;
+      end
+    end
+    for (int unsigned n = 0; n < WARMUP_SLOTS; n++) begin
+      while (cycle_count != start_edge + 4 * n + 1) cycle();
+      seq_tester_frame.sync = 1'b1;
+      seq_tester_frame.odd  = n[0];
+      cycle();
+    end
+    slot = WARMUP_SLOTS;
+
+    // Windows: sample in the cycle that ends at E_n - 1 of each shift slot
+    for (int unsigned window = 0; window < windows; window++) begin
+      for (int unsigned shift = 0; shift < shift_len; shift++) begin
+        int unsigned edge_n = start_edge + 4 * slot;
+        while (cycle_count != edge_n - 2) cycle();
+        response = {16{$urandom}};
+        mask     = ($urandom_range(0, 1) == 0) ? '0 : {16{$urandom}};
+        if (window != 0) begin
+          value = tester_model(compact_model(response, mask));
+          for (int unsigned e = 0; e < SLOT_CYCLES; e++) begin
+            if (value != 0) tester_at[edge_n+8+2+e] = value;
+          end
+        end
+        seq_unload_tag.sample           = 1'b1;
+        seq_unload_tag.tag              = win_tag_t'($urandom);
+        seq_unload_tag.tag.unload_valid = window != 0;
+        chain_so                        = response;
+        xmask_compact_mask              = mask;
+        cycle();
+        slot++;
+      end
+      if (window != windows - 1) slot += capture_slots;
+    end
+    repeat (4 * SLOT_CYCLES) cycle();
+    tester_at.delete();
+    access_compact_mode = MODE_BIST;
+    repeat (20) cycle();
+  endtask
+
   initial begin
     logic [NUM_CHAINS-1:0] base_response;
     logic [NUM_CHAINS-1:0] x_mask;
@@ -197,8 +285,10 @@ module tb_compact;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("tb_compact seed %0d", seed);
-    rst_n              = 1'b0;
-    xmask_compact_mask = '0;
+    rst_n               = 1'b0;
+    xmask_compact_mask  = '0;
+    access_compact_mode = MODE_BIST;
+    tester_value_count  = 0;
     drive_quiet();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -276,6 +366,15 @@ module tb_compact;
     end
     random_traffic(RandomSamples / 2);
     repeat (4) cycle();
+
+    // Manufacturing framing: one-slot windows, back-to-back windows with no
+    // capture slot, and longer windows with up to four capture slots
+    mfg_run(3, 1, 1);
+    mfg_run(4, 3, 0);
+    for (int trial = 0; trial < 10; trial++) begin
+      mfg_run($urandom_range(2, 5), $urandom_range(1, 8), $urandom_range(0, 4));
+    end
+    if (tester_value_count < 200) report_error("too few tester values checked");
 
     $display("tb_compact: %0d words checked", word_check_count);
     if (word_check_count == 0) report_error("no word was checked");
