@@ -29,6 +29,7 @@ module uvl_guard
     input isol_state_e  isol_guard_state,
 
     output guard_seq_t  guard_seq_ctrl,
+    output guard_diag_t guard_diag_ctrl,
     output guard_isol_t guard_isol_force,
     output log_t        guard_access_log,
     output logic        safe_err_p,
@@ -43,6 +44,8 @@ module uvl_guard
   logic [INTERVAL_W-1:0] compare_interval_q2;
   logic                  compare_rail_a_pass_q2;
   logic                  compare_rail_b_fail_q2;
+  logic                  compare_diag_q2;
+  logic                  compare_no_table_q2;
 
   // Watchdogs
   logic                  watchdog_qch_expired_q;
@@ -91,7 +94,9 @@ module uvl_guard
       .compare_valid_q2      (compare_valid_q2),
       .compare_interval_q2   (compare_interval_q2),
       .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
-      .compare_rail_b_fail_q2(compare_rail_b_fail_q2)
+      .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
+      .compare_diag_q2       (compare_diag_q2),
+      .compare_no_table_q2   (compare_no_table_q2)
   );
 
   uvl_guard_watchdog u_watchdog (
@@ -183,6 +188,8 @@ module uvl_guard
       .compare_interval_q2   (compare_interval_q2),
       .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
       .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
+      .compare_diag_q2       (compare_diag_q2),
+      .compare_no_table_q2   (compare_no_table_q2),
       .compare_signature_q1  (compare_signature_q1),
       .count_flush_seen_q    (count_flush_seen_q),
       .count_retry_wait_q    (count_retry_wait_q),
@@ -195,6 +202,7 @@ module uvl_guard
       .log_retry_interval_q  (log_retry_interval_q),
       .log_qch_timeout_q     (log_qch_timeout_q),
       .guard_seq_ctrl        (guard_seq_ctrl),
+      .guard_diag_ctrl       (guard_diag_ctrl),
       .guard_access_log      (guard_access_log),
       .safe_err_p            (safe_err_p),
       .safe_err_n            (safe_err_n)

@@ -2,7 +2,8 @@
 //
 // We keep the expected signature twice, true and complemented, each with a
 // pending copy loaded from the staged record and an active copy switched by
-// the unload tag. Tree A tests the MISR signature for equality with the true
+// the unload tag. The flag for a record without a diagnostic table travels
+// the same way. Tree A tests the MISR signature for equality with the true
 // copy and tree B tests the complemented signature against the complemented
 // copy for a mismatch. Each tree ends in its own rail flop, so one stuck node
 // cannot make both rails read pass.
@@ -26,7 +27,9 @@ module uvl_guard_compare
     output logic                  compare_valid_q2,
     output logic [INTERVAL_W-1:0] compare_interval_q2,
     output logic                  compare_rail_a_pass_q2,
-    output logic                  compare_rail_b_fail_q2
+    output logic                  compare_rail_b_fail_q2,
+    output logic                  compare_diag_q2,
+    output logic                  compare_no_table_q2
 );
 
   localparam int unsigned CHUNK_W = 8;
@@ -38,6 +41,10 @@ module uvl_guard_compare
   logic [    MISR_W-1:0] expected_active_q;
   logic [    MISR_W-1:0] expected_active_inv_q;
   logic                  expected_switch;
+  logic                  no_table_pending_q;
+  logic                  no_table_active_q;
+  logic                  compare_diag_q1;
+  logic                  compare_no_table_q1;
 
   // Tree A, equality on true values
   logic [NUM_CHUNKS-1:0] tree_a_chunk_equal_q1;
@@ -76,6 +83,23 @@ module uvl_guard_compare
     end
   end
 
+  // Diagnostic table present
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_table_pending_q <= 1'b1;
+    end else if (seq_guard_events.pending_load) begin
+      no_table_pending_q <= store_seq_record.head.diag_addr == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_table_active_q <= 1'b1;
+    end else if (expected_switch) begin
+      no_table_active_q <= no_table_pending_q;
+    end
+  end
+
   // Stage 1, chunk compares
   // The chunks read the MISR output flops directly. The slot schedule puts
   // the next active switch at least two edges after this stage loads.
@@ -93,11 +117,15 @@ module uvl_guard_compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       compare_interval_q1      <= '0;
+      compare_diag_q1          <= 1'b0;
+      compare_no_table_q1      <= 1'b1;
       compare_signature_q1     <= '0;
       tree_a_chunk_equal_q1    <= '0;
       tree_b_chunk_mismatch_q1 <= '1;
     end else if (compare_strobe) begin
       compare_interval_q1  <= misr_guard_sig.tag.interval;
+      compare_diag_q1      <= misr_guard_sig.tag.diag;
+      compare_no_table_q1  <= no_table_active_q;
       compare_signature_q1 <= misr_guard_sig.signature;
       for (int unsigned chunk = 0; chunk < NUM_CHUNKS; chunk++) begin
         tree_a_chunk_equal_q1[chunk] <=
@@ -125,10 +153,14 @@ module uvl_guard_compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       compare_interval_q2    <= '0;
+      compare_diag_q2        <= 1'b0;
+      compare_no_table_q2    <= 1'b1;
       compare_rail_a_pass_q2 <= 1'b0;
       compare_rail_b_fail_q2 <= 1'b1;
     end else if (compare_valid_q1) begin
       compare_interval_q2    <= compare_interval_q1;
+      compare_diag_q2        <= compare_diag_q1;
+      compare_no_table_q2    <= compare_no_table_q1;
       compare_rail_a_pass_q2 <= tree_a_equal;
       compare_rail_b_fail_q2 <= tree_b_mismatch;
     end

@@ -1,11 +1,14 @@
-// Retry policy, classification, sticky log and the dual-rail error
+// Retry policy, diagnostic re-runs, classification, sticky log and the
+// dual-rail error
 //
-// The two compare rails enter two separately built class paths. Path A feeds
-// the safe_err_p flop and path B the safe_err_n flop, and a compare whose
-// paths disagree is a rails fault, so a stuck node on one path turns a
-// mismatch into a BIST fault rather than a pass. Every cause detected while a
-// run is active raises exit_run for the rest of the run, while a BIST fault
-// outside a run is only logged.
+// The two compare rails enter two separately built class paths, each in its
+// own rail module with its own cause flops and error flop. A compare whose
+// paths disagree, or error flops that stop being complementary, is a rails
+// fault, so a stuck node on one path turns a mismatch or a BIST fault into a
+// BIST fault rather than a pass. Every cause detected while a run is active
+// raises exit_run for the rest of the run, while a BIST fault outside a run
+// is only logged. A final fail with DIAG_EN is re-run once through the retry
+// order, and the compares of that re-run are ignored.
 module uvl_guard_log
   import uvl_pkg::*;
 (
@@ -29,6 +32,8 @@ module uvl_guard_log
     input logic [INTERVAL_W-1:0] compare_interval_q2,
     input logic                  compare_rail_a_pass_q2,
     input logic                  compare_rail_b_fail_q2,
+    input logic                  compare_diag_q2,
+    input logic                  compare_no_table_q2,
     input logic [    MISR_W-1:0] compare_signature_q1,
     input logic                  count_flush_seen_q,
     input logic                  count_retry_wait_q,
@@ -43,10 +48,11 @@ module uvl_guard_log
     output logic [INTERVAL_W-1:0] log_retry_interval_q,
     output logic                  log_qch_timeout_q,
 
-    output guard_seq_t guard_seq_ctrl,
-    output log_t       guard_access_log,
-    output logic       safe_err_p,
-    output logic       safe_err_n
+    output guard_seq_t  guard_seq_ctrl,
+    output guard_diag_t guard_diag_ctrl,
+    output log_t        guard_access_log,
+    output logic        safe_err_p,
+    output logic        safe_err_n
 );
 
   localparam logic [CAUSE_W-1:0] CAUSE_ABORTED_MASK = CAUSE_W'(
@@ -76,6 +82,7 @@ module uvl_guard_log
   logic                                         log_classes_complete;
   logic                                         log_classes_missing;
   logic                                         log_rails_fault;
+  logic                                         log_rails_split;
   logic                                         log_mismatch;
   logic    [          CAUSE_W-1:0]              log_cause_new;
   logic                                         log_exit_cause;
@@ -83,14 +90,22 @@ module uvl_guard_log
   // Class paths
   logic                                         path_a_fail;
   logic                                         path_b_fail;
-  logic                                         path_a_error;
-  logic                                         path_b_error;
+  logic                                         path_a_compare_fail;
+  logic                                         path_b_compare_fail;
+  logic                                         log_compare_seen;
   logic                                         log_compare;
 
   // Retry policy
   logic    [          RETRY_W-1:0]              log_retries_used;
   logic                                         log_retry_allowed;
   logic                                         log_final_fail;
+
+  // Diagnostic re-run
+  logic                                         log_diag_order;
+  logic                                         log_diag_no_table;
+  logic                                         log_rerun_q;
+  logic                                         log_rerun_end;
+  logic                                         log_retry_diag_q;
 
   // Sticky log
   logic    [          CAUSE_W-1:0]              log_cause_q;
@@ -166,7 +181,9 @@ module uvl_guard_log
   end
 
   // Class paths
-  assign log_compare = compare_valid_q2 & log_in_run;
+  // The compares of a diagnostic re-run are seen only to end the re-run.
+  assign log_compare_seen = compare_valid_q2 & log_in_run;
+  assign log_compare = log_compare_seen & !compare_diag_q2 & !log_rerun_q;
   assign path_a_fail = !compare_rail_a_pass_q2;
   assign path_b_fail = compare_rail_b_fail_q2;
   assign log_rails_fault = log_compare & (path_a_fail ^ path_b_fail);
@@ -177,6 +194,27 @@ module uvl_guard_log
   assign log_retry_allowed = (log_retries_used < access_unit_cfg.retry_limit)
                            & !log_exit_run_q & !log_stop_q;
   assign log_final_fail = log_mismatch & !log_retry_allowed;
+
+  // Diagnostic re-run of a final fail
+  // The re-run goes out as a retry with retry_diag set and ends at its first
+  // compare after the sequencer has started it, the one of its last pattern.
+  assign log_diag_order = log_final_fail & access_unit_cfg.diag_enable & !compare_no_table_q2
+                        & !log_exit_run_q & !log_stop_q;
+  assign log_diag_no_table = log_final_fail & access_unit_cfg.diag_enable & compare_no_table_q2;
+  assign log_rerun_end = log_compare_seen & log_rerun_q & !log_retry_q & !count_retry_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_rerun_q <= 1'b0;
+    end else if (log_run_start || !log_in_run || log_rerun_end) begin
+      log_rerun_q <= 1'b0;
+    end else if (log_diag_order) begin
+      log_rerun_q <= 1'b1;
+    end
+  end
+
+  assign guard_diag_ctrl.no_table = log_diag_no_table & log_in_run;
+  assign guard_diag_ctrl.interval = compare_interval_q2;
 
   // Aborts are ignored once the exit has begun
   // An abort after the flush is kept aside and only taken if a retry of the
@@ -224,7 +262,7 @@ module uvl_guard_log
   always_comb begin
     log_cause_new                    = check_cause & CAUSE_BIST_MASK;
     log_cause_new[CAUSE_MISMATCH]    = log_mismatch;
-    log_cause_new[CAUSE_RAILS]       = check_cause[CAUSE_RAILS] | log_rails_fault;
+    log_cause_new[CAUSE_RAILS]       = check_cause[CAUSE_RAILS] | log_rails_fault | log_rails_split;
     log_cause_new[CAUSE_COUNT]       = check_cause[CAUSE_COUNT] | log_classes_missing;
     log_cause_new[CAUSE_ABORT]       = log_abort_late;
     log_cause_new[CAUSE_ABORT_EARLY] = log_abort_early;
@@ -232,35 +270,42 @@ module uvl_guard_log
     log_cause_new[CAUSE_DROOP]       = log_droop_abort_q & log_in_run;
   end
 
-  assign log_exit_cause = (|(log_cause_new & ~CAUSE_MISMATCH_MASK)) | log_abort_taken;
+  assign log_exit_cause      = (|(log_cause_new & ~CAUSE_MISMATCH_MASK)) | log_abort_taken;
 
   // Error rails, each from its own class path
-  assign path_a_error = (log_compare & path_a_fail) | log_exit_cause;
-  assign path_b_error   = (log_compare & path_b_fail) | ~&(~(log_cause_new & ~CAUSE_MISMATCH_MASK))
-                        | log_abort_taken;
+  assign path_a_compare_fail = log_compare & path_a_fail;
+  assign path_b_compare_fail = log_compare & path_b_fail;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_err_p_q <= 1'b0;
-    end else if (path_a_error) begin
-      log_err_p_q <= 1'b1;
-    end else if (access_unit_cmd.log_clear) begin
-      log_err_p_q <= 1'b0;
-    end
-  end
+  uvl_guard_rail #(
+      .INVERTED(1'b0)
+  ) u_rail_a (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .log_rail_cause       (log_cause_new),
+      .log_rail_abort       (log_abort_taken),
+      .log_rail_compare_fail(path_a_compare_fail),
+      .log_rail_clear       (access_unit_cmd.log_clear),
+      .rail_error_q         (log_err_p_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_err_n_q <= 1'b1;
-    end else if (path_b_error) begin
-      log_err_n_q <= 1'b0;
-    end else if (access_unit_cmd.log_clear) begin
-      log_err_n_q <= 1'b1;
-    end
-  end
+  uvl_guard_rail #(
+      .INVERTED(1'b1)
+  ) u_rail_b (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .log_rail_cause       (log_cause_new),
+      .log_rail_abort       (log_abort_taken),
+      .log_rail_compare_fail(path_b_compare_fail),
+      .log_rail_clear       (access_unit_cmd.log_clear),
+      .rail_error_q         (log_err_n_q)
+  );
 
-  assign safe_err_p = log_err_p_q;
-  assign safe_err_n = log_err_n_q;
+  // Both error flops load at the same edge, so a pair that is not
+  // complementary means one rail lost or invented a cause.
+  assign log_rails_split = log_err_p_q == log_err_n_q;
+
+  assign safe_err_p      = log_err_p_q;
+  assign safe_err_n      = log_err_n_q;
 
   // Run control to the sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -275,24 +320,28 @@ module uvl_guard_log
       log_stop_q        <= 1'b0;
       log_retry_q       <= 1'b0;
     end else begin
-      log_exit_run_q    <= log_exit_run_q | log_exit_cause;
+      log_exit_run_q <= log_exit_run_q | log_exit_cause;
       log_qch_timeout_q <= log_qch_timeout_q | log_cause_new[CAUSE_TIMEOUT_QCH];
-      log_stop_q        <= log_stop_q | (log_final_fail & access_unit_cfg.stop_on_fail);
-      log_retry_q       <= log_mismatch & log_retry_allowed;
+      log_stop_q        <= log_stop_q
+                         | (access_unit_cfg.stop_on_fail
+                            & ((log_final_fail & !log_diag_order) | log_rerun_end));
+      log_retry_q <= (log_mismatch & log_retry_allowed) | log_diag_order;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_retry_interval_q <= '0;
-    end else if (log_mismatch && log_retry_allowed) begin
+      log_retry_diag_q     <= 1'b0;
+    end else if ((log_mismatch && log_retry_allowed) || log_diag_order) begin
       log_retry_interval_q <= compare_interval_q2;
+      log_retry_diag_q     <= log_diag_order;
     end
   end
 
   assign guard_seq_ctrl.exit_run       = log_exit_run_q;
   assign guard_seq_ctrl.retry          = log_retry_q;
-  assign guard_seq_ctrl.retry_diag     = 1'b0;
+  assign guard_seq_ctrl.retry_diag     = log_retry_q & log_retry_diag_q;
   assign guard_seq_ctrl.retry_interval = log_retry_interval_q;
   assign guard_seq_ctrl.stop           = log_stop_q;
   assign guard_seq_ctrl.qch_timeout    = log_qch_timeout_q;

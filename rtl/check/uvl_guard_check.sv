@@ -6,6 +6,7 @@ module uvl_guard_check
     input logic         rst_n,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_t         access_unit_cmd,
     input seq_unload_t  seq_unload_tag,
     input misr_guard_t  misr_guard_sig,
     input seq_state_e   seq_guard_state,
@@ -41,13 +42,15 @@ module uvl_guard_check
 
   // Dual-rail error
   // Both rail flops load in the same cycle from the same causes, so the pair
-  // is complementary in every cycle unless one of its flops is broken.
+  // is complementary in every cycle unless one of the rails is broken. The
+  // rails take the causes into their own flops, one cycle after the log.
   a_error_pair_complementary :
   assert property (@(posedge clk) disable iff (!rst_n) safe_err_p != safe_err_n);
 
   a_cause_sets_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      guard_access_log.cause != '0 |-> safe_err_p && guard_access_log.error);
+      guard_access_log.cause != '0 && !access_unit_cmd.log_clear
+      |=> safe_err_p && !safe_err_n && guard_access_log.error);
 
   // One-hot states reach the log
   a_onehot_logged :
@@ -55,8 +58,10 @@ module uvl_guard_check
       !states_onehot |-> ##3 guard_access_log.cause[CAUSE_ONEHOT]);
 
   // Exit bound
-  // Once every port has accepted, an exit request reaches the reset handoff,
-  // by the isolation unit or by the backstop, well inside 256 cycles.
+  // Once every port has accepted, or after a Q-channel timeout, an exit
+  // request reaches the reset handoff, by the isolation unit or by the
+  // backstop. exit_run follows its cause within 4 cycles and rh_req follows
+  // force_safe by one, so 250 cycles here keeps the 256 of the specification.
   localparam int unsigned EXIT_BOUND = 250;
 
   logic       accepted_seen_q;
@@ -76,8 +81,8 @@ module uvl_guard_check
       accepted_seen_q <= accepted_seen_q | isol_guard_status.all_accepted;
       handoff_seen_q  <= handoff_seen_q | isol_guard_status.handoff_request
                        | guard_isol_force.force_safe;
-      if (guard_seq_ctrl.exit_run && accepted_seen_q && !handoff_seen_q
-          && (exit_wait_q != '1)) begin
+      if (((guard_seq_ctrl.exit_run && accepted_seen_q) || guard_seq_ctrl.qch_timeout)
+          && !handoff_seen_q && (exit_wait_q != '1)) begin
         exit_wait_q <= exit_wait_q + 1'b1;
       end
     end
@@ -117,6 +122,10 @@ module uvl_guard_check
   a_retry_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_seq_ctrl.retry |=> !guard_seq_ctrl.retry);
+
+  a_retry_diag_with_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_seq_ctrl.retry_diag |-> guard_seq_ctrl.retry);
 
   a_result_running_in_run :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,7 @@ module uvl_occ_check
     input isol_occ_t   isol_occ_ctrl,
     input guard_isol_t guard_isol_force,
     input occ_isol_t   occ_isol_status,
+    input occ_seq_t    occ_seq_status,
     input occ_guard_t  occ_guard_events,
     input occ_state_e  occ_guard_state,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -115,6 +116,29 @@ module uvl_occ_check
   a_train_b_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       train_b_count_q <= {1'b0, train_pulses_b_m1_q} + 3'd1);
+
+  // A train that nothing stops gives exactly the programmed pulses. Its last
+  // pulse event comes in the same cycle as capture_done, so it is added here.
+  logic train_cut_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_cut_q <= 1'b0;
+    end else if (occ_guard_events.capture_start) begin
+      train_cut_q <= 1'b0;
+    end else if (seq_occ_ctrl.stop || !seq_occ_ctrl.run || isol_occ_ctrl.handback
+                 || guard_isol_force.force_safe) begin
+      train_cut_q <= 1'b1;
+    end
+  end
+
+  a_train_exact_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occ_seq_status.capture_done && !train_cut_q && !seq_occ_ctrl.stop && seq_occ_ctrl.run
+      |-> (train_a_count_q + 3'(occ_guard_events.capture_pulse_a)
+           == {1'b0, train_pulses_a_m1_q} + 3'd1)
+      && (train_b_count_q + 3'(occ_guard_events.capture_pulse_b)
+          == {1'b0, train_pulses_b_m1_q} + 3'd1));
 
   a_no_pulse_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)

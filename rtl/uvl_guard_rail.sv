@@ -1,0 +1,100 @@
+// One rail of the dual-rail error
+//
+// Each rail takes the new causes, its own compare rail and the abort into its
+// own flops, reduces them and sets its own error flop. The clear goes through
+// a flop of its own as well, so a cause logged just before a LOG_CLEAR is
+// cleared from the error together with the log. Rail B keeps every flop
+// complemented and reduces with an AND of the complements, so its gates have
+// nothing in common with rail A. The module is kept as its own hierarchy
+// through synthesis, so the two rails are never merged.
+(* keep_hierarchy *)
+module uvl_guard_rail
+  import uvl_pkg::*;
+#(
+    parameter bit INVERTED = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [CAUSE_W-1:0] log_rail_cause,
+    input logic               log_rail_abort,
+    input logic               log_rail_compare_fail,
+    input logic               log_rail_clear,
+
+    output logic rail_error_q
+);
+
+  // The mismatch bit is carried by the compare rail instead
+  localparam logic [CAUSE_W-1:0] CAUSE_RAIL_MASK = ~(CAUSE_W'(1) << CAUSE_MISMATCH);
+
+  logic [CAUSE_W-1:0] rail_cause_q;
+  logic               rail_abort_q;
+  logic               rail_compare_fail_q;
+  logic               rail_clear_q;
+  logic               rail_reduced;
+
+  if (!INVERTED) begin : g_true
+
+    // Cause flops
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rail_cause_q        <= '0;
+        rail_abort_q        <= 1'b0;
+        rail_compare_fail_q <= 1'b0;
+        rail_clear_q        <= 1'b0;
+      end else begin
+        rail_cause_q        <= log_rail_cause & CAUSE_RAIL_MASK;
+        rail_abort_q        <= log_rail_abort;
+        rail_compare_fail_q <= log_rail_compare_fail;
+        rail_clear_q        <= log_rail_clear;
+      end
+    end
+
+    // Reduction
+    assign rail_reduced = (|rail_cause_q) | rail_abort_q | rail_compare_fail_q;
+
+    // Error flop, high for an error
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rail_error_q <= 1'b0;
+      end else if (rail_reduced) begin
+        rail_error_q <= 1'b1;
+      end else if (rail_clear_q) begin
+        rail_error_q <= 1'b0;
+      end
+    end
+
+  end else begin : g_inverted
+
+    // Complemented cause flops
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rail_cause_q        <= '1;
+        rail_abort_q        <= 1'b1;
+        rail_compare_fail_q <= 1'b1;
+        rail_clear_q        <= 1'b1;
+      end else begin
+        rail_cause_q        <= ~(log_rail_cause & CAUSE_RAIL_MASK);
+        rail_abort_q        <= ~log_rail_abort;
+        rail_compare_fail_q <= ~log_rail_compare_fail;
+        rail_clear_q        <= ~log_rail_clear;
+      end
+    end
+
+    // Reduction, low for any cause
+    assign rail_reduced = (&rail_cause_q) & rail_abort_q & rail_compare_fail_q;
+
+    // Error flop, low for an error
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rail_error_q <= 1'b1;
+      end else if (!rail_reduced) begin
+        rail_error_q <= 1'b0;
+      end else if (!rail_clear_q) begin
+        rail_error_q <= 1'b1;
+      end
+    end
+
+  end
+
+endmodule
