@@ -36,3 +36,8 @@ lint_off -rule SYMRSVDWORD -file "*rtl/uvl_pkg.sv" -match "*'abort'"
 // The block only ever requests quiesce, so the port's own wish to leave it
 // starts nothing here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_isol.sv" -match "*: 'q_active'"
+
+// Diagnostics status
+// The FIFO and DIAG_* registers are read through the register file, which
+// does not take this bundle yet, so the status stays unread until it lands.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'diag_access_status'"

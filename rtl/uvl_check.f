@@ -9,4 +9,6 @@ rtl/check/uvl_seq_check.sv
 rtl/check/uvl_occ_check.sv
 rtl/check/uvl_isol_check.sv
 rtl/check/uvl_guard_check.sv
+rtl/check/uvl_diag_check.sv
+rtl/check/uvl_fifo_check.sv
 rtl/check/uvl_binds.sv

@@ -2,8 +2,9 @@
 //
 // Every valid unload word is folded into the 64-bit MISR as x * M + c modulo
 // the MISR polynomial. The first shift of an interval's first pattern folds
-// into zero, and the last shift of every pattern takes a snapshot that goes to
-// the guard with its tag. A predicted parity follows the MISR from its own
+// into zero, and so does the first shift of every pattern of a diagnostic
+// re-run. The last shift of every pattern takes a snapshot that goes to the
+// guard and the diagnostics with its tag. A predicted parity follows the MISR from its own
 // next-state equations, and any difference from the real parity is latched
 // as a parity error until reset.
 module uvl_misr
@@ -33,7 +34,8 @@ module uvl_misr
   win_tag_t              misr_snapshot_tag_q;
 
   assign misr_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid;
-  assign misr_fold_start = compact_misr_data.tag.pattern_first & compact_misr_data.tag.slot_first;
+  assign misr_fold_start = compact_misr_data.tag.slot_first
+                         & (compact_misr_data.tag.pattern_first | compact_misr_data.tag.diag);
   assign misr_fold_last = compact_misr_data.tag.slot_last;
 
   // Fold

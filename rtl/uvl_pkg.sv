@@ -413,6 +413,12 @@ package uvl_pkg;
     logic                  qch_timeout;
   } guard_seq_t;
 
+  // uvl_guard -> uvl_diag, an interval that failed without a diagnostic table
+  typedef struct packed {
+    logic                  no_table;
+    logic [INTERVAL_W-1:0] interval;
+  } guard_diag_t;
+
   // uvl_guard -> uvl_isol and top-level backstop
   typedef struct packed {
     logic force_safe;

@@ -3,6 +3,7 @@ rtl/wrap/uvl_clock_gate.sv
 rtl/wrap/uvl_sync.sv
 rtl/wrap/uvl_reset_sync.sv
 rtl/wrap/uvl_handshake.sv
+rtl/wrap/uvl_fifo.sv
 rtl/uvl_access_regs.sv
 rtl/uvl_access.sv
 rtl/uvl_seq.sv
@@ -20,7 +21,9 @@ rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_count.sv
 rtl/uvl_guard_health.sv
+rtl/uvl_guard_rail.sv
 rtl/uvl_guard_log.sv
 rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv
+rtl/uvl_diag.sv
 rtl/uvl_top.sv

@@ -110,8 +110,15 @@ module uvl_top
 
   // Guard bundles
   guard_seq_t                     guard_seq_ctrl;
+  guard_diag_t                    guard_diag_ctrl;
   guard_isol_t                    guard_isol_force;
   log_t                           guard_access_log;
+
+  // Diagnostics bundles
+  compact_diag_t                  compact_diag_parity;
+  store_diag_t                    store_diag_word;
+  access_diag_t                   access_diag_pop;
+  diag_access_t                   diag_access_status;
 
   uvl_reset_sync u_rst_sync (
       .clk        (clk),
@@ -279,10 +286,33 @@ module uvl_top
       .isol_guard_status   (isol_guard_status),
       .isol_guard_state    (isol_guard_state),
       .guard_seq_ctrl      (guard_seq_ctrl),
+      .guard_diag_ctrl     (guard_diag_ctrl),
       .guard_isol_force    (guard_isol_force),
       .guard_access_log    (guard_access_log),
       .safe_err_p          (safe_err_p),
       .safe_err_n          (safe_err_n)
+  );
+
+  // Until the group parities of uvl_compact land
+  assign compact_diag_parity = '0;
+
+  // Until the diagnostic table words of uvl_store land
+  assign store_diag_word     = '0;
+
+  // Until the register file lands
+  assign access_diag_pop     = '0;
+
+  // diag_access_status is left unread until the register file lands
+  uvl_diag u_diag (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .access_unit_cmd    (access_unit_cmd),
+      .misr_guard_sig     (misr_guard_sig),
+      .compact_diag_parity(compact_diag_parity),
+      .access_diag_pop    (access_diag_pop),
+      .guard_diag_ctrl    (guard_diag_ctrl),
+      .store_diag_word    (store_diag_word),
+      .diag_access_status (diag_access_status)
   );
 
 endmodule

@@ -10,5 +10,7 @@ bind uvl_store uvl_store_check u_store_check (.*);
 bind uvl_access uvl_access_check u_access_check (.*);
 bind uvl_isol uvl_isol_check #(.NUM_QPORTS(NUM_QPORTS)) u_isol_check (.*);
 bind uvl_guard uvl_guard_check u_guard_check (.*);
+bind uvl_diag uvl_diag_check u_diag_check (.*);
+bind uvl_fifo uvl_fifo_check #(.DEPTH(DEPTH)) u_fifo_check (.*);
 bind uvl_seq uvl_seq_check #(.SCAN_EN_PART_STAGES(SCAN_EN_PART_STAGES)) u_seq_check (.*);
 bind uvl_occ uvl_occ_check u_occ_check (.*);

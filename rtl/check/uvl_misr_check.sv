@@ -41,6 +41,16 @@ module uvl_misr_check
       misr_check_fold && compact_misr_data.tag.slot_last
   ));
 
+  a_last_fold_snapshots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misr_check_fold && compact_misr_data.tag.slot_last |=> misr_guard_sig.sig_valid);
+
+  a_snapshot_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misr_guard_sig.sig_valid |-> misr_guard_sig.tag == $past(
+      compact_misr_data.tag
+  ));
+
   a_snapshot_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       misr_guard_sig.sig_valid |-> misr_guard_sig.signature == misr_signature_q);
