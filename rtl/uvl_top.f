@@ -4,6 +4,7 @@ rtl/wrap/uvl_clock_gate.sv
 rtl/wrap/uvl_sync.sv
 rtl/wrap/uvl_reset_sync.sv
 rtl/wrap/uvl_handshake.sv
+rtl/wrap/uvl_fifo.sv
 rtl/uvl_tap_ctrl.sv
 rtl/uvl_tap_ir.sv
 rtl/uvl_tap_access.sv
@@ -31,7 +32,9 @@ rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_count.sv
 rtl/uvl_guard_health.sv
+rtl/uvl_guard_rail.sv
 rtl/uvl_guard_log.sv
 rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv
+rtl/uvl_diag.sv
 rtl/uvl_top.sv

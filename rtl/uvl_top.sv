@@ -97,8 +97,6 @@ module uvl_top
   logic          [NUM_CHAINS-1:0] xmask_compact_mask;
   compact_misr_t                  compact_misr_data;
   compact_diag_t                  compact_diag_parity;
-  access_xmask_t                  access_xmask_mfg;
-  seq_tester_t                    seq_tester_frame;
   misr_guard_t                    misr_guard_sig;
 
   // Store bundles
@@ -120,17 +118,18 @@ module uvl_top
 
   // Guard bundles
   guard_seq_t                     guard_seq_ctrl;
+  guard_diag_t                    guard_diag_ctrl;
   guard_isol_t                    guard_isol_force;
   log_t                           guard_access_log;
+
+  // Diagnostics bundles
+  diag_access_t                   diag_access_status;
 
   uvl_reset_sync u_rst_sync (
       .clk        (clk),
       .async_rst_n(rst_n),
       .sync_rst_n (rst_sync_n)
   );
-
-  // Until uvl_diag lands
-  assign diag_access_status = '0;
 
   uvl_access u_access (
       .clk                 (clk),
@@ -203,9 +202,6 @@ module uvl_top
       .prpg_guard_parity (prpg_guard_parity)
   );
 
-  // Until the register file lands
-  assign access_xmask_mfg = '0;
-
   uvl_xmask u_xmask (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -217,9 +213,6 @@ module uvl_top
       .xmask_compact_mask(xmask_compact_mask)
   );
 
-  // Until the sequencer's tester framing lands
-  assign seq_tester_frame = '0;
-
   uvl_compact u_compact (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -227,7 +220,7 @@ module uvl_top
       .seq_unload_tag     (seq_unload_tag),
       .xmask_compact_mask (xmask_compact_mask),
       .access_compact_mode(access_unit_cfg.len.mode),
-      .seq_tester_frame   (seq_tester_frame),
+      .seq_tester_frame   (seq_compact_tester),
       .compact_misr_data  (compact_misr_data),
       .compact_diag_parity(compact_diag_parity),
       .tester_so          (tester_so)
@@ -318,10 +311,23 @@ module uvl_top
       .isol_guard_status   (isol_guard_status),
       .isol_guard_state    (isol_guard_state),
       .guard_seq_ctrl      (guard_seq_ctrl),
+      .guard_diag_ctrl     (guard_diag_ctrl),
       .guard_isol_force    (guard_isol_force),
       .guard_access_log    (guard_access_log),
       .safe_err_p          (safe_err_p),
       .safe_err_n          (safe_err_n)
+  );
+
+  uvl_diag u_diag (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .access_unit_cmd    (access_unit_cmd),
+      .misr_guard_sig     (misr_guard_sig),
+      .compact_diag_parity(compact_diag_parity),
+      .access_diag_pop    (access_diag_pop),
+      .guard_diag_ctrl    (guard_diag_ctrl),
+      .store_diag_word    (store_diag_word),
+      .diag_access_status (diag_access_status)
   );
 
 endmodule
