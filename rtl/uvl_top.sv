@@ -122,8 +122,6 @@ module uvl_top
   guard_isol_t                    guard_isol_force;
   log_t                           guard_access_log;
 
-  // Diagnostics bundles
-  diag_access_t                   diag_access_status;
 
   uvl_reset_sync u_rst_sync (
       .clk        (clk),
