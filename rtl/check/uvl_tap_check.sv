@@ -55,8 +55,19 @@ module uvl_tap_check
   assert property (@(posedge tck) disable iff (!trst_n)
       tap_handshake_req_valid |-> !handshake_tap_busy);
 
+  // A request is in flight from the next edge on. The flag has an
+  // asynchronous reset, so a trst_n pulse between the two edges clears it.
+  logic req_offered_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      req_offered_q <= 1'b0;
+    end else begin
+      req_offered_q <= tap_handshake_req_valid;
+    end
+  end
+
   a_req_taken :
-  assert property (@(posedge tck) disable iff (!trst_n)
-      tap_handshake_req_valid |=> handshake_tap_busy);
+  assert property (@(posedge tck) disable iff (!trst_n) req_offered_q |-> handshake_tap_busy);
 
 endmodule

@@ -6,12 +6,14 @@
 // request, and an access in the first tck cycle after each reset. A scoreboard
 // keyed by a request tag checks that every access runs at most once on the clk
 // side with the data that tck sent, and that tck gets the expected response.
+// The clk-side responder answers zero to two cycles after the execute pulse.
 module tb_wrap;
   timeunit 1ps; timeprecision 1ps;
 
   localparam int unsigned TagWidth = 12;
   localparam int unsigned ReqWidth = 32;
   localparam int unsigned RspWidth = 32;
+  localparam logic [RspWidth-1:0] RspStale = 32'hE000_0001;
   localparam int unsigned SyncWidth = 4;
   localparam int unsigned SyncStages = 3;
   localparam logic [SyncWidth-1:0] SyncResetValue = 4'b1010;
@@ -58,11 +60,13 @@ module tb_wrap;
   logic [RspWidth-1:0] tck_rsp_data;
   logic                clk_req_valid;
   logic [ReqWidth-1:0] clk_req_data;
+  logic                clk_rsp_valid;
   logic [RspWidth-1:0] clk_rsp_data;
 
   uvl_handshake #(
       .REQ_WIDTH(ReqWidth),
-      .RSP_WIDTH(RspWidth)
+      .RSP_WIDTH(RspWidth),
+      .RSP_STALE(RspStale)
   ) u_handshake (
       .tck          (tck),
       .trst_n       (trst_n),
@@ -75,6 +79,7 @@ module tb_wrap;
       .rst_n        (rst_n),
       .clk_req_valid(clk_req_valid),
       .clk_req_data (clk_req_data),
+      .clk_rsp_valid(clk_rsp_valid),
       .clk_rsp_data (clk_rsp_data)
   );
 
@@ -88,12 +93,35 @@ module tb_wrap;
     return {request[15:0], request[31:16]} ^ 32'h5A3C_96E1;
   endfunction
 
-  // Responder drives its response only in the execute cycle and noise otherwise
+  // Responder answers after a random delay and drives noise otherwise
+  int unsigned responder_delay;
+  logic        responder_busy = 1'b0;
+  int unsigned responder_left;
+  logic        responder_answer;
+
   always_comb begin
-    if (clk_req_valid) begin
+    responder_answer = (clk_req_valid && responder_delay == 0) ||
+        (responder_busy && responder_left == 0);
+    clk_rsp_valid = responder_answer;
+    if (responder_answer) begin
       clk_rsp_data = response_of(clk_req_data);
     end else begin
       clk_rsp_data = {clk_cycle_count[15:0], ~clk_cycle_count[15:0]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      responder_busy  <= 1'b0;
+      responder_delay <= $urandom_range(0, 2);
+    end else if (clk_req_valid && !responder_answer) begin
+      responder_busy <= 1'b1;
+      responder_left <= responder_delay - 1;
+    end else if (responder_answer) begin
+      responder_busy  <= 1'b0;
+      responder_delay <= $urandom_range(0, 2);
+    end else if (responder_busy) begin
+      responder_left <= responder_left - 1;
     end
   end
 
@@ -194,7 +222,7 @@ module tb_wrap;
       if (!executed_count.exists(tag)) begin
         report_error($sformatf("tag %0d answered but never executed", tag));
       end
-    end else if (drop_allowed && response_data === '0) begin
+    end else if (drop_allowed && response_data === RspStale) begin
       dropped_total++;
     end else begin
       report_error(
