@@ -3,8 +3,10 @@
 // One bench drives uvl_access over APB and a second copy of its register file
 // on both requester ports directly, for requests that meet in one cycle. A
 // register model written from the register map predicts every answer, the
-// configuration and its complement, and every command pulse. Small models of
-// the sequencer and the guard log answer START, ABORT and LOG_CLEAR.
+// configuration and its complement, the manufacturing registers, every command
+// pulse and every FIFO pop. Small models of the sequencer and the guard log
+// answer START, ABORT and LOG_CLEAR. A TAP request that meets an APB request
+// is served in the next cycle against the state APB left.
 module tb_access;
   timeunit 1ps; timeprecision 1ps;
   import uvl_pkg::*;
@@ -45,14 +47,19 @@ module tb_access;
   localparam int unsigned OwnerTap = 2;
 
   typedef struct {
-    logic [31:0] mode;
-    logic [31:0] run;
-    logic [31:0] capture;
-    logic [31:0] droop;
-    logic [31:0] wdog_qch;
-    logic [31:0] wdog_otp;
-    logic [31:0] wdog_reset;
-    logic [31:0] wdog_progress;
+    logic [31:0]       mode;
+    logic [31:0]       run;
+    logic [31:0]       capture;
+    logic [31:0]       droop;
+    logic [31:0]       wdog_qch;
+    logic [31:0]       wdog_otp;
+    logic [31:0]       wdog_reset;
+    logic [31:0]       wdog_progress;
+    logic [15:0][31:0] mfg_mask;
+    logic [31:0]       mfg_count;
+    logic [7:0][31:0]  mfg_sel;
+    logic [7:0][31:0]  mfg_lo;
+    logic [7:0][31:0]  mfg_hi;
   } model_cfg_t;
 
   typedef struct {
@@ -79,6 +86,15 @@ module tb_access;
     logic [63:0] signature;
     logic [15:0] corrected;
     bit          header_ok;
+    logic [15:0] rerun;
+    logic [15:0] no_table;
+    logic [15:0] clean;
+    logic [4:0]  fifo_count;
+    logic [15:0] dropped;
+    bit          head_valid;
+    logic [3:0]  head_interval;
+    logic [7:0]  head_pattern;
+    logic [31:0] head_groups;
   } env_t;
 
   function automatic model_cfg_t cfg_reset();
@@ -91,6 +107,11 @@ module tb_access;
     cfg.wdog_otp      = 32'd1024;
     cfg.wdog_reset    = 32'd65535;
     cfg.wdog_progress = 32'd4096;
+    cfg.mfg_mask      = '0;
+    cfg.mfg_count     = '0;
+    cfg.mfg_sel       = '0;
+    cfg.mfg_lo        = '0;
+    cfg.mfg_hi        = '0;
     return cfg;
   endfunction
 
@@ -108,7 +129,7 @@ module tb_access;
   function automatic void model_access(ref model_t model, input bit tap, input bit write,
                                        input logic [11:0] addr, input logic [31:0] wdata,
                                        input bit bus_ok, input env_t env, output bit error,
-                                       output logic [31:0] rdata);
+                                       output logic [31:0] rdata, output bit pop);
     int unsigned       self;
     bit                active;
     bit                may_own;
@@ -122,6 +143,7 @@ module tb_access;
     word    = addr[11:2];
     error   = 1'b0;
     rdata   = '0;
+    pop     = 1'b0;
     base    = (model.owner == OwnerNone) ? cfg_reset() : model.cfg;
 
     if (!write) begin
@@ -161,7 +183,29 @@ module tb_access;
         10'h015: rdata = env.signature[31:0];
         10'h016: rdata = env.signature[63:32];
         10'h017: rdata = {15'b0, env.header_ok, env.corrected};
-        default: error = 1'b1;
+        10'h018: rdata = {env.no_table, env.rerun};
+        10'h019: rdata = {16'b0, env.clean};
+        10'h01A: rdata = {env.dropped, 11'b0, env.fifo_count};
+        10'h01B:
+        rdata = env.head_valid ? {8'b0, env.head_pattern, 4'b0, env.head_interval, 8'b1} : 0;
+        10'h01C: begin
+          rdata = env.head_valid ? env.head_groups : 0;
+          pop   = env.head_valid;
+        end
+        10'h050: rdata = model.cfg.mfg_count;
+        default: begin
+          if (word >= 10'h040 && word <= 10'h04F) begin
+            rdata = model.cfg.mfg_mask[word-10'h040];
+          end else if (word >= 10'h060 && word <= 10'h07F && word[1:0] == 2'd0) begin
+            rdata = model.cfg.mfg_sel[word[4:2]];
+          end else if (word >= 10'h060 && word <= 10'h07F && word[1:0] == 2'd1) begin
+            rdata = model.cfg.mfg_lo[word[4:2]];
+          end else if (word >= 10'h060 && word <= 10'h07F && word[1:0] == 2'd2) begin
+            rdata = model.cfg.mfg_hi[word[4:2]];
+          end else begin
+            error = 1'b1;
+          end
+        end
       endcase
       return;
     end
@@ -203,7 +247,23 @@ module tb_access;
         base.wdog_progress = wdata & 32'h0000_FFFF;
         legal              = wdata[15:0] != 0;
       end
-      default: config_reg = 1'b0;
+      10'h050: begin
+        base.mfg_count = wdata & 32'h0000_000F;
+        legal          = wdata[3:0] <= 8;
+      end
+      default: begin
+        if (word >= 10'h040 && word <= 10'h04F) begin
+          base.mfg_mask[word-10'h040] = wdata;
+        end else if (word >= 10'h060 && word <= 10'h07F && word[1:0] == 2'd0) begin
+          base.mfg_sel[word[4:2]] = wdata & 32'h0000_7FFF;
+        end else if (word >= 10'h060 && word <= 10'h07F && word[1:0] == 2'd1) begin
+          base.mfg_lo[word[4:2]] = wdata;
+        end else if (word >= 10'h060 && word <= 10'h07F && word[1:0] == 2'd2) begin
+          base.mfg_hi[word[4:2]] = wdata;
+        end else begin
+          config_reg = 1'b0;
+        end
+      end
     endcase
 
     if (config_reg) begin
@@ -290,15 +350,24 @@ module tb_access;
 
   // Next cycle's environment from the commands seen in this cycle
   function automatic void world_step(ref world_t world, input cmd_t cmd);
-    world.env.isol_busy  = 1'($urandom());
-    world.env.interval   = 4'($urandom());
-    world.env.pattern    = 8'($urandom());
-    world.env.cause      = $urandom();
-    world.env.class_bits = 48'({$urandom(), $urandom()});
-    world.env.retries    = $urandom();
-    world.env.signature  = {$urandom(), $urandom()};
-    world.env.corrected  = 16'($urandom());
-    world.env.header_ok  = 1'($urandom());
+    world.env.isol_busy     = 1'($urandom());
+    world.env.interval      = 4'($urandom());
+    world.env.pattern       = 8'($urandom());
+    world.env.cause         = $urandom();
+    world.env.class_bits    = 48'({$urandom(), $urandom()});
+    world.env.retries       = $urandom();
+    world.env.signature     = {$urandom(), $urandom()};
+    world.env.corrected     = 16'($urandom());
+    world.env.header_ok     = 1'($urandom());
+    world.env.rerun         = 16'($urandom());
+    world.env.no_table      = 16'($urandom());
+    world.env.clean         = 16'($urandom());
+    world.env.fifo_count    = 5'($urandom_range(0, 16));
+    world.env.dropped       = 16'($urandom());
+    world.env.head_valid    = 1'($urandom());
+    world.env.head_interval = 4'($urandom());
+    world.env.head_pattern  = 8'($urandom());
+    world.env.head_groups   = $urandom();
     if (world.starting) begin
       if (world.rise_delay == 0) begin
         world.starting       = 1'b0;
@@ -359,6 +428,22 @@ module tb_access;
     return log;
   endfunction
 
+  // The view shows the head fields as given, so the bench gives arbitrary
+  // values behind a clear head_valid too
+  function automatic diag_access_t env_diag(input env_t env);
+    diag_access_t diag;
+    diag.head_valid    = env.head_valid;
+    diag.head.interval = env.head_interval;
+    diag.head.pattern  = env.head_pattern;
+    diag.head.groups   = env.head_groups;
+    diag.count         = env.fifo_count;
+    diag.dropped       = env.dropped;
+    diag.rerun         = env.rerun;
+    diag.no_table      = env.no_table;
+    diag.clean         = env.clean;
+    return diag;
+  endfunction
+
   function automatic store_guard_t env_store(input env_t env);
     store_guard_t store;
     store                 = '0;
@@ -370,8 +455,19 @@ module tb_access;
 
   // Checks of the configuration outputs against the model
   task automatic check_cfg(input string name, input model_cfg_t cfg, input cfg_t dut_cfg,
-                           input cfg_len_t dut_inv);
+                           input cfg_len_t dut_inv, input access_xmask_t dut_mfg);
     cfg_len_t len;
+    if (dut_mfg.mask != NUM_CHAINS'(cfg.mfg_mask) ||
+        dut_mfg.override_count != cfg.mfg_count[3:0]) begin
+      report_error($sformatf("%s: manufacturing mask or count differs from the model", name));
+    end
+    for (int e = 0; e < 8; e++) begin
+      if (dut_mfg.overrides[e].pattern != cfg.mfg_sel[e][11:0] ||
+          dut_mfg.overrides[e].group != cfg.mfg_sel[e][14:12] ||
+          dut_mfg.overrides[e].word != {cfg.mfg_hi[e], cfg.mfg_lo[e]}) begin
+        report_error($sformatf("%s: manufacturing override %0d differs from the model", name, e));
+      end
+    end
     len.mode          = mode_e'(cfg.mode[0]);
     len.interval_last = cfg.run[3:0];
     len.pattern_last  = cfg.run[15:8];
@@ -409,36 +505,42 @@ module tb_access;
   endtask
 
   // Coverage counters
-  int unsigned                   count_refused;
-  int unsigned                   count_accepted_write;
-  int unsigned                   count_start;
-  int unsigned                   count_start_refused_log;
-  int unsigned                   count_take_reset;
-  int unsigned                   count_same_cycle;
-  int unsigned                   count_same_start;
-  int unsigned                   count_reset_meet;
+  int unsigned                    count_refused;
+  int unsigned                    count_accepted_write;
+  int unsigned                    count_start;
+  int unsigned                    count_start_refused_log;
+  int unsigned                    count_take_reset;
+  int unsigned                    count_same_cycle;
+  int unsigned                    count_same_start;
+  int unsigned                    count_reset_meet;
+  int unsigned                    count_mfg_write;
+  int unsigned                    count_pop;
+  int unsigned                    count_tap_waited;
 
   //--------------------------------------------------------------------------
   // APB bench
   //--------------------------------------------------------------------------
-  logic         [APB_ADDR_W-1:0] apb_paddr;
-  logic                          apb_psel;
-  logic                          apb_penable;
-  logic                          apb_pwrite;
-  logic         [APB_DATA_W-1:0] apb_pwdata;
-  logic         [           3:0] apb_pstrb;
-  logic         [           2:0] apb_pprot;
-  logic         [APB_DATA_W-1:0] apb_prdata;
-  logic                          apb_pready;
-  logic                          apb_pslverr;
-  logic                          tap_tdo;
-  logic                          tap_tdo_en;
-  status_t                       a_status;
-  log_t                          a_log;
-  store_guard_t                  a_store;
-  cfg_t                          a_cfg;
-  cfg_len_t                      a_cfg_inv;
-  cmd_t                          a_cmd;
+  logic          [APB_ADDR_W-1:0] apb_paddr;
+  logic                           apb_psel;
+  logic                           apb_penable;
+  logic                           apb_pwrite;
+  logic          [APB_DATA_W-1:0] apb_pwdata;
+  logic          [           3:0] apb_pstrb;
+  logic          [           2:0] apb_pprot;
+  logic          [APB_DATA_W-1:0] apb_prdata;
+  logic                           apb_pready;
+  logic                           apb_pslverr;
+  logic                           tap_tdo;
+  logic                           tap_tdo_en;
+  status_t                        a_status;
+  log_t                           a_log;
+  store_guard_t                   a_store;
+  cfg_t                           a_cfg;
+  cfg_len_t                       a_cfg_inv;
+  cmd_t                           a_cmd;
+  diag_access_t                   a_diag;
+  access_xmask_t                  a_mfg;
+  access_diag_t                   a_pop;
 
   uvl_access u_dut (
       .clk                 (clk),
@@ -462,9 +564,12 @@ module tb_access;
       .seq_access_status   (a_status),
       .guard_access_log    (a_log),
       .store_access_status (a_store),
+      .diag_access_status  (a_diag),
       .access_unit_cfg     (a_cfg),
       .access_guard_cfg_inv(a_cfg_inv),
-      .access_unit_cmd     (a_cmd)
+      .access_unit_cmd     (a_cmd),
+      .access_xmask_mfg    (a_mfg),
+      .access_diag_pop     (a_pop)
   );
 
   bind uvl_access uvl_access_check u_access_check (.*);
@@ -506,6 +611,7 @@ module tb_access;
     bit          error;
     logic [31:0] rdata;
     bit          read;
+    bit          pop;
     transfer_t   transfer;
     model_t      model;
   } expect_t;
@@ -517,6 +623,7 @@ module tb_access;
     a_status <= env_status(apb_world.env);
     a_log    <= env_log(apb_world.env);
     a_store  <= env_store(apb_world.env);
+    a_diag   <= env_diag(apb_world.env);
   endtask
 
   always @(posedge clk) begin
@@ -525,6 +632,12 @@ module tb_access;
     logic [31:0] rdata;
     bit          reset_now;
     bit          ready_now;
+    bit          pop;
+
+    // FIFO pop in the cycle that just ended, which served the predicted access
+    if (exp_next.check && !in_reset && a_pop.pop !== exp_next.pop) begin
+      report_error($sformatf("apb: pop %b, expected %b", a_pop.pop, exp_next.pop));
+    end
 
     // Outputs of the cycle that just ended
     if (exp_now.check) begin
@@ -549,7 +662,7 @@ module tb_access;
                      exp_now.rdata
                      ));
       end
-      check_cfg("apb", exp_now.model.cfg, a_cfg, a_cfg_inv);
+      check_cfg("apb", exp_now.model.cfg, a_cfg, a_cfg_inv, a_mfg);
       check_cmd("apb", exp_now.model, a_cmd);
     end
     if (in_reset && cycle_count > 2 && (apb_pready !== 1'b0 || a_cmd !== '0)) begin
@@ -618,6 +731,7 @@ module tb_access;
     exp_next.ready    = 1'b0;
     exp_next.error    = 1'b0;
     exp_next.read     = 1'b0;
+    exp_next.pop      = 1'b0;
     exp_next.transfer = current;
     if (in_reset) begin
       model_reset(apb_model);
@@ -626,7 +740,8 @@ module tb_access;
       serve = (phase == PHASE_SETUP) || (phase == PHASE_ACCESS && !ready_now);
       if (serve) begin
         model_access(apb_model, 1'b0, current.write, current.addr, current.wdata,
-                     (current.strb == 4'hF) && current.prot[0], apb_world.env, error, rdata);
+                     (current.strb == 4'hF) && current.prot[0], apb_world.env, error, rdata, pop);
+        exp_next.pop   = pop;
         exp_next.ready = 1'b1;
         exp_next.error = error;
         exp_next.rdata = rdata;
@@ -647,6 +762,10 @@ module tb_access;
       end
     end else if (write && addr[11:2] >= 10'h004 && addr[11:2] <= 10'h00B) begin
       count_accepted_write++;
+    end else if (write && addr[11:2] >= 10'h040) begin
+      count_mfg_write++;
+    end else if (!write && addr[11:2] == 10'h01C && env.head_valid) begin
+      count_pop++;
     end else if (write && addr[11:2] == 10'h002 && wdata == 32'h1) begin
       count_start++;
     end
@@ -655,25 +774,29 @@ module tb_access;
   //--------------------------------------------------------------------------
   // Two-requester bench on the register file alone
   //--------------------------------------------------------------------------
-  logic                          r_apb_valid;
-  logic                          r_apb_write;
-  logic         [APB_ADDR_W-1:0] r_apb_addr;
-  logic         [APB_DATA_W-1:0] r_apb_wdata;
-  logic                          r_apb_error;
-  logic         [APB_DATA_W-1:0] r_apb_rdata;
-  logic                          r_tap_valid;
-  logic                          r_tap_write;
-  logic         [APB_ADDR_W-1:0] r_tap_addr;
-  logic         [APB_DATA_W-1:0] r_tap_wdata;
-  logic                          r_tap_error;
-  logic         [APB_DATA_W-1:0] r_tap_rdata;
-  status_t                       r_status;
-  log_t                          r_log;
-  store_guard_t                  r_store;
-  cfg_t                          r_cfg;
-  cfg_len_t                      r_cfg_inv;
-  cmd_t                          r_cmd;
-  logic                          r_rst_n = 1'b0;
+  logic                           r_apb_valid;
+  logic                           r_apb_write;
+  logic          [APB_ADDR_W-1:0] r_apb_addr;
+  logic          [APB_DATA_W-1:0] r_apb_wdata;
+  logic                           r_apb_error;
+  logic          [APB_DATA_W-1:0] r_apb_rdata;
+  logic                           r_tap_valid;
+  logic                           r_tap_write;
+  logic          [APB_ADDR_W-1:0] r_tap_addr;
+  logic          [APB_DATA_W-1:0] r_tap_wdata;
+  logic                           r_tap_rsp_valid;
+  logic                           r_tap_error;
+  logic          [APB_DATA_W-1:0] r_tap_rdata;
+  status_t                        r_status;
+  log_t                           r_log;
+  store_guard_t                   r_store;
+  diag_access_t                   r_diag;
+  cfg_t                           r_cfg;
+  cfg_len_t                       r_cfg_inv;
+  cmd_t                           r_cmd;
+  access_xmask_t                  r_mfg;
+  access_diag_t                   r_pop;
+  logic                           r_rst_n = 1'b0;
 
   uvl_access_regs u_regs_dual (
       .clk                 (clk),
@@ -688,14 +811,18 @@ module tb_access;
       .tap_req_write       (r_tap_write),
       .tap_req_addr        (r_tap_addr),
       .tap_req_wdata       (r_tap_wdata),
+      .tap_rsp_valid       (r_tap_rsp_valid),
       .tap_rsp_error       (r_tap_error),
       .tap_rsp_rdata       (r_tap_rdata),
       .seq_access_status   (r_status),
       .guard_access_log    (r_log),
       .store_access_status (r_store),
+      .diag_access_status  (r_diag),
       .access_unit_cfg     (r_cfg),
       .access_guard_cfg_inv(r_cfg_inv),
-      .access_unit_cmd     (r_cmd)
+      .access_unit_cmd     (r_cmd),
+      .access_xmask_mfg    (r_mfg),
+      .access_diag_pop     (r_pop)
   );
 
   typedef struct {
@@ -705,24 +832,30 @@ module tb_access;
     transfer_t tap;
   } dual_t;
 
-  dual_t         dual_queue           [$];
-  model_t        dual_model;
-  world_t        dual_world;
-  bit            dual_running;
-  dual_t         dual_now;
-  bit            dual_exp_apb_error;
-  logic   [31:0] dual_exp_apb_rdata;
-  bit            dual_exp_tap_error;
-  logic   [31:0] dual_exp_tap_rdata;
-  bit            dual_check_rsp;
-  model_t        dual_exp_model;
-  model_t        dual_exp_model_now;
-  bit            dual_check_state;
-  bit            dual_check_state_now;
+  dual_t            dual_queue           [$];
+  model_t           dual_model;
+  world_t           dual_world;
+  bit               dual_running;
+  dual_t            dual_now;
+  bit               dual_exp_apb_error;
+  logic      [31:0] dual_exp_apb_rdata;
+  bit               dual_exp_tap_valid;
+  bit               dual_exp_tap_error;
+  logic      [31:0] dual_exp_tap_rdata;
+  bit               dual_exp_pop;
+  bit               dual_check_rsp;
+  model_t           dual_exp_model;
+  model_t           dual_exp_model_now;
+  bit               dual_check_state;
+  bit               dual_check_state_now;
+  bit               dual_tap_waiting;
+  transfer_t        dual_tap_held;
 
   always @(posedge clk) begin
     bit          error;
     logic [31:0] rdata;
+    bit          pop;
+    bit          tap_present;
 
     // Answers of the cycle that just ended, and the state it left
     if (dual_check_rsp) begin
@@ -737,20 +870,27 @@ module tb_access;
                      dual_now.apb.addr
                      ));
       end
-      if (dual_now.tap_valid && (r_tap_error !== dual_exp_tap_error ||
-          (!dual_now.tap.write && !dual_exp_tap_error && r_tap_rdata !== dual_exp_tap_rdata))) begin
+      if (r_tap_rsp_valid !== dual_exp_tap_valid) begin
+        report_error($sformatf(
+                     "dual tap: answer %b, expected %b", r_tap_rsp_valid, dual_exp_tap_valid));
+      end
+      if (dual_exp_tap_valid && (r_tap_error !== dual_exp_tap_error ||
+          (!dual_tap_held.write && !dual_exp_tap_error && r_tap_rdata !== dual_exp_tap_rdata))) begin
         report_error($sformatf(
                      "dual tap: error %b data 0x%08x, expected %b 0x%08x (addr 0x%03x)",
                      r_tap_error,
                      r_tap_rdata,
                      dual_exp_tap_error,
                      dual_exp_tap_rdata,
-                     dual_now.tap.addr
+                     dual_tap_held.addr
                      ));
+      end
+      if (r_pop.pop !== dual_exp_pop) begin
+        report_error($sformatf("dual: pop %b, expected %b", r_pop.pop, dual_exp_pop));
       end
     end
     if (dual_check_state_now) begin
-      check_cfg("dual", dual_exp_model_now.cfg, r_cfg, r_cfg_inv);
+      check_cfg("dual", dual_exp_model_now.cfg, r_cfg, r_cfg_inv, r_mfg);
       check_cmd("dual", dual_exp_model_now, r_cmd);
     end
     dual_exp_model_now   = dual_exp_model;
@@ -760,50 +900,69 @@ module tb_access;
       world_step(dual_world, r_cmd);
     end
 
-    // Next requests, evaluated against the environment of the cycle
+    // Next requests. The handshake offers no new TAP request while one waits,
+    // so a new one is held back a cycle.
     dual_now = '{default: '0};
     if (dual_running && dual_queue.size() != 0) begin
       dual_now = dual_queue.pop_front();
     end
+    if (dual_tap_waiting && dual_now.tap_valid) begin
+      dual_queue.push_front(dual_pair(1'b0, dual_now.tap, 1'b1, dual_now.tap));
+      dual_now.tap_valid = 1'b0;
+    end
+    if (dual_now.tap_valid) begin
+      dual_tap_held = dual_now.tap;
+    end
+    tap_present = dual_now.tap_valid || dual_tap_waiting;
     r_apb_valid <= dual_now.apb_valid;
     r_apb_write <= dual_now.apb.write;
     r_apb_addr  <= dual_now.apb.addr;
     r_apb_wdata <= dual_now.apb.wdata;
     r_tap_valid <= dual_now.tap_valid;
-    r_tap_write <= dual_now.tap.write;
-    r_tap_addr  <= dual_now.tap.addr;
-    r_tap_wdata <= dual_now.tap.wdata;
+    r_tap_write <= dual_tap_held.write;
+    r_tap_addr  <= dual_tap_held.addr;
+    r_tap_wdata <= dual_tap_held.wdata;
     r_status    <= env_status(dual_world.env);
     r_log       <= env_log(dual_world.env);
     r_store     <= env_store(dual_world.env);
+    r_diag      <= env_diag(dual_world.env);
 
     model_clear_cmd(dual_model);
-    dual_check_rsp   = dual_running;
-    dual_check_state = dual_running;
+    dual_check_rsp     = dual_running;
+    dual_check_state   = dual_running;
+    dual_exp_tap_valid = 1'b0;
+    dual_exp_pop       = 1'b0;
     if (dual_running) begin
       if (dual_now.apb_valid) begin
         model_access(dual_model, 1'b0, dual_now.apb.write, dual_now.apb.addr, dual_now.apb.wdata,
-                     1'b1, dual_world.env, error, rdata);
+                     1'b1, dual_world.env, error, rdata, pop);
         dual_exp_apb_error = error;
         dual_exp_apb_rdata = rdata;
-      end
-      if (dual_now.tap_valid) begin
-        if (dual_now.apb_valid) begin
+        dual_exp_pop       = pop;
+        if (tap_present) begin
           count_same_cycle++;
-          if (dual_now.apb.write && dual_now.tap.write && dual_now.apb.addr[11:2] == 10'h002 &&
-              dual_now.tap.addr[11:2] == 10'h002 && dual_now.apb.wdata == 1 &&
-              dual_now.tap.wdata == 1 && !error) begin
+          if (dual_now.apb.write && dual_tap_held.write && dual_now.apb.addr[11:2] == 10'h002 &&
+              dual_tap_held.addr[11:2] == 10'h002 && dual_now.apb.wdata == 1 &&
+              dual_tap_held.wdata == 1 && !error) begin
             count_same_start++;
           end
         end
-        if (dual_now.tap.write && dual_now.tap.addr[11:2] >= 10'h004 &&
-            dual_now.tap.addr[11:2] <= 10'h00B && dual_model.owner == OwnerNone) begin
+        if (tap_present && dual_tap_waiting) begin
+          count_tap_waited++;
+        end
+        dual_tap_waiting = tap_present;
+      end else if (tap_present) begin
+        if (dual_tap_held.write && dual_tap_held.addr[11:2] >= 10'h004 &&
+            dual_tap_held.addr[11:2] <= 10'h00B && dual_model.owner == OwnerNone) begin
           count_take_reset++;
         end
-        model_access(dual_model, 1'b1, dual_now.tap.write, dual_now.tap.addr, dual_now.tap.wdata,
-                     1'b1, dual_world.env, error, rdata);
+        model_access(dual_model, 1'b1, dual_tap_held.write, dual_tap_held.addr, dual_tap_held.wdata,
+                     1'b1, dual_world.env, error, rdata, pop);
+        dual_exp_tap_valid = 1'b1;
         dual_exp_tap_error = error;
         dual_exp_tap_rdata = rdata;
+        dual_exp_pop       = pop;
+        dual_tap_waiting   = 1'b0;
       end
       model_end_cycle(dual_model, dual_world.env);
     end
@@ -832,12 +991,28 @@ module tb_access;
     transfer_t          t;
     int unsigned        pick;
     logic        [11:0] config_addr;
-    config_addr = 12'h010 + 12'(4 * $urandom_range(0, 7));
-    pick        = $urandom_range(0, 99);
+    logic        [11:0] mfg_addr;
+    mfg_addr = ($urandom_range(0, 1) == 1) ? 12'h100 + 12'(4 * $urandom_range(0, 16)) :
+        12'h180 + 12'(4 * $urandom_range(0, 31));
+    config_addr = ($urandom_range(0, 2) == 0) ? mfg_addr : 12'h010 + 12'(4 * $urandom_range(0, 7));
+    pick = $urandom_range(0, 99);
     if (pick < 30) begin
-      t = make(1'b0, 12'(4 * $urandom_range(0, 30)) | 12'($urandom_range(0, 3)), 32'h0);
+      t = make(
+          1'b0,
+          ($urandom_range(
+              0, 2
+          ) == 0) ? mfg_addr : 12'(4 * $urandom_range(
+              0, 30
+          )) | 12'($urandom_range(
+              0, 3
+          )),
+          32'h0
+      );
     end else if (pick < 55) begin
       t = make(1'b1, config_addr, $urandom());
+      if (config_addr == 12'h140 && $urandom_range(0, 3) != 0) begin
+        t.wdata[3:0] = 4'($urandom_range(0, 8));
+      end
       if ($urandom_range(0, 1) == 1) begin
         // Mostly legal values
         t.wdata[23:16] = 8'($urandom_range(1, 200));
@@ -850,7 +1025,7 @@ module tb_access;
     end else if (pick < 90) begin
       t = make(1'b1, AddrCtrl, $urandom() & 32'h0000_000F);
     end else if (pick < 95) begin
-      t = make(1'b1, 12'(4 * $urandom_range(0, 30)), $urandom());
+      t = make(1'b1, 12'(4 * $urandom_range(0, 127)), $urandom());
     end else begin
       t      = make(1'b1, config_addr, $urandom());
       t.strb = 4'($urandom());
@@ -921,7 +1096,7 @@ module tb_access;
     world_reset(dual_world);
 
     // Reset values and access types, with a read in the first cycle after reset
-    for (int unsigned a = 0; a < 32; a++) begin
+    for (int unsigned a = 0; a < 128; a++) begin
       apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
     end
     for (int unsigned a = 0; a < 32; a++) begin
@@ -1025,6 +1200,28 @@ module tb_access;
                          1'b1, make(1'b0, 12'h00C, 32'h0), 1'b1, make(1'b1, AddrCtrl, 32'h2)));
     dual_wait_idle();
     repeat (80) @(posedge clk);
+
+    // Manufacturing registers: a claim by either side resets them first
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h8), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, 12'h114, 32'hDEAD_BEEF), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, 12'h1B8, 32'h0000_7123), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h140, 32'h3)));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h140, 32'h9)));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h140, 32'h8)));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b0, 12'h114, 32'h0)));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, 12'h114, 32'h1), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b1, 12'h100, 32'h1111), 1'b1, make(1'b1, 12'h104, 32'h2222)));
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b0, 12'h070, 32'h0), 1'b1, make(1'b0, 12'h070, 32'h0)));
+    dual_queue.push_back(dual_pair(
+                         1'b1, make(1'b0, 12'h070, 32'h0), 1'b1, make(1'b0, 12'h06C, 32'h0)));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_wait_idle();
+    repeat (80) @(posedge clk);
     for (int unsigned n = 0; n < RandomTransfers; n++) begin
       dual_queue.push_back(
           dual_pair(
@@ -1043,8 +1240,11 @@ module tb_access;
              count_refused, count_accepted_write, count_start, count_start_refused_log);
     $display("same cycle %0d, both START %0d, TAP takes with reset %0d, reset in access %0d",
              count_same_cycle, count_same_start, count_take_reset, count_reset_meet);
+    $display("manufacturing writes %0d, pops %0d, TAP waits behind APB twice %0d", count_mfg_write,
+             count_pop, count_tap_waited);
     if (count_start == 0 || count_start_refused_log == 0 || count_same_start == 0 ||
-        count_take_reset == 0 || count_reset_meet == 0 || count_accepted_write == 0) begin
+        count_take_reset == 0 || count_reset_meet == 0 || count_accepted_write == 0 ||
+        count_mfg_write == 0 || count_pop == 0 || count_tap_waited == 0) begin
       report_error("a directed case never happened");
     end
     if (error_count != 0) begin
