@@ -653,6 +653,8 @@ module seq_env
           if (ref_k == 0) begin
             unload_next_t exp_next;
             bit           exp_diag;
+            if (!run_mfg && hist_uwait[(e-4)%HIST])
+              fail("window decided while its overrides were not staged");
             exp_next.valid    = (ref_w < run_i * run_p);
             exp_next.interval = 4'(ref_w / run_p);
             exp_next.pattern  = 8'(ref_w % run_p);
