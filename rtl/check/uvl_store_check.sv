@@ -82,7 +82,7 @@ module uvl_store_check
       seq_store_ctrl.unload_next
   ) && !store_cmd && !$past(
       store_cmd
-  ) |-> state_idle || table_unload_staged);
+  ) |-> state_idle || state_error || table_unload_staged);
 
   a_no_ready_in_error :
   assert property (@(posedge clk) disable iff (!rst_n) state_error && $past(

@@ -2,10 +2,18 @@
 //
 // A behavioural OTP answers with random latency and encodes every word with
 // its own SECDED encoder, and can corrupt words, fail reads, answer when
-// nothing is outstanding and fault an address bit. A sequencer model starts
+// nothing is outstanding and fault an address bit. A consumer model starts
 // runs and releases stages after random delays. Every presented record is
 // compared field by field with the image, every request address with the
 // expected fetch order, and otp_wait with the outstanding read seen at the port.
+//
+// The override phases replace the consumer with a window model of the
+// sequencer: it names the next unloaded pattern, waits for unload_ready
+// before each window and for the record at each interval, and samples the
+// unload with the tag. A stage model follows the pushes and clears into the
+// X-mask stage, and at every pattern start the stage must hold exactly the
+// image's entries of that pattern, and in a diagnostic re-run the table word
+// of that pattern must come out one cycle later.
 module tb_store;
   timeunit 1ps; timeprecision 1ps;
   import uvl_pkg::*;
@@ -51,6 +59,12 @@ module tb_store;
   logic         [ INTERVAL_W-1:0] ctrl_first;
   logic         [ INTERVAL_W-1:0] ctrl_last;
   logic                           ctrl_release;
+  logic                           ctrl_diag;
+  unload_next_t                   ctrl_unload_next;
+  cfg_len_t                       access_store_len;
+  seq_unload_t                    seq_unload_tag;
+  store_xmask_t                   store_xmask_stage;
+  store_diag_t                    store_diag_word;
   logic                           otp_req;
   logic         [ OTP_ADDR_W-1:0] otp_addr;
   logic                           otp_rvalid;
@@ -65,6 +79,8 @@ module tb_store;
       .clk               (clk),
       .rst_n             (rst_n),
       .seq_store_ctrl    (seq_store_ctrl),
+      .access_store_len  (access_store_len),
+      .seq_unload_tag    (seq_unload_tag),
       .otp_req           (otp_req),
       .otp_addr          (otp_addr),
       .otp_rvalid        (otp_rvalid),
@@ -73,10 +89,13 @@ module tb_store;
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
       .store_guard_status(store_guard_status),
-      .store_guard_state (store_guard_state)
+      .store_guard_state (store_guard_state),
+      .store_xmask_stage (store_xmask_stage),
+      .store_diag_word   (store_diag_word)
   );
 
   bind uvl_store uvl_store_check u_store_check (.*);
+  bind uvl_store_table uvl_store_table_check u_store_table_check (.*);
 
   assign seq_store_ctrl = '{
           start: ctrl_start,
@@ -84,7 +103,9 @@ module tb_store;
           stop: ctrl_stop,
           first_index: ctrl_first,
           last_index: ctrl_last,
-          release_stage: ctrl_release
+          release_stage: ctrl_release,
+          diag: ctrl_diag,
+          unload_next: ctrl_unload_next
       };
 
   // SECDED encoder
@@ -112,6 +133,7 @@ module tb_store;
   logic        [  CodeBits-1:0] flip_mask            [int unsigned];
   bit                           rerror_at            [int unsigned];
   logic        [OTP_ADDR_W-1:0] stuck_zero_mask = '0;
+  int unsigned                  latency_min = 1;
   int unsigned                  latency_max = 6;
   int unsigned                  next_latency = 0;
   bit                           stray_enable = 1'b0;
@@ -143,6 +165,7 @@ module tb_store;
       control[7:4]             = '0;
       control[15:13]           = 3'($urandom_range(0, 6));
       control[23:19]           = '0;
+      control[31:24]           = '0;
       image[record_addr(r, 0)] = control;
       for (int unsigned w = 1; w < RecordWords; w++) begin
         image[record_addr(r, w)] = {$urandom(), $urandom()};
@@ -205,7 +228,7 @@ module tb_store;
           model_wait   = next_latency;
           next_latency = 0;
         end else begin
-          model_wait = $urandom_range(1, latency_max);
+          model_wait = $urandom_range(latency_min, latency_max);
         end
       end
       if (model_pending) begin
@@ -227,8 +250,30 @@ module tb_store;
   int unsigned fetch_started;
   int unsigned fetch_released;
 
+  localparam int unsigned TableBase = 'h1000;
+  localparam int unsigned TableStride = 'h0200;
+  localparam int unsigned DiagBase = 'h4000;
+  localparam int unsigned DiagStride = 'h0100;
+
+  int unsigned table_expect[$];
+  int unsigned diag_expect [$];
+
   always @(posedge clk) begin
-    if (rst_n && otp_req) begin
+    if (rst_n && otp_req && !expect_header && otp_addr >= TableBase) begin
+      if (otp_addr >= DiagBase) begin
+        if (diag_expect.size() == 0 || otp_addr != 16'(diag_expect[0])) begin
+          report_error($sformatf("diagnostic read 0x%04x out of order", otp_addr));
+        end else begin
+          void'(diag_expect.pop_front());
+        end
+      end else begin
+        if (table_expect.size() == 0 || otp_addr != 16'(table_expect[0])) begin
+          report_error($sformatf("table read 0x%04x out of order", otp_addr));
+        end else begin
+          void'(table_expect.pop_front());
+        end
+      end
+    end else if (rst_n && otp_req) begin
       if (expect_header) begin
         if (otp_addr != 0) begin
           report_error($sformatf("address 0x%04x, expected the header", otp_addr));
@@ -351,6 +396,7 @@ module tb_store;
     ctrl_start   <= 1'b0;
     ctrl_stop    <= 1'b0;
     ctrl_restart <= 1'b0;
+    ctrl_diag    <= 1'b0;
     ctrl_first   <= 4'($urandom());
     ctrl_last    <= 4'($urandom());
   endtask
@@ -488,6 +534,540 @@ module tb_store;
     return mask;
   endfunction
 
+  // Override tables and diagnostic words
+  localparam int unsigned MaxPatterns = 16;
+  localparam int unsigned StallCycles = 30_000;
+
+  int unsigned        exp_count        [NumRecords] [MaxPatterns];
+  logic        [ 7:0] exp_groups       [NumRecords] [MaxPatterns];
+  logic        [63:0] exp_words        [NumRecords] [MaxPatterns] [8];
+  int unsigned        table_size       [NumRecords];
+  int unsigned        run_patterns = 1;
+
+  function automatic int unsigned table_addr(input int unsigned index);
+    return TableBase + TableStride * index;
+  endfunction
+
+  function automatic int unsigned diag_addr(input int unsigned index);
+    return DiagBase + DiagStride * index;
+  endfunction
+
+  function automatic logic [OTP_DATA_W-1:0] entry_key(input int unsigned pattern,
+                                                      input int unsigned group);
+    logic [OTP_DATA_W-1:0] word;
+    word       = '0;
+    word[7:0]  = 8'(pattern);
+    word[10:8] = 3'(group);
+    return word;
+  endfunction
+
+  // Appends one entry to record index's table, and to the expectation if the
+  // entry is legal
+  task automatic put_entry(input int unsigned index, input int unsigned pattern,
+                           input int unsigned group, input bit expected);
+    logic [63:0] word;
+    word                                           = {$urandom(), $urandom()};
+    image[table_addr(index)+2*table_size[index]]   = entry_key(pattern, group);
+    image[table_addr(index)+2*table_size[index]+1] = word;
+    table_size[index]++;
+    image[record_addr(index, 0)][31:24] = 8'(table_size[index]);
+    if (expected) begin
+      exp_count[index][pattern]++;
+      exp_groups[index][pattern][group] = 1'b1;
+      exp_words[index][pattern][group]  = word;
+    end
+  endtask
+
+  task automatic clear_table(input int unsigned index);
+    table_size[index]                   = 0;
+    image[record_addr(index, 0)][31:24] = '0;
+    for (int unsigned p = 0; p < MaxPatterns; p++) begin
+      exp_count[index][p]  = 0;
+      exp_groups[index][p] = '0;
+    end
+  endtask
+
+  // Tables of every record: patterns with density percent chance of 1 to
+  // most entries, the last pattern always, and a diagnostic table if asked
+  task automatic build_tables(input int unsigned patterns, input int unsigned density,
+                              input int unsigned most, input bit with_diag);
+    run_patterns = patterns;
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      table_size[r]                   = 0;
+      image[record_addr(r, 0)][31:24] = '0;
+      image[record_addr(r, 0)][47:32] = 16'(table_addr(r));
+      image[record_addr(r, 0)][63:48] = with_diag ? 16'(diag_addr(r)) : 16'h0000;
+      for (int unsigned p = 0; p < MaxPatterns; p++) begin
+        exp_count[r][p]  = 0;
+        exp_groups[r][p] = '0;
+      end
+      for (int unsigned p = 0; p < patterns; p++) begin
+        int unsigned       count;
+        logic        [7:0] used;
+        count = 0;
+        used  = '0;
+        if ($urandom_range(0, 99) < density || p == patterns - 1) begin
+          count = $urandom_range(1, most);
+        end
+        for (int unsigned n = 0; n < count; n++) begin
+          int unsigned group;
+          do group = $urandom_range(0, 7); while (used[group]);
+          used[group] = 1'b1;
+          put_entry(r, p, group, 1'b1);
+        end
+        image[diag_addr(r)+p] = {$urandom(), $urandom()};
+      end
+    end
+  endtask
+
+  // Reads the run should make from the tables, in order
+  task automatic expect_tables(input int unsigned first, input int unsigned last,
+                               input int diag_index);
+    table_expect.delete();
+    diag_expect.delete();
+    for (int unsigned r = first; r <= last; r++) begin
+      for (int unsigned k = 0; k < 2 * table_size[r]; k++) begin
+        table_expect.push_back(table_addr(r) + k);
+      end
+    end
+    if (diag_index >= 0 && image[record_addr(diag_index, 0)][63:48] != 0) begin
+      for (int unsigned p = 0; p < run_patterns; p++) begin
+        diag_expect.push_back(diag_addr(diag_index) + p);
+      end
+    end
+  endtask
+
+  // X-mask stage model, as the push and clear of the bundle define it
+  bit                 stage_valid_m;
+  int unsigned        stage_key_m;
+  logic        [ 7:0] stage_groups_m;
+  logic        [63:0] stage_words_m        [8];
+  bit                 started_valid_m;
+  int unsigned        started_key_m;
+  int                 diag_index_m = -1;
+  bit                 diag_due_m;
+  int unsigned        diag_due_pattern_m;
+  int unsigned        diag_check_count;
+  int unsigned        start_check_count;
+  int unsigned        override_check_count;
+
+  function automatic int unsigned key_of(input int unsigned interval, input int unsigned pattern);
+    return interval * 256 + pattern;
+  endfunction
+
+  always @(posedge clk) begin
+    int unsigned key;
+    if (!rst_n || store_xmask_stage.clear) begin
+      stage_valid_m  = 1'b0;
+      stage_groups_m = '0;
+    end else begin
+      if (seq_unload_tag.sample && seq_unload_tag.tag.unload_valid &&
+          seq_unload_tag.tag.slot_first) begin
+        key             = key_of(seq_unload_tag.tag.interval, seq_unload_tag.tag.pattern);
+        started_valid_m = 1'b1;
+        started_key_m   = key;
+        if (stage_valid_m && stage_key_m == key) begin
+          stage_valid_m  = 1'b0;
+          stage_groups_m = '0;
+        end
+        if (diag_index_m >= 0 && seq_unload_tag.tag.interval == 4'(diag_index_m)) begin
+          diag_due_m         = 1'b1;
+          diag_due_pattern_m = seq_unload_tag.tag.pattern;
+        end
+      end
+      if (store_xmask_stage.push) begin
+        key = key_of(store_xmask_stage.entry.interval, store_xmask_stage.entry.pattern);
+        if (stage_valid_m && stage_key_m != key) begin
+          report_error("stage overwritten before its pattern started");
+        end
+        if (started_valid_m && key <= started_key_m) begin
+          report_error("entry pushed after its pattern started");
+        end
+        if (!stage_valid_m || stage_key_m != key) stage_groups_m = '0;
+        stage_valid_m                                 = 1'b1;
+        stage_key_m                                   = key;
+        stage_groups_m[store_xmask_stage.entry.group] = 1'b1;
+        stage_words_m[store_xmask_stage.entry.group]  = store_xmask_stage.entry.word;
+      end
+    end
+  end
+
+  // The diagnostic word of a pattern comes in the cycle after its start
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (store_diag_word.valid !== diag_due_m) begin
+        report_error($sformatf(
+                     "diagnostic word valid %b, expected %b", store_diag_word.valid, diag_due_m));
+      end else if (diag_due_m) begin
+        diag_check_count++;
+        if (store_diag_word.interval != 4'(diag_index_m) ||
+            store_diag_word.pattern != 8'(diag_due_pattern_m) ||
+            store_diag_word.word != image[diag_addr(
+                diag_index_m
+            )+diag_due_pattern_m]) begin
+          report_error($sformatf("diagnostic word of pattern %0d differs", diag_due_pattern_m));
+        end
+      end
+    end
+    diag_due_m = 1'b0;
+  end
+
+
+  // Stage content just before the start of pattern (interval, pattern)
+  task automatic check_stage(input int unsigned interval, input int unsigned pattern);
+    bit held;
+    start_check_count++;
+    held = stage_valid_m && stage_key_m == key_of(interval, pattern);
+    if (exp_count[interval][pattern] == 0) begin
+      if (held) report_error($sformatf("stage holds entries for %0d.%0d", interval, pattern));
+      return;
+    end
+    override_check_count++;
+    if (!held || stage_groups_m != exp_groups[interval][pattern]) begin
+      report_error($sformatf("stage lacks entries of %0d.%0d at its start", interval, pattern));
+      return;
+    end
+    for (int unsigned g = 0; g < 8; g++) begin
+      if (exp_groups[interval][pattern][g] &&
+          stage_words_m[g] != exp_words[interval][pattern][g]) begin
+        report_error($sformatf("stage word of group %0d of %0d.%0d differs", g, interval, pattern));
+      end
+    end
+  endtask
+
+  // Window model of the sequencer
+  int unsigned window_waits;
+  int unsigned window_wait_max;
+  int unsigned record_wait_max;
+
+  task automatic quiet_unload();
+    seq_unload_tag.sample = 1'b0;
+  endtask
+
+  task automatic tick();
+    @(negedge clk);
+    quiet_unload();
+  endtask
+
+  // Runs the windows of intervals first to last, or stops before window
+  // stop_at. Returns early without an error when allow_stall is set and a
+  // wait lasts StallCycles.
+  task automatic run_windows(input int unsigned first, input int unsigned last,
+                             input int unsigned shift_len, input int unsigned stop_at,
+                             input bit allow_stall, output bit stalled);
+    int unsigned patterns = run_patterns;
+    int unsigned windows = (last - first + 1) * patterns + 1;
+    int unsigned waited;
+    stalled = 1'b0;
+    tick();
+    for (int unsigned w = 0; w < windows; w++) begin
+      int unsigned load_interval = first + w / patterns;
+      int unsigned load_pattern = w % patterns;
+      int unsigned unload_interval = first + (w - 1) / patterns;
+      int unsigned unload_pattern = (w - 1) % patterns;
+      if (w == stop_at) return;
+
+      // Decision of the window's first slot
+      if (w < windows - 1 && load_pattern == 0) begin
+        waited = 0;
+        while (!store_seq_record.head_valid && waited < StallCycles) begin
+          tick();
+          waited++;
+        end
+        if (w != 0 && waited > record_wait_max) record_wait_max = waited;
+        if (!store_seq_record.head_valid) begin
+          if (!allow_stall) report_error($sformatf("record %0d never came", load_interval));
+          stalled = 1'b1;
+          return;
+        end
+        check_head(load_interval);
+      end
+      if (w != 0) begin
+        waited = 0;
+        while (!store_seq_record.unload_ready && waited < StallCycles) begin
+          tick();
+          waited++;
+        end
+        if (waited != 0) window_waits++;
+        if (waited > window_wait_max) window_wait_max = waited;
+        if (!store_seq_record.unload_ready) begin
+          if (!allow_stall) begin
+            report_error($sformatf("unload of %0d.%0d never ready", unload_interval, unload_pattern
+                         ));
+          end
+          stalled = 1'b1;
+          return;
+        end
+      end
+      ctrl_unload_next <= (w < windows - 1) ?
+      '{valid: 1'b1, interval: 4'(load_interval), pattern: 8'(load_pattern)}
+      : '0;
+
+      // Shifts, each sampled three cycles after its decision
+      for (int unsigned shift = 0; shift < shift_len; shift++) begin
+        seq_unload_tag.tag.unload_valid  = w != 0;
+        seq_unload_tag.tag.diag          = 1'b0;
+        seq_unload_tag.tag.interval      = 4'(unload_interval);
+        seq_unload_tag.tag.pattern       = 8'(unload_pattern);
+        seq_unload_tag.tag.pattern_first = unload_pattern == 0;
+        seq_unload_tag.tag.pattern_last  = unload_pattern == patterns - 1;
+        seq_unload_tag.tag.slot_first    = shift == 0;
+        seq_unload_tag.tag.slot_last     = shift == shift_len - 1;
+        tick();
+        tick();
+        tick();
+        if (w != 0 && shift == 0) check_stage(unload_interval, unload_pattern);
+        seq_unload_tag.sample = 1'b1;
+        tick();
+      end
+
+      // Capture, and the release of the record loaded by this window
+      repeat (6) tick();
+      if (w < windows - 1 && load_pattern == 0) begin
+        ctrl_release <= 1'b1;
+        fetch_released++;
+      end
+      repeat (6) tick();
+    end
+    ctrl_unload_next <= '0;
+  endtask
+
+  task automatic table_start(input int unsigned first, input int unsigned last,
+                             input int unsigned patterns);
+    consumer_enable               = 1'b0;
+    access_store_len.pattern_last = 8'(patterns - 1);
+    diag_index_m                  = -1;
+    started_valid_m               = 1'b0;
+    expect_tables(first, last, -1);
+    clear_counts();
+    ctrl_start <= 1'b1;
+    ctrl_first <= 4'(first);
+    ctrl_last  <= 4'(last);
+    expect_header  = 1'b1;
+    expect_index   = first;
+    expect_word    = 0;
+    fetch_started  = 0;
+    fetch_released = 0;
+    @(posedge clk);
+    idle_ctrl();
+  endtask
+
+  task automatic table_restart(input int unsigned first, input int unsigned last, input bit diag);
+    repeat (2) @(posedge clk);
+    diag_index_m    = (diag && image[record_addr(first, 0)][63:48] != 0) ? int'(first) : -1;
+    started_valid_m = 1'b0;
+    ctrl_restart     <= 1'b1;
+    ctrl_diag        <= diag;
+    ctrl_first       <= 4'(first);
+    ctrl_unload_next <= '0;
+    expect_index   = first;
+    expect_word    = 0;
+    fetch_started  = 0;
+    fetch_released = 0;
+    @(posedge clk);
+    idle_ctrl();
+
+    // Requests seen at the restart's own edge were made before it
+    @(negedge clk);
+    expect_tables(first, last, diag ? int'(first) : -1);
+  endtask
+
+  task automatic table_end(input string name, input bit diag_run);
+    settle(40);
+    if (table_expect.size() != 0) begin
+      report_error($sformatf("%s: %0d table reads missing", name, table_expect.size()));
+    end
+    if (diag_run && diag_expect.size() != 0) begin
+      report_error($sformatf("%s: %0d diagnostic reads missing", name, diag_expect.size()));
+    end
+    if (uncorrectable_pulses + bad_header_pulses + index_error_pulses != 0) begin
+      report_error($sformatf("%s: unexpected error pulses", name));
+    end
+    diag_index_m = -1;
+    send_stop();
+    settle(20);
+  endtask
+
+  // A clean run of intervals first to last, with a diagnostic re-run of one
+  // interval and then the rest of the run when diag_index is not negative
+  task automatic run_tables(input string name, input int unsigned first, input int unsigned last,
+                            input int unsigned shift_len, input int diag_index);
+    bit stalled;
+    table_start(first, last, run_patterns);
+    run_windows(first, last, shift_len, '1, 1'b0, stalled);
+    if (diag_index >= 0) begin
+      table_restart(diag_index, last, 1'b1);
+      run_windows(diag_index, last, shift_len, '1, 1'b0, stalled);
+    end
+    table_end(name, diag_index >= 0);
+  endtask
+
+  // A run that meets a broken table or word and stops reading there
+  task automatic run_table_error(input string name, input int unsigned last, input int diag_index,
+                                 input int unsigned expect_uncorrectable,
+                                 input int unsigned expect_bad);
+    bit stalled;
+    table_start(0, last, run_patterns);
+    if (diag_index >= 0) begin
+      run_windows(0, last, 2, 1, 1'b1, stalled);
+      table_restart(diag_index, last, 1'b1);
+    end
+    run_windows(diag_index >= 0 ? diag_index : 0, last, 2, '1, 1'b1, stalled);
+    settle(100);
+    if (!stalled) report_error($sformatf("%s: the run did not stop at the error", name));
+    if (uncorrectable_pulses != expect_uncorrectable || bad_header_pulses != expect_bad ||
+        index_error_pulses != 0) begin
+      report_error($sformatf(
+                   "%s: pulses uncorrectable %0d bad %0d index %0d",
+                   name,
+                   uncorrectable_pulses,
+                   bad_header_pulses,
+                   index_error_pulses
+                   ));
+    end
+    if (requests_after_error != 0) begin
+      report_error($sformatf("%s: %0d reads after the error", name, requests_after_error));
+    end
+    if (store_guard_state != STORE_ERROR) begin
+      report_error($sformatf("%s: state %b, expected error", name, store_guard_state));
+    end
+    if (store_seq_record.unload_ready) begin
+      report_error($sformatf("%s: unload ready after the error", name));
+    end
+    diag_index_m = -1;
+    send_stop();
+    settle(20);
+  endtask
+
+  // Override phases
+  task automatic override_tests();
+    bit          stalled;
+    int unsigned budget_wait;
+    seq_unload_tag = '0;
+    ctrl_unload_next <= '0;
+    consumer_enable      = 1'b0;
+    override_check_count = 0;
+    start_check_count    = 0;
+    diag_check_count     = 0;
+    latency_min          = 1;
+    latency_max          = 6;
+
+    // Sorted tables, several entries per pattern and consecutive patterns
+    build_image(16);
+    build_tables(4, 100, 8, 1'b0);
+    run_tables("dense tables", 0, 3, 2, -1);
+    build_image(16);
+    build_tables(6, 40, 3, 1'b0);
+    run_tables("sparse tables", 2, 6, 3, -1);
+    build_image(16);
+    build_tables(1, 100, 8, 1'b0);
+    run_tables("one pattern per interval", 0, 5, 1, -1);
+    build_image(16);
+    build_tables(5, 0, 8, 1'b0);
+    run_tables("last pattern only", 0, 2, 2, -1);
+
+    // Slow OTP: the windows wait and still see every entry in time
+    build_image(16);
+    build_tables(4, 100, 8, 1'b1);
+    latency_min  = 40;
+    latency_max  = 120;
+    window_waits = 0;
+    run_tables("slow OTP", 0, 2, 2, 1);
+    if (window_waits == 0) report_error("slow OTP: no window waited");
+    latency_min = 1;
+    latency_max = 6;
+
+    // Diagnostic re-runs, with and without a diagnostic table
+    build_image(16);
+    build_tables(5, 60, 4, 1'b1);
+    run_tables("diagnostic re-run", 0, 3, 2, 2);
+    build_image(16);
+    build_tables(3, 60, 4, 1'b0);
+    run_tables("re-run without table", 0, 2, 2, 1);
+
+    // A retry in mid-interval reads the table again from its first entry
+    for (int unsigned trial = 0; trial < 6; trial++) begin
+      int unsigned retry_interval;
+      build_image(16);
+      build_tables(3, 70, 5, 1'b0);
+      table_start(0, 3, 3);
+      run_windows(0, 3, 2, $urandom_range(2, 10), 1'b0, stalled);
+      retry_interval = $urandom_range(0, 2);
+      table_restart(retry_interval, 3, 1'b0);
+      run_windows(retry_interval, 3, 2, '1, 1'b0, stalled);
+      table_end("retry", 1'b0);
+    end
+
+    // Broken tables, each found when its entry is read
+    build_image(16);
+    build_tables(4, 50, 3, 1'b0);
+    clear_table(1);
+    put_entry(1, 0, 3, 1'b1);
+    put_entry(1, 2, 1, 1'b1);
+    put_entry(1, 1, 4, 1'b0);
+    run_table_error("unsorted table", 3, -1, 0, 1);
+    build_image(16);
+    build_tables(4, 50, 3, 1'b0);
+    put_entry(2, 4, 0, 1'b0);
+    run_table_error("pattern beyond the last", 3, -1, 0, 1);
+    build_image(16);
+    build_tables(4, 50, 3, 1'b0);
+    clear_table(1);
+    put_entry(1, 1, 5, 1'b1);
+    put_entry(1, 1, 6, 1'b1);
+    put_entry(1, 1, 5, 1'b0);
+    run_table_error("duplicate group", 3, -1, 0, 1);
+    build_image(16);
+    build_tables(4, 50, 3, 1'b0);
+    clear_table(0);
+    put_entry(0, 2, 2, 1'b1);
+    put_entry(0, 3, 7, 1'b0);
+    image[table_addr(0)+2][40] = 1'b1;
+    run_table_error("other bits of word 0", 3, -1, 0, 1);
+    build_image(16);
+    build_tables(4, 100, 3, 1'b0);
+    flip_mask[table_addr(1)+3] = one_bit(9) | one_bit(50);
+    run_table_error("uncorrectable table word", 3, -1, 1, 0);
+    build_image(16);
+    build_tables(4, 50, 3, 1'b1);
+    flip_mask[diag_addr(1)+2] = one_bit(1) | one_bit(66);
+    run_table_error("uncorrectable diagnostic word", 3, 1, 1, 0);
+
+    // Budget: 8 entries and a diagnostic word on every pattern, L = 200,
+    // an OTP that answers each read in 20 cycles
+    build_image(16);
+    build_tables(4, 100, 8, 1'b1);
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      table_size[r] = 0;
+      for (int unsigned p = 0; p < 4; p++) begin
+        exp_count[r][p]  = 0;
+        exp_groups[r][p] = '0;
+        for (int unsigned g = 0; g < 8; g++) put_entry(r, p, (g + p) % 8, 1'b1);
+      end
+    end
+    latency_min     = 20;
+    latency_max     = 20;
+    window_wait_max = 0;
+    record_wait_max = 0;
+    run_tables("budget", 0, 3, 200, 0);
+    budget_wait = window_wait_max;
+    $display(
+        "metric override_window_wait_cycles %0d (8 entries and a diagnostic word per pattern, L = 200, OTP latency 20)",
+        budget_wait);
+    $display("metric override_record_wait_cycles %0d", record_wait_max);
+    if (budget_wait != 0 || record_wait_max != 0) begin
+      report_error("budget: a window waited with an OTP of 20 cycles");
+    end
+    latency_min = 1;
+    latency_max = 6;
+
+    $display("%0d pattern starts checked, %0d with overrides, %0d diagnostic words",
+             start_check_count, override_check_count, diag_check_count);
+    if (override_check_count < 100 || diag_check_count < 10) begin
+      report_error("too few override or diagnostic checks");
+    end
+  endtask
+
   // Test sequence
   initial begin
     int unsigned expected_count;
@@ -502,9 +1082,14 @@ module tb_store;
     void'($urandom(seed));
     $display("tb_store seed %0d", seed);
     idle_ctrl();
-    ctrl_release    = 1'b0;
-    otp_rvalid      = 1'b0;
-    consumer_enable = 1'b0;
+    ctrl_release                  = 1'b0;
+    ctrl_unload_next              = '0;
+    seq_unload_tag                = '0;
+    access_store_len              = '0;
+    access_store_len.mode         = MODE_BIST;
+    access_store_len.pattern_last = 8'd255;
+    otp_rvalid                    = 1'b0;
+    consumer_enable               = 1'b0;
     clear_counts();
     build_image(16);
     apply_reset(5);
@@ -676,6 +1261,21 @@ module tb_store;
       report_error($sformatf(
                    "corrected_count %0d, expected saturation", store_guard_status.corrected_count));
     end
+
+    // Override tables and diagnostic words
+    apply_reset(2);
+    override_tests();
+
+    // A start in manufacturing mode reads nothing
+    access_store_len.mode = MODE_MFG;
+    read_count            = 0;
+    send_start(0, 3);
+    consumer_enable = 1'b0;
+    settle(100);
+    if (read_count != 0 || store_guard_state != STORE_IDLE) begin
+      report_error("manufacturing start read from OTP");
+    end
+    access_store_len.mode = MODE_BIST;
 
     settle(10);
     $display("%0d OTP reads", read_count);
