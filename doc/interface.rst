@@ -567,6 +567,8 @@ edge ``E_n = E_0 + 4n``, and each slot is a warm-up, shift or capture slot.
   of window 0 unload nothing, so their values are 0, and the ``L`` shift
   slots of the flush window carry the last pattern's response.
 
+In BIST mode ``tester_so`` stays 0.
+
 The MISR is idle, no signature is compared, ``SIG_LO``, ``SIG_HI``,
 ``CLASS_LO``, ``CLASS_HI`` and ``RETRIES`` stay 0, and ``MODE.DIAG_EN`` and
 ``MODE.RETRY_LIMIT`` have no effect. A manufacturing run ends as complete

@@ -19,18 +19,18 @@ inside one 320 MHz cycle on ASAP7.
      - ``uvl_misr``
    * - ``e-1`` (``sample``)
      -
-     - active mask switches if the tag starts an interval
+     - active mask reloads if the tag starts a pattern
      - stage 0 registers ``chain_so`` and the tag
      -
    * - ``e``
      -
      -
-     - stage 1 registers the 64 MISR inputs
+     - stage 1 registers the 64 MISR inputs and the 32 group parities
      -
    * - ``e+1``
      -
      -
-     - stage 2 registers ``tester_so``
+     - stage 2 registers the 8 tester values
      - fold, snapshot if ``slot_last``
    * - ``e+2`` (``step``)
      - ``chain_si`` for shift ``k+1``, ring steps
@@ -67,53 +67,81 @@ clear or reseed, so the guard cannot miss it between two compares.
 uvl_xmask
 ^^^^^^^^^
 
-The mask has three stages, each 512 bits wide where it holds a whole mask.
+The mask has three parts: the shadow of the interval base, the override
+stage and the active mask that ``uvl_compact`` reads.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
+     - Width
      - Loaded by
-     - From
    * - shadow
-     - ``seq_xmask_t.commit``
-     - ``seq_xmask_t.mask``
-   * - override entry (pattern, group, word, valid)
-     - nothing in this release
-     -
+     - 512
+     - ``seq_xmask_t.commit`` with ``seq_xmask_t.mask``
+   * - stage key (interval, pattern) and valid
+     - 13
+     - ``store_xmask_t.push``, emptied by ``clear`` or when its pattern starts
+   * - stage words and group bits
+     - 8 x 64 + 8
+     - ``store_xmask_t.push`` writes the word of the entry's group
+   * - run pattern number
+     - 12
+     - every cycle, ``interval * P + pattern`` of the tag
    * - active (``xmask_compact_mask``)
-     - ``sample`` with ``unload_valid``, ``pattern_first`` and ``slot_first``
-     - shadow, with the override entry's word in its group when the pattern
-       matches
+     - 512
+     - every pattern start
 
-The active mask switches on the same edge that registers the first response
-of the interval in ``uvl_compact``, and the compactor applies the mask one
-cycle later, so that response already sees the new mask. A commit between
-two switches only changes the shadow. When commit and switch fall on one edge
-the active mask takes the old shadow.
+A pattern start is a ``sample`` whose tag has ``unload_valid`` and
+``slot_first``. At each one the active mask reloads. In BIST mode it takes the
+shadow, and if the stage holds the starting pattern (same interval and
+pattern) the stage's words replace the base in their groups and the stage
+empties. A pattern without entries therefore gets the plain base, so an
+override is undone at the next pattern start without any restore logic. In
+manufacturing mode the active mask takes ``access_xmask_t.mask`` with the
+words of the register entries ``0`` to ``override_count - 1`` whose pattern
+equals the registered run pattern number, where a later entry overwrites an
+earlier one in the same group. The tag is decided three cycles before its
+sample and holds, so the registered run pattern number is current at every
+sample (the checker asserts the tag is stable at a sample).
 
-The override stage is in place for per-pattern overrides. When an entry
-matches the pattern that starts unloading, the active mask reloads with the
-entry's word in its group, and at the next pattern start it reloads from the
-shadow to undo it. The shadow still holds the base of the interval being
-unloaded at that point, because the next commit comes only at the capture of
-the window that unloads the interval's last pattern. In this release the
-entry register has no source and stays invalid, so the active mask moves only
-at interval switches.
+The stage is sized for one pattern, because a table allows at most eight
+entries per pattern, one per group. ``uvl_store`` pushes an entry only when
+the stage is empty or already holds that entry's pattern, and keeps the next
+entry in its own hold register until then, so the stage is never overwritten
+before its pattern starts. The look-ahead that tells the store a pattern is
+complete is that one held entry.
+
+The shadow must hold the base of the interval being unloaded at every
+pattern start of that interval, because every start reloads from it. The
+sequencer commits interval ``i+1``'s base at the capture of window
+``(i+1)*P``, after the start of interval ``i``'s last pattern, so this holds.
+An earlier commit would leak the next base into the current interval's
+patterns. When a commit and a pattern start fall on one edge the active mask
+takes the old shadow.
 
 uvl_compact
 ^^^^^^^^^^^
 
 Stage 0 registers ``chain_so`` (512 flops with ``sample`` as enable) and the
 tag. Stage 1 masks the responses and folds them into 64 bits through the
-``cp_tap`` columns. Every chain has three distinct MISR inputs and every MISR
-input collects 24 chains. Stage 2 folds the 64 bits into 8 through
-``tester_tap`` and registers ``tester_so``. A valid bit and the tag move with
-the data at each stage, so ``compact_misr_t`` carries word and tag from the
-same sample two edges after it. ``tester_so`` shows the folded word for the
-one cycle after a valid word whose tag has ``unload_valid``, and is 0 in every
-other cycle. The response and word registers are not reset, because nothing
-reads them without the valid bit.
+``cp_tap`` columns, and into 32 group parities (the XOR of the 16 masked bits
+of chains ``16k`` to ``16k+15``). Every chain has three distinct MISR inputs
+and every MISR input collects 24 chains. ``compact_misr_t`` and
+``compact_diag_t`` carry word, parities and tag from the same sample two
+edges after it, with the same valid bit. The response and word registers are
+not reset, because nothing reads them without the valid bit.
+
+Stage 2 folds the 64 bits into the 8 tester values through ``tester_tap``. In
+manufacturing mode a value whose tag has ``unload_valid`` enters an 8-stage
+delay line and is loaded into ``tester_so`` eight cycles later, where it
+stays for four cycles and then drops to 0 unless the next value replaces it.
+For the response sampled at ``E_n - 1`` that puts it on ``tester_so`` from
+``E_n + 10`` (``E_(n+2) + 2``) to ``E_(n+3) + 2``. Both XOR trees are
+registered before and after, so the latency is fixed. ``seq_tester_t.sync``
+loads ``0xA5``, or ``0x5A`` with ``odd``, into the same register with the same
+four-cycle hold, at ``E_n + 2`` of each warm-up slot. In BIST mode neither
+the delay line nor the sync is taken, so ``tester_so`` stays 0.
 
 uvl_misr
 ^^^^^^^^
@@ -154,13 +182,18 @@ first cycle after reset.
        reseed and clear in mid-stream, hold groups, injection, the parity
        pair in every cycle, and the ring against ``seed * x^n mod p(x)``
    * - ``xmask``
-     - after every valid sample the mask of the tag's interval, with ``P =
-       1``, commits moved into the previous interval's unload or onto the
-       switch edge, and unload-invalid samples carrying first flags
+     - after every valid sample the mask that the specification gives for the
+       tag's pattern, with up to eight overrides per pattern, overrides on
+       consecutive patterns and on each interval's last pattern, ``P = 1``,
+       commits moved to the window of the last pattern or onto the start
+       edge, unload-invalid samples carrying first flags, and manufacturing
+       runs with register entries that meet on one pattern and group
    * - ``compact``
      - a single-chain error on each of the 512 chains reaching exactly its
-       column, masked chains with random values, word, tag and tester output
-       of random traffic at the stated latency
+       column, masked chains with random values, word, group parities and tag
+       of random traffic at the stated latency, ``tester_so`` 0 in BIST mode,
+       and manufacturing runs where every edge of ``tester_so`` is checked
+       against the sync words and the tester values of the slot grid
    * - ``misr``
      - folds and snapshots, restart at interval start, invalid words
        ignored, and a forced MISR flop reported on the next edge and kept

@@ -8,8 +8,8 @@ block and neither touches the scan data.
 OTP reader
 ^^^^^^^^^^
 
-``uvl_store`` is split in three modules so that later tables (per-pattern
-overrides, diagnostic words) can share the read path with the record fetch.
+``uvl_store`` is split in four modules, so that the override tables and the
+diagnostic words share the read path with the record fetch.
 
 .. list-table::
    :header-rows: 1
@@ -20,8 +20,11 @@ overrides, diagnostic words) can share the read path with the record fetch.
      - the OTP port, one read outstanding, tag and flush
    * - ``uvl_store_secded``
      - the (72,64) decoder in two register stages
+   * - ``uvl_store_table``
+     - override table walk, entry checks, entry hold, diagnostic words
    * - ``uvl_store``
-     - header check, record assembly, staging buffer and state machine
+     - header check, record assembly, staging buffer, state machine and the
+       arbitration of the read engine
 
 A client hands the read engine an address and a tag. The engine raises
 ``otp_req`` for one cycle from a flop and keeps the read outstanding until
@@ -62,7 +65,9 @@ by ``rst_n``.
 Record fetch
 ^^^^^^^^^^^^
 
-On ``seq_store_t.start`` we latch ``last_index``, read the header at 0x0000
+A start in manufacturing mode (``cfg_len_t.mode``) is ignored, so such a run
+reads nothing and ``header_ok`` stays 0. On ``seq_store_t.start`` in BIST
+mode we latch ``last_index``, read the header at 0x0000
 and check magic, version and a record count above ``last_index``. Then
 records ``first_index`` to ``last_index`` are read in order, word 0 to word
 10 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
@@ -107,6 +112,11 @@ busy, so with a slow consumer at most two records are ahead.
      - ``bad_header`` (bad record field)
    * - ``INDEX`` in word 0 differs from the index read for
      - ``index_error``
+   * - override entry out of order, beyond ``PATTERN_LAST``, a group
+       repeated within its pattern, or word 0 bits above 10 set
+     - ``bad_header`` (bad record)
+   * - uncorrectable override or diagnostic word
+     - ``uncorrectable``
 
 An error flushes the read path and moves to ``STORE_ERROR``. A record with
 an error never becomes valid, while records completed before it stay in the
@@ -122,6 +132,73 @@ header has been checked reads the header again. A restart in ``STORE_IDLE``
 or ``STORE_ERROR`` is ignored. ``stop`` drops everything and returns to
 ``STORE_IDLE``. ``header_ok`` is cleared by a start and by ``rst_n`` only, so
 ``OTP_STATUS.HEADER_OK`` still reads 1 after the run.
+
+Override tables and diagnostic words
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``uvl_store_table`` walks the override tables of intervals ``first_index``
+to ``last_index`` in order. For interval ``k`` it waits until a valid stage
+holds record ``k`` (it compares the index of both stages), copies the count
+and the table address, and reads the entries one at a time: word 0, checked
+on arrival, then word 1. A checked entry sits in a hold register until the
+X-mask stage takes it, which is when the stage is empty or holds the same
+pattern. After the last entry of a table it moves on to the next interval.
+Record ``k`` is valid at the latest when the sequencer loads interval ``k``,
+and it is released one window later, so the walk always finds it in time.
+
+The read engine serves one client at a time. A diagnostic word goes first,
+then word 1 of an entry, then word 0 of the next entry, and a record word
+only when the table reader has nothing to ask. That is the order in which
+the words are needed: a table word one pattern ahead, a record one interval
+ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``store_xmask_t.push``, ``entry``
+     - one entry (interval, pattern, group, word) into the X-mask stage, from
+       a flop
+   * - ``store_xmask_t.clear``
+     - empty the stage, one cycle after a start, restart or stop
+   * - ``store_diag_t``
+     - the SECDED-corrected table word of a pattern of a diagnostic re-run,
+       valid for one cycle, in the cycle after that pattern's first unload
+       sample
+   * - ``store_seq_t.unload_ready``
+     - every entry (and diagnostic word) of ``unload_next`` is staged,
+       registered
+
+We know a pattern is complete when the next entry has been checked with a
+later pattern, or the table is exhausted. So ``unload_ready`` compares
+``unload_next`` with a floor key, ``{interval of the table, pattern of the
+newest checked entry}``: every key below it has all its entries in the stage,
+because the table is sorted. After the last table every key is staged. For
+example, with entries on patterns 3, 3 and 5 of interval 2, the floor is
+``2.3`` after the first two checks, so ``unload_next = 2.3`` waits, and it
+becomes ``2.5`` when the third entry is checked, which readies ``2.3`` and
+``2.4``. The flop adds one cycle, which the sequencer absorbs because
+``unload_next`` changes at a window's first decision and is next tested a
+whole window later. ``unload_ready`` is 1 while the store is idle and when
+``unload_next`` is not valid, and 0 before the header is checked and after
+an error.
+
+A restart with ``seq_store_t.diag`` set also reads the diagnostic table of
+``first_index``: word ``DIAG_ADDR + p`` for ``p`` from 0 to ``PATTERN_LAST``,
+one at a time into a second hold register. The word is handed to
+``uvl_diag`` when its pattern starts to unload, so ``uvl_diag`` needs only
+one register, and the next word is read after that. With a diagnostic
+address of 0 nothing is read. A restart or a start reads every table again
+from its first entry.
+
+The stage takes one pattern and the hold one entry, so a window may read up
+to eight entries of its next pattern, the first entry of the pattern after
+it and one diagnostic word, 17 words in all, while unloading. The unit test
+runs every pattern with eight entries and a diagnostic word, at ``L = 200``
+and an OTP latency of 20 cycles, through a full run and a diagnostic re-run
+with the record reads in between. No window waited (0 cycles, measured by
+``make test``, ``unit/store``).
 
 Register views
 ^^^^^^^^^^^^^^
@@ -190,7 +267,15 @@ Tests
 latency, stray answers, corrupted and failed words and a stuck address bit,
 against a sequencer model with random release delays. It checks every
 presented record field by field, the request order and the stage limit,
-``otp_wait`` each cycle and the error pulses of each case. ``dv/unit/access``
+``otp_wait`` each cycle and the error pulses of each case. For the tables a
+window model of the sequencer drives ``unload_next`` and the unload tag and
+waits for ``unload_ready``, and a model of the X-mask stage checks at every
+pattern start that the stage holds exactly the image's entries of that
+pattern. It covers dense and sparse tables, one pattern per interval, entries
+on the last pattern only, a slow OTP that makes windows wait, diagnostic
+re-runs with and without a table, retries in mid-interval, each kind of
+broken table, an uncorrectable table and diagnostic word, the read budget
+above, and a start in manufacturing mode. ``dv/unit/access``
 drives ``uvl_access`` over APB and a second ``uvl_access_regs`` on both ports,
 and predicts every answer, the configuration, its complement and every
 command from a register model, with small sequencer and log models answering

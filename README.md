@@ -119,12 +119,19 @@ known to fail, each with its reason; they run and are reported but do not fail
   access TDR) is not built. `tap_tdo_en` stays low, the TAP ports are unused,
   and the register file's TAP request port is tied off. The four-phase
   handshake wrapper it will use is built and tested.
-- Manufacturing mode is not built: no decompressor injection, warm-up, sync
-  word or tester output framing. Only its capture rounding to a multiple of 4
-  is in the sequencer.
-- Per-pattern mask overrides, low-toggle shift and diagnostics are not built.
-  The override stage in `uvl_xmask` is in place and disabled, and the
-  `DIAG_EN` and `LOW_TOGGLE` fields have no effect.
+- Manufacturing mode is not complete: the decompressor injection and the
+  sequencer's warm-up slots and sync strobe are not built, and the register
+  file does not yet drive the `MFG_*` mask registers into `uvl_xmask` (tied to
+  0 at the top level). The X-mask's register source and the compactor's
+  tester output framing are built and tested in their unit tests only.
+- Per-pattern mask overrides from OTP are built in `uvl_store` and
+  `uvl_xmask`, but the sequencer does not yet drive `unload_next` or wait for
+  `unload_ready`, so a late override entry is not held off at the top level,
+  and no top-level test uses override tables yet.
+- Low-toggle shift and diagnostics are not built. `uvl_store` reads the
+  diagnostic words and `uvl_compact` computes the group parities, but
+  `uvl_diag` is not built, and the `DIAG_EN` and `LOW_TOGGLE` fields have no
+  effect.
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
