@@ -58,6 +58,7 @@ module uvl_diag
 
   // Fail FIFO
   logic                                                diag_push;
+  logic                                                diag_fifo_push;
   logic                                                diag_pop;
   logic                                                diag_drop;
   logic                                                diag_fifo_head_valid;
@@ -161,9 +162,10 @@ module uvl_diag
   // Fail FIFO
   // A pop meets the FIFO as it was before a push in the same cycle, so a pop
   // of an empty FIFO is refused and a full FIFO that is popped keeps the push.
-  assign diag_push = diag_result_valid_q1 && diag_result_fail_q1;
-  assign diag_pop  = access_diag_pop.pop && diag_fifo_head_valid;
-  assign diag_drop = diag_push && diag_fifo_full && !diag_pop;
+  assign diag_push      = diag_result_valid_q1 && diag_result_fail_q1;
+  assign diag_pop       = access_diag_pop.pop && diag_fifo_head_valid;
+  assign diag_drop      = diag_push && diag_fifo_full && !diag_pop;
+  assign diag_fifo_push = diag_push && !diag_drop;
 
   uvl_fifo #(
       .WIDTH($bits(fail_entry_t)),
@@ -171,7 +173,7 @@ module uvl_diag
   ) u_fifo (
       .clk            (clk),
       .rst_n          (rst_n),
-      .fifo_push      (diag_push),
+      .fifo_push      (diag_fifo_push),
       .fifo_push_data (diag_result_entry_q1),
       .fifo_pop       (diag_pop),
       .fifo_clear     (diag_clear),

@@ -5,7 +5,8 @@
 // it by x with a carry-less product and reduces it by long division with
 // q(x) = x^64 + x^4 + x^3 + x + 1, then adds the input word. Traffic is random
 // with idle cycles, invalid words and unload-invalid words mixed in, and
-// resets land in mid-traffic. The last phase forces one MISR flop and expects
+// resets land in mid-traffic. Diagnostic re-run intervals restart the model
+// at every pattern and expect a snapshot after each one. The last phase forces one MISR flop and expects
 // the parity duplicate to report it in the next cycle.
 module tb_misr;
   import uvl_pkg::*;
@@ -90,7 +91,8 @@ module tb_misr;
     end else begin
       model_snapshot_pending = 1'b0;
       if (compact_misr_data.valid && compact_misr_data.tag.unload_valid) begin
-        if (compact_misr_data.tag.pattern_first && compact_misr_data.tag.slot_first) begin
+        if ((compact_misr_data.tag.pattern_first || compact_misr_data.tag.diag)
+            && compact_misr_data.tag.slot_first) begin
           model_signature = compact_misr_data.data;
         end else begin
           model_signature = poly_mulmod(model_signature, 64'h2) ^ compact_misr_data.data;
@@ -145,13 +147,14 @@ module tb_misr;
   endtask
 
   // One pattern's unload: shift_len valid words with random gaps
-  task automatic run_pattern(input logic [INTERVAL_W-1:0] interval,
-                             input logic [PATTERN_W-1:0] pattern, input logic first,
-                             input logic last, input int unsigned shift_len,
-                             input logic unload_valid, input int unsigned max_gap);
+  task automatic run_pattern(
+      input logic [INTERVAL_W-1:0] interval, input logic [PATTERN_W-1:0] pattern, input logic first,
+      input logic last, input int unsigned shift_len, input logic unload_valid,
+      input int unsigned max_gap, input logic diag = 1'b0);
     win_tag_t tag;
     for (int unsigned shift = 0; shift < shift_len; shift++) begin
       tag.unload_valid  = unload_valid;
+      tag.diag          = diag;
       tag.interval      = interval;
       tag.pattern       = pattern;
       tag.pattern_first = first;
@@ -178,11 +181,64 @@ module tb_misr;
   endtask
 
   task automatic run_interval(input logic [INTERVAL_W-1:0] interval, input int unsigned patterns,
-                              input int unsigned shift_len, input int unsigned max_gap);
+                              input int unsigned shift_len, input int unsigned max_gap,
+                              input logic diag = 1'b0);
     for (int unsigned pattern = 0; pattern < patterns; pattern++) begin
       run_pattern(interval, PATTERN_W'(pattern), pattern == 0, pattern == patterns - 1, shift_len,
-                  1'b1, max_gap);
+                  1'b1, max_gap, diag);
     end
+  endtask
+
+  // Diagnostic re-run: a pattern that is not the first still starts from zero,
+  // and every pattern's last fold raises the signature valid
+  task automatic check_directed_diag();
+    win_tag_t tag;
+    tag                     = '0;
+    tag.unload_valid        = 1'b1;
+    tag.diag                = 1'b1;
+    tag.pattern             = 8'd3;
+    tag.slot_first          = 1'b1;
+    compact_misr_data.valid = 1'b1;
+    compact_misr_data.data  = 64'h8000_0000_0000_0000;
+    compact_misr_data.tag   = tag;
+    @(negedge clk);
+    tag.slot_first         = 1'b0;
+    tag.slot_last          = 1'b1;
+    compact_misr_data.data = 64'h0000_0000_0000_0001;
+    compact_misr_data.tag  = tag;
+    @(negedge clk);
+    drive_idle();
+    if (misr_guard_sig.sig_valid !== 1'b1
+        || misr_guard_sig.signature !== 64'h0000_0000_0000_001A) begin
+      report_error($sformatf(
+                   "directed diagnostic pattern gave %0b %h",
+                   misr_guard_sig.sig_valid,
+                   misr_guard_sig.signature
+                   ));
+    end
+    // A one-shift pattern is its own first and last shift
+    for (int unsigned pattern = 4; pattern < 8; pattern++) begin
+      tag                     = '0;
+      tag.unload_valid        = 1'b1;
+      tag.diag                = 1'b1;
+      tag.pattern             = PATTERN_W'(pattern);
+      tag.slot_first          = 1'b1;
+      tag.slot_last           = 1'b1;
+      compact_misr_data.valid = 1'b1;
+      compact_misr_data.data  = 64'(pattern) * 64'h0101_0101_0101_0101;
+      compact_misr_data.tag   = tag;
+      @(negedge clk);
+      if (misr_guard_sig.sig_valid !== 1'b1
+          || misr_guard_sig.signature !== 64'(pattern) * 64'h0101_0101_0101_0101) begin
+        report_error($sformatf(
+                     "one-shift diagnostic pattern %0d gave %0b %h",
+                     pattern,
+                     misr_guard_sig.sig_valid,
+                     misr_guard_sig.signature
+                     ));
+      end
+    end
+    drive_idle();
   endtask
 
   // Directed check of the fold against hand-computed values
@@ -278,6 +334,13 @@ module tb_misr;
     run_interval(4'd2, 1, 1, 2);
     run_interval(4'd3, 2, 200, 0);
 
+    // Diagnostic re-runs, directed and then next to normal intervals
+    check_directed_diag();
+    run_interval(4'd7, 4, 6, 1, 1'b1);
+    run_interval(4'd8, 3, 5, 0);
+    run_interval(4'd7, 5, 1, 2, 1'b1);
+    run_interval(4'd9, 2, 33, 0, 1'b1);
+
     // Unload-invalid window between intervals reaches nothing
     run_pattern(4'd4, 8'd0, 1'b1, 1'b1, 6, 1'b0, 2);
     run_interval(4'd4, 3, 9, 1);
@@ -286,7 +349,8 @@ module tb_misr;
     for (int unsigned round = 0; round < RandomPatterns / 10; round++) begin
       shift_len = $urandom_range(1, 40);
       fork
-        run_interval(INTERVAL_W'(round), $urandom_range(1, 10), shift_len, $urandom_range(0, 4));
+        run_interval(INTERVAL_W'(round), $urandom_range(1, 10), shift_len, $urandom_range(0, 4),
+                     1'($urandom_range(0, 2) == 0));
         begin
           if ($urandom_range(0, 3) == 0) begin
             repeat ($urandom_range(1, 200)) @(negedge clk);
