@@ -3,9 +3,11 @@
 // We drive every input bundle from a small model of a run: windows of shift
 // pulses and captures, record commits with their index, unload tags and
 // signatures, and the isolation handshakes around them. The model follows the
-// guard's retry, stop and exit orders like the sequencer does. Expected log
-// contents come from the classification rules written out again below, and
-// timings are checked against the figures of the interface specification.
+// guard's retry, diagnostic re-run, stop and exit orders like the sequencer
+// does. Expected log contents come from the classification rules written out
+// again below, and timings are checked against the figures of the interface
+// specification. The last part forces the cause flops and reductions of one
+// error rail at a time.
 module tb_guard;
   import uvl_pkg::*;
   bind uvl_guard uvl_guard_check u_guard_check (.*);
@@ -70,6 +72,7 @@ module tb_guard;
 
   // Guard outputs
   guard_seq_t   guard_seq;
+  guard_diag_t  guard_diag;
   guard_isol_t  guard_force;
   log_t         guard_log;
   logic         safe_err_p;
@@ -94,6 +97,7 @@ module tb_guard;
       .isol_guard_status   (isol_status),
       .isol_guard_state    (isol_state),
       .guard_seq_ctrl      (guard_seq),
+      .guard_diag_ctrl     (guard_diag),
       .guard_isol_force    (guard_force),
       .guard_access_log    (guard_log),
       .safe_err_p          (safe_err_p),
@@ -101,23 +105,35 @@ module tb_guard;
   );
 
   // Output monitor
-  bit              retry_seen;
-  int unsigned     retry_interval_seen;
-  int unsigned     retry_strobes;
-  bit              exit_seen;
-  longint unsigned exit_cycle;
-  bit              stop_seen;
-  bit              force_seen;
-  longint unsigned force_cycle;
-  bit              pair_bad_seen;
+  bit                     retry_seen;
+  int unsigned            retry_interval_seen;
+  int unsigned            retry_strobes;
+  bit                     exit_seen;
+  longint unsigned        exit_cycle;
+  bit                     stop_seen;
+  bit                     force_seen;
+  longint unsigned        force_cycle;
+  bit                     pair_bad_seen;
+  bit                     rerun_ordered;
+  int unsigned            rerun_strobes;
+  bit              [15:0] no_table_seen;
+  longint unsigned        stop_cycle;
+  longint unsigned        rerun_compare_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (guard_seq.retry) begin
         retry_seen          <= 1'b1;
         retry_interval_seen <= int'(guard_seq.retry_interval);
-        retry_strobes       <= retry_strobes + 1;
+        if (guard_seq.retry_diag) begin
+          rerun_ordered <= 1'b1;
+          rerun_strobes <= rerun_strobes + 1;
+        end else begin
+          retry_strobes <= retry_strobes + 1;
+        end
       end
+      if (guard_diag.no_table) no_table_seen[guard_diag.interval] <= 1'b1;
+      if (guard_seq.stop && !stop_seen) stop_cycle <= cycle + 1;
       if (guard_seq.exit_run && !exit_seen) begin
         exit_seen  <= 1'b1;
         exit_cycle <= cycle + 1;
@@ -134,6 +150,9 @@ module tb_guard;
   task automatic clear_monitor();
     retry_seen    = 1'b0;
     retry_strobes = 0;
+    rerun_ordered = 1'b0;
+    rerun_strobes = 0;
+    no_table_seen = '0;
     exit_seen     = 1'b0;
     stop_seen     = 1'b0;
     force_seen    = 1'b0;
@@ -218,6 +237,8 @@ module tb_guard;
     bit [3:0]    mismatch[NUM_INTERVALS_MAX];
     bit          index_stuck;
     bit          tag_stuck;
+    bit          diag_enable;
+    bit [15:0]   no_table;
   } plan_t;
 
   typedef struct {
@@ -229,6 +250,8 @@ module tb_guard;
     int unsigned      retries_total;
     int               last_compared;
     int unsigned      last_attempt;
+    int unsigned      reruns_total;
+    bit [15:0]        no_table;
   } expect_t;
 
   function automatic expect_t classify(input plan_t plan);
@@ -240,6 +263,8 @@ module tb_guard;
     expected.retries_total = 0;
     expected.last_compared = -1;
     expected.last_attempt  = 0;
+    expected.reruns_total  = 0;
+    expected.no_table      = '0;
     any_fail               = 1'b0;
     any_intermittent       = 1'b0;
     for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
@@ -257,6 +282,9 @@ module tb_guard;
       if (plan.mismatch[i][attempt]) begin
         expected.interval_class[i] = RESULT_FAIL;
         any_fail                   = 1'b1;
+        // A final fail is re-run once for diagnostics unless it has no table
+        if (plan.diag_enable && plan.no_table[i]) expected.no_table[i] = 1'b1;
+        else if (plan.diag_enable) expected.reruns_total++;
         if (plan.stop_on_fail) break;
       end else if (attempt > 0) begin
         expected.interval_class[i] = RESULT_INTERMITTENT;
@@ -280,6 +308,8 @@ module tb_guard;
   bit                           flush_enable;
   bit                           abort_after_flush;
   bit                           abort_before_retry_start = 1'b0;
+  int                           rerun_interval = -1;
+  bit                           abort_in_rerun = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -387,6 +417,7 @@ module tb_guard;
       record.head_valid       = 1'b1;
       record.head.index       = record_interval;
       record.head.signature   = signatures[record_interval];
+      record.head.diag_addr   = plan.no_table[record_interval] ? 16'h0000 : 16'h0400;
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
       seq_events.progress     = 1'b1;
@@ -403,6 +434,7 @@ module tb_guard;
       unload.tag.pattern_last = unload_pattern == plan.patterns - 1;
       unload.tag.slot_first = 1'b1;
       unload.tag.slot_last = 1'b0;
+      unload.tag.diag = rerun_interval == int'(unload_interval);
     end
     step();
 
@@ -440,11 +472,17 @@ module tb_guard;
       misr_sig.tag.pattern_last = 1'b1;
       misr_sig.tag.slot_last = 1'b1;
       misr_sig.signature = signatures[plan.index_stuck?(unload_interval&7) : unload_interval];
-      if (plan.mismatch[unload_interval][attempts[unload_interval]]) begin
-        flip_bit                     = 6'($urandom_range(0, MISR_W - 1));
-        misr_sig.signature[flip_bit] = ~misr_sig.signature[flip_bit];
+      if (unload.tag.diag) begin
+        // The re-run's signature matches, which must change no class
+        rerun_compare_cycle = cycle + 1;
+        rerun_interval      = -1;
+      end else begin
+        if (plan.mismatch[unload_interval][attempts[unload_interval]]) begin
+          flip_bit                     = 6'($urandom_range(0, MISR_W - 1));
+          misr_sig.signature[flip_bit] = ~misr_sig.signature[flip_bit];
+        end
+        last_driven_signature = misr_sig.signature;
       end
-      last_driven_signature = misr_sig.signature;
       step();
     end
     steps(DecisionWait);
@@ -465,6 +503,8 @@ module tb_guard;
     last_window = plan.intervals * plan.patterns;
     set_config(plan.intervals, plan.patterns, SHIFT_LEN_W'(plan.shift_len),
                RETRY_W'(plan.retry_limit), plan.stop_on_fail);
+    cfg.diag_enable   = plan.diag_enable;
+    rerun_interval    = -1;
     flush_enable      = fault != FAULT_NO_FLUSH;
     abort_after_flush = fault == FAULT_ABORT_IN_EXIT;
     clear_monitor();
@@ -518,6 +558,12 @@ module tb_guard;
         occ_events.phase_error       = 1'b0;
         prpg_parity.parity_predicted = 1'b0;
       end
+      if (abort_in_rerun && rerun_interval >= 0 && !exit_seen
+          && window == rerun_interval * plan.patterns + 1) begin
+        cause_cycle = cycle + 1;
+        cmd.abort   = 1'b1;
+        step();
+      end
       if (fault == FAULT_EXTRA_WINDOW && window == fault_window) begin
         // One pattern too many in the interval, with full shifts and capture
         cause_cycle = cycle + 1;
@@ -544,7 +590,12 @@ module tb_guard;
           report_error($sformatf("retry of interval %0d", retry_interval_seen));
           break;
         end
-        attempts[retry_interval_seen]++;
+        if (rerun_ordered) begin
+          rerun_ordered  = 1'b0;
+          rerun_interval = int'(retry_interval_seen);
+        end else begin
+          attempts[retry_interval_seen]++;
+        end
         // Window cut short at a slot boundary, then the retry's first window
         cut_shifts = $urandom_range(0, plan.shift_len - 1);
         for (int unsigned shift = 0; shift < cut_shifts; shift++) begin
@@ -610,6 +661,11 @@ module tb_guard;
     expect_true(retry_strobes == expected.retries_total, $sformatf(
                 "%s: %0d retries ordered, expected %0d", name, retry_strobes, expected.retries_total
                 ));
+    expect_true(rerun_strobes == expected.reruns_total, $sformatf(
+                "%s: %0d re-runs ordered, expected %0d", name, rerun_strobes, expected.reruns_total
+                ));
+    expect_true(no_table_seen == expected.no_table, $sformatf(
+                "%s: no-table intervals %h, expected %h", name, no_table_seen, expected.no_table));
     if (expected.last_compared >= 0) begin
       expect_true(guard_log.signature == last_driven_signature, $sformatf(
                   "%s: logged signature", name));
@@ -643,6 +699,8 @@ module tb_guard;
     plan.stop_on_fail = 1'b0;
     plan.index_stuck  = 1'b0;
     plan.tag_stuck    = 1'b0;
+    plan.diag_enable  = 1'b0;
+    plan.no_table     = '0;
     for (int i = 0; i < NUM_INTERVALS_MAX; i++) plan.mismatch[i] = '0;
     return plan;
   endfunction
@@ -901,12 +959,250 @@ module tb_guard;
     clear_log();
   endtask
 
+  // Error rails
+  // Each rail's cause flops and reduction are forced one at a time, quiet
+  // (the rail loses the cause) or active (the rail invents one). The other
+  // rail must still report a real cause, and the pair that stops being
+  // complementary must be logged as the rails cause. Rail B holds its flops
+  // complemented, so its quiet value is 1.
+  typedef enum int {
+    RAIL_CAUSE_BIT,
+    RAIL_REDUCTION,
+    RAIL_ABORT_FLOP,
+    RAIL_COMPARE_FLOP
+  } rail_node_e;
+
+  // level is the value forced: a cause is 1 in rail A and 0 in rail B
+  task automatic force_rail_cause_bit(input bit rail_b, input int unsigned cause_bit,
+                                      input bit level);
+    case ({
+      rail_b, level
+    })
+      2'b00:
+      case (cause_bit)
+        CAUSE_OTP_UNCORRECTABLE: force u_guard.u_log.u_rail_a.rail_cause_q[8] = 1'b0;
+        CAUSE_OTP_HEADER:        force u_guard.u_log.u_rail_a.rail_cause_q[9] = 1'b0;
+        CAUSE_RECORD_INDEX:      force u_guard.u_log.u_rail_a.rail_cause_q[10] = 1'b0;
+        CAUSE_ONEHOT:            force u_guard.u_log.u_rail_a.rail_cause_q[11] = 1'b0;
+        CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[12] = 1'b0;
+        CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[13] = 1'b0;
+        CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_a.rail_cause_q[15] = 1'b0;
+        default:                 force u_guard.u_log.u_rail_a.rail_cause_q[17] = 1'b0;
+      endcase
+      2'b01:
+      case (cause_bit)
+        CAUSE_OTP_UNCORRECTABLE: force u_guard.u_log.u_rail_a.rail_cause_q[8] = 1'b1;
+        CAUSE_OTP_HEADER:        force u_guard.u_log.u_rail_a.rail_cause_q[9] = 1'b1;
+        CAUSE_RECORD_INDEX:      force u_guard.u_log.u_rail_a.rail_cause_q[10] = 1'b1;
+        CAUSE_ONEHOT:            force u_guard.u_log.u_rail_a.rail_cause_q[11] = 1'b1;
+        CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[12] = 1'b1;
+        CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[13] = 1'b1;
+        CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_a.rail_cause_q[15] = 1'b1;
+        default:                 force u_guard.u_log.u_rail_a.rail_cause_q[17] = 1'b1;
+      endcase
+      2'b10:
+      case (cause_bit)
+        CAUSE_OTP_UNCORRECTABLE: force u_guard.u_log.u_rail_b.rail_cause_q[8] = 1'b0;
+        CAUSE_OTP_HEADER:        force u_guard.u_log.u_rail_b.rail_cause_q[9] = 1'b0;
+        CAUSE_RECORD_INDEX:      force u_guard.u_log.u_rail_b.rail_cause_q[10] = 1'b0;
+        CAUSE_ONEHOT:            force u_guard.u_log.u_rail_b.rail_cause_q[11] = 1'b0;
+        CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[12] = 1'b0;
+        CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[13] = 1'b0;
+        CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_b.rail_cause_q[15] = 1'b0;
+        default:                 force u_guard.u_log.u_rail_b.rail_cause_q[17] = 1'b0;
+      endcase
+      default:
+      case (cause_bit)
+        CAUSE_OTP_UNCORRECTABLE: force u_guard.u_log.u_rail_b.rail_cause_q[8] = 1'b1;
+        CAUSE_OTP_HEADER:        force u_guard.u_log.u_rail_b.rail_cause_q[9] = 1'b1;
+        CAUSE_RECORD_INDEX:      force u_guard.u_log.u_rail_b.rail_cause_q[10] = 1'b1;
+        CAUSE_ONEHOT:            force u_guard.u_log.u_rail_b.rail_cause_q[11] = 1'b1;
+        CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[12] = 1'b1;
+        CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[13] = 1'b1;
+        CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_b.rail_cause_q[15] = 1'b1;
+        default:                 force u_guard.u_log.u_rail_b.rail_cause_q[17] = 1'b1;
+      endcase
+    endcase
+  endtask
+
+  // level is the value forced onto the reduction
+  task automatic force_rail_node(input bit rail_b, input rail_node_e node, input bit level);
+    case ({
+      rail_b, node
+    })
+      {
+        1'b0, RAIL_REDUCTION
+      } : begin
+        if (level) force u_guard.u_log.u_rail_a.rail_reduced = 1'b1;
+        else force u_guard.u_log.u_rail_a.rail_reduced = 1'b0;
+      end
+      {
+        1'b1, RAIL_REDUCTION
+      } : begin
+        if (level) force u_guard.u_log.u_rail_b.rail_reduced = 1'b1;
+        else force u_guard.u_log.u_rail_b.rail_reduced = 1'b0;
+      end
+      {1'b0, RAIL_ABORT_FLOP} :   force u_guard.u_log.u_rail_a.rail_abort_q = 1'b0;
+      {1'b1, RAIL_ABORT_FLOP} :   force u_guard.u_log.u_rail_b.rail_abort_q = 1'b1;
+      {1'b0, RAIL_COMPARE_FLOP} : force u_guard.u_log.u_rail_a.rail_compare_fail_q = 1'b0;
+      default:                    force u_guard.u_log.u_rail_b.rail_compare_fail_q = 1'b1;
+    endcase
+  endtask
+
+  task automatic release_rails();
+    release u_guard.u_log.u_rail_a.rail_cause_q;
+    release u_guard.u_log.u_rail_b.rail_cause_q;
+    release u_guard.u_log.u_rail_a.rail_reduced;
+    release u_guard.u_log.u_rail_b.rail_reduced;
+    release u_guard.u_log.u_rail_a.rail_abort_q;
+    release u_guard.u_log.u_rail_b.rail_abort_q;
+    release u_guard.u_log.u_rail_a.rail_compare_fail_q;
+    release u_guard.u_log.u_rail_b.rail_compare_fail_q;
+  endtask
+
+  // Inject one fault outside a run, as idle_fault_case does
+  task automatic inject_idle_cause(input int unsigned cause_bit);
+    step();
+    case (cause_bit)
+      CAUSE_ONEHOT:            seq_state = seq_state_e'(10'b00_0000_0011);
+      CAUSE_PRPG_PARITY:       prpg_parity.parity_actual = 1'b1;
+      CAUSE_MISR_PARITY:       misr_sig.parity_error = 1'b1;
+      CAUSE_CLKB_PHASE:        occ_events.phase_error = 1'b1;
+      CAUSE_OTP_UNCORRECTABLE: store_status.uncorrectable = 1'b1;
+      CAUSE_OTP_HEADER:        store_status.bad_header = 1'b1;
+      CAUSE_RECORD_INDEX:      store_status.index_error = 1'b1;
+      CAUSE_CONFIG_PAIR:       cfg_inv.shift_len[3] = ~cfg_inv.shift_len[3];
+      default:                 ;
+    endcase
+    step();
+    prpg_parity.parity_actual  = 1'b0;
+    misr_sig.parity_error      = 1'b0;
+    occ_events.phase_error     = 1'b0;
+    store_status.uncorrectable = 1'b0;
+    store_status.bad_header    = 1'b0;
+    store_status.index_error   = 1'b0;
+    cfg_inv                    = ~cfg.len;
+    seq_state                  = SEQ_IDLE;
+    steps(8);
+  endtask
+
+  // One rail lost a cause. The other rail reports it, the pair stops being
+  // complementary, and the rails cause is logged. A rail that lost one cause
+  // flop still takes the rails cause and ends with the error, while a rail
+  // whose reduction is stuck cannot report anything.
+  task automatic expect_rail_lost(input string name, input bit rail_b,
+                                  input bit [CAUSE_W-1:0] causes, input bit rail_dead);
+    expect_true(
+        (guard_log.cause & causes) == causes && guard_log.cause[CAUSE_RAILS], $sformatf(
+        "%s: cause 0x%08h, expected 0x%08h and the rails cause", name, guard_log.cause, causes));
+    expect_true(guard_log.result == RESULT_BIST_FAULT || guard_log.result == RESULT_ABORTED,
+                $sformatf("%s: result %0d", name, guard_log.result));
+    expect_true(guard_log.error && pair_bad_seen, $sformatf(
+                "%s: the other rail reported first", name));
+    if (!rail_dead) begin
+      expect_true(safe_err_p && !safe_err_n, $sformatf(
+                  "%s: pair (%0b, %0b) after the rails cause", name, safe_err_p, safe_err_n));
+    end else if (rail_b) begin
+      expect_true(safe_err_p && safe_err_n, $sformatf(
+                  "%s: rail A reports, rail B stuck: pair (%0b, %0b)", name, safe_err_p, safe_err_n
+                  ));
+    end else begin
+      expect_true(!safe_err_p && !safe_err_n, $sformatf(
+                  "%s: rail B reports, rail A stuck: pair (%0b, %0b)", name, safe_err_p, safe_err_n
+                  ));
+    end
+  endtask
+
+  task automatic rail_case_idle(input bit rail_b, input rail_node_e node, input bit active,
+                                input int unsigned cause_bit);
+    string name;
+    name = $sformatf(
+        "rail %s %s %s, cause %0d",
+        rail_b ? "B" : "A",
+        node.name(),
+        active ? "active" : "quiet",
+        cause_bit
+    );
+    clear_monitor();
+    $assertoff;
+    if (node == RAIL_CAUSE_BIT) force_rail_cause_bit(rail_b, cause_bit, active ^ rail_b);
+    else force_rail_node(rail_b, node, active ^ rail_b);
+    if (active) begin
+      // Nothing is wrong, yet one rail sets its error
+      steps(8);
+      expect_true(guard_log.cause == (CAUSE_W'(1) << CAUSE_RAILS), $sformatf(
+                  "%s: cause 0x%08h, expected only the rails cause", name, guard_log.cause));
+      expect_true(safe_err_p && !safe_err_n && guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                  "%s: pair (%0b, %0b), result %0d", name, safe_err_p, safe_err_n, guard_log.result
+                  ));
+    end else begin
+      inject_idle_cause(cause_bit);
+      expect_rail_lost(name, rail_b, CAUSE_W'(1) << cause_bit, node == RAIL_REDUCTION);
+    end
+    release_rails();
+    steps(4);
+    $asserton;
+    expect_true(safe_err_p && !safe_err_n, $sformatf("%s: pair agrees once released", name));
+    clear_log();
+  endtask
+
+  // Compare and abort flops of a rail lose a mismatch or an abort in a run
+  task automatic rail_case_run(input bit rail_b, input rail_node_e node);
+    plan_t plan;
+    string name;
+    name = $sformatf("rail %s %s quiet in a run", rail_b ? "B" : "A", node.name());
+    plan = clean_plan(3, 2, 3);
+    $assertoff;
+    force_rail_node(rail_b, node, rail_b);
+    if (node == RAIL_COMPARE_FLOP) begin
+      plan.mismatch[1] = 4'b0001;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      expect_true(
+          guard_log.cause[CAUSE_MISMATCH] && guard_log.cause[CAUSE_RAILS]
+                  && guard_log.result == RESULT_BIST_FAULT && guard_log.error,
+          $sformatf("%s: cause 0x%08h result %0d", name, guard_log.cause, guard_log.result));
+    end else begin
+      // In the windows the abort cause reaches both rails' cause flops in the
+      // same cycle, so the abort flop alone carries the error only while an
+      // abort in the quiesce waits for the way the run ends
+      run_plan(plan, FAULT_ABORT_QUIESCE, STUCK_NONE, 0);
+      expect_true(
+          guard_log.cause[CAUSE_ABORT_EARLY] && guard_log.cause[CAUSE_RAILS]
+                  && guard_log.result == RESULT_ABORTED && guard_log.error && pair_bad_seen,
+          $sformatf("%s: cause 0x%08h result %0d", name, guard_log.cause, guard_log.result));
+    end
+    // The rails cause reaches the stuck rail through its cause flops
+    expect_true(safe_err_p && !safe_err_n, $sformatf(
+                "%s: pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    release_rails();
+    steps(4);
+    $asserton;
+    clear_log();
+  endtask
+
+  // Diagnostic re-run with the order checked against the reference
+  task automatic rerun_case(input string name, input plan_t plan);
+    expect_t expected;
+    expected = classify(plan);
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    check_log(name, expected, '1);
+    check_classes(name, expected);
+    expect_true(!exit_seen, $sformatf("%s: no exit_run", name));
+    if (expected.reruns_total != 0 && plan.stop_on_fail) begin
+      expect_true(stop_seen && stop_cycle > rerun_compare_cycle, $sformatf(
+                  "%s: stop only after the re-run's last unload", name));
+    end
+    clear_log();
+  endtask
+
   // Random plans against the reference classification
   function automatic plan_t random_plan();
     plan_t plan;
     plan = clean_plan($urandom_range(1, 16), $urandom_range(1, 3), $urandom_range(1, 5));
     plan.retry_limit = $urandom_range(0, 3);
     plan.stop_on_fail = 1'($urandom_range(0, 1));
+    plan.diag_enable = 1'($urandom_range(0, 1));
+    plan.no_table = 16'($urandom) & 16'($urandom);
     for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
       for (int a = 0; a < 4; a++) plan.mismatch[i][a] = $urandom_range(0, 5) == 0;
     end
@@ -915,8 +1211,18 @@ module tb_guard;
 
   // Test sequence
   initial begin
-    plan_t   plan;
+    plan_t plan;
     expect_t expected;
+    int unsigned rail_causes[8] = '{
+        CAUSE_OTP_UNCORRECTABLE,
+        CAUSE_OTP_HEADER,
+        CAUSE_RECORD_INDEX,
+        CAUSE_ONEHOT,
+        CAUSE_PRPG_PARITY,
+        CAUSE_MISR_PARITY,
+        CAUSE_CONFIG_PAIR,
+        CAUSE_CLKB_PHASE
+    };
 
     if ($value$plusargs("seed=%d", seed)) begin
     end
@@ -1158,6 +1464,62 @@ module tb_guard;
     expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_TIMEOUT_PROGRESS],
                 "sequencer never active: BIST fault with the progress cause, not running");
     clear_log();
+
+    // Diagnostic re-runs
+    plan             = clean_plan(4, 2, 3);
+    plan.diag_enable = 1'b1;
+    plan.mismatch[1] = 4'b0001;
+    rerun_case("diagnostics: fail then re-run", plan);
+    plan.retry_limit = 2;
+    plan.mismatch[1] = 4'b0111;
+    plan.mismatch[2] = 4'b0001;
+    rerun_case("diagnostics: re-run after the retries, intermittent next", plan);
+    plan.no_table[1] = 1'b1;
+    rerun_case("diagnostics: no table, no re-run", plan);
+    plan.no_table[1]  = 1'b0;
+    plan.stop_on_fail = 1'b1;
+    rerun_case("diagnostics: STOP_ON_FAIL stops after the re-run", plan);
+    plan.no_table[1] = 1'b1;
+    rerun_case("diagnostics: STOP_ON_FAIL without a table stops at once", plan);
+    plan             = clean_plan(3, 2, 3);
+    plan.diag_enable = 1'b1;
+    plan.mismatch[2] = 4'b0001;
+    rerun_case("diagnostics: last interval re-run after the flush", plan);
+    plan.mismatch[0] = 4'b0001;
+    plan.mismatch[1] = 4'b0001;
+    rerun_case("diagnostics: every interval fails", plan);
+    plan.diag_enable = 1'b0;
+    rerun_case("diagnostics off: no re-run", plan);
+
+    // An abort in the re-run ends the run as in a normal window
+    plan             = clean_plan(4, 2, 3);
+    plan.diag_enable = 1'b1;
+    plan.mismatch[1] = 4'b0001;
+    abort_in_rerun   = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    abort_in_rerun = 1'b0;
+    expect_true(
+        guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT]
+                && guard_log.cause[CAUSE_MISMATCH] && exit_seen && rerun_strobes == 1,
+        $sformatf(
+        "abort during the re-run: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
+    expect_true(
+        guard_log.interval_class[1] == RESULT_FAIL && guard_log.interval_class[0] == RESULT_PASS,
+        "abort during the re-run: classes kept");
+    clear_log();
+
+    // Error rails, every cause flop and reduction of each rail
+    for (int rail = 0; rail < 2; rail++) begin
+      foreach (rail_causes[index]) begin
+        if (rail_causes[index] == CAUSE_ONEHOT) seq_state = SEQ_IDLE;
+        rail_case_idle(1'(rail), RAIL_CAUSE_BIT, 1'b0, rail_causes[index]);
+        rail_case_idle(1'(rail), RAIL_CAUSE_BIT, 1'b1, rail_causes[index]);
+      end
+      rail_case_idle(1'(rail), RAIL_REDUCTION, 1'b0, CAUSE_PRPG_PARITY);
+      rail_case_idle(1'(rail), RAIL_REDUCTION, 1'b1, CAUSE_PRPG_PARITY);
+      rail_case_run(1'(rail), RAIL_COMPARE_FLOP);
+      rail_case_run(1'(rail), RAIL_ABORT_FLOP);
+    end
 
     // Random plans
     for (int run = 0; run < RandomRuns; run++) begin
