@@ -127,3 +127,4 @@ Units
 .. include:: design/isol.rst
 .. include:: design/store_access.rst
 .. include:: design/guard.rst
+.. include:: design/diag.rst

@@ -52,8 +52,8 @@ a top-level test.
      - Run-length fields are held with a complemented copy that the guard
        checks, the guard counts against that copy, and each record carries
        its own index.
-     - ``unit/guard`` (forced bit in the copy), ``unit/store``
-       (index mismatch)
+     - ``unit/guard`` (forced bit in the copy, stuck index and tag),
+       ``unit/store`` (index mismatch), ``top/inject_config_copy``
    * - R5
      - A droop pause in manufacturing mode breaks the tester's lockstep, and a
        good die fails with no recorded cause.
@@ -85,7 +85,12 @@ a top-level test.
      - high
      - Two compare trees, two separately built class paths, one per error
        flop, and disagreeing rails as a BIST fault.
-     - ``unit/guard`` (forced fault on each tree and class path)
+     - ``unit/guard`` (forced fault on each tree and class path, and on each
+       cause flop and reduction of each error rail), ``top/inject_onehot_seq``,
+       ``top/inject_onehot_occ``, ``top/inject_onehot_isol``,
+       ``top/inject_onehot_store``, ``top/inject_prpg_ring``,
+       ``top/inject_misr_bit``, ``top/inject_config_copy``,
+       ``top/inject_compare_tree_a``, ``top/inject_compare_tree_b``
    * - R9
      - Four scan-enable stages push the capture window to 18 cycles.
      - medium

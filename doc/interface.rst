@@ -584,7 +584,8 @@ Diagnostics
 With ``MODE.DIAG_EN`` set, an interval whose final class is fail (every
 attempt mismatched) is re-run once in diagnostic mode before the run goes
 on. An interval whose record has a diagnostic table address of 0 is not
-re-run, and its bit in ``DIAG_RUN.NO_TABLE`` is set.
+re-run, and its bit in ``DIAG_RUN.NO_TABLE`` is set. A fail found once the
+run is already leaving (after an abort or a BIST fault) is not re-run.
 
 A re-run of interval ``i`` reads record ``i`` again and runs exactly as a
 retry does: one unload-invalid window, the windows of patterns 0 to ``P-1``,
@@ -1164,7 +1165,7 @@ Errors and classification
      - BIST fault
      - exit
    * - 16
-     - compare rails disagree
+     - compare rails disagree, or the error outputs are not complementary
      - BIST fault
      - exit
    * - 17

@@ -4,7 +4,8 @@ Guard
 ``uvl_guard`` decides whether a run passed. It compares each interval
 signature, counts what the run really did, watches every wait, checks the
 health of the other units, applies the retry policy and keeps the sticky log
-with the dual-rail error. Every reason to end a run early leaves through
+with the dual-rail error. It also orders the diagnostic re-run of a failing
+interval. Every reason to end a run early leaves through
 ``guard_seq_t.exit_run``, and the guard has its own path to the safe state in
 case the normal exit does not come. The unit has no state machine. It is a set
 of small pipelines and flags, each at most one 16-bit add or one 64-bit
@@ -24,7 +25,11 @@ reduction deep per stage.
    * - ``uvl_guard_health``
      - one-hot states, PRPG and MISR parity, ``clk_b`` phase, OTP errors
    * - ``uvl_guard_log``
-     - run tracking, retry policy, classification, log and error rails
+     - run tracking, retry policy, diagnostic re-run order, classification and
+       log
+   * - ``uvl_guard_rail``
+     - one error rail (cause flops, reduction and error flop), instantiated
+       twice
    * - ``uvl_guard_backstop``
      - own path to ``force_safe`` and ``hold_quiesce``
 
@@ -63,8 +68,12 @@ has loaded (the bound checker asserts it). In stage 3 the rails must disagree:
 A pass with B not failing is a pass, A failing with B failing is a mismatch,
 and anything else is a rails fault (cause 16). A single stuck node on either
 tree or either class path therefore turns a mismatch into a BIST fault, never
-into a pass. The two paths have the same logic function, so synthesis must
-not merge them. No keep constraint for this is applied yet.
+into a pass. Each class path ends in its own rail module (see `Error rails`_).
+
+The compare stages also carry the tag's ``diag`` bit and a no-table flag.
+The flag is loaded at ``pending_load`` from ``head.diag_addr == 0`` and
+switched to active together with the expected signature, because by the time
+interval ``i`` is compared ``head`` may already hold the record of ``i+1``.
 
 Counts
 ^^^^^^
@@ -167,8 +176,33 @@ On a mismatch of interval ``i``, if the retries used by ``i`` are below
 ``retry`` for one cycle with ``retry_interval = i`` and counts the retry.
 Otherwise the interval is logged as fail, and ``stop`` is raised and held for
 the rest of the run if ``STOP_ON_FAIL`` is set. A matching compare logs pass,
-or intermittent when the interval has used a retry. ``DIAG_EN`` has no effect
-in this release.
+or intermittent when the interval has used a retry.
+
+Diagnostic re-run
+^^^^^^^^^^^^^^^^^
+
+With ``DIAG_EN`` set, a final fail of interval ``i`` (retries used up, no
+exit or stop in force) is sent back to the sequencer as a retry with
+``retry_diag`` set and ``retry_interval = i``. If the interval's no-table flag
+is set there is no re-run, and ``guard_diag_t.no_table`` pulses with the
+interval for ``uvl_diag`` to log it in ``DIAG_RUN.NO_TABLE``.
+
+The re-run is a retry for everything that counts: the retry-in-flight flag,
+the shift, capture, commit and compare counts, and the abort kept aside after
+the flush all treat it exactly as they treat a retry. It differs in the log.
+From the order until the re-run ends, compares are seen but not classified,
+so the class, retry count, ``SIG_*``, cause 0 and the rails check are left as
+the normal pass set them. The re-run ends at the first compare after the
+sequencer has reported ``retry_start``, which is the compare of its last
+pattern. Compares whose tag has ``diag`` set are ignored as well, so a
+sequencer that drops the tag bit cannot turn the re-run into an intermittent
+interval, and one that sets it wrongly leaves intervals unclassified, which
+the end-of-run check reports as cause 14.
+
+With ``STOP_ON_FAIL``, ``stop`` is raised at the end of the re-run instead of
+at the fail, so the run stops after the re-run's last unload. An abort, BIST
+fault or droop pause during the re-run acts as in any window, and the
+interval keeps its fail class.
 
 The run result is computed from the log: aborted if any of causes 1, 2, 3 or
 18 is set, then BIST fault for any other cause except 0, then fail, then
@@ -205,12 +239,57 @@ timeout. A ``LOG_CLEAR`` returns the log to result none and the error pair to
 Error rails
 ^^^^^^^^^^^
 
-``safe_err_p`` and ``safe_err_n`` come from two flops. Path A sets the first
-and path B clears the second, each on its own compare rail or on any new
-cause other than a mismatch, with the cause reduction built separately for
-each. Both flops load at the same edge, so the pair is complementary in every
-cycle unless one of them is broken. ``log_t.error`` is set when either rail
-shows the error.
+``safe_err_p`` and ``safe_err_n`` come from two instances of
+``uvl_guard_rail``. Each rail takes the new cause vector (cause 0 excluded),
+its own class path's compare fail, the abort order and ``LOG_CLEAR`` into
+flops of its own, reduces them and sets its error flop. Rail A keeps true
+values and reduces with an OR. Rail B (``INVERTED``) keeps every flop
+complemented, reduces with an AND of the complements and clears
+``safe_err_n`` on a cause. The two rails therefore share no gate and no flop
+after the log's cause vector, so no single stuck node in a rail can hide a
+cause on both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rail A
+     - Rail B
+   * - 1
+     - cause, abort, compare-fail and clear flops
+     - the same flops, complemented
+   * - 2
+     - OR into ``rail_reduced``, sets ``safe_err_p``
+     - AND into ``rail_reduced`` (low on a cause), clears ``safe_err_n``
+
+The error pair follows a cause one cycle after the log's ``CAUSE`` register.
+The clear has its own flop in each rail so that a cause logged in the cycle
+before a ``LOG_CLEAR`` is cleared from the error together with the log.
+
+Both error flops load at the same edge from the same inputs, so in a healthy
+block the pair is complementary in every cycle. The log compares the two
+flops, and a pair that is not complementary is logged as cause 16, which also
+ends a run. A rail that lost one cause flop then still reports through the
+rails cause and the pair ends as ``(1, 0)``. A rail whose reduction is stuck
+cannot report at all, and the pair stays at ``(0, 0)`` or ``(1, 1)``, which
+the safety manager reads as a broken block. ``log_t.error`` is set when
+either rail shows the error.
+
+Synthesis would merge the two reductions if it saw them in one module,
+because they compute the same function. ``uvl_guard_rail`` therefore carries
+the ``keep_hierarchy`` attribute. The OpenROAD flow reads the RTL with
+``read_slang --keep-hierarchy``, and Yosys's ``flatten`` (inside
+``synth -flatten``) leaves a module with this attribute as its own cell, so
+the netlist of ``make synth`` holds ``u_rail_a`` and ``u_rail_b`` as two
+modules with their own gates and nothing is shared across their boundary.
+No line in ``syn/`` is needed for it. ``make elab`` reads the design without
+``--keep-hierarchy`` and is not affected.
+
+Inputs that stay single are the per-cause check flops in front of the log and
+the log's cause vector itself. A stuck check flop hides its own cause from
+the log and from both rails alike. The compare valid is single too, and a
+stuck compare valid leaves intervals unclassified, which ends the run as a
+BIST fault (cause 14).
 
 Backstop
 ^^^^^^^^
@@ -234,6 +313,11 @@ Choices where the specification is silent
 * ``retry`` is a one-cycle strobe and ``stop`` a level held to the end of the
   run.
 * A rails fault logs the interval's class as BIST fault.
+* Error flops that are not complementary are logged as cause 16, like
+  compare rails that disagree.
+* A final fail found while an exit or stop is already in force is not
+  re-run, but a missing table is still logged in ``DIAG_RUN.NO_TABLE``.
+* ``retry_diag`` is high only together with ``retry``.
 * Cause 0 is set by any mismatch, including one that a retry later turns into
   intermittent.
 * If ``run_active`` never rises after ``START``, the progress watchdog logs

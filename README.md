@@ -122,15 +122,20 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Manufacturing mode is not built: no decompressor injection, warm-up, sync
   word or tester output framing. Only its capture rounding to a multiple of 4
   is in the sequencer.
-- Per-pattern mask overrides, low-toggle shift and diagnostics are not built.
-  The override stage in `uvl_xmask` is in place and disabled, and the
-  `DIAG_EN` and `LOW_TOGGLE` fields have no effect.
+- Per-pattern mask overrides and low-toggle shift are not built. The override
+  stage in `uvl_xmask` is in place and disabled, and the `LOW_TOGGLE` field
+  has no effect.
+- Diagnostics are built in the guard (the re-run order), the MISR (restart
+  at every pattern of a re-run) and `uvl_diag` (group parities, table word
+  compare, fail FIFO), and tested in their unit tests only. The sequencer's
+  diagnostic re-run, the table word fetch in `uvl_store`, the group parities
+  of `uvl_compact` and the `DIAG_RUN`, `DIAG_CLEAN` and `FIFO_*` registers are
+  not built, so with `DIAG_EN` set a failing interval is run once more as a
+  plain retry whose compare the guard ignores, and nothing reaches the fail
+  FIFO.
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
-- The two compare rails of the guard come from separately stored inputs, but
-  both error flops take the same reduction of the non-compare causes, and no
-  keep attribute stops synthesis from sharing gates between the two paths.
 - The self-check causes inside the block (state not one-hot, PRPG and MISR
   parity, configuration copy, compare rails) are injected only in the unit
   tests of the guard, the ring generator and the MISR, not through the top
