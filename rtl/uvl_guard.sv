@@ -3,7 +3,8 @@
 // The guard compares each interval signature on two independent trees,
 // counts what the run actually did against the complemented configuration
 // copy, watches every wait of the run and the health of the other units, and
-// classifies the run into the log and the dual-rail error. Every reason to
+// classifies the run into the log and the dual-rail error, whose two rails
+// are built apart. A final fail can be re-run for diagnostics. Every reason to
 // end a run early leaves through exit_run, and its own backstop forces the
 // safe state if the reset handoff does not follow.
 module uvl_guard
