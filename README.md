@@ -136,9 +136,6 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
-- The two compare rails of the guard come from separately stored inputs, but
-  both error flops take the same reduction of the non-compare causes, and no
-  keep attribute stops synthesis from sharing gates between the two paths.
 - The self-check causes inside the block (state not one-hot, PRPG and MISR
   parity, configuration copy, compare rails) are injected only in the unit
   tests of the guard, the ring generator and the MISR, not through the top
