@@ -4,6 +4,8 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <random>
+#include <utility>
 #include <vector>
 
 #include "../top/partition.h"
@@ -19,6 +21,12 @@ constexpr uint32_t kRecordBase = 0x0010;
 constexpr uint32_t kRecordStride = 16;
 constexpr uint32_t kHeaderMagic = 0x55564C42u;
 constexpr uint32_t kHeaderVersion = 0x01u;
+constexpr int kDiagGroups = 32;
+constexpr int kFailFifoDepth = 16;
+constexpr int kMfgOverrides = 8;
+constexpr int kWarmUpSlots = 8;
+constexpr int kTesterLatencySlots = 2;
+constexpr uint32_t kTableBase = 0x0200;  // where place_tables() starts
 
 // Result and class codes, as RESULT reads them
 enum ResultCode : int {
@@ -96,7 +104,19 @@ std::vector<CapturePulse> capture_schedule(const CaptureCfg& cap, int k);
 int capture_distance(const CaptureCfg& cap, int mode, int k);
 int capture_overhead(const CaptureCfg& cap, int mode, int k);
 
-// OTP image
+// Per-pattern override entry of a BIST record's table, two OTP words. The
+// stray bits are ORed into word 0 to build a broken table.
+struct OverrideEntry {
+  int pattern = 0;    // pattern of the interval
+  int group = 0;      // 64-chain group
+  uint64_t mask = 0;  // replaces the group's base word
+  uint64_t stray = 0;
+};
+uint64_t override_word0(const OverrideEntry& entry);
+
+// OTP image. The tables are written by build_image() at override_addr and
+// diag_addr. override_count is the COUNT field and the number of entries the
+// block reads; entries beyond the vector read as zero words.
 struct IntervalRecord {
   int index = 0;
   CaptureCfg cap;
@@ -107,6 +127,8 @@ struct IntervalRecord {
   int override_count = 0;
   uint32_t override_addr = 0;
   uint32_t diag_addr = 0;
+  std::vector<OverrideEntry> overrides;
+  std::vector<uint64_t> diag_table;  // word p at diag_addr + p
 };
 
 struct OtpImage {
@@ -125,6 +147,29 @@ IntervalRecord record_from_words(const std::array<uint64_t, kRecordWords>& words
 // Record i of the vector is placed at 0x0010 + 16*i whatever its INDEX field
 OtpImage build_image(const std::vector<IntervalRecord>& records, int record_count);
 
+// Sets override_count to the table size, and override_addr and diag_addr
+// (0 for an empty table) so that the tables follow each other from base
+void place_tables(std::vector<IntervalRecord>& records, uint32_t base = kTableBase);
+
+// Override tables. bad_override_entry() gives the first entry that breaks a
+// rule (sorted by pattern, distinct groups in a pattern, pattern at most
+// PATTERN_LAST, no stray bits), or -1 for a good table.
+enum class TableFault { kUnsorted, kDuplicateGroup, kPatternBeyondLast, kStrayBits };
+int bad_override_entry(const IntervalRecord& record, int pattern_last);
+// Breaks a good table in the given way. Needs two entries for kUnsorted and
+// kDuplicateGroup, and adds them if the table is too short.
+void break_override_table(IntervalRecord& record, TableFault fault, int pattern_last, std::mt19937_64& rng);
+// Sorted table of count random entries, one to eight groups per pattern
+std::vector<OverrideEntry> random_override_table(int count, int pattern_last, std::mt19937_64& rng);
+// Mask in force for the unload of pattern p of a BIST interval
+Bits512 unload_mask(const IntervalRecord& record, int pattern);
+
+// Low-toggle shift. toggle_selector() is S_p, the selector after p steps
+// from 0x80 | interval, and held_groups() has bit g set for a held group.
+uint8_t toggle_selector_step(uint8_t selector);
+uint8_t toggle_selector(int interval, int pattern);
+uint8_t held_groups(int interval, int pattern, int low_toggle);
+
 // Run prediction
 struct RunConfig {
   int mode = 0;
@@ -133,12 +178,23 @@ struct RunConfig {
   int shift_len = 200;
   int retry_limit = 0;
   bool stop_on_fail = false;
+  bool diag_en = false;
   CaptureCfg mfg_capture;
   int scan_en_part_stages = 1;
   uint64_t x_seed = 1;
   // The retry of interval i starts after the capture of the boundary window
   // that unloads i's last pattern (true) or before it (false).
   bool retry_after_boundary_capture = true;
+};
+
+// One fail FIFO entry
+struct DiagEntry {
+  int interval = 0;
+  int pattern = 0;
+  uint32_t groups = 0;
+  bool operator==(const DiagEntry& other) const {
+    return interval == other.interval && pattern == other.pattern && groups == other.groups;
+  }
 };
 
 struct RunPrediction {
@@ -161,10 +217,33 @@ struct RunPrediction {
   // [31:0] M[31:0] ^ M[63:32] of the pattern alone, [63:32] the parities of
   // the masked response bits of each 16-chain group over the pattern
   std::vector<uint64_t> diag_words;
+
+  // MISR bits that an unmasked X reaches by the interval's last compare
+  std::vector<uint64_t> x_misr_bits;
+
+  // Diagnostics. Pushes in order, the FIFO contents after the run with no
+  // read in between (oldest first), and the register images.
+  std::vector<DiagEntry> diag_pushes;
+  std::vector<DiagEntry> fifo;
+  uint32_t fifo_dropped = 0;
+  uint32_t diag_run = 0;    // DIAG_RUN, RERUN in [15:0] and NO_TABLE in [31:16]
+  uint32_t diag_clean = 0;  // DIAG_CLEAN
+  bool x_reached_diag = false;  // an X reached a re-run's F or G, so they are not predicted
+  std::vector<int> diag_rerun_windows;  // first window of each re-run
+
+  // A broken override table is a BIST fault (cause 9) when its entry is read.
+  // The run stops there, and the classes are then not predicted.
+  int bad_table_interval = -1;
 };
 
+uint32_t fifo_head_register(const DiagEntry& entry);  // FIFO_HEAD with VALID set
+uint32_t fifo_status_register(const RunPrediction& prediction);
+
 // Signatures hold only while x_reached_misr is false, because the X values are
-// the model's own draws. Manufacturing runs predict complete and nothing else.
+// the model's own draws. With diag_en a final fail re-runs the interval when
+// its record has a diagnostic table address. Manufacturing runs predict
+// complete and nothing else here; their outputs come from
+// predict_manufacturing().
 RunPrediction predict(const RunConfig& cfg, const std::vector<IntervalRecord>& records,
                       const PartitionConfig& part);
 
@@ -175,6 +254,11 @@ std::vector<uint64_t> good_signatures(const RunConfig& cfg, std::vector<Interval
 // Diagnostic words of every pattern on the fault-free partition
 std::vector<uint64_t> good_diag_words(const RunConfig& cfg, const std::vector<IntervalRecord>& records,
                                       const PartitionConfig& part);
+
+// Fills every record's diag_table from the fault-free partition, with the
+// records' own masks, overrides and low-toggle share. Call place_tables()
+// afterwards to give the tables their addresses.
+void good_diag_table(const RunConfig& cfg, std::vector<IntervalRecord>& records, const PartitionConfig& part);
 
 // Chains that carry an X during the unload of each interval's patterns on the
 // fault-free partition. Masking every chain of entry i in record i's mask base
@@ -194,21 +278,106 @@ struct OtpScan {
 };
 OtpScan scan_image(const OtpImage& image, const RunConfig& cfg);
 
-// Manufacturing mode, slot by slot. Slot n starts at its shift edge E_n.
-// tester_si holds the channel bits sampled in each slot (missing slots are 0),
-// and tester_so the value driven from E_n + 2 until E_(n+1) + 2.
+// Manufacturing mode
+
+// MFG_MASK_0 to 15 and the MFG_OVR entries. Entry e applies to the unload of
+// run pattern PATTERN (interval * P + pattern) in group GROUP, and of two
+// entries naming one pattern and group the higher-numbered wins.
+struct MfgOverride {
+  int pattern = 0;  // run pattern number, 12 bits
+  int group = 0;
+  uint64_t mask = 0;
+};
+struct MfgConfig {
+  Bits512 mask{};
+  std::vector<MfgOverride> overrides;  // MFG_OVR_COUNT entries, at most 8
+};
+Bits512 mfg_unload_mask(const MfgConfig& mfg, int run_pattern);
+// Register writes (address, data) that program the MFG registers
+std::vector<std::pair<uint32_t, uint32_t>> mfg_register_writes(const MfgConfig& mfg);
+
+// Slot frame of a run: 8 warm-up slots, then each window's L shift slots,
+// each but the last followed by d/4 - 1 capture slots, then the two slots
+// that carry the flush window's last responses out.
 enum SlotKind : char { kSlotWarmUp = 'W', kSlotShift = 'S', kSlotCapture = 'C', kSlotTail = 'T' };
+struct SlotFrame {
+  std::vector<char> kind;
+  std::vector<int> window;  // -1 outside the windows
+  std::vector<int> shift;   // shift k of the window, -1 for other slots
+  int capture_slots = 0;    // per capture window
+  int shift_slot(int window_index, int shift_index) const;
+};
+SlotFrame mfg_frame(const RunConfig& cfg);
+
+// Slot n is the slot starting at edge E_n. tester_si holds the channel bits
+// sampled in each slot (missing slots are 0). tester_so[n] is the value
+// driven from E_n + 2 until E_(n+1) + 2, and tester_so_x the bits of it that
+// an unmasked X reaches, which carry no prediction.
 struct ManufacturingPrediction {
+  SlotFrame frame;
   std::vector<char> slot_kind;
   std::vector<uint8_t> tester_so;
-  std::vector<uint8_t> tester_so_x;  // outputs that an unmasked X reaches
-  int first_shift_slot = 8;
-  int capture_slots = 0;  // per capture window
+  std::vector<uint8_t> tester_so_x;
+  int first_shift_slot = kWarmUpSlots;
+  int capture_slots = 0;
   bool x_reached_outputs = false;
+  std::vector<int> x_slots;  // slots with an X bit
 };
-ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const std::vector<IntervalRecord>& records,
-                                              const PartitionConfig& part, const std::vector<uint8_t>& tester_si);
+ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgConfig& mfg, const PartitionConfig& part,
+                                              const std::vector<uint8_t>& tester_si);
 uint64_t injection_bits(uint8_t channels);
+
+// Compressed patterns. A care bit names a flop by its chain and its index
+// from the scan-in end (0) to the scan-out end (L - 1), so it is loaded by
+// shift L - 1 - flop of its window.
+struct CareBit {
+  int chain = 0;
+  int flop = 0;
+  bool value = false;
+};
+struct TestCube {
+  std::vector<CareBit> bits;
+};
+
+// Solves the GF(2) equations of the ring, the injection and the phase shifter
+// for the 8 channel streams of a run whose pattern w is cubes[w]. The ring is
+// shared by every pattern, so we solve pattern by pattern with the ring state
+// carried: pattern w is solved over the injections of window w - 1's shift
+// slots (the warm-up slots for w = 0) and its own, with pattern w - 1's
+// equations kept, and window w - 1's injections are fixed once pattern w is
+// solved. A cube that cannot be encoded is dropped whole and reported. Free
+// injections and the ignored capture slots get random bits from fill_seed.
+struct MfgSolution {
+  std::vector<uint8_t> tester_si;  // per slot of mfg_frame()
+  std::vector<int> unencodable;    // patterns whose cube was dropped
+  std::vector<TestCube> encoded;   // the cubes as encoded, dropped ones empty
+  int equations = 0;
+};
+MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& cubes, uint64_t fill_seed);
+
+// Care bits that the streams do not load, as (pattern, index in its cube),
+// from the ring, injection and phase shifter alone
+std::vector<std::pair<int, int>> cube_misses(const RunConfig& cfg, const std::vector<TestCube>& cubes,
+                                             const std::vector<uint8_t>& tester_si);
+// Chain inputs of every shift of one window, shift k in entry k
+std::vector<Bits512> mfg_window_loads(const RunConfig& cfg, const std::vector<uint8_t>& tester_si, int window);
+
+// care_bits distinct random flops with random values
+TestCube random_cube(int shift_len, int care_bits, std::mt19937_64& rng);
+// Fan-in of a flop in the partition model's next-state function (flop id
+// index * 512 + chain) and the gate's operation, as partition.h describes it
+struct FlopFanin {
+  int chain[3];
+  int flop[3];
+  int op;
+};
+FlopFanin partition_fanin(const PartitionConfig& part, int chain, int flop);
+bool partition_gate(int op, bool a, bool b, bool c);
+// Care bits on the fan-in of a stuck-at fault's flop that make its fault-free
+// next state differ from the stuck value. This holds when the fault's domain
+// pulses once, first or on the other domain's first edge (CAPTURE 0 for
+// domain A). Empty when no assignment exists.
+TestCube fault_cube(const PartitionConfig& part, const Fault& fault, std::mt19937_64& rng);
 
 // Register images of a prediction
 uint32_t class_register(const std::vector<int>& classes, int first_interval);
