@@ -603,7 +603,7 @@ void check_manufacturing() {
         "channel c injects into ring bits 8c and 8c+4");
 
   std::vector<uint8_t> tester_si(64, 0);
-  const auto quiet = uvl::predict_manufacturing(cfg, {}, part, tester_si);
+  const auto quiet = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, tester_si);
   bool warm_up = true;
   for (int n = 0; n < 8; n++) warm_up &= quiet.slot_kind[n] == 'W' && quiet.tester_so[n] == (n % 2 ? 0x5A : 0xA5);
   check(warm_up, "warm-up slots show 0xA5 and 0x5A");
@@ -618,7 +618,7 @@ void check_manufacturing() {
   tester_si[0] = 0x01;
   tester_si[3] = 0x80;
   tester_si[8] = 0x3C;
-  const auto driven = uvl::predict_manufacturing(cfg, {}, part, tester_si);
+  const auto driven = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, tester_si);
   uint64_t ring = 0;
   for (int n = 0; n < 8; n++) ring = uvl::ring_step(ring) ^ uvl::injection_bits(tester_si[n]);
   uvl::Partition partition(part);

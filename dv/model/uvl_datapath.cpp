@@ -1,7 +1,10 @@
 // Datapath primitives, SECDED and the OTP image
 #include "uvl_model.h"
 
+#include <algorithm>
 #include <cstddef>
+#include <set>
+#include <stdexcept>
 
 namespace uvl {
 
@@ -237,8 +240,137 @@ OtpImage build_image(const std::vector<IntervalRecord>& records, int record_coun
     image.put(base + 1, record.seed);
     image.put(base + 2, record.signature);
     for (int n = 0; n < kChainGroups; n++) image.put(base + 3 + n, record.mask[n]);
+
+    for (size_t e = 0; e < record.overrides.size(); e++) {
+      const uint32_t address = record.override_addr + 2 * static_cast<uint32_t>(e);
+      image.put(address, override_word0(record.overrides[e]));
+      image.put(address + 1, record.overrides[e].mask);
+    }
+    for (size_t p = 0; p < record.diag_table.size(); p++) {
+      image.put(record.diag_addr + static_cast<uint32_t>(p), record.diag_table[p]);
+    }
   }
   return image;
+}
+
+void place_tables(std::vector<IntervalRecord>& records, uint32_t base) {
+  uint32_t address = base;
+  for (IntervalRecord& record : records) {
+    record.override_count = static_cast<int>(record.overrides.size());
+    record.override_addr = record.overrides.empty() ? 0 : address;
+    address += 2 * static_cast<uint32_t>(record.overrides.size());
+    record.diag_addr = record.diag_table.empty() ? 0 : address;
+    address += static_cast<uint32_t>(record.diag_table.size());
+  }
+  if (address > 0x10000) throw std::invalid_argument("place_tables: tables run past the OTP");
+}
+
+// Override tables
+
+uint64_t override_word0(const OverrideEntry& entry) {
+  return static_cast<uint64_t>(entry.pattern & 0xFF) | (static_cast<uint64_t>(entry.group & 0x7) << 8) | entry.stray;
+}
+
+namespace {
+
+OverrideEntry entry_read(const IntervalRecord& record, int e) {
+  return static_cast<size_t>(e) < record.overrides.size() ? record.overrides[static_cast<size_t>(e)] : OverrideEntry{};
+}
+
+}  // namespace
+
+int bad_override_entry(const IntervalRecord& record, int pattern_last) {
+  std::set<int> groups;
+  int previous = -1;
+  for (int e = 0; e < record.override_count; e++) {
+    const uint64_t word0 = override_word0(entry_read(record, e));
+    const int pattern = static_cast<int>(word0 & 0xFF);
+    const int group = static_cast<int>((word0 >> 8) & 0x7);
+    if ((word0 >> 11) != 0 || pattern > pattern_last || pattern < previous) return e;
+    if (pattern != previous) groups.clear();
+    if (!groups.insert(group).second) return e;
+    previous = pattern;
+  }
+  return -1;
+}
+
+std::vector<OverrideEntry> random_override_table(int count, int pattern_last, std::mt19937_64& rng) {
+  const int slots = 8 * (pattern_last + 1);
+  count = std::min(count, std::min(slots, 255));
+  std::set<int> chosen;
+  while (static_cast<int>(chosen.size()) < count) chosen.insert(static_cast<int>(rng() % static_cast<uint64_t>(slots)));
+  std::vector<OverrideEntry> table;
+  for (int slot : chosen) table.push_back(OverrideEntry{slot / 8, slot % 8, rng(), 0});
+
+  // Groups of one pattern in random order, patterns sorted
+  for (size_t first = 0; first < table.size();) {
+    size_t last = first;
+    while (last < table.size() && table[last].pattern == table[first].pattern) last++;
+    std::shuffle(table.begin() + static_cast<std::ptrdiff_t>(first), table.begin() + static_cast<std::ptrdiff_t>(last),
+                 rng);
+    first = last;
+  }
+  return table;
+}
+
+void break_override_table(IntervalRecord& record, TableFault fault, int pattern_last, std::mt19937_64& rng) {
+  std::vector<OverrideEntry>& table = record.overrides;
+  if (table.size() < 2) table = random_override_table(2, pattern_last, rng);
+  if (table.size() < 2 && fault != TableFault::kPatternBeyondLast && fault != TableFault::kStrayBits)
+    throw std::invalid_argument("break_override_table: two entries needed");
+  const size_t e = 1 + static_cast<size_t>(rng() % (table.size() - 1));
+
+  switch (fault) {
+    case TableFault::kUnsorted:
+      if (pattern_last < 1) throw std::invalid_argument("break_override_table: one pattern cannot be unsorted");
+      if (table[e - 1].pattern == 0) {
+        table[e - 1].pattern = 1;
+        table[e].pattern = 0;
+      } else {
+        table[e].pattern = table[e - 1].pattern - 1;
+      }
+      break;
+    case TableFault::kDuplicateGroup:
+      table[e].pattern = table[e - 1].pattern;
+      table[e].group = table[e - 1].group;
+      break;
+    case TableFault::kPatternBeyondLast:
+      if (pattern_last >= 255) throw std::invalid_argument("break_override_table: no pattern beyond 255");
+      table.back().pattern = pattern_last + 1 + static_cast<int>(rng() % static_cast<uint64_t>(255 - pattern_last));
+      break;
+    case TableFault::kStrayBits:
+      table[e].stray = uint64_t{1} << (11 + rng() % 53);
+      break;
+  }
+  record.override_count = static_cast<int>(table.size());
+}
+
+Bits512 unload_mask(const IntervalRecord& record, int pattern) {
+  Bits512 mask = record.mask;
+  for (int e = 0; e < record.override_count; e++) {
+    const OverrideEntry entry = entry_read(record, e);
+    if (entry.pattern == pattern) mask[entry.group & 0x7] = entry.mask;
+  }
+  return mask;
+}
+
+// Low-toggle selector, x^8 + x^4 + x^3 + x^2 + 1
+
+uint8_t toggle_selector_step(uint8_t selector) {
+  return static_cast<uint8_t>((selector << 1) ^ ((selector & 0x80) ? 0x1D : 0));
+}
+
+uint8_t toggle_selector(int interval, int pattern) {
+  uint8_t selector = static_cast<uint8_t>(0x80 | (interval & 0xF));
+  for (int p = 0; p < pattern; p++) selector = toggle_selector_step(selector);
+  return selector;
+}
+
+uint8_t held_groups(int interval, int pattern, int low_toggle) {
+  const int first = toggle_selector(interval, pattern) & 0x7;
+  uint8_t groups = 0;
+  for (int k = 0; k < low_toggle; k++) groups |= static_cast<uint8_t>(1u << ((first + k) % 8));
+  return groups;
 }
 
 }  // namespace uvl

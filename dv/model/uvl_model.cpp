@@ -2,6 +2,7 @@
 #include "uvl_model.h"
 
 #include <algorithm>
+#include <cstddef>
 #include <stdexcept>
 
 namespace uvl {
@@ -31,6 +32,36 @@ bool any_bits(const Bits512& bits) {
   return std::any_of(bits.begin(), bits.end(), [](uint64_t word) { return word != 0; });
 }
 
+// X taint through the MISR: a tainted bit taints every bit it feeds
+uint64_t misr_taint_step(uint64_t taint, uint64_t rows) {
+  return (taint << 1) | ((taint >> 63) ? 0x1Bull : 0) | rows;
+}
+
+uint64_t column_rows(int chain) {
+  uint64_t rows = 0;
+  for (int row : compactor_column(chain)) rows |= uint64_t{1} << row;
+  return rows;
+}
+
+uint32_t fold(uint64_t misr) { return static_cast<uint32_t>(misr) ^ static_cast<uint32_t>(misr >> 32); }
+
+uint32_t groups_with_bits(const Bits512& bits) {
+  uint32_t groups = 0;
+  for (int group = 0; group < kDiagGroups; group++) {
+    if ((bits[group / 4] >> (16 * (group % 4))) & 0xFFFF) groups |= 1u << group;
+  }
+  return groups;
+}
+
+uint32_t group_parities(const Bits512& masked) {
+  uint32_t parity = 0;
+  for (int group = 0; group < kDiagGroups; group++) {
+    const uint64_t bits = (masked[group / 4] >> (16 * (group % 4))) & 0xFFFF;
+    parity |= static_cast<uint32_t>(__builtin_parityll(bits)) << group;
+  }
+  return parity;
+}
+
 class BistRun {
  public:
   BistRun(const RunConfig& cfg, const std::vector<IntervalRecord>& records, const PartitionConfig& part)
@@ -45,6 +76,7 @@ class BistRun {
     prediction_.attempt_signatures.assign(intervals_, {});
     prediction_.x_reached_per_interval.assign(intervals_, false);
     prediction_.diag_words.assign(static_cast<size_t>(intervals_ * patterns_), 0);
+    prediction_.x_misr_bits.assign(intervals_, 0);
     partition_.reset();
     partition_.set_x_seed(cfg.x_seed);
   }
@@ -55,6 +87,7 @@ class BistRun {
   // Pattern -1 stands for no load (flush) or no unload (unload-invalid)
   void shift_window(int load, int unload);
   void capture(int load);
+  void push_fail(int interval, int pattern, uint32_t groups);
 
   const RunConfig& cfg_;
   const std::vector<IntervalRecord>& records_;
@@ -65,17 +98,29 @@ class BistRun {
   int k_ = 2;
   uint64_t ring_ = 0;
   uint64_t misr_ = 0;
+  uint64_t misr_taint_ = 0;
+  int rerun_interval_ = -1;  // interval of the diagnostic re-run in progress
+  bool rerun_failed_ = false;
 };
 
 void BistRun::shift_window(int load, int unload) {
   if (load >= 0 && load % patterns_ == 0) ring_ = records_[load / patterns_].seed;
-  if (unload >= 0 && unload % patterns_ == 0) misr_ = 0;
+  if (unload >= 0 && unload % patterns_ == 0) {
+    misr_ = 0;
+    misr_taint_ = 0;
+  }
 
   const int unload_interval = unload >= 0 ? unload / patterns_ : -1;
-  const Bits512 mask = unload >= 0 ? records_[unload_interval].mask : Bits512{};
+  const int unload_pattern = unload >= 0 ? unload % patterns_ : -1;
+  const Bits512 mask = unload >= 0 ? unload_mask(records_[unload_interval], unload_pattern) : Bits512{};
+  const uint8_t held = load >= 0 ? held_groups(load / patterns_, load % patterns_, records_[load / patterns_].low_toggle)
+                                 : 0;
+  Bits512 first_load{};
 
   uint64_t pattern_misr = 0;
+  uint64_t pattern_taint = 0;
   uint32_t group_parity = 0;
+  uint32_t group_taint = 0;
   for (int shift = 0; shift < cfg_.shift_len; shift++) {
     if (unload >= 0) {
       const Bits512 response = partition_.so();
@@ -87,22 +132,31 @@ void BistRun::shift_window(int load, int unload) {
         x_unmasked[n] = response_x[n] & ~mask[n];
         prediction_.x_chains_per_interval[unload_interval][n] |= response_x[n];
       }
+      uint64_t x_rows = 0;
       if (any_bits(x_unmasked)) {
         prediction_.x_reached_misr = true;
         prediction_.x_reached_per_interval[unload_interval] = true;
+        for (int chain = 0; chain < kNumChains; chain++) {
+          if (bit_of(x_unmasked, chain)) x_rows |= column_rows(chain);
+        }
+        group_taint |= groups_with_bits(x_unmasked);
       }
       const uint64_t compacted = compact(masked);
       misr_ = misr_step(misr_, compacted);
+      misr_taint_ = misr_taint_step(misr_taint_, x_rows);
       pattern_misr = misr_step(pattern_misr, compacted);
-      for (int group = 0; group < 32; group++) {
-        const uint64_t bits = (masked[group / 4] >> (16 * (group % 4))) & 0xFFFF;
-        group_parity ^= static_cast<uint32_t>(__builtin_parityll(bits)) << group;
-      }
+      pattern_taint = misr_taint_step(pattern_taint, x_rows);
+      group_parity ^= group_parities(masked);
     }
 
     // The flush window loads nothing we rely on, so it shifts in zeros.
     if (load >= 0) {
-      partition_.shift(phase_shift(ring_));
+      Bits512 si = phase_shift(ring_);
+      if (shift == 0) first_load = si;
+      for (int group = 0; group < kChainGroups; group++) {
+        if ((held >> group) & 1u) si[group] = first_load[group];
+      }
+      partition_.shift(si);
       ring_ = ring_step(ring_);
     } else {
       partition_.shift(Bits512{});
@@ -110,10 +164,33 @@ void BistRun::shift_window(int load, int unload) {
   }
 
   if (unload >= 0) {
-    const uint32_t folded = static_cast<uint32_t>(pattern_misr) ^ static_cast<uint32_t>(pattern_misr >> 32);
-    prediction_.diag_words[static_cast<size_t>(unload)] = (uint64_t{group_parity} << 32) | folded;
+    prediction_.diag_words[static_cast<size_t>(unload)] = (uint64_t{group_parity} << 32) | fold(pattern_misr);
+    prediction_.x_misr_bits[unload_interval] = misr_taint_;
+
+    if (unload_interval == rerun_interval_) {
+      const IntervalRecord& record = records_[unload_interval];
+      const uint64_t word = static_cast<size_t>(unload_pattern) < record.diag_table.size()
+                                ? record.diag_table[static_cast<size_t>(unload_pattern)]
+                                : 0;
+      if (fold(pattern_taint) != 0 || group_taint != 0) prediction_.x_reached_diag = true;
+      const uint32_t groups = group_parity ^ static_cast<uint32_t>(word >> 32);
+      if (fold(pattern_misr) != static_cast<uint32_t>(word) || groups != 0) {
+        push_fail(unload_interval, unload_pattern, groups);
+        rerun_failed_ = true;
+      }
+    }
   }
   prediction_.windows++;
+}
+
+void BistRun::push_fail(int interval, int pattern, uint32_t groups) {
+  const DiagEntry entry{interval, pattern, groups};
+  prediction_.diag_pushes.push_back(entry);
+  if (prediction_.fifo.size() < static_cast<size_t>(kFailFifoDepth)) {
+    prediction_.fifo.push_back(entry);
+  } else if (prediction_.fifo_dropped < 0xFFFF) {
+    prediction_.fifo_dropped++;
+  }
 }
 
 void BistRun::capture(int load) {
@@ -132,28 +209,49 @@ RunPrediction BistRun::run() {
     const int window_load = load < total ? load : -1;
     shift_window(window_load, unload);
 
-    // Compare after the last pattern of an interval
     if (unload >= 0 && unload % patterns_ == patterns_ - 1) {
       const int interval = unload / patterns_;
-      const bool match = misr_ == records_[interval].signature;
-      prediction_.signature[interval] = misr_;
-      prediction_.attempt_signatures[interval].push_back(misr_);
-      prediction_.last_signature = misr_;
 
-      if (!match) prediction_.cause |= kCauseMismatch;
-
-      const int attempt = prediction_.retries[interval];
-      if (match) {
-        prediction_.interval_class[interval] = attempt == 0 ? kResultPass : kResultIntermittent;
-      } else if (attempt < cfg_.retry_limit) {
-        if (cfg_.retry_after_boundary_capture && window_load >= 0) capture(window_load);
-        prediction_.retries[interval]++;
-        load = interval * patterns_;
-        unload = -1;
-        continue;
-      } else {
-        prediction_.interval_class[interval] = kResultFail;
+      if (interval == rerun_interval_) {
+        // End of a diagnostic re-run, the run goes on from the boundary window
+        prediction_.diag_run |= 1u << interval;
+        if (!rerun_failed_) prediction_.diag_clean |= 1u << interval;
+        rerun_interval_ = -1;
         if (cfg_.stop_on_fail) break;
+      } else {
+        // Compare after the last pattern of an interval
+        const bool match = misr_ == records_[interval].signature;
+        prediction_.signature[interval] = misr_;
+        prediction_.attempt_signatures[interval].push_back(misr_);
+        prediction_.last_signature = misr_;
+
+        if (!match) prediction_.cause |= kCauseMismatch;
+
+        const int attempt = prediction_.retries[interval];
+        if (match) {
+          prediction_.interval_class[interval] = attempt == 0 ? kResultPass : kResultIntermittent;
+        } else if (attempt < cfg_.retry_limit) {
+          if (cfg_.retry_after_boundary_capture && window_load >= 0) capture(window_load);
+          prediction_.retries[interval]++;
+          load = interval * patterns_;
+          unload = -1;
+          continue;
+        } else {
+          prediction_.interval_class[interval] = kResultFail;
+          if (cfg_.diag_en && records_[interval].diag_addr == 0) {
+            prediction_.diag_run |= 1u << (16 + interval);
+          } else if (cfg_.diag_en) {
+            // The re-run starts the way a retry does
+            if (cfg_.retry_after_boundary_capture && window_load >= 0) capture(window_load);
+            rerun_interval_ = interval;
+            rerun_failed_ = false;
+            prediction_.diag_rerun_windows.push_back(prediction_.windows);
+            load = interval * patterns_;
+            unload = -1;
+            continue;
+          }
+          if (cfg_.stop_on_fail) break;
+        }
       }
     }
 
@@ -203,11 +301,28 @@ RunPrediction predict(const RunConfig& cfg, const std::vector<IntervalRecord>& r
     prediction.x_chains_per_interval.assign(intervals, Bits512{});
     prediction.attempt_signatures.assign(intervals, {});
     prediction.x_reached_per_interval.assign(intervals, false);
+    prediction.x_misr_bits.assign(intervals, 0);
     prediction.result = kResultComplete;
     return prediction;
   }
   if (records.size() < static_cast<size_t>(cfg.interval_last + 1)) {
     throw std::invalid_argument("predict: fewer records than intervals");
+  }
+  for (int interval = 0; interval <= cfg.interval_last; interval++) {
+    if (bad_override_entry(records[static_cast<size_t>(interval)], cfg.pattern_last) < 0) continue;
+    RunPrediction prediction;
+    const int intervals = cfg.interval_last + 1;
+    prediction.signature.assign(intervals, 0);
+    prediction.interval_class.assign(intervals, kResultNone);
+    prediction.retries.assign(intervals, 0);
+    prediction.x_chains_per_interval.assign(intervals, Bits512{});
+    prediction.attempt_signatures.assign(intervals, {});
+    prediction.x_reached_per_interval.assign(intervals, false);
+    prediction.x_misr_bits.assign(intervals, 0);
+    prediction.result = kResultBistFault;
+    prediction.cause = kCauseBadRecordField;
+    prediction.bad_table_interval = interval;
+    return prediction;
   }
   BistRun run(cfg, records, part);
   return run.run();
@@ -219,6 +334,7 @@ std::vector<uint64_t> good_signatures(const RunConfig& cfg, std::vector<Interval
   good_cfg.mode = 0;
   good_cfg.retry_limit = 0;
   good_cfg.stop_on_fail = false;
+  good_cfg.diag_en = false;
   PartitionConfig good_part = part;
   good_part.faults.clear();
 
@@ -235,9 +351,27 @@ std::vector<uint64_t> good_diag_words(const RunConfig& cfg, const std::vector<In
   good_cfg.mode = 0;
   good_cfg.retry_limit = 0;
   good_cfg.stop_on_fail = false;
+  good_cfg.diag_en = false;
   PartitionConfig good_part = part;
   good_part.faults.clear();
   return predict(good_cfg, records, good_part).diag_words;
+}
+
+void good_diag_table(const RunConfig& cfg, std::vector<IntervalRecord>& records, const PartitionConfig& part) {
+  const std::vector<uint64_t> words = good_diag_words(cfg, records, part);
+  const size_t patterns = static_cast<size_t>(cfg.pattern_last + 1);
+  for (size_t i = 0; i < records.size() && i <= static_cast<size_t>(cfg.interval_last); i++) {
+    records[i].diag_table.assign(words.begin() + static_cast<std::ptrdiff_t>(i * patterns),
+                                 words.begin() + static_cast<std::ptrdiff_t>((i + 1) * patterns));
+  }
+}
+
+uint32_t fifo_head_register(const DiagEntry& entry) {
+  return 1u | (static_cast<uint32_t>(entry.interval & 0xF) << 8) | (static_cast<uint32_t>(entry.pattern & 0xFF) << 16);
+}
+
+uint32_t fifo_status_register(const RunPrediction& prediction) {
+  return static_cast<uint32_t>(prediction.fifo.size()) | (prediction.fifo_dropped << 16);
 }
 
 std::vector<Bits512> x_masks(const RunConfig& cfg, const std::vector<IntervalRecord>& records,
@@ -246,6 +380,7 @@ std::vector<Bits512> x_masks(const RunConfig& cfg, const std::vector<IntervalRec
   good_cfg.mode = 0;
   good_cfg.retry_limit = 0;
   good_cfg.stop_on_fail = false;
+  good_cfg.diag_en = false;
   PartitionConfig good_part = part;
   good_part.faults.clear();
   return predict(good_cfg, records, good_part).x_chains_per_interval;
@@ -291,6 +426,21 @@ OtpScan scan_image(const OtpImage& image, const RunConfig& cfg) {
       if (record.index != interval) cause |= kCauseRecordIndex;
       if (record.cap.stagger == 7) cause |= kCauseBadRecordField;
     }
+    if (cause == 0) {
+      // Override table as the image holds it
+      IntervalRecord record = record_from_words(words);
+      for (int e = 0; e < record.override_count && cause == 0; e++) {
+        uint64_t word0 = 0, mask = 0;
+        if (!read(record.override_addr + 2 * static_cast<uint32_t>(e), word0) ||
+            !read(record.override_addr + 2 * static_cast<uint32_t>(e) + 1, mask)) {
+          cause |= kCauseOtpUncorrectable;
+          break;
+        }
+        record.overrides.push_back(OverrideEntry{static_cast<int>(word0 & 0xFF), static_cast<int>((word0 >> 8) & 0x7),
+                                                 mask, word0 & ~uint64_t{0x7FF}});
+      }
+      if (cause == 0 && bad_override_entry(record, cfg.pattern_last) >= 0) cause |= kCauseBadRecordField;
+    }
     if (cause != 0) {
       scan.cause = cause;
       scan.bad_record = interval;
@@ -298,98 +448,6 @@ OtpScan scan_image(const OtpImage& image, const RunConfig& cfg) {
     }
   }
   return scan;
-}
-
-// Manufacturing mode
-
-uint64_t injection_bits(uint8_t channels) {
-  uint64_t bits = 0;
-  for (int channel = 0; channel < 8; channel++) {
-    if ((channels >> channel) & 1u) bits |= (uint64_t{1} << (8 * channel)) | (uint64_t{1} << (8 * channel + 4));
-  }
-  return bits;
-}
-
-ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const std::vector<IntervalRecord>& records,
-                                              const PartitionConfig& part, const std::vector<uint8_t>& tester_si) {
-  constexpr int kWarmUpSlots = 8;
-  constexpr int kOutputLatency = 2;
-  const int patterns = cfg.pattern_last + 1;
-  const int total = (cfg.interval_last + 1) * patterns;
-  const int k = 1 + cfg.scan_en_part_stages;
-
-  ManufacturingPrediction prediction;
-  prediction.first_shift_slot = kWarmUpSlots;
-  prediction.capture_slots = capture_distance(cfg.mfg_capture, 1, k) / 4 - 1;
-
-  static const auto output_columns = [] {
-    std::array<uint8_t, kNumChains> table{};
-    for (int chain = 0; chain < kNumChains; chain++) {
-      uint64_t column = 0;
-      for (int row : compactor_column(chain)) column |= uint64_t{1} << row;
-      table[chain] = tester_outputs(column);
-    }
-    return table;
-  }();
-
-  Partition partition(part);
-  partition.reset();
-  partition.set_x_seed(cfg.x_seed);
-  uint64_t ring = 0;
-
-  auto channels = [&tester_si](size_t slot) -> uint8_t { return slot < tester_si.size() ? tester_si[slot] : 0; };
-  auto open_slot = [&prediction](SlotKind kind) {
-    prediction.slot_kind.push_back(kind);
-    prediction.tester_so.resize(prediction.slot_kind.size() + kOutputLatency, 0);
-    prediction.tester_so_x.resize(prediction.slot_kind.size() + kOutputLatency, 0);
-    return prediction.slot_kind.size() - 1;
-  };
-
-  // Warm-up
-  for (int n = 0; n < kWarmUpSlots; n++) {
-    const size_t slot = open_slot(kSlotWarmUp);
-    prediction.tester_so[slot] = (n % 2 == 0) ? 0xA5 : 0x5A;
-    ring = ring_step(ring) ^ injection_bits(channels(slot));
-  }
-
-  // Windows, window 0 loads only and the last one only unloads
-  for (int window = 0; window <= total; window++) {
-    const int unload = window - 1;
-    const Bits512 mask = (unload >= 0 && static_cast<size_t>(unload / patterns) < records.size())
-                             ? records[unload / patterns].mask
-                             : Bits512{};
-
-    for (int shift = 0; shift < cfg.shift_len; shift++) {
-      const size_t slot = open_slot(kSlotShift);
-      if (unload >= 0) {
-        const Bits512 response = partition.so();
-        const Bits512 response_x = partition.so_x();
-        Bits512 masked{};
-        uint8_t x_outputs = 0;
-        for (int n = 0; n < kChainGroups; n++) masked[n] = response[n] & ~mask[n];
-        for (int chain = 0; chain < kNumChains; chain++) {
-          if (bit_of(response_x, chain) && !bit_of(mask, chain)) x_outputs |= output_columns[chain];
-        }
-        prediction.tester_so[slot + kOutputLatency] = tester_outputs(compact(masked));
-        prediction.tester_so_x[slot + kOutputLatency] = x_outputs;
-        if (x_outputs != 0) prediction.x_reached_outputs = true;
-      }
-      partition.shift(phase_shift(ring));
-      ring = ring_step(ring) ^ injection_bits(channels(slot));
-    }
-
-    if (window == total) break;
-    const auto schedule = capture_schedule(cfg.mfg_capture, k);
-    for (const CapturePulse& pulse : schedule) partition.capture_edge(pulse.pulse_a, pulse.pulse_b);
-    partition.end_capture();
-    for (int n = 0; n < prediction.capture_slots; n++) open_slot(kSlotCapture);
-  }
-
-  // Tail slots carry the last responses out
-  for (int n = 0; n < kOutputLatency; n++) open_slot(kSlotTail);
-  prediction.tester_so.resize(prediction.slot_kind.size());
-  prediction.tester_so_x.resize(prediction.slot_kind.size());
-  return prediction;
 }
 
 }  // namespace uvl
