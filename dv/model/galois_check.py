@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Ring generator and MISR polynomials and sequences against the galois package."""
+"""Ring generator, MISR and low-toggle selector polynomials and sequences against the galois package."""
 
 import os
 import random
@@ -15,6 +15,9 @@ RING_STEPS = 1500
 JUMP_STEPS = [64, 1000, 123457, 1 << 20]
 MISR_RUNS = 4
 MISR_STEPS = 1500
+TOGGLE_STEPS = 600
+# Selector of interval 3 after 0, 1 and 2 steps, as the specification's example gives them
+TOGGLE_EXAMPLE = [0x83, 0x1B, 0x36]
 
 failures = []
 passes = []
@@ -65,6 +68,7 @@ def main():
 
     ring_poly = galois.Poly.Degrees([64, 63, 61, 60, 0])
     misr_poly = galois.Poly.Degrees([64, 4, 3, 1, 0])
+    toggle_poly = galois.Poly.Degrees([8, 4, 3, 2, 0])
     x = galois.Poly.Degrees([1])
 
     # Polynomials
@@ -72,6 +76,10 @@ def main():
     check(misr_poly.is_irreducible() and misr_poly.is_primitive(), f"{misr_poly} is primitive")
     check(int(ring_poly) & MASK64 == 0xB000000000000001, "ring feedback constant is p(x) mod x^64")
     check(int(misr_poly) & MASK64 == 0x000000000000001B, "MISR feedback constant is q(x) mod x^64")
+    check(toggle_poly.is_irreducible() and toggle_poly.is_primitive(), f"{toggle_poly} is primitive")
+    check(int(toggle_poly) & 0xFF == 0x1D, "selector feedback constant is x^8 + x^4 + x^3 + x^2 + 1 mod x^8")
+    order = next(n for n in range(1, 256) if pow(x, n, toggle_poly) == galois.Poly.Int(1))
+    check(order == 255, f"selector period {order}")
 
     binary = seq_dump_path()
 
@@ -115,6 +123,26 @@ def main():
                     break
         check(mismatch is None, f"MISR recurrence from {initial:016x}, {MISR_STEPS} inputs" +
               ("" if mismatch is None else f" ({mismatch})"))
+
+    # Low-toggle selector, S_p = x^p * (0x80 | i) mod the selector polynomial
+    for interval in range(16):
+        states = run_dump(binary, ["toggle", str(interval), str(TOGGLE_STEPS)])
+        expected = galois.Poly.Int(0x80 | interval) % toggle_poly
+        mismatch = None
+        if len(states) != TOGGLE_STEPS + 1:
+            mismatch = f"{len(states)} states"
+        for p, state in enumerate(states):
+            if mismatch is not None:
+                break
+            if state != int(expected):
+                mismatch = f"pattern {p}: model {state:02x}, galois {int(expected):02x}"
+            expected = (expected * x) % toggle_poly
+        check(mismatch is None, f"selector sequence of interval {interval}, {TOGGLE_STEPS} patterns" +
+              ("" if mismatch is None else f" ({mismatch})"))
+        if interval == 3:
+            first = [int((galois.Poly.Int(0x83) * pow(x, p, toggle_poly)) % toggle_poly) for p in range(3)]
+            check(first == TOGGLE_EXAMPLE and states[:3] == TOGGLE_EXAMPLE,
+                  f"selector of interval 3 starts {', '.join(f'0x{v:02X}' for v in first)}")
 
     print(f"{len(passes)} passed, {len(failures)} failed")
     return 1 if failures else 0

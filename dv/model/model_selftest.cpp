@@ -1,6 +1,8 @@
 // Reference model checks against hand-worked examples
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <random>
 #include <set>
 #include <string>
 
@@ -666,6 +668,522 @@ void check_diag() {
   check(clean.diag_words == words, "diagnostic words of a clean run");
 }
 
+// Low-toggle selector
+
+// S_p as x^p * S_0 modulo x^8 + x^4 + x^3 + x^2 + 1, by carry-less products
+uint8_t selector_by_product(int interval, int pattern) {
+  unsigned value = 0x80u | static_cast<unsigned>(interval);
+  for (int p = 0; p < pattern; p++) {
+    value <<= 1;
+    if (value & 0x100u) value ^= 0x11Du;
+  }
+  return static_cast<uint8_t>(value);
+}
+
+void check_low_toggle_selector() {
+  check(uvl::toggle_selector(3, 0) == 0x83 && uvl::toggle_selector(3, 1) == 0x1B && uvl::toggle_selector(3, 2) == 0x36,
+        "selector example of interval 3");
+  check(uvl::held_groups(3, 0, 2) == 0x18 && uvl::held_groups(3, 1, 2) == 0x18 && uvl::held_groups(3, 2, 2) == 0xC0,
+        "held groups of the example");
+  check(uvl::held_groups(0, 0, 0) == 0 && uvl::held_groups(5, 7, 7) != 0xFF, "no group held at n = 0, seven at most");
+
+  bool same = true;
+  for (int interval = 0; interval < 16; interval++) {
+    for (int pattern = 0; pattern < 300; pattern++)
+      same &= uvl::toggle_selector(interval, pattern) == selector_by_product(interval, pattern);
+  }
+  check(same, "selector sequence against the polynomial product");
+
+  // Period 255 from every start
+  bool period = true;
+  for (int interval = 0; interval < 16; interval++) {
+    const uint8_t start = uvl::toggle_selector(interval, 0);
+    for (int p = 1; p < 255; p++) period &= uvl::toggle_selector(interval, p) != start;
+    period &= uvl::toggle_selector(interval, 255) == start;
+  }
+  check(period, "selector period 255");
+
+  bool wrap = true;
+  for (int first = 0; first < 8; first++) {
+    for (int n = 0; n <= 7; n++) {
+      int count = 0;
+      uint8_t groups = 0;
+      for (int k = 0; k < n; k++) groups |= static_cast<uint8_t>(1u << ((first + k) & 7));
+      count = __builtin_popcount(groups);
+      wrap &= count == n;
+    }
+  }
+  check(wrap, "held groups wrap modulo 8");
+}
+
+// A flat BIST run for cross-checks: every pattern loaded whole, captured and
+// read out of the partition flop by flop, one compare per interval
+struct FlatRun {
+  std::vector<uint64_t> signatures;
+  std::vector<uint64_t> words;
+};
+
+FlatRun flat_run(const uvl::RunConfig& cfg, const std::vector<uvl::IntervalRecord>& records,
+                 const uvl::PartitionConfig& part) {
+  const int intervals = cfg.interval_last + 1;
+  const int patterns = cfg.pattern_last + 1;
+  const int length = cfg.shift_len;
+  uvl::Partition partition(part);
+  partition.reset();
+  partition.set_x_seed(cfg.x_seed);
+  FlatRun run;
+
+  for (int interval = 0; interval < intervals; interval++) {
+    const uvl::IntervalRecord& record = records[interval];
+    uint64_t ring = record.seed;
+    uint64_t misr = 0;
+    for (int pattern = 0; pattern < patterns; pattern++) {
+      // Held groups from the selector formula
+      const uint8_t selector = selector_by_product(interval, pattern);
+      bool held[8] = {};
+      for (int k = 0; k < record.low_toggle; k++) held[((selector & 7) + k) % 8] = true;
+
+      std::vector<uvl::Bits512> loads(static_cast<size_t>(length));
+      for (int shift = 0; shift < length; shift++) {
+        for (int chain = 0; chain < uvl::kNumChains; chain++) {
+          const int g = chain / 64, r = chain % 64;
+          const bool bit = ((ring >> r) ^ (ring >> ((r + 3 + 2 * g) % 64)) ^ (ring >> ((r + 23 + 5 * g) % 64))) & 1u;
+          const bool value = held[g] && shift > 0 ? uvl::bit_of(loads[0], chain) : bit;
+          uvl::set_bit(loads[static_cast<size_t>(shift)], chain, value);
+        }
+        ring = (ring << 1) ^ ((ring >> 63) ? 0xB000000000000001ull : 0);
+      }
+      for (const auto& load : loads) partition.shift(load);
+      apply_capture(partition, record.cap, 1 + cfg.scan_en_part_stages);
+
+      // Mask: base, then this pattern's overrides
+      uvl::Bits512 mask = record.mask;
+      for (int e = 0; e < uvl::override_entries(record); e++) {
+        if (record.overrides[e].pattern == pattern) mask[record.overrides[e].group] = record.overrides[e].mask;
+      }
+
+      uint64_t alone = 0;
+      uint32_t parity = 0;
+      for (int shift = 0; shift < length; shift++) {
+        uint64_t c = 0;
+        for (int chain = 0; chain < uvl::kNumChains; chain++) {
+          if (!partition.flop(chain, length - 1 - shift) || uvl::bit_of(mask, chain)) continue;
+          c ^= column_mask(chain);
+          parity ^= 1u << (chain / 16);
+        }
+        misr = (misr << 1) ^ ((misr >> 63) ? 0x1Bull : 0) ^ c;
+        alone = (alone << 1) ^ ((alone >> 63) ? 0x1Bull : 0) ^ c;
+      }
+      run.words.push_back((uint64_t{parity} << 32) | (static_cast<uint32_t>(alone) ^ static_cast<uint32_t>(alone >> 32)));
+    }
+    run.signatures.push_back(misr);
+  }
+  return run;
+}
+
+void check_low_toggle_and_overrides() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  cfg.pattern_last = 3;
+  cfg.shift_len = 6;
+  uvl::PartitionConfig part;
+  part.length = 6;
+  part.logic_seed = 33;
+  auto records = make_records(3);
+  records[0].low_toggle = 2;
+  records[1].low_toggle = 7;
+  records[2].low_toggle = 0;
+  records[0].mask[1] = 0x00FF00FF00FF00FFull;
+
+  // Overrides, one on each interval's last pattern
+  records[0].overrides = {{1, 2, ~uint64_t{0}, 0}, {3, 0, 0x0F0F0F0F0F0F0F0Full, 0}, {3, 1, 0, 0}};
+  records[1].overrides = {{0, 7, 0xFFFF, 0}, {3, 5, ~uint64_t{0}, 0}};
+  uvl::place_tables(records);
+  check(records[0].override_count == 3 && records[0].override_addr == uvl::kTableBase &&
+            records[1].override_addr == uvl::kTableBase + 6 && records[2].override_addr == 0,
+        "place_tables lays the tables out in order");
+
+  const FlatRun flat = flat_run(cfg, records, part);
+  uvl::good_signatures(cfg, records, part);
+  const uvl::RunPrediction prediction = uvl::predict(cfg, records, part);
+  check(prediction.diag_words == flat.words, "per-pattern words with overrides and low-toggle against a flat run");
+  check(prediction.signature == flat.signatures && prediction.result == uvl::kResultPass,
+        "signatures with overrides and low-toggle against a flat run");
+
+  // Hand-worked override: group 2 fully masked for pattern 1 only
+  bool group_two = true;
+  for (int g = 8; g < 12; g++) group_two &= ((prediction.diag_words[1] >> (32 + g)) & 1u) == 0;
+  check(group_two, "override masks group 2 of pattern 1");
+  check(uvl::unload_mask(records[0], 3)[0] == 0x0F0F0F0F0F0F0F0Full && uvl::unload_mask(records[0], 3)[1] == 0 &&
+            uvl::unload_mask(records[0], 2)[1] == records[0].mask[1],
+        "overrides replace base words for one pattern only");
+
+  // Low-toggle changes the loads but not the ring: interval 2 unchanged
+  auto plain = records;
+  plain[0].low_toggle = 0;
+  plain[1].low_toggle = 0;
+  uvl::good_signatures(cfg, plain, part);
+  check(plain[2].signature == records[2].signature && plain[0].signature != records[0].signature,
+        "low-toggle leaves later intervals as they were");
+
+  // The override of interval 0's last pattern is unloaded in interval 1's first window
+  auto without_last = records;
+  without_last[0].overrides.pop_back();
+  without_last[0].overrides.pop_back();
+  uvl::place_tables(without_last);
+  const auto words_without = uvl::predict(cfg, without_last, part).diag_words;
+  check(words_without[3] != prediction.diag_words[3] && words_without[4] == prediction.diag_words[4],
+        "last pattern's override stays with its own interval");
+
+  // Image holds the tables
+  const uvl::OtpImage image = uvl::build_image(records, 3);
+  check(image.word(uvl::kTableBase) == (1u | (2u << 8)) && image.word(uvl::kTableBase + 1) == ~uint64_t{0} &&
+            image.word(uvl::kTableBase + 7) == 0xFFFF,
+        "override entries in the image");
+  check(uvl::scan_image(image, cfg).cause == 0, "good override tables scan clean");
+}
+
+void check_broken_tables() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 1;
+  cfg.pattern_last = 5;
+  cfg.shift_len = 4;
+  uvl::PartitionConfig part;
+  part.length = 4;
+  std::mt19937_64 rng(5);
+
+  auto records = make_records(2);
+  records[1].overrides = uvl::random_override_table(12, cfg.pattern_last, rng);
+  records[1].override_count = 12;
+  check(uvl::bad_override_entry(records[1], cfg.pattern_last) == -1, "random table is good");
+
+  const uvl::TableFault faults[] = {uvl::TableFault::kUnsorted, uvl::TableFault::kDuplicateGroup,
+                                    uvl::TableFault::kPatternBeyondLast, uvl::TableFault::kStrayBits};
+  const char* names[] = {"unsorted", "duplicate group", "pattern beyond PATTERN_LAST", "stray bits"};
+  for (int n = 0; n < 4; n++) {
+    auto broken = records;
+    uvl::break_override_table(broken[1], faults[n], cfg.pattern_last, rng);
+    uvl::place_tables(broken);
+    const auto prediction = uvl::predict(cfg, broken, part);
+    const auto scan = uvl::scan_image(uvl::build_image(broken, 2), cfg);
+    check(uvl::bad_override_entry(broken[1], cfg.pattern_last) >= 0 && prediction.result == uvl::kResultBistFault &&
+              prediction.cause == uvl::kCauseBadRecordField && prediction.bad_table_interval == 1 &&
+              scan.cause == uvl::kCauseBadRecordField && scan.bad_record == 1,
+          std::string("broken table, ") + names[n]);
+  }
+
+  // Hand-made: two entries of pattern 2 in group 4
+  uvl::IntervalRecord record;
+  record.overrides = {{1, 4, 0, 0}, {2, 4, 0, 0}, {2, 3, 0, 0}, {2, 4, 0, 0}};
+  record.override_count = 4;
+  check(uvl::bad_override_entry(record, 5) == 3, "duplicate group found at its entry");
+  record.override_count = 3;
+  check(uvl::bad_override_entry(record, 5) == -1, "only COUNT entries are read");
+}
+
+// Diagnostics
+
+void check_diagnostics() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  cfg.pattern_last = 19;
+  cfg.shift_len = 5;
+  cfg.diag_en = true;
+  uvl::PartitionConfig part;
+  part.length = 5;
+  part.logic_seed = 77;
+  auto records = make_records(3);
+  records[1].low_toggle = 3;
+  records[1].overrides = {{4, 6, 0xFFFFFFFF, 0}};
+  uvl::good_signatures(cfg, records, part);
+  uvl::good_diag_table(cfg, records, part);
+  uvl::place_tables(records);
+  check(records[0].diag_addr != 0 && records[1].diag_table.size() == 20, "diagnostic tables placed");
+
+  // A fault clean run re-runs nothing
+  const auto clean = uvl::predict(cfg, records, part);
+  check(clean.result == uvl::kResultPass && clean.diag_run == 0 && clean.fifo.empty(), "no re-run on a pass");
+
+  // Stuck-at in interval 1: the expected pushes come from a flat run of the faulty partition
+  uvl::PartitionConfig faulty = part;
+  faulty.faults = {{uvl::Fault::STUCK1, 200, 2, 0, 1 << 30}, {uvl::Fault::STUCK0, 201, 2, 0, 1 << 30}};
+  cfg.interval_last = 1;
+  const auto prediction = uvl::predict(cfg, records, faulty);
+  uvl::RunConfig flat_cfg = cfg;
+  const FlatRun flat = flat_run(flat_cfg, records, faulty);
+  std::vector<uvl::DiagEntry> expected;
+  for (int i = 0; i < 2; i++) {
+    if (flat.signatures[i] == records[i].signature) continue;
+    for (int p = 0; p < 20; p++) {
+      const uint64_t seen = flat.words[i * 20 + p], good = records[i].diag_table[p];
+      if (seen != good) expected.push_back({i, p, static_cast<uint32_t>((seen ^ good) >> 32)});
+    }
+  }
+  check(!expected.empty() && prediction.diag_pushes == expected, "fail FIFO pushes against a flat run");
+  const size_t kept = std::min<size_t>(expected.size(), 16);
+  check(prediction.fifo.size() == kept &&
+            prediction.fifo_dropped == static_cast<uint32_t>(expected.size() - kept) &&
+            std::equal(prediction.fifo.begin(), prediction.fifo.end(), expected.begin()),
+        "FIFO keeps the first 16 and counts the rest");
+  check(uvl::fifo_status_register(prediction) == (kept | ((expected.size() - kept) << 16)),
+        "FIFO_STATUS image");
+  check(expected.size() > 16, "the fault overflows the FIFO");
+  uint32_t rerun = 0;
+  for (int i = 0; i < 2; i++) {
+    if (prediction.interval_class[i] == uvl::kResultFail) rerun |= 1u << i;
+  }
+  check(rerun != 0 && prediction.diag_run == rerun && prediction.diag_clean == 0, "DIAG_RUN.RERUN of failed intervals");
+  check(uvl::fifo_head_register({3, 17, 5}) == (1u | (3u << 8) | (17u << 16)), "FIFO_HEAD image");
+
+  // The re-run adds P + 1 windows and changes no signature
+  uvl::RunConfig no_diag = cfg;
+  no_diag.diag_en = false;
+  const auto plain = uvl::predict(no_diag, records, faulty);
+  check(prediction.windows == plain.windows + 21 * __builtin_popcount(rerun) && prediction.signature == plain.signature &&
+            prediction.last_signature == plain.last_signature && prediction.result == plain.result,
+        "re-run adds P + 1 windows and leaves the log");
+
+  // No table: NO_TABLE and no re-run
+  auto no_table = records;
+  for (auto& record : no_table) record.diag_table.clear();
+  uvl::place_tables(no_table);
+  const auto untabled = uvl::predict(cfg, no_table, faulty);
+  check(untabled.diag_run == (rerun << 16) && untabled.diag_pushes.empty() && untabled.windows == plain.windows,
+        "interval without a table is not re-run");
+
+  // A fault that is gone by the re-run leaves it clean
+  uvl::PartitionConfig early = part;
+  early.faults = {{uvl::Fault::STUCK1, 3, 1, 0, 19}, {uvl::Fault::STUCK0, 4, 1, 0, 19}};
+  uvl::RunConfig one = cfg;
+  one.interval_last = 0;
+  const auto transient = uvl::predict(one, records, early);
+  check(transient.interval_class[0] == uvl::kResultFail && transient.diag_run == 1 && transient.diag_clean == 1 &&
+            transient.fifo.empty(),
+        "clean re-run sets DIAG_CLEAN");
+
+  // STOP_ON_FAIL stops after the re-run's last unload
+  uvl::RunConfig stop = cfg;
+  stop.interval_last = 2;
+  stop.stop_on_fail = true;
+  uvl::PartitionConfig first_interval = part;
+  first_interval.faults = {{uvl::Fault::STUCK1, 3, 1, 0, 1 << 30}, {uvl::Fault::STUCK0, 4, 1, 0, 1 << 30}};
+  const auto stopped = uvl::predict(stop, records, first_interval);
+  check(stopped.interval_class[0] == uvl::kResultFail && stopped.interval_class[1] == uvl::kResultNone &&
+            stopped.windows == 2 * 21 && stopped.diag_run == 1,
+        "STOP_ON_FAIL after the re-run");
+
+  // Retries come first, the re-run follows the last attempt
+  uvl::RunConfig retry = stop;
+  retry.retry_limit = 2;
+  const auto retried = uvl::predict(retry, records, first_interval);
+  check(retried.retries[0] == 2 && retried.windows == 4 * 21 && retried.diag_rerun_windows.size() == 1 &&
+            retried.diag_rerun_windows[0] == 3 * 21,
+        "re-run after the last retry");
+}
+
+// X tracking
+
+void check_x_tracking() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 0;
+  cfg.pattern_last = 3;
+  cfg.shift_len = 4;
+  uvl::PartitionConfig part;
+  part.length = 4;
+  part.xs = {{70, 1, 2, 2}};
+  auto records = make_records(1);
+  records[0].cap = uvl::CaptureCfg{1, 1, true, 0};  // both domains on one edge, so the X stays in its flop
+  uvl::set_bit(records[0].mask, 70, true);
+  auto masked = uvl::predict(cfg, records, part);
+  check(!masked.x_reached_misr && masked.x_misr_bits[0] == 0, "masked X reaches no MISR bit");
+
+  // Override of pattern 2 opens chain 70 again
+  records[0].overrides = {{2, 1, 0, 0}};
+  uvl::place_tables(records);
+  auto opened = uvl::predict(cfg, records, part);
+  // Flop 1 of chain 70 leaves at shift 2 of pattern 2's unload, and the MISR
+  // goes on through the rest of it and pattern 3's unload
+  uint64_t taint = 0;
+  for (int shift = 0; shift < 8; shift++) {
+    uint64_t rows = shift == 2 ? column_mask(70) : 0;
+    taint = (taint << 1) | ((taint >> 63) ? 0x1Bull : 0) | rows;
+  }
+  check(opened.x_reached_misr && opened.x_misr_bits[0] == taint, "override that opens an X chain taints its MISR bits");
+
+  // The same override on another pattern keeps it out
+  records[0].overrides = {{1, 1, 0, 0}};
+  check(!uvl::predict(cfg, records, part).x_reached_misr, "override on another pattern keeps the X out");
+}
+
+// Manufacturing registers and outputs
+
+void check_manufacturing_masks() {
+  uvl::MfgConfig mfg;
+  mfg.mask[2] = 0x8000000000000001ull;
+  mfg.overrides = {{5, 2, 0x10, }, {7, 3, 1, }, {5, 2, 0x20, }};
+  check(uvl::mfg_unload_mask(mfg, 5)[2] == 0x20 && uvl::mfg_unload_mask(mfg, 6)[2] == mfg.mask[2] &&
+            uvl::mfg_unload_mask(mfg, 7)[3] == 1,
+        "higher-numbered MFG entry wins");
+  const auto writes = uvl::mfg_register_writes(mfg);
+  bool found_mask = false, found_sel = false, found_count = false;
+  for (const auto& write : writes) {
+    found_mask |= write.first == 0x110 && write.second == 1u;
+    found_mask &= !(write.first == 0x114 && write.second != 0x80000000u);
+    found_sel |= write.first == 0x190 && write.second == (7u | (3u << 12));
+    found_count |= write.first == 0x140 && write.second == 3;
+  }
+  check(found_mask && found_sel && found_count, "MFG register writes");
+
+  // An X source that no mask covers is marked on the outputs it reaches
+  uvl::RunConfig cfg;
+  cfg.mode = 1;
+  cfg.pattern_last = 3;
+  cfg.shift_len = 3;
+  uvl::PartitionConfig part;
+  part.length = 3;
+  part.xs = {{9, 0, 1, 1}};
+  std::vector<uint8_t> streams(200, 0x5C);
+  const auto open = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, streams);
+  const int slot = open.frame.shift_slot(2, 2) + 2;
+  check(open.x_slots == std::vector<int>{slot} && open.tester_so_x[slot] == uvl::tester_outputs(column_mask(9)),
+        "unmasked X marked two slots after its shift");
+  uvl::MfgConfig cover;
+  cover.overrides = {{1, 0, uint64_t{1} << 9}};
+  const auto covered = uvl::predict_manufacturing(cfg, cover, part, streams);
+  check(!covered.x_reached_outputs, "MFG override covers the X of its pattern");
+}
+
+// Compressed patterns
+
+void check_solver() {
+  std::mt19937_64 rng(11);
+  for (int length : {1, 8, 40}) {
+    uvl::RunConfig cfg;
+    cfg.mode = 1;
+    cfg.interval_last = 1;
+    cfg.pattern_last = 15;
+    cfg.shift_len = length;
+    const std::string name = "L=" + std::to_string(length) + " ";
+    std::vector<uvl::TestCube> cubes;
+    for (int w = 0; w < 32; w++) cubes.push_back(uvl::random_cube(length, length == 1 ? 2 : 24, rng));
+    const auto solution = uvl::solve_compressed(cfg, cubes, 99);
+    check(uvl::cube_misses(cfg, solution.encoded, solution.tester_si).empty(), name + "streams load every care bit");
+    check(solution.unencodable.size() <= (length == 1 ? 16u : 4u), name + "most random cubes encode (" +
+                                                                        std::to_string(32 - solution.unencodable.size()) +
+                                                                        " of 32)");
+
+    // A dropped cube fails on its own too, so it cannot be encoded at all
+    bool intrinsic = true;
+    for (int w : solution.unencodable) {
+      std::vector<uvl::TestCube> alone(32);
+      alone[w] = cubes[w];
+      intrinsic &= uvl::solve_compressed(cfg, alone, 5).unencodable == std::vector<int>{w};
+    }
+    // With L = 1 a window has only 8 injected bits, and the pattern-by-pattern
+    // solve can drop a cube that a solve over the whole run would encode.
+    if (length > 1) check(intrinsic, name + "dropped cubes cannot be encoded alone");
+
+    // Loaded through the partition model, flop by flop
+    uvl::PartitionConfig part;
+    part.length = length;
+    uvl::Partition partition(part);
+    bool loaded = true;
+    for (int w = 0; w < 32; w++) {
+      for (const auto& si : uvl::mfg_window_loads(cfg, solution.tester_si, w)) partition.shift(si);
+      for (const auto& bit : solution.encoded[w].bits) loaded &= partition.flop(bit.chain, bit.flop) == bit.value;
+    }
+    check(loaded, name + "care bits reach their flops");
+  }
+
+  // Chain 286 at shift k + 1 repeats chain 285 at shift k, because no tap of
+  // 286 is an injected or feedback bit
+  {
+    uvl::RunConfig cfg;
+    cfg.mode = 1;
+    cfg.shift_len = 12;
+    std::vector<uvl::TestCube> cubes(1);
+    cubes[0].bits = {{285, 3, false}, {286, 2, true}};
+    check(uvl::solve_compressed(cfg, cubes, 1).unencodable == std::vector<int>{0}, "shifted copy of a chain is reported");
+    cubes[0].bits[1].value = false;
+    check(uvl::solve_compressed(cfg, cubes, 1).unencodable.empty(), "consistent copy encodes");
+  }
+
+  // Independent re-simulation of the ring for one window
+  uvl::RunConfig cfg;
+  cfg.mode = 1;
+  cfg.pattern_last = 3;
+  cfg.shift_len = 5;
+  std::vector<uvl::TestCube> cubes(4);
+  uvl::MfgSolution solution;
+  for (int attempt = 0; attempt < 10; attempt++) {
+    cubes[2] = uvl::random_cube(5, 12, rng);
+    solution = uvl::solve_compressed(cfg, cubes, 7);
+    if (solution.unencodable.empty()) break;
+  }
+  const auto frame = uvl::mfg_frame(cfg);
+  uint64_t ring = 0;
+  bool every = true;
+  for (size_t slot = 0; slot < frame.kind.size(); slot++) {
+    if (frame.kind[slot] == 'S' && frame.window[slot] == 2) {
+      for (const auto& bit : cubes[2].bits) {
+        if (4 - bit.flop != frame.shift[slot]) continue;
+        const int g = bit.chain / 64, r = bit.chain % 64;
+        every &= (((ring >> r) ^ (ring >> ((r + 3 + 2 * g) % 64)) ^ (ring >> ((r + 23 + 5 * g) % 64))) & 1u) == bit.value;
+      }
+    }
+    if (frame.kind[slot] == 'W' || frame.kind[slot] == 'S') {
+      uint64_t inject = 0;
+      for (int c = 0; c < 8; c++) {
+        if ((solution.tester_si[slot] >> c) & 1u) inject |= (uint64_t{1} << (8 * c)) | (uint64_t{1} << (8 * c + 4));
+      }
+      ring = ((ring << 1) ^ ((ring >> 63) ? 0xB000000000000001ull : 0)) ^ inject;
+    }
+  }
+  check(solution.unencodable.empty() && !cubes[2].bits.empty() && every, "care bits against a separate ring walk");
+
+  // A contradictory cube and an oversized one are reported and dropped
+  std::vector<uvl::TestCube> bad(4);
+  bad[1].bits = {{3, 2, true}, {3, 2, false}};
+  bad[2] = uvl::random_cube(5, 5 * 512, rng);
+  bad[3] = uvl::random_cube(5, 10, rng);
+  const auto dropped = uvl::solve_compressed(cfg, bad, 3);
+  check(dropped.unencodable == std::vector<int>{1, 2} && dropped.encoded[1].bits.empty() &&
+            uvl::cube_misses(cfg, dropped.encoded, dropped.tester_si).empty(),
+        "unencodable cubes reported, the rest encoded");
+
+  // Frame positions
+  check(frame.shift_slot(0, 0) == 8 && frame.shift_slot(1, 0) == 8 + 5 + frame.capture_slots &&
+            frame.kind.size() == static_cast<size_t>(8 + 5 * 5 + 4 * frame.capture_slots + 2),
+        "slot frame positions");
+}
+
+// Fault cubes against the partition model's own capture
+
+void check_fault_cubes() {
+  std::mt19937_64 rng(3);
+  uvl::PartitionConfig part;
+  part.length = 12;
+  part.logic_seed = 4242;
+  int built = 0, right = 0;
+  for (int n = 0; n < 40; n++) {
+    const uvl::Fault fault{n % 2 ? uvl::Fault::STUCK1 : uvl::Fault::STUCK0, static_cast<int>(rng() % 256),
+                           static_cast<int>(rng() % 12), 0, 1 << 30};
+    const uvl::TestCube cube = uvl::fault_cube(part, fault, rng);
+    if (cube.bits.empty()) continue;
+    built++;
+    uvl::Partition partition(part);
+    std::vector<uvl::Bits512> loads(12);
+    for (auto& load : loads)
+      for (auto& word : load) word = rng();
+    for (const auto& bit : cube.bits) uvl::set_bit(loads[11 - bit.flop], bit.chain, bit.value);
+    for (const auto& load : loads) partition.shift(load);
+    apply_capture(partition, uvl::CaptureCfg{}, 2);
+    if (partition.flop(fault.chain, fault.flop) == (fault.kind == uvl::Fault::STUCK0)) right++;
+  }
+  check(built >= 30 && right == built, "fault cubes set the fault-free value against the stuck one (" +
+                                           std::to_string(right) + " of " + std::to_string(built) + ")");
+}
+
 }  // namespace
 
 int main() {
@@ -680,6 +1198,14 @@ int main() {
   check_scan();
   check_manufacturing();
   check_diag();
+  check_low_toggle_selector();
+  check_low_toggle_and_overrides();
+  check_broken_tables();
+  check_diagnostics();
+  check_x_tracking();
+  check_manufacturing_masks();
+  check_solver();
+  check_fault_cubes();
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -2,6 +2,7 @@
 //   seq_dump ring SEED STEPS     prints R_0 .. R_STEPS, one hex word a line
 //   seq_dump jump SEED STEPS     prints R_STEPS only
 //   seq_dump misr INIT           reads hex inputs from stdin, prints M after each
+//   seq_dump toggle INTERVAL N   prints the low-toggle selector S_0 .. S_N
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -14,7 +15,7 @@ namespace {
 uint64_t parse_hex(const char* text) { return std::strtoull(text, nullptr, 16); }
 
 int usage() {
-  std::fprintf(stderr, "usage: seq_dump ring|jump SEED STEPS, or seq_dump misr INIT\n");
+  std::fprintf(stderr, "usage: seq_dump ring|jump SEED STEPS, seq_dump misr INIT, or seq_dump toggle INTERVAL N\n");
   return 2;
 }
 
@@ -33,6 +34,14 @@ int main(int argc, char** argv) {
       ring = uvl::ring_step(ring);
     }
     std::printf("%016" PRIx64 "\n", ring);
+    return 0;
+  }
+
+  if (std::strcmp(argv[1], "toggle") == 0) {
+    if (argc != 4) return usage();
+    const int interval = static_cast<int>(std::strtol(argv[2], nullptr, 10));
+    const long steps = std::strtol(argv[3], nullptr, 10);
+    for (long p = 0; p <= steps; p++) std::printf("%02x\n", uvl::toggle_selector(interval, static_cast<int>(p)));
     return 0;
   }
 

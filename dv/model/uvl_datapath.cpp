@@ -206,7 +206,7 @@ uint64_t record_word0(const IntervalRecord& record) {
   word |= static_cast<uint64_t>(record.cap.b_first ? 1 : 0) << 12;
   word |= static_cast<uint64_t>(record.cap.stagger & 0x7) << 13;
   word |= static_cast<uint64_t>(record.low_toggle & 0x7) << 16;
-  word |= static_cast<uint64_t>(record.override_count & 0xFF) << 24;
+  word |= static_cast<uint64_t>(override_entries(record) & 0xFF) << 24;
   word |= static_cast<uint64_t>(record.override_addr & 0xFFFF) << 32;
   word |= static_cast<uint64_t>(record.diag_addr & 0xFFFF) << 48;
   return word;
@@ -279,10 +279,14 @@ OverrideEntry entry_read(const IntervalRecord& record, int e) {
 
 }  // namespace
 
+int override_entries(const IntervalRecord& record) {
+  return record.override_count < 0 ? static_cast<int>(record.overrides.size()) : record.override_count;
+}
+
 int bad_override_entry(const IntervalRecord& record, int pattern_last) {
   std::set<int> groups;
   int previous = -1;
-  for (int e = 0; e < record.override_count; e++) {
+  for (int e = 0; e < override_entries(record); e++) {
     const uint64_t word0 = override_word0(entry_read(record, e));
     const int pattern = static_cast<int>(word0 & 0xFF);
     const int group = static_cast<int>((word0 >> 8) & 0x7);
@@ -347,7 +351,7 @@ void break_override_table(IntervalRecord& record, TableFault fault, int pattern_
 
 Bits512 unload_mask(const IntervalRecord& record, int pattern) {
   Bits512 mask = record.mask;
-  for (int e = 0; e < record.override_count; e++) {
+  for (int e = 0; e < override_entries(record); e++) {
     const OverrideEntry entry = entry_read(record, e);
     if (entry.pattern == pattern) mask[entry.group & 0x7] = entry.mask;
   }

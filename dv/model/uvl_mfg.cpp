@@ -308,7 +308,7 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
     std::vector<Equation> kept;     // pattern w - 1
     std::vector<Equation> current;  // pattern w
     size_t next_free = 0;
-    for (size_t slot = low; slot < high; slot++) {
+    for (size_t slot = low; slot <= high; slot++) {
       if (frame.kind[slot] == kSlotShift && (frame.window[slot] == w || frame.window[slot] == w - 1)) {
         const int window = frame.window[slot];
         const int shift = frame.shift[slot];
@@ -322,7 +322,7 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
           (window == w ? current : kept).push_back(equation);
         }
       }
-      if (injects(frame.kind[slot])) {
+      if (slot < high && injects(frame.kind[slot])) {
         constant = ring_step(constant);
         for (auto& column : columns) column = ring_step(column);
         for (int channel = 0; channel < 8; channel++) {

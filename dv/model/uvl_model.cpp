@@ -429,7 +429,7 @@ OtpScan scan_image(const OtpImage& image, const RunConfig& cfg) {
     if (cause == 0) {
       // Override table as the image holds it
       IntervalRecord record = record_from_words(words);
-      for (int e = 0; e < record.override_count && cause == 0; e++) {
+      for (int e = 0; e < override_entries(record) && cause == 0; e++) {
         uint64_t word0 = 0, mask = 0;
         if (!read(record.override_addr + 2 * static_cast<uint32_t>(e), word0) ||
             !read(record.override_addr + 2 * static_cast<uint32_t>(e) + 1, mask)) {

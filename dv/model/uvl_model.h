@@ -113,10 +113,13 @@ struct OverrideEntry {
   uint64_t stray = 0;
 };
 uint64_t override_word0(const OverrideEntry& entry);
+struct IntervalRecord;
+int override_entries(const IntervalRecord& record);  // COUNT as the block reads it
 
 // OTP image. The tables are written by build_image() at override_addr and
 // diag_addr. override_count is the COUNT field and the number of entries the
-// block reads; entries beyond the vector read as zero words.
+// block reads, -1 for the table's size; entries beyond the vector read as
+// zero words.
 struct IntervalRecord {
   int index = 0;
   CaptureCfg cap;
@@ -124,7 +127,7 @@ struct IntervalRecord {
   uint64_t seed = 1;
   uint64_t signature = 0;
   Bits512 mask{};
-  int override_count = 0;
+  int override_count = -1;
   uint32_t override_addr = 0;
   uint32_t diag_addr = 0;
   std::vector<OverrideEntry> overrides;
