@@ -122,6 +122,7 @@ ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgCon
   prediction.capture_slots = frame.capture_slots;
   prediction.tester_so.assign(frame.kind.size(), 0);
   prediction.tester_so_x.assign(frame.kind.size(), 0);
+  prediction.x_chains.assign(static_cast<size_t>(total), Bits512{});
 
   Partition partition(part);
   partition.reset();
@@ -141,7 +142,10 @@ ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgCon
         const Bits512 response_x = partition.so_x();
         Bits512 masked{};
         uint8_t x_outputs = 0;
-        for (int n = 0; n < kChainGroups; n++) masked[n] = response[n] & ~mask[n];
+        for (int n = 0; n < kChainGroups; n++) {
+          masked[n] = response[n] & ~mask[n];
+          prediction.x_chains[static_cast<size_t>(window - 1)][n] |= response_x[n];
+        }
         for (int chain = 0; chain < kNumChains; chain++) {
           if (bit_of(response_x, chain) && !bit_of(mask, chain)) x_outputs |= output_columns()[static_cast<size_t>(chain)];
         }

@@ -324,7 +324,8 @@ struct ManufacturingPrediction {
   int first_shift_slot = kWarmUpSlots;
   int capture_slots = 0;
   bool x_reached_outputs = false;
-  std::vector<int> x_slots;  // slots with an X bit
+  std::vector<int> x_slots;                // slots with an X bit
+  std::vector<Bits512> x_chains;           // per run pattern, chains unloading an X, masked or not
 };
 ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgConfig& mfg, const PartitionConfig& part,
                                               const std::vector<uint8_t>& tester_si);

@@ -459,6 +459,7 @@ void Harness::tick() {
   // Droop bookkeeping
   if (droop_warn) ++droop_cycles;
 
+  if (tester) top_->tester_si = tester(cycle_, top_->tester_so);
   drive_inputs();
   apb_step_post_edge();
   check_invariants();

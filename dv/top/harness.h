@@ -142,6 +142,8 @@ class Harness {
   ResetControllerModel resetctl;
   bool droop_warn = false;
   uint8_t q_active = 0;
+  // Tester model, called after every clk rising edge with tester_so; returns tester_si for the next edges
+  std::function<uint8_t(uint64_t, uint8_t)> tester;
 
   // Checks
   void error(const std::string& message);

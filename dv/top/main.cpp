@@ -7,6 +7,8 @@
 
 namespace uvl {
 int run_test(const std::string& name, int argc, char** argv, uint64_t seed);
+bool is_mfg_test(const std::string& name);
+int run_mfg_test(const std::string& name, int argc, char** argv, uint64_t seed);
 }
 
 int main(int argc, char** argv) {
@@ -30,7 +32,8 @@ int main(int argc, char** argv) {
   std::printf("test %s seed %llu\n", test.c_str(), (unsigned long long)seed);
   int errors = 0;
   try {
-    errors = uvl::run_test(test, argc, argv, seed);
+    errors = uvl::is_mfg_test(test) ? uvl::run_mfg_test(test, argc, argv, seed)
+                                     : uvl::run_test(test, argc, argv, seed);
   } catch (const std::exception& failure) {
     std::printf("stopped: %s\n", failure.what());
     errors = errors ? errors : 1;
