@@ -60,15 +60,16 @@ a top-level test.
      - medium
      - In manufacturing mode a droop warning aborts the run with the droop
        cause.
-     - ``unit/isol`` (manufacturing droop abort); manufacturing mode is
-       not built yet
+     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop`` (a known
+       failure until manufacturing mode is built)
    * - R6
      - A manufacturing run has no signature, so it can never pass and the
        error is set on every good part.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - ``unit/guard``; manufacturing mode is not built yet
+     - ``unit/guard``, ``top/mfg_complete`` (a known failure until
+       manufacturing mode is built)
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -117,7 +118,9 @@ a top-level test.
      - high
      - In manufacturing mode the distance from the last shift to the next is
        rounded up to a multiple of 4, at most 20 edges.
-     - ``unit/seq`` (every legal setting in manufacturing mode)
+     - ``unit/seq`` (every legal setting in manufacturing mode),
+       ``top/mfg_capture_sweep`` (every legal setting against the tester's
+       grid, a known failure until manufacturing mode is built)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.

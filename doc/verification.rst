@@ -32,11 +32,78 @@ to it and an unrelated ``tck``. It contains:
   programmable latency, bit errors in chosen words and a no-answer mode;
 * a Q-channel model per bus port (accept, deny or no answer, with latency), a
   reset controller model (acknowledge latency, or never) and a droop source;
-* an APB4 driver and a cycle watchdog per test.
+* an APB4 driver and a cycle watchdog per test;
+* a tester model for manufacturing mode, which drives ``tester_si`` and
+  strobes ``tester_so`` (see `Tester model`_).
 
 Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
 ``q_reqn`` is low.
+
+Reference model
+---------------
+
+The model in ``dv/model`` predicts every result of a run from the
+configuration, the OTP records and the partition model. It is written at the
+level of windows and slots, not cycles, so timing that the specification
+leaves free (OTP latency, a record wait, a droop pause) does not enter it.
+
+In BIST mode it runs the windows as the specification orders them, with
+retries, the per-interval masks and the override entries of each record's
+table, the low-toggle groups chosen by the 8-bit selector, and the diagnostic
+re-run of a failing interval. For a re-run it gives the folded signature and
+the 32 group parities of every pattern, the fail FIFO entries in push order,
+the 16 entries kept and the drop count, and ``DIAG_RUN`` and ``DIAG_CLEAN``.
+A record whose override table breaks a rule is predicted as a BIST fault with
+cause 9, and the classes of such a run are not predicted. The model also
+tracks which MISR bits an unmasked X reaches, so a test can tell a real
+mismatch from one caused by an X.
+
+The image builder places override and diagnostic tables after the records,
+can break a table in each of the four ways the specification forbids
+(unsorted, a repeated group, a pattern beyond ``PATTERN_LAST``, stray bits),
+and fills diagnostic tables from the fault-free partition.
+
+In manufacturing mode the model lays out the slot frame (warm-up, shift and
+capture slots), steps the ring with the injected channels, applies the
+``MFG_MASK`` base and the ``MFG_OVR`` entries, and gives the expected
+``tester_so`` of every slot with the bits an X reaches marked. Compressed
+patterns are computed from test cubes, which are care bits at chain positions
+drawn at random or set on the fan-in of a stuck-at fault. The model solves
+the GF(2) equations of the ring, the injection and the phase shifter for the
+8 channel streams, warm-up slots included. Because the ring is shared by
+every pattern, we solve pattern by pattern with the ring state carried.
+Pattern ``w`` is solved over the injections of window ``w-1`` and of its own
+window, with pattern ``w-1``'s equations kept, and window ``w-1`` is fixed
+once pattern ``w`` is solved. A cube that cannot be encoded is dropped whole
+and reported. Some cubes cannot be encoded by any stream: a chain whose three
+taps avoid the injected and feedback ring bits repeats its neighbour's value
+one shift later, for example chain 286 repeats chain 285. With ``L = 1`` a
+window has only 8 injected bits, and this windowed solve can drop a cube that
+a solve over the whole run would encode.
+
+``make test-model`` runs two checks. ``model_selftest`` compares the model
+with separate computations: a flat walk of each pattern through the
+partition model for signatures and diagnostic words with overrides and
+low-toggle, the selector against a polynomial product and the example in the
+specification, FIFO contents against the flat walk of a faulty partition,
+and the solver's streams re-simulated through a separate ring walk and the
+partition model, which must load every care bit. ``galois_check.py`` checks
+the ring, MISR and selector polynomials (``x^8 + x^4 + x^3 + x^2 + 1``,
+primitive, period 255) and their sequences with the ``galois`` package.
+
+Tester model
+------------
+
+The tester in ``dv/top/tester.cpp`` behaves like a production tester. It
+holds ``tester_si`` at the first warm-up slot's channel bits until it sees
+the first ``0xA5`` on ``tester_so``, which fixes ``E_0``. From then on it keeps
+its own grid of 4 ``clk`` edges and never follows the block's strobes. The
+bits of slot ``n`` are driven from the edge before ``E_n``, and the value of
+slot ``n`` is strobed at ``E_n + 4``, halfway through the window in which
+``tester_so`` holds it. Every strobed bit is compared with the model, bits
+that the model marks as X are skipped and counted, and a change of
+``tester_so`` anywhere but at ``E_n + 2`` is an error.
 
 Invariants
 ----------
@@ -101,6 +168,25 @@ Test plan
    * - Registers and ownership
      - ``registers``, ``apb_refusal``, ``log_clear_end_race``; same-cycle APB
        and TAP requests in unit test ``access``
+   * - Manufacturing mode, compressed patterns
+     - ``mfg_compressed_l200`` (64 patterns at ``L = 200``) and
+       ``mfg_compressed_short`` (80 patterns at ``L = 8``), each with X
+       sources masked by ``MFG_MASK`` and cubes from random care bits and
+       stuck-at faults, every care bit checked in the partition model after
+       its window's last shift; ``mfg_complete`` (result complete, error
+       clear, no OTP read)
+   * - Manufacturing mode, faults and X
+     - ``mfg_fault`` (a stuck-at fault differs from the fault-free outputs
+       in exactly the slots the model predicts, the targeted one included),
+       ``mfg_x_unmasked`` (an unmasked X predicted and skipped),
+       ``mfg_override`` (``MFG_OVR`` entries cover an X in one pattern, the
+       higher-numbered of two entries winning)
+   * - Manufacturing mode, stops and timing
+     - ``mfg_droop`` (a droop warning aborts with cause 3 through the normal
+       exit), ``mfg_abort_warmup``, ``mfg_abort_shift``,
+       ``mfg_abort_launch_capture`` (each reaching ``rh_req`` within 256
+       cycles), ``mfg_capture_sweep`` (every legal capture setting keeps
+       ``tester_so`` on the tester's grid)
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
        map and masks, intermittent faults, OTP latency and single-bit errors,
@@ -130,7 +216,10 @@ Each cover point below is reached by the test named with it.
    * - Worst capture window (one A pulse, stagger 6, four B pulses)
      - ``capture_sweep``, unit tests ``seq`` and ``occ``
    * - Manufacturing-mode capture distance a multiple of 4
-     - unit test ``seq``
+     - ``mfg_capture_sweep``, unit test ``seq``
+   * - Abort in the warm-up and between launch and capture in manufacturing
+       mode
+     - ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
    * - Stuck interval index repeating records 0 to 7
      - unit test ``guard``
    * - BIST fault with no run active
@@ -211,4 +300,9 @@ What is not run
 
 Coverage, formal proofs and layout are not part of this release. The TAP,
 manufacturing mode, per-pattern mask overrides, low-toggle shift and
-diagnostics are not built, so nothing here exercises them at the top level.
+diagnostics are not built. The manufacturing tests above run in ``make
+test`` and fail, because the block refuses the ``MFG`` registers and starts
+no manufacturing run, so they are listed as known failures. Their model side
+(streams, expected outputs, X marking, the fault's predicted slots) is
+checked by ``make test-model``, but the tests themselves have not yet run
+against a block with manufacturing mode.
