@@ -19,7 +19,7 @@ MODEL_INCLUDES := -I$(ABS_ROOT)/dv/model -I$(ABS_ROOT)/dv/top
 MODEL_LIB_SOURCES := $(ABS_ROOT)/dv/model/uvl_model.cpp $(ABS_ROOT)/dv/model/uvl_datapath.cpp \
   $(ABS_ROOT)/dv/model/uvl_mfg.cpp \
   $(ABS_ROOT)/dv/top/partition.cpp
-MODEL_HEADERS := $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/top/partition.h
+MODEL_HEADERS := $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/top/partition.h $(ABS_ROOT)/dv/top/tester.h
 
 MODEL_RESULTS += $(RESULTS)/model/model_selftest
 
@@ -27,7 +27,8 @@ MODEL_RESULTS += $(RESULTS)/model/model_selftest
 
 model: model-selftest model-galois
 
-$(MODEL_BUILD)/model_selftest: $(ABS_ROOT)/dv/model/model_selftest.cpp $(MODEL_LIB_SOURCES) $(MODEL_HEADERS)
+$(MODEL_BUILD)/model_selftest: $(ABS_ROOT)/dv/model/model_selftest.cpp $(MODEL_LIB_SOURCES) $(ABS_ROOT)/dv/top/tester.cpp \
+  $(MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(MODEL_INCLUDES) $(filter %.cpp,$^) -o $@
 

@@ -6,6 +6,7 @@
 #include <set>
 #include <string>
 
+#include "tester.h"
 #include "uvl_model.h"
 
 namespace {
@@ -1184,6 +1185,91 @@ void check_fault_cubes() {
                                            std::to_string(right) + " of " + std::to_string(built) + ")");
 }
 
+// Tester model against a block that follows the slot timing exactly
+
+struct SyntheticRun {
+  int mismatches = 0;
+  int skipped = 0;
+  int off_grid = 0;
+  bool aligned = false;
+  bool finished = false;
+  bool drive_ok = true;
+  uint64_t first_edge = 0;
+};
+
+// The block's tester_so changes at edge E_m + 2, or one edge later from slot
+// 4 on when late is set, and the tester_si seen by edges E_n to E_n + 2 must
+// be slot n's bits
+SyntheticRun synthetic_run(const uvl::ManufacturingPrediction& prediction, const std::vector<uint8_t>& streams,
+                           const std::vector<uint8_t>& outputs, uint64_t first_edge, int late) {
+  uvl::Tester tester(prediction, streams);
+  SyntheticRun run;
+  uint8_t si = 0;
+  const uint64_t slots = outputs.size() + 10;
+  for (uint64_t cycle = 1; cycle < first_edge + 4 * slots; cycle++) {
+    // tester_si as this edge samples it
+    if (cycle >= first_edge) {
+      const uint64_t offset = cycle - first_edge;
+      const size_t slot = offset / 4;
+      if (offset % 4 <= 2 && slot < streams.size() && prediction.frame.kind[slot] != uvl::kSlotCapture &&
+          si != streams[slot])
+        run.drive_ok = false;
+    }
+    uint8_t so = 0;
+    if (cycle >= first_edge + 2) {
+      size_t slot = (cycle - first_edge - 2) / 4;
+      if (late && slot >= 4 && (cycle - first_edge - 2) % 4 == 0) slot--;
+      if (slot < outputs.size()) so = outputs[slot];
+    }
+    si = tester.edge(cycle, so);
+  }
+  run.mismatches = static_cast<int>(tester.mismatches().size());
+  run.skipped = tester.x_bits_skipped();
+  run.off_grid = tester.off_grid_changes();
+  run.aligned = tester.aligned();
+  run.finished = tester.finished();
+  run.first_edge = tester.slot_edge(0);
+  return run;
+}
+
+void check_tester() {
+  uvl::RunConfig cfg;
+  cfg.mode = 1;
+  cfg.pattern_last = 4;
+  cfg.shift_len = 6;
+  cfg.mfg_capture = uvl::CaptureCfg{2, 2, false, 3};
+  uvl::PartitionConfig part;
+  part.length = 6;
+  part.xs = {{17, 2, 1, 1}};
+  std::mt19937_64 rng(8);
+  std::vector<uvl::TestCube> cubes;
+  for (int w = 0; w < 5; w++) cubes.push_back(uvl::random_cube(6, 8, rng));
+  const auto solution = uvl::solve_compressed(cfg, cubes, 4);
+  const auto prediction = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, solution.tester_si);
+  check(prediction.x_reached_outputs, "tester check has an X slot");
+
+  const auto clean = synthetic_run(prediction, solution.tester_si, prediction.tester_so, 101, 0);
+  check(clean.aligned && clean.first_edge == 101 && clean.finished && clean.mismatches == 0 && clean.off_grid == 0,
+        "tester aligns to the sync word and strobes every slot clean");
+  check(clean.drive_ok, "tester drives each slot's bits from E_n to E_n + 2");
+  int x_bits = 0;
+  for (int x_slot : prediction.x_slots) x_bits += __builtin_popcount(prediction.tester_so_x[static_cast<size_t>(x_slot)]);
+  check(clean.skipped == x_bits, "tester skips exactly the X bits");
+
+  // One wrong bit outside the X marks is one mismatch, a wrong X bit none
+  auto wrong = prediction.tester_so;
+  const int slot = prediction.frame.shift_slot(3, 1) + 2;
+  wrong[static_cast<size_t>(slot)] ^= 0x10;
+  const int x_slot = prediction.x_slots[0];
+  wrong[static_cast<size_t>(x_slot)] ^= prediction.tester_so_x[static_cast<size_t>(x_slot)];
+  const auto seen = synthetic_run(prediction, solution.tester_si, wrong, 64, 0);
+  check(seen.mismatches == 1, "tester reports a wrong bit and ignores a wrong X bit");
+
+  // Output changes one edge late leave the grid
+  const auto late = synthetic_run(prediction, solution.tester_si, prediction.tester_so, 64, 1);
+  check(late.off_grid > 0, "tester flags tester_so changes off its grid");
+}
+
 }  // namespace
 
 int main() {
@@ -1206,6 +1292,7 @@ int main() {
   check_manufacturing_masks();
   check_solver();
   check_fault_cubes();
+  check_tester();
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
