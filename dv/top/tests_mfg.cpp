@@ -216,11 +216,7 @@ MfgRun run_manufacturing(Harness& h, const MfgSpec& spec, bool power_on = true) 
 
   std::printf("%s\n", tester->report().c_str());
   if (!tester->aligned()) h.error("tester never saw the sync word");
-  for (const auto& mismatch : tester->mismatches()) {
-    (void)mismatch;
-    h.error("tester_so mismatch, see the tester report");
-    break;
-  }
+  if (!tester->mismatches().empty()) h.error("tester_so mismatches, see the tester report");
   if (tester->off_grid_changes()) h.error(std::to_string(tester->off_grid_changes()) + " tester_so changes off the slot grid");
   if (checked_windows != total) h.error("care bits checked in " + std::to_string(checked_windows) + " of " +
                                         std::to_string(total) + " windows");
@@ -432,6 +428,8 @@ int run_stop(const TestContext& t, Stop where) {
     if (abort.slverr) h.error("ABORT refused");
   }
   if (where == Stop::WARMUP && shifts_before != 0) h.error("abort did not land in the warm-up");
+  if (where == Stop::WARMUP)
+    std::printf("shifts after the abort in the warm-up: %llu\n", (unsigned long long)h.shifts_this_run);
   if (where == Stop::LAUNCH_CAPTURE && (pulses_before != 1 || h.windows.back().pulses.size() > 2))
     h.error("abort did not land between the launch and capture pulses");
 
