@@ -49,6 +49,7 @@ struct MfgSpec {
   MfgConfig mfg;
   std::vector<TestCube> cubes;
   MfgSolution solution;
+  uint32_t mode_register = kModeManufacturing;
 
   int patterns() const { return (cfg.interval_last + 1) * (cfg.pattern_last + 1); }
   PartitionConfig faulty() const {
@@ -88,7 +89,7 @@ void mask_x_chains(MfgSpec& spec) {
 }
 
 void configure(Harness& h, const MfgSpec& spec) {
-  if (!h.write(kRegMode, kModeManufacturing)) h.error("MODE write refused");
+  if (!h.write(kRegMode, spec.mode_register)) h.error("MODE write refused");
   if (!h.write(kRegRun, run_register(spec.cfg))) h.error("RUN write refused");
   if (!h.write(kRegCapture, capture_register(spec.cfg.mfg_capture))) h.error("CAPTURE write refused");
   for (const auto& write : mfg_register_writes(spec.mfg)) {
@@ -218,6 +219,15 @@ MfgRun run_manufacturing(Harness& h, const MfgSpec& spec, bool power_on = true) 
   if (!tester->aligned()) h.error("tester never saw the sync word");
   if (!tester->mismatches().empty()) h.error("tester_so mismatches, see the tester report");
   if (tester->off_grid_changes()) h.error(std::to_string(tester->off_grid_changes()) + " tester_so changes off the slot grid");
+  // Shift slot n shifts at E_n of the tester's grid
+  if (tester->aligned() && h.shifts_this_run) {
+    int last_shift = 0;
+    for (size_t slot = 0; slot < run.prediction.slot_kind.size(); ++slot)
+      if (run.prediction.slot_kind[slot] == kSlotShift) last_shift = int(slot);
+    expect_eq(h, "first shift edge against the tester's E_8", h.first_shift_cycle,
+              tester->slot_edge(run.prediction.first_shift_slot));
+    expect_eq(h, "last shift edge against the tester's grid", h.last_shift_cycle, tester->slot_edge(last_shift));
+  }
   if (checked_windows != total) h.error("care bits checked in " + std::to_string(checked_windows) + " of " +
                                         std::to_string(total) + " windows");
   return run;
@@ -374,6 +384,8 @@ int test_mfg_complete(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   MfgSpec spec = basic_spec(10, 3, 5, t.seed);
   spec.cfg.mfg_capture = CaptureCfg{2, 3, false, 4};
+  // DIAG_EN, STOP_ON_FAIL and RETRY_LIMIT 3 have no effect in this mode
+  spec.mode_register = kModeManufacturing | 1u << 1 | 1u << 2 | 3u << 4;
   make_streams(spec, rng, 8);
   Harness h(t.argc, t.argv, t.seed, spec.faulty());
   run_manufacturing(h, spec);
