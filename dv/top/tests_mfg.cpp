@@ -461,7 +461,12 @@ int run_stop(const TestContext& t, Stop where) {
   expect_eq(h, "CAUSE", log.cause, where == Stop::DROOP ? kCauseDroop : kCauseAbort);
   expect_error_pair(h, true);
   expect_idle_outputs(h);
-  if (!h.handoff_done) h.error("reset handoff did not complete after the stop");
+  // The harness marks a handoff done only after a shift, and a warm-up stop
+  // has none, so there we look at the reset controller instead
+  const bool exit_done = where == Stop::WARMUP
+                             ? h.rh_req_rise_count == 1 && !h.rh_req() && !h.resetctl.ack && !h.clamp_en()
+                             : h.handoff_done;
+  if (!exit_done) h.error("reset handoff did not complete after the stop");
 
   // Every slot strobed before the stop matched
   for (const auto& mismatch : tester.mismatches()) {
@@ -491,30 +496,42 @@ int test_mfg_capture_sweep(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, first.faulty());
   h.power_on_reset();
   int worst = -1;
-  int failing = 0;
+  int grid_failures = 0, log_failures = 0;
   for (size_t n = 0; n < settings.size(); ++n) {
     MfgSpec spec = first;
     spec.cfg.mfg_capture = settings[n];
     spec.cubes.clear();
     make_streams(spec, rng, 6);
-    const int before = h.errors();
     if (n > 0 && !h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+
+    // Slot grid: tester outputs, shift edges and capture windows
+    const int before = h.errors();
     MfgRun run = run_manufacturing(h, spec, false);
-    expect_complete_log(h, read_log(h));
     expect_capture_windows(h, spec, size_t(spec.patterns()));
     for (const CaptureWindow& window : h.windows) worst = std::max(worst, window.next_shift_offset - 4);
-    if (h.errors() != before) {
-      ++failing;
-      std::printf("capture setting A %d B %d b_first %d stagger %d failed\n", settings[n].pulses_a,
-                  settings[n].pulses_b, int(settings[n].b_first), settings[n].stagger);
-    }
-    // A block that fails every setting would take long to sweep, so stop
-    if (failing >= 3) {
-      h.error("sweep stopped after 3 failing settings, " + std::to_string(settings.size() - n - 1) + " not run");
+    const bool grid_ok = h.errors() == before;
+
+    const int before_log = h.errors();
+    expect_complete_log(h, read_log(h));
+    const bool log_ok = h.errors() == before_log;
+
+    grid_failures += !grid_ok;
+    log_failures += !log_ok;
+    if (!grid_ok || !log_ok)
+      std::printf("capture setting A %d B %d b_first %d stagger %d:%s%s\n", settings[n].pulses_a, settings[n].pulses_b,
+                  int(settings[n].b_first), settings[n].stagger, grid_ok ? "" : " off the grid",
+                  log_ok ? "" : " log not complete");
+
+    // A block that misses the grid in every setting would take long to sweep
+    if (grid_failures >= 3) {
+      h.error("sweep stopped after 3 settings off the grid, " + std::to_string(settings.size() - n - 1) + " not run");
       break;
     }
   }
-  std::printf("%d of %zu capture settings failed, worst overhead %d cycles\n", failing, settings.size(), worst);
+  std::printf("capture settings: %d off the grid, %d with a log other than complete, of %zu\n", grid_failures,
+              log_failures, settings.size());
+  const int failing = grid_failures;
+  std::printf("%d of %zu capture settings off the grid, worst overhead %d cycles\n", failing, settings.size(), worst);
   metric("mfg_capture_overhead_worst_cycles", worst);
   if (worst > 16) h.error("manufacturing capture overhead over 16 cycles");
   return h.errors();
