@@ -301,8 +301,7 @@ What is not run
 Coverage, formal proofs and layout are not part of this release. The TAP,
 manufacturing mode, per-pattern mask overrides, low-toggle shift and
 diagnostics are not built. The manufacturing tests above run in ``make
-test`` and fail, because the block refuses the ``MFG`` registers and starts
-no manufacturing run, so they are listed as known failures. Their model side
-(streams, expected outputs, X marking, the fault's predicted slots) is
-checked by ``make test-model``, but the tests themselves have not yet run
-against a block with manufacturing mode.
+test`` and are listed as known failures until the block runs manufacturing
+mode as specified. Their model side (streams, expected outputs, X marking,
+the fault's predicted slots) and the tester model are checked by ``make
+test-model``.
