@@ -73,14 +73,14 @@ drawn at random or set on the fan-in of a stuck-at fault. The model solves
 the GF(2) equations of the ring, the injection and the phase shifter for the
 8 channel streams, warm-up slots included. Because the ring is shared by
 every pattern, we solve pattern by pattern with the ring state carried.
-Pattern ``w`` is solved over the injections of window ``w-1`` and of its own
-window, with pattern ``w-1``'s equations kept, and window ``w-1`` is fixed
-once pattern ``w`` is solved. A cube that cannot be encoded is dropped whole
-and reported. Some cubes cannot be encoded by any stream: a chain whose three
-taps avoid the injected and feedback ring bits repeats its neighbour's value
-one shift later, for example chain 286 repeats chain 285. With ``L = 1`` a
-window has only 8 injected bits, and this windowed solve can drop a cube that
-a solve over the whole run would encode.
+Pattern ``w`` is solved over the injections of its own window and of the
+window before it, with that pattern's equations kept, and the earlier window
+is fixed once pattern ``w`` is solved. Chains shorter than 16 flops inject
+fewer than 128 bits a window, so there the free injections reach back over
+as many windows as it takes to have 128. A cube that cannot be encoded is
+dropped whole and reported. Some cubes cannot be encoded by any stream: a
+chain whose three taps avoid the injected and feedback ring bits repeats its
+neighbour's value one shift later, for example chain 286 repeats chain 285.
 
 ``make test-model`` runs two checks. ``model_selftest`` compares the model
 with separate computations: a flat walk of each pattern through the

@@ -1066,10 +1066,10 @@ void check_solver() {
     cfg.shift_len = length;
     const std::string name = "L=" + std::to_string(length) + " ";
     std::vector<uvl::TestCube> cubes;
-    for (int w = 0; w < 32; w++) cubes.push_back(uvl::random_cube(length, length == 1 ? 2 : 24, rng));
+    for (int w = 0; w < 32; w++) cubes.push_back(uvl::random_cube(length, length == 1 ? 6 : 24, rng));
     const auto solution = uvl::solve_compressed(cfg, cubes, 99);
     check(uvl::cube_misses(cfg, solution.encoded, solution.tester_si).empty(), name + "streams load every care bit");
-    check(solution.unencodable.size() <= (length == 1 ? 16u : 4u), name + "most random cubes encode (" +
+    check(solution.unencodable.size() <= 4u, name + "most random cubes encode (" +
                                                                         std::to_string(32 - solution.unencodable.size()) +
                                                                         " of 32)");
 
@@ -1080,9 +1080,7 @@ void check_solver() {
       alone[w] = cubes[w];
       intrinsic &= uvl::solve_compressed(cfg, alone, 5).unencodable == std::vector<int>{w};
     }
-    // With L = 1 a window has only 8 injected bits, and the pattern-by-pattern
-    // solve can drop a cube that a solve over the whole run would encode.
-    if (length > 1) check(intrinsic, name + "dropped cubes cannot be encoded alone");
+    check(intrinsic, name + "dropped cubes cannot be encoded alone");
 
     // Loaded through the partition model, flop by flop
     uvl::PartitionConfig part;

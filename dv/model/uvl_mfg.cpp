@@ -292,10 +292,16 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
     }
   };
 
+  // Short windows inject few bits, so the free slots reach back over enough
+  // earlier windows for at least 128 variables
+  const int back = std::max(1, (128 + 8 * length - 1) / (8 * length));
+
   for (int w = 0; w < total; w++) {
-    // Free slots: from window w - 1's first shift (the warm-up for w = 0) up
-    // to window w's last shift, whose injection reaches window w + 1 only
-    const size_t low = w == 0 ? 0 : static_cast<size_t>(frame_shift_slot(cfg, frame, w - 1, 0));
+    // Free slots: from window w - back's first shift (the warm-up when that
+    // is window 0 or earlier) up to window w's last shift, whose injection
+    // reaches window w + 1 only
+    const int first_free = w - back;
+    const size_t low = first_free <= 0 ? 0 : static_cast<size_t>(frame_shift_slot(cfg, frame, first_free, 0));
     const size_t high = static_cast<size_t>(frame_shift_slot(cfg, frame, w, length - 1));
     advance_fixed(low);
 
@@ -309,11 +315,11 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
     // Symbolic ring from low to high: a constant and one column per variable
     std::vector<uint64_t> columns(static_cast<size_t>(variables), 0);
     uint64_t constant = fixed_ring;
-    std::vector<Equation> kept;     // pattern w - 1
+    std::vector<Equation> kept;     // patterns w - back to w - 1
     std::vector<Equation> current;  // pattern w
     size_t next_free = 0;
     for (size_t slot = low; slot <= high; slot++) {
-      if (frame.kind[slot] == kSlotShift && (frame.window[slot] == w || frame.window[slot] == w - 1)) {
+      if (frame.kind[slot] == kSlotShift && frame.window[slot] <= w && frame.window[slot] >= std::max(0, first_free)) {
         const int window = frame.window[slot];
         const int shift = frame.shift[slot];
         for (const CareBit& bit : solution.encoded[static_cast<size_t>(window)].bits) {
@@ -343,7 +349,7 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
       solution.unencodable.push_back(w);
       solution.encoded[static_cast<size_t>(w)].bits.clear();
       if (!solve_system(kept, variables, fill, values))
-        throw std::logic_error("solve_compressed: the previous pattern's equations became inconsistent");
+        throw std::logic_error("solve_compressed: the earlier patterns' equations became inconsistent");
     } else {
       solution.equations += static_cast<int>(current.size());
     }

@@ -346,11 +346,13 @@ struct TestCube {
 // Solves the GF(2) equations of the ring, the injection and the phase shifter
 // for the 8 channel streams of a run whose pattern w is cubes[w]. The ring is
 // shared by every pattern, so we solve pattern by pattern with the ring state
-// carried: pattern w is solved over the injections of window w - 1's shift
-// slots (the warm-up slots for w = 0) and its own, with pattern w - 1's
-// equations kept, and window w - 1's injections are fixed once pattern w is
-// solved. A cube that cannot be encoded is dropped whole and reported. Free
-// injections and the ignored capture slots get random bits from fill_seed.
+// carried: pattern w is solved over the injections of its own window and of
+// the b windows before it (the warm-up slots when they reach window 0), with
+// those patterns' equations kept, and window w - b's injections are fixed
+// once pattern w is solved. b is 1 from L = 16 up and grows for shorter
+// chains so that at least 128 injected bits are free. A cube that cannot be
+// encoded is dropped whole and reported. Free injections and the ignored
+// capture slots get random bits from fill_seed.
 struct MfgSolution {
   std::vector<uint8_t> tester_si;  // per slot of mfg_frame()
   std::vector<int> unencodable;    // patterns whose cube was dropped
