@@ -305,7 +305,8 @@ void Harness::tick() {
 
   // tck runs in the first half of the cycle when due
   tck_phase_ps_ += kClkHalfPs;
-  if (tck_phase_ps_ >= kTckHalfPs) {
+  if (tap_hook) tap_hook();
+  if (!tap_hook && tck_phase_ps_ >= kTckHalfPs) {
     tck_phase_ps_ -= kTckHalfPs;
     top_->tck = !top_->tck;
     eval();
@@ -585,7 +586,7 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
 void Harness::check_invariants() {
   const uint8_t all_ones = (1u << kNumQPorts) - 1;
   uint8_t reqn = top_->q_reqn;
-  if (top_->tap_tdo_en) error("tap_tdo_en high");
+  if (top_->tap_tdo_en && !tap_hook) error("tap_tdo_en high");
   if (rst_n_ && top_->safe_err_p == top_->safe_err_n) error("safe_err_p equals safe_err_n");
   if (!rst_n_ && top_->apb_pready) error("apb_pready high in reset");
   if (reqn != 0 && reqn != all_ones) error("q_reqn ports differ");

@@ -163,6 +163,12 @@ class Harness {
   bool otp_req() const;
   bool apb_pready() const;
 
+  // TAP driver hook: when set it runs once per clk cycle, before the rising
+  // edge, in place of the free-running tck, and may drive the TAP pins
+  std::function<void()> tap_hook;
+  Vuvl_top& pins() { return *top_; }
+  void settle() { eval(); }
+
   // Partition-side record
   uint64_t shifts = 0;
   uint64_t shifts_this_run = 0;

@@ -1793,6 +1793,9 @@ const std::map<std::string, TestFunction>& registry() {
 
 }  // namespace
 
+// The TAP tests keep their own table in tests_tap.cpp
+int run_tap_test(const std::string& name, int argc, char** argv, uint64_t seed, bool& found);
+
 int run_test(const std::string& name, int argc, char** argv, uint64_t seed) {
   // A numbered variant such as bist_random_s3 runs bist_random
   std::string base = name;
@@ -1800,6 +1803,9 @@ int run_test(const std::string& name, int argc, char** argv, uint64_t seed) {
   if (!registry().count(base) && cut != std::string::npos) base = name.substr(0, cut);
   auto found = registry().find(base);
   if (found == registry().end()) {
+    bool tap_found = false;
+    int tap_errors = run_tap_test(name, argc, argv, seed, tap_found);
+    if (tap_found) return tap_errors;
     std::printf("unknown test %s\n", name.c_str());
     return 1;
   }
