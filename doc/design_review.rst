@@ -34,8 +34,10 @@ a top-level test.
      - high
      - Four-phase level handshake, acting only on a rising request, with the
        edge detector held in the seen state after ``rst_n``.
-     - ``unit/wrap`` (handshake under each reset); the TAP itself is not
-       built yet
+     - ``unit/wrap`` (handshake under each reset), ``top/tap_trst_mid_access``
+       (``trst_n`` at rest after an odd and an even number of accesses, and
+       swept over an access), ``top/tap_rst_n_mid_access``,
+       ``top/tap_rst_n_held``, ``top/tap_first_after_reset``
    * - R3
      - APB and the TAP both write configuration, and a run mixes their
        settings into a short run that passes.
@@ -44,7 +46,9 @@ a top-level test.
        configuration reset when it is taken, the other side refused, APB
        first in the same cycle.
      - ``unit/access`` (same-cycle requests, non-owner refusal),
-       ``top/apb_refusal``
+       ``top/apb_refusal``, ``top/tap_refusal`` (refusals from each side),
+       ``top/tap_same_cycle_start`` (both ``START`` in one edge, swept over
+       the ``tck`` phase)
    * - R4
      - A stuck bit in the interval count halves the run, and the guard checks
        its counts against the same register, so the run passes.
@@ -125,4 +129,6 @@ a top-level test.
      - The edge detector is held in the seen state until the synchronizer has
        refilled, and a request already high is acknowledged without being
        executed.
-     - ``unit/wrap`` (``rst_n`` alone just after an executed request)
+     - ``unit/wrap`` (``rst_n`` alone just after an executed request),
+       ``top/tap_rst_n_held`` (a ``START`` held through ``rst_n`` with
+       ``tck`` stopped, swept from before to after its execution)

@@ -32,7 +32,13 @@ to it and an unrelated ``tck``. It contains:
   programmable latency, bit errors in chosen words and a no-answer mode;
 * a Q-channel model per bus port (accept, deny or no answer, with latency), a
   reset controller model (acknowledge latency, or never) and a droop source;
-* an APB4 driver and a cycle watchdog per test.
+* an APB4 driver and a cycle watchdog per test;
+* a JTAG driver that runs ``tck`` at a chosen rate and phase against
+  ``clk`` and can stop it anywhere, and a remote_bitbang server on
+  127.0.0.1 through which OpenOCD drives the TAP. The driver checks every
+  ``tck`` edge against its own copy of the TAP controller: ``tap_tdo_en``
+  high exactly in Shift-IR and Shift-DR, and ``tap_tdo`` changing only on a
+  falling ``tck`` edge.
 
 Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
@@ -99,13 +105,43 @@ Test plan
        ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
        ``reset_trst_n``
    * - Registers and ownership
-     - ``registers``, ``apb_refusal``, ``log_clear_end_race``; same-cycle APB
-       and TAP requests in unit test ``access``
+     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+       ``tap_refusal``, ``tap_same_cycle_start``; same-cycle APB and TAP
+       requests also in unit test ``access``
+   * - TAP instructions and the controller
+     - ``tap_idcode_bypass`` (IDCODE after ``trst_n`` and after five TMS-high
+       edges, BYPASS for every other code, Capture-IR, the 45-bit
+       ``REG_ACCESS`` length)
+   * - TAP accesses, run from the TAP alone
+     - ``tap_tck_40mhz`` (four ``tck`` phases at 40 MHz and one walking rate
+       just below), ``tap_tck_slow`` (about 2.1 MHz), ``tap_mfg_run``
+       (manufacturing run), each checked against the model
+   * - TAP under resets and a stopped ``tck``
+     - ``tap_trst_mid_access``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``,
+       ``tap_first_after_reset`` (an access in the first ``tck`` or ``clk``
+       cycle after ``trst_n``, ``rst_n`` and ``rst_b_n``), ``tap_tck_stop``
+   * - OpenOCD
+     - ``tap_openocd``: IR and DR scans, IDCODE from OpenOCD's own chain
+       examination after Test-Logic-Reset and after ``trst_n``, BYPASS, and a
+       BIST run configured, started and read back over ``REG_ACCESS``, with
+       the signature checked against the model. The test fails when
+       ``openocd`` is missing, and a run over 120 s of wall-clock time fails.
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
        map and masks, intermittent faults, OTP latency and single-bit errors,
        Q-channel and reset latencies, droop pulses), ``stress_abort_*`` (the
        same with an abort or a droop over the limit at a random cycle)
+
+The same-cycle case cannot be aimed from the TAP directly, because a TAP
+request reaches the register file through the ``tck`` to ``clk`` handshake.
+``tap_same_cycle_start`` therefore first measures the delay from an accepted
+APB ``START`` to the fall of ``q_reqn``. For each of the eight ``clk`` phases
+of a 40 MHz ``tck`` it then starts a run from the TAP alone and reads off,
+from the same fall, the edge at which the TAP request was served. The contest
+runs repeat that scan with an APB ``START`` placed from two edges before to
+two edges after it. APB must win from the same edge on, and the TAP must win
+when APB comes later. The method assumes that an accepted ``START`` reaches
+``q_reqn`` with the same delay from either side.
 
 Cover points
 ------------
@@ -124,7 +160,7 @@ Each cover point below is reached by the test named with it.
    * - Reseed that coincides with a droop pause
      - ``droop_reseed``
    * - APB and TAP requesting a run in the same cycle
-     - unit test ``access`` (register file with both request ports)
+     - ``tap_same_cycle_start``, unit test ``access``
    * - Mismatch that passes on retry, reported as intermittent
      - ``retry_intermittent``
    * - Worst capture window (one A pulse, stagger 6, four B pulses)
@@ -136,7 +172,7 @@ Each cover point below is reached by the test named with it.
    * - BIST fault with no run active
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
-     - unit test ``wrap``
+     - ``tap_rst_n_held``, unit test ``wrap``
 
 Unit tests
 ----------
