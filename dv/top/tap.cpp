@@ -297,7 +297,7 @@ TapCapture Jtag::access(bool write, uint32_t addr, uint32_t wdata, int idle_cycl
     TapCapture capture = scan_command(kNoopCommand);
     if (!capture.busy) return capture;
     ++busy_polls_;
-    if (expect_done)
+    if (expect_done || strict_turnaround)
       h_.error("REG_ACCESS still BUSY at the Capture-DR after " + std::to_string(idle_cycles) +
                " tck cycles in Run-Test/Idle");
   }

@@ -96,6 +96,8 @@ class Jtag {
   uint32_t read(uint32_t addr);
   bool write(uint32_t addr, uint32_t data);
   int busy_polls() const { return busy_polls_; }
+  // At 40 MHz an access has completed after two cycles in Run-Test/Idle
+  bool strict_turnaround = false;
 
   // Observations
   TapState state() const { return state_; }

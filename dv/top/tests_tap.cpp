@@ -347,7 +347,8 @@ int test_tap_idcode_bypass(const TestContext& t) {
 }
 
 int test_tap_refusal(const TestContext& t) {
-  TapSpec spec = make_spec(12, 1, 4, t.seed);
+  // Long enough to outlast the refusals made during it
+  TapSpec spec = make_spec(200, 1, 64, t.seed);
   Harness h(t.argc, t.argv, t.seed, spec.part);
   load_image(h, spec);
   Jtag jtag(h);
@@ -502,43 +503,49 @@ int test_tap_refusal(const TestContext& t) {
   return h.errors();
 }
 
-// A START held through rst_n with tck stopped is acknowledged, never run
+// A START held through rst_n with tck stopped is acknowledged, never run.
+// tck stops low in Update-DR after its falling edge, or one cycle later in
+// Run-Test/Idle, too early for the answer to have crossed back either way.
 int test_tap_rst_n_held(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{200});
   load_default_image(h, t.seed);
   Jtag jtag(h);
-  for (int delay = 0; delay <= 16; ++delay) {
-    int errors_before = h.errors();
-    h.power_on_reset();
-    jtag.idle(1);
-    jtag.select_reg_access();
-    h.begin_run();
-    queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
-    jtag.clock(true, false);
-    jtag.run();
-    jtag.take_samples();
-    uint64_t update = jtag.update_dr_edges.back();
-    while (h.cycle() < update + uint64_t(delay)) h.tick();
-    bool started = h.q_reqn() == 0;
-    h.set_rst_n(false);
-    h.ticks(6);
-    h.set_rst_n(true);
-    expect_no_run(h, 3000, "START held through rst_n");
+  for (int stop_in_idle = 0; stop_in_idle <= 1; ++stop_in_idle) {
+    for (int delay = 0; delay <= 16; ++delay) {
+      int errors_before = h.errors();
+      h.power_on_reset();
+      jtag.idle(1);
+      jtag.select_reg_access();
+      h.begin_run();
+      queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
+      jtag.clock(true, false);
+      if (stop_in_idle) jtag.clock(false, false);
+      jtag.run();
+      jtag.take_samples();
+      uint64_t stop = h.cycle();
+      while (h.cycle() < stop + uint64_t(delay)) h.tick();
+      bool started = h.q_reqn() == 0;
+      h.set_rst_n(false);
+      h.ticks(6);
+      h.set_rst_n(true);
+      expect_no_run(h, 3000, "START held through rst_n");
 
-    // tck runs again and collects the answer
-    jtag.clock(false, false);
-    jtag.run();
-    TapCapture answer = collect_answer(h, jtag);
-    std::printf("rst_n %d cycles after Update-DR: quiesce before reset %d, ERROR %d RDATA 0x%x\n",
-                delay, started, answer.error, answer.rdata);
-    expect_eq(h, "ERROR of the START held through rst_n", answer.error, 1);
-    expect_eq(h, "RDATA of the START held through rst_n", answer.rdata, 0);
-    expect_eq(h, "OWNER after rst_n", apb_owner(h), 0);
-    expect_eq(h, "RESULT after rst_n", h.read(kRegResult), 0);
-    expect_eq(h, "STATUS.RUN_ACTIVE after rst_n", (h.read(kRegStatus) >> 2) & 1, 0);
-    expect_no_run(h, 500, "after the answer");
-    expect_eq(h, "TAP read of ID after the dropped START", jtag.read(kRegId), kIdValue);
-    if (h.errors() != errors_before) std::printf("failing case: rst_n %d cycles after Update-DR\n", delay);
+      // tck runs again and collects the answer
+      TapCapture answer = collect_answer(h, jtag);
+      const char* where = stop_in_idle ? "Run-Test/Idle" : "Update-DR";
+      std::printf("tck stopped in %s, rst_n %d cycles later: quiesced before the reset %d, "
+                  "ERROR %d RDATA 0x%x\n",
+                  where, delay, started, answer.error, answer.rdata);
+      expect_eq(h, "ERROR of the START held through rst_n", answer.error, 1);
+      expect_eq(h, "RDATA of the START held through rst_n", answer.rdata, 0);
+      expect_eq(h, "OWNER after rst_n", apb_owner(h), 0);
+      expect_eq(h, "RESULT after rst_n", h.read(kRegResult), 0);
+      expect_eq(h, "STATUS.RUN_ACTIVE after rst_n", (h.read(kRegStatus) >> 2) & 1, 0);
+      expect_no_run(h, 500, "after the answer");
+      expect_eq(h, "TAP read of ID after the dropped START", jtag.read(kRegId), kIdValue);
+      if (h.errors() != errors_before)
+        std::printf("failing case: tck stopped in %s, rst_n %d cycles later\n", where, delay);
+    }
   }
   return h.errors();
 }
@@ -591,7 +598,6 @@ int test_tap_rst_n_mid_access(const TestContext& t) {
       expect_eq(h, "START raised after the release, ERROR", answer.error, 0);
       expect_eq(h, "START raised after the release, runs", runs, 1);
       expect_eq(h, "START raised after the release, OWNER", owner, 2);
-      abort_and_wait(h);
     } else if (from_assert >= 0 && from_release < 0) {
       expect_eq(h, "START raised in reset, ERROR", answer.error, 1);
       expect_eq(h, "START raised in reset, runs", runs, 0);
@@ -775,6 +781,7 @@ int test_tap_first_after_reset(const TestContext& t) {
   jtag.trst(true);
   h.ticks(6);
   jtag.trst(false);
+  jtag.idle(1);
   std::vector<bool> out = jtag.scan_dr(std::vector<bool>(32 + 1, false));
   uint32_t id = 0;
   for (int n = 0; n < 32; ++n) id |= uint32_t(out[n]) << n;
@@ -875,19 +882,15 @@ int run_tck_rate(const TestContext& t, const std::vector<double>& rates, int pha
   Harness h(t.argc, t.argv, t.seed, spec.part);
   load_image(h, spec);
   Jtag jtag(h);
+  jtag.strict_turnaround = rates.front() >= 39e6;
   for (double rate : rates) {
     for (int phase = 0; phase < phases; ++phase) {
       int errors_before = h.errors();
       jtag.set_rate(rate);
       h.power_on_reset();
-      jtag.delay_ps(phase * 3125.0);
+      jtag.delay_ps((phase + 1) * 3125.0);
       jtag.idle(1);
       tap_run_and_check(h, jtag, spec);
-      if (rate >= 40e6) {
-        // The guaranteed turnaround at 40 MHz: two idle cycles
-        jtag.access(false, kRegStatus, 0, 2, true);
-        jtag.access(true, kRegCtrl, kCtrlLogClear, 2, true);
-      }
       std::printf("tck %.3f MHz, phase %d: %d errors, %d BUSY polls\n", rate / 1e6, phase,
                   h.errors() - errors_before, jtag.busy_polls());
       if (!jtag.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
@@ -928,7 +931,7 @@ int test_tap_same_cycle_start(const TestContext& t) {
     h.power_on_reset();
     jtag.idle(1);
     jtag.select_reg_access();
-    jtag.delay_ps(phase * 3125.0);
+    jtag.delay_ps((phase + 1) * 3125.0);
     h.begin_run();
     queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
     jtag.clock(true, false);
@@ -960,7 +963,7 @@ int test_tap_same_cycle_start(const TestContext& t) {
       h.power_on_reset();
       jtag.idle(1);
       jtag.select_reg_access();
-      jtag.delay_ps(phase * 3125.0);
+      jtag.delay_ps((phase + 1) * 3125.0);
       h.begin_run();
       queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
       jtag.clock(true, false);
