@@ -47,6 +47,7 @@ a top-level test.
        first in the same cycle.
      - ``unit/access`` (same-cycle requests, non-owner refusal),
        ``top/apb_refusal``, ``top/tap_refusal`` (refusals from each side),
+       ``top/tap_ownership_random_*`` (interleaved requests from both sides),
        ``top/tap_same_cycle_start`` (both ``START`` in one edge, swept over
        the ``tck`` phase)
    * - R4

@@ -106,8 +106,10 @@ Test plan
        ``reset_trst_n``
    * - Registers and ownership
      - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
-       ``tap_refusal``, ``tap_same_cycle_start``; same-cycle APB and TAP
-       requests also in unit test ``access``
+       ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
+       (APB and TAP requests interleaved at random against the ownership and
+       run-lock rules); same-cycle APB and TAP requests also in unit test
+       ``access``
    * - TAP instructions and the controller
      - ``tap_idcode_bypass`` (IDCODE after ``trst_n`` and after five TMS-high
        edges, BYPASS for every other code, Capture-IR, the 45-bit

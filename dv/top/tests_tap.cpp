@@ -1026,6 +1026,188 @@ int test_tap_same_cycle_start(const TestContext& t) {
   return h.errors();
 }
 
+// Ownership rules from the register specification, for the random test
+struct OwnershipModel {
+  static constexpr int kApb = 1, kTap = 2;
+  int owner = 0;
+  bool log_held = false;
+  std::map<uint32_t, uint32_t> config;
+
+  static std::map<uint32_t, uint32_t> reset_config() {
+    return {{kRegMode, 0},          {kRegRun, kRunReset},       {kRegCapture, 0},
+            {kRegDroop, 0x10000040}, {kRegWdogQch, 4096},        {kRegWdogOtp, 1024},
+            {kRegWdogReset, 65535},  {kRegWdogProgress, 4096}};
+  }
+  OwnershipModel() : config(reset_config()) {}
+
+  bool may_configure(int side) const { return owner == side || owner == 0; }
+  void take(int side) {
+    if (owner == 0) {
+      owner = side;
+      config = reset_config();
+    }
+  }
+  bool config_write(int side, uint32_t addr, uint32_t value, bool legal) {
+    if (!may_configure(side) || !legal) return false;
+    take(side);
+    config[addr] = value;
+    return true;
+  }
+  bool start(int side) {
+    if (!may_configure(side) || log_held) return false;
+    take(side);
+    return true;
+  }
+  bool release(int side) {
+    if (owner != side && side != kApb) return false;
+    owner = 0;
+    return true;
+  }
+  bool log_clear(int side) {
+    if (owner != side && side != kApb && owner != 0) return false;
+    log_held = false;
+    return true;
+  }
+};
+
+// A legal or illegal value for a configuration register, reserved bits 0
+uint32_t random_config_value(std::mt19937_64& rng, uint32_t addr, bool& legal) {
+  legal = rng() % 4 != 0;
+  switch (addr) {
+    case kRegMode:
+      // BIST mode only, so an accepted START always makes a long BIST run
+      legal = true;
+      return uint32_t(rng() & 0x6) | uint32_t(rng() & 3) << 4;
+    case kRegRun: {
+      uint32_t length = legal ? 1 + uint32_t(rng() % 200) : (rng() & 1 ? 0 : 201 + uint32_t(rng() % 55));
+      return uint32_t(rng() & 0xF) | uint32_t(rng() & 0xFF) << 8 | length << 16;
+    }
+    case kRegCapture:
+      return uint32_t(rng() & 0x1F) | (legal ? uint32_t(rng() % 7) : 7u) << 5;
+    case kRegDroop:
+      return uint32_t(rng() & 0xFFF) | (legal ? uint32_t(64 + rng() % 0xFFC0) : 0u) << 16;
+    default:
+      return legal ? uint32_t(2000 + rng() % 63536) : 0u;
+  }
+}
+
+// Interleaved APB and TAP requests, each finished before the next, against
+// the ownership and run-lock rules. Runs start only from the reset
+// configuration or a long one and are aborted by either allowed side.
+int test_tap_ownership_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{200});
+  load_default_image(h, t.seed);
+  Jtag jtag(h);
+  h.power_on_reset();
+  jtag.idle(1);
+  OwnershipModel model;
+  const uint32_t config_regs[] = {kRegMode,   kRegRun,       kRegCapture,   kRegDroop,
+                                  kRegWdogQch, kRegWdogOtp, kRegWdogReset, kRegWdogProgress};
+  const char* side_name[] = {"", "APB", "TAP"};
+  int accepted = 0, refused = 0, runs = 0;
+
+  // Returns whether the request was accepted
+  auto request = [&](int side, bool write, uint32_t addr, uint32_t data, uint32_t pprot,
+                     uint32_t pstrb, uint32_t* rdata) {
+    if (side == OwnershipModel::kApb) {
+      ApbResult result = h.apb(write, addr, data, pprot, pstrb);
+      if (rdata) *rdata = result.rdata;
+      return !result.slverr;
+    }
+    TapCapture answer = jtag.access(write, addr, data);
+    if (rdata) *rdata = answer.rdata;
+    return !answer.error;
+  };
+  auto check = [&](int op, int side, const std::string& what, bool seen, bool expected) {
+    (seen ? accepted : refused)++;
+    if (seen != expected)
+      h.error("op " + std::to_string(op) + ": " + side_name[side] + " " + what + " " +
+              (seen ? "accepted" : "refused") + ", expected " + (expected ? "accepted" : "refused"));
+  };
+
+  for (int op = 0; op < 160 && h.errors() < 5; ++op) {
+    int side = 1 + int(rng() % 2);
+    int kind = int(rng() % 10);
+    if (kind <= 3) {
+      uint32_t addr = config_regs[rng() % 8];
+      bool legal = true;
+      uint32_t value = random_config_value(rng, addr, legal);
+      uint32_t pprot = 1, pstrb = 0xF;
+      if (side == OwnershipModel::kApb && rng() % 8 == 0) {
+        if (rng() & 1) pprot = 0; else pstrb = 0x7;
+        legal = false;
+      }
+      bool seen = request(side, true, addr, value, pprot, pstrb, nullptr);
+      check(op, side, "write of " + std::to_string(addr), seen,
+            model.config_write(side, addr, value, legal));
+    } else if (kind == 4) {
+      uint32_t addr = config_regs[rng() % 8], value = 0;
+      if (!request(side, false, addr, 0, 1, 0xF, &value)) h.error("read refused");
+      expect_eq(h, "op " + std::to_string(op) + " read of " + std::to_string(addr), value,
+                model.config[addr]);
+      uint32_t status = 0;
+      request(side, false, kRegStatus, 0, 1, 0xF, &status);
+      expect_eq(h, "op " + std::to_string(op) + " STATUS.OWNER", status & 3, model.owner);
+    } else if (kind == 5) {
+      if (side == OwnershipModel::kTap && model.owner == 0) continue;
+      check(op, side, "RELEASE", request(side, true, kRegCtrl, kCtrlRelease, 1, 0xF, nullptr),
+            model.release(side));
+    } else if (kind == 6) {
+      check(op, side, "LOG_CLEAR", request(side, true, kRegCtrl, kCtrlLogClear, 1, 0xF, nullptr),
+            model.log_clear(side));
+    } else if (kind == 7) {
+      bool expected = side == OwnershipModel::kApb || model.owner == side;
+      check(op, side, "ABORT with no run", request(side, true, kRegCtrl, kCtrlAbort, 1, 0xF, nullptr),
+            expected);
+    } else {
+      // An accepted START is made only when the run will be long: the reset
+      // run length, or a START that takes ownership and so resets it. A
+      // short run could end in the middle of the checks below.
+      OwnershipModel trial = model;
+      bool expected = trial.start(side);
+      bool long_run = model.owner == 0 || model.config[kRegRun] == kRunReset;
+      if (expected && !long_run) continue;
+      h.begin_run();
+      bool seen = request(side, true, kRegCtrl, kCtrlStart, 1, 0xF, nullptr);
+      check(op, side, "START", seen, expected);
+      if (!expected || !seen) continue;
+      model = trial;
+      ++runs;
+
+      // Requests during the run, then an abort by a side allowed to
+      for (int n = 0; n < 3; ++n) {
+        int other = 1 + int(rng() % 2);
+        uint32_t addr = config_regs[rng() % 8];
+        bool legal = true;
+        uint32_t value = random_config_value(rng, addr, legal);
+        check(op, other, "write during a run", request(other, true, addr, value, 1, 0xF, nullptr),
+              false);
+        check(op, other, "START during a run",
+              request(other, true, kRegCtrl, kCtrlStart, 1, 0xF, nullptr), false);
+        check(op, other, "RELEASE during a run",
+                request(other, true, kRegCtrl, kCtrlRelease, 1, 0xF, nullptr), false);
+        check(op, other, "LOG_CLEAR during a run",
+              request(other, true, kRegCtrl, kCtrlLogClear, 1, 0xF, nullptr), false);
+      }
+      int aborter = model.owner == OwnershipModel::kTap && (rng() & 1) ? OwnershipModel::kTap
+                                                                       : OwnershipModel::kApb;
+      int non_owner = 3 - model.owner;
+      if (non_owner == OwnershipModel::kTap)
+        check(op, non_owner, "ABORT of a run it does not own",
+              request(non_owner, true, kRegCtrl, kCtrlAbort, 1, 0xF, nullptr), false);
+      check(op, aborter, "ABORT of the run",
+            request(aborter, true, kRegCtrl, kCtrlAbort, 1, 0xF, nullptr), true);
+      h.wait_run_end(200000);
+      expect_eq(h, "op " + std::to_string(op) + " RESULT after the abort",
+                h.read(kRegResult) & 7, kResultAborted);
+      model.log_held = true;
+    }
+  }
+  std::printf("%d accepted, %d refused, %d runs\n", accepted, refused, runs);
+  return h.errors();
+}
+
 // A manufacturing run configured, started and read back over the TAP
 int test_tap_mfg_run(const TestContext& t) {
   TapSpec spec;
@@ -1208,6 +1390,7 @@ const std::map<std::string, TestFunction>& registry() {
       {"tap_tck_40mhz", test_tap_tck_40mhz},
       {"tap_tck_slow", test_tap_tck_slow},
       {"tap_same_cycle_start", test_tap_same_cycle_start},
+      {"tap_ownership_random", test_tap_ownership_random},
       {"tap_mfg_run", test_tap_mfg_run},
       {"tap_openocd", test_tap_openocd},
   };
@@ -1217,7 +1400,10 @@ const std::map<std::string, TestFunction>& registry() {
 }  // namespace
 
 int run_tap_test(const std::string& name, int argc, char** argv, uint64_t seed, bool& found) {
+  // A numbered variant such as tap_ownership_random_s90 runs tap_ownership_random
   auto test = registry().find(name);
+  size_t cut = name.rfind("_s");
+  if (test == registry().end() && cut != std::string::npos) test = registry().find(name.substr(0, cut));
   found = test != registry().end();
   if (!found) return 1;
   return test->second(TestContext{argc, argv, seed});
