@@ -35,6 +35,12 @@ to it and an unrelated ``tck``. It contains:
 * an APB4 driver and a cycle watchdog per test;
 * a tester model for manufacturing mode, which drives ``tester_si`` and
   strobes ``tester_so`` (see `Tester model`_).
+* a JTAG driver that runs ``tck`` at a chosen rate and phase against
+  ``clk`` and can stop it anywhere, and a remote_bitbang server on
+  127.0.0.1 through which OpenOCD drives the TAP. The driver checks every
+  ``tck`` edge against its own copy of the TAP controller: ``tap_tdo_en``
+  high exactly in Shift-IR and Shift-DR, and ``tap_tdo`` changing only on a
+  falling ``tck`` edge.
 
 Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
@@ -166,8 +172,11 @@ Test plan
        ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
        ``reset_trst_n``
    * - Registers and ownership
-     - ``registers``, ``apb_refusal``, ``log_clear_end_race``; same-cycle APB
-       and TAP requests in unit test ``access``
+     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+       ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
+       (APB and TAP requests interleaved at random against the ownership and
+       run-lock rules); same-cycle APB and TAP requests also in unit test
+       ``access``
    * - Manufacturing mode, compressed patterns
      - ``mfg_compressed_l200`` (64 patterns at ``L = 200``) and
        ``mfg_compressed_short`` (80 patterns at ``L = 8``), each with X
@@ -187,11 +196,40 @@ Test plan
        ``mfg_abort_launch_capture`` (each reaching ``rh_req`` within 256
        cycles), ``mfg_capture_sweep`` (every legal capture setting keeps
        ``tester_so`` on the tester's grid)
+   * - TAP instructions and the controller
+     - ``tap_idcode_bypass`` (IDCODE after ``trst_n`` and after five TMS-high
+       edges, BYPASS for every other code, Capture-IR, the 45-bit
+       ``REG_ACCESS`` length)
+   * - TAP accesses, run from the TAP alone
+     - ``tap_tck_40mhz`` (four ``tck`` phases at 40 MHz and one walking rate
+       just below), ``tap_tck_slow`` (about 2.1 MHz), ``tap_mfg_run``
+       (manufacturing run), each checked against the model
+   * - TAP under resets and a stopped ``tck``
+     - ``tap_trst_mid_access``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``,
+       ``tap_first_after_reset`` (an access in the first ``tck`` or ``clk``
+       cycle after ``trst_n``, ``rst_n`` and ``rst_b_n``), ``tap_tck_stop``
+   * - OpenOCD
+     - ``tap_openocd``: IR and DR scans, IDCODE from OpenOCD's own chain
+       examination after Test-Logic-Reset and after ``trst_n``, BYPASS, and a
+       BIST run configured, started and read back over ``REG_ACCESS``, with
+       the signature checked against the model. The test fails when
+       ``openocd`` is missing, and a run over 120 s of wall-clock time fails.
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
        map and masks, intermittent faults, OTP latency and single-bit errors,
        Q-channel and reset latencies, droop pulses), ``stress_abort_*`` (the
        same with an abort or a droop over the limit at a random cycle)
+
+The same-cycle case cannot be aimed from the TAP directly, because a TAP
+request reaches the register file through the ``tck`` to ``clk`` handshake.
+``tap_same_cycle_start`` therefore first measures the delay from an accepted
+APB ``START`` to the fall of ``q_reqn``. For each of the eight ``clk`` phases
+of a 40 MHz ``tck`` it then starts a run from the TAP alone and reads off,
+from the same fall, the edge at which the TAP request was served. The contest
+runs repeat that scan with an APB ``START`` placed from two edges before to
+two edges after it. APB must win from the same edge on, and the TAP must win
+when APB comes later. The method assumes that an accepted ``START`` reaches
+``q_reqn`` with the same delay from either side.
 
 Cover points
 ------------
@@ -210,7 +248,7 @@ Each cover point below is reached by the test named with it.
    * - Reseed that coincides with a droop pause
      - ``droop_reseed``
    * - APB and TAP requesting a run in the same cycle
-     - unit test ``access`` (register file with both request ports)
+     - ``tap_same_cycle_start``, unit test ``access``
    * - Mismatch that passes on retry, reported as intermittent
      - ``retry_intermittent``
    * - Worst capture window (one A pulse, stagger 6, four B pulses)
@@ -225,7 +263,7 @@ Each cover point below is reached by the test named with it.
    * - BIST fault with no run active
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
-     - unit test ``wrap``
+     - ``tap_rst_n_held``, unit test ``wrap``
 
 Unit tests
 ----------
