@@ -7,6 +7,7 @@
 
 #include "Vuvl_top.h"
 #include "verilated.h"
+#include "verilated_vpi.h"
 
 namespace uvl {
 
@@ -178,6 +179,73 @@ void Harness::power_on_reset() {
   ticks(4);
 }
 
+// Signal access through VPI
+
+namespace {
+
+vpiHandle signal_handle(const std::string& path) {
+  std::vector<char> name(path.begin(), path.end());
+  name.push_back(0);
+  return vpi_handle_by_name(name.data(), nullptr);
+}
+
+}  // namespace
+
+bool Harness::signal_exists(const std::string& path) { return signal_handle(path) != nullptr; }
+
+int Harness::signal_width(const std::string& path) {
+  vpiHandle handle = signal_handle(path);
+  return handle ? vpi_get(vpiSize, handle) : 0;
+}
+
+bool Harness::read_signal(const std::string& path, std::vector<uint32_t>& words) {
+  vpiHandle handle = signal_handle(path);
+  if (!handle) return false;
+  int width = vpi_get(vpiSize, handle);
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(handle, &value);
+  words.assign(size_t((width + 31) / 32), 0);
+  for (size_t n = 0; n < words.size(); ++n) words[n] = uint32_t(value.value.vector[n].aval);
+  return true;
+}
+
+bool Harness::write_signal(const std::string& path, const std::vector<uint32_t>& words) {
+  vpiHandle handle = signal_handle(path);
+  if (!handle) return false;
+  int width = vpi_get(vpiSize, handle);
+  std::vector<s_vpi_vecval> vector(size_t((width + 31) / 32));
+  for (size_t n = 0; n < vector.size(); ++n) {
+    vector[n].aval = n < words.size() ? PLI_INT32(words[n]) : 0;
+    vector[n].bval = 0;
+  }
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  value.value.vector = vector.data();
+  vpi_put_value(handle, &value, nullptr, vpiNoDelay);
+  eval();
+  return true;
+}
+
+bool Harness::flip_bit(const std::string& path, int bit) {
+  std::vector<uint32_t> words;
+  if (!read_signal(path, words) || bit < 0 || bit >= signal_width(path)) return false;
+  words[size_t(bit / 32)] ^= 1u << (bit % 32);
+  return write_signal(path, words);
+}
+
+std::vector<std::string> Harness::signals_in(const std::string& scope) {
+  std::vector<std::string> names;
+  vpiHandle module = signal_handle(scope);
+  if (!module) return names;
+  for (int type : {vpiReg, vpiNet}) {
+    vpiHandle iterator = vpi_iterate(type, module);
+    if (!iterator) continue;
+    while (vpiHandle item = vpi_scan(iterator)) names.push_back(vpi_get_str(vpiName, item));
+  }
+  return names;
+}
+
 void Harness::start_apb(bool write, uint32_t addr, uint32_t wdata, uint32_t pprot,
                         uint32_t pstrb) {
   apb_write_ = write;
@@ -275,6 +343,8 @@ void Harness::begin_run() {
   b_reset_seen_ = false;
   droop_cycles = 0;
   start_cycle = cycle_;
+  shift_windows.clear();
+  otp.read_order.clear();
 }
 
 bool Harness::wait_run_end(uint64_t max_cycles) {
@@ -421,15 +491,17 @@ void Harness::tick() {
     if (otp_req_prev_) error("otp_req high for more than one cycle");
     bool record_word = addr >= kRecordBase && (addr & 15) < kRecordWords &&
                        (addr - kRecordBase) / kRecordStride < uint32_t(otp.records);
-    if (addr != 0 && !record_word)
+    if (addr != 0 && !record_word && !otp.image.data.count(addr))
       error("OTP read of " + std::to_string(addr) + ", which is not in the image");
     if (otp.busy && !otp.silent_all && !otp.silent.count(otp.pending_addr))
       error("OTP read issued with one outstanding");
     ++otp.reads;
     ++otp.reads_of[addr];
+    otp.read_order.push_back(addr);
     otp.busy = true;
     otp.pending_addr = addr;
-    otp.countdown = otp.latency;
+    auto slow = otp.latency_of.find(addr);
+    otp.countdown = slow == otp.latency_of.end() ? otp.latency : slow->second;
   }
   if (otp.busy && otp.countdown > 0 && --otp.countdown == 0) {
     uint32_t addr = otp.pending_addr;
@@ -509,6 +581,15 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
     }
     if (si_history_[1] != si_history_[2] || si_history_[0] != si_history_[1])
       error("chain_si changed within one edge of a shift edge");
+    bool new_window = !run_shifted_ || capture_open || shift_windows.empty() ||
+                      shift_windows.back().shifts >= part.length();
+    if (record_shift_windows) {
+      if (new_window) {
+        shift_windows.emplace_back();
+        shift_windows.back().first_shift_cycle = cycle_;
+      }
+      shift_window_record(si);
+    }
 
     if (capture_open) {
       capture_open = false;
@@ -580,6 +661,33 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
   part.capture_edge(pulse_a, pulse_b);
   so_pending_ = true;
   drive_chain_so(Bits512{rng(), rng(), rng(), rng(), rng(), rng(), rng(), rng()});
+}
+
+uint8_t ShiftWindow::constant_groups() const {
+  uint8_t groups = 0;
+  for (int group = 0; group < kChainGroups; ++group)
+    if (!changed_after_first[group]) groups |= uint8_t(1u << group);
+  return groups;
+}
+
+void Harness::shift_window_record(const Bits512& si) {
+  ShiftWindow& window = shift_windows.back();
+  if (window.shifts == 0) {
+    window.first = si;
+    window.previous = si;
+    window.toggles.push_back(0);
+  } else {
+    int toggled = 0;
+    for (int group = 0; group < kChainGroups; ++group) {
+      uint64_t since_previous = si[group] ^ window.previous[group];
+      window.changed_after_first[group] |= si[group] ^ window.first[group];
+      window.group_toggles[group] += uint64_t(__builtin_popcountll(since_previous));
+      toggled += __builtin_popcountll(since_previous);
+    }
+    window.toggles.push_back(toggled);
+    window.previous = si;
+  }
+  ++window.shifts;
 }
 
 void Harness::check_invariants() {

@@ -1,6 +1,7 @@
 // Top-level harness: clocks, environment models and partition-side checks
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -45,6 +46,16 @@ enum RegAddr : uint32_t {
   kRegSigLo = 0x054,
   kRegSigHi = 0x058,
   kRegOtpStatus = 0x05C,
+  kRegDiagRun = 0x060,
+  kRegDiagClean = 0x064,
+  kRegFifoStatus = 0x068,
+  kRegFifoHead = 0x06C,
+  kRegFifoPop = 0x070,
+  kRegMfgMask = 0x100,
+  kRegMfgOvrCount = 0x140,
+  kRegMfgOvrSel = 0x180,
+  kRegMfgOvrLo = 0x184,
+  kRegMfgOvrHi = 0x188,
 };
 
 enum CtrlBit : uint32_t { kCtrlStart = 1, kCtrlAbort = 2, kCtrlRelease = 4, kCtrlLogClear = 8 };
@@ -61,6 +72,7 @@ struct OtpModel {
   OtpImage image;
   int records = 16;  // records in the image, for the address check
   int latency = 2;
+  std::map<uint32_t, int> latency_of;  // per word, overrides latency
   std::map<uint32_t, uint64_t> data_flip;
   std::map<uint32_t, uint8_t> check_flip;
   std::set<uint32_t> read_error;
@@ -68,6 +80,7 @@ struct OtpModel {
   bool silent_all = false;
   int reads = 0;
   std::map<uint32_t, int> reads_of;
+  std::vector<uint32_t> read_order;  // addresses in request order
   uint64_t bad_response_cycle = 0;  // first answer with an injected error
 
   bool busy = false;
@@ -95,6 +108,20 @@ struct ResetControllerModel {
   bool partition_reset = false;
   bool seen_req = false;
   int countdown = -1;
+};
+
+// chain_si as seen at the shift edges of one window, for low-toggle checks.
+// Shift 0 is the first shift of the window.
+struct ShiftWindow {
+  uint64_t first_shift_cycle = 0;
+  int shifts = 0;
+  Bits512 first{};                   // chain_si at shift 0
+  Bits512 changed_after_first{};     // chains whose input differed from shift 0 later on
+  Bits512 previous{};
+  std::vector<int> toggles;          // chains that changed since the previous shift, per shift
+  std::array<uint64_t, 8> group_toggles{};  // per 64-chain group, over the window
+  // Groups whose 64 inputs stayed at their shift-0 value over shifts 1 to L-1
+  uint8_t constant_groups() const;
 };
 
 // Partition-side record of one capture window
@@ -130,6 +157,16 @@ class Harness {
   void set_rst_b_n(bool level);
   void set_trst_n(bool level);
   void power_on_reset();
+
+  // Testbench access to signals inside the design by hierarchical name
+  // (TOP.uvl_top.u_unit.name), for self-check injection only. The build makes
+  // the design's variables public; nothing in the product is switched.
+  bool signal_exists(const std::string& path);
+  int signal_width(const std::string& path);
+  bool read_signal(const std::string& path, std::vector<uint32_t>& words);
+  bool write_signal(const std::string& path, const std::vector<uint32_t>& words);
+  bool flip_bit(const std::string& path, int bit);  // a single-event upset, now
+  std::vector<std::string> signals_in(const std::string& scope);
 
   // Run helpers
   void begin_run();                         // partition bookkeeping at START
@@ -174,6 +211,8 @@ class Harness {
   uint64_t last_pulse_a_cycle = 0;
   uint64_t last_pulse_b_cycle = 0;
   std::vector<CaptureWindow> windows;
+  std::vector<ShiftWindow> shift_windows;  // every window of the run, flush included
+  bool record_shift_windows = false;
   int max_overhead = -1;
   bool in_test = false;  // from the first shift until the handoff completes
   bool handoff_done = false;
@@ -197,6 +236,7 @@ class Harness {
   uint64_t output_signature() const;
   void drive_chain_so(const Bits512& value);
   void eval();
+  void shift_window_record(const Bits512& si);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vuvl_top> top_;

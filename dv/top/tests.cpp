@@ -5,29 +5,11 @@
 #include <map>
 #include <string>
 
-#include "harness.h"
+#include "tests.h"
 
 namespace uvl {
 
-namespace {
-
-struct TestContext {
-  int argc;
-  char** argv;
-  uint64_t seed;
-};
-
-// Figures the README quotes, printed as "metric name value"
 void metric(const char* name, long long value) { std::printf("metric %s %lld\n", name, value); }
-
-struct RunSpec {
-  RunConfig cfg;
-  PartitionConfig part;  // fault-free partition with its X sources
-  std::vector<Fault> faults;
-  std::vector<IntervalRecord> records;
-  uint32_t droop = 0x10000040;
-  uint32_t wdog_qch = 4096, wdog_otp = 1024, wdog_reset = 65535, wdog_progress = 4096;
-};
 
 CaptureCfg random_capture(std::mt19937_64& rng) {
   CaptureCfg cap;
@@ -49,8 +31,7 @@ uint32_t mode_register(const RunConfig& cfg) {
 
 // Records with random seeds and capture settings, masks that cover the X map
 // plus a few random chains, and expected signatures from the model
-void make_records(RunSpec& spec, std::mt19937_64& rng, bool random_caps = true,
-                  int extra_masked = 4) {
+void make_records(RunSpec& spec, std::mt19937_64& rng, bool random_caps, int extra_masked) {
   int intervals = spec.cfg.interval_last + 1;
   if (spec.records.empty()) {
     spec.records.resize(intervals);
@@ -98,9 +79,6 @@ void start(Harness& h) {
   if (!h.write(kRegCtrl, kCtrlStart)) h.error("START refused");
 }
 
-struct Log {
-  uint32_t result, cause, class_lo, class_hi, retries, sig_lo, sig_hi, otp_status, status;
-};
 
 Log read_log(Harness& h) {
   Log log;
@@ -157,7 +135,7 @@ void expect_prediction(Harness& h, const Log& log, const RunPrediction& p) {
 
 // Cycle budget of a run without stalls: every window shifts L times, slots are
 // 4 edges and each capture costs the model's d
-void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0) {
+void expect_shift_span(Harness& h, const RunSpec& spec, int windows) {
   int intervals = spec.cfg.interval_last + 1, patterns = spec.cfg.pattern_last + 1;
   long long span = 0;
   if (!windows) windows = intervals * patterns + 1;
@@ -172,8 +150,7 @@ void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0) {
 }
 
 // A complete run from reset, checked against the model
-RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on = true,
-                            uint64_t max_cycles = 2000000) {
+RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on, uint64_t max_cycles) {
   load_image(h, spec);
   if (power_on) h.power_on_reset();
   configure(h, spec);
@@ -198,6 +175,8 @@ RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed) {
   spec.part.logic_seed = seed * 977 + 3;
   return spec;
 }
+
+namespace {
 
 // Tests
 
@@ -1738,68 +1717,73 @@ int test_log_clear_end_race(const TestContext& t) {
   return wrong;
 }
 
-using TestFunction = int (*)(const TestContext&);
+const bool registered = register_tests({
+    {"registers", test_registers},
+    {"bist_l200", test_bist_l200},
+    {"bist_full", test_bist_full},
+    {"bist_short", test_bist_short},
+    {"bist_random", test_bist_random},
+    {"partition_fault", test_partition_fault},
+    {"transition_fault", test_transition_fault},
+    {"fail_continue", test_fail_continue},
+    {"otp_slow", test_otp_slow},
+    {"multi_interval_xmask", test_multi_interval_xmask},
+    {"abort_quiesce", test_abort_quiesce},
+    {"abort_shift", test_abort_shift},
+    {"abort_launch_capture", test_abort_launch_capture},
+    {"abort_capture", test_abort_capture},
+    {"abort_exit", test_abort_exit},
+    {"qdeny", test_qdeny},
+    {"qch_timeout", test_qch_timeout},
+    {"droop_shift", test_droop_shift},
+    {"droop_reseed", test_droop_reseed},
+    {"droop_limit", test_droop_limit},
+    {"droop_random", test_droop_random},
+    {"reset_rst_n_random", test_reset_rst_n_random},
+    {"abort_random", test_abort_random},
+    {"capture_sweep", test_capture_sweep},
+    {"reset_rst_n", test_reset_rst_n},
+    {"reset_rst_n_start", test_reset_rst_n_start},
+    {"reset_rst_b_n", test_reset_rst_b_n},
+    {"reset_rst_b_n_idle", test_reset_rst_b_n_idle},
+    {"reset_trst_n", test_reset_trst_n},
+    {"apb_refusal", test_apb_refusal},
+    {"abort_retry_gap", test_abort_retry_gap},
+    {"log_clear_end_race", test_log_clear_end_race},
+    {"retry_intermittent", test_retry_intermittent},
+    {"retry_intermittent_p1", test_retry_intermittent_p1},
+    {"reset_rst_b_n_held", test_reset_rst_b_n_held},
+    {"retry_fail", test_retry_fail},
+    {"otp_single_bit", test_otp_single_bit},
+    {"otp_double_bit", test_otp_double_bit},
+    {"otp_read_error", test_otp_read_error},
+    {"otp_no_answer", test_otp_no_answer},
+    {"rh_ack_never", test_rh_ack_never},
+    {"rh_ack_stuck", test_rh_ack_stuck},
+    {"qch_wake_timeout", test_qch_wake_timeout},
+    {"stress_random", test_stress_random},
+    {"stress_abort", test_stress_abort},
+});
 
-const std::map<std::string, TestFunction>& registry() {
-  static const std::map<std::string, TestFunction> tests = {
-      {"registers", test_registers},
-      {"bist_l200", test_bist_l200},
-      {"bist_full", test_bist_full},
-      {"bist_short", test_bist_short},
-      {"bist_random", test_bist_random},
-      {"partition_fault", test_partition_fault},
-      {"transition_fault", test_transition_fault},
-      {"fail_continue", test_fail_continue},
-      {"otp_slow", test_otp_slow},
-      {"multi_interval_xmask", test_multi_interval_xmask},
-      {"abort_quiesce", test_abort_quiesce},
-      {"abort_shift", test_abort_shift},
-      {"abort_launch_capture", test_abort_launch_capture},
-      {"abort_capture", test_abort_capture},
-      {"abort_exit", test_abort_exit},
-      {"qdeny", test_qdeny},
-      {"qch_timeout", test_qch_timeout},
-      {"droop_shift", test_droop_shift},
-      {"droop_reseed", test_droop_reseed},
-      {"droop_limit", test_droop_limit},
-      {"droop_random", test_droop_random},
-      {"reset_rst_n_random", test_reset_rst_n_random},
-      {"abort_random", test_abort_random},
-      {"capture_sweep", test_capture_sweep},
-      {"reset_rst_n", test_reset_rst_n},
-      {"reset_rst_n_start", test_reset_rst_n_start},
-      {"reset_rst_b_n", test_reset_rst_b_n},
-      {"reset_rst_b_n_idle", test_reset_rst_b_n_idle},
-      {"reset_trst_n", test_reset_trst_n},
-      {"apb_refusal", test_apb_refusal},
-      {"abort_retry_gap", test_abort_retry_gap},
-      {"log_clear_end_race", test_log_clear_end_race},
-      {"retry_intermittent", test_retry_intermittent},
-      {"retry_intermittent_p1", test_retry_intermittent_p1},
-      {"reset_rst_b_n_held", test_reset_rst_b_n_held},
-      {"retry_fail", test_retry_fail},
-      {"otp_single_bit", test_otp_single_bit},
-      {"otp_double_bit", test_otp_double_bit},
-      {"otp_read_error", test_otp_read_error},
-      {"otp_no_answer", test_otp_no_answer},
-      {"rh_ack_never", test_rh_ack_never},
-      {"rh_ack_stuck", test_rh_ack_stuck},
-      {"qch_wake_timeout", test_qch_wake_timeout},
-      {"stress_random", test_stress_random},
-      {"stress_abort", test_stress_abort},
-  };
+}  // namespace
+
+std::map<std::string, TestFunction>& test_registry() {
+  static std::map<std::string, TestFunction> tests;
   return tests;
 }
 
-}  // namespace
+bool register_tests(std::initializer_list<std::pair<const char*, TestFunction>> tests) {
+  for (auto& entry : tests) test_registry()[entry.first] = entry.second;
+  return true;
+}
 
 int run_test(const std::string& name, int argc, char** argv, uint64_t seed) {
   // A numbered variant such as bist_random_s3 runs bist_random
   std::string base = name;
   size_t cut = name.rfind("_s");
-  if (!registry().count(base) && cut != std::string::npos) base = name.substr(0, cut);
-  auto found = registry().find(base);
-  if (found == registry().end()) {
+  if (!test_registry().count(base) && cut != std::string::npos) base = name.substr(0, cut);
+  auto found = test_registry().find(base);
+  if (found == test_registry().end()) {
     std::printf("unknown test %s\n", name.c_str());
     return 1;
   }

@@ -13,7 +13,7 @@ TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
            $(sort $(wildcard $(TOP_ROOT)/dv/model/uvl_*.cpp))
 
 # Fixed seeds: --x-initial unique draws the random initial state from the seed
-TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert \
+TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
                 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
                 -CFLAGS "-O2 -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
 
@@ -37,7 +37,7 @@ $(foreach line,$(TOP_TEST_LINES),$(eval \
 $(TOP_BIN): FORCE
 	@mkdir -p $(TOP_BUILD)/obj
 	cd $(TOP_ROOT) && $(VERILATOR) $(TOP_VL_FLAGS) --Mdir $(TOP_BUILD)/obj -o $(TOP_BIN) \
-	  -f $(TOP_F) -f $(CHECK_F) $(TOP_CPP)
+	  $(TOP_ROOT)/dv/top/inject.vlt -f $(TOP_F) -f $(CHECK_F) $(TOP_CPP)
 
 top-build: $(TOP_BIN)
 

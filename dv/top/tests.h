@@ -1,0 +1,61 @@
+// Shared helpers of the top-level tests
+#pragma once
+
+#include <cstdint>
+#include <initializer_list>
+#include <map>
+#include <random>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "harness.h"
+
+namespace uvl {
+
+struct TestContext {
+  int argc;
+  char** argv;
+  uint64_t seed;
+};
+
+using TestFunction = int (*)(const TestContext&);
+std::map<std::string, TestFunction>& test_registry();
+bool register_tests(std::initializer_list<std::pair<const char*, TestFunction>> tests);
+
+struct RunSpec {
+  RunConfig cfg;
+  PartitionConfig part;  // fault-free partition with its X sources
+  std::vector<Fault> faults;
+  std::vector<IntervalRecord> records;
+  uint32_t droop = 0x10000040;
+  uint32_t wdog_qch = 4096, wdog_otp = 1024, wdog_reset = 65535, wdog_progress = 4096;
+};
+
+struct Log {
+  uint32_t result, cause, class_lo, class_hi, retries, sig_lo, sig_hi, otp_status, status;
+};
+
+// Figures the README quotes, printed as "metric name value"
+void metric(const char* name, long long value);
+
+CaptureCfg random_capture(std::mt19937_64& rng);
+uint32_t run_register(const RunConfig& cfg);
+uint32_t mode_register(const RunConfig& cfg);
+void make_records(RunSpec& spec, std::mt19937_64& rng, bool random_caps = true,
+                  int extra_masked = 4);
+PartitionConfig faulty(const RunSpec& spec);
+void configure(Harness& h, const RunSpec& spec);
+void load_image(Harness& h, const RunSpec& spec);
+void start(Harness& h);
+Log read_log(Harness& h);
+void expect_eq(Harness& h, const char* what, uint64_t seen, uint64_t expected);
+void expect_error_pair(Harness& h, bool error);
+void expect_idle_outputs(Harness& h);
+void expect_prediction(Harness& h, const Log& log, const RunPrediction& p);
+void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0);
+RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on = true,
+                            uint64_t max_cycles = 2000000);
+RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed);
+
+}  // namespace uvl
