@@ -234,6 +234,25 @@ bool Harness::flip_bit(const std::string& path, int bit) {
   return write_signal(path, words);
 }
 
+bool Harness::hold_bit(const std::string& path, int bit, bool value) {
+  if (!signal_exists(path) || bit < 0 || bit >= signal_width(path)) return false;
+  held_bits_.push_back(HeldBit{path, bit, value});
+  apply_held_bits();
+  return true;
+}
+
+void Harness::apply_held_bits() {
+  for (const HeldBit& held : held_bits_) {
+    std::vector<uint32_t> words;
+    read_signal(held.path, words);
+    uint32_t mask = 1u << (held.bit % 32);
+    uint32_t& word = words[size_t(held.bit / 32)];
+    if (bool(word & mask) == held.value) continue;
+    word = held.value ? word | mask : word & ~mask;
+    write_signal(held.path, words);
+  }
+}
+
 std::vector<std::string> Harness::signals_in(const std::string& scope) {
   std::vector<std::string> names;
   vpiHandle module = signal_handle(scope);
@@ -394,6 +413,7 @@ void Harness::tick() {
   top_->clk = 1;
   top_->clk_b = clk_b_level_;
   eval();
+  if (!held_bits_.empty()) apply_held_bits();
 
   uint64_t outputs_at_edge = output_signature();
   if (scan_en_pre && !top_->scan_en) scan_en_fall_cycle_ = cycle_;
@@ -672,6 +692,8 @@ uint8_t ShiftWindow::constant_groups() const {
 
 void Harness::shift_window_record(const Bits512& si) {
   ShiftWindow& window = shift_windows.back();
+  window.inputs.push_back(si);
+  window.last_shift_cycle = cycle_;
   if (window.shifts == 0) {
     window.first = si;
     window.previous = si;

@@ -114,7 +114,9 @@ struct ResetControllerModel {
 // Shift 0 is the first shift of the window.
 struct ShiftWindow {
   uint64_t first_shift_cycle = 0;
+  uint64_t last_shift_cycle = 0;
   int shifts = 0;
+  std::vector<Bits512> inputs;       // chain_si of every shift
   Bits512 first{};                   // chain_si at shift 0
   Bits512 changed_after_first{};     // chains whose input differed from shift 0 later on
   Bits512 previous{};
@@ -166,6 +168,9 @@ class Harness {
   bool read_signal(const std::string& path, std::vector<uint32_t>& words);
   bool write_signal(const std::string& path, const std::vector<uint32_t>& words);
   bool flip_bit(const std::string& path, int bit);  // a single-event upset, now
+  // A stuck flop: the bit is written back after every rising edge until released
+  bool hold_bit(const std::string& path, int bit, bool value);
+  void release_bits() { held_bits_.clear(); }
   std::vector<std::string> signals_in(const std::string& scope);
 
   // Run helpers
@@ -279,6 +284,14 @@ class Harness {
   bool handback_checked_ = false;
   bool b_reset_seen_ = false;
   uint64_t error_limit_ = 20;
+
+  struct HeldBit {
+    std::string path;
+    int bit;
+    bool value;
+  };
+  std::vector<HeldBit> held_bits_;
+  void apply_held_bits();
 };
 
 }  // namespace uvl

@@ -1,3 +1,3 @@
 `verilator_config
 // Flops the injection tests upset through VPI
-public_flat_rw -module "uvl_*" -var "*_q"
+public_flat_rw -module "uvl_*" -var "*_q*"

@@ -26,7 +26,8 @@ uint32_t run_register(const RunConfig& cfg) {
 }
 
 uint32_t mode_register(const RunConfig& cfg) {
-  return uint32_t(cfg.mode) | uint32_t(cfg.stop_on_fail) << 2 | uint32_t(cfg.retry_limit) << 4;
+  return uint32_t(cfg.mode) | uint32_t(cfg.diag_en) << 1 | uint32_t(cfg.stop_on_fail) << 2 |
+         uint32_t(cfg.retry_limit) << 4;
 }
 
 // Records with random seeds and capture settings, masks that cover the X map
@@ -174,6 +175,48 @@ RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed) {
   spec.part.length = length;
   spec.part.logic_seed = seed * 977 + 3;
   return spec;
+}
+
+std::string entry_text(const DiagEntry& entry) {
+  char text[80];
+  std::snprintf(text, sizeof text, "{interval %d, pattern %d, groups 0x%08x}", entry.interval,
+                entry.pattern, entry.groups);
+  return text;
+}
+
+std::vector<DiagEntry> drain_fifo(Harness& h, int limit) {
+  std::vector<DiagEntry> entries;
+  for (int n = 0; n < limit; ++n) {
+    uint32_t head = h.read(kRegFifoHead);
+    if (!(head & 1)) {
+      if (head) h.error("FIFO_HEAD has fields set without VALID");
+      break;
+    }
+    DiagEntry entry;
+    entry.interval = int((head >> 8) & 0xF);
+    entry.pattern = int((head >> 16) & 0xFF);
+    entry.groups = h.read(kRegFifoPop);
+    entries.push_back(entry);
+  }
+  return entries;
+}
+
+void expect_diag_log(Harness& h, const RunPrediction& p) {
+  expect_eq(h, "DIAG_RUN", h.read(kRegDiagRun), p.diag_run);
+  expect_eq(h, "DIAG_CLEAN", h.read(kRegDiagClean), p.diag_clean);
+  expect_eq(h, "FIFO_STATUS", h.read(kRegFifoStatus), fifo_status_register(p));
+  if (p.x_reached_diag) h.error("test setup lets an X reach a diagnostic signature");
+  if (!p.fifo.empty()) expect_eq(h, "FIFO_HEAD", h.read(kRegFifoHead), fifo_head_register(p.fifo[0]));
+  std::vector<DiagEntry> seen = drain_fifo(h);
+  size_t count = std::max(seen.size(), p.fifo.size());
+  for (size_t n = 0; n < count; ++n) {
+    std::string expected = n < p.fifo.size() ? entry_text(p.fifo[n]) : "none";
+    std::string got = n < seen.size() ? entry_text(seen[n]) : "none";
+    if (expected != got)
+      h.error("FIFO entry " + std::to_string(n) + ": expected " + expected + ", seen " + got);
+  }
+  expect_eq(h, "FIFO_POP when empty", h.read(kRegFifoPop), 0);
+  expect_eq(h, "FIFO_STATUS.COUNT after draining", h.read(kRegFifoStatus) & 0x1F, 0);
 }
 
 namespace {
@@ -1787,7 +1830,7 @@ int run_test(const std::string& name, int argc, char** argv, uint64_t seed) {
     std::printf("unknown test %s\n", name.c_str());
     return 1;
   }
-  return found->second(TestContext{argc, argv, seed});
+  return found->second(TestContext{argc, argv, seed, base});
 }
 
 }  // namespace uvl

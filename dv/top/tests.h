@@ -17,6 +17,7 @@ struct TestContext {
   int argc;
   char** argv;
   uint64_t seed;
+  std::string name;  // the registered name
 };
 
 using TestFunction = int (*)(const TestContext&);
@@ -57,5 +58,11 @@ void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0);
 RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on = true,
                             uint64_t max_cycles = 2000000);
 RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed);
+
+// Fail FIFO through FIFO_HEAD and FIFO_POP, oldest first, until empty
+std::vector<DiagEntry> drain_fifo(Harness& h, int limit = 64);
+// DIAG_RUN, DIAG_CLEAN, FIFO_STATUS and the FIFO contents against the model
+void expect_diag_log(Harness& h, const RunPrediction& p);
+std::string entry_text(const DiagEntry& entry);
 
 }  // namespace uvl
