@@ -27,7 +27,10 @@ a top-level test.
        tag. The stage is freed only after that, and records are read by index
        so that a retry reads record ``i`` again.
      - ``top/multi_interval_xmask``, ``top/retry_intermittent``,
-       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``
+       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``; for
+       the per-pattern overrides ``top/xmask_ovr_boundary`` (the last
+       pattern's override taken from the previous interval's table),
+       ``top/xmask_ovr_first_last``, ``top/xmask_ovr_late``
    * - R2
      - A toggle handshake between ``tck`` and ``clk`` replays or invents a
        TAP access when one side is reset alone.
@@ -53,7 +56,8 @@ a top-level test.
        checks, the guard counts against that copy, and each record carries
        its own index.
      - ``unit/guard`` (forced bit in the copy), ``unit/store``
-       (index mismatch)
+       (index mismatch), ``top/inject_config_copy`` (a bit of the
+       complemented copy upset in a running block)
    * - R5
      - A droop pause in manufacturing mode breaks the tester's lockstep, and a
        good die fails with no recorded cause.
@@ -85,7 +89,9 @@ a top-level test.
      - high
      - Two compare trees, two separately built class paths, one per error
        flop, and disagreeing rails as a BIST fault.
-     - ``unit/guard`` (forced fault on each tree and class path)
+     - ``unit/guard`` (forced fault on each tree and class path),
+       ``top/inject_compare_tree_a`` and ``top/inject_compare_tree_b`` (a
+       stuck chunk flop of each tree in a running block)
    * - R9
      - Four scan-enable stages push the capture window to 18 cycles.
      - medium

@@ -32,11 +32,26 @@ to it and an unrelated ``tck``. It contains:
   programmable latency, bit errors in chosen words and a no-answer mode;
 * a Q-channel model per bus port (accept, deny or no answer, with latency), a
   reset controller model (acknowledge latency, or never) and a droop source;
-* an APB4 driver and a cycle watchdog per test.
+* an APB4 driver and a cycle watchdog per test;
+* a record of ``chain_si`` at every shift edge, window by window, with the
+  transitions per shift and per 64-chain group, for the low-toggle checks;
+* read access to the design's flops by hierarchical name through VPI, for the
+  injection tests only. The testbench build makes the flops public
+  (``--vpi`` and a Verilator configuration file in ``dv/top``), which changes
+  nothing in the design.
+
+The OTP model also serves the override and diagnostic tables that the
+reference model places in the image, and its latency can be set per word, so
+that a test can make one table late and nothing else.
 
 Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
-``q_reqn`` is low.
+``q_reqn`` is low. It also checks the shift and capture timing, the exit
+order and the OTP port protocol. After a deliberate upset inside the block
+the timing and OTP checks and the design's own assertions are printed as
+notes, because the specification then promises detection and the exit, not
+the slot timing. The quiesce and clamp invariant, the exit order and the
+error pair stay errors.
 
 Invariants
 ----------
@@ -101,6 +116,42 @@ Test plan
    * - Registers and ownership
      - ``registers``, ``apb_refusal``, ``log_clear_end_race``; same-cycle APB
        and TAP requests in unit test ``access``
+   * - Per-pattern X-mask overrides
+     - An X source in a chain that only an override covers:
+       ``xmask_ovr_first_last`` (first and last pattern of an interval),
+       ``xmask_ovr_consecutive``, ``xmask_ovr_boundary`` (the last pattern
+       unloaded in the next interval's first window under the previous
+       interval's override), ``xmask_ovr_multi`` (eight entries on one
+       pattern), ``xmask_ovr_late`` (override words 150 cycles late, the
+       windows wait before their first shift and the signatures do not
+       change). A broken table is a bad record (cause 9):
+       ``xmask_table_unsorted``, ``xmask_table_duplicate``,
+       ``xmask_table_beyond_last``, ``xmask_table_stray``
+   * - Low-toggle shift
+     - ``low_toggle`` (shares 0 to 7, one per interval): every shift of
+       every load window equals the ring and phase shifter with the held
+       groups frozen at shift 0, and exactly the specification's selection of
+       groups stays constant
+   * - Diagnostics
+     - ``diag_stuck`` (FIFO entries of one stuck-at fault name its group),
+       ``diag_two_faults`` (two groups, with low-toggle shift and overrides),
+       ``diag_transition``, ``diag_overflow`` (drop count),
+       ``diag_fifo_live`` (``FIFO_HEAD`` and ``FIFO_POP`` read while the run
+       goes on), ``diag_no_table``, ``diag_table_uncorrectable`` (cause 8 in
+       the re-run), ``diag_abort_rerun``, ``diag_droop``, ``diag_clean``,
+       ``diag_stop_on_fail``, ``diag_result_same`` (the result registers
+       with and without ``DIAG_EN``), ``diag_cost`` (cycles of one re-run at
+       L = 200 and P = 16)
+   * - Self-check injection in the running block
+     - A non-one-hot state in ``uvl_seq``, ``uvl_occ``, ``uvl_isol`` and
+       ``uvl_store`` (``inject_onehot_*``, and ``inject_onehot_sweep``,
+       which flips every bit of the four state registers in turn), a PRPG
+       ring bit (``inject_prpg_ring``), a MISR bit (``inject_misr_bit``), a
+       bit of the configuration copy (``inject_config_copy``), a stuck chunk
+       flop in each compare tree (``inject_compare_tree_a``,
+       ``inject_compare_tree_b``). Each must end as a BIST fault with the
+       error set and ``rh_req`` within 256 cycles of the fault.
+       ``inject_names`` fails by name when a register of the table has moved
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
        map and masks, intermittent faults, OTP latency and single-bit errors,
@@ -137,6 +188,25 @@ Each cover point below is reached by the test named with it.
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
      - unit test ``wrap``
+   * - X source on the last pattern of an interval, covered only by that
+       interval's override
+     - ``xmask_ovr_boundary``
+   * - Override entries late, window waiting before its first shift
+     - ``xmask_ovr_late``
+   * - Eight override entries on one pattern
+     - ``xmask_ovr_multi``
+   * - Every low-toggle share from 0 to 7
+     - ``low_toggle``
+   * - Fail FIFO full, pushes dropped and counted
+     - ``diag_overflow``
+   * - FIFO popped while the run is active
+     - ``diag_fifo_live``
+   * - Re-run that finds every pattern matching
+     - ``diag_clean``
+   * - Abort, droop pause and uncorrectable table word during a re-run
+     - ``diag_abort_rerun``, ``diag_droop``, ``diag_table_uncorrectable``
+   * - BIST fault from an upset flop in each checked unit
+     - ``inject_*``
 
 Unit tests
 ----------
@@ -209,6 +279,13 @@ cannot start that early. The last full run gave 30 rows, 25 killed by tests,
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The TAP,
-manufacturing mode, per-pattern mask overrides, low-toggle shift and
-diagnostics are not built, so nothing here exercises them at the top level.
+Coverage, formal proofs and layout are not part of this release. The TAP
+and manufacturing mode are not built, so nothing here exercises them at the
+top level. The top-level tests of per-pattern overrides, low-toggle shift and
+diagnostics are in the suite, and those that fail stand in the known-issues
+list with their reasons.
+
+The measured figures of these tests are printed by ``make -f dv/top/top.mk
+top-metrics`` after a test run: ``diag_rerun_cycles`` from ``top/diag_cost``
+and ``bist_fault_to_rh_req_cycles`` from every injection test, against the
+specification's limit of 256 cycles.

@@ -69,8 +69,21 @@ void Harness::eval() {
   top_->eval();
   if (context_->gotError()) {
     context_->gotError(false);
-    error("assertion or $error in the design");
+    protocol_error("assertion or $error in the design");
   }
+}
+
+// Checks of the partition-side protocol and the design's own assertions. After
+// a deliberate upset inside the block they are notes, because the
+// specification promises detection and the exit then, not the slot timing.
+void Harness::protocol_error(const std::string& message) {
+  if (!upset_cycle_) {
+    error(message);
+    return;
+  }
+  if (++notes_ <= error_limit_)
+    std::printf("note cycle %llu, after the upset: %s\n", (unsigned long long)cycle_,
+                message.c_str());
 }
 
 void Harness::error(const std::string& message) {
@@ -213,6 +226,7 @@ bool Harness::read_signal(const std::string& path, std::vector<uint32_t>& words)
 bool Harness::write_signal(const std::string& path, const std::vector<uint32_t>& words) {
   vpiHandle handle = signal_handle(path);
   if (!handle) return false;
+
   int width = vpi_get(vpiSize, handle);
   std::vector<s_vpi_vecval> vector(size_t((width + 31) / 32));
   for (size_t n = 0; n < vector.size(); ++n) {
@@ -232,6 +246,11 @@ bool Harness::flip_bit(const std::string& path, int bit) {
   if (!read_signal(path, words) || bit < 0 || bit >= signal_width(path)) return false;
   words[size_t(bit / 32)] ^= 1u << (bit % 32);
   return write_signal(path, words);
+}
+
+void Harness::mark_upset() {
+  upset_cycle_ = cycle_;
+  std::printf("upset at cycle %llu\n", (unsigned long long)cycle_);
 }
 
 bool Harness::hold_bit(const std::string& path, int bit, bool value) {
@@ -512,9 +531,9 @@ void Harness::tick() {
     bool record_word = addr >= kRecordBase && (addr & 15) < kRecordWords &&
                        (addr - kRecordBase) / kRecordStride < uint32_t(otp.records);
     if (addr != 0 && !record_word && !otp.image.data.count(addr))
-      error("OTP read of " + std::to_string(addr) + ", which is not in the image");
+      protocol_error("OTP read of " + std::to_string(addr) + ", which is not in the image");
     if (otp.busy && !otp.silent_all && !otp.silent.count(otp.pending_addr))
-      error("OTP read issued with one outstanding");
+      protocol_error("OTP read issued with one outstanding");
     ++otp.reads;
     ++otp.reads_of[addr];
     otp.read_order.push_back(addr);
@@ -586,21 +605,21 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
   if (scan_en_seen) {
     if (!(pulse_a && pulse_b)) {
       // A clk_b reset may legally cut domain B pulses before the exit
-      if (!b_reset_seen_) error("shift pulse on one domain only");
+      if (!b_reset_seen_) protocol_error("shift pulse on one domain only");
       return;
     }
     if (!in_test) {
       if (!clamp_en()) error("shift pulse while clamp_en is low");
       if (cycle_ - last_pulse_a_cycle < kFunctionalGapA && last_pulse_a_cycle)
-        error("clock takeover gap on part_clk_a shorter than four clk cycles");
+        protocol_error("clock takeover gap on part_clk_a shorter than four clk cycles");
       if (cycle_ - last_pulse_b_cycle < kFunctionalGapB && last_pulse_b_cycle)
-        error("clock takeover gap on part_clk_b shorter than two clk_b cycles");
+        protocol_error("clock takeover gap on part_clk_b shorter than two clk_b cycles");
       in_test = true;
       handoff_done = false;
       first_shift_cycle = cycle_;
     }
     if (si_history_[1] != si_history_[2] || si_history_[0] != si_history_[1])
-      error("chain_si changed within one edge of a shift edge");
+      protocol_error("chain_si changed within one edge of a shift edge");
     bool new_window = !run_shifted_ || capture_open || shift_windows.empty() ||
                       shift_windows.back().shifts >= part.length();
     if (record_shift_windows) {
@@ -618,11 +637,11 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
       window.next_shift_offset = int(cycle_ - window.last_shift_cycle);
       uint64_t last_pulse = window.last_shift_cycle + window.pulses.back().offset;
       if (scan_en_fall_cycle_ != window.last_shift_cycle + 1)
-        error("scan_en fell " +
+        protocol_error("scan_en fell " +
               std::to_string(int64_t(scan_en_fall_cycle_ - window.last_shift_cycle)) +
               " edges after the last shift edge, not 1");
       if (strict_timing && scan_en_rise_cycle_ != last_pulse + 1)
-        error("scan_en rose " + std::to_string(int64_t(scan_en_rise_cycle_ - last_pulse)) +
+        protocol_error("scan_en rose " + std::to_string(int64_t(scan_en_rise_cycle_ - last_pulse)) +
               " edges after the last capture pulse, not 1");
       int overhead = window.next_shift_offset - 4;
       if (overhead > max_overhead) max_overhead = overhead;
@@ -648,15 +667,16 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
             text += " " + std::to_string(pulse.offset) + (pulse.pulse_a ? "A" : "") +
                     (pulse.pulse_b ? "B" : "");
           text += " next shift " + std::to_string(window.next_shift_offset);
-          error(text + " match no configured schedule");
+          protocol_error(text + " match no configured schedule");
         }
       }
     } else if (run_shifted_ && strict_timing && droop_cycles == 0 &&
                cycle_ - last_shift_cycle != 4) {
-      error("shift edges " + std::to_string(cycle_ - last_shift_cycle) +
+      protocol_error("shift edges " + std::to_string(cycle_ - last_shift_cycle) +
             " edges apart within a window");
     }
-    if (run_shifted_ && cycle_ - last_shift_cycle < 4) error("shift edges closer than one slot");
+    if (run_shifted_ && cycle_ - last_shift_cycle < 4)
+      protocol_error("shift edges closer than one slot");
 
     part.shift(si);
     si_check_next_ = true;
@@ -763,7 +783,7 @@ void Harness::check_invariants() {
                  expected[n].pulse_a == seen[n].pulse_a && expected[n].pulse_b == seen[n].pulse_b;
         match = match || same;
       }
-      if (!match) error("capture train cut at exit is not a prefix of a configured train");
+      if (!match) protocol_error("capture train cut at exit is not a prefix of a configured train");
     }
   }
   if (in_test) {

@@ -171,6 +171,9 @@ class Harness {
   // A stuck flop: the bit is written back after every rising edge until released
   bool hold_bit(const std::string& path, int bit, bool value);
   void release_bits() { held_bits_.clear(); }
+  // From here on, partition-side protocol checks and design assertions are
+  // notes, and the safety invariants stay errors
+  void mark_upset();
   std::vector<std::string> signals_in(const std::string& scope);
 
   // Run helpers
@@ -187,6 +190,7 @@ class Harness {
 
   // Checks
   void error(const std::string& message);
+  void protocol_error(const std::string& message);
   int errors() const { return errors_; }
   bool strict_timing = true;  // exact slot spacing, no stalls expected
   std::vector<CaptureCfg> allowed_captures;
@@ -291,6 +295,8 @@ class Harness {
     bool value;
   };
   std::vector<HeldBit> held_bits_;
+  uint64_t upset_cycle_ = 0;
+  uint64_t notes_ = 0;
   void apply_held_bits();
 };
 

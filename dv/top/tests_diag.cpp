@@ -261,8 +261,11 @@ int test_diag_abort_rerun(const TestContext& t) {
   h.power_on_reset();
   configure(h, s.spec);
   start(h);
+  // The re-run has started once its first table word was read
+  uint32_t table = s.spec.records[0].diag_addr;
   uint64_t target = s.rerun_shift + uint64_t(2 * s.spec.cfg.shift_len) + 3;
-  if (!h.wait_for([&] { return h.shifts_this_run >= target; }, 200000, "shifts of the re-run"))
+  if (!h.wait_for([&] { return h.otp.reads_of[table] > 0 && h.shifts_this_run >= target; },
+                  200000, "shifts of the re-run"))
     return h.errors();
   ApbResult abort = h.apb(true, kRegCtrl, kCtrlAbort);
   uint64_t abort_cycle = h.cycle();
@@ -327,8 +330,10 @@ int test_diag_droop(const TestContext& t) {
   h.power_on_reset();
   configure(h, s.spec);
   start(h);
+  uint32_t table = s.spec.records[0].diag_addr;
   uint64_t target = s.rerun_shift + uint64_t(s.spec.cfg.shift_len) + 5;
-  if (h.wait_for([&] { return h.shifts_this_run >= target; }, 200000, "shifts of the re-run")) {
+  if (h.wait_for([&] { return h.otp.reads_of[table] > 0 && h.shifts_this_run >= target; },
+                 200000, "shifts of the re-run")) {
     h.droop_warn = true;
     h.ticks(300);
     uint64_t shifts = h.shifts_this_run;
@@ -389,7 +394,7 @@ int test_diag_result_same(const TestContext& t) {
   RunSpec spec = diag_spec(10, 3, 4, t.seed, rng);
   spec.cfg.retry_limit = 1;
   finish_records(spec, rng);
-  if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, 1, 16, 0, 3 * 4))
+  if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, 1, 16))
     return setup_error("no stuck-at fault found that fails");
   print_faults(spec);
   Log logs[2];

@@ -1,5 +1,7 @@
 // Self-check injection through the top level
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 
 #include "tests.h"
 
@@ -49,8 +51,16 @@ const InjectTarget* find_target(const std::string& test) {
   return nullptr;
 }
 
-bool upset_now(Harness& h, const InjectTarget& target) {
+// +upset_bit=N picks another bit, to explore beyond the listed one
+int upset_bit_argument(const TestContext& t) {
+  for (int n = 1; n < t.argc; ++n)
+    if (!std::strncmp(t.argv[n], "+upset_bit=", 11)) return std::atoi(t.argv[n] + 11);
+  return -1;
+}
+
+bool upset_now(Harness& h, const InjectTarget& target, int chosen_bit) {
   std::string path = full_path(target);
+  if (chosen_bit >= 0) return h.flip_bit(path, chosen_bit);
   if (target.upset == Upset::kFlip) return h.flip_bit(path, target.bit);
   std::vector<uint32_t> words;
   if (!h.read_signal(path, words)) return false;
@@ -66,7 +76,7 @@ bool upset_now(Harness& h, const InjectTarget& target) {
 // A BIST run of two intervals, upset in the second window of interval 0 (or
 // held from the start for a compare tree, whose fault shows at the compare
 // of interval 0 after the last shift of window P)
-int run_inject(const TestContext& t, const InjectTarget& target) {
+int run_inject(const TestContext& t, const InjectTarget& target, int chosen_bit) {
   std::mt19937_64 rng(t.seed);
   const int length = 16, patterns = 4;
   RunSpec spec = basic_spec(length, 2, patterns, t.seed);
@@ -102,9 +112,16 @@ int run_inject(const TestContext& t, const InjectTarget& target) {
       return h.errors();
     h.ticks(2);
     if (h.rh_req_rise_count) h.error("rh_req rose before the upset");
-    if (!upset_now(h, target)) h.error("could not upset " + path);
+    h.mark_upset();
+    if (!upset_now(h, target, chosen_bit)) h.error("could not upset " + path);
     fault_cycle = h.cycle();
-    if (!h.wait_for([&] { return h.rh_req(); }, 2000, "rh_req after the upset")) return h.errors();
+    if (!h.wait_for([&] { return h.rh_req(); }, 2000, "rh_req after the upset")) {
+      Log log = read_log(h);
+      std::printf("RESULT %u CAUSE 0x%05x STATUS 0x%08x clamp_en %d scan_en %d q_reqn %x\n",
+                  log.result & 7, log.cause, log.status, int(h.clamp_en()), int(h.scan_en()),
+                  unsigned(h.q_reqn()));
+      return h.errors();
+    }
   }
   long long cycles = (long long)(h.rh_req_rise_cycle - fault_cycle);
   std::printf("fault at cycle %llu, rh_req at %llu\n", (unsigned long long)fault_cycle,
@@ -147,7 +164,28 @@ int test_inject(const TestContext& t) {
     std::printf("no injection target for %s\n", t.name.c_str());
     return 1;
   }
-  return run_inject(t, *target);
+  return run_inject(t, *target, upset_bit_argument(t));
+}
+
+// Every bit of every state register flipped in turn, one run each: a zero
+// bit makes the state two-hot and the hot bit makes it zero-hot
+int test_inject_onehot_sweep(const TestContext& t) {
+  std::vector<std::string> failed;
+  for (const InjectTarget& target : kTargets) {
+    if (target.upset != Upset::kExtraHot) continue;
+    int width = 0;
+    {
+      Harness probe(t.argc, t.argv, t.seed, PartitionConfig{8});
+      width = probe.signal_width(full_path(target));
+    }
+    if (!width) failed.push_back(std::string(target.path) + " not found");
+    for (int bit = 0; bit < width; ++bit) {
+      std::printf("--- %s bit %d\n", target.path, bit);
+      if (run_inject(t, target, bit)) failed.push_back(std::string(target.path) + " bit " + std::to_string(bit));
+    }
+  }
+  for (const std::string& name : failed) std::printf("failed: %s\n", name.c_str());
+  return int(failed.size());
 }
 
 // Every register of the table exists, so a renamed one fails here by name
@@ -175,6 +213,7 @@ const bool registered = register_tests({
     {"inject_config_copy", test_inject},
     {"inject_compare_tree_a", test_inject},
     {"inject_compare_tree_b", test_inject},
+    {"inject_onehot_sweep", test_inject_onehot_sweep},
 });
 
 }  // namespace

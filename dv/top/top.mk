@@ -12,7 +12,9 @@ TOP_BIN := $(TOP_BUILD)/obj/Vuvl_top_harness
 TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
            $(sort $(wildcard $(TOP_ROOT)/dv/model/uvl_*.cpp))
 
-# Fixed seeds: --x-initial unique draws the random initial state from the seed
+# Fixed seeds: --x-initial unique draws the random initial state from the seed.
+# --vpi and inject.vlt let the injection tests upset the design's flops by name
+# in this testbench build only.
 TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
                 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
                 -CFLAGS "-O2 -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
@@ -53,7 +55,10 @@ top-full: $(TOP_BIN)
 
 # Measured figures from the last test-top run
 TOP_METRIC_TESTS := bist_l200 capture_sweep abort_shift abort_launch_capture abort_capture \
-                    otp_double_bit otp_read_error
+                    otp_double_bit otp_read_error diag_cost diag_abort_rerun \
+                    diag_table_uncorrectable inject_onehot_seq inject_onehot_occ \
+                    inject_onehot_isol inject_onehot_store inject_prpg_ring inject_misr_bit \
+                    inject_config_copy inject_compare_tree_a inject_compare_tree_b
 
 top-metrics:
 	@for test in $(TOP_METRIC_TESTS); do \
