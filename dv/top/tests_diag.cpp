@@ -301,11 +301,14 @@ int test_diag_table_uncorrectable(const TestContext& t) {
   configure(h, s.spec);
   start(h);
   if (!h.wait_for([&] { return h.rh_req(); }, 200000, "rh_req")) return h.errors();
-  long long cycles = (long long)(h.rh_req_rise_cycle - h.otp.bad_response_cycle);
-  std::printf("uncorrectable table word to rh_req %lld cycles\n", cycles);
-  metric("bist_fault_to_rh_req_cycles", cycles);
-  if (!h.otp.bad_response_cycle) h.error("the bad table word was never read");
-  if (cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
+  if (!h.otp.bad_response_cycle) {
+    h.error("the bad table word was never read");
+  } else {
+    long long cycles = (long long)(h.rh_req_rise_cycle - h.otp.bad_response_cycle);
+    std::printf("uncorrectable table word to rh_req %lld cycles\n", cycles);
+    metric("bist_fault_to_rh_req_cycles", cycles);
+    if (cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
+  }
   if (h.shifts_this_run <= s.rerun_shift) h.error("the run ended before the re-run");
   h.wait_run_end(50000);
   h.ticks(16);
@@ -441,10 +444,12 @@ int test_diag_cost(const TestContext& t) {
     shifts[diag] = run.shifts_this_run;
     errors += run.errors();
   }
-  check_eq(errors, "extra shift pulses of the re-run", shifts[1] - shifts[0],
-           uint64_t((patterns + 1) * length));
   std::printf("start to rh_req %lld cycles without diagnostics, %lld with\n", span[0], span[1]);
-  metric("diag_rerun_cycles", span[1] - span[0]);
+  if (shifts[1] - shifts[0] != uint64_t((patterns + 1) * length))
+    check_eq(errors, "extra shift pulses of the re-run", shifts[1] - shifts[0],
+             uint64_t((patterns + 1) * length));
+  else
+    metric("diag_rerun_cycles", span[1] - span[0]);
   return errors;
 }
 
