@@ -127,7 +127,22 @@ int test_diag_two_faults(const TestContext& t) {
     return setup_error("no pair of faults in different groups");
   print_faults(spec);
   Harness run(t.argc, t.argv, t.seed, faulty(spec));
+  run.record_shift_windows = true;
   RunPrediction p = run_diag(run, spec);
+
+  // The re-run holds the same groups as the first attempt, pattern by pattern
+  const int patterns = spec.cfg.pattern_last + 1;
+  int rerun = p.diag_rerun_windows.empty() ? -1 : p.diag_rerun_windows[0];
+  for (size_t w = 0; w < run.shift_windows.size(); ++w) {
+    int pattern = int(w) < patterns ? int(w) : int(w) - rerun;
+    if (rerun < 0 || pattern < 0 || pattern >= patterns) continue;
+    uint8_t held = held_groups(0, pattern, spec.records[0].low_toggle);
+    if (run.shift_windows[w].constant_groups() != held)
+      run.error("window " + std::to_string(w) + ": constant group mask " +
+                std::to_string(run.shift_windows[w].constant_groups()) + ", expected " +
+                std::to_string(held));
+  }
+  if (rerun < 0) run.error("the model runs no re-run");
   uint32_t groups = 0, allowed = 0;
   for (const Fault& fault : spec.faults) allowed |= 1u << (fault.chain / 16);
   for (const DiagEntry& entry : p.fifo) groups |= entry.groups;
