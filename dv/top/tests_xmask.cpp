@@ -116,20 +116,15 @@ int run_override_case(const TestContext& t, const OverrideCase& c) {
     std::printf("interval %zu: %zu override entries at 0x%04x\n", i,
                 spec.records[i].overrides.size(), spec.records[i].override_addr);
 
-  if (c.table_latency) {
-    // Entries late: windows wait before their first shift, never inside
-    h.strict_timing = false;
-    h.record_shift_windows = true;
-    for (const auto& record : spec.records)
-      for (int word = 0; word < 2 * record.override_count; ++word)
-        h.otp.latency_of[record.override_addr + uint32_t(word)] = c.table_latency;
-  }
+  // Short windows with many entries may wait for the OTP even at full speed,
+  // so every case allows waits, but only before a window's first shift
+  h.strict_timing = false;
+  h.record_shift_windows = true;
+  for (const auto& record : spec.records)
+    for (int word = 0; c.table_latency && word < 2 * record.override_count; ++word)
+      h.otp.latency_of[record.override_addr + uint32_t(word)] = c.table_latency;
   RunPrediction p = run_and_check(h, spec);
   expect_eq(h, "model result", p.result, kResultPass);
-  if (!c.table_latency) {
-    expect_shift_span(h, spec);
-    return h.errors();
-  }
 
   int windows = c.intervals * c.patterns + 1;
   expect_eq(h, "shift pulses", h.shifts_this_run, uint64_t(windows) * uint64_t(c.length));
@@ -146,7 +141,7 @@ int run_override_case(const TestContext& t, const OverrideCase& c) {
   }
   long long span = (long long)(h.last_shift_cycle - h.first_shift_cycle);
   std::printf("first to last shift %lld cycles, %lld without waits\n", span, nominal);
-  if (span <= nominal) h.error("no window waited for its late override entries");
+  if (c.table_latency && span <= nominal) h.error("no window waited for its late override entries");
   return h.errors();
 }
 
