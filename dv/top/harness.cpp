@@ -7,6 +7,7 @@
 
 #include "Vuvl_top.h"
 #include "verilated.h"
+#include "verilated_vpi.h"
 
 namespace uvl {
 
@@ -68,8 +69,21 @@ void Harness::eval() {
   top_->eval();
   if (context_->gotError()) {
     context_->gotError(false);
-    error("assertion or $error in the design");
+    protocol_error("assertion or $error in the design");
   }
+}
+
+// Checks of the partition-side protocol and the design's own assertions. After
+// a deliberate upset inside the block they are notes, because the
+// specification promises detection and the exit then, not the slot timing.
+void Harness::protocol_error(const std::string& message) {
+  if (!upset_cycle_) {
+    error(message);
+    return;
+  }
+  if (++notes_ <= error_limit_)
+    std::printf("note cycle %llu, after the upset: %s\n", (unsigned long long)cycle_,
+                message.c_str());
 }
 
 void Harness::error(const std::string& message) {
@@ -178,6 +192,98 @@ void Harness::power_on_reset() {
   ticks(4);
 }
 
+// Signal access through VPI
+
+namespace {
+
+vpiHandle signal_handle(const std::string& path) {
+  std::vector<char> name(path.begin(), path.end());
+  name.push_back(0);
+  return vpi_handle_by_name(name.data(), nullptr);
+}
+
+}  // namespace
+
+bool Harness::signal_exists(const std::string& path) { return signal_handle(path) != nullptr; }
+
+int Harness::signal_width(const std::string& path) {
+  vpiHandle handle = signal_handle(path);
+  return handle ? vpi_get(vpiSize, handle) : 0;
+}
+
+bool Harness::read_signal(const std::string& path, std::vector<uint32_t>& words) {
+  vpiHandle handle = signal_handle(path);
+  if (!handle) return false;
+  int width = vpi_get(vpiSize, handle);
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(handle, &value);
+  words.assign(size_t((width + 31) / 32), 0);
+  for (size_t n = 0; n < words.size(); ++n) words[n] = uint32_t(value.value.vector[n].aval);
+  return true;
+}
+
+bool Harness::write_signal(const std::string& path, const std::vector<uint32_t>& words) {
+  vpiHandle handle = signal_handle(path);
+  if (!handle) return false;
+
+  int width = vpi_get(vpiSize, handle);
+  std::vector<s_vpi_vecval> vector(size_t((width + 31) / 32));
+  for (size_t n = 0; n < vector.size(); ++n) {
+    vector[n].aval = n < words.size() ? PLI_INT32(words[n]) : 0;
+    vector[n].bval = 0;
+  }
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  value.value.vector = vector.data();
+  vpi_put_value(handle, &value, nullptr, vpiNoDelay);
+  eval();
+  return true;
+}
+
+bool Harness::flip_bit(const std::string& path, int bit) {
+  std::vector<uint32_t> words;
+  if (!read_signal(path, words) || bit < 0 || bit >= signal_width(path)) return false;
+  words[size_t(bit / 32)] ^= 1u << (bit % 32);
+  return write_signal(path, words);
+}
+
+void Harness::mark_upset() {
+  upset_cycle_ = cycle_;
+  std::printf("upset at cycle %llu\n", (unsigned long long)cycle_);
+}
+
+bool Harness::hold_bit(const std::string& path, int bit, bool value) {
+  if (!signal_exists(path) || bit < 0 || bit >= signal_width(path)) return false;
+  held_bits_.push_back(HeldBit{path, bit, value});
+  apply_held_bits();
+  return true;
+}
+
+void Harness::apply_held_bits() {
+  for (const HeldBit& held : held_bits_) {
+    std::vector<uint32_t> words;
+    read_signal(held.path, words);
+    uint32_t mask = 1u << (held.bit % 32);
+    uint32_t& word = words[size_t(held.bit / 32)];
+    if (bool(word & mask) == held.value) continue;
+    word = held.value ? word | mask : word & ~mask;
+    write_signal(held.path, words);
+  }
+}
+
+std::vector<std::string> Harness::signals_in(const std::string& scope) {
+  std::vector<std::string> names;
+  vpiHandle module = signal_handle(scope);
+  if (!module) return names;
+  for (int type : {vpiReg, vpiNet}) {
+    vpiHandle iterator = vpi_iterate(type, module);
+    if (!iterator) continue;
+    while (vpiHandle item = vpi_scan(iterator)) names.push_back(vpi_get_str(vpiName, item));
+  }
+  return names;
+}
+
 void Harness::start_apb(bool write, uint32_t addr, uint32_t wdata, uint32_t pprot,
                         uint32_t pstrb) {
   apb_write_ = write;
@@ -275,6 +381,8 @@ void Harness::begin_run() {
   b_reset_seen_ = false;
   droop_cycles = 0;
   start_cycle = cycle_;
+  shift_windows.clear();
+  otp.read_order.clear();
 }
 
 bool Harness::wait_run_end(uint64_t max_cycles) {
@@ -325,6 +433,7 @@ void Harness::tick() {
   top_->clk = 1;
   top_->clk_b = clk_b_level_;
   eval();
+  if (!held_bits_.empty()) apply_held_bits();
 
   uint64_t outputs_at_edge = output_signature();
   if (scan_en_pre && !top_->scan_en) scan_en_fall_cycle_ = cycle_;
@@ -422,15 +531,17 @@ void Harness::tick() {
     if (otp_req_prev_) error("otp_req high for more than one cycle");
     bool record_word = addr >= kRecordBase && (addr & 15) < kRecordWords &&
                        (addr - kRecordBase) / kRecordStride < uint32_t(otp.records);
-    if (addr != 0 && !record_word)
-      error("OTP read of " + std::to_string(addr) + ", which is not in the image");
+    if (addr != 0 && !record_word && !otp.image.data.count(addr))
+      protocol_error("OTP read of " + std::to_string(addr) + ", which is not in the image");
     if (otp.busy && !otp.silent_all && !otp.silent.count(otp.pending_addr))
-      error("OTP read issued with one outstanding");
+      protocol_error("OTP read issued with one outstanding");
     ++otp.reads;
     ++otp.reads_of[addr];
+    otp.read_order.push_back(addr);
     otp.busy = true;
     otp.pending_addr = addr;
-    otp.countdown = otp.latency;
+    auto slow = otp.latency_of.find(addr);
+    otp.countdown = slow == otp.latency_of.end() ? otp.latency : slow->second;
   }
   if (otp.busy && otp.countdown > 0 && --otp.countdown == 0) {
     uint32_t addr = otp.pending_addr;
@@ -496,21 +607,30 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
   if (scan_en_seen) {
     if (!(pulse_a && pulse_b)) {
       // A clk_b reset may legally cut domain B pulses before the exit
-      if (!b_reset_seen_) error("shift pulse on one domain only");
+      if (!b_reset_seen_) protocol_error("shift pulse on one domain only");
       return;
     }
     if (!in_test) {
       if (!clamp_en()) error("shift pulse while clamp_en is low");
       if (cycle_ - last_pulse_a_cycle < kFunctionalGapA && last_pulse_a_cycle)
-        error("clock takeover gap on part_clk_a shorter than four clk cycles");
+        protocol_error("clock takeover gap on part_clk_a shorter than four clk cycles");
       if (cycle_ - last_pulse_b_cycle < kFunctionalGapB && last_pulse_b_cycle)
-        error("clock takeover gap on part_clk_b shorter than two clk_b cycles");
+        protocol_error("clock takeover gap on part_clk_b shorter than two clk_b cycles");
       in_test = true;
       handoff_done = false;
       first_shift_cycle = cycle_;
     }
     if (si_history_[1] != si_history_[2] || si_history_[0] != si_history_[1])
-      error("chain_si changed within one edge of a shift edge");
+      protocol_error("chain_si changed within one edge of a shift edge");
+    bool new_window = !run_shifted_ || capture_open || shift_windows.empty() ||
+                      shift_windows.back().shifts >= part.length();
+    if (record_shift_windows) {
+      if (new_window) {
+        shift_windows.emplace_back();
+        shift_windows.back().first_shift_cycle = cycle_;
+      }
+      shift_window_record(si);
+    }
 
     if (capture_open) {
       capture_open = false;
@@ -519,11 +639,11 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
       window.next_shift_offset = int(cycle_ - window.last_shift_cycle);
       uint64_t last_pulse = window.last_shift_cycle + window.pulses.back().offset;
       if (scan_en_fall_cycle_ != window.last_shift_cycle + 1)
-        error("scan_en fell " +
+        protocol_error("scan_en fell " +
               std::to_string(int64_t(scan_en_fall_cycle_ - window.last_shift_cycle)) +
               " edges after the last shift edge, not 1");
       if (strict_timing && scan_en_rise_cycle_ != last_pulse + 1)
-        error("scan_en rose " + std::to_string(int64_t(scan_en_rise_cycle_ - last_pulse)) +
+        protocol_error("scan_en rose " + std::to_string(int64_t(scan_en_rise_cycle_ - last_pulse)) +
               " edges after the last capture pulse, not 1");
       int overhead = window.next_shift_offset - 4;
       if (overhead > max_overhead) max_overhead = overhead;
@@ -549,15 +669,16 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
             text += " " + std::to_string(pulse.offset) + (pulse.pulse_a ? "A" : "") +
                     (pulse.pulse_b ? "B" : "");
           text += " next shift " + std::to_string(window.next_shift_offset);
-          error(text + " match no configured schedule");
+          protocol_error(text + " match no configured schedule");
         }
       }
     } else if (run_shifted_ && strict_timing && droop_cycles == 0 &&
                cycle_ - last_shift_cycle != 4) {
-      error("shift edges " + std::to_string(cycle_ - last_shift_cycle) +
+      protocol_error("shift edges " + std::to_string(cycle_ - last_shift_cycle) +
             " edges apart within a window");
     }
-    if (run_shifted_ && cycle_ - last_shift_cycle < 4) error("shift edges closer than one slot");
+    if (run_shifted_ && cycle_ - last_shift_cycle < 4)
+      protocol_error("shift edges closer than one slot");
 
     part.shift(si);
     si_check_next_ = true;
@@ -582,6 +703,35 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
   part.capture_edge(pulse_a, pulse_b);
   so_pending_ = true;
   drive_chain_so(Bits512{rng(), rng(), rng(), rng(), rng(), rng(), rng(), rng()});
+}
+
+uint8_t ShiftWindow::constant_groups() const {
+  uint8_t groups = 0;
+  for (int group = 0; group < kChainGroups; ++group)
+    if (!changed_after_first[group]) groups |= uint8_t(1u << group);
+  return groups;
+}
+
+void Harness::shift_window_record(const Bits512& si) {
+  ShiftWindow& window = shift_windows.back();
+  window.inputs.push_back(si);
+  window.last_shift_cycle = cycle_;
+  if (window.shifts == 0) {
+    window.first = si;
+    window.previous = si;
+    window.toggles.push_back(0);
+  } else {
+    int toggled = 0;
+    for (int group = 0; group < kChainGroups; ++group) {
+      uint64_t since_previous = si[group] ^ window.previous[group];
+      window.changed_after_first[group] |= si[group] ^ window.first[group];
+      window.group_toggles[group] += uint64_t(__builtin_popcountll(since_previous));
+      toggled += __builtin_popcountll(since_previous);
+    }
+    window.toggles.push_back(toggled);
+    window.previous = si;
+  }
+  ++window.shifts;
 }
 
 void Harness::check_invariants() {
@@ -635,7 +785,7 @@ void Harness::check_invariants() {
                  expected[n].pulse_a == seen[n].pulse_a && expected[n].pulse_b == seen[n].pulse_b;
         match = match || same;
       }
-      if (!match) error("capture train cut at exit is not a prefix of a configured train");
+      if (!match) protocol_error("capture train cut at exit is not a prefix of a configured train");
     }
   }
   if (in_test) {
