@@ -153,6 +153,7 @@ $(RESULTS)/top/%: $(RESULTS)/top-build FORCE
 MODEL_NAMES := $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/model/*.py))))
 MODEL_RESULTS := $(MODEL_NAMES:%=$(RESULTS)/model/%)
 include $(ROOT)/dv/model/model.mk
+include $(ROOT)/dv/fault/fault.mk
 
 $(RESULTS)/model/%: FORCE
 	@mkdir -p $(@D) $(ABS_BUILD)/model

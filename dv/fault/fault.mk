@@ -1,0 +1,69 @@
+# Fault coverage of the reference partition under the block's own patterns
+#
+# Included by the top Makefile. make fault-coverage runs the whole flow outside
+# CI; make test runs the flow's self-test on small netlists.
+
+ROOT ?= .
+BUILD ?= build
+PYTHON ?= python3
+YOSYS ?= yosys
+TEST_TIMEOUT ?= 600
+ABS_ROOT ?= $(abspath $(ROOT))
+ABS_BUILD ?= $(abspath $(BUILD))
+RESULTS ?= $(ABS_BUILD)/results
+KYUPY_VERSION ?= 0.0.5
+
+FAULT_CXX ?= g++
+FAULT_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
+FAULT_BUILD := $(ABS_BUILD)/fault
+FAULT_DUMPER := $(FAULT_BUILD)/fault_patterns
+FAULT_NETLIST := $(FAULT_BUILD)/uvl_rp_top.v
+FAULT_SAMPLE ?= 0
+
+MODEL_RESULTS += $(RESULTS)/model/fault_selftest
+
+.PHONY: fault-coverage fault-deps fault-netlist
+
+$(FAULT_DUMPER): $(ABS_ROOT)/dv/fault/fault_patterns.cpp $(ABS_ROOT)/dv/model/uvl_datapath.cpp \
+    $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/top/partition.h
+	@mkdir -p $(@D)
+	$(FAULT_CXX) $(FAULT_CXXFLAGS) -I$(ABS_ROOT)/dv/model -I$(ABS_ROOT)/dv/top $(filter %.cpp,$^) -o $@
+
+$(FAULT_NETLIST): $(ABS_ROOT)/dv/fault/synth.tcl $(ABS_ROOT)/dv/refpart/uvl_rp.f \
+    $(wildcard $(ABS_ROOT)/dv/refpart/*.sv)
+	@mkdir -p $(@D)
+	cd $(ABS_ROOT) && REFPART_F=dv/refpart/uvl_rp.f NETLIST=$@ \
+	  $(YOSYS) -q -l $(FAULT_BUILD)/yosys.log -c dv/fault/synth.tcl
+
+fault-netlist: $(FAULT_NETLIST)
+
+# kyupy comes from PyPI. A failed install is not fatal here, because the flow
+# and its self-test then fail on the import and say so.
+fault-deps:
+	@$(PYTHON) -c 'import kyupy' > /dev/null 2>&1 || \
+	  $(PYTHON) -m pip install --quiet kyupy==$(KYUPY_VERSION) || \
+	  echo "kyupy $(KYUPY_VERSION) could not be installed"
+
+fault-coverage: fault-deps $(FAULT_DUMPER) $(FAULT_NETLIST)
+	cd $(ABS_ROOT) && $(PYTHON) dv/fault/fault.py --netlist $(FAULT_NETLIST) --dumper $(FAULT_DUMPER) \
+	  --work $(FAULT_BUILD) --sample $(FAULT_SAMPLE) 2>&1 | grep -v 'Cuda unavailable' | tee $(FAULT_BUILD)/coverage.log
+
+# Result file holds pass, fail, timeout or no-build
+$(RESULTS)/model/fault_selftest: fault-deps FORCE
+	@mkdir -p $(@D) $(FAULT_BUILD)
+	@rm -f $@
+	@log=$(FAULT_BUILD)/fault_selftest.log; \
+	if ! $(MAKE) --no-print-directory -f $(ABS_ROOT)/dv/fault/fault.mk ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
+	    $(FAULT_DUMPER) > $(FAULT_BUILD)/fault_selftest.build.log 2>&1; then \
+	  echo no-build > $@; \
+	else \
+	  rc=0; (cd $(ABS_ROOT) && timeout $(TEST_TIMEOUT) $(PYTHON) dv/fault/fault_selftest.py \
+	    --dumper $(FAULT_DUMPER) --work $(FAULT_BUILD)) > $$log 2>&1 || rc=$$?; \
+	  last=$$(tail -n 1 $$log); \
+	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
+	  elif [ $$rc -eq 0 ] && [[ "$$last" =~ ^[0-9]+\ passed,\ 0\ failed$$ ]]; then echo pass > $@; \
+	  else echo fail > $@; fi; \
+	fi; \
+	echo "model/fault_selftest: $$(cat $@) (log in $$log)"
+
+FORCE:

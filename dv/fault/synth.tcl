@@ -1,0 +1,11 @@
+# Gate-level netlist of the reference partition for kyupy
+# Simple two-input gates and multiplexers keep the netlist readable by kyupy's
+# Verilog loader, and flop enables become multiplexers on D.
+
+yosys read_slang -f $::env(REFPART_F) --top uvl_rp_top
+yosys synth -flatten -top uvl_rp_top -noabc
+yosys dfflegalize -cell \$_DFF_PN0_ x -cell \$_DFF_PN1_ x
+yosys abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX
+yosys opt_clean -purge
+yosys tee -o $::env(NETLIST).stat stat
+yosys write_verilog -noattr -noexpr $::env(NETLIST)
