@@ -315,7 +315,6 @@ Each cover point below is reached by the test named with it.
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
      - ``tap_rst_n_held``, unit test ``wrap``
-     - unit test ``wrap``
    * - X source on the last pattern of an interval, covered only by that
        interval's override
      - ``xmask_ovr_boundary``
