@@ -406,20 +406,22 @@ cannot start that early. The last full run gave 30 rows, 25 killed by tests,
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The TAP,
-manufacturing mode, per-pattern mask overrides, low-toggle shift and
-diagnostics are not built. The manufacturing tests above run in ``make
-test`` and are listed as known failures until the block runs manufacturing
-mode as specified. Their model side (streams, expected outputs, X marking,
-the fault's predicted slots) and the tester model are checked by ``make
-test-model``.
-Coverage, formal proofs and layout are not part of this release. The TAP
-and manufacturing mode are not built, so nothing here exercises them at the
-top level. The top-level tests of per-pattern overrides, low-toggle shift and
-diagnostics are in the suite, and those that fail stand in the known-issues
-list with their reasons.
+Coverage, formal proofs and layout are not part of this release. The
+manufacturing tests above run in ``make test`` and are listed as known
+failures until the block runs manufacturing mode as specified. Their model
+side (streams, expected outputs, X marking, the fault's predicted slots) and
+the tester model are checked by ``make test-model``.
+
+The top-level tests of per-pattern overrides, low-toggle shift and
+diagnostics pass. Three injection tests and the sweep fail and are listed as
+known failures: an extra hot bit in the state of ``uvl_seq``, ``uvl_occ`` or
+``uvl_isol`` is detected, but it drops ``clamp_en`` or raises ``q_reqn``
+before the handoff, pulses the partition clocks between ``rh_req`` and
+``rh_ack``, or never raises ``rh_req`` at all.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
-top-metrics`` after a test run: ``diag_rerun_cycles`` from ``top/diag_cost``
-and ``bist_fault_to_rh_req_cycles`` from every injection test, against the
-specification's limit of 256 cycles.
+top-metrics`` after a test run. One diagnostic re-run of an interval of 16
+patterns at L = 200 costs 13,712 cycles (``diag_rerun_cycles``, from
+``top/diag_cost``). Where an injected upset raises ``rh_req``, it does so 6
+to 9 cycles after the fault (``bist_fault_to_rh_req_cycles``, from the
+``top/inject_*`` tests), against the specification's limit of 256 cycles.

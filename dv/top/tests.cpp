@@ -956,6 +956,7 @@ int test_reset_rst_b_n_idle(const TestContext& t) {
   if (h.write(kRegCtrl, kCtrlStart)) h.error("START accepted with a BIST fault logged");
   if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
   expect_error_pair(h, false);
+  expect_eq(h, "RESULT right after LOG_CLEAR", h.read(kRegResult), 0);
   RunPrediction p = run_and_check(h, spec, false);
   expect_eq(h, "model result", p.result, kResultPass);
   return h.errors();
