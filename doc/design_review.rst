@@ -96,11 +96,9 @@ a top-level test.
      - Two compare trees, two separately built class paths, one per error
        flop, and disagreeing rails as a BIST fault.
      - ``unit/guard`` (forced fault on each tree and class path, and on each
-       cause flop and reduction of each error rail), ``top/inject_onehot_seq``,
-       ``top/inject_onehot_occ``, ``top/inject_onehot_isol``,
-       ``top/inject_onehot_store``, ``top/inject_prpg_ring``,
-       ``top/inject_misr_bit``, ``top/inject_config_copy``,
-       ``top/inject_compare_tree_a``, ``top/inject_compare_tree_b``
+       cause flop and reduction of each error rail),
+       ``top/inject_compare_tree_a`` and ``top/inject_compare_tree_b`` (a
+       stuck chunk flop of each tree in a running block)
    * - R9
      - Four scan-enable stages push the capture window to 18 cycles.
      - medium
