@@ -422,8 +422,8 @@ the flush window is unspecified.
 
 Pattern ``w`` belongs to interval ``w div P``. The load side of interval ``i``
 (seed, capture configuration, low-toggle share) takes effect at the first
-shift of window ``i*P``. The unload side (mask base, expected signature) takes
-effect one window later, at the first unloaded shift of window ``i*P+1``,
+shift of window ``i*P``. The unload side (mask base, expected signature, override
+table and diagnostic table) takes effect one window later, at the first unloaded shift of window ``i*P+1``,
 because that is when interval ``i``'s first response reaches the unload path.
 The last pattern of interval ``i`` is therefore unloaded during the first
 window of interval ``i+1``, under interval ``i``'s mask. Inside the block the
@@ -541,13 +541,17 @@ with the capture configuration of the ``CAPTURE`` register, and the masks of
 the ``MFG_*`` registers. Time is divided into slots of four ``clk`` edges
 from the run's first slot, whose first edge ``E_0`` is a B edge, without gaps,
 because the capture window is a whole number of slots. Slot ``n`` starts at
-edge ``E_n = E_0 + 4n``, and each slot is a warm-up, shift or capture slot.
+edge ``E_n = E_0 + 4n``, and each slot is a sync, warm-up, shift or capture
+slot.
 
-* The first 8 slots are warm-up slots. The ring steps with injection and no
-  shift happens. In warm-up slot ``n``, ``tester_so`` shows ``0xA5`` if ``n``
-  is even and ``0x5A`` if ``n`` is odd, from edge ``E_n + 2`` until edge
-  ``E_(n+1) + 2``. The tester aligns to this sequence.
-* Slot 8 is the first shift slot. In a shift slot ``n`` the shift edge is
+* The first 8 slots are sync slots. In sync slot ``n``, ``tester_so`` shows
+  ``0xA5`` if ``n`` is even and ``0x5A`` if ``n`` is odd, from edge
+  ``E_n + 2`` until edge ``E_(n+1) + 2``. The ring holds at zero and
+  ``tester_si`` is ignored, so the tester can align to this sequence before
+  its first bit is sampled.
+* Slots 8 to 15 are warm-up slots. The ring steps with injection and no
+  shift happens, and ``tester_so`` is 0.
+* Slot 16 is the first shift slot. In a shift slot ``n`` the shift edge is
   ``E_n``. Window ``w`` has ``L`` shift slots, and every window but the last
   is followed by ``d/4 - 1`` capture slots, where ``d`` is the capture
   distance of `Capture window`_ (a multiple of 4 in this mode).
@@ -564,7 +568,7 @@ edge ``E_n = E_0 + 4n``, and each slot is a warm-up, shift or capture slot.
   the ring after the 8 warm-up steps.
 * The compacted tester value ``t`` of the response bit sampled before the
   shift of slot ``n`` (at edge ``E_n - 1``) is driven on ``tester_so`` from
-  edge ``E_(n+2) + 2`` until edge ``E_(n+3) + 2``. Outside the warm-up slots
+  edge ``E_(n+2) + 2`` until edge ``E_(n+3) + 2``. Outside the sync slots
   and the slots that carry such a value ``tester_so`` is 0. The shift slots
   of window 0 unload nothing, so their values are 0, and the ``L`` shift
   slots of the flush window carry the last pattern's response.
@@ -576,11 +580,10 @@ The MISR is idle, no signature is compared, ``SIG_LO``, ``SIG_HI``,
 ``MODE.RETRY_LIMIT`` have no effect. A manufacturing run ends as complete
 when every self-check held, the shift and pattern counts included, and a
 complete run does not set the dual-rail error. The tester cannot be stalled,
-so a droop warning from the first warm-up slot to the end of the flush window
-aborts the run (cause 3) through the normal exit. The override table of the
-registers is small enough that the register access path of the TAP loads it
-in well under a millisecond at any ``tck`` rate above 1 MHz, so there is no
-private data register for it.
+so a droop warning from the first sync slot to the end of the flush window
+aborts the run (cause 3) through the normal exit. Loading the ``MFG_*`` registers takes 41
+``REG_ACCESS`` scans of at least 49 ``tck`` cycles each, about 50 us at
+40 MHz, so there is no private data register for them.
 
 Diagnostics
 -----------
@@ -610,8 +613,10 @@ as the first attempt. During the re-run, for every pattern ``p``:
   GROUPS = G XOR word[63:32]}`` is pushed into the fail FIFO. An entry whose
   ``GROUPS`` is 0 (only ``F`` differs) is pushed too.
 
-After the re-run bit ``i`` of ``DIAG_RUN.RERUN`` is set, and if no pattern
-failed bit ``i`` of ``DIAG_CLEAN`` is set as well. The interval stays a fail
+When the last unload of the re-run has been compared, bit ``i`` of
+``DIAG_RUN.RERUN`` is set, and if no pattern failed bit ``i`` of
+``DIAG_CLEAN`` is set as well. A re-run that an abort or a BIST fault ends
+early sets neither bit, and the entries it pushed stay in the FIFO. The interval stays a fail
 in both cases, because the run's result comes from the normal pass and its
 retries only. A re-run changes none of ``RESULT``, ``CAUSE``, ``CLASS_*``,
 ``RETRIES`` and ``SIG_*``. With ``MODE.STOP_ON_FAIL`` the run stops after
@@ -621,8 +626,9 @@ The table word of pattern ``p`` must be staged when the window that unloads
 ``p`` is due, or that window waits before its first shift, bounded by
 ``WDOG_OTP`` for each read. A droop pause, an abort, a BIST fault or an
 uncorrectable table word (cause 8) during a re-run act as they do in a normal
-window. A re-run of an interval of ``P`` patterns adds ``P + 1`` windows and
-one record read to the run.
+window. A re-run of an interval of ``P`` patterns adds ``P + 1`` windows to the
+run, and the reads of record ``i`` and, unless ``i`` is the last interval, of
+record ``i+1``.
 
 The fail FIFO holds 16 entries. A push into a full FIFO is dropped and
 counted in ``FIFO_STATUS.DROPPED``, which saturates at 0xFFFF.
@@ -632,7 +638,11 @@ counted in ``FIFO_STATUS.DROPPED``, which saturates at 0xFFFF.
 and a read of ``FIFO_POP`` meet in one cycle, the read sees the FIFO as it was
 before the push: with the FIFO empty the read returns 0 and the pushed entry
 stays, and with the FIFO full the read removes the oldest entry and the push
-is kept, not dropped. A read from the TAP pops exactly as one from APB. The
+is kept, not dropped. A read of ``FIFO_POP`` is a request that only the owner, or either side
+while the block is unowned, may make. The other side's read is refused and
+pops nothing. A read from the TAP pops exactly as one from APB, and a TAP
+read that meets an APB access is served after it, so it sees that cycle's
+push and pop. The
 FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN`` are part of the log: they
 keep their values until ``LOG_CLEAR`` or ``rst_n``, and ``LOG_CLEAR``
 empties the FIFO.
@@ -722,7 +732,8 @@ not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
 no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted. Records are
 prefetched an interval ahead, so any latency up to the timeout keeps a run
 without overrides or diagnostics at full speed. A pattern needs at most 16
-override words and one diagnostic word within its 814 cycles, so the OTP must
+override words and one diagnostic word within its window of at least 804
+cycles, so the OTP must
 return a word every 47 cycles or faster to keep those windows from waiting.
 The record read of the next interval (11 words) comes on top, so a short
 interval with many overrides can wait at its boundary even then. Reads are
@@ -1079,8 +1090,10 @@ first. Capture-IR loads ``0b00001``, and Test-Logic-Reset selects
 
 The ``REG_ACCESS`` register shifts in ``{WRITE, ADDR[11:0], WDATA[31:0]}``
 (``WDATA`` bit 0 first, ``ADDR`` a byte address as on APB). Update-DR starts
-the access unless one is in flight, in which case the update is dropped and
-``OVERRUN`` is set. Capture-DR loads ``RDATA[31:0]`` of the last completed
+the access only if the Capture-DR of the same scan showed ``BUSY`` 0.
+Otherwise the update starts nothing and sets ``OVERRUN``, so a scan that
+polls ``BUSY`` never replaces the answer it is waiting for, and the tester
+repeats the access once ``BUSY`` reads 0. Capture-DR loads ``RDATA[31:0]`` of the last completed
 access in bits [31:0], [32] ``ERROR`` (it was refused), [33] ``BUSY`` (an
 access is in flight) and [34] ``OVERRUN`` (cleared by this capture), and 0 in
 bits [44:35]. A write returns ``RDATA`` 0. TAP accesses obey the same rules
@@ -1092,7 +1105,10 @@ by the register file against the state that every earlier APB access left,
 so the rules of `Requests that meet`_ hold. With ``tck`` at 40 MHz an access
 started at Update-DR has completed by the next Capture-DR that follows a
 pass through Run-Test/Idle of at least 2 ``tck`` cycles. Whatever the rate,
-``BUSY`` tells a tester whether the access has completed.
+``BUSY`` tells a tester whether the access has completed. The answer that
+the TAP takes is always the complete answer of its access. When ``rst_n``
+meets an access the TAP takes ``ERROR`` set and ``RDATA`` 0 instead, never a
+mix of bits.
 
 Errors and classification
 -------------------------
@@ -1181,6 +1197,15 @@ Errors and classification
      - aborted
      - cancel the quiesce
 
+The progress watchdog counts ``clk`` cycles of a run in which no shift pulse,
+capture pulse or state change of the run happens. It does not count while an
+OTP read is outstanding (that read has ``WDOG_OTP``), while the block waits
+for a Q-channel answer or for ``rh_ack`` (``WDOG_QCH``, ``WDOG_RESET``), or
+during a droop pause (``DROOP.LIMIT``). A count that reaches
+``WDOG_PROGRESS`` is a progress timeout. A window that waits for override
+entries or a diagnostic word therefore never times out on progress while the
+OTP keeps answering within ``WDOG_OTP``.
+
 Bits 19 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
 either a quiesce cancel or the exit. An OTP single-bit error is corrected and
@@ -1233,8 +1258,10 @@ instruction becomes ``IDCODE``, and ``BUSY``, ``OVERRUN``, ``ERROR`` and
 ``RDATA`` are cleared. An access in flight is either served once on the
 ``clk`` side or not at all (the order with the reset is free), its answer is
 lost, and no access reaches the register file that the TAP did not request. A
-run continues and its result stays readable. A TAP access in the first
-``tck`` cycles after ``trst_n`` rises is served normally.
+run continues and its result stays readable. The TAP stays in
+Test-Logic-Reset for the first two ``tck`` rising edges after ``trst_n``
+rises, so a tester holds ``tap_tms`` high for those edges. An access right
+after that is served normally.
 
 Requests that meet
 ------------------

@@ -50,6 +50,7 @@ package uvl_pkg;
   localparam int unsigned CAPTURE_SPAN_MAX = 15;
 
   // Manufacturing mode tester framing
+  localparam int unsigned SYNC_SLOTS = 8;
   localparam int unsigned WARMUP_SLOTS = 8;
   localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_EVEN = 8'hA5;
   localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_ODD = 8'h5A;
