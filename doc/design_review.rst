@@ -69,16 +69,15 @@ a top-level test.
      - medium
      - In manufacturing mode a droop warning aborts the run with the droop
        cause.
-     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop`` (a known
-       failure until manufacturing mode is built)
+     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop``
    * - R6
      - A manufacturing run has no signature, so it can never pass and the
        error is set on every good part.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - ``unit/guard``, ``top/mfg_complete`` (a known failure until
-       manufacturing mode is built)
+     - ``unit/guard``, ``top/mfg_complete`` (a known failure: the block still
+       compares a signature in manufacturing mode and ends the run as fail)
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -134,7 +133,8 @@ a top-level test.
        rounded up to a multiple of 4, at most 20 edges.
      - ``unit/seq`` (every legal setting in manufacturing mode),
        ``top/mfg_capture_sweep`` (every legal setting against the tester's
-       grid, a known failure until manufacturing mode is built)
+       grid, which holds in all 224; a known failure because each run ends as
+       fail, not complete)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.

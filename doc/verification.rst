@@ -406,18 +406,12 @@ cannot start that early. The last full run gave 30 rows, 25 killed by tests,
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The TAP,
-manufacturing mode, per-pattern mask overrides, low-toggle shift and
-diagnostics are not built. The manufacturing tests above run in ``make
-test`` and are listed as known failures until the block runs manufacturing
-mode as specified. Their model side (streams, expected outputs, X marking,
-the fault's predicted slots) and the tester model are checked by ``make
-test-model``.
-Coverage, formal proofs and layout are not part of this release. The TAP
-and manufacturing mode are not built, so nothing here exercises them at the
-top level. The top-level tests of per-pattern overrides, low-toggle shift and
-diagnostics are in the suite, and those that fail stand in the known-issues
-list with their reasons.
+Coverage, formal proofs and layout are not part of this release. The
+top-level tests of per-pattern overrides, low-toggle shift, diagnostics and
+manufacturing mode are in the suite, and those that fail stand in the
+known-issues list with their reasons. The model side of the manufacturing
+tests (streams, expected outputs, X marking, the fault's predicted slots) and
+the tester model are also checked by ``make test-model``.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run: ``diag_rerun_cycles`` from ``top/diag_cost``
