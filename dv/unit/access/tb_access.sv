@@ -1025,7 +1025,8 @@ module tb_access;
     end else if (pick < 90) begin
       t = make(1'b1, AddrCtrl, $urandom() & 32'h0000_000F);
     end else if (pick < 95) begin
-      t = make(1'b1, 12'(4 * $urandom_range(0, 127)), $urandom());
+      t = make(1'b1, 12'(4 * $urandom_range(0, ($urandom_range(0, 1) == 1) ? 127 : 1023)),
+               $urandom());
     end else begin
       t      = make(1'b1, config_addr, $urandom());
       t.strb = 4'($urandom());
@@ -1096,7 +1097,7 @@ module tb_access;
     world_reset(dual_world);
 
     // Reset values and access types, with a read in the first cycle after reset
-    for (int unsigned a = 0; a < 128; a++) begin
+    for (int unsigned a = 0; a < 1024; a++) begin
       apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
     end
     for (int unsigned a = 0; a < 32; a++) begin

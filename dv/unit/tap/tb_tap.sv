@@ -411,6 +411,53 @@ module tb_tap;
     tms_step(1'b0);
   endtask
 
+  // Shift-DR with a pause after the first bits, resumed through Exit2-DR
+  task automatic shift_dr_paused(input int unsigned length, input int unsigned first,
+                                 input logic [63:0] data, output logic [63:0] captured);
+    bit tdo;
+    captured = '0;
+    tms_step(1'b1);
+    tms_step(1'b0);
+    tms_step(1'b0);
+    for (int unsigned i = 0; i < length; i++) begin
+      tck_cycle(i == first - 1 || i == length - 1, data[i], tdo);
+      captured[i] = tdo;
+      if (i == first - 1) begin
+        tms_step(1'b0);
+        tms_step(1'b0);
+        tms_step(1'b0);
+        tms_step(1'b1);
+        if (jtag_state != J_EXIT2_DR) report_error("model not in Exit2-DR");
+        tms_step(1'b0);
+      end
+    end
+    tms_step(1'b1);
+    tms_step(1'b0);
+  endtask
+
+  // Shift-IR with a pause, resumed through Exit2-IR, and a DR scan that
+  // leaves Pause-DR for Update-DR
+  task automatic shift_ir_paused(input logic [4:0] instr, output logic [4:0] captured);
+    bit tdo;
+    tms_step(1'b1);
+    tms_step(1'b1);
+    tms_step(1'b0);
+    tms_step(1'b0);
+    for (int unsigned i = 0; i < 5; i++) begin
+      tck_cycle(i == 1 || i == 4, instr[i], tdo);
+      captured[i] = tdo;
+      if (i == 1) begin
+        tms_step(1'b0);
+        tms_step(1'b0);
+        tms_step(1'b1);
+        if (jtag_state != J_EXIT2_IR) report_error("model not in Exit2-IR");
+        tms_step(1'b0);
+      end
+    end
+    tms_step(1'b1);
+    tms_step(1'b0);
+  endtask
+
   // REG_ACCESS scan, returning the status of the previous access
   typedef struct packed {
     logic [9:0]  pad;
@@ -487,6 +534,17 @@ module tb_tap;
       check_eq($sformatf("BYPASS code 0x%02x", code), captured[32:0], {pattern[31:0], 1'b0});
     end
 
+    // Scans with pauses
+    shift_ir_paused(InstrIdcode, ir);
+    check_eq("Capture-IR with a pause", 64'(ir), 64'(IrCaptureValue));
+    pattern = {$urandom(), $urandom()};
+    shift_dr_paused(48, 11, pattern, captured);
+    check_eq("IDCODE with a pause", captured[47:0], {pattern[15:0], IdcodeValue});
+    shift_ir_paused(InstrBypass, ir);
+    pattern = 64'({$urandom()});
+    shift_dr_paused(20, 7, pattern, captured);
+    check_eq("BYPASS with a pause", captured[19:0], {pattern[18:0], 1'b0});
+
     // Five TMS-high edges from Pause-DR select IDCODE again
     shift_ir(InstrBypass, ir);
     tms_step(1'b1);
@@ -506,6 +564,37 @@ module tb_tap;
     tap_expect("ID over the TAP", 1'b0, AddrId, '0, 1'b0, IdValue);
     tap_expect("VERSION over the TAP", 1'b0, AddrVersion, '0, 1'b0, VersionValue);
     tap_expect("RUN over the TAP", 1'b0, AddrRun, '0, 1'b0, RunReset);
+  endtask
+
+  // A REG_ACCESS write shifted with a pause and updated from Exit2-DR
+  task automatic case_paused_access();
+    logic           [63:0] captured;
+    access_status_t        status;
+    bit                    tdo;
+    logic           [44:0] request;
+    request = {1'b1, AddrDroop, 32'h0BAD_0123};
+    tms_step(1'b1);
+    tms_step(1'b0);
+    tms_step(1'b0);
+    for (int unsigned i = 0; i < 45; i++) begin
+      tck_cycle(i == 44 || i == 29, request[i], tdo);
+      if (i == 29) begin
+        tms_step(1'b0);
+        tms_step(1'b1);
+        tms_step(1'b0);
+      end
+    end
+    tms_step(1'b0);
+    tms_step(1'b1);
+    if (jtag_state != J_EXIT2_DR) report_error("model not in Exit2-DR");
+    tms_step(1'b1);
+    tms_step(1'b0);
+    idle(1);
+    tap_scan(1'b0, AddrDroop, '0, 1, status);
+    check_eq("paused write answered", 64'(status), 0);
+    tap_scan(1'b0, AddrId, '0, 1, status);
+    check_eq("paused write applied", 64'(status), 32'h0BAD_0123);
+    tap_expect("TAP RELEASE", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
   endtask
 
   // TAP owns, APB is refused and can still abort and release
@@ -743,6 +832,7 @@ module tb_tap;
     trst_n = 1'b1;
     tms_step(1'b0);
     case_identification();
+    case_paused_access();
     case_tap_owner();
     case_apb_owner();
     case_mfg();
