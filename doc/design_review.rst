@@ -34,8 +34,9 @@ a top-level test.
      - high
      - Four-phase level handshake, acting only on a rising request, with the
        edge detector held in the seen state after ``rst_n``.
-     - ``unit/wrap`` (handshake under each reset); the TAP itself is not
-       built yet
+     - ``unit/wrap`` (handshake under each reset), ``unit/tap`` (``trst_n``
+       at rest and in mid-access, an access right after ``trst_n``),
+       ``top/reset_trst_n``, ``top/tap_rst_n_held`` (not written yet)
    * - R3
      - APB and the TAP both write configuration, and a run mixes their
        settings into a short run that passes.
@@ -43,8 +44,10 @@ a top-level test.
      - Ownership taken by the first accepted configuration write or start,
        configuration reset when it is taken, the other side refused, APB
        first in the same cycle.
-     - ``unit/access`` (same-cycle requests, non-owner refusal),
-       ``top/apb_refusal``
+     - ``unit/access`` (same-cycle requests, a TAP request waiting behind
+       APB, non-owner refusal both ways), ``unit/tap`` (every refusal over
+       ``REG_ACCESS``), ``top/apb_refusal``, ``top/tap_same_cycle_start`` and
+       ``top/tap_openocd`` (not written yet)
    * - R4
      - A stuck bit in the interval count halves the run, and the guard checks
        its counts against the same register, so the run passes.
@@ -125,4 +128,6 @@ a top-level test.
      - The edge detector is held in the seen state until the synchronizer has
        refilled, and a request already high is acknowledged without being
        executed.
-     - ``unit/wrap`` (``rst_n`` alone just after an executed request)
+     - ``unit/wrap`` (``rst_n`` alone just after an executed request),
+       ``unit/tap`` (a request held through ``rst_n`` is answered with
+       ``ERROR`` and not executed), ``top/tap_rst_n_held`` (not written yet)

@@ -11,6 +11,14 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_b -period [expr {2 * $clk_period}] \
   -waveform [list 0 $clk_period] [get_ports clk_b]
 create_clock -name tck -period $tck_period [get_ports tck]
+
+# tck and clk crossings
+# The only paths between tck and clk are inside the TAP handshake wrapper. The
+# request and acknowledge levels enter two-flop synchronizers, and each data
+# word (request towards clk, response towards tck) is held stable from before
+# its level rises until after the other side has seen it, so it is sampled at
+# least two destination cycles after it settles. No path between the two
+# clocks is timed.
 set_clock_groups -asynchronous -group {clk clk_b} -group {tck}
 
 # Inputs on clk
@@ -32,6 +40,9 @@ set_input_delay -clock clk_b -max 800 [get_ports rst_b_n]
 set_input_delay -clock clk_b -min 100 [get_ports rst_b_n]
 
 # TAP
+# tap_tms and tap_tdi are sampled on the rising edge. tap_tdo and tap_tdo_en
+# leave falling-edge flops, so they have half a tck period to reach the
+# tester, which samples them on the next rising edge.
 set tck_inputs [get_ports {trst_n tap_tms tap_tdi}]
 set tck_outputs [get_ports {tap_tdo tap_tdo_en}]
 set_input_delay -clock tck -max 6000 $tck_inputs

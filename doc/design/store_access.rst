@@ -126,10 +126,28 @@ or ``STORE_ERROR`` is ignored. ``stop`` drops everything and returns to
 Register views
 ^^^^^^^^^^^^^^
 
-``uvl_access`` is the APB slave in front of ``uvl_access_regs``, a register
-file with two requester ports. Each port presents a request (valid, write,
-address, data) and gets error and read data in the same cycle. The TAP port
-is tied off in this release and ``tap_tdo`` and ``tap_tdo_en`` are 0.
+``uvl_access`` puts the APB slave and the TAP in front of one register file.
+The TAP runs on ``tck`` and its ``REG_ACCESS`` requests cross to ``clk``
+through the four-phase handshake wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``uvl_access``
+     - APB front end, the TAP, the handshake and the register file
+   * - ``uvl_access_regs``
+     - registers, ownership, run lock, refusal rules and the arbitration of
+       the two requesters
+   * - ``uvl_tap``
+     - IDCODE and BYPASS registers and the falling-edge output stage
+   * - ``uvl_tap_ctrl``
+     - the 16-state controller
+   * - ``uvl_tap_ir``
+     - instruction register and data register select
+   * - ``uvl_tap_access``
+     - the ``REG_ACCESS`` data register, its status and ``OVERRUN``
 
 The APB side has no wait states. A transfer is served in its setup phase, so
 the answer is registered and ``apb_pready``, ``apb_prdata`` and
@@ -140,12 +158,20 @@ and the slave serves it in the first cycle after reset (``psel`` and
 write with ``apb_pstrb`` other than 4'b1111 or ``apb_pprot[0]`` low is
 refused in the APB front end and never reaches the register file.
 
-In one cycle the register file serves APB first and then the TAP request
-against the state that APB left. Both passes use one function, applied twice,
-which gives the next state (configuration, complemented copy, owner, run
-lock) and the command. When both sides write ``START`` while unowned, APB
-takes ownership and starts, and the TAP sees a run already active and is
-refused.
+Arbitration
+"""""""""""
+
+The register file serves one request per cycle, always against its
+registered state, so the refusal rules run once between ``apb_pwdata`` and
+the ``apb_pslverr`` flop. APB takes every cycle in which it has a request. A
+TAP request that meets one is parked in ``tap_wait_q`` and served in the next
+cycle, against the state that APB left. APB cannot present a request in two
+cycles running (a setup phase is always followed by an access phase), so the
+TAP waits at most one cycle, and the checker asserts that bound. For example,
+when both sides write ``START`` in the same cycle while the block is unowned,
+APB takes ownership and starts, and one cycle later the TAP's ``START`` sees
+the run lock and is refused. The sequencer and log views move on by that one
+cycle, which is the same as the TAP request arriving one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +185,9 @@ refused.
    * - complemented copy (``cfg_len_t``)
      - complement of the reset values
      - the same writes, from its own flops
+   * - manufacturing registers (``access_xmask_t``)
+     - 0
+     - accepted ``MFG_*`` write, 0 on an ownership take
    * - owner
      - none
      - take on configuration write or ``START`` while unowned, ``RELEASE``
@@ -166,22 +195,92 @@ refused.
      - 0
      - set by an accepted ``START``, cleared once ``run_active`` or a running
        result is seen
+   * - TAP wait flag
+     - 0
+     - a TAP request that met an APB request, cleared when it is served
 
 The run is active while the run lock or ``seq_access_status.run_active`` is
 high, or while the guard's result reads running, which covers the cycles the
-guard takes to settle the result after the sequencer has ended the run. The lock covers the cycles between the accepted ``START`` and the
-sequencer's ``run_active``, so no second ``START`` or configuration write can
-slip in, and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on.
-``START`` also needs ``guard_access_log.result`` to be 0 as the guard shows
-it in that cycle, so a ``START`` in the same cycle as the other side's
-``LOG_CLEAR`` is refused. ``ABORT`` with no run active is accepted and sends
-no pulse. ``CTRL`` written with 0 is accepted and does nothing, and a write
-with more than one of its 32 bits set is refused. Reserved bits of a
-configuration write are dropped.
+guard takes to settle the result after the sequencer has ended the run. The
+lock covers the cycles between the accepted ``START`` and the sequencer's
+``run_active``, so no second ``START`` or configuration write can slip in,
+and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on. ``START``
+also needs ``guard_access_log.result`` to be 0 as the guard shows it in that
+cycle, so a ``START`` in the same cycle as the other side's ``LOG_CLEAR`` is
+refused. ``ABORT`` with no run active is accepted and sends no pulse.
+``CTRL`` written with 0 is accepted and does nothing, and a write with more
+than one of its 32 bits set is refused. Reserved bits of a configuration
+write are dropped, and the legality checks look at the fields only, so an
+``MFG_OVR_COUNT`` write of 0x19 is refused and one of 0x18 sets the count to
+8.
 
 Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
 ``requester`` names the side whose ``START`` or ``ABORT`` was accepted.
-``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0.
+``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0. The ``MFG_*``
+registers drive ``access_xmask_mfg`` straight from their flops.
+
+Diagnostic views
+""""""""""""""""
+
+``DIAG_RUN`` to ``FIFO_POP`` show ``diag_access_t`` from ``uvl_diag``, with
+the head fields forced to 0 while ``head_valid`` is low. A served read of
+``FIFO_POP`` that finds an entry raises ``access_diag_t.pop`` in the same
+cycle, from the request itself, so ``uvl_diag`` removes the head at the end
+of the cycle whose head was read. A registered pop would be one cycle late,
+and a TAP read served in that cycle would return the same head again. A read
+of an empty FIFO sends no pop, so an entry pushed in that cycle stays.
+
+TAP
+"""
+
+The controller uses the customary 4-bit state encoding, and its strobes name
+the current state, so every register acts on the rising edge that leaves the
+state. The instruction and ``REG_ACCESS`` updates therefore happen at the end
+of Update-IR and Update-DR rather than on the falling edge inside them, which
+no port can tell apart. Every rising edge in Test-Logic-Reset loads
+``IDCODE``. ``tap_tdo`` and ``tap_tdo_en`` come from falling-edge flops fed
+from the state and the selected register's bit 0, with ``tap_tdo`` forced to
+0 outside Shift-IR and Shift-DR.
+
+``REG_ACCESS`` shifts ``{WRITE, ADDR, WDATA}`` with ``WDATA`` bit 0 nearest
+``tap_tdo``. Capture-DR loads the status below. Update-DR hands the request
+to the handshake when it is idle, or drops it and sets ``OVERRUN`` when it is
+busy, so the handshake never sees a request while busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Captured value
+   * - [31:0]
+     - ``RDATA``, the handshake's held response
+   * - [32]
+     - ``ERROR``, the same
+   * - [33]
+     - ``BUSY``, the handshake's busy level
+   * - [34]
+     - ``OVERRUN``, cleared by this capture
+   * - [44:35]
+     - 0
+
+The handshake raises the request level on the Update-DR edge itself. On the
+``clk`` side the rising request passes two synchronizer stages, may wait one
+cycle behind APB, and is answered in the cycle it is served, after which the
+acknowledge rises. That is at most five ``clk`` cycles (about 16 ns), so at 40
+MHz the acknowledge is in the ``tck`` synchronizer by the first edge after
+Update-DR, and the answer is taken on the third. The Capture-DR after two
+cycles in Run-Test/Idle is the fourth edge, which leaves one edge for a
+synchronizer that resolves late. ``dv/unit/tap`` runs its 40 MHz cases with
+exactly two idle cycles.
+
+The handshake wrapper answers only once the consumer gives ``clk_rsp_valid``,
+because the register file may serve the request one cycle after it arrives.
+Its ``RSP_STALE`` parameter is the answer to a request that was held through
+``rst_n`` and dropped, which for the TAP is ``ERROR`` set and ``RDATA`` 0.
+``trst_n`` resets the controller, the instruction, the shift registers,
+``OVERRUN`` and the ``tck`` side of the handshake, which clears ``BUSY``,
+``ERROR`` and ``RDATA``. A request that ``trst_n`` cut short is executed on
+the ``clk`` side once or not at all, and its answer is dropped.
 
 Tests
 ^^^^^
@@ -192,7 +291,19 @@ against a sequencer model with random release delays. It checks every
 presented record field by field, the request order and the stage limit,
 ``otp_wait`` each cycle and the error pulses of each case. ``dv/unit/access``
 drives ``uvl_access`` over APB and a second ``uvl_access_regs`` on both ports,
-and predicts every answer, the configuration, its complement and every
-command from a register model, with small sequencer and log models answering
-the commands. Both start from random state, reset in mid-traffic and access in
-the first cycle after reset.
+and predicts every answer, the configuration, its complement, the
+manufacturing registers, every command and every FIFO pop from a register
+model, with small sequencer and log models answering the commands. Its
+two-port bench sends APB and TAP requests in the same cycle and in
+consecutive cycles, so a TAP request waits behind APB, and its model serves
+the TAP one cycle later. Both start from random state, reset in mid-traffic
+and access in the first cycle after reset.
+
+``dv/unit/tap`` drives ``uvl_access`` bit by bit from a JTAG driver with its
+own state model, which checks ``tap_tdo_en`` and ``tap_tdo`` in every
+``tck`` cycle. It covers the instruction capture, ``IDCODE`` after each kind
+of reset, ``BYPASS`` for several codes, scans paused through Exit2, the TMS
+reset, ``REG_ACCESS`` reads and writes with every refusal rule from both
+sides, the manufacturing and FIFO registers, ``OVERRUN`` with ``clk``
+stopped, a request held through ``rst_n``, ``trst_n`` at rest and in
+mid-access at random delays, and ``tck`` at 40 MHz, 250 MHz and 8 MHz.

@@ -53,8 +53,9 @@ Working in this release:
   complemented configuration copy, its own counts of shifts, patterns and
   intervals, the record index check, four watchdogs, retry with the
   intermittent class, the sticky log and its own path to the reset handoff.
-- APB4 register view with ownership, run lock and the refusal rules, designed
-  for a second (TAP) requester.
+- APB4 register view and an IEEE 1149.1 TAP (IDCODE, BYPASS and the
+  `REG_ACCESS` data register) on one register file, with ownership, run lock
+  and the refusal rules, and the diagnostic and manufacturing registers.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 microarchitecture in [doc/design.rst](doc/design.rst), the test plan in
@@ -115,10 +116,13 @@ known to fail, each with its reason; they run and are reported but do not fail
 
 ## Known issues
 
-- The TAP (IEEE 1149.1 controller, instruction register and the register
-  access TDR) is not built. `tap_tdo_en` stays low, the TAP ports are unused,
-  and the register file's TAP request port is tied off. The four-phase
-  handshake wrapper it will use is built and tested.
+- The TAP is tested at unit level only (`unit/tap`). The top-level TAP tests,
+  OpenOCD over remote_bitbang among them, are not written yet.
+- `top/apb_refusal` fails: it writes 0x100 as an unmapped address, and the
+  specification now maps that address as `MFG_MASK_0`.
+- `uvl_diag` and the manufacturing-mode use of the `MFG_*` registers in
+  `uvl_xmask` are not connected, so `DIAG_RUN` to `FIFO_POP` read 0 at the top
+  level and the `MFG_*` registers have no effect yet.
 - Manufacturing mode is not built: no decompressor injection, warm-up, sync
   word or tester output framing. Only its capture rounding to a multiple of 4
   is in the sequencer.
