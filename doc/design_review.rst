@@ -37,10 +37,12 @@ a top-level test.
      - high
      - Four-phase level handshake, acting only on a rising request, with the
        edge detector held in the seen state after ``rst_n``.
-     - ``unit/wrap`` (handshake under each reset), ``top/tap_trst_mid_access``
-       (``trst_n`` at rest after an odd and an even number of accesses, and
-       swept over an access), ``top/tap_rst_n_mid_access``,
-       ``top/tap_rst_n_held``, ``top/tap_first_after_reset``
+     - ``unit/wrap`` (handshake under each reset), ``unit/tap`` (``trst_n``
+       at rest and in mid-access, an access right after ``trst_n``),
+       ``top/tap_trst_mid_access`` (``trst_n`` at rest after an odd and an
+       even number of accesses, and swept over an access),
+       ``top/tap_rst_n_mid_access``, ``top/tap_rst_n_held``,
+       ``top/tap_first_after_reset``, ``top/reset_trst_n``
    * - R3
      - APB and the TAP both write configuration, and a run mixes their
        settings into a short run that passes.
@@ -48,11 +50,12 @@ a top-level test.
      - Ownership taken by the first accepted configuration write or start,
        configuration reset when it is taken, the other side refused, APB
        first in the same cycle.
-     - ``unit/access`` (same-cycle requests, non-owner refusal),
-       ``top/apb_refusal``, ``top/tap_refusal`` (refusals from each side),
-       ``top/tap_ownership_random_*`` (interleaved requests from both sides),
-       ``top/tap_same_cycle_start`` (both ``START`` in one edge, swept over
-       the ``tck`` phase)
+     - ``unit/access`` (same-cycle requests, a TAP request waiting behind
+       APB, non-owner refusal both ways), ``unit/tap`` (every refusal over
+       ``REG_ACCESS``), ``top/apb_refusal``, ``top/tap_refusal`` (refusals
+       from each side), ``top/tap_ownership_random_*`` (interleaved requests
+       from both sides), ``top/tap_same_cycle_start`` (both ``START`` in one
+       edge, swept over the ``tck`` phase)
    * - R4
      - A stuck bit in the interval count halves the run, and the guard checks
        its counts against the same register, so the run passes.
@@ -143,5 +146,7 @@ a top-level test.
        refilled, and a request already high is acknowledged without being
        executed.
      - ``unit/wrap`` (``rst_n`` alone just after an executed request),
-       ``top/tap_rst_n_held`` (a ``START`` held through ``rst_n`` with
-       ``tck`` stopped, swept from before to after its execution)
+       ``unit/tap`` (a request held through ``rst_n`` is answered with
+       ``ERROR`` and not executed), ``top/tap_rst_n_held`` (a ``START`` held
+       through ``rst_n`` with ``tck`` stopped, swept from before to after its
+       execution)
