@@ -1,9 +1,9 @@
 // One rail of the dual-rail error
 //
 // Each rail takes the new causes, its own compare rail and the abort into its
-// own flops, reduces them and sets its own error flop. The clear goes through
-// a flop of its own as well, so a cause logged just before a LOG_CLEAR is
-// cleared from the error together with the log. Rail B keeps every flop
+// own flops, reduces them and sets its own error flop. The clear wins over
+// the reduction, because the causes held in the flops were logged before the
+// clear, so the error is cleared together with the log. Rail B keeps every flop
 // complemented and reduces with an AND of the complements, so its gates have
 // nothing in common with rail A. The module is kept as its own hierarchy
 // through synthesis, so the two rails are never merged.
@@ -30,7 +30,6 @@ module uvl_guard_rail
   logic [CAUSE_W-1:0] rail_cause_q;
   logic               rail_abort_q;
   logic               rail_compare_fail_q;
-  logic               rail_clear_q;
   logic               rail_reduced;
 
   if (!INVERTED) begin : g_true
@@ -41,12 +40,10 @@ module uvl_guard_rail
         rail_cause_q        <= '0;
         rail_abort_q        <= 1'b0;
         rail_compare_fail_q <= 1'b0;
-        rail_clear_q        <= 1'b0;
       end else begin
         rail_cause_q        <= log_rail_cause & CAUSE_RAIL_MASK;
         rail_abort_q        <= log_rail_abort;
         rail_compare_fail_q <= log_rail_compare_fail;
-        rail_clear_q        <= log_rail_clear;
       end
     end
 
@@ -57,10 +54,10 @@ module uvl_guard_rail
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_error_q <= 1'b0;
+      end else if (log_rail_clear) begin
+        rail_error_q <= 1'b0;
       end else if (rail_reduced) begin
         rail_error_q <= 1'b1;
-      end else if (rail_clear_q) begin
-        rail_error_q <= 1'b0;
       end
     end
 
@@ -72,12 +69,10 @@ module uvl_guard_rail
         rail_cause_q        <= '1;
         rail_abort_q        <= 1'b1;
         rail_compare_fail_q <= 1'b1;
-        rail_clear_q        <= 1'b1;
       end else begin
         rail_cause_q        <= ~(log_rail_cause & CAUSE_RAIL_MASK);
         rail_abort_q        <= ~log_rail_abort;
         rail_compare_fail_q <= ~log_rail_compare_fail;
-        rail_clear_q        <= ~log_rail_clear;
       end
     end
 
@@ -88,10 +83,10 @@ module uvl_guard_rail
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_error_q <= 1'b1;
+      end else if (log_rail_clear) begin
+        rail_error_q <= 1'b1;
       end else if (!rail_reduced) begin
         rail_error_q <= 1'b0;
-      end else if (!rail_clear_q) begin
-        rail_error_q <= 1'b1;
       end
     end
 

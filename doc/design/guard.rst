@@ -241,8 +241,8 @@ Error rails
 
 ``safe_err_p`` and ``safe_err_n`` come from two instances of
 ``uvl_guard_rail``. Each rail takes the new cause vector (cause 0 excluded),
-its own class path's compare fail, the abort order and ``LOG_CLEAR`` into
-flops of its own, reduces them and sets its error flop. Rail A keeps true
+its own class path's compare fail and the abort order into flops of its own,
+reduces them and sets its error flop. Rail A keeps true
 values and reduces with an OR. Rail B (``INVERTED``) keeps every flop
 complemented, reduces with an AND of the complements and clears
 ``safe_err_n`` on a cause. The two rails therefore share no gate and no flop
@@ -256,15 +256,17 @@ cause on both.
      - Rail A
      - Rail B
    * - 1
-     - cause, abort, compare-fail and clear flops
+     - cause, abort and compare-fail flops
      - the same flops, complemented
    * - 2
      - OR into ``rail_reduced``, sets ``safe_err_p``
      - AND into ``rail_reduced`` (low on a cause), clears ``safe_err_n``
 
 The error pair follows a cause one cycle after the log's ``CAUSE`` register.
-The clear has its own flop in each rail so that a cause logged in the cycle
-before a ``LOG_CLEAR`` is cleared from the error together with the log.
+``LOG_CLEAR`` wins over the reduction, because whatever the cause flops hold
+in that cycle was logged before the clear, so the pair returns to ``(0, 1)``
+at the same edge as the log is cleared. A cause detected in the cycle of the
+clear is kept in the log and sets the pair again one cycle later.
 
 Both error flops load at the same edge from the same inputs, so in a healthy
 block the pair is complementary in every cycle. The log compares the two
