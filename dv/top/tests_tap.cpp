@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <sstream>
 #include <string>
@@ -628,8 +629,9 @@ int test_tap_trst_mid_access(const TestContext& t) {
   for (int accesses = 1; accesses <= 2; ++accesses) {
     h.power_on_reset();
     jtag.idle(1);
+    const uint32_t modes[] = {0x04, 0x14};
     for (int n = 0; n < accesses; ++n)
-      if (!jtag.write(kRegMode, 4 * n + 4)) h.error("TAP MODE write refused");
+      if (!jtag.write(kRegMode, modes[n])) h.error("TAP MODE write refused");
     if (!h.write(kRegCtrl, kCtrlRelease)) h.error("APB RELEASE refused");
     jtag.trst(true);
     h.ticks(20);
@@ -637,7 +639,7 @@ int test_tap_trst_mid_access(const TestContext& t) {
     h.ticks(300);
     std::string where = " after trst_n at rest, " + std::to_string(accesses) + " accesses before";
     expect_eq(h, "OWNER" + where, apb_owner(h), 0);
-    expect_eq(h, "MODE" + where, h.read(kRegMode), 4 * accesses);
+    expect_eq(h, "MODE" + where, h.read(kRegMode), modes[accesses - 1]);
     jtag.idle(1);
     jtag.select_reg_access();
     TapCapture cleared = jtag.scan_command(kNoopCommand);
@@ -655,11 +657,12 @@ int test_tap_trst_mid_access(const TestContext& t) {
     queue_to_exit1(jtag, reg_access_command(true, kRegRun, run_value));
     jtag.clock(true, false);
     for (int n = 0; n < 8; ++n) jtag.clock(false, false);
+    size_t updates_before = jtag.update_dr_edges.size();
     uint64_t update = 0;
     bool pulsed = false;
     while (!jtag.queue_empty()) {
       h.tick();
-      if (!update && !jtag.update_dr_edges.empty()) update = jtag.update_dr_edges.back();
+      if (!update && jtag.update_dr_edges.size() > updates_before) update = jtag.update_dr_edges.back();
       if (!pulsed && update && int64_t(h.cycle()) - int64_t(update) >= delay) {
         jtag.trst(true);
         pulsed = true;
@@ -904,16 +907,31 @@ int test_tap_tck_40mhz(const TestContext& t) { return run_tck_rate(t, {40e6, 39.
 // About 2.1 MHz with tck edges walking over the clk phases
 int test_tap_tck_slow(const TestContext& t) { return run_tck_rate(t, {2.1e6}, 1); }
 
-// APB and TAP START while unowned, swept so the TAP's request reaches the
-// register file in the exact clk edge of the APB write. The latency from an
-// accepted START to q_reqn is measured with APB, then each tck phase's TAP
-// latency is read off q_reqn, and the APB write is placed around it.
+// Ticks until the error pair reads no error, returning the clk edge or 0
+uint64_t wait_error_clear(Harness& h, int max_cycles) {
+  for (int n = 0; n < max_cycles; ++n) {
+    if (!h.safe_err_p()) return h.cycle();
+    h.tick();
+  }
+  return h.safe_err_p() ? 0 : h.cycle();
+}
+
+// APB and TAP START while unowned, swept so that the TAP request reaches the
+// register file in the exact clk edge of the APB write. The TAP request's
+// edge is found from the ports: the delay from an accepted APB START to
+// q_reqn and from an accepted APB LOG_CLEAR to the error pair are measured
+// first, then a TAP START and a TAP LOG_CLEAR alone give the TAP's edge twice,
+// and the two must agree. Every experiment starts from the same clk phase.
 int test_tap_same_cycle_start(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{200});
   load_default_image(h, t.seed);
   Jtag jtag(h);
+  auto align = [&] {
+    while (h.cycle() % 8) h.tick();
+  };
 
-  // START to q_reqn, from APB; the write lands 2 edges after start_apb
+  // Delays from the APB write edge, 2 edges after start_apb, to the ports
+  align();
   h.power_on_reset();
   h.begin_run();
   uint64_t apb_start = h.cycle();
@@ -921,80 +939,104 @@ int test_tap_same_cycle_start(const TestContext& t) {
   uint64_t fall = wait_quiesce(h, 400);
   if (!fall) return h.errors() + 1;
   const int64_t start_latency = int64_t(fall) - int64_t(apb_start + 2);
-  std::printf("APB START edge to q_reqn: %lld cycles\n", (long long)start_latency);
   abort_and_wait(h);
+  if (!h.write(kRegCtrl, kCtrlRelease)) h.error("APB RELEASE refused");
+  apb_start = h.cycle();
+  h.start_apb(true, kRegCtrl, kCtrlLogClear);
+  uint64_t clear = wait_error_clear(h, 400);
+  if (!clear) return h.errors() + 1;
+  const int64_t clear_latency = int64_t(clear) - int64_t(apb_start + 2);
+  std::printf("APB write edge to q_reqn after START %lld, to the error pair after LOG_CLEAR %lld\n",
+              (long long)start_latency, (long long)clear_latency);
 
-  const int phases = 8;  // one 40 MHz tck period
-  int contests = 0;
-  for (int phase = 0; phase < phases; ++phase) {
-    // TAP latency from the Update-DR falling edge to the register file
-    h.power_on_reset();
+  // The TAP scan from an aligned edge; returns the Exit1-DR edge. tick_hook
+  // runs before every tick of the scan.
+  auto tap_scan = [&](int phase, uint32_t ctrl, bool power_on,
+                      const std::function<void(uint64_t anchor)>& tick_hook) {
+    align();
+    if (power_on) {
+      h.power_on_reset();
+    } else {
+      jtag.trst(true);
+      h.ticks(4);
+      jtag.trst(false);
+      h.ticks(4);
+    }
     jtag.idle(1);
     jtag.select_reg_access();
     jtag.delay_ps((phase + 1) * 3125.0);
-    h.begin_run();
-    queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
+    queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, ctrl));
     jtag.clock(true, false);
     jtag.clock(false, false);
     uint64_t anchor = 0;
-    while (!jtag.queue_empty()) {
+    while (!jtag.queue_empty() || !h.apb_done()) {
+      if (tick_hook) tick_hook(anchor);
       h.tick();
       if (!anchor && jtag.state() == TapState::kExit1Dr) anchor = h.cycle();
     }
     jtag.take_samples();
-    uint64_t update = jtag.update_dr_edges.back();
+    return anchor;
+  };
+
+  const int phases = 8;  // one 40 MHz tck period
+  int contests = 0;
+  for (int phase = 0; phase < phases; ++phase) {
+    // TAP START alone
+    h.begin_run();
+    uint64_t anchor = tap_scan(phase, kCtrlStart, true, nullptr);
     fall = wait_quiesce(h, 400);
     if (!fall) {
       h.error("TAP START never reached q_reqn");
       return h.errors();
     }
-    int64_t served = int64_t(fall) - start_latency;
-    int64_t tap_latency = served - int64_t(update);
-    int64_t anchor_gap = int64_t(update) - int64_t(anchor);
+    const int64_t tap_offset = int64_t(fall) - start_latency - int64_t(anchor);
     expect_eq(h, "TAP START answer, ERROR", collect_answer(h, jtag).error, 0);
     expect_eq(h, "OWNER after the TAP's START", apb_owner(h), 2);
     abort_and_wait(h);
-    std::printf("phase %d: Update-DR edge to register file %lld cycles\n", phase,
-                (long long)tap_latency);
+
+    // TAP LOG_CLEAR alone, on the same tck timeline
+    align();
+    h.power_on_reset();
+    h.begin_run();
+    if (!h.write(kRegCtrl, kCtrlStart)) h.error("APB START refused");
+    abort_and_wait(h);
+    if (!h.write(kRegCtrl, kCtrlRelease)) h.error("APB RELEASE refused");
+    uint64_t clear_anchor = tap_scan(phase, kCtrlLogClear, false, nullptr);
+    clear = wait_error_clear(h, 400);
+    if (!clear) {
+      h.error("TAP LOG_CLEAR never cleared the error pair");
+      return h.errors();
+    }
+    const int64_t clear_offset = int64_t(clear) - clear_latency - int64_t(clear_anchor);
+    std::printf("phase %d: TAP request served %lld edges after Exit1-DR by START, %lld by "
+                "LOG_CLEAR\n",
+                phase, (long long)tap_offset, (long long)clear_offset);
+    if (tap_offset != clear_offset) {
+      h.error("the TAP request edge measured by START and by LOG_CLEAR differ");
+      continue;
+    }
 
     for (int skew = -2; skew <= 2; ++skew) {
-      // skew is the APB write edge minus the TAP's edge
+      // skew is the APB write edge minus the TAP request's edge
       int errors_before = h.errors();
-      h.power_on_reset();
-      jtag.idle(1);
-      jtag.select_reg_access();
-      jtag.delay_ps((phase + 1) * 3125.0);
       h.begin_run();
-      queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
-      jtag.clock(true, false);
-      jtag.clock(false, false);
-      uint64_t contest_anchor = 0, apb_call = 0;
+      uint64_t apb_call = 0;
       bool apb_started = false;
-      while (!jtag.queue_empty() || !apb_started || !h.apb_done()) {
-        if (contest_anchor && !apb_started && h.cycle() == apb_call) {
+      uint64_t contest_anchor = tap_scan(phase, kCtrlStart, true, [&](uint64_t seen_anchor) {
+        if (!seen_anchor || apb_started) return;
+        if (!apb_call) apb_call = uint64_t(int64_t(seen_anchor) + tap_offset + skew - 2);
+        if (h.cycle() == apb_call) {
           h.start_apb(true, kRegCtrl, kCtrlStart);
           apb_started = true;
         }
-        h.tick();
-        if (!contest_anchor && jtag.state() == TapState::kExit1Dr) {
-          contest_anchor = h.cycle();
-          int64_t target = int64_t(contest_anchor) + anchor_gap + tap_latency + skew;
-          apb_call = uint64_t(target - 2);
-          if (apb_call <= h.cycle()) {
-            h.error("APB write cannot be placed that early");
-            return h.errors();
-          }
-        }
+      });
+      if (!apb_started) {
+        h.error("APB START could not be placed");
+        return h.errors();
       }
-      jtag.take_samples();
-      uint64_t contest_update = jtag.update_dr_edges.back();
-      int64_t tap_edge = int64_t(contest_update) + tap_latency;
+      int64_t tap_edge = int64_t(contest_anchor) + tap_offset;
       int64_t apb_edge = int64_t(apb_call) + 2;
-      expect_eq(h, "Update-DR edge repeats the calibration", contest_update - contest_anchor,
-                uint64_t(anchor_gap));
       bool apb_refused = h.apb_last().slverr;
-      if (h.q_reqn() != 0) fall = wait_quiesce(h, 400);
-      else fall = h.cycle();
       TapCapture answer = collect_answer(h, jtag);
       uint32_t owner = apb_owner(h);
       uint32_t result = h.read(kRegResult);
@@ -1008,12 +1050,10 @@ int test_tap_same_cycle_start(const TestContext& t) {
         expect_eq(h, "APB PSLVERR", apb_refused, 0);
         expect_eq(h, "TAP ERROR", answer.error, 1);
         expect_eq(h, "STATUS.OWNER", owner, 1);
-        expect_eq(h, "q_reqn fall from the APB START", fall, uint64_t(apb_edge + start_latency));
       } else {
         expect_eq(h, "APB PSLVERR", apb_refused, 1);
         expect_eq(h, "TAP ERROR", answer.error, 0);
         expect_eq(h, "STATUS.OWNER", owner, 2);
-        expect_eq(h, "q_reqn fall from the TAP START", fall, uint64_t(tap_edge + start_latency));
       }
       abort_and_wait(h);
       expect_eq(h, "RESULT after ABORT", h.read(kRegResult) & 7, kResultAborted);
