@@ -136,14 +136,17 @@ Test plan
 
 The same-cycle case cannot be aimed from the TAP directly, because a TAP
 request reaches the register file through the ``tck`` to ``clk`` handshake.
-``tap_same_cycle_start`` therefore first measures the delay from an accepted
-APB ``START`` to the fall of ``q_reqn``. For each of the eight ``clk`` phases
-of a 40 MHz ``tck`` it then starts a run from the TAP alone and reads off,
-from the same fall, the edge at which the TAP request was served. The contest
-runs repeat that scan with an APB ``START`` placed from two edges before to
-two edges after it. APB must win from the same edge on, and the TAP must win
-when APB comes later. The method assumes that an accepted ``START`` reaches
-``q_reqn`` with the same delay from either side.
+``tap_same_cycle_start`` therefore finds, for each of the eight ``clk``
+phases of a 40 MHz ``tck``, the edge at which a TAP request alone is served,
+in three ways that must agree: the fall of ``q_reqn`` after a TAP ``START``,
+with the delay measured for an APB ``START``, and APB reads of ``RESULT``
+placed around a TAP ``START`` and a TAP ``LOG_CLEAR``. A read sees a request
+from the edge after it was served, because ``apb_prdata`` is a flop loaded at
+the setup edge. The contest runs repeat the same scan with an APB ``START``
+placed from two edges before to two edges after that edge. APB must win from
+the same edge on, and the TAP must win when APB comes later. The error pair
+is not used as a reference: it clears one edge later after a TAP
+``LOG_CLEAR`` than after an APB one, which the specification leaves open.
 
 Cover points
 ------------

@@ -918,10 +918,10 @@ uint64_t wait_error_clear(Harness& h, int max_cycles) {
 
 // APB and TAP START while unowned, swept so that the TAP request reaches the
 // register file in the exact clk edge of the APB write. The TAP request's
-// edge is found from the ports: the delay from an accepted APB START to
-// q_reqn and from an accepted APB LOG_CLEAR to the error pair are measured
-// first, then a TAP START and a TAP LOG_CLEAR alone give the TAP's edge twice,
-// and the two must agree. Every experiment starts from the same clk phase.
+// edge is found from the ports three ways, which must agree: the delay from
+// an accepted APB START to q_reqn applied to a TAP START alone, and APB reads
+// of RESULT, loaded at their setup edge, placed around a TAP START and a TAP
+// LOG_CLEAR alone. Every experiment starts from the same clk phase.
 int test_tap_same_cycle_start(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{200});
   load_default_image(h, t.seed);
@@ -1008,11 +1008,47 @@ int test_tap_same_cycle_start(const TestContext& t) {
       return h.errors();
     }
     const int64_t clear_offset = int64_t(clear) - clear_latency - int64_t(clear_anchor);
-    std::printf("phase %d: TAP request served %lld edges after Exit1-DR by START, %lld by "
-                "LOG_CLEAR\n",
+    // The error pair's delay after LOG_CLEAR is not specified and differs
+    // between the sides, so it is printed and not checked
+    std::printf("phase %d: TAP request served %lld edges after Exit1-DR by q_reqn, error pair "
+                "clear gives %lld\n",
                 phase, (long long)tap_offset, (long long)clear_offset);
-    if (tap_offset != clear_offset) {
-      h.error("the TAP request edge measured by START and by LOG_CLEAR differ");
+
+    // Reads of RESULT by APB, whose data are loaded at the setup edge, see
+    // either request from the edge after it was served
+    auto read_offset = [&](uint32_t ctrl, uint32_t new_result) -> int64_t {
+      for (int64_t offset = tap_offset - 2; offset <= tap_offset + 4; ++offset) {
+        bool start = ctrl == kCtrlStart;
+        if (!start) {
+          align();
+          h.power_on_reset();
+          h.begin_run();
+          if (!h.write(kRegCtrl, kCtrlStart)) h.error("APB START refused");
+          abort_and_wait(h);
+          if (!h.write(kRegCtrl, kCtrlRelease)) h.error("APB RELEASE refused");
+        }
+        h.begin_run();
+        bool called = false;
+        tap_scan(phase, ctrl, start, [&](uint64_t seen_anchor) {
+          if (!seen_anchor || called || h.cycle() + 1 != seen_anchor + uint64_t(offset)) return;
+          h.start_apb(false, kRegResult, 0);
+          called = true;
+        });
+        uint32_t seen = h.apb_last().rdata & 7;
+        if (start) {
+          wait_quiesce(h, 400);
+          abort_and_wait(h);
+        }
+        if (seen == new_result) return offset == tap_offset - 2 ? -1 : offset - 1;
+      }
+      return -1;
+    };
+    int64_t start_read = read_offset(kCtrlStart, kResultRunning);
+    int64_t clear_read = read_offset(kCtrlLogClear, kResultNone);
+    std::printf("phase %d: by APB reads of RESULT, START %lld, LOG_CLEAR %lld\n", phase,
+                (long long)start_read, (long long)clear_read);
+    if (start_read != tap_offset || clear_read != tap_offset) {
+      h.error("the TAP request edge measured from q_reqn and from RESULT reads differ");
       continue;
     }
 
