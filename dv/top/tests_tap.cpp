@@ -478,6 +478,29 @@ int test_tap_refusal(const TestContext& t) {
     if (after.overrun) h.error("OVERRUN not cleared by the capture that showed it" + where);
   }
 
+  // Capture-DR straight to Update-DR restarts at once with the captured bits,
+  // a read of ID or VERSION, which is either dropped with OVERRUN or served
+  for (int idle_cycles = 0; idle_cycles <= 2; ++idle_cycles) {
+    jtag.scan_command(reg_access_command(true, kRegMode, 0x04));
+    jtag.idle(idle_cycles);
+    jtag.clock(true, false);
+    jtag.clock(false, false);
+    jtag.clock(true, false);
+    jtag.clock(true, false);
+    jtag.clock(false, false);
+    jtag.run();
+    jtag.idle(2);
+    TapCapture quick = jtag.scan_command(kNoopCommand);
+    std::printf("Capture-DR to Update-DR after %d idle cycles: OVERRUN %d, RDATA 0x%08x\n",
+                idle_cycles, quick.overrun, quick.rdata);
+    bool dropped = quick.overrun && quick.rdata == 0 && !quick.error;
+    bool served = !quick.overrun && !quick.error &&
+                  (quick.rdata == kIdValue || quick.rdata == h.read(kRegVersion));
+    if (!dropped && !served) h.error("update straight after Capture-DR neither dropped nor served");
+    jtag.idle(2);
+    jtag.scan_command(kNoopCommand);
+  }
+
   // With the controller in reset an access stays in flight: BUSY in the
   // capture, and an update meanwhile is dropped with OVERRUN
   jtag.idle(4);
