@@ -250,6 +250,7 @@ cannot start that early. The last full run gave 30 rows, 25 killed by tests,
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The TAP,
-manufacturing mode, per-pattern mask overrides, low-toggle shift and
-diagnostics are not built, so nothing here exercises them at the top level.
+Coverage, formal proofs and layout are not part of this release. Manufacturing
+mode, per-pattern mask overrides, low-toggle shift and diagnostics are not
+built, so nothing here exercises them at the top level. ``tap_mfg_run`` waits
+for manufacturing mode and is a known failure until then.
