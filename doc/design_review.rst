@@ -27,7 +27,10 @@ a top-level test.
        tag. The stage is freed only after that, and records are read by index
        so that a retry reads record ``i`` again.
      - ``top/multi_interval_xmask``, ``top/retry_intermittent``,
-       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``
+       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``; for
+       the per-pattern overrides ``top/xmask_ovr_boundary`` (the last
+       pattern's override taken from the previous interval's table),
+       ``top/xmask_ovr_first_last``, ``top/xmask_ovr_late``
    * - R2
      - A toggle handshake between ``tck`` and ``clk`` replays or invents a
        TAP access when one side is reset alone.
@@ -58,22 +61,24 @@ a top-level test.
        checks, the guard counts against that copy, and each record carries
        its own index.
      - ``unit/guard`` (forced bit in the copy), ``unit/store``
-       (index mismatch)
+       (index mismatch), ``top/inject_config_copy`` (a bit of the
+       complemented copy upset in a running block)
    * - R5
      - A droop pause in manufacturing mode breaks the tester's lockstep, and a
        good die fails with no recorded cause.
      - medium
      - In manufacturing mode a droop warning aborts the run with the droop
        cause.
-     - ``unit/isol`` (manufacturing droop abort); manufacturing mode is
-       not built yet
+     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop`` (a known
+       failure until manufacturing mode is built)
    * - R6
      - A manufacturing run has no signature, so it can never pass and the
        error is set on every good part.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - ``unit/guard``; manufacturing mode is not built yet
+     - ``unit/guard``, ``top/mfg_complete`` (a known failure until
+       manufacturing mode is built)
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -90,7 +95,12 @@ a top-level test.
      - high
      - Two compare trees, two separately built class paths, one per error
        flop, and disagreeing rails as a BIST fault.
-     - ``unit/guard`` (forced fault on each tree and class path)
+     - ``unit/guard`` (forced fault on each tree and class path, and on each
+       cause flop and reduction of each error rail), ``top/inject_onehot_seq``,
+       ``top/inject_onehot_occ``, ``top/inject_onehot_isol``,
+       ``top/inject_onehot_store``, ``top/inject_prpg_ring``,
+       ``top/inject_misr_bit``, ``top/inject_config_copy``,
+       ``top/inject_compare_tree_a``, ``top/inject_compare_tree_b``
    * - R9
      - Four scan-enable stages push the capture window to 18 cycles.
      - medium
@@ -122,7 +132,9 @@ a top-level test.
      - high
      - In manufacturing mode the distance from the last shift to the next is
        rounded up to a multiple of 4, at most 20 edges.
-     - ``unit/seq`` (every legal setting in manufacturing mode)
+     - ``unit/seq`` (every legal setting in manufacturing mode),
+       ``top/mfg_capture_sweep`` (every legal setting against the tester's
+       grid, a known failure until manufacturing mode is built)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.

@@ -433,8 +433,10 @@ unload-valid, first and last pattern, first and last shift).
 Interval records are read from OTP ahead of use into a two-record staging
 buffer. A stage is freed only after its unload-side fields have taken effect.
 If record ``i`` is not ready when window ``i*P`` is due, the block waits
-before that window's first shift, bounded by the OTP timeout. No other wait
-happens in steady state.
+before that window's first shift, bounded by the OTP timeout. In BIST mode a
+window whose unload needs overrides or a diagnostic word that are not yet
+staged waits the same way (see `X-masking`_ and `Diagnostics`_). No other
+wait happens in steady state.
 
 Retry
 ~~~~~
@@ -567,6 +569,8 @@ edge ``E_n = E_0 + 4n``, and each slot is a warm-up, shift or capture slot.
   of window 0 unload nothing, so their values are 0, and the ``L`` shift
   slots of the flush window carry the last pattern's response.
 
+In BIST mode ``tester_so`` stays 0.
+
 The MISR is idle, no signature is compared, ``SIG_LO``, ``SIG_HI``,
 ``CLASS_LO``, ``CLASS_HI`` and ``RETRIES`` stay 0, and ``MODE.DIAG_EN`` and
 ``MODE.RETRY_LIMIT`` have no effect. A manufacturing run ends as complete
@@ -584,7 +588,8 @@ Diagnostics
 With ``MODE.DIAG_EN`` set, an interval whose final class is fail (every
 attempt mismatched) is re-run once in diagnostic mode before the run goes
 on. An interval whose record has a diagnostic table address of 0 is not
-re-run, and its bit in ``DIAG_RUN.NO_TABLE`` is set.
+re-run, and its bit in ``DIAG_RUN.NO_TABLE`` is set. A fail found once the
+run is already leaving (after an abort or a BIST fault) is not re-run.
 
 A re-run of interval ``i`` reads record ``i`` again and runs exactly as a
 retry does: one unload-invalid window, the windows of patterns 0 to ``P-1``,
@@ -1164,7 +1169,7 @@ Errors and classification
      - BIST fault
      - exit
    * - 16
-     - compare rails disagree
+     - compare rails disagree, or the error outputs are not complementary
      - BIST fault
      - exit
    * - 17

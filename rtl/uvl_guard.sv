@@ -3,7 +3,8 @@
 // The guard compares each interval signature on two independent trees,
 // counts what the run actually did against the complemented configuration
 // copy, watches every wait of the run and the health of the other units, and
-// classifies the run into the log and the dual-rail error. Every reason to
+// classifies the run into the log and the dual-rail error, whose two rails
+// are built apart. A final fail can be re-run for diagnostics. Every reason to
 // end a run early leaves through exit_run, and its own backstop forces the
 // safe state if the reset handoff does not follow.
 module uvl_guard
@@ -29,6 +30,7 @@ module uvl_guard
     input isol_state_e  isol_guard_state,
 
     output guard_seq_t  guard_seq_ctrl,
+    output guard_diag_t guard_diag_ctrl,
     output guard_isol_t guard_isol_force,
     output log_t        guard_access_log,
     output logic        safe_err_p,
@@ -43,6 +45,8 @@ module uvl_guard
   logic [INTERVAL_W-1:0] compare_interval_q2;
   logic                  compare_rail_a_pass_q2;
   logic                  compare_rail_b_fail_q2;
+  logic                  compare_diag_q2;
+  logic                  compare_no_table_q2;
 
   // Watchdogs
   logic                  watchdog_qch_expired_q;
@@ -91,7 +95,9 @@ module uvl_guard
       .compare_valid_q2      (compare_valid_q2),
       .compare_interval_q2   (compare_interval_q2),
       .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
-      .compare_rail_b_fail_q2(compare_rail_b_fail_q2)
+      .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
+      .compare_diag_q2       (compare_diag_q2),
+      .compare_no_table_q2   (compare_no_table_q2)
   );
 
   uvl_guard_watchdog u_watchdog (
@@ -183,6 +189,8 @@ module uvl_guard
       .compare_interval_q2   (compare_interval_q2),
       .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
       .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
+      .compare_diag_q2       (compare_diag_q2),
+      .compare_no_table_q2   (compare_no_table_q2),
       .compare_signature_q1  (compare_signature_q1),
       .count_flush_seen_q    (count_flush_seen_q),
       .count_retry_wait_q    (count_retry_wait_q),
@@ -195,6 +203,7 @@ module uvl_guard
       .log_retry_interval_q  (log_retry_interval_q),
       .log_qch_timeout_q     (log_qch_timeout_q),
       .guard_seq_ctrl        (guard_seq_ctrl),
+      .guard_diag_ctrl       (guard_diag_ctrl),
       .guard_access_log      (guard_access_log),
       .safe_err_p            (safe_err_p),
       .safe_err_n            (safe_err_n)

@@ -74,10 +74,15 @@ module uvl_top
   cfg_t                           access_unit_cfg;
   cfg_len_t                       access_guard_cfg_inv;
   cmd_t                           access_unit_cmd;
+  access_xmask_t                  access_xmask_mfg;
+  access_diag_t                   access_diag_pop;
+  diag_access_t                   diag_access_status;
 
   // Sequencer bundles
   seq_store_t                     seq_store_ctrl;
   seq_prpg_t                      seq_prpg_ctrl;
+  logic                           seq_decomp_sample;
+  seq_tester_t                    seq_compact_tester;
   seq_unload_t                    seq_unload_tag;
   seq_xmask_t                     seq_xmask_base;
   seq_occ_t                       seq_occ_ctrl;
@@ -91,12 +96,15 @@ module uvl_top
   prpg_guard_t                    prpg_guard_parity;
   logic          [NUM_CHAINS-1:0] xmask_compact_mask;
   compact_misr_t                  compact_misr_data;
+  compact_diag_t                  compact_diag_parity;
   misr_guard_t                    misr_guard_sig;
 
   // Store bundles
   store_seq_t                     store_seq_record;
   store_guard_t                   store_guard_status;
   store_state_e                   store_guard_state;
+  store_xmask_t                   store_xmask_stage;
+  store_diag_t                    store_diag_word;
 
   // Run control bundles
   occ_seq_t                       occ_seq_status;
@@ -110,8 +118,10 @@ module uvl_top
 
   // Guard bundles
   guard_seq_t                     guard_seq_ctrl;
+  guard_diag_t                    guard_diag_ctrl;
   guard_isol_t                    guard_isol_force;
   log_t                           guard_access_log;
+
 
   uvl_reset_sync u_rst_sync (
       .clk        (clk),
@@ -141,35 +151,45 @@ module uvl_top
       .seq_access_status   (seq_access_status),
       .guard_access_log    (guard_access_log),
       .store_access_status (store_guard_status),
+      .diag_access_status  (diag_access_status),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
-      .access_unit_cmd     (access_unit_cmd)
+      .access_unit_cmd     (access_unit_cmd),
+      .access_xmask_mfg    (access_xmask_mfg),
+      .access_diag_pop     (access_diag_pop)
   );
 
   uvl_seq #(
       .SCAN_EN_PART_STAGES(SCAN_EN_PART_STAGES)
   ) u_seq (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .access_unit_cfg  (access_unit_cfg),
-      .access_unit_cmd  (access_unit_cmd),
-      .store_seq_record (store_seq_record),
-      .occ_seq_status   (occ_seq_status),
-      .isol_seq_status  (isol_seq_status),
-      .guard_seq_ctrl   (guard_seq_ctrl),
-      .seq_store_ctrl   (seq_store_ctrl),
-      .seq_prpg_ctrl    (seq_prpg_ctrl),
-      .seq_unload_tag   (seq_unload_tag),
-      .seq_xmask_base   (seq_xmask_base),
-      .seq_occ_ctrl     (seq_occ_ctrl),
-      .seq_isol_ctrl    (seq_isol_ctrl),
-      .seq_guard_events (seq_guard_events),
-      .seq_guard_state  (seq_guard_state),
-      .seq_access_status(seq_access_status)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .access_unit_cfg   (access_unit_cfg),
+      .access_unit_cmd   (access_unit_cmd),
+      .store_seq_record  (store_seq_record),
+      .occ_seq_status    (occ_seq_status),
+      .isol_seq_status   (isol_seq_status),
+      .guard_seq_ctrl    (guard_seq_ctrl),
+      .seq_store_ctrl    (seq_store_ctrl),
+      .seq_prpg_ctrl     (seq_prpg_ctrl),
+      .seq_decomp_sample (seq_decomp_sample),
+      .seq_compact_tester(seq_compact_tester),
+      .seq_unload_tag    (seq_unload_tag),
+      .seq_xmask_base    (seq_xmask_base),
+      .seq_occ_ctrl      (seq_occ_ctrl),
+      .seq_isol_ctrl     (seq_isol_ctrl),
+      .seq_guard_events  (seq_guard_events),
+      .seq_guard_state   (seq_guard_state),
+      .seq_access_status (seq_access_status)
   );
 
-  // Manufacturing-mode injection is not part of this build
-  assign decomp_prpg_inject = '0;
+  uvl_decomp u_decomp (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .tester_si         (tester_si),
+      .seq_decomp_sample (seq_decomp_sample),
+      .decomp_prpg_inject(decomp_prpg_inject)
+  );
 
   uvl_prpg u_prpg (
       .clk               (clk),
@@ -183,19 +203,25 @@ module uvl_top
   uvl_xmask u_xmask (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .access_xmask_len  (access_unit_cfg.len),
+      .access_xmask_mfg  (access_xmask_mfg),
       .seq_xmask_base    (seq_xmask_base),
       .seq_unload_tag    (seq_unload_tag),
+      .store_xmask_stage (store_xmask_stage),
       .xmask_compact_mask(xmask_compact_mask)
   );
 
   uvl_compact u_compact (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .chain_so          (chain_so),
-      .seq_unload_tag    (seq_unload_tag),
-      .xmask_compact_mask(xmask_compact_mask),
-      .compact_misr_data (compact_misr_data),
-      .tester_so         (tester_so)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .chain_so           (chain_so),
+      .seq_unload_tag     (seq_unload_tag),
+      .xmask_compact_mask (xmask_compact_mask),
+      .access_compact_mode(access_unit_cfg.len.mode),
+      .seq_tester_frame   (seq_compact_tester),
+      .compact_misr_data  (compact_misr_data),
+      .compact_diag_parity(compact_diag_parity),
+      .tester_so          (tester_so)
   );
 
   uvl_misr u_misr (
@@ -209,6 +235,8 @@ module uvl_top
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .seq_store_ctrl    (seq_store_ctrl),
+      .access_store_len  (access_unit_cfg.len),
+      .seq_unload_tag    (seq_unload_tag),
       .otp_req           (otp_req),
       .otp_addr          (otp_addr),
       .otp_rvalid        (otp_rvalid),
@@ -217,7 +245,9 @@ module uvl_top
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
       .store_guard_status(store_guard_status),
-      .store_guard_state (store_guard_state)
+      .store_guard_state (store_guard_state),
+      .store_xmask_stage (store_xmask_stage),
+      .store_diag_word   (store_diag_word)
   );
 
   uvl_occ u_occ (
@@ -279,10 +309,23 @@ module uvl_top
       .isol_guard_status   (isol_guard_status),
       .isol_guard_state    (isol_guard_state),
       .guard_seq_ctrl      (guard_seq_ctrl),
+      .guard_diag_ctrl     (guard_diag_ctrl),
       .guard_isol_force    (guard_isol_force),
       .guard_access_log    (guard_access_log),
       .safe_err_p          (safe_err_p),
       .safe_err_n          (safe_err_n)
+  );
+
+  uvl_diag u_diag (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .access_unit_cmd    (access_unit_cmd),
+      .misr_guard_sig     (misr_guard_sig),
+      .compact_diag_parity(compact_diag_parity),
+      .access_diag_pop    (access_diag_pop),
+      .guard_diag_ctrl    (guard_diag_ctrl),
+      .store_diag_word    (store_diag_word),
+      .diag_access_status (diag_access_status)
   );
 
 endmodule
