@@ -426,5 +426,6 @@ The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
 patterns at L = 200 costs 13,712 cycles (``diag_rerun_cycles``, from
 ``top/diag_cost``). Where an injected upset raises ``rh_req``, it does so 6
-to 9 cycles after the fault (``bist_fault_to_rh_req_cycles``, from the
-``top/inject_*`` tests), against the specification's limit of 256 cycles.
+to 9 cycles after the fault in the named injection tests and at most 132
+cycles over ``top/inject_onehot_sweep`` (``bist_fault_to_rh_req_cycles``),
+against the specification's limit of 256 cycles.
