@@ -1,9 +1,11 @@
 // Own path to the safe state
 //
-// Once a run whose ports have all accepted is leaving early, or a Q-channel
-// timeout has been taken, the reset handoff must be requested. If uvl_isol has
-// not raised it within GUARD_BACKSTOP_CYCLES, we force the safe state into
-// the isolation and clock-gate output flops and keep it until rst_n.
+// Once a run whose ports have all accepted is leaving early or has ended, or a
+// Q-channel timeout has been taken, the reset handoff must be requested. If
+// uvl_isol has not raised it within GUARD_BACKSTOP_CYCLES, we force the safe
+// state into the isolation and clock-gate output flops and keep it until
+// rst_n. The run end counts as well as the exit order, because a sequencer
+// with a broken state can drop its run flag without ever ordering the exit.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -51,9 +53,11 @@ module uvl_guard_backstop
   end
 
   // The arm condition is a level, so a port that accepts after the exit was
-  // ordered still arms the timer.
+  // ordered still arms the timer. A run that was clamped and has ended with no
+  // handoff request arms it too, whatever the sequencer and uvl_isol report.
   assign backstop_armed = !backstop_handoff_seen_q && !isol_guard_status.handoff_request
-                        && ((log_exit_run_q && backstop_accepted_seen_q) || log_qch_timeout_q);
+                        && ((backstop_accepted_seen_q && (log_exit_run_q || !log_in_run))
+                            || log_qch_timeout_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

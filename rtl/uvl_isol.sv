@@ -131,29 +131,37 @@ module uvl_isol
   assign force_safe      = guard_isol_force.force_safe;
 
   // State machine
-  isol_state_e state_q;
-  isol_state_e state_d;
-  logic        state_change;
-  logic        busy_q;
-  logic        wait_expired_q;
-  logic        took_over_q;
-  logic        accepted_q;
-  logic        denied_q;
+  isol_state_e                           state_q;
+  isol_state_e                           state_d;
+  logic                                  state_change;
+  logic                                  busy_q;
+  logic                                  wait_expired_q;
+  logic                                  took_over_q;
+  logic                                  accepted_q;
+  logic                                  denied_q;
 
-  // Plain case on purpose: unique would flag the random state before reset.
-  // The state is one-hot, so the item order never matters, and the guard and
-  // the bound checker watch the encoding.
+  // Broken encoding
+  // Every decode reads state_decode, which is all zero unless state_q is
+  // one-hot, so an upset that sets a second bit cannot pass for the first
+  // state in item order. Only the default branch acts on such a state.
+  logic        [$bits(isol_state_e)-1:0] state_decode;
+  logic                                  state_onehot;
+
+  assign state_onehot = (state_q != '0) && ((state_q & (state_q - 1'b1)) == '0);
+  assign state_decode = state_onehot ? state_q : '0;
+
+  // Plain case on purpose: unique would flag the random state before reset
   always_comb begin
     state_d = state_q;
     case (1'b1)
-      state_q[IdleBit]: begin
+      state_decode[IdleBit]: begin
         if (seq_isol_ctrl.entry) begin
           state_d = ISOL_QUIESCE;
         end
       end
 
       // Exit before every port has accepted is the Q-channel timeout exit
-      state_q[QuiesceBit]: begin
+      state_decode[QuiesceBit]: begin
         if (seq_isol_ctrl.exit || wait_expired_q) begin
           state_d = ISOL_SE_OFF;
         end else if (seq_isol_ctrl.cancel || port_deny_any) begin
@@ -163,7 +171,7 @@ module uvl_isol
         end
       end
 
-      state_q[CancelWaitBit]: begin
+      state_decode[CancelWaitBit]: begin
         if (seq_isol_ctrl.exit || wait_expired_q) begin
           state_d = ISOL_SE_OFF;
         end else if (port_answer_all) begin
@@ -171,14 +179,14 @@ module uvl_isol
         end
       end
 
-      state_q[CancelRunBit]: begin
+      state_decode[CancelRunBit]: begin
         if (port_run_all || wait_expired_q) begin
           state_d = ISOL_CANCEL_DONE;
         end
       end
 
       // Entry
-      state_q[ClampBit]: begin
+      state_decode[ClampBit]: begin
         if (run_end_request) begin
           state_d = ISOL_SE_OFF;
         end else begin
@@ -188,7 +196,7 @@ module uvl_isol
 
       // A run that ends in mid handover drops the request and leaves through
       // HANDBACK, which the OCC accepts from any state of the takeover.
-      state_q[TakeoverBit]: begin
+      state_decode[TakeoverBit]: begin
         if (run_end_request) begin
           state_d = ISOL_SE_OFF;
         end else if (occ_isol_status.test_clocks) begin
@@ -196,59 +204,66 @@ module uvl_isol
         end
       end
 
-      state_q[ActiveBit]: begin
+      state_decode[ActiveBit]: begin
         if (run_end_request) begin
           state_d = ISOL_SE_OFF;
         end
       end
 
       // Exit
-      state_q[ScanOffBit]: begin
+      state_decode[ScanOffBit]: begin
         state_d = ISOL_HANDOFF;
       end
 
-      state_q[HandoffBit]: begin
+      state_decode[HandoffBit]: begin
         if (reset_ack_sync) begin
           state_d = took_over_q ? ISOL_HANDBACK : ISOL_RELEASE;
         end
       end
 
-      state_q[HandbackBit]: begin
+      state_decode[HandbackBit]: begin
         if (occ_isol_status.functional_clocks) begin
           state_d = ISOL_RELEASE;
         end
       end
 
-      state_q[ReleaseBit]: begin
+      state_decode[ReleaseBit]: begin
         if (!reset_ack_sync || wait_expired_q) begin
           state_d = ISOL_UNCLAMP;
         end
       end
 
-      state_q[UnclampBit]: begin
+      state_decode[UnclampBit]: begin
         state_d = ISOL_WAKE;
       end
 
-      state_q[WakeBit]: begin
+      state_decode[WakeBit]: begin
         if (port_run_all || wait_expired_q) begin
           state_d = ISOL_EXIT_DONE;
         end
       end
 
-      state_q[ExitDoneBit], state_q[CancelDoneBit]: begin
+      state_decode[ExitDoneBit], state_decode[CancelDoneBit]: begin
         if (!seq_isol_ctrl.entry) begin
           state_d = ISOL_IDLE;
         end
       end
 
-      state_q[SafeBit]: begin
+      state_decode[SafeBit]: begin
         state_d = ISOL_SAFE;
       end
 
-      // A state that is not one-hot is a BIST fault for the guard. We take the
-      // exit if a run was in progress and go idle otherwise.
+      // A state that is not one-hot is a BIST fault for the guard. Once every
+      // port has accepted we keep the partition isolated and take the exit,
+      // before that we cancel the quiesce, and with no run we go idle.
       default: begin
-        state_d = busy_q ? ISOL_SE_OFF : ISOL_IDLE;
+        if (!busy_q) begin
+          state_d = ISOL_IDLE;
+        end else if (accepted_q) begin
+          state_d = ISOL_SE_OFF;
+        end else begin
+          state_d = ISOL_CANCEL_WAIT;
+        end
       end
     endcase
 
@@ -284,7 +299,7 @@ module uvl_isol
       if (state_d[ClampBit]) begin
         accepted_q <= 1'b1;
       end
-      if ((state_q[QuiesceBit] || state_q[CancelWaitBit]) && port_deny_any) begin
+      if ((state_decode[QuiesceBit] || state_decode[CancelWaitBit]) && port_deny_any) begin
         denied_q <= 1'b1;
       end
     end
@@ -297,16 +312,16 @@ module uvl_isol
   logic [WaitCountW-1:0] wait_limit_reset_q;
   logic [WaitCountW-1:0] wait_limit;
 
-  assign wait_bounded = state_q[QuiesceBit] | state_q[CancelWaitBit] | state_q[CancelRunBit] |
-      state_q[ReleaseBit] | state_q[WakeBit];
-  assign wait_limit = state_q[ReleaseBit] ? wait_limit_reset_q : wait_limit_qch_q;
+  assign wait_bounded = state_decode[QuiesceBit] | state_decode[CancelWaitBit] | state_decode[CancelRunBit] |
+      state_decode[ReleaseBit] | state_decode[WakeBit];
+  assign wait_limit = state_decode[ReleaseBit] ? wait_limit_reset_q : wait_limit_qch_q;
 
   // Configuration is locked during a run, so the limits are loaded while idle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_limit_qch_q   <= '0;
       wait_limit_reset_q <= '0;
-    end else if (state_q[IdleBit]) begin
+    end else if (state_decode[IdleBit]) begin
       wait_limit_qch_q   <= WaitCountW'(access_unit_cfg.wdog_qch) + WaitMargin;
       wait_limit_reset_q <= WaitCountW'(access_unit_cfg.wdog_reset) + WaitMargin;
     end

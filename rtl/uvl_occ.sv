@@ -139,34 +139,40 @@ module uvl_occ
   end
 
   // State machine
-  occ_state_e                   state_q;
-  occ_state_e                   state_d;
-  logic       [OFF_COUNT_W-1:0] off_count_q;
-  logic                         off_done;
-  logic                         stop_request;
-  logic                         capture_accept;
-  logic                         train_last;
-  logic       [    TRAIN_W-1:0] train_a_q;
-  logic       [    TRAIN_W-1:0] train_b_q;
+  // Every decode reads state_decode, which is all zero unless state_q is
+  // one-hot, so a second hot bit can never open the gates as FUNCTIONAL.
+  occ_state_e                          state_q;
+  occ_state_e                          state_d;
+  logic       [$bits(occ_state_e)-1:0] state_decode;
+  logic                                state_onehot;
+  logic       [       OFF_COUNT_W-1:0] off_count_q;
+  logic                                off_done;
+  logic                                stop_request;
+  logic                                capture_accept;
+  logic                                train_last;
+  logic       [           TRAIN_W-1:0] train_a_q;
+  logic       [           TRAIN_W-1:0] train_b_q;
 
+  assign state_onehot    = (state_q != '0) && ((state_q & (state_q - 1'b1)) == '0);
+  assign state_decode    = state_onehot ? state_q : '0;
   assign off_done        = (off_count_q == OFF_COUNT_W'(OFF_CYCLES - 1));
   assign stop_request    = seq_occ_ctrl.stop || !seq_occ_ctrl.run;
-  assign capture_accept  = state_q[TestBit] && seq_occ_ctrl.capture && !stop_request;
+  assign capture_accept  = state_decode[TestBit] && seq_occ_ctrl.capture && !stop_request;
   assign train_last      = ((train_a_q | train_b_q) >> 1) == '0;
 
   // A takeover that finds no running toggle cannot place B pulses
-  assign lock_wait_error = state_q[ToTestBit] && off_done && !phase_lock_q;
+  assign lock_wait_error = state_decode[ToTestBit] && off_done && !phase_lock_q;
 
   always_comb begin
     state_d = state_q;
     case (1'b1)
-      state_q[FunctionalBit]: begin
+      state_decode[FunctionalBit]: begin
         if (isol_occ_ctrl.takeover) begin
           state_d = OCC_TO_TEST;
         end
       end
 
-      state_q[ToTestBit]: begin
+      state_decode[ToTestBit]: begin
         if (isol_occ_ctrl.handback) begin
           state_d = OCC_TO_FUNC;
         end else if (off_done && phase_lock_q) begin
@@ -174,7 +180,7 @@ module uvl_occ
         end
       end
 
-      state_q[TestBit]: begin
+      state_decode[TestBit]: begin
         if (isol_occ_ctrl.handback) begin
           state_d = OCC_TO_FUNC;
         end else if (capture_accept) begin
@@ -182,7 +188,7 @@ module uvl_occ
         end
       end
 
-      state_q[CaptureBit]: begin
+      state_decode[CaptureBit]: begin
         if (isol_occ_ctrl.handback) begin
           state_d = OCC_TO_FUNC;
         end else if (stop_request || train_last) begin
@@ -190,17 +196,20 @@ module uvl_occ
         end
       end
 
-      state_q[ToFuncBit]: begin
+      state_decode[ToFuncBit]: begin
         if (off_done) begin
           state_d = OCC_FUNCTIONAL;
         end
       end
 
-      state_q[HaltBit]: begin
-        state_d = OCC_HALT;
+      // Halted after a broken encoding, the gates stay closed until the
+      // isolation unit orders the handback after the reset acknowledge
+      state_decode[HaltBit]: begin
+        if (isol_occ_ctrl.handback) begin
+          state_d = OCC_TO_FUNC;
+        end
       end
 
-      // A broken encoding closes both gates until reset
       default: begin
         state_d = OCC_HALT;
       end
@@ -225,7 +234,7 @@ module uvl_occ
       off_count_q <= '0;
     end else if (state_d != state_q) begin
       off_count_q <= '0;
-    end else if ((state_q[ToTestBit] || state_q[ToFuncBit]) && !off_done) begin
+    end else if ((state_decode[ToTestBit] || state_decode[ToFuncBit]) && !off_done) begin
       off_count_q <= off_count_q + 1'b1;
     end
   end
@@ -273,7 +282,7 @@ module uvl_occ
     end else if (capture_accept) begin
       train_a_q <= train_a_d;
       train_b_q <= train_b_d;
-    end else if (!state_q[CaptureBit] || stop_request || isol_occ_ctrl.handback) begin
+    end else if (!state_decode[CaptureBit] || stop_request || isol_occ_ctrl.handback) begin
       train_a_q <= '0;
       train_b_q <= '0;
     end else begin
@@ -289,9 +298,9 @@ module uvl_occ
   logic test_ok;
 
   assign test_ok        = !guard_isol_force.force_safe && !isol_occ_ctrl.handback && !stop_request;
-  assign shift_fire     = test_ok && state_q[TestBit] && seq_occ_ctrl.shift && !b_edge_q;
-  assign capture_a_fire = test_ok && state_q[CaptureBit] && train_a_q[0];
-  assign capture_b_fire = test_ok && state_q[CaptureBit] && train_b_q[0];
+  assign shift_fire     = test_ok && state_decode[TestBit] && seq_occ_ctrl.shift && !b_edge_q;
+  assign capture_a_fire = test_ok && state_decode[CaptureBit] && train_a_q[0];
+  assign capture_b_fire = test_ok && state_decode[CaptureBit] && train_b_q[0];
 
   // Gate enables
   // Each enable flop changes only at a clk rising edge. The clk_b gate latch
@@ -348,20 +357,20 @@ module uvl_occ
       capture_pulse_a_q <= capture_a_fire;
       capture_pulse_b_q <= capture_b_fire;
       capture_start_q <= capture_accept && !guard_isol_force.force_safe && !isol_occ_ctrl.handback;
-      capture_done_q <= state_q[CaptureBit] && state_d[TestBit];
+      capture_done_q <= state_decode[CaptureBit] && state_d[TestBit];
     end
   end
 
   always_comb begin
     occ_seq_status                    = '0;
-    occ_seq_status.capture_busy       = state_q[CaptureBit];
+    occ_seq_status.capture_busy       = state_decode[CaptureBit];
     occ_seq_status.capture_done       = capture_done_q;
-    occ_seq_status.test_clocks        = state_q[TestBit] | state_q[CaptureBit];
+    occ_seq_status.test_clocks        = state_decode[TestBit] | state_decode[CaptureBit];
     occ_seq_status.b_edge             = b_edge_q;
 
     occ_isol_status                   = '0;
-    occ_isol_status.test_clocks       = state_q[TestBit] | state_q[CaptureBit];
-    occ_isol_status.functional_clocks = state_q[FunctionalBit];
+    occ_isol_status.test_clocks       = state_decode[TestBit] | state_decode[CaptureBit];
+    occ_isol_status.functional_clocks = state_decode[FunctionalBit];
 
     occ_guard_events                  = '0;
     occ_guard_events.shift_pulse      = shift_pulse_q;

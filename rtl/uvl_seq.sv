@@ -79,48 +79,55 @@ module uvl_seq
   assign mode_mfg      = (access_unit_cfg.len.mode == MODE_MFG);
 
   // Registers
-  seq_state_e                      state_q;
-  seq_state_e                      state_d;
-  logic         [SLOT_PHASE_W-1:0] slot_phase_q;
-  logic         [     DRAIN_W-1:0] drain_count_q;
-  logic                            retry_pending_q;
-  logic                            retry_diag_q;
-  logic         [  INTERVAL_W-1:0] retry_interval_q;
-  logic                            stop_pending_q;
-  logic                            run_active_q;
+  seq_state_e                            state_q;
+  seq_state_e                            state_d;
+  logic         [$bits(seq_state_e)-1:0] state_decode;
+  logic                                  state_onehot;
+  logic         [      SLOT_PHASE_W-1:0] slot_phase_q;
+  logic         [           DRAIN_W-1:0] drain_count_q;
+  logic                                  retry_pending_q;
+  logic                                  retry_diag_q;
+  logic         [        INTERVAL_W-1:0] retry_interval_q;
+  logic                                  stop_pending_q;
+  logic                                  run_active_q;
 
   // Window and capture views
-  logic                            slot_warmup;
-  logic                            slot_warmup_odd;
-  logic                            slot_first;
-  logic                            shift_is_last;
-  logic                            window_load;
-  logic                            window_flush;
-  logic                            window_unload_valid;
-  logic         [  INTERVAL_W-1:0] load_interval;
-  logic         [   PATTERN_W-1:0] load_pattern;
-  win_tag_t                        window_tag;
-  unload_next_t                    window_unload_next;
-  logic                            window_store_diag;
-  cap_cfg_t                        capture_cfg;
-  logic                            capture_boundary;
-  logic                            capture_scan_off;
-  logic                            capture_strobe_due;
-  logic                            capture_commit;
-  logic                            capture_release;
-  logic                            capture_scan_rise;
+  logic                                  slot_warmup;
+  logic                                  slot_warmup_odd;
+  logic                                  slot_first;
+  logic                                  shift_is_last;
+  logic                                  window_load;
+  logic                                  window_flush;
+  logic                                  window_unload_valid;
+  logic         [        INTERVAL_W-1:0] load_interval;
+  logic         [         PATTERN_W-1:0] load_pattern;
+  win_tag_t                              window_tag;
+  unload_next_t                          window_unload_next;
+  logic                                  window_store_diag;
+  cap_cfg_t                              capture_cfg;
+  logic                                  capture_boundary;
+  logic                                  capture_scan_off;
+  logic                                  capture_strobe_due;
+  logic                                  capture_commit;
+  logic                                  capture_release;
+  logic                                  capture_scan_rise;
 
   // Decision points
-  logic                            slot_boundary;
-  logic                            drain_done;
-  logic                            run_windows;
-  logic                            exit_now;
-  logic                            record_missing;
-  logic                            unload_missing;
+  logic                                  slot_boundary;
+  logic                                  drain_done;
+  logic                                  run_windows;
+  logic                                  exit_now;
+  logic                                  record_missing;
+  logic                                  unload_missing;
+
+  // Every decode reads state_decode, which is all zero unless state_q is
+  // one-hot, so a second hot bit cannot pass for IDLE or for a window state.
+  assign state_onehot = (state_q != '0) && ((state_q & (state_q - 1'b1)) == '0);
+  assign state_decode = state_onehot ? state_q : '0;
 
   assign drain_done = (drain_count_q >= DRAIN_W'(DRAIN_CYCLES));
-  assign run_windows = state_q[SettleBit] | state_q[RecordBit] | state_q[ShiftBit]
-      | state_q[CaptureBit] | state_q[DrainBit];
+  assign run_windows = state_decode[SettleBit] | state_decode[RecordBit] | state_decode[ShiftBit]
+      | state_decode[CaptureBit] | state_decode[DrainBit];
 
   // A droop warning in manufacturing mode leaves at once, the guard logs it
   assign exit_now = run_windows && (guard_seq_ctrl.exit_run || isol_seq_status.droop_abort);
@@ -133,10 +140,10 @@ module uvl_seq
 
   always_comb begin
     case (1'b1)
-      state_q[SettleBit]: slot_boundary = occ_seq_status.b_edge;
-      state_q[RecordBit], state_q[ShiftBit], state_q[DrainBit]:
+      state_decode[SettleBit]: slot_boundary = occ_seq_status.b_edge;
+      state_decode[RecordBit], state_decode[ShiftBit], state_decode[DrainBit]:
       slot_boundary = (slot_phase_q == '0);
-      state_q[CaptureBit]: slot_boundary = capture_boundary;
+      state_decode[CaptureBit]: slot_boundary = capture_boundary;
       default: slot_boundary = 1'b0;
     endcase
   end
@@ -164,7 +171,7 @@ module uvl_seq
         decide_retry = 1'b1;
       end else if (stop_pending_q) begin
         decide_stop = 1'b1;
-      end else if (state_q[DrainBit]) begin
+      end else if (state_decode[DrainBit]) begin
         decide_drain_end = drain_done;
       end else if (isol_seq_status.pause) begin
         decide_hold = 1'b1;
@@ -184,13 +191,13 @@ module uvl_seq
   always_comb begin
     state_d = state_q;
     case (1'b1)
-      state_q[IdleBit]: begin
+      state_decode[IdleBit]: begin
         if (access_unit_cmd.start) begin
           state_d = SEQ_ENTRY;
         end
       end
 
-      state_q[EntryBit]: begin
+      state_decode[EntryBit]: begin
         if (isol_seq_status.cancelled || isol_seq_status.exit_done) begin
           state_d = SEQ_IDLE;
         end else if (guard_seq_ctrl.exit_run) begin
@@ -204,14 +211,14 @@ module uvl_seq
         end
       end
 
-      state_q[SettleBit], state_q[RecordBit], state_q[ShiftBit], state_q[CaptureBit],
-          state_q[DrainBit]: begin
+      state_decode[SettleBit], state_decode[RecordBit], state_decode[ShiftBit], state_decode[CaptureBit],
+          state_decode[DrainBit]: begin
         if (exit_now || decide_stop || decide_drain_end) begin
           state_d = SEQ_HALT;
         end else if (decide_retry || decide_wait_record) begin
           state_d = SEQ_RECORD;
         end else if (decide_hold) begin
-          if (!state_q[RecordBit]) begin
+          if (!state_decode[RecordBit]) begin
             state_d = SEQ_SHIFT;
           end
         end else if (decide_go) begin
@@ -226,22 +233,30 @@ module uvl_seq
       end
 
       // The OCC sees the stop in the first halt cycle and is idle in the next
-      state_q[HaltBit]: begin
+      state_decode[HaltBit]: begin
         if (!occ_seq_status.capture_busy) begin
           state_d = SEQ_EXIT;
         end
       end
 
-      state_q[ExitBit], state_q[CancelBit]: begin
+      state_decode[ExitBit], state_decode[CancelBit]: begin
         if (isol_seq_status.exit_done || isol_seq_status.cancelled) begin
           state_d = SEQ_IDLE;
         end
       end
 
-      // A broken encoding takes the exit if a run was active, the guard
-      // reports it
+      // A broken encoding is reported by the guard. During a run we take the
+      // exit once the isolation unit has finished the entry or the guard has
+      // seen a Q-channel timeout, and cancel the quiesce before that, which is
+      // what the isolation unit does with either order in the entry states.
       default: begin
-        state_d = run_active_q ? SEQ_EXIT : SEQ_IDLE;
+        if (!run_active_q) begin
+          state_d = SEQ_IDLE;
+        end else if (isol_seq_status.entry_done || guard_seq_ctrl.qch_timeout) begin
+          state_d = SEQ_EXIT;
+        end else begin
+          state_d = SEQ_CANCEL;
+        end
       end
     endcase
   end
@@ -279,7 +294,7 @@ module uvl_seq
   uvl_seq_window u_window (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .run_idle            (state_q[IdleBit]),
+      .run_idle            (state_decode[IdleBit]),
       .mode_mfg            (mode_mfg),
       .interval_last       (interval_last),
       .pattern_last        (pattern_last),
@@ -310,11 +325,11 @@ module uvl_seq
       .rst_n             (rst_n),
       .mode_mfg          (mode_mfg),
       .run_windows       (run_windows),
-      .run_idle          (state_q[IdleBit]),
+      .run_idle          (state_decode[IdleBit]),
       .capture_cfg_new   (mode_mfg ? access_unit_cfg.capture : store_seq_record.head.capture),
       .capture_latch     (decide_interval),
       .capture_start     (decide_capture),
-      .capture_active    (state_q[CaptureBit]),
+      .capture_active    (state_decode[CaptureBit]),
       .capture_abandon   (decide_retry),
       .capture_cfg       (capture_cfg),
       .capture_boundary  (capture_boundary),
@@ -358,7 +373,7 @@ module uvl_seq
       .slot_warmup       (slot_warmup),
       .slot_warmup_odd   (slot_warmup_odd),
       .slot_hold         (!slot_warmup && !shift_is_last),
-      .slot_clear        (mode_mfg && state_d[SettleBit] && !state_q[SettleBit]),
+      .slot_clear        (mode_mfg && state_d[SettleBit] && !state_decode[SettleBit]),
       .slot_selection    (toggle_selection),
       .slot_shift        (slot_shift),
       .slot_step         (slot_step),
@@ -405,7 +420,7 @@ module uvl_seq
     if (!(state_d[SettleBit] || state_d[RecordBit] || state_d[ShiftBit] || state_d[CaptureBit]
         || state_d[DrainBit])) begin
       scan_en_d = 1'b0;
-    end else if (state_d[SettleBit] && !state_q[SettleBit]) begin
+    end else if (state_d[SettleBit] && !state_decode[SettleBit]) begin
       scan_en_d = 1'b1;
     end else if (capture_scan_off) begin
       scan_en_d = 1'b0;
@@ -443,7 +458,7 @@ module uvl_seq
   logic                  leaving_windows;
 
   assign leaving_windows = (state_d[HaltBit] || state_d[ExitBit] || state_d[CancelBit])
-      && !(state_q[HaltBit] || state_q[ExitBit] || state_q[CancelBit]);
+      && !(state_decode[HaltBit] || state_decode[ExitBit] || state_decode[CancelBit]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,7 +489,7 @@ module uvl_seq
           | state_d[CaptureBit] | state_d[DrainBit];
       occ_stop_q <= state_d[HaltBit];
       occ_capture_q <= capture_strobe_due && state_d[CaptureBit];
-      store_start_q <= state_q[IdleBit] && state_d[EntryBit] && !mode_mfg;
+      store_start_q <= state_decode[IdleBit] && state_d[EntryBit] && !mode_mfg;
       store_restart_q <= decide_retry;
       store_stop_q <= leaving_windows && !mode_mfg;
       store_release_q <= capture_release && !exit_now && !mode_mfg;
@@ -482,7 +497,7 @@ module uvl_seq
       window_start_q <= decide_go && slot_first;
       retry_start_q <= decide_retry;
       progress_q <= slot_shift | slot_step | occ_capture_q | (state_d != state_q);
-      flush_done_q <= state_q[DrainBit] && (drain_count_q == DRAIN_W'(FLUSH_DONE_COUNT));
+      flush_done_q <= state_decode[DrainBit] && (drain_count_q == DRAIN_W'(FLUSH_DONE_COUNT));
       run_active_q <= !state_d[IdleBit];
     end
   end
@@ -492,7 +507,7 @@ module uvl_seq
       store_first_q <= '0;
     end else if (decide_retry) begin
       store_first_q <= retry_interval_q;
-    end else if (state_q[IdleBit] && state_d[EntryBit]) begin
+    end else if (state_decode[IdleBit] && state_d[EntryBit]) begin
       store_first_q <= '0;
     end
   end
@@ -548,7 +563,7 @@ module uvl_seq
     seq_guard_events.window_start = window_start_q;
     seq_guard_events.retry_start  = retry_start_q;
     seq_guard_events.progress     = progress_q;
-    seq_guard_events.record_wait  = state_q[RecordBit];
+    seq_guard_events.record_wait  = state_decode[RecordBit];
     seq_guard_events.flush_done   = flush_done_q;
     seq_guard_events.interval     = load_interval;
 

@@ -31,6 +31,17 @@ module uvl_isol_check
   a_state_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(state_q));
 
+  // A broken state keeps a clamped partition clamped and heads for the handoff
+  a_broken_state_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) !$onehot(
+      state_q
+  ) |=> state_q inside {ISOL_IDLE, ISOL_CANCEL_WAIT, ISOL_SE_OFF, ISOL_SAFE});
+
+  a_broken_state_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n) !$onehot(
+      state_q
+  ) && clamp_en |=> clamp_en && quiesced && !scan_en);
+
   // Isolation order
   a_scan_en_isolated :
   assert property (@(posedge clk) disable iff (!rst_n) scan_en |-> clamp_en && quiesced);

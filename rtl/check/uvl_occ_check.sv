@@ -26,6 +26,19 @@ module uvl_occ_check
   a_state_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(occ_guard_state));
 
+  a_broken_state_halts :
+  assert property (@(posedge clk) disable iff (!rst_n) !$onehot(
+      occ_guard_state
+  ) |=> occ_guard_state == OCC_HALT);
+
+  a_halt_gates_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occ_guard_state == OCC_HALT |-> !gate_a_enable_q && !gate_b_enable_q);
+
+  a_halt_until_handback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occ_guard_state == OCC_HALT && !isol_occ_ctrl.handback |=> occ_guard_state == OCC_HALT);
+
   // B pulses and shifts land on B edges of a locked phase
   a_shift_on_b_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,15 +132,19 @@ module uvl_occ_check
 
   // A train that nothing stops gives exactly the programmed pulses. Its last
   // pulse event comes in the same cycle as capture_done, so it is added here.
+  // A stop in the cycle of capture_start already cuts the new train.
   logic train_cut_q;
+  logic train_stop;
+
+  assign train_stop = seq_occ_ctrl.stop || !seq_occ_ctrl.run || isol_occ_ctrl.handback
+      || guard_isol_force.force_safe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       train_cut_q <= 1'b0;
     end else if (occ_guard_events.capture_start) begin
-      train_cut_q <= 1'b0;
-    end else if (seq_occ_ctrl.stop || !seq_occ_ctrl.run || isol_occ_ctrl.handback
-                 || guard_isol_force.force_safe) begin
+      train_cut_q <= train_stop;
+    end else if (train_stop) begin
       train_cut_q <= 1'b1;
     end
   end

@@ -36,6 +36,11 @@ module uvl_seq_check
   a_state_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(seq_guard_state));
 
+  a_broken_state_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) !$onehot(
+      seq_guard_state
+  ) |=> seq_guard_state inside {SEQ_IDLE, SEQ_EXIT, SEQ_CANCEL});
+
   // Strobes
   a_ring_strobes_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
