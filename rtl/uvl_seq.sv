@@ -1,7 +1,8 @@
 // Run sequencer: run state machine and slot decisions
 //
 // A run walks through I*P windows and a flush window, each of L shift slots of
-// four clk cycles, after eight warm-up slots in manufacturing mode. Every slot
+// four clk cycles, after eight sync and eight warm-up slots in manufacturing
+// mode. Every slot
 // is decided four cycles ahead of its shift edge, at a slot boundary, where a
 // droop pause, a missing record or override, a retry or a stop can hold it
 // back. A decided slot then runs a fixed strobe pattern from the slot
@@ -92,8 +93,9 @@ module uvl_seq
   logic                                  run_active_q;
 
   // Window and capture views
-  logic                                  slot_warmup;
-  logic                                  slot_warmup_odd;
+  logic                                  slot_prelude;
+  logic                                  slot_sync;
+  logic                                  slot_sync_odd;
   logic                                  slot_first;
   logic                                  shift_is_last;
   logic                                  window_load;
@@ -185,7 +187,7 @@ module uvl_seq
 
   assign decide_interval = decide_go && window_load;
   assign decide_reseed   = decide_interval && !mode_mfg;
-  assign decide_capture  = decide_go && !slot_warmup && shift_is_last && !window_flush;
+  assign decide_capture  = decide_go && !slot_prelude && shift_is_last && !window_flush;
 
   // State machine
   always_comb begin
@@ -222,7 +224,7 @@ module uvl_seq
             state_d = SEQ_SHIFT;
           end
         end else if (decide_go) begin
-          if (slot_warmup || !shift_is_last) begin
+          if (slot_prelude || !shift_is_last) begin
             state_d = SEQ_SHIFT;
           end else if (window_flush) begin
             state_d = SEQ_DRAIN;
@@ -303,8 +305,9 @@ module uvl_seq
       .decide_retry        (decide_retry),
       .retry_interval      (retry_interval_q),
       .retry_diag          (retry_diag_q),
-      .slot_warmup         (slot_warmup),
-      .slot_warmup_odd     (slot_warmup_odd),
+      .slot_prelude        (slot_prelude),
+      .slot_sync           (slot_sync),
+      .slot_sync_odd       (slot_sync_odd),
       .slot_first          (slot_first),
       .slot_last           (shift_is_last),
       .window_load         (window_load),
@@ -370,9 +373,10 @@ module uvl_seq
       .mode_mfg          (mode_mfg),
       .decide_go         (decide_go),
       .decide_reseed     (decide_reseed),
-      .slot_warmup       (slot_warmup),
-      .slot_warmup_odd   (slot_warmup_odd),
-      .slot_hold         (!slot_warmup && !shift_is_last),
+      .slot_prelude      (slot_prelude),
+      .slot_sync         (slot_sync),
+      .slot_sync_odd     (slot_sync_odd),
+      .slot_hold         (!slot_prelude && !shift_is_last),
       .slot_clear        (mode_mfg && state_d[SettleBit] && !state_decode[SettleBit]),
       .slot_selection    (toggle_selection),
       .slot_shift        (slot_shift),
@@ -385,6 +389,8 @@ module uvl_seq
   );
 
   // Retry and stop requests wait for the next slot boundary
+  // A manufacturing run has no compare, so a retry order there can only come
+  // from a broken guard and is dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_pending_q  <= 1'b0;
@@ -395,7 +401,7 @@ module uvl_seq
       retry_pending_q <= 1'b0;
       stop_pending_q  <= 1'b0;
     end else begin
-      if (guard_seq_ctrl.retry) begin
+      if (guard_seq_ctrl.retry && !mode_mfg) begin
         retry_pending_q  <= 1'b1;
         retry_diag_q     <= guard_seq_ctrl.retry_diag;
         retry_interval_q <= guard_seq_ctrl.retry_interval;
@@ -496,7 +502,8 @@ module uvl_seq
       xmask_commit_q <= capture_commit && !exit_now;
       window_start_q <= decide_go && slot_first;
       retry_start_q <= decide_retry;
-      progress_q <= slot_shift | slot_step | occ_capture_q | (state_d != state_q);
+      progress_q <= slot_shift | slot_step | slot_tester_frame.sync | occ_capture_q
+          | (state_d != state_q);
       flush_done_q <= state_decode[DrainBit] && (drain_count_q == DRAIN_W'(FLUSH_DONE_COUNT));
       run_active_q <= !state_d[IdleBit];
     end

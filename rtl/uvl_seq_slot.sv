@@ -3,9 +3,10 @@
 // Every decided slot runs the same strobe pattern, counted in cycles after the
 // decision: the shift and sample strobes in the cycle that ends one edge
 // before the shift edge, the decompressor sample one edge after it and the
-// ring step two edges after it. The pipeline is a few short shift registers,
-// one per kind of strobe, because a slot's step can still be in flight when
-// the next slot is decided.
+// ring step two edges after it. A manufacturing sync slot has only the tester
+// sync strobe, in the ring step's place, and no sample or step. The pipeline
+// is a few short shift registers, one per kind of strobe, because a slot's
+// step can still be in flight when the next slot is decided.
 module uvl_seq_slot
   import uvl_pkg::*;
 (
@@ -15,8 +16,9 @@ module uvl_seq_slot
     input  logic                               mode_mfg,
     input  logic                               decide_go,
     input  logic                               decide_reseed,
-    input  logic                               slot_warmup,
-    input  logic                               slot_warmup_odd,
+    input  logic                               slot_prelude,
+    input  logic                               slot_sync,
+    input  logic                               slot_sync_odd,
     input  logic                               slot_hold,
     input  logic                               slot_clear,
     input  logic        [NUM_CHAIN_GROUPS-1:0] slot_selection,
@@ -64,12 +66,12 @@ module uvl_seq_slot
       reseed_q      <= 1'b0;
       prestep_q     <= 1'b0;
     end else begin
-      shift_pipe_q  <= {shift_pipe_q[SlotShiftTap-1:0], decide_go && !slot_warmup};
-      sample_pipe_q <= {sample_pipe_q[SlotSampleTap-1:0], decide_go && mode_mfg};
-      step_pipe_q   <= {step_pipe_q[SlotStepTap-1:0], decide_go};
+      shift_pipe_q  <= {shift_pipe_q[SlotShiftTap-1:0], decide_go && !slot_prelude};
+      sample_pipe_q <= {sample_pipe_q[SlotSampleTap-1:0], decide_go && mode_mfg && !slot_sync};
+      step_pipe_q   <= {step_pipe_q[SlotStepTap-1:0], decide_go && !slot_sync};
       hold_pipe_q   <= {hold_pipe_q[SlotStepTap-1:0], decide_go && slot_hold};
-      sync_pipe_q   <= {sync_pipe_q[SlotStepTap-1:0], decide_go && slot_warmup};
-      odd_pipe_q    <= {odd_pipe_q[SlotStepTap-1:0], slot_warmup_odd};
+      sync_pipe_q   <= {sync_pipe_q[SlotStepTap-1:0], decide_go && slot_sync};
+      odd_pipe_q    <= {odd_pipe_q[SlotStepTap-1:0], slot_sync_odd};
       reseed_q      <= decide_reseed;
       prestep_q     <= reseed_q;
     end

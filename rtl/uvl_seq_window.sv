@@ -3,8 +3,8 @@
 // The counters name the slot that the next slot boundary decides: its shift
 // within the window, the pattern being loaded and the pattern being unloaded.
 // They move only on a decided slot or a retry. In manufacturing mode the first
-// eight decided slots are warm-up slots, which step the ring and leave the
-// counters alone. A diagnostic re-run is remembered here, so that every unload
+// sixteen decided slots are the prelude, eight sync slots and then eight
+// warm-up slots, which leave the counters alone. A diagnostic re-run is remembered here, so that every unload
 // of the re-run's patterns carries the diag bit of the tag.
 module uvl_seq_window
   import uvl_pkg::*;
@@ -20,8 +20,9 @@ module uvl_seq_window
     input  logic                           decide_retry,
     input  logic         [ INTERVAL_W-1:0] retry_interval,
     input  logic                           retry_diag,
-    output logic                           slot_warmup,
-    output logic                           slot_warmup_odd,
+    output logic                           slot_prelude,
+    output logic                           slot_sync,
+    output logic                           slot_sync_odd,
     output logic                           slot_first,
     output logic                           slot_last,
     output logic                           window_load,
@@ -34,27 +35,29 @@ module uvl_seq_window
     output logic                           window_store_diag
 );
 
-  localparam int unsigned WARMUP_W = $clog2(WARMUP_SLOTS);
+  localparam int unsigned PRELUDE_SLOTS = SYNC_SLOTS + WARMUP_SLOTS;
+  localparam int unsigned PRELUDE_W = $clog2(PRELUDE_SLOTS);
 
-  // Warm-up slots
-  logic                warmup_active_q;
-  logic [WARMUP_W-1:0] warmup_count_q;
-  logic                slot_window;
+  // Sync and warm-up slots
+  logic                 prelude_active_q;
+  logic [PRELUDE_W-1:0] prelude_count_q;
+  logic                 slot_window;
 
-  assign slot_warmup     = warmup_active_q && mode_mfg;
-  assign slot_warmup_odd = warmup_count_q[0];
+  assign slot_prelude  = prelude_active_q && mode_mfg;
+  assign slot_sync     = slot_prelude && (prelude_count_q < PRELUDE_W'(SYNC_SLOTS));
+  assign slot_sync_odd = prelude_count_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      warmup_active_q <= 1'b1;
-      warmup_count_q  <= '0;
+      prelude_active_q <= 1'b1;
+      prelude_count_q  <= '0;
     end else if (run_idle) begin
-      warmup_active_q <= 1'b1;
-      warmup_count_q  <= '0;
-    end else if (decide_go && slot_warmup) begin
-      warmup_count_q <= warmup_count_q + 1'b1;
-      if (warmup_count_q == WARMUP_W'(WARMUP_SLOTS - 1)) begin
-        warmup_active_q <= 1'b0;
+      prelude_active_q <= 1'b1;
+      prelude_count_q  <= '0;
+    end else if (decide_go && slot_prelude) begin
+      prelude_count_q <= prelude_count_q + 1'b1;
+      if (prelude_count_q == PRELUDE_W'(PRELUDE_SLOTS - 1)) begin
+        prelude_active_q <= 1'b0;
       end
     end
   end
@@ -68,8 +71,8 @@ module uvl_seq_window
   logic [  PATTERN_W-1:0] unload_pattern_q;
   logic                   flush_q;
 
-  assign slot_window = decide_go && !slot_warmup;
-  assign slot_first  = (shift_count_q == '0) && !slot_warmup;
+  assign slot_window = decide_go && !slot_prelude;
+  assign slot_first  = (shift_count_q == '0) && !slot_prelude;
   assign slot_last   = (shift_count_q == shift_last);
   assign window_load = slot_first && (load_pattern_q == '0) && !flush_q;
 

@@ -24,6 +24,7 @@ module tb_decomp;
   int unsigned                     error_count;
   int unsigned                     cycle_count;
   int unsigned                     step_count;
+  int unsigned                     warmup_first_step;
 
   logic         [NUM_CHANNELS-1:0] tester_si;
   logic                            seq_decomp_sample;
@@ -202,11 +203,24 @@ module tb_decomp;
       if (u_prpg.prpg_ring_q !== (64'h11 << (8 * c))) report_error($sformatf("channel %0d", c));
     end
 
-    // Warm-up and shift slots with capture slots between windows, and resets
-    // in mid-traffic
+    // Run start: ring clear, sync slots with tester_si moving and no sample
+    // or step, so the ring holds at zero, then the warm-up slots
     seq_prpg_ctrl.clear = 1'b1;
     @(negedge clk);
     quiet();
+    for (int n = 0; n < SYNC_SLOTS; n++) begin
+      slot(1'b0);
+    end
+    if (u_prpg.prpg_ring_q !== '0) report_error("ring moved in the sync slots");
+    warmup_first_step = step_count;
+    for (int n = 0; n < WARMUP_SLOTS; n++) begin
+      slot(1'b1);
+    end
+    if (step_count - warmup_first_step != WARMUP_SLOTS)
+      report_error("warm-up slots did not all inject");
+
+    // Shift slots with capture slots between windows, and resets in
+    // mid-traffic
     for (int n = 0; n < Slots; n++) begin
       slot(($urandom_range(0, 5) != 0));
       if ($urandom_range(0, 999) == 0) begin

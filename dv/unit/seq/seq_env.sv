@@ -355,8 +355,10 @@ module seq_env
   int                           record_waits;
   int                           ready_waits;
   int                           clears;
+  int                           syncs;
   int                           warmups;
   int                           last_sync_edge;
+  int                           last_warmup_edge;
   logic  [NUM_CHAIN_GROUPS-1:0] expect_hold      [$];
   bit                           retry_diag_seen;
   bit                           diag_env;
@@ -428,8 +430,10 @@ module seq_env
     run_shifts       = 0;
     reseed_edge      = -100;
     clears           = 0;
+    syncs            = 0;
     warmups          = 0;
     last_sync_edge   = -100;
+    last_warmup_edge = -100;
     expect_hold.delete();
     retry_diag_seen = 1'b0;
     diag_env        = 1'b0;
@@ -452,7 +456,8 @@ module seq_env
           && status.run_active)
         exit_seen_at = e_now;
       if (guard.stop && stop_seen_at < 0) stop_seen_at = e_now;
-      if (guard.retry) begin
+      // A manufacturing run drops a retry order
+      if (guard.retry && !run_mfg) begin
         retry_seen_at   = e_now;
         retry_take      = int'(guard.retry_interval);
         retry_diag_seen = guard.retry_diag;
@@ -474,33 +479,45 @@ module seq_env
       if (to_unload.sample != to_occ.shift) fail("sample and shift strobes differ");
       if (to_isol.exit && to_isol.cancel) fail("exit and cancel together");
 
-      // Manufacturing mode: one clear, injection only in warm-up and shift slots
+      // Manufacturing mode: one clear, then sync slots without a step or a
+      // sample, then warm-up slots that step and sample without a shift
       if (to_prpg.clear) begin
         clears++;
         if (!run_mfg) fail("ring clear in BIST mode");
         if (clears > 1) fail("second ring clear");
-        if (warmups != 0 || run_shifts != 0) fail("ring clear after the first step");
+        if (syncs != 0 || warmups != 0 || run_shifts != 0) fail("ring clear after the first slot");
         ring_id    = -1;
         ring_index = 0;
       end
       if (to_decomp && !run_mfg) fail("decompressor sample in BIST mode");
-      if (hist_sample[(e_now-1)%HIST] && !hist_shift[(e_now-3)%HIST] && !to_tester.sync
-          && exit_seen_at < 0 && stop_seen_at < 0)
+      if (hist_sample[(e_now-1)%HIST] && !hist_shift[(e_now-3)%HIST]
+          && !(to_prpg.step && run_shifts == 0) && exit_seen_at < 0 && stop_seen_at < 0)
         fail("decompressor sample outside a warm-up or shift slot");
       if (run_mfg && hist_shift[(e_now-2)%HIST] && !to_decomp && exit_seen_at < 0
           && stop_seen_at < 0)
         fail("shift slot without a decompressor sample");
       if (to_prpg.hold_groups != '0 && !to_prpg.step) fail("hold groups without a step");
       if (to_tester.sync) begin
-        if (!run_mfg) fail("warm-up framing in BIST mode");
-        if (!to_prpg.step) fail("warm-up slot without a ring step");
-        if (!hist_sample[(e_now-1)%HIST]) fail("warm-up step without a sample");
-        if (run_shifts != 0) fail("warm-up slot after the first shift");
-        if (to_tester.odd != warmups[0]) fail("warm-up odd flag wrong");
-        if (warmups > 0 && e_now != last_sync_edge + 4) fail("warm-up slots not on the grid");
-        warmups++;
+        if (!run_mfg) fail("sync framing in BIST mode");
+        if (to_prpg.step) fail("sync slot with a ring step");
+        if (hist_sample[(e_now-1)%HIST]) fail("sync slot with a decompressor sample");
+        if (run_shifts != 0 || warmups != 0) fail("sync slot after the warm-up began");
+        if (syncs >= SYNC_SLOTS) fail("more than SYNC_SLOTS sync slots");
+        if (to_tester.odd != syncs[0]) fail("sync odd flag wrong");
+        if (syncs > 0 && e_now != last_sync_edge + 4) fail("sync slots not on the grid");
+        syncs++;
         last_sync_edge = e_now;
       end
+      if (run_mfg && to_prpg.step && run_shifts == 0) begin
+        if (syncs != SYNC_SLOTS) fail($sformatf("warm-up step after %0d sync slots", syncs));
+        if (!hist_sample[(e_now-1)%HIST]) fail("warm-up step without a sample");
+        if (warmups == 0 && e_now != last_sync_edge + 4)
+          fail("first warm-up slot not in the slot after the sync slots");
+        if (warmups > 0 && e_now != last_warmup_edge + 4) fail("warm-up slots not on the grid");
+        warmups++;
+        last_warmup_edge = e_now;
+      end
+      if (run_mfg && to_guard.retry_start) fail("retry started in manufacturing mode");
 
       // Ring model
       if (to_prpg.reseed) begin
@@ -530,7 +547,7 @@ module seq_env
           chain_index = ring_index;
           ring_index++;
         end
-        if (to_tester.sync) begin
+        if (run_mfg && run_shifts == 0) begin
           if (to_prpg.hold_groups != '0) fail("hold in a warm-up step");
         end else if (expect_step.size() > 0 && expect_step[0] == e_now) begin
           void'(expect_step.pop_front());
@@ -618,8 +635,9 @@ module seq_env
           fail("first shift without a settling edge");
         if (hist_pause[(e-4)%HIST]) fail("shift decided during a pause");
         if (run_mfg && first_shift_of_run) begin
+          if (syncs != SYNC_SLOTS) fail($sformatf("%0d sync slots", syncs));
           if (warmups != WARMUP_SLOTS) fail($sformatf("%0d warm-up slots", warmups));
-          if (e != last_sync_edge + 2) fail("first shift not in the slot after the warm-up");
+          if (e != last_warmup_edge + 2) fail("first shift not in the slot after the warm-up");
           if (clears != 1) fail("no ring clear before the warm-up");
         end
 
@@ -1088,6 +1106,14 @@ module seq_env
     pause_rate = 300;
     normal_run(2, 2, 9, 1'b1, "mfg droop model quiet");
     pause_rate = 0;
+
+    // A retry order in manufacturing mode is dropped
+    clear_scenario();
+    retry_on_interval = 0;
+    normal_run(2, 2, 4, 1'b1, "mfg retry order dropped");
+    if (!retry_done) fail("mfg retry order never given");
+    if (retry_starts != 0) fail("mfg retry order started a retry");
+    clear_scenario();
 
     // Droop warning in manufacturing mode takes the exit without the guard
     for (int n = 0; n < 3; n++) begin
