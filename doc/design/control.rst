@@ -57,13 +57,13 @@ phase.
      - first slot of window ``i*P``, BIST mode
    * - ``e-1``
      - ``seq_unload_t.sample`` with its tag, ``seq_occ_t.shift``
-     - not in a warm-up slot
+     - not in a sync or warm-up slot
    * - ``e+1``
      - ``seq_decomp_sample``
-     - manufacturing mode
+     - manufacturing mode, not in a sync slot
    * - ``e+2``
      - ``seq_prpg_t.step`` for the next shift, with ``hold_groups``
-     - ``seq_tester_t.sync`` in a warm-up slot
+     - ``seq_tester_t.sync`` instead in a sync slot
 
 In a window the next boundary is the current shift edge, so the slots follow
 each other every four cycles. A paused slot keeps the grid and is decided
@@ -75,7 +75,7 @@ fall in one cycle (the bound checker asserts both).
 
 A slot's step is still in flight when the next slot is decided, so the slot
 pipeline keeps one short shift register per kind of strobe (shift, sample,
-step, hold, warm-up framing) rather than one register with a slot type.
+step, hold, sync framing) rather than one register with a slot type.
 
 The unload tag is loaded at the boundary and held until the next one. It
 names the pattern loaded by the previous window, and it is unload-invalid in
@@ -146,7 +146,8 @@ The states are one-hot (``seq_state_e``).
        (``seq_guard_t.record_wait``)
      - slot boundary with the record and the overrides
    * - ``SEQ_SHIFT``
-     - warm-up slots and the slots of a window, paused slots included
+     - sync and warm-up slots and the slots of a window, paused slots
+       included
      - last slot decided
    * - ``SEQ_CAPTURE``
      - capture timer running
@@ -163,6 +164,14 @@ The states are one-hot (``seq_state_e``).
    * - ``SEQ_CANCEL``
      - ``seq_isol_t.cancel``
      - ``cancelled``
+
+Every decode of the state reads ``state_decode``, which is the state when it
+is one-hot and zero otherwise, so a state with a second hot bit (a
+single-event upset, say) never passes for ``SEQ_IDLE`` or for a window state.
+Such a state takes the default branch. During a run it goes to ``SEQ_EXIT``
+once ``uvl_isol`` has reported ``entry_done`` or the guard has flagged a
+Q-channel timeout, and to ``SEQ_CANCEL`` before that. With no run it goes to
+``SEQ_IDLE``. The guard logs it as cause 11 from its own copy of the state.
 
 The first slot boundary falls in the first settle cycle at the earliest, so
 the first shift edge comes at least five edges after the scan enable intent
@@ -196,20 +205,28 @@ covers the compactor, MISR and guard latency of the last compare, so that a
 retry of the last interval is still taken. The guard must answer a last
 compare with ``retry`` or ``stop`` within that time, counted from the flush
 window's last sample. ``retry`` and ``stop`` are read as one-cycle pulses.
+A manufacturing run has no compare, so a ``retry`` there is dropped.
 
 Manufacturing mode
 ^^^^^^^^^^^^^^^^^^
 
 A manufacturing run never starts ``uvl_store`` and never waits for a record.
 We pulse ``seq_prpg_t.clear`` in the first settle cycle, and the first slot
-boundary then decides warm-up slot 0, whose first edge ``E_0`` is the B edge
-four cycles later. The eight warm-up slots are decided like shift slots, on
-the same grid, but the window counters stay at window 0 and neither a shift
-nor a sample is issued. Each warm-up slot ``n`` raises ``seq_decomp_sample``
-in the cycle that ends at ``E_n+1``, and ``seq_prpg_t.step`` together with
-``seq_tester_t.sync`` (``odd`` for odd ``n``) in the cycle that ends at
-``E_n+2``. The decision of warm-up slot 7 is followed four cycles later by
-the decision of shift 0 of window 0, so the first shift edge is ``E_8``.
+boundary then decides slot 0, whose first edge ``E_0`` is the B edge four
+cycles later. The run opens with ``SYNC_SLOTS`` (8) sync slots and then
+``WARMUP_SLOTS`` (8) warm-up slots, counted together in ``uvl_seq_window``.
+Both kinds are decided like shift slots, on the same grid, but the window
+counters stay at window 0 and no shift is issued.
+
+* Sync slot ``n`` (0 to 7) raises only ``seq_tester_t.sync`` (``odd`` for odd
+  ``n``) in the cycle that ends at ``E_n+2``. There is no sample and no ring
+  step, so the ring holds at zero and ``tester_si`` is ignored.
+* Warm-up slot ``n`` (8 to 15) raises ``seq_decomp_sample`` in the cycle that
+  ends at ``E_n+1`` and ``seq_prpg_t.step`` in the cycle that ends at
+  ``E_n+2``, without ``sync``, so ``tester_so`` is 0.
+
+The decision of slot 15 is followed four cycles later by the decision of
+shift 0 of window 0, so the first shift edge is ``E_16``.
 
 From there every shift slot samples ``tester_si`` and steps the ring with its
 injection exactly as a warm-up slot does. Capture slots have no decision, so
@@ -222,7 +239,9 @@ carries no record mask, and there is no reseed, ``load_commit`` or
 ``release_stage``.
 
 The guard counts shifts per window and the flush in this mode, and those
-events are unchanged. The warm-up adds ring steps and no shift pulses.
+events are unchanged. The warm-up adds ring steps and no shift pulses. We
+count a sync strobe as progress for the guard's progress watchdog, as we do a
+ring step, so the 32 cycles of sync slots never look like a stall.
 
 Low-toggle selection
 ^^^^^^^^^^^^^^^^^^^^
@@ -323,8 +342,17 @@ gates.
      - both closed for ``OFF_CYCLES``
      - off time done
    * - ``OCC_HALT``
-     - both closed until reset
-     - ``rst_n``
+     - both closed
+     - ``handback``, and never while ``force_safe`` is high
+
+As in the sequencer, every decode reads ``state_decode``, which is zero unless
+the state is one-hot. A broken state goes to ``OCC_HALT``, so a second hot bit
+on top of ``OCC_TEST`` can never open the gates as ``OCC_FUNCTIONAL``. The
+gates stay closed until ``uvl_isol`` orders the handback after ``rh_ack``, and
+``OCC_TO_FUNC`` then gives the usual off time. Note that a broken state
+outside a run, or before the takeover, also stops the clocks, and since no
+handback follows they stay stopped until ``rst_n``. The guard logs the fault
+and sets the error in that case.
 
 Six closed cycles are three ``clk_b`` periods, which leaves at least two whole
 ``clk_b`` cycles without an edge across a handover in either direction.
@@ -379,10 +407,14 @@ missing record, unstaged overrides or a retry at its boundary.
    * - Part of the seq program
      - What it checks
    * - manufacturing runs
-     - one clear, eight warm-up slots four cycles apart with ``sync`` and
-       ``odd``, a sample and an injected step in every warm-up and shift
-       slot and in no other, no record or store event, the first shift on
-       ``E_8`` and the chains at ring step ``8 + wL + k``
+     - one clear, eight sync slots four cycles apart with ``sync`` and
+       ``odd`` and no sample or step, then eight warm-up slots, a sample and
+       an injected step in every warm-up and shift slot and in no other, no
+       record or store event, the first shift on ``E_16`` and the chains at
+       ring step ``8 + wL + k``
+   * - manufacturing retry
+     - a guard ``retry`` in a manufacturing run starts no retry and the run
+       ends normally
    * - manufacturing droop
      - ``droop_abort`` alone ends the run through the exit
    * - unload wait

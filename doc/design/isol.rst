@@ -99,9 +99,22 @@ State machine
      - never (until ``rst_n``)
      -
 
-``force_safe`` takes every state to ``SAFE``. A state vector that is not
-one-hot goes to ``SE_OFF`` if the unit was busy and to ``IDLE`` otherwise,
-and the guard logs it as a BIST fault.
+``force_safe`` takes every state to ``SAFE``. Every decode of the state,
+next-state logic and wait bound included, reads ``state_decode``, which is the
+state when it is one-hot and zero otherwise. A second hot bit on top of
+``ACTIVE`` therefore cannot pass for ``IDLE`` and drop the clamp. A state
+vector that is not one-hot takes the default branch:
+
+* after every port has accepted (``accepted_q``), it goes to ``SE_OFF``, so
+  ``clamp_en`` and the quiesce stay asserted, ``scan_en`` falls and
+  ``rh_req`` rises one cycle later, and the exit runs to its end,
+* before that, while busy, it goes to ``CANCEL_WAIT`` and the quiesce is
+  cancelled as for any other fault in that phase,
+* with no run, it goes to ``IDLE``.
+
+The guard logs the broken state as a BIST fault (cause 11). Should
+``rh_req`` still not rise, the guard's backstop forces the safe state
+directly into the output flops.
 
 A normal run goes ``IDLE``, ``QUIESCE``, ``CLAMP``, ``TAKEOVER``, ``ACTIVE``,
 ``SE_OFF``, ``HANDOFF``, ``HANDBACK``, ``RELEASE``, ``UNCLAMP``, ``WAKE``,

@@ -162,21 +162,31 @@ module uvl_seq_check
       isol_seq_status.exit_done || isol_seq_status.cancelled
   ));
 
-  // Manufacturing mode warm-up
+  // Manufacturing mode sync and warm-up slots
+  localparam int unsigned SYNC_COUNT_W = $clog2(SYNC_SLOTS + 1);
   localparam int unsigned WARMUP_COUNT_W = $clog2(WARMUP_SLOTS + 1);
 
+  logic [  SYNC_COUNT_W-1:0] sync_seen_q;
   logic [WARMUP_COUNT_W-1:0] warmup_seen_q;
   logic                      shift_seen_q;
+  logic                      warmup_step;
+
+  assign warmup_step = seq_prpg_ctrl.step && mode_mfg && !shift_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sync_seen_q   <= '0;
       warmup_seen_q <= '0;
       shift_seen_q  <= 1'b0;
     end else if (seq_guard_state == SEQ_IDLE) begin
+      sync_seen_q   <= '0;
       warmup_seen_q <= '0;
       shift_seen_q  <= 1'b0;
     end else begin
-      if (seq_compact_tester.sync && warmup_seen_q != '1) begin
+      if (seq_compact_tester.sync && sync_seen_q != '1) begin
+        sync_seen_q <= sync_seen_q + 1'b1;
+      end
+      if (warmup_step && warmup_seen_q != '1) begin
         warmup_seen_q <= warmup_seen_q + 1'b1;
       end
       if (seq_occ_ctrl.shift) begin
@@ -185,23 +195,28 @@ module uvl_seq_check
     end
   end
 
-  a_warmup_count :
+  a_prelude_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_occ_ctrl.shift && !shift_seen_q && mode_mfg
-      |-> warmup_seen_q == WARMUP_COUNT_W'(WARMUP_SLOTS));
+      |-> sync_seen_q == SYNC_COUNT_W'(SYNC_SLOTS)
+      && warmup_seen_q == WARMUP_COUNT_W'(WARMUP_SLOTS));
 
-  a_warmup_before_shifts :
+  a_sync_before_warmup :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_compact_tester.sync |-> mode_mfg && !shift_seen_q && !seq_occ_ctrl.shift
-      && (warmup_seen_q < WARMUP_COUNT_W'(WARMUP_SLOTS)));
+      && warmup_seen_q == '0 && (sync_seen_q < SYNC_COUNT_W'(SYNC_SLOTS)));
 
-  a_warmup_odd :
+  a_warmup_after_sync :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_compact_tester.sync |-> seq_compact_tester.odd == warmup_seen_q[0]);
+      warmup_step |-> sync_seen_q == SYNC_COUNT_W'(SYNC_SLOTS));
 
-  a_sync_with_step :
+  a_sync_odd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_compact_tester.sync |-> seq_prpg_ctrl.step && $past(
+      seq_compact_tester.sync |-> seq_compact_tester.odd == sync_seen_q[0]);
+
+  a_sync_without_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_compact_tester.sync |-> !seq_prpg_ctrl.step && !$past(
       seq_decomp_sample
   ));
 
@@ -214,7 +229,7 @@ module uvl_seq_check
   a_inject_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_sample && !$past(
       seq_occ_ctrl.shift, 2
-  ) |=> seq_compact_tester.sync || seq_occ_ctrl.stop || !seq_occ_ctrl.run);
+  ) |=> seq_prpg_ctrl.step || seq_occ_ctrl.stop || !seq_occ_ctrl.run);
 
   a_mfg_step_injects :
   assert property (@(posedge clk) disable iff (!rst_n) seq_prpg_ctrl.step && mode_mfg |-> $past(

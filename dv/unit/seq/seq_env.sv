@@ -1107,14 +1107,6 @@ module seq_env
     normal_run(2, 2, 9, 1'b1, "mfg droop model quiet");
     pause_rate = 0;
 
-    // A retry order in manufacturing mode is dropped
-    clear_scenario();
-    retry_on_interval = 0;
-    normal_run(2, 2, 4, 1'b1, "mfg retry order dropped");
-    if (!retry_done) fail("mfg retry order never given");
-    if (retry_starts != 0) fail("mfg retry order started a retry");
-    clear_scenario();
-
     // Droop warning in manufacturing mode takes the exit without the guard
     for (int n = 0; n < 3; n++) begin
       clear_scenario();
@@ -1190,6 +1182,14 @@ module seq_env
       wait_idle(20000);
       if (!ref_done) fail("run after a mid-run reset incomplete");
     end
+
+    // A retry order in manufacturing mode is dropped
+    clear_scenario();
+    retry_on_interval = 0;
+    normal_run(2, 2, 4, 1'b1, "mfg retry order dropped");
+    if (!retry_done) fail("mfg retry order never given");
+    if (retry_starts != 0) fail("mfg retry order started a retry");
+    clear_scenario();
 
     done = 1'b1;
   end
