@@ -1135,7 +1135,12 @@ module seq_env
     ready_delay_max = 0;
 
     // Low-toggle selection through retries and droop pauses
-    hold_steps      = 0;
+    // The shares come from the shared random stream, so an interval of these
+    // runs with share 0 gets a non-zero one and the runs always hold groups.
+    for (int i = 0; i < 3; i++) begin
+      if (rec_toggle[i] == '0) rec_toggle[i] = 3'(1 + $urandom % 7);
+    end
+    hold_steps = 0;
     normal_run(3, 4, 6, 1'b0, "low toggle");
     pause_rate = 200;
     normal_run(2, 5, 3, 1'b0, "low toggle droop");
