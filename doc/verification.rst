@@ -221,8 +221,10 @@ Test plan
        (manufacturing run), each checked against the model
    * - TAP under resets and a stopped ``tck``
      - ``tap_trst_mid_access``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``,
-       ``tap_first_after_reset`` (an access in the first ``tck`` or ``clk``
-       cycle after ``trst_n``, ``rst_n`` and ``rst_b_n``), ``tap_tck_stop``
+       ``tap_first_after_reset`` (the two rising edges that keep the TAP in
+       Test-Logic-Reset after ``trst_n`` and an access right after them, and
+       an access in the first ``clk`` cycle after ``rst_n`` and ``rst_b_n``),
+       ``tap_tck_stop``
    * - OpenOCD
      - ``tap_openocd``: IR and DR scans, IDCODE from OpenOCD's own chain
        examination after Test-Logic-Reset and after ``trst_n``, BYPASS, and a

@@ -83,6 +83,7 @@ Jtag::Jtag(Harness& harness, double tck_hz) : h_(harness) {
   h_.settle();
   last_tdo_ = tdo();
   last_tdo_en_ = tdo_en();
+  trst_seen_ = pins.trst_n;
   h_.tap_hook = [this] { on_tick(); };
 }
 
@@ -102,6 +103,12 @@ void Jtag::queue_level(bool tck, bool tms, bool tdi, bool sample) {
 }
 
 void Jtag::clock(bool tms, bool tdi, bool sample) {
+  // After trst_n the tester holds tap_tms high for the TAP's two reset edges
+  for (; tms_high_to_queue_ > 0; --tms_high_to_queue_) {
+    queue_level(false, true, false);
+    queue_level(true, true, false);
+    queue_level(false, true, false);
+  }
   queue_level(false, tms, tdi);
   queue_level(true, tms, tdi, sample);
   queue_level(false, tms, tdi);
@@ -129,6 +136,11 @@ void Jtag::check_outputs(const char* where) {
 
 void Jtag::trst(bool asserted) {
   h_.set_trst_n(!asserted);
+  if (!asserted && !trst_seen_) {
+    reset_edges_left_ = 2;
+    tms_high_to_queue_ = 2;
+  }
+  trst_seen_ = !asserted;
   if (asserted) {
     // A reset abandons whatever sequence was queued
     queue_.clear();
@@ -144,6 +156,11 @@ void Jtag::trst(bool asserted) {
 
 void Jtag::on_tick() {
   now_ps_ += kClkPeriodPs;
+  if (h_.pins().trst_n && !trst_seen_) {
+    reset_edges_left_ = 2;
+    tms_high_to_queue_ = 2;
+  }
+  trst_seen_ = h_.pins().trst_n;
   if (!h_.pins().trst_n) {
     state_ = TapState::kReset;
     ir_ = kIrIdcode;
@@ -197,6 +214,12 @@ void Jtag::apply(const Op& op) {
     if (state_ == TapState::kCaptureIr) ir_shift_ = kIrCapture;
     if (state_ == TapState::kShiftIr) ir_shift_ = (ir_shift_ >> 1) | uint32_t(tdi_) << (kIrLength - 1);
     if (state_ == TapState::kCaptureDr) capture_dr_edges.push_back(h_.cycle() + 1);
+    if (reset_edges_left_ > 0) {
+      --reset_edges_left_;
+      state_ = TapState::kReset;
+      ir_ = kIrIdcode;
+      return;
+    }
     state_ = tap_next(state_, tms_);
     if (state_ == TapState::kReset) ir_ = kIrIdcode;
     return;

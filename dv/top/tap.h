@@ -78,6 +78,8 @@ class Jtag {
   bool queue_empty() const { return queue_.empty(); }
   std::vector<bool> take_samples();
   void trst(bool asserted);
+  // Drop the two TMS-high cycles queued after trst_n, to drive those edges
+  void clear_reset_hold() { tms_high_to_queue_ = 0; }
 
   // Moves, queued and run
   void reset_tms();
@@ -130,6 +132,10 @@ class Jtag {
   uint32_t ir_shift_ = 0;
   bool last_tdo_ = false, last_tdo_en_ = false;
   int busy_polls_ = 0;
+  // The TAP stays in Test-Logic-Reset for two rising edges after trst_n
+  bool trst_seen_ = false;
+  int reset_edges_left_ = 0;
+  int tms_high_to_queue_ = 0;
 };
 
 // remote_bitbang on a loopback TCP socket

@@ -452,8 +452,9 @@ int test_tap_refusal(const TestContext& t) {
   tap_accepted("RELEASE by the owner", true, kRegCtrl, kCtrlRelease);
   expect_eq(h, "OWNER after the TAP's RELEASE", apb_owner(h), 0);
 
-  // Back-to-back updates at 40 MHz: BUSY in the capture decides whether the
-  // next update is dropped with OVERRUN, and two idle cycles always suffice
+  // Back-to-back updates at 40 MHz: BUSY in the capture of a scan decides
+  // whether its update is dropped with OVERRUN, and two idle cycles always
+  // suffice
   tap_accepted("MODE write that takes ownership", true, kRegMode, 0);
   for (int idle_cycles = 0; idle_cycles <= 3; ++idle_cycles) {
     const uint32_t first = 0x04, second = 0x10;
@@ -469,7 +470,9 @@ int test_tap_refusal(const TestContext& t) {
     std::printf("idle %d: BUSY %d, then OVERRUN %d, MODE 0x%x\n", idle_cycles, middle.busy,
                 last.overrun, mode);
     if (idle_cycles >= 2 && middle.busy) h.error("BUSY at the capture" + where);
-    if (!middle.busy && last.overrun) h.error("OVERRUN after an update with BUSY clear" + where);
+    if (middle.busy != last.overrun)
+      h.error(std::string("update after a capture with BUSY ") + (middle.busy ? "1" : "0") +
+              (last.overrun ? " dropped" : " not dropped") + where);
     if (last.overrun && mode != first) h.error("update dropped with OVERRUN but executed" + where);
     if (!last.overrun && mode != second) h.error("update neither dropped nor executed" + where);
     if (!middle.busy && (middle.error || middle.rdata)) h.error("first write's answer wrong" + where);
@@ -801,17 +804,23 @@ int test_tap_first_after_reset(const TestContext& t) {
   load_default_image(h, t.seed);
   Jtag jtag(h);
 
-  // trst_n: IDCODE and a REG_ACCESS from the first tck cycle after the release
+  // trst_n: the TAP stays in Test-Logic-Reset for two rising edges whatever
+  // tap_tms is, and IDCODE and a REG_ACCESS follow at once
   h.power_on_reset();
   jtag.idle(1);
+  jtag.scan_ir(kIrBypass);
   jtag.trst(true);
   h.ticks(6);
   jtag.trst(false);
-  jtag.idle(1);
+  jtag.clear_reset_hold();
+  jtag.clock(false, false);
+  jtag.clock(true, false);
+  jtag.clock(false, false);
+  jtag.run();
   std::vector<bool> out = jtag.scan_dr(std::vector<bool>(32 + 1, false));
   uint32_t id = 0;
   for (int n = 0; n < 32; ++n) id |= uint32_t(out[n]) << n;
-  expect_eq(h, "IDCODE from the first tck cycle after trst_n", id, kIdcode);
+  expect_eq(h, "IDCODE right after the two reset edges that follow trst_n", id, kIdcode);
   jtag.trst(true);
   h.ticks(6);
   jtag.trst(false);
