@@ -37,10 +37,12 @@ a top-level test.
      - high
      - Four-phase level handshake, acting only on a rising request, with the
        edge detector held in the seen state after ``rst_n``.
-     - ``unit/wrap`` (handshake under each reset), ``top/tap_trst_mid_access``
-       (``trst_n`` at rest after an odd and an even number of accesses, and
-       swept over an access), ``top/tap_rst_n_mid_access``,
-       ``top/tap_rst_n_held``, ``top/tap_first_after_reset``
+     - ``unit/wrap`` (handshake under each reset), ``unit/tap`` (``trst_n``
+       at rest and in mid-access, an access right after ``trst_n``),
+       ``top/tap_trst_mid_access`` (``trst_n`` at rest after an odd and an
+       even number of accesses, and swept over an access),
+       ``top/tap_rst_n_mid_access``, ``top/tap_rst_n_held``,
+       ``top/tap_first_after_reset``, ``top/reset_trst_n``
    * - R3
      - APB and the TAP both write configuration, and a run mixes their
        settings into a short run that passes.
@@ -48,11 +50,12 @@ a top-level test.
      - Ownership taken by the first accepted configuration write or start,
        configuration reset when it is taken, the other side refused, APB
        first in the same cycle.
-     - ``unit/access`` (same-cycle requests, non-owner refusal),
-       ``top/apb_refusal``, ``top/tap_refusal`` (refusals from each side),
-       ``top/tap_ownership_random_*`` (interleaved requests from both sides),
-       ``top/tap_same_cycle_start`` (both ``START`` in one edge, swept over
-       the ``tck`` phase)
+     - ``unit/access`` (same-cycle requests, a TAP request waiting behind
+       APB, non-owner refusal both ways), ``unit/tap`` (every refusal over
+       ``REG_ACCESS``), ``top/apb_refusal``, ``top/tap_refusal`` (refusals
+       from each side), ``top/tap_ownership_random_*`` (interleaved requests
+       from both sides), ``top/tap_same_cycle_start`` (both ``START`` in one
+       edge, swept over the ``tck`` phase)
    * - R4
      - A stuck bit in the interval count halves the run, and the guard checks
        its counts against the same register, so the run passes.
@@ -69,16 +72,15 @@ a top-level test.
      - medium
      - In manufacturing mode a droop warning aborts the run with the droop
        cause.
-     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop`` (a known
-       failure until manufacturing mode is built)
+     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop``
    * - R6
      - A manufacturing run has no signature, so it can never pass and the
        error is set on every good part.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - ``unit/guard``, ``top/mfg_complete`` (a known failure until
-       manufacturing mode is built)
+     - ``unit/guard``, ``top/mfg_complete`` (a known failure: the block still
+       compares a signature in manufacturing mode and ends the run as fail)
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -134,7 +136,8 @@ a top-level test.
        rounded up to a multiple of 4, at most 20 edges.
      - ``unit/seq`` (every legal setting in manufacturing mode),
        ``top/mfg_capture_sweep`` (every legal setting against the tester's
-       grid, a known failure until manufacturing mode is built)
+       grid, which holds in all 224; a known failure because each run ends as
+       fail, not complete)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.
@@ -143,5 +146,7 @@ a top-level test.
        refilled, and a request already high is acknowledged without being
        executed.
      - ``unit/wrap`` (``rst_n`` alone just after an executed request),
-       ``top/tap_rst_n_held`` (a ``START`` held through ``rst_n`` with
-       ``tck`` stopped, swept from before to after its execution)
+       ``unit/tap`` (a request held through ``rst_n`` is answered with
+       ``ERROR`` and not executed), ``top/tap_rst_n_held`` (a ``START`` held
+       through ``rst_n`` with ``tck`` stopped, swept from before to after its
+       execution)
