@@ -111,7 +111,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Cause to the guard's backstop (`force_safe`, which sets `rh_req` one cycle later) with a stuck isolation unit or sequencer | 129 and 131 cycles | at most 256 | `make test` (`unit/guard`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Mutants (one-line RTL faults) | 30 rows: 25 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
-| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,551 ps (24,529 cells, 5,121 flops) | 0 or more | `make synth` |
+| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,589 ps (28,186 cells, 5,224 flops) | 0 or more | `make synth` |
 
 ## Known issues
 
