@@ -27,15 +27,22 @@ a top-level test.
        tag. The stage is freed only after that, and records are read by index
        so that a retry reads record ``i`` again.
      - ``top/multi_interval_xmask``, ``top/retry_intermittent``,
-       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``
+       ``top/retry_intermittent_p1``, ``unit/xmask``, ``unit/store``; for
+       the per-pattern overrides ``top/xmask_ovr_boundary`` (the last
+       pattern's override taken from the previous interval's table),
+       ``top/xmask_ovr_first_last``, ``top/xmask_ovr_late``
    * - R2
      - A toggle handshake between ``tck`` and ``clk`` replays or invents a
        TAP access when one side is reset alone.
      - high
      - Four-phase level handshake, acting only on a rising request, with the
        edge detector held in the seen state after ``rst_n``.
-     - ``unit/wrap`` (handshake under each reset); the TAP itself is not
-       built yet
+     - ``unit/wrap`` (handshake under each reset), ``unit/tap`` (``trst_n``
+       at rest and in mid-access, an access right after ``trst_n``),
+       ``top/tap_trst_mid_access`` (``trst_n`` at rest after an odd and an
+       even number of accesses, and swept over an access),
+       ``top/tap_rst_n_mid_access``, ``top/tap_rst_n_held``,
+       ``top/tap_first_after_reset``, ``top/reset_trst_n``
    * - R3
      - APB and the TAP both write configuration, and a run mixes their
        settings into a short run that passes.
@@ -43,8 +50,12 @@ a top-level test.
      - Ownership taken by the first accepted configuration write or start,
        configuration reset when it is taken, the other side refused, APB
        first in the same cycle.
-     - ``unit/access`` (same-cycle requests, non-owner refusal),
-       ``top/apb_refusal``
+     - ``unit/access`` (same-cycle requests, a TAP request waiting behind
+       APB, non-owner refusal both ways), ``unit/tap`` (every refusal over
+       ``REG_ACCESS``), ``top/apb_refusal``, ``top/tap_refusal`` (refusals
+       from each side), ``top/tap_ownership_random_*`` (interleaved requests
+       from both sides), ``top/tap_same_cycle_start`` (both ``START`` in one
+       edge, swept over the ``tck`` phase)
    * - R4
      - A stuck bit in the interval count halves the run, and the guard checks
        its counts against the same register, so the run passes.
@@ -52,23 +63,24 @@ a top-level test.
      - Run-length fields are held with a complemented copy that the guard
        checks, the guard counts against that copy, and each record carries
        its own index.
-     - ``unit/guard`` (forced bit in the copy, stuck index and tag),
-       ``unit/store`` (index mismatch), ``top/inject_config_copy``
+     - ``unit/guard`` (forced bit in the copy), ``unit/store``
+       (index mismatch), ``top/inject_config_copy`` (a bit of the
+       complemented copy upset in a running block)
    * - R5
      - A droop pause in manufacturing mode breaks the tester's lockstep, and a
        good die fails with no recorded cause.
      - medium
      - In manufacturing mode a droop warning aborts the run with the droop
        cause.
-     - ``unit/isol`` (manufacturing droop abort); manufacturing mode is
-       not built yet
+     - ``unit/isol`` (manufacturing droop abort), ``top/mfg_droop``
    * - R6
      - A manufacturing run has no signature, so it can never pass and the
        error is set on every good part.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - ``unit/guard``; manufacturing mode is not built yet
+     - ``unit/guard``, ``top/mfg_complete`` (a known failure: the block still
+       compares a signature in manufacturing mode and ends the run as fail)
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -122,7 +134,10 @@ a top-level test.
      - high
      - In manufacturing mode the distance from the last shift to the next is
        rounded up to a multiple of 4, at most 20 edges.
-     - ``unit/seq`` (every legal setting in manufacturing mode)
+     - ``unit/seq`` (every legal setting in manufacturing mode),
+       ``top/mfg_capture_sweep`` (every legal setting against the tester's
+       grid, which holds in all 224; a known failure because each run ends as
+       fail, not complete)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.
@@ -130,4 +145,8 @@ a top-level test.
      - The edge detector is held in the seen state until the synchronizer has
        refilled, and a request already high is acknowledged without being
        executed.
-     - ``unit/wrap`` (``rst_n`` alone just after an executed request)
+     - ``unit/wrap`` (``rst_n`` alone just after an executed request),
+       ``unit/tap`` (a request held through ``rst_n`` is answered with
+       ``ERROR`` and not executed), ``top/tap_rst_n_held`` (a ``START`` held
+       through ``rst_n`` with ``tck`` stopped, swept from before to after its
+       execution)

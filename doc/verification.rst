@@ -32,11 +32,99 @@ to it and an unrelated ``tck``. It contains:
   programmable latency, bit errors in chosen words and a no-answer mode;
 * a Q-channel model per bus port (accept, deny or no answer, with latency), a
   reset controller model (acknowledge latency, or never) and a droop source;
-* an APB4 driver and a cycle watchdog per test.
+* an APB4 driver and a cycle watchdog per test;
+* a tester model for manufacturing mode, which drives ``tester_si`` and
+  strobes ``tester_so`` (see `Tester model`_).
+* a JTAG driver that runs ``tck`` at a chosen rate and phase against
+  ``clk`` and can stop it anywhere, and a remote_bitbang server on
+  127.0.0.1 through which OpenOCD drives the TAP. The driver checks every
+  ``tck`` edge against its own copy of the TAP controller: ``tap_tdo_en``
+  high exactly in Shift-IR and Shift-DR, and ``tap_tdo`` changing only on a
+  falling ``tck`` edge.
+* a record of ``chain_si`` at every shift edge, window by window, with the
+  transitions per shift and per 64-chain group, for the low-toggle checks;
+* read access to the design's flops by hierarchical name through VPI, for the
+  injection tests only. The testbench build makes the flops public
+  (``--vpi`` and a Verilator configuration file in ``dv/top``), which changes
+  nothing in the design.
+
+The OTP model also serves the override and diagnostic tables that the
+reference model places in the image, and its latency can be set per word, so
+that a test can make one table late and nothing else.
 
 Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
-``q_reqn`` is low.
+``q_reqn`` is low. It also checks the shift and capture timing, the exit
+order and the OTP port protocol. After a deliberate upset inside the block
+the timing and OTP checks and the design's own assertions are printed as
+notes, because the specification then promises detection and the exit, not
+the slot timing. The quiesce and clamp invariant, the exit order and the
+error pair stay errors.
+
+Reference model
+---------------
+
+The model in ``dv/model`` predicts every result of a run from the
+configuration, the OTP records and the partition model. It is written at the
+level of windows and slots, not cycles, so timing that the specification
+leaves free (OTP latency, a record wait, a droop pause) does not enter it.
+
+In BIST mode it runs the windows as the specification orders them, with
+retries, the per-interval masks and the override entries of each record's
+table, the low-toggle groups chosen by the 8-bit selector, and the diagnostic
+re-run of a failing interval. For a re-run it gives the folded signature and
+the 32 group parities of every pattern, the fail FIFO entries in push order,
+the 16 entries kept and the drop count, and ``DIAG_RUN`` and ``DIAG_CLEAN``.
+A record whose override table breaks a rule is predicted as a BIST fault with
+cause 9, and the classes of such a run are not predicted. The model also
+tracks which MISR bits an unmasked X reaches, so a test can tell a real
+mismatch from one caused by an X.
+
+The image builder places override and diagnostic tables after the records,
+can break a table in each of the four ways the specification forbids
+(unsorted, a repeated group, a pattern beyond ``PATTERN_LAST``, stray bits),
+and fills diagnostic tables from the fault-free partition.
+
+In manufacturing mode the model lays out the slot frame (warm-up, shift and
+capture slots), steps the ring with the injected channels, applies the
+``MFG_MASK`` base and the ``MFG_OVR`` entries, and gives the expected
+``tester_so`` of every slot with the bits an X reaches marked. Compressed
+patterns are computed from test cubes, which are care bits at chain positions
+drawn at random or set on the fan-in of a stuck-at fault. The model solves
+the GF(2) equations of the ring, the injection and the phase shifter for the
+8 channel streams, warm-up slots included. Because the ring is shared by
+every pattern, we solve pattern by pattern with the ring state carried.
+Pattern ``w`` is solved over the injections of its own window and of the
+window before it, with that pattern's equations kept, and the earlier window
+is fixed once pattern ``w`` is solved. Chains shorter than 16 flops inject
+fewer than 128 bits a window, so there the free injections reach back over
+as many windows as it takes to have 128. A cube that cannot be encoded is
+dropped whole and reported. Some cubes cannot be encoded by any stream: a
+chain whose three taps avoid the injected and feedback ring bits repeats its
+neighbour's value one shift later, for example chain 286 repeats chain 285.
+
+``make test-model`` runs two checks. ``model_selftest`` compares the model
+with separate computations: a flat walk of each pattern through the
+partition model for signatures and diagnostic words with overrides and
+low-toggle, the selector against a polynomial product and the example in the
+specification, FIFO contents against the flat walk of a faulty partition,
+and the solver's streams re-simulated through a separate ring walk and the
+partition model, which must load every care bit. ``galois_check.py`` checks
+the ring, MISR and selector polynomials (``x^8 + x^4 + x^3 + x^2 + 1``,
+primitive, period 255) and their sequences with the ``galois`` package.
+
+Tester model
+------------
+
+The tester in ``dv/top/tester.cpp`` behaves like a production tester. It
+holds ``tester_si`` at the first warm-up slot's channel bits until it sees
+the first ``0xA5`` on ``tester_so``, which fixes ``E_0``. From then on it keeps
+its own grid of 4 ``clk`` edges and never follows the block's strobes. The
+bits of slot ``n`` are driven from the edge before ``E_n``, and the value of
+slot ``n`` is strobed at ``E_n + 4``, halfway through the window in which
+``tester_so`` holds it. Every strobed bit is compared with the model, bits
+that the model marks as X are skipped and counted, and a change of
+``tester_so`` anywhere but at ``E_n + 2`` is an error.
 
 Invariants
 ----------
@@ -99,13 +187,103 @@ Test plan
        ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
        ``reset_trst_n``
    * - Registers and ownership
-     - ``registers``, ``apb_refusal``, ``log_clear_end_race``; same-cycle APB
-       and TAP requests in unit test ``access``
+     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+       ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
+       (APB and TAP requests interleaved at random against the ownership and
+       run-lock rules); same-cycle APB and TAP requests also in unit test
+       ``access``
+   * - Manufacturing mode, compressed patterns
+     - ``mfg_compressed_l200`` (64 patterns at ``L = 200``) and
+       ``mfg_compressed_short`` (80 patterns at ``L = 8``), each with X
+       sources masked by ``MFG_MASK`` and cubes from random care bits and
+       stuck-at faults, every care bit checked in the partition model after
+       its window's last shift; ``mfg_complete`` (result complete, error
+       clear, no OTP read)
+   * - Manufacturing mode, faults and X
+     - ``mfg_fault`` (a stuck-at fault differs from the fault-free outputs
+       in exactly the slots the model predicts, the targeted one included),
+       ``mfg_x_unmasked`` (an unmasked X predicted and skipped),
+       ``mfg_override`` (``MFG_OVR`` entries cover an X in one pattern, the
+       higher-numbered of two entries winning)
+   * - Manufacturing mode, stops and timing
+     - ``mfg_droop`` (a droop warning aborts with cause 3 through the normal
+       exit), ``mfg_abort_warmup``, ``mfg_abort_shift``,
+       ``mfg_abort_launch_capture`` (each reaching ``rh_req`` within 256
+       cycles), ``mfg_capture_sweep`` (every legal capture setting keeps
+       ``tester_so`` on the tester's grid)
+   * - TAP instructions and the controller
+     - ``tap_idcode_bypass`` (IDCODE after ``trst_n`` and after five TMS-high
+       edges, BYPASS for every other code, Capture-IR, the 45-bit
+       ``REG_ACCESS`` length)
+   * - TAP accesses, run from the TAP alone
+     - ``tap_tck_40mhz`` (four ``tck`` phases at 40 MHz and one walking rate
+       just below), ``tap_tck_slow`` (about 2.1 MHz), ``tap_mfg_run``
+       (manufacturing run), each checked against the model
+   * - TAP under resets and a stopped ``tck``
+     - ``tap_trst_mid_access``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``,
+       ``tap_first_after_reset`` (an access in the first ``tck`` or ``clk``
+       cycle after ``trst_n``, ``rst_n`` and ``rst_b_n``), ``tap_tck_stop``
+   * - OpenOCD
+     - ``tap_openocd``: IR and DR scans, IDCODE from OpenOCD's own chain
+       examination after Test-Logic-Reset and after ``trst_n``, BYPASS, and a
+       BIST run configured, started and read back over ``REG_ACCESS``, with
+       the signature checked against the model. The test fails when
+       ``openocd`` is missing, and a run over 120 s of wall-clock time fails.
+   * - Per-pattern X-mask overrides
+     - An X source in a chain that only an override covers:
+       ``xmask_ovr_first_last`` (first and last pattern of an interval),
+       ``xmask_ovr_consecutive``, ``xmask_ovr_boundary`` (the last pattern
+       unloaded in the next interval's first window under the previous
+       interval's override), ``xmask_ovr_multi`` (eight entries on one
+       pattern), ``xmask_ovr_late`` (override words 150 cycles late, the
+       windows wait before their first shift and the signatures do not
+       change). A broken table is a bad record (cause 9):
+       ``xmask_table_unsorted``, ``xmask_table_duplicate``,
+       ``xmask_table_beyond_last``, ``xmask_table_stray``
+   * - Low-toggle shift
+     - ``low_toggle`` (shares 0 to 7, one per interval): every shift of
+       every load window equals the ring and phase shifter with the held
+       groups frozen at shift 0, and exactly the specification's selection of
+       groups stays constant
+   * - Diagnostics
+     - ``diag_stuck`` (FIFO entries of one stuck-at fault name its group),
+       ``diag_two_faults`` (two groups, with low-toggle shift and overrides),
+       ``diag_transition``, ``diag_overflow`` (drop count),
+       ``diag_fifo_live`` (``FIFO_HEAD`` and ``FIFO_POP`` read while the run
+       goes on), ``diag_no_table``, ``diag_table_uncorrectable`` (cause 8 in
+       the re-run), ``diag_abort_rerun``, ``diag_droop``, ``diag_clean``,
+       ``diag_stop_on_fail``, ``diag_result_same`` (the result registers
+       with and without ``DIAG_EN``), ``diag_cost`` (cycles of one re-run at
+       L = 200 and P = 16)
+   * - Self-check injection in the running block
+     - A non-one-hot state in ``uvl_seq``, ``uvl_occ``, ``uvl_isol`` and
+       ``uvl_store`` (``inject_onehot_*``, and ``inject_onehot_sweep``,
+       which flips every bit of the four state registers in turn), a PRPG
+       ring bit (``inject_prpg_ring``), a MISR bit (``inject_misr_bit``), a
+       bit of the configuration copy (``inject_config_copy``), a stuck chunk
+       flop in each compare tree (``inject_compare_tree_a``,
+       ``inject_compare_tree_b``). Each must end as a BIST fault with the
+       error set and ``rh_req`` within 256 cycles of the fault.
+       ``inject_names`` fails by name when a register of the table has moved
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
        map and masks, intermittent faults, OTP latency and single-bit errors,
        Q-channel and reset latencies, droop pulses), ``stress_abort_*`` (the
        same with an abort or a droop over the limit at a random cycle)
+
+The same-cycle case cannot be aimed from the TAP directly, because a TAP
+request reaches the register file through the ``tck`` to ``clk`` handshake.
+``tap_same_cycle_start`` therefore finds, for each of the eight ``clk``
+phases of a 40 MHz ``tck``, the edge at which a TAP request alone is served,
+in three ways that must agree: the fall of ``q_reqn`` after a TAP ``START``,
+with the delay measured for an APB ``START``, and APB reads of ``RESULT``
+placed around a TAP ``START`` and a TAP ``LOG_CLEAR``. A read sees a request
+from the edge after it was served, because ``apb_prdata`` is a flop loaded at
+the setup edge. The contest runs repeat the same scan with an APB ``START``
+placed from two edges before to two edges after that edge. APB must win from
+the same edge on, and the TAP must win when APB comes later. The error pair
+is not used as a reference: it clears one edge later after a TAP
+``LOG_CLEAR`` than after an APB one, which the specification leaves open.
 
 Cover points
 ------------
@@ -124,19 +302,41 @@ Each cover point below is reached by the test named with it.
    * - Reseed that coincides with a droop pause
      - ``droop_reseed``
    * - APB and TAP requesting a run in the same cycle
-     - unit test ``access`` (register file with both request ports)
+     - ``tap_same_cycle_start``, unit test ``access``
    * - Mismatch that passes on retry, reported as intermittent
      - ``retry_intermittent``
    * - Worst capture window (one A pulse, stagger 6, four B pulses)
      - ``capture_sweep``, unit tests ``seq`` and ``occ``
    * - Manufacturing-mode capture distance a multiple of 4
-     - unit test ``seq``
+     - ``mfg_capture_sweep``, unit test ``seq``
+   * - Abort in the warm-up and between launch and capture in manufacturing
+       mode
+     - ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
    * - Stuck interval index repeating records 0 to 7
      - unit test ``guard``
    * - BIST fault with no run active
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
-     - unit test ``wrap``
+     - ``tap_rst_n_held``, unit test ``wrap``
+   * - X source on the last pattern of an interval, covered only by that
+       interval's override
+     - ``xmask_ovr_boundary``
+   * - Override entries late, window waiting before its first shift
+     - ``xmask_ovr_late``
+   * - Eight override entries on one pattern
+     - ``xmask_ovr_multi``
+   * - Every low-toggle share from 0 to 7
+     - ``low_toggle``
+   * - Fail FIFO full, pushes dropped and counted
+     - ``diag_overflow``
+   * - FIFO popped while the run is active
+     - ``diag_fifo_live``
+   * - Re-run that finds every pattern matching
+     - ``diag_clean``
+   * - Abort, droop pause and uncorrectable table word during a re-run
+     - ``diag_abort_rerun``, ``diag_droop``, ``diag_table_uncorrectable``
+   * - BIST fault from an upset flop in each checked unit
+     - ``inject_*``
 
 Unit tests
 ----------
@@ -209,6 +409,14 @@ cannot start that early. The last full run gave 30 rows, 25 killed by tests,
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The TAP,
-manufacturing mode, per-pattern mask overrides, low-toggle shift and
-diagnostics are not built, so nothing here exercises them at the top level.
+Coverage, formal proofs and layout are not part of this release. The
+top-level tests of per-pattern overrides, low-toggle shift, diagnostics and
+manufacturing mode are in the suite, and those that fail stand in the
+known-issues list with their reasons. The model side of the manufacturing
+tests (streams, expected outputs, X marking, the fault's predicted slots) and
+the tester model are also checked by ``make test-model``.
+
+The measured figures of these tests are printed by ``make -f dv/top/top.mk
+top-metrics`` after a test run: ``diag_rerun_cycles`` from ``top/diag_cost``
+and ``bist_fault_to_rh_req_cycles`` from every injection test, against the
+specification's limit of 256 cycles.

@@ -13,15 +13,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: '*rst_b_n'"
 // the checkers bound to the units watch the same net in their disable iff.
 lint_off -rule SYNCASYNCNET -file "*" -match "*: '*reset_stage_q'"
 
-// TAP and tester channel inputs
-// The TAP and the manufacturing-mode decompressor are not part of this
-// release, so these ports are accepted and not yet used.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tck'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'trst_n'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tms'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_access.sv" -match "*: 'tap_tdi'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'tester_si'"
-
 // Package constants
 // The package also carries the constants of the specification that only the
 // testbenches and the units outside this release use.
@@ -36,8 +27,3 @@ lint_off -rule SYMRSVDWORD -file "*rtl/uvl_pkg.sv" -match "*'abort'"
 // The block only ever requests quiesce, so the port's own wish to leave it
 // starts nothing here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_isol.sv" -match "*: 'q_active'"
-
-// Diagnostics status
-// The FIFO and DIAG_* registers are read through the register file, which
-// does not take this bundle yet, so the status stays unread until it lands.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/uvl_top.sv" -match "*: 'diag_access_status'"

@@ -1,10 +1,13 @@
 rtl/check/uvl_handshake_check.sv
 rtl/check/uvl_prpg_check.sv
+rtl/check/uvl_decomp_check.sv
 rtl/check/uvl_xmask_check.sv
 rtl/check/uvl_compact_check.sv
 rtl/check/uvl_misr_check.sv
 rtl/check/uvl_store_check.sv
+rtl/check/uvl_store_table_check.sv
 rtl/check/uvl_access_check.sv
+rtl/check/uvl_tap_check.sv
 rtl/check/uvl_seq_check.sv
 rtl/check/uvl_occ_check.sv
 rtl/check/uvl_isol_check.sv

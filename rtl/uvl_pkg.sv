@@ -50,6 +50,7 @@ package uvl_pkg;
   localparam int unsigned CAPTURE_SPAN_MAX = 15;
 
   // Manufacturing mode tester framing
+  localparam int unsigned SYNC_SLOTS = 8;
   localparam int unsigned WARMUP_SLOTS = 8;
   localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_EVEN = 8'hA5;
   localparam logic [NUM_CHANNELS-1:0] SYNC_WORD_ODD = 8'h5A;
@@ -460,6 +461,23 @@ package uvl_pkg;
     mfg_override_t [MFG_OVERRIDES-1:0] overrides;
   } access_xmask_t;
 
+  // uvl_store -> uvl_xmask, override entries for the stage
+  // clear empties the stage, push writes one entry into it
+  typedef struct packed {
+    logic            clear;
+    logic            push;
+    override_entry_t entry;
+  } store_xmask_t;
+
+  // OTP read kinds of uvl_store
+  typedef enum logic [2:0] {
+    STORE_READ_HEADER = 3'd0,
+    STORE_READ_RECORD = 3'd1,
+    STORE_READ_KEY    = 3'd2,
+    STORE_READ_WORD   = 3'd3,
+    STORE_READ_DIAG   = 3'd4
+  } store_read_e;
+
   // uvl_store -> uvl_diag, diagnostic table word of one pattern
   typedef struct packed {
     logic                  valid;
@@ -477,8 +495,9 @@ package uvl_pkg;
   } compact_diag_t;
 
   // uvl_seq -> uvl_compact, manufacturing-mode tester framing
-  // sync is high for one cycle per warm-up slot, at edge E_n + 1 of the slot,
-  // with odd set in odd warm-up slots
+  // sync is high in the cycle that ends at edge E_n + 2 of each warm-up slot
+  // n, so the framing register loads at E_n + 2, and odd is set with it for
+  // odd n
   typedef struct packed {
     logic sync;
     logic odd;

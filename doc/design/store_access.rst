@@ -8,8 +8,8 @@ block and neither touches the scan data.
 OTP reader
 ^^^^^^^^^^
 
-``uvl_store`` is split in three modules so that later tables (per-pattern
-overrides, diagnostic words) can share the read path with the record fetch.
+``uvl_store`` is split in four modules, so that the override tables and the
+diagnostic words share the read path with the record fetch.
 
 .. list-table::
    :header-rows: 1
@@ -20,8 +20,11 @@ overrides, diagnostic words) can share the read path with the record fetch.
      - the OTP port, one read outstanding, tag and flush
    * - ``uvl_store_secded``
      - the (72,64) decoder in two register stages
+   * - ``uvl_store_table``
+     - override table walk, entry checks, entry hold, diagnostic words
    * - ``uvl_store``
-     - header check, record assembly, staging buffer and state machine
+     - header check, record assembly, staging buffer, state machine and the
+       arbitration of the read engine
 
 A client hands the read engine an address and a tag. The engine raises
 ``otp_req`` for one cycle from a flop and keeps the read outstanding until
@@ -62,7 +65,9 @@ by ``rst_n``.
 Record fetch
 ^^^^^^^^^^^^
 
-On ``seq_store_t.start`` we latch ``last_index``, read the header at 0x0000
+A start in manufacturing mode (``cfg_len_t.mode``) is ignored, so such a run
+reads nothing and ``header_ok`` stays 0. On ``seq_store_t.start`` in BIST
+mode we latch ``last_index``, read the header at 0x0000
 and check magic, version and a record count above ``last_index``. Then
 records ``first_index`` to ``last_index`` are read in order, word 0 to word
 10 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
@@ -107,6 +112,11 @@ busy, so with a slow consumer at most two records are ahead.
      - ``bad_header`` (bad record field)
    * - ``INDEX`` in word 0 differs from the index read for
      - ``index_error``
+   * - override entry out of order, beyond ``PATTERN_LAST``, a group
+       repeated within its pattern, or word 0 bits above 10 set
+     - ``bad_header`` (bad record)
+   * - uncorrectable override or diagnostic word
+     - ``uncorrectable``
 
 An error flushes the read path and moves to ``STORE_ERROR``. A record with
 an error never becomes valid, while records completed before it stay in the
@@ -123,13 +133,98 @@ or ``STORE_ERROR`` is ignored. ``stop`` drops everything and returns to
 ``STORE_IDLE``. ``header_ok`` is cleared by a start and by ``rst_n`` only, so
 ``OTP_STATUS.HEADER_OK`` still reads 1 after the run.
 
+Override tables and diagnostic words
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``uvl_store_table`` walks the override tables of intervals ``first_index``
+to ``last_index`` in order. For interval ``k`` it waits until a valid stage
+holds record ``k`` (it compares the index of both stages), copies the count
+and the table address, and reads the entries one at a time: word 0, checked
+on arrival, then word 1. A checked entry sits in a hold register until the
+X-mask stage takes it, which is when the stage is empty or holds the same
+pattern. After the last entry of a table it moves on to the next interval.
+Record ``k`` is valid at the latest when the sequencer loads interval ``k``,
+and it is released one window later, so the walk always finds it in time.
+
+The read engine serves one client at a time. A diagnostic word goes first,
+then word 1 of an entry, then word 0 of the next entry, and a record word
+only when the table reader has nothing to ask. That is the order in which
+the words are needed: a table word one pattern ahead, a record one interval
+ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``store_xmask_t.push``, ``entry``
+     - one entry (interval, pattern, group, word) into the X-mask stage, from
+       a flop
+   * - ``store_xmask_t.clear``
+     - empty the stage, one cycle after a start, restart or stop
+   * - ``store_diag_t``
+     - the SECDED-corrected table word of a pattern of a diagnostic re-run,
+       valid for one cycle, in the cycle after that pattern's first unload
+       sample
+   * - ``store_seq_t.unload_ready``
+     - every entry (and diagnostic word) of ``unload_next`` is staged,
+       registered
+
+We know a pattern is complete when the next entry has been checked with a
+later pattern, or the table is exhausted. So ``unload_ready`` compares
+``unload_next`` with a floor key, ``{interval of the table, pattern of the
+newest checked entry}``: every key below it has all its entries in the stage,
+because the table is sorted. After the last table every key is staged. For
+example, with entries on patterns 3, 3 and 5 of interval 2, the floor is
+``2.3`` after the first two checks, so ``unload_next = 2.3`` waits, and it
+becomes ``2.5`` when the third entry is checked, which readies ``2.3`` and
+``2.4``. The flop adds one cycle, which the sequencer absorbs because
+``unload_next`` changes at a window's first decision and is next tested a
+whole window later. ``unload_ready`` is 1 while the store is idle and when
+``unload_next`` is not valid, and 0 before the header is checked and after
+an error.
+
+A restart with ``seq_store_t.diag`` set also reads the diagnostic table of
+``first_index``: word ``DIAG_ADDR + p`` for ``p`` from 0 to ``PATTERN_LAST``,
+one at a time into a second hold register. The word is handed to
+``uvl_diag`` when its pattern starts to unload, so ``uvl_diag`` needs only
+one register, and the next word is read after that. With a diagnostic
+address of 0 nothing is read. A restart or a start reads every table again
+from its first entry.
+
+The stage takes one pattern and the hold one entry, so a window may read up
+to eight entries of its next pattern, the first entry of the pattern after
+it and one diagnostic word, 17 words in all, while unloading. The unit test
+runs every pattern with eight entries and a diagnostic word, at ``L = 200``
+and an OTP latency of 20 cycles, through a full run and a diagnostic re-run
+with the record reads in between. No window waited (0 cycles, measured by
+``make test``, ``unit/store``).
+
 Register views
 ^^^^^^^^^^^^^^
 
-``uvl_access`` is the APB slave in front of ``uvl_access_regs``, a register
-file with two requester ports. Each port presents a request (valid, write,
-address, data) and gets error and read data in the same cycle. The TAP port
-is tied off in this release and ``tap_tdo`` and ``tap_tdo_en`` are 0.
+``uvl_access`` puts the APB slave and the TAP in front of one register file.
+The TAP runs on ``tck`` and its ``REG_ACCESS`` requests cross to ``clk``
+through the four-phase handshake wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``uvl_access``
+     - APB front end, the TAP, the handshake and the register file
+   * - ``uvl_access_regs``
+     - registers, ownership, run lock, refusal rules and the arbitration of
+       the two requesters
+   * - ``uvl_tap``
+     - IDCODE and BYPASS registers and the falling-edge output stage
+   * - ``uvl_tap_ctrl``
+     - the 16-state controller
+   * - ``uvl_tap_ir``
+     - instruction register and data register select
+   * - ``uvl_tap_access``
+     - the ``REG_ACCESS`` data register, its status and ``OVERRUN``
 
 The APB side has no wait states. A transfer is served in its setup phase, so
 the answer is registered and ``apb_pready``, ``apb_prdata`` and
@@ -140,12 +235,20 @@ and the slave serves it in the first cycle after reset (``psel`` and
 write with ``apb_pstrb`` other than 4'b1111 or ``apb_pprot[0]`` low is
 refused in the APB front end and never reaches the register file.
 
-In one cycle the register file serves APB first and then the TAP request
-against the state that APB left. Both passes use one function, applied twice,
-which gives the next state (configuration, complemented copy, owner, run
-lock) and the command. When both sides write ``START`` while unowned, APB
-takes ownership and starts, and the TAP sees a run already active and is
-refused.
+Arbitration
+"""""""""""
+
+The register file serves one request per cycle, always against its
+registered state, so the refusal rules run once between ``apb_pwdata`` and
+the ``apb_pslverr`` flop. APB takes every cycle in which it has a request. A
+TAP request that meets one is parked in ``tap_wait_q`` and served in the next
+cycle, against the state that APB left. APB cannot present a request in two
+cycles running (a setup phase is always followed by an access phase), so the
+TAP waits at most one cycle, and the checker asserts that bound. For example,
+when both sides write ``START`` in the same cycle while the block is unowned,
+APB takes ownership and starts, and one cycle later the TAP's ``START`` sees
+the run lock and is refused. The sequencer and log views move on by that one
+cycle, which is the same as the TAP request arriving one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +262,9 @@ refused.
    * - complemented copy (``cfg_len_t``)
      - complement of the reset values
      - the same writes, from its own flops
+   * - manufacturing registers (``access_xmask_t``)
+     - 0
+     - accepted ``MFG_*`` write, 0 on an ownership take
    * - owner
      - none
      - take on configuration write or ``START`` while unowned, ``RELEASE``
@@ -166,22 +272,92 @@ refused.
      - 0
      - set by an accepted ``START``, cleared once ``run_active`` or a running
        result is seen
+   * - TAP wait flag
+     - 0
+     - a TAP request that met an APB request, cleared when it is served
 
 The run is active while the run lock or ``seq_access_status.run_active`` is
 high, or while the guard's result reads running, which covers the cycles the
-guard takes to settle the result after the sequencer has ended the run. The lock covers the cycles between the accepted ``START`` and the
-sequencer's ``run_active``, so no second ``START`` or configuration write can
-slip in, and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on.
-``START`` also needs ``guard_access_log.result`` to be 0 as the guard shows
-it in that cycle, so a ``START`` in the same cycle as the other side's
-``LOG_CLEAR`` is refused. ``ABORT`` with no run active is accepted and sends
-no pulse. ``CTRL`` written with 0 is accepted and does nothing, and a write
-with more than one of its 32 bits set is refused. Reserved bits of a
-configuration write are dropped.
+guard takes to settle the result after the sequencer has ended the run. The
+lock covers the cycles between the accepted ``START`` and the sequencer's
+``run_active``, so no second ``START`` or configuration write can slip in,
+and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on. ``START``
+also needs ``guard_access_log.result`` to be 0 as the guard shows it in that
+cycle, so a ``START`` in the same cycle as the other side's ``LOG_CLEAR`` is
+refused. ``ABORT`` with no run active is accepted and sends no pulse.
+``CTRL`` written with 0 is accepted and does nothing, and a write with more
+than one of its 32 bits set is refused. Reserved bits of a configuration
+write are dropped, and the legality checks look at the fields only, so an
+``MFG_OVR_COUNT`` write of 0x19 is refused and one of 0x18 sets the count to
+8.
 
 Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
 ``requester`` names the side whose ``START`` or ``ABORT`` was accepted.
-``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0.
+``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0. The ``MFG_*``
+registers drive ``access_xmask_mfg`` straight from their flops.
+
+Diagnostic views
+""""""""""""""""
+
+``DIAG_RUN`` to ``FIFO_POP`` show ``diag_access_t`` from ``uvl_diag``, with
+the head fields forced to 0 while ``head_valid`` is low. A served read of
+``FIFO_POP`` that finds an entry raises ``access_diag_t.pop`` in the same
+cycle, from the request itself, so ``uvl_diag`` removes the head at the end
+of the cycle whose head was read. A registered pop would be one cycle late,
+and a TAP read served in that cycle would return the same head again. A read
+of an empty FIFO sends no pop, so an entry pushed in that cycle stays.
+
+TAP
+"""
+
+The controller uses the customary 4-bit state encoding, and its strobes name
+the current state, so every register acts on the rising edge that leaves the
+state. The instruction and ``REG_ACCESS`` updates therefore happen at the end
+of Update-IR and Update-DR rather than on the falling edge inside them, which
+no port can tell apart. Every rising edge in Test-Logic-Reset loads
+``IDCODE``. ``tap_tdo`` and ``tap_tdo_en`` come from falling-edge flops fed
+from the state and the selected register's bit 0, with ``tap_tdo`` forced to
+0 outside Shift-IR and Shift-DR.
+
+``REG_ACCESS`` shifts ``{WRITE, ADDR, WDATA}`` with ``WDATA`` bit 0 nearest
+``tap_tdo``. Capture-DR loads the status below. Update-DR hands the request
+to the handshake when it is idle, or drops it and sets ``OVERRUN`` when it is
+busy, so the handshake never sees a request while busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Captured value
+   * - [31:0]
+     - ``RDATA``, the handshake's held response
+   * - [32]
+     - ``ERROR``, the same
+   * - [33]
+     - ``BUSY``, the handshake's busy level
+   * - [34]
+     - ``OVERRUN``, cleared by this capture
+   * - [44:35]
+     - 0
+
+The handshake raises the request level on the Update-DR edge itself. On the
+``clk`` side the rising request passes two synchronizer stages, may wait one
+cycle behind APB, and is answered in the cycle it is served, after which the
+acknowledge rises. That is at most five ``clk`` cycles (about 16 ns), so at 40
+MHz the acknowledge is in the ``tck`` synchronizer by the first edge after
+Update-DR, and the answer is taken on the third. The Capture-DR after two
+cycles in Run-Test/Idle is the fourth edge, which leaves one edge for a
+synchronizer that resolves late. ``dv/unit/tap`` runs its 40 MHz cases with
+exactly two idle cycles.
+
+The handshake wrapper answers only once the consumer gives ``clk_rsp_valid``,
+because the register file may serve the request one cycle after it arrives.
+Its ``RSP_STALE`` parameter is the answer to a request that was held through
+``rst_n`` and dropped, which for the TAP is ``ERROR`` set and ``RDATA`` 0.
+``trst_n`` resets the controller, the instruction, the shift registers,
+``OVERRUN`` and the ``tck`` side of the handshake, which clears ``BUSY``,
+``ERROR`` and ``RDATA``. A request that ``trst_n`` cut short is executed on
+the ``clk`` side once or not at all, and its answer is dropped.
 
 Tests
 ^^^^^
@@ -190,9 +366,29 @@ Tests
 latency, stray answers, corrupted and failed words and a stuck address bit,
 against a sequencer model with random release delays. It checks every
 presented record field by field, the request order and the stage limit,
-``otp_wait`` each cycle and the error pulses of each case. ``dv/unit/access``
+``otp_wait`` each cycle and the error pulses of each case. For the tables a
+window model of the sequencer drives ``unload_next`` and the unload tag and
+waits for ``unload_ready``, and a model of the X-mask stage checks at every
+pattern start that the stage holds exactly the image's entries of that
+pattern. It covers dense and sparse tables, one pattern per interval, entries
+on the last pattern only, a slow OTP that makes windows wait, diagnostic
+re-runs with and without a table, retries in mid-interval, each kind of
+broken table, an uncorrectable table and diagnostic word, the read budget
+above, and a start in manufacturing mode. ``dv/unit/access``
 drives ``uvl_access`` over APB and a second ``uvl_access_regs`` on both ports,
-and predicts every answer, the configuration, its complement and every
-command from a register model, with small sequencer and log models answering
-the commands. Both start from random state, reset in mid-traffic and access in
-the first cycle after reset.
+and predicts every answer, the configuration, its complement, the
+manufacturing registers, every command and every FIFO pop from a register
+model, with small sequencer and log models answering the commands. Its
+two-port bench sends APB and TAP requests in the same cycle and in
+consecutive cycles, so a TAP request waits behind APB, and its model serves
+the TAP one cycle later. Both start from random state, reset in mid-traffic
+and access in the first cycle after reset.
+
+``dv/unit/tap`` drives ``uvl_access`` bit by bit from a JTAG driver with its
+own state model, which checks ``tap_tdo_en`` and ``tap_tdo`` in every
+``tck`` cycle. It covers the instruction capture, ``IDCODE`` after each kind
+of reset, ``BYPASS`` for several codes, scans paused through Exit2, the TMS
+reset, ``REG_ACCESS`` reads and writes with every refusal rule from both
+sides, the manufacturing and FIFO registers, ``OVERRUN`` with ``clk``
+stopped, a request held through ``rst_n``, ``trst_n`` at rest and in
+mid-access at random delays, and ``tck`` at 40 MHz, 250 MHz and 8 MHz.
