@@ -121,8 +121,5 @@ traffic outside re-runs. It counts the group parities again from the raw
 chain responses and keeps its own FIFO model. It fills the FIFO until it
 drops, saturates the drop count, pops at every offset around a push with the
 FIFO empty and full, clears the log, and resets in the middle of a re-run.
-
-In this build ``uvl_compact`` and ``uvl_store`` do not yet provide the group
-parities and the table words, and the register file does not yet show the
-diagnostic registers, so ``uvl_top`` ties those inputs to 0 and leaves the
-status unread.
+At the top level the ``top/diag_*`` tests run diagnostic re-runs end to end
+through the sequencer, the OTP tables and the registers.

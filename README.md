@@ -124,15 +124,14 @@ known to fail, each with its reason; they run and are reported but do not fail
   OpenOCD over remote_bitbang among them, are not written yet.
 - `top/apb_refusal` fails: it writes 0x100 as an unmapped address, and the
   specification now maps that address as `MFG_MASK_0`.
-- `uvl_diag` and the manufacturing-mode use of the `MFG_*` registers in
-  `uvl_xmask` are not connected, so `DIAG_RUN` to `FIFO_POP` read 0 at the top
-  level and the `MFG_*` registers have no effect yet.
+- The manufacturing-mode use of the `MFG_*` registers in `uvl_xmask` is not
+  connected, so the `MFG_*` registers have no effect yet.
 - Manufacturing mode is not built: no decompressor injection, warm-up, sync
   word or tester output framing. Only its capture rounding to a multiple of 4
   is in the sequencer.
-- Per-pattern mask overrides, low-toggle shift and diagnostics are not built.
-  The override stage in `uvl_xmask` is in place and disabled, and the
-  `DIAG_EN` and `LOW_TOGGLE` fields have no effect.
+- Per-pattern mask overrides and low-toggle shift are not built. The override
+  stage in `uvl_xmask` is in place and disabled, and the `LOW_TOGGLE` field
+  has no effect.
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
