@@ -116,7 +116,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Cause to the guard's backstop (`force_safe`, which sets `rh_req` one cycle later) with a stuck isolation unit or sequencer | 129 and 131 cycles | at most 256 | `make test` (`unit/guard`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Mutants (one-line RTL faults) | 30 rows: 25 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
-| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,551 ps (24,529 cells, 5,121 flops) | 0 or more | `make synth` |
+| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,589 ps (28,186 cells, 5,224 flops) | 0 or more | `make synth` |
 
 ## Known issues
 
@@ -124,15 +124,14 @@ known to fail, each with its reason; they run and are reported but do not fail
   OpenOCD over remote_bitbang among them, are not written yet.
 - `top/apb_refusal` fails: it writes 0x100 as an unmapped address, and the
   specification now maps that address as `MFG_MASK_0`.
-- `uvl_diag` and the manufacturing-mode use of the `MFG_*` registers in
-  `uvl_xmask` are not connected, so `DIAG_RUN` to `FIFO_POP` read 0 at the top
-  level and the `MFG_*` registers have no effect yet.
+- The manufacturing-mode use of the `MFG_*` registers in `uvl_xmask` is not
+  connected, so the `MFG_*` registers have no effect yet.
 - Manufacturing mode is not built: no decompressor injection, warm-up, sync
   word or tester output framing. Only its capture rounding to a multiple of 4
   is in the sequencer.
-- Per-pattern mask overrides, low-toggle shift and diagnostics are not built.
-  The override stage in `uvl_xmask` is in place and disabled, and the
-  `DIAG_EN` and `LOW_TOGGLE` fields have no effect.
+- Per-pattern mask overrides and low-toggle shift are not built. The override
+  stage in `uvl_xmask` is in place and disabled, and the `LOW_TOGGLE` field
+  has no effect.
 - Coverage, formal proofs and layout (`make pnr`) have not been run. The
   `make synth` slack is taken after floorplan, before placement, clock tree
   and routing, so it is not a sign-off figure, and hold was not checked.
