@@ -607,29 +607,41 @@ void check_manufacturing() {
 
   std::vector<uint8_t> tester_si(64, 0);
   const auto quiet = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, tester_si);
+  bool sync = true;
+  for (int n = 0; n < 8; n++) sync &= quiet.slot_kind[n] == 'Y' && quiet.tester_so[n] == (n % 2 ? 0x5A : 0xA5);
+  check(sync, "sync slots show 0xA5 and 0x5A");
   bool warm_up = true;
-  for (int n = 0; n < 8; n++) warm_up &= quiet.slot_kind[n] == 'W' && quiet.tester_so[n] == (n % 2 ? 0x5A : 0xA5);
-  check(warm_up, "warm-up slots show 0xA5 and 0x5A");
+  for (int n = 8; n < 16; n++) warm_up &= quiet.slot_kind[n] == 'W' && quiet.tester_so[n] == 0;
+  check(warm_up, "warm-up slots 8 to 15 show 0");
   // A, A at 3 and 4, B at 4, d = 8, so one capture slot after the window's last shift slot
   const std::string kinds(quiet.slot_kind.begin(), quiet.slot_kind.end());
-  check(kinds == "WWWWWWWWSCSTT" && quiet.capture_slots == 1, "slot sequence of one pattern with L=1");
+  check(kinds == "YYYYYYYYWWWWWWWWSCSTT" && quiet.capture_slots == 1 && quiet.first_shift_slot == 16,
+        "slot sequence of one pattern with L=1");
   bool zeros = true;
   for (size_t n = 8; n < quiet.tester_so.size(); n++) zeros &= quiet.tester_so[n] == 0;
   check(zeros, "zero channels keep the ring and every response at zero");
 
-  // Channel bits in warm-up slots 0 and 3 and in the first shift slot
-  tester_si[0] = 0x01;
-  tester_si[3] = 0x80;
-  tester_si[8] = 0x3C;
+  // Channel bits in warm-up slots 8 and 11 and in the first shift slot
+  tester_si[8] = 0x01;
+  tester_si[11] = 0x80;
+  tester_si[16] = 0x3C;
   const auto driven = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, tester_si);
   uint64_t ring = 0;
-  for (int n = 0; n < 8; n++) ring = uvl::ring_step(ring) ^ uvl::injection_bits(tester_si[n]);
+  for (int n = 8; n < 16; n++) ring = uvl::ring_step(ring) ^ uvl::injection_bits(tester_si[n]);
   uvl::Partition partition(part);
   partition.reset();
   partition.shift(uvl::phase_shift(ring));
   apply_capture(partition, cfg.mfg_capture, 2);
   const uint8_t expected = uvl::tester_outputs(uvl::compact(partition.so()));
-  check(driven.tester_so[12] == expected && driven.tester_so[10] == 0, "flush response on tester_so two slots later");
+  check(expected != 0 && driven.tester_so[20] == expected && driven.tester_so[18] == 0,
+        "flush response on tester_so two slots later");
+
+  // Sync and capture slots ignore tester_si
+  auto noisy = tester_si;
+  for (int n = 0; n < 8; n++) noisy[n] = static_cast<uint8_t>(0x11 * n + 0x5B);
+  noisy[17] = 0xFF;
+  const auto ignored = uvl::predict_manufacturing(cfg, uvl::MfgConfig{}, part, noisy);
+  check(ignored.tester_so == driven.tester_so, "sync and capture slots ignore tester_si");
 }
 
 // Diagnostic words
@@ -1151,8 +1163,8 @@ void check_solver() {
         "unencodable cubes reported, the rest encoded");
 
   // Frame positions
-  check(frame.shift_slot(0, 0) == 8 && frame.shift_slot(1, 0) == 8 + 5 + frame.capture_slots &&
-            frame.kind.size() == static_cast<size_t>(8 + 5 * 5 + 4 * frame.capture_slots + 2),
+  check(frame.shift_slot(0, 0) == 16 && frame.shift_slot(1, 0) == 16 + 5 + frame.capture_slots &&
+            frame.kind.size() == static_cast<size_t>(16 + 5 * 5 + 4 * frame.capture_slots + 2),
         "slot frame positions");
 }
 
@@ -1189,17 +1201,21 @@ struct SyntheticRun {
   int mismatches = 0;
   int skipped = 0;
   int off_grid = 0;
+  int stray = 0;
   bool aligned = false;
   bool finished = false;
   bool drive_ok = true;
+  std::set<int> sync_inputs;  // tester_si values seen in the sync slots
   uint64_t first_edge = 0;
 };
 
 // The block's tester_so changes at edge E_m + 2, or one edge later from slot
-// 4 on when late is set, and the tester_si seen by edges E_n to E_n + 2 must
-// be slot n's bits
+// 4 on when late is set, and the tester_si seen by edges E_n to E_n + 2 of a
+// warm-up or shift slot must be slot n's bits. A stray 0xA5 before the run
+// stands for 4 edges from edge stray_cycle when that is not 0.
 SyntheticRun synthetic_run(const uvl::ManufacturingPrediction& prediction, const std::vector<uint8_t>& streams,
-                           const std::vector<uint8_t>& outputs, uint64_t first_edge, int late) {
+                           const std::vector<uint8_t>& outputs, uint64_t first_edge, int late,
+                           uint64_t stray_cycle = 0) {
   uvl::Tester tester(prediction, streams);
   SyntheticRun run;
   uint8_t si = 0;
@@ -1209,11 +1225,13 @@ SyntheticRun synthetic_run(const uvl::ManufacturingPrediction& prediction, const
     if (cycle >= first_edge) {
       const uint64_t offset = cycle - first_edge;
       const size_t slot = offset / 4;
-      if (offset % 4 <= 2 && slot < streams.size() && prediction.frame.kind[slot] != uvl::kSlotCapture &&
-          si != streams[slot])
+      const char kind = slot < prediction.frame.kind.size() ? prediction.frame.kind[slot] : static_cast<char>(uvl::kSlotTail);
+      if (offset % 4 <= 2 && (kind == uvl::kSlotWarmUp || kind == uvl::kSlotShift) && si != streams[slot])
         run.drive_ok = false;
+      if (kind == uvl::kSlotSync) run.sync_inputs.insert(si);
     }
     uint8_t so = 0;
+    if (stray_cycle && cycle >= stray_cycle && cycle < stray_cycle + 4) so = 0xA5;
     if (cycle >= first_edge + 2) {
       size_t slot = (cycle - first_edge - 2) / 4;
       if (late && slot >= 4 && (cycle - first_edge - 2) % 4 == 0) slot--;
@@ -1224,6 +1242,7 @@ SyntheticRun synthetic_run(const uvl::ManufacturingPrediction& prediction, const
   run.mismatches = static_cast<int>(tester.mismatches().size());
   run.skipped = tester.x_bits_skipped();
   run.off_grid = tester.off_grid_changes();
+  run.stray = tester.stray_edges();
   run.aligned = tester.aligned();
   run.finished = tester.finished();
   run.first_edge = tester.slot_edge(0);
@@ -1247,9 +1266,11 @@ void check_tester() {
   check(prediction.x_reached_outputs, "tester check has an X slot");
 
   const auto clean = synthetic_run(prediction, solution.tester_si, prediction.tester_so, 101, 0);
-  check(clean.aligned && clean.first_edge == 101 && clean.finished && clean.mismatches == 0 && clean.off_grid == 0,
-        "tester aligns to the sync word and strobes every slot clean");
-  check(clean.drive_ok, "tester drives each slot's bits from E_n to E_n + 2");
+  check(clean.aligned && clean.first_edge == 101 && clean.finished && clean.mismatches == 0 && clean.off_grid == 0 &&
+            clean.stray == 0,
+        "tester aligns to the sync sequence and strobes every slot clean");
+  check(clean.drive_ok, "tester drives each warm-up and shift slot's bits from E_n to E_n + 2");
+  check(clean.sync_inputs.size() > 8, "tester drives changing bits in the sync slots");
   int x_bits = 0;
   for (int x_slot : prediction.x_slots) x_bits += __builtin_popcount(prediction.tester_so_x[static_cast<size_t>(x_slot)]);
   check(clean.skipped == x_bits, "tester skips exactly the X bits");
@@ -1262,6 +1283,19 @@ void check_tester() {
   wrong[static_cast<size_t>(x_slot)] ^= prediction.tester_so_x[static_cast<size_t>(x_slot)];
   const auto seen = synthetic_run(prediction, solution.tester_si, wrong, 64, 0);
   check(seen.mismatches == 1, "tester reports a wrong bit and ignores a wrong X bit");
+
+  // A wrong sync word and a nonzero warm-up slot are mismatches too
+  auto sync = prediction.tester_so;
+  sync[5] = 0x5B;
+  sync[12] = 0x01;
+  const auto bad_sync = synthetic_run(prediction, solution.tester_si, sync, 64, 0);
+  check(bad_sync.aligned && bad_sync.first_edge == 64 && bad_sync.mismatches == 2,
+        "tester compares the sync and warm-up slots");
+
+  // A lone 0xA5 before the run neither aligns the tester nor passes unseen
+  const auto stray = synthetic_run(prediction, solution.tester_si, prediction.tester_so, 80, 0, 30);
+  check(stray.aligned && stray.first_edge == 80 && stray.mismatches == 0 && stray.stray == 4,
+        "tester skips a lone 0xA5 and counts it as stray");
 
   // Output changes one edge late leave the grid
   const auto late = synthetic_run(prediction, solution.tester_si, prediction.tester_so, 64, 1);

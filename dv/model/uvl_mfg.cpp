@@ -89,6 +89,7 @@ SlotFrame mfg_frame(const RunConfig& cfg) {
     frame.shift.push_back(shift);
   };
 
+  for (int n = 0; n < kSyncSlots; n++) add(kSlotSync, -1, -1);
   for (int n = 0; n < kWarmUpSlots; n++) add(kSlotWarmUp, -1, -1);
   for (int window = 0; window <= total; window++) {
     for (int shift = 0; shift < cfg.shift_len; shift++) add(kSlotShift, window, shift);
@@ -103,7 +104,7 @@ namespace {
 
 // Shift slot of (window, shift) without a search, for the solver's loops
 int frame_shift_slot(const RunConfig& cfg, const SlotFrame& frame, int window, int shift) {
-  return kWarmUpSlots + window * (cfg.shift_len + frame.capture_slots) + shift;
+  return kFirstShiftSlot + window * (cfg.shift_len + frame.capture_slots) + shift;
 }
 
 }  // namespace
@@ -132,7 +133,7 @@ ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgCon
 
   for (size_t slot = 0; slot < frame.kind.size(); slot++) {
     const char kind = frame.kind[slot];
-    if (kind == kSlotWarmUp) prediction.tester_so[slot] = (slot % 2 == 0) ? 0xA5 : 0x5A;
+    if (kind == kSlotSync) prediction.tester_so[slot] = (slot % 2 == 0) ? 0xA5 : 0x5A;
 
     if (kind == kSlotShift) {
       const int window = frame.window[slot];
@@ -301,7 +302,7 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
     // is window 0 or earlier) up to window w's last shift, whose injection
     // reaches window w + 1 only
     const int first_free = w - back;
-    const size_t low = first_free <= 0 ? 0 : static_cast<size_t>(frame_shift_slot(cfg, frame, first_free, 0));
+    const size_t low = first_free <= 0 ? size_t{kSyncSlots} : static_cast<size_t>(frame_shift_slot(cfg, frame, first_free, 0));
     const size_t high = static_cast<size_t>(frame_shift_slot(cfg, frame, w, length - 1));
     advance_fixed(low);
 

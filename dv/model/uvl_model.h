@@ -24,7 +24,9 @@ constexpr uint32_t kHeaderVersion = 0x01u;
 constexpr int kDiagGroups = 32;
 constexpr int kFailFifoDepth = 16;
 constexpr int kMfgOverrides = 8;
+constexpr int kSyncSlots = 8;
 constexpr int kWarmUpSlots = 8;
+constexpr int kFirstShiftSlot = kSyncSlots + kWarmUpSlots;
 constexpr int kTesterLatencySlots = 2;
 constexpr uint32_t kTableBase = 0x0200;  // where place_tables() starts
 
@@ -299,10 +301,10 @@ Bits512 mfg_unload_mask(const MfgConfig& mfg, int run_pattern);
 // Register writes (address, data) that program the MFG registers
 std::vector<std::pair<uint32_t, uint32_t>> mfg_register_writes(const MfgConfig& mfg);
 
-// Slot frame of a run: 8 warm-up slots, then each window's L shift slots,
-// each but the last followed by d/4 - 1 capture slots, then the two slots
-// that carry the flush window's last responses out.
-enum SlotKind : char { kSlotWarmUp = 'W', kSlotShift = 'S', kSlotCapture = 'C', kSlotTail = 'T' };
+// Slot frame of a run: 8 sync slots, 8 warm-up slots, then each window's L
+// shift slots, each but the last followed by d/4 - 1 capture slots, then the
+// two slots that carry the flush window's last responses out.
+enum SlotKind : char { kSlotSync = 'Y', kSlotWarmUp = 'W', kSlotShift = 'S', kSlotCapture = 'C', kSlotTail = 'T' };
 struct SlotFrame {
   std::vector<char> kind;
   std::vector<int> window;  // -1 outside the windows
@@ -313,7 +315,8 @@ struct SlotFrame {
 SlotFrame mfg_frame(const RunConfig& cfg);
 
 // Slot n is the slot starting at edge E_n. tester_si holds the channel bits
-// sampled in each slot (missing slots are 0). tester_so[n] is the value
+// sampled in each slot (missing slots are 0, sync and capture slots are
+// ignored). tester_so[n] is the value
 // driven from E_n + 2 until E_(n+1) + 2, and tester_so_x the bits of it that
 // an unmasked X reaches, which carry no prediction.
 struct ManufacturingPrediction {
@@ -321,7 +324,7 @@ struct ManufacturingPrediction {
   std::vector<char> slot_kind;
   std::vector<uint8_t> tester_so;
   std::vector<uint8_t> tester_so_x;
-  int first_shift_slot = kWarmUpSlots;
+  int first_shift_slot = kFirstShiftSlot;
   int capture_slots = 0;
   bool x_reached_outputs = false;
   std::vector<int> x_slots;                // slots with an X bit
@@ -352,7 +355,7 @@ struct TestCube {
 // once pattern w is solved. b is 1 from L = 16 up and grows for shorter
 // chains so that at least 128 injected bits are free. A cube that cannot be
 // encoded is dropped whole and reported. Free injections and the ignored
-// capture slots get random bits from fill_seed.
+// sync and capture slots get random bits from fill_seed.
 struct MfgSolution {
   std::vector<uint8_t> tester_si;  // per slot of mfg_frame()
   std::vector<int> unencodable;    // patterns whose cube was dropped

@@ -219,12 +219,13 @@ MfgRun run_manufacturing(Harness& h, const MfgSpec& spec, bool power_on = true) 
   if (!tester->aligned()) h.error("tester never saw the sync word");
   if (!tester->mismatches().empty()) h.error("tester_so mismatches, see the tester report");
   if (tester->off_grid_changes()) h.error(std::to_string(tester->off_grid_changes()) + " tester_so changes off the slot grid");
+  if (tester->stray_edges()) h.error(std::to_string(tester->stray_edges()) + " edges with tester_so not 0 before the sync");
   // Shift slot n shifts at E_n of the tester's grid
   if (tester->aligned() && h.shifts_this_run) {
     int last_shift = 0;
     for (size_t slot = 0; slot < run.prediction.slot_kind.size(); ++slot)
       if (run.prediction.slot_kind[slot] == kSlotShift) last_shift = int(slot);
-    expect_eq(h, "first shift edge against the tester's E_8", h.first_shift_cycle,
+    expect_eq(h, "first shift edge against the tester's E_16", h.first_shift_cycle,
               tester->slot_edge(run.prediction.first_shift_slot));
     expect_eq(h, "last shift edge against the tester's grid", h.last_shift_cycle, tester->slot_edge(last_shift));
   }
@@ -397,9 +398,9 @@ int test_mfg_complete(const TestContext& t) {
 }
 
 // Runs a manufacturing spec up to a point, then applies an abort or droop
-enum class Stop { WARMUP, SHIFT, LAUNCH_CAPTURE, DROOP };
+enum class Place { SYNC, WARMUP, SHIFT, LAUNCH_CAPTURE };
 
-int run_stop(const TestContext& t, Stop where) {
+int run_stop(const TestContext& t, Place where, bool droop) {
   std::mt19937_64 rng(t.seed);
   MfgSpec spec = basic_spec(20, 1, 8, t.seed);
   spec.cfg.mfg_capture = CaptureCfg{4, 4, true, 6};  // B launches at 4, both capture from 10
@@ -416,14 +417,17 @@ int run_stop(const TestContext& t, Stop where) {
 
   bool ok = true;
   switch (where) {
-    case Stop::WARMUP:
-      ok = h.wait_for([&] { return tester.aligned() && h.cycle() >= tester.slot_edge(3); }, 20000, "warm-up slot 3");
+    case Place::SYNC:
+      ok = h.wait_for([&] { return tester.aligned() && h.cycle() >= tester.slot_edge(3); }, 20000, "sync slot 3");
       break;
-    case Stop::SHIFT:
-    case Stop::DROOP:
+    case Place::WARMUP:
+      ok = h.wait_for([&] { return tester.aligned() && h.cycle() >= tester.slot_edge(kSyncSlots + 3); }, 20000,
+                      "warm-up slot 11");
+      break;
+    case Place::SHIFT:
       ok = h.wait_for([&] { return h.shifts_this_run == 70; }, 20000, "mid-window shift");
       break;
-    case Stop::LAUNCH_CAPTURE:
+    case Place::LAUNCH_CAPTURE:
       ok = h.wait_for([&] { return h.windows.size() >= 3 && h.capture_open; }, 20000, "launch pulse");
       break;
   }
@@ -431,26 +435,33 @@ int run_stop(const TestContext& t, Stop where) {
 
   const size_t pulses_before = h.capture_open ? h.windows.back().pulses.size() : 0;
   const uint64_t shifts_before = h.shifts_this_run;
-  uint64_t stop_cycle = h.cycle();
-  if (where == Stop::DROOP) {
+  const uint64_t stop_start = h.cycle();
+  uint64_t stop_cycle = stop_start;
+  if (droop) {
     h.droop_warn = true;
   } else {
     ApbResult abort = h.apb(true, kRegCtrl, kCtrlAbort);
     stop_cycle = h.cycle();
     if (abort.slverr) h.error("ABORT refused");
   }
-  if (where == Stop::WARMUP && shifts_before != 0) h.error("abort did not land in the warm-up");
-  if (where == Stop::WARMUP)
-    std::printf("shifts after the abort in the warm-up: %llu\n", (unsigned long long)h.shifts_this_run);
-  if (where == Stop::LAUNCH_CAPTURE && (pulses_before != 1 || h.windows.back().pulses.size() > 2))
+  const bool before_shifts = where == Place::SYNC || where == Place::WARMUP;
+  if (where == Place::SYNC && (shifts_before != 0 || stop_cycle >= tester.slot_edge(kSyncSlots)))
+    h.error("stop did not land in the sync slots");
+  if (where == Place::WARMUP && (shifts_before != 0 || stop_start < tester.slot_edge(kSyncSlots) ||
+                                 stop_cycle >= tester.slot_edge(kFirstShiftSlot)))
+    h.error("stop did not land in the warm-up slots");
+  if (where == Place::LAUNCH_CAPTURE && (pulses_before != 1 || h.windows.back().pulses.size() > 2))
     h.error("abort did not land between the launch and capture pulses");
 
   h.wait_for([&] { return h.rh_req_rise_count > 0; }, 1000, "rh_req after the stop");
   const long long cycles = (long long)(h.rh_req_rise_cycle - stop_cycle);
-  std::printf("%s to rh_req %lld cycles\n", where == Stop::DROOP ? "droop warning" : "abort", cycles);
-  metric(where == Stop::DROOP ? "mfg_droop_to_rh_req_cycles" : "abort_to_rh_req_cycles", cycles);
+  std::printf("%s in slot %lld, to rh_req %lld cycles\n", droop ? "droop warning" : "abort",
+              (long long)(stop_start - tester.slot_edge(0)) / 4, cycles);
+  metric(droop ? "mfg_droop_to_rh_req_cycles" : "abort_to_rh_req_cycles", cycles);
   if (cycles > 256) h.error("stop to rh_req over 256 cycles");
-  if (where == Stop::DROOP && h.shifts_this_run > shifts_before + 2) h.error("shifting went on after the droop warning");
+  if (droop && h.shifts_this_run > shifts_before + 2) h.error("shifting went on after the droop warning");
+  if (before_shifts)
+    std::printf("shifts after the stop before the first shift slot: %llu\n", (unsigned long long)h.shifts_this_run);
   h.wait_run_end(100000);
   h.droop_warn = false;
   h.ticks(16);
@@ -458,19 +469,21 @@ int run_stop(const TestContext& t, Stop where) {
 
   Log log = read_log(h);
   expect_eq(h, "RESULT", log.result & 7, kResultAborted);
-  expect_eq(h, "CAUSE", log.cause, where == Stop::DROOP ? kCauseDroop : kCauseAbort);
+  expect_eq(h, "CAUSE", log.cause, droop ? kCauseDroop : kCauseAbort);
   expect_error_pair(h, true);
   expect_idle_outputs(h);
-  // The harness marks a handoff done only after a shift, and a warm-up stop
-  // has none, so there we look at the reset controller instead
-  const bool exit_done = where == Stop::WARMUP
+  // The harness marks a handoff done only after a shift, and a stop before
+  // the first shift has none, so there we look at the reset controller instead
+  const bool exit_done = before_shifts && h.shifts_this_run == 0
                              ? h.rh_req_rise_count == 1 && !h.rh_req() && !h.resetctl.ack && !h.clamp_en()
                              : h.handoff_done;
   if (!exit_done) h.error("reset handoff did not complete after the stop");
 
   // Every slot strobed before the stop matched
+  if (!tester.aligned()) h.error("tester never saw the sync sequence");
+  if (tester.stray_edges()) h.error("tester_so not 0 before the sync");
   for (const auto& mismatch : tester.mismatches()) {
-    if (tester.slot_edge(mismatch.slot) + 4 < stop_cycle) {
+    if (tester.slot_edge(mismatch.slot) + 4 < stop_start) {
       h.error("tester_so mismatch before the stop\n" + tester.report());
       break;
     }
@@ -478,10 +491,13 @@ int run_stop(const TestContext& t, Stop where) {
   return h.errors();
 }
 
-int test_mfg_droop(const TestContext& t) { return run_stop(t, Stop::DROOP); }
-int test_mfg_abort_warmup(const TestContext& t) { return run_stop(t, Stop::WARMUP); }
-int test_mfg_abort_shift(const TestContext& t) { return run_stop(t, Stop::SHIFT); }
-int test_mfg_abort_launch_capture(const TestContext& t) { return run_stop(t, Stop::LAUNCH_CAPTURE); }
+int test_mfg_droop(const TestContext& t) { return run_stop(t, Place::SHIFT, true); }
+int test_mfg_droop_sync(const TestContext& t) { return run_stop(t, Place::SYNC, true); }
+int test_mfg_droop_warmup(const TestContext& t) { return run_stop(t, Place::WARMUP, true); }
+int test_mfg_abort_sync(const TestContext& t) { return run_stop(t, Place::SYNC, false); }
+int test_mfg_abort_warmup(const TestContext& t) { return run_stop(t, Place::WARMUP, false); }
+int test_mfg_abort_shift(const TestContext& t) { return run_stop(t, Place::SHIFT, false); }
+int test_mfg_abort_launch_capture(const TestContext& t) { return run_stop(t, Place::LAUNCH_CAPTURE, false); }
 
 // Every legal capture setting keeps tester_so on the tester's grid
 int test_mfg_capture_sweep(const TestContext& t) {
@@ -548,6 +564,9 @@ const std::map<std::string, TestFunction>& registry() {
       {"mfg_override", test_mfg_override},
       {"mfg_complete", test_mfg_complete},
       {"mfg_droop", test_mfg_droop},
+      {"mfg_droop_sync", test_mfg_droop_sync},
+      {"mfg_droop_warmup", test_mfg_droop_warmup},
+      {"mfg_abort_sync", test_mfg_abort_sync},
       {"mfg_abort_warmup", test_mfg_abort_warmup},
       {"mfg_abort_shift", test_mfg_abort_shift},
       {"mfg_abort_launch_capture", test_mfg_abort_launch_capture},
