@@ -85,15 +85,16 @@ can break a table in each of the four ways the specification forbids
 (unsorted, a repeated group, a pattern beyond ``PATTERN_LAST``, stray bits),
 and fills diagnostic tables from the fault-free partition.
 
-In manufacturing mode the model lays out the slot frame (warm-up, shift and
-capture slots), steps the ring with the injected channels, applies the
+In manufacturing mode the model lays out the slot frame (sync, warm-up, shift
+and capture slots), steps the ring with the injected channels, applies the
 ``MFG_MASK`` base and the ``MFG_OVR`` entries, and gives the expected
 ``tester_so`` of every slot with the bits an X reaches marked. Compressed
 patterns are computed from test cubes, which are care bits at chain positions
 drawn at random or set on the fan-in of a stuck-at fault. The model solves
 the GF(2) equations of the ring, the injection and the phase shifter for the
-8 channel streams, warm-up slots included. Because the ring is shared by
-every pattern, we solve pattern by pattern with the ring state carried.
+8 channel streams, which inject from the first warm-up slot (slot 8) on.
+Because the ring is shared by every pattern, we solve pattern by pattern with
+the ring state carried.
 Pattern ``w`` is solved over the injections of its own window and of the
 window before it, with that pattern's equations kept, and the earlier window
 is fixed once pattern ``w`` is solved. Chains shorter than 16 flops inject
@@ -116,15 +117,20 @@ primitive, period 255) and their sequences with the ``galois`` package.
 Tester model
 ------------
 
-The tester in ``dv/top/tester.cpp`` behaves like a production tester. It
-holds ``tester_si`` at the first warm-up slot's channel bits until it sees
-the first ``0xA5`` on ``tester_so``, which fixes ``E_0``. From then on it keeps
-its own grid of 4 ``clk`` edges and never follows the block's strobes. The
-bits of slot ``n`` are driven from the edge before ``E_n``, and the value of
-slot ``n`` is strobed at ``E_n + 4``, halfway through the window in which
-``tester_so`` holds it. Every strobed bit is compared with the model, bits
-that the model marks as X are skipped and counted, and a change of
-``tester_so`` anywhere but at ``E_n + 2`` is an error.
+The tester in ``dv/top/tester.cpp`` behaves like a production tester. Until
+it has found the sync sequence it drives random bits on ``tester_si``. It
+aligns at the edge where the first ``0xA5`` on ``tester_so`` turns into
+``0x5A``, which is ``E_1 + 2`` and fixes ``E_0``. From then on it keeps its
+own grid of 4 ``clk`` edges and never follows the block's strobes. From slot
+8 on, the bits of slot ``n`` are driven from the edge before ``E_n`` until
+``E_n + 2``, and the edge ``E_n + 3`` as well as every sync slot get random
+bits, because the block must ignore ``tester_si`` there. The value of slot
+``n`` is strobed at ``E_n + 4``, halfway through the window in which
+``tester_so`` holds it. Every strobed bit is compared with the model, the
+sync words and the zero warm-up slots included. Bits that the model marks as
+X are skipped and counted. A change of ``tester_so`` anywhere but at
+``E_n + 2``, or a ``tester_so`` other than 0 before the first sync slot, is an
+error.
 
 Invariants
 ----------
@@ -206,11 +212,12 @@ Test plan
        ``mfg_override`` (``MFG_OVR`` entries cover an X in one pattern, the
        higher-numbered of two entries winning)
    * - Manufacturing mode, stops and timing
-     - ``mfg_droop`` (a droop warning aborts with cause 3 through the normal
-       exit), ``mfg_abort_warmup``, ``mfg_abort_shift``,
-       ``mfg_abort_launch_capture`` (each reaching ``rh_req`` within 256
-       cycles), ``mfg_capture_sweep`` (every legal capture setting keeps
-       ``tester_so`` on the tester's grid)
+     - ``mfg_droop``, ``mfg_droop_sync``, ``mfg_droop_warmup`` (a droop
+       warning in a shift, sync or warm-up slot aborts with cause 3 through
+       the normal exit), ``mfg_abort_sync``, ``mfg_abort_warmup``,
+       ``mfg_abort_shift``, ``mfg_abort_launch_capture`` (each reaching
+       ``rh_req`` within 256 cycles), ``mfg_capture_sweep`` (every legal
+       capture setting keeps ``tester_so`` on the tester's grid)
    * - TAP instructions and the controller
      - ``tap_idcode_bypass`` (IDCODE after ``trst_n`` and after five TMS-high
        edges, BYPASS for every other code, Capture-IR, the 45-bit
@@ -309,9 +316,9 @@ Each cover point below is reached by the test named with it.
      - ``capture_sweep``, unit tests ``seq`` and ``occ``
    * - Manufacturing-mode capture distance a multiple of 4
      - ``mfg_capture_sweep``, unit test ``seq``
-   * - Abort in the warm-up and between launch and capture in manufacturing
-       mode
-     - ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
+   * - Abort in a sync slot, in the warm-up and between launch and capture
+       in manufacturing mode
+     - ``mfg_abort_sync``, ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
    * - Stuck interval index repeating records 0 to 7
      - unit test ``guard``
    * - BIST fault with no run active
