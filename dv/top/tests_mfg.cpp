@@ -460,8 +460,8 @@ int run_stop(const TestContext& t, Place where, bool droop) {
   metric(droop ? "mfg_droop_to_rh_req_cycles" : "abort_to_rh_req_cycles", cycles);
   if (cycles > 256) h.error("stop to rh_req over 256 cycles");
   if (droop && h.shifts_this_run > shifts_before + 2) h.error("shifting went on after the droop warning");
-  if (before_shifts)
-    std::printf("shifts after the stop before the first shift slot: %llu\n", (unsigned long long)h.shifts_this_run);
+  if (before_shifts && h.shifts_this_run != 0)
+    h.error(std::to_string(h.shifts_this_run) + " shifts after a stop before the first shift slot");
   h.wait_run_end(100000);
   h.droop_warn = false;
   h.ticks(16);
