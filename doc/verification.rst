@@ -423,7 +423,16 @@ known-issues list with their reasons. The model side of the manufacturing
 tests (streams, expected outputs, X marking, the fault's predicted slots) and
 the tester model are also checked by ``make test-model``.
 
+The override, low-toggle and diagnostics tests pass. Three injection tests
+and the sweep fail and are listed as known failures: an extra hot bit in the
+state of ``uvl_seq``, ``uvl_occ`` or ``uvl_isol`` is detected, but it drops
+``clamp_en`` or raises ``q_reqn`` before the handoff, pulses the partition
+clocks between ``rh_req`` and ``rh_ack``, or never raises ``rh_req`` at all.
+
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
-top-metrics`` after a test run: ``diag_rerun_cycles`` from ``top/diag_cost``
-and ``bist_fault_to_rh_req_cycles`` from every injection test, against the
-specification's limit of 256 cycles.
+top-metrics`` after a test run. One diagnostic re-run of an interval of 16
+patterns at L = 200 costs 13,712 cycles (``diag_rerun_cycles``, from
+``top/diag_cost``). Where an injected upset raises ``rh_req``, it does so 6
+to 9 cycles after the fault in the named injection tests and at most 132
+cycles over ``top/inject_onehot_sweep`` (``bist_fault_to_rh_req_cycles``),
+against the specification's limit of 256 cycles.
