@@ -75,6 +75,8 @@ module uvl_guard_count
   logic                        count_compare_error;
   logic                        count_end_error;
   logic                        count_index_bad;
+  logic                        count_mfg_wrap;
+  logic                        count_mfg_pattern_bad;
 
   // Configuration pair and lengths
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,10 +155,15 @@ module uvl_guard_count
   end
 
   // Captures per interval
+  // A manufacturing run commits no records, so its captures wrap at P and
+  // every wrap counts as one interval.
+  assign count_mfg_wrap = !count_bist_q & count_capture_start_q
+                        & ((count_captures_q + 1'b1) == count_patterns_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_captures_q <= '0;
-    end else if (log_run_start || count_load_commit_q) begin
+    end else if (log_run_start || count_load_commit_q || count_mfg_wrap) begin
       count_captures_q <= '0;
     end else if (count_capture_start_q && count_captures_q != '1) begin
       count_captures_q <= count_captures_q + 1'b1;
@@ -171,7 +178,7 @@ module uvl_guard_count
       count_commits_q <= '0;
     end else if (count_retry_start_q) begin
       count_commits_q <= {1'b0, log_retry_interval_q};
-    end else if (count_load_commit_q && count_commits_q != '1) begin
+    end else if ((count_load_commit_q || count_mfg_wrap) && count_commits_q != '1) begin
       count_commits_q <= count_commits_q + 1'b1;
     end
   end
@@ -221,11 +228,13 @@ module uvl_guard_count
   assign count_window_error = count_checking & count_capture_start_q & count_shift_bad;
   assign count_commit_error  = count_checking & count_load_commit_q & !count_skip_commit_q
                              & count_capture_bad;
-  // Manufacturing mode has no records and no compares, so only its shifts
-  // per window and its flush are counted
+  // A manufacturing run has no records and no compares. Its flush must come
+  // after exactly I*P captures, which leaves I wraps and no capture over.
+  assign count_mfg_pattern_bad = (count_captures_q != '0) | (count_commits_q != count_intervals_q);
   assign count_flush_error   = count_checking & count_flush_done_q
-                             & (count_shift_bad | (count_bist_q & count_capture_bad));
-  assign count_compare_error = log_in_run & compare_valid_q1
+                             & (count_shift_bad
+                                | (count_bist_q ? count_capture_bad : count_mfg_pattern_bad));
+  assign count_compare_error = log_in_run & count_bist_q & compare_valid_q1
                              & ({1'b0, compare_interval_q1} != count_compares_q);
   assign count_end_error     = log_run_end & !log_exit_run_q & !log_stop_q
                              & (!count_flush_seen_q | count_retry_wait_q

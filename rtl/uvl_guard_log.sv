@@ -181,8 +181,10 @@ module uvl_guard_log
   end
 
   // Class paths
-  // The compares of a diagnostic re-run are seen only to end the re-run.
-  assign log_compare_seen = compare_valid_q2 & log_in_run;
+  // The compares of a diagnostic re-run are seen only to end the re-run. A
+  // manufacturing run compares nothing, so a signature that arrives anyway
+  // leaves the class, SIG and retry logs alone and orders no retry.
+  assign log_compare_seen = compare_valid_q2 & log_in_run & (log_mode_q == MODE_BIST);
   assign log_compare = log_compare_seen & !compare_diag_q2 & !log_rerun_q;
   assign path_a_fail = !compare_rail_a_pass_q2;
   assign path_b_fail = compare_rail_b_fail_q2;

@@ -4,14 +4,16 @@
 // the MISR polynomial. The first shift of an interval's first pattern folds
 // into zero, and so does the first shift of every pattern of a diagnostic
 // re-run. The last shift of every pattern takes a snapshot that goes to the
-// guard and the diagnostics with its tag. A predicted parity follows the MISR from its own
-// next-state equations, and any difference from the real parity is latched
-// as a parity error until reset.
+// guard and the diagnostics with its tag. A predicted parity follows the MISR
+// from its own next-state equations, and any difference from the real parity
+// is latched as a parity error until reset. In manufacturing mode the MISR
+// stays idle and hands over no signature.
 module uvl_misr
   import uvl_pkg::*;
 (
     input  logic          clk,
     input  logic          rst_n,
+    input  mode_e         access_misr_mode,
     input  compact_misr_t compact_misr_data,
     output misr_guard_t   misr_guard_sig
 );
@@ -33,7 +35,8 @@ module uvl_misr
   logic     [MISR_W-1:0] misr_snapshot_q;
   win_tag_t              misr_snapshot_tag_q;
 
-  assign misr_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid;
+  assign misr_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid
+                   & (access_misr_mode == MODE_BIST);
   assign misr_fold_start = compact_misr_data.tag.slot_first
                          & (compact_misr_data.tag.pattern_first | compact_misr_data.tag.diag);
   assign misr_fold_last = compact_misr_data.tag.slot_last;

@@ -227,6 +227,7 @@ module uvl_top
   uvl_misr u_misr (
       .clk              (clk),
       .rst_n            (rst_sync_n),
+      .access_misr_mode (access_unit_cfg.len.mode),
       .compact_misr_data(compact_misr_data),
       .misr_guard_sig   (misr_guard_sig)
   );

@@ -116,9 +116,17 @@ are cause 14 except the index.
 The record index closes the stuck-address case. If bit 3 of the sequencer's
 record index is stuck at 0 in a 16-interval run, interval 8 commits record 0,
 whose index matches the request, but our own commit count says 8 and the run
-exits as a BIST fault at that commit. In manufacturing mode there are no
-records and no compares, so only the shifts per window and the flush are
-counted there.
+exits as a BIST fault at that commit.
+
+A manufacturing run has no records and no compares. The shifts are still
+checked per window, and since no commit marks the intervals, the capture count
+wraps at ``P`` and each wrap counts as one interval. At ``flush_done`` the
+run must have wrapped exactly ``I`` times with no capture left over, which
+together with the shift checks pins the run to ``(I*P + 1) * L`` shifts. The
+eight sync and eight warm-up slots ahead of the first window carry no shift,
+so they do not disturb the count. For example, a run of 2 intervals of 3
+patterns must see 6 captures, and a seventh window with its capture leaves one
+capture over at the flush.
 
 Watchdogs
 ^^^^^^^^^
@@ -203,6 +211,13 @@ With ``STOP_ON_FAIL``, ``stop`` is raised at the end of the re-run instead of
 at the fail, so the run stops after the re-run's last unload. An abort, BIST
 fault or droop pause during the re-run acts as in any window, and the
 interval keeps its fail class.
+
+In manufacturing mode nothing is compared. The MISR stays idle, and the log
+ignores any compare that still arrives, so the class, ``SIG_*``,
+``RETRIES``, cause 0 and the retry and re-run orders all stay untouched,
+whatever ``RETRY_LIMIT`` and ``DIAG_EN`` hold. The compare count is not
+checked in this mode either. A run with no cause then ends as complete with
+the error pair at ``(0, 1)``.
 
 The run result is computed from the log: aborted if any of causes 1, 2, 3 or
 18 is set, then BIST fault for any other cause except 0, then fail, then

@@ -6,6 +6,7 @@ module uvl_misr_check
 (
     input logic                       clk,
     input logic                       rst_n,
+    input mode_e                      access_misr_mode,
     input compact_misr_t              compact_misr_data,
     input misr_guard_t                misr_guard_sig,
     input logic          [MISR_W-1:0] misr_signature_q,
@@ -15,7 +16,8 @@ module uvl_misr_check
 
   logic misr_check_fold;
 
-  assign misr_check_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid;
+  assign misr_check_fold = compact_misr_data.valid && compact_misr_data.tag.unload_valid
+                         && access_misr_mode == MODE_BIST;
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(compact_misr_data.valid));

@@ -933,29 +933,102 @@ module tb_guard;
   endtask
 
   // Manufacturing run: no records, no compares, complete without error
-  task automatic manufacturing_case();
-    set_config(2, 3, 4, 0, 1'b0);
-    cfg.len.mode = MODE_MFG;
-    cfg_inv      = ~cfg.len;
+  // The run has I*P + 1 windows of L shifts after its sync and warm-up slots,
+  // which carry progress but no shift. Signatures with pattern_last are driven
+  // anyway, with RETRY_LIMIT, DIAG_EN and STOP_ON_FAIL set, and must change
+  // nothing. A window too many or too few is a count fault.
+  typedef enum int {
+    MFG_CLEAN,
+    MFG_EXTRA_WINDOW,
+    MFG_MISSING_WINDOW,
+    MFG_SHORT_FLUSH
+  } mfg_fault_e;
+
+  task automatic manufacturing_case(input string name, input int unsigned intervals,
+                                    input int unsigned patterns, input int unsigned shift_len,
+                                    input mfg_fault_e fault);
+    int unsigned windows;
+    int unsigned window_shifts;
+    bit          fault_expected;
+    windows = intervals * patterns + 1;
+    if (fault == MFG_EXTRA_WINDOW) windows++;
+    if (fault == MFG_MISSING_WINDOW) windows--;
+    fault_expected = fault != MFG_CLEAN;
+    set_config(intervals, patterns, SHIFT_LEN_W'(shift_len), 3, 1'b1);
+    cfg.len.mode    = MODE_MFG;
+    cfg.diag_enable = 1'b1;
+    cfg_inv         = ~cfg.len;
     clear_monitor();
     start_run();
     quiesce(4);
-    for (int unsigned window = 0; window <= 6; window++) begin
-      for (int unsigned shift = 0; shift < 4; shift++) begin
+
+    // Sync and warm-up slots
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      seq_events.progress = 1'b1;
+      steps(4);
+    end
+
+    for (int unsigned window = 0; window < windows; window++) begin
+      window_shifts = shift_len;
+      if (fault == MFG_SHORT_FLUSH && window == windows - 1) window_shifts = shift_len - 1;
+      for (int unsigned shift = 0; shift < window_shifts; shift++) begin
         occ_events.shift_pulse = 1'b1;
         seq_events.progress    = 1'b1;
         steps(2);
       end
-      if (window < 6) occ_events.capture_start = 1'b1;
+      if (window < windows - 1) begin
+        occ_events.capture_start = 1'b1;
+        seq_events.progress      = 1'b1;
+      end
+      step();
+      if (window > 0) begin
+        misr_sig.sig_valid         = 1'b1;
+        misr_sig.signature         = {$urandom, $urandom};
+        misr_sig.tag               = '0;
+        misr_sig.tag.unload_valid  = 1'b1;
+        misr_sig.tag.interval      = INTERVAL_W'((window - 1) / patterns);
+        misr_sig.tag.pattern       = PATTERN_W'((window - 1) % patterns);
+        misr_sig.tag.pattern_first = (window - 1) % patterns == 0;
+        misr_sig.tag.pattern_last  = 1'b1;
+        misr_sig.tag.slot_first    = 1'b1;
+        misr_sig.tag.slot_last     = 1'b1;
+      end
       steps(6);
+      if (exit_seen) break;
     end
-    seq_events.flush_done = 1'b1;
-    step();
+    if (!exit_seen) begin
+      seq_events.flush_done = 1'b1;
+      step();
+      steps(4);
+    end
     exit_sequence(STUCK_NONE);
-    expect_true(guard_log.result == RESULT_COMPLETE && guard_log.cause == '0, $sformatf(
-                "manufacturing run: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
-    expect_true(!safe_err_p && safe_err_n && !guard_log.error,
-                "manufacturing run: complete sets no error");
+
+    expect_true(retry_strobes == 0 && rerun_strobes == 0 && no_table_seen == '0 && !stop_seen,
+                $sformatf("%s: no retry, re-run or stop ordered", name));
+    expect_true(
+        guard_log.signature == '0 && guard_log.interval_class == '0
+                && guard_log.interval_retries == '0,
+        $sformatf("%s: SIG, CLASS and RETRIES stay 0", name));
+    if (fault_expected) begin
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT),
+          $sformatf(
+          "%s: result %0d cause 0x%08h, expected a count fault",
+          name,
+          guard_log.result,
+          guard_log.cause
+          ));
+      expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf("%s: error pair set", name
+                  ));
+      expect_true(exit_seen, $sformatf("%s: exit_run raised", name));
+    end else begin
+      expect_true(guard_log.result == RESULT_COMPLETE && guard_log.cause == '0, $sformatf(
+                  "%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+      expect_true(!safe_err_p && safe_err_n && !guard_log.error, $sformatf(
+                  "%s: complete sets no error", name));
+      expect_true(!exit_seen, $sformatf("%s: no exit_run", name));
+    end
+    expect_true(!pair_bad_seen, $sformatf("%s: error pair stayed complementary", name));
     clear_log();
   endtask
 
@@ -1406,7 +1479,11 @@ module tb_guard;
                 "start right after reset: result %0d", guard_log.result));
     clear_log();
 
-    manufacturing_case();
+    manufacturing_case("manufacturing run", 2, 3, 4, MFG_CLEAN);
+    manufacturing_case("manufacturing run 4 x 1", 4, 1, 2, MFG_CLEAN);
+    manufacturing_case("manufacturing run, window too many", 2, 3, 4, MFG_EXTRA_WINDOW);
+    manufacturing_case("manufacturing run, window too few", 3, 2, 3, MFG_MISSING_WINDOW);
+    manufacturing_case("manufacturing run, short flush", 2, 2, 3, MFG_SHORT_FLUSH);
 
     // Single stuck nodes on the compare valid, the log gate and the stop and
     // exit flops: a run whose intervals mismatch must never end as a pass

@@ -6,8 +6,10 @@
 // q(x) = x^64 + x^4 + x^3 + x + 1, then adds the input word. Traffic is random
 // with idle cycles, invalid words and unload-invalid words mixed in, and
 // resets land in mid-traffic. Diagnostic re-run intervals restart the model
-// at every pattern and expect a snapshot after each one. The last phase forces one MISR flop and expects
-// the parity duplicate to report it in the next cycle.
+// at every pattern and expect a snapshot after each one. In manufacturing
+// mode the model folds nothing and expects no snapshot. The last phase forces
+// one MISR flop and expects the parity duplicate to report it in the next
+// cycle.
 module tb_misr;
   import uvl_pkg::*;
 
@@ -30,6 +32,7 @@ module tb_misr;
   int unsigned   snapshot_count;
   int unsigned   cycle_count;
 
+  mode_e         access_misr_mode;
   compact_misr_t compact_misr_data;
   misr_guard_t   misr_guard_sig;
 
@@ -51,6 +54,7 @@ module tb_misr;
   uvl_misr dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .access_misr_mode (access_misr_mode),
       .compact_misr_data(compact_misr_data),
       .misr_guard_sig   (misr_guard_sig)
   );
@@ -90,7 +94,8 @@ module tb_misr;
       model_snapshot_pending = 1'b0;
     end else begin
       model_snapshot_pending = 1'b0;
-      if (compact_misr_data.valid && compact_misr_data.tag.unload_valid) begin
+      if (compact_misr_data.valid && compact_misr_data.tag.unload_valid
+          && access_misr_mode == MODE_BIST) begin
         if ((compact_misr_data.tag.pattern_first || compact_misr_data.tag.diag)
             && compact_misr_data.tag.slot_first) begin
           model_signature = compact_misr_data.data;
@@ -318,6 +323,7 @@ module tb_misr;
     check_parity_error = 1'b1;
     check_signature    = 1'b1;
     rst_n              = 1'b0;
+    access_misr_mode   = MODE_BIST;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("tb_misr seed %0d", seed);
@@ -344,6 +350,15 @@ module tb_misr;
     // Unload-invalid window between intervals reaches nothing
     run_pattern(4'd4, 8'd0, 1'b1, 1'b1, 6, 1'b0, 2);
     run_interval(4'd4, 3, 9, 1);
+
+    // Manufacturing mode keeps the MISR idle, and a BIST interval after it
+    // starts from zero again
+    access_misr_mode = MODE_MFG;
+    run_interval(4'd0, 3, 7, 1);
+    run_interval(4'd1, 2, 4, 0, 1'b1);
+    run_pattern(4'd2, 8'd1, 1'b0, 1'b1, 5, 1'b1, 0);
+    access_misr_mode = MODE_BIST;
+    run_interval(4'd2, 2, 5, 1);
 
     // Random traffic with resets in mid-pattern
     for (int unsigned round = 0; round < RandomPatterns / 10; round++) begin
