@@ -321,6 +321,8 @@ Each cover point below is reached by the test named with it.
    * - Abort in a sync slot, in the warm-up and between launch and capture
        in manufacturing mode
      - ``mfg_abort_sync``, ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
+   * - Droop warning in a sync slot and in the warm-up in manufacturing mode
+     - ``mfg_droop_sync``, ``mfg_droop_warmup``
    * - Stuck interval index repeating records 0 to 7
      - unit test ``guard``
    * - BIST fault with no run active
