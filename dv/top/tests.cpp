@@ -1015,7 +1015,7 @@ int test_apb_refusal(const TestContext& t) {
   refused("CTRL with two bits", true, kRegCtrl, kCtrlStart | kCtrlLogClear);
   refused("write to ID", true, kRegId, 0);
   refused("write to RESULT", true, kRegResult, 0);
-  refused("write to unmapped", true, 0x100, 0);
+  refused("write to unmapped", true, 0x18C, 0);
   refused("read of unmapped", false, 0x030, 0);
   expect_eq(h, "OWNER after refused writes", h.read(kRegStatus) & 3, 0);
   expect_eq(h, "MODE unchanged", h.read(kRegMode), 0);
