@@ -4,7 +4,10 @@ Design review
 The plan was read by reviewers who took no part in it, with only the
 requirements and the plan in hand. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan later added
-four cases. Each row gives the failing case, its severity, the fix now in the
+four cases (S1 to S4). The extension of the specification with per-pattern
+overrides, low-toggle shift, manufacturing framing, diagnostics and the TAP
+was read the same way by a reviewer who took no part in it, which added nine
+cases (N1 to N9). Each row gives the failing case, its severity, the fix now in the
 specification or the design, and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
 a top-level test.
@@ -148,3 +151,78 @@ a top-level test.
        ``ERROR`` and not executed), ``top/tap_rst_n_held`` (a ``START`` held
        through ``rst_n`` with ``tck`` stopped, swept from before to after its
        execution)
+   * - N1
+     - In manufacturing mode ``tester_si`` of warm-up slot 0 is sampled at
+       ``E_0 + 1``, before the first sync word can be seen, so a tester that
+       aligns on the sync word injects wrong bits into a ring that is never
+       reset, and a good die fails.
+     - medium
+     - Eight sync slots come first, with the ring held at zero and
+       ``tester_si`` ignored, then eight warm-up slots with injection.
+     - ``unit/seq``, ``unit/decomp`` (the ring stays at zero through the sync
+       slots), ``top/mfg_compressed_l200``, ``top/mfg_compressed_short``,
+       ``top/mfg_abort_sync``
+   * - N2
+     - A tester that polls ``BUSY`` with a second ``REG_ACCESS`` scan starts a
+       new access at that scan's Update-DR, which replaces the answer it is
+       waiting for, and a repeated ``FIFO_POP`` read pops a second entry.
+     - medium
+     - Update-DR starts an access only if the Capture-DR of the same scan
+       showed ``BUSY`` 0, and otherwise sets ``OVERRUN``.
+     - ``unit/tap``, ``top/tap_refusal``
+   * - N3
+     - The progress watchdog was not defined, so a window that waits for
+       override entries from a slow but legal OTP, or a droop pause longer
+       than ``WDOG_PROGRESS``, could end a good run as a BIST fault.
+     - medium
+     - The specification defines the progress watchdog, which does not count
+       while an OTP read is outstanding, while waiting for a Q-channel answer
+       or ``rh_ack``, or during a droop pause.
+     - ``unit/guard``, ``top/xmask_ovr_late``, ``top/droop_limit``
+   * - N4
+     - ``rst_n`` asserted while the TAP samples an answer clears answer bits
+       under the sample, so ``RESULT`` 7 (running) can be taken as 1 (pass).
+     - medium
+     - The answer stays stable through ``rst_n``, and an access that
+       ``rst_n`` meets is answered with ``ERROR`` set and ``RDATA`` 0.
+     - ``unit/tap``, ``top/tap_rst_n_mid_access``
+   * - N5
+     - A diagnostic re-run ended early by an abort left ``DIAG_RUN`` and
+       ``DIAG_CLEAN`` undefined, so a partial re-run could read as clean.
+     - low
+     - Both bits are set only when the re-run's last unload has been
+       compared. Entries already pushed stay in the FIFO.
+     - ``unit/diag``, ``top/diag_abort_rerun``
+   * - N6
+     - A side that does not own the block pops the FIFO between the owner's
+       ``FIFO_HEAD`` and ``FIFO_POP`` reads, and the owner logs one entry's
+       interval and pattern with the next entry's groups.
+     - low
+     - ``FIFO_POP`` is accepted only from the owner, or from either side
+       while unowned, and a TAP read that meets an APB access is served
+       after it.
+     - ``unit/access``
+   * - N7
+     - The override table and diagnostic table of interval ``i`` are needed
+       until the boundary window that unloads its last pattern, after its
+       stage may already hold record ``i+2``.
+     - low
+     - The override and diagnostic tables are unload-side fields that move to
+       the pending register with the mask base and the signature.
+     - ``top/xmask_ovr_boundary``, ``unit/store``
+   * - N8
+     - The ``trst_n`` synchronizer holds the TAP in Test-Logic-Reset for two
+       ``tck`` edges after release, so a tester that drives ``tap_tms`` low at
+       once falls out of step.
+     - low
+     - The specification states the two edges, and a tester holds
+       ``tap_tms`` high for them.
+     - ``top/tap_first_after_reset``
+   * - N9
+     - Three figures in the specification were wrong: a re-run reads two
+       records, the shortest window is 804 cycles, and loading the ``MFG_*``
+       registers over the TAP takes about 50 us at 40 MHz, not under a
+       millisecond at any rate above 1 MHz.
+     - low
+     - The sentences are corrected. The 47-cycle OTP figure still holds.
+     - none, text only
