@@ -215,6 +215,7 @@ module uvl_guard
       .isol_guard_status(isol_guard_status),
       .log_run_start    (log_run_start),
       .log_in_run       (log_in_run),
+      .log_run_end      (log_run_end),
       .log_exit_run_q   (log_exit_run_q),
       .log_qch_timeout_q(log_qch_timeout_q),
       .guard_isol_force (guard_isol_force)

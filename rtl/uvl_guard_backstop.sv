@@ -3,7 +3,9 @@
 // Once a run whose ports have all accepted is leaving early, or a Q-channel
 // timeout has been taken, the reset handoff must be requested. If uvl_isol has
 // not raised it within GUARD_BACKSTOP_CYCLES, we force the safe state into
-// the isolation and clock-gate output flops and keep it until rst_n.
+// the isolation and clock-gate output flops and keep it until rst_n. The exit
+// order is remembered past the end of the run, because a broken sequencer can
+// drop run_active without ever starting the exit.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -17,6 +19,7 @@ module uvl_guard_backstop
 
     input logic log_run_start,
     input logic log_in_run,
+    input logic log_run_end,
     input logic log_exit_run_q,
     input logic log_qch_timeout_q,
 
@@ -28,6 +31,8 @@ module uvl_guard_backstop
 
   logic                  backstop_accepted_seen_q;
   logic                  backstop_handoff_seen_q;
+  logic                  backstop_exit_seen_q;
+  logic                  backstop_qch_seen_q;
   logic                  backstop_armed;
   logic [BACKSTOP_W-1:0] backstop_count_q;
   logic                  backstop_force_q;
@@ -37,10 +42,21 @@ module uvl_guard_backstop
     if (!rst_n) begin
       backstop_accepted_seen_q <= 1'b0;
       backstop_handoff_seen_q  <= 1'b0;
+      backstop_exit_seen_q     <= 1'b0;
+      backstop_qch_seen_q      <= 1'b0;
     end else if (log_run_start) begin
       backstop_accepted_seen_q <= 1'b0;
       backstop_handoff_seen_q  <= 1'b0;
+      backstop_exit_seen_q     <= 1'b0;
+      backstop_qch_seen_q      <= 1'b0;
     end else begin
+      // A run that ends without the handoff counts as an exit order
+      if (log_exit_run_q || log_run_end) begin
+        backstop_exit_seen_q <= 1'b1;
+      end
+      if (log_qch_timeout_q) begin
+        backstop_qch_seen_q <= 1'b1;
+      end
       if (log_in_run && isol_guard_status.all_accepted) begin
         backstop_accepted_seen_q <= 1'b1;
       end
@@ -53,7 +69,8 @@ module uvl_guard_backstop
   // The arm condition is a level, so a port that accepts after the exit was
   // ordered still arms the timer.
   assign backstop_armed = !backstop_handoff_seen_q && !isol_guard_status.handoff_request
-                        && ((log_exit_run_q && backstop_accepted_seen_q) || log_qch_timeout_q);
+                        && (((log_exit_run_q || backstop_exit_seen_q) && backstop_accepted_seen_q)
+                            || log_qch_timeout_q || backstop_qch_seen_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

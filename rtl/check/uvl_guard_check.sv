@@ -60,29 +60,42 @@ module uvl_guard_check
   // Exit bound
   // Once every port has accepted, or after a Q-channel timeout, an exit
   // request reaches the reset handoff, by the isolation unit or by the
-  // backstop. exit_run follows its cause within 4 cycles and rh_req follows
-  // force_safe by one, so 250 cycles here keeps the 256 of the specification.
+  // backstop, also when the run ends without its exit. exit_run follows its
+  // cause within 4 cycles and rh_req follows force_safe by one, so 250 cycles
+  // here keeps the 256 of the specification.
   localparam int unsigned EXIT_BOUND = 250;
 
+  logic       in_run_q;
   logic       accepted_seen_q;
   logic       handoff_seen_q;
+  logic       exit_seen_q;
+  logic       qch_seen_q;
   logic [8:0] exit_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      in_run_q        <= 1'b0;
       accepted_seen_q <= 1'b0;
       handoff_seen_q  <= 1'b0;
+      exit_seen_q     <= 1'b0;
+      qch_seen_q      <= 1'b0;
       exit_wait_q     <= '0;
-    end else if (!log_in_run) begin
+    end else if (access_unit_cmd.start) begin
+      in_run_q        <= 1'b0;
       accepted_seen_q <= 1'b0;
       handoff_seen_q  <= 1'b0;
+      exit_seen_q     <= 1'b0;
+      qch_seen_q      <= 1'b0;
       exit_wait_q     <= '0;
     end else begin
-      accepted_seen_q <= accepted_seen_q | isol_guard_status.all_accepted;
+      in_run_q <= log_in_run;
+      accepted_seen_q <= accepted_seen_q | (log_in_run & isol_guard_status.all_accepted);
       handoff_seen_q  <= handoff_seen_q | isol_guard_status.handoff_request
                        | guard_isol_force.force_safe;
-      if (((guard_seq_ctrl.exit_run && accepted_seen_q) || guard_seq_ctrl.qch_timeout)
-          && !handoff_seen_q && (exit_wait_q != '1)) begin
+      exit_seen_q <= exit_seen_q | guard_seq_ctrl.exit_run | (in_run_q & !log_in_run);
+      qch_seen_q <= qch_seen_q | guard_seq_ctrl.qch_timeout;
+      if ((((exit_seen_q || guard_seq_ctrl.exit_run) && accepted_seen_q) || qch_seen_q
+           || guard_seq_ctrl.qch_timeout) && !handoff_seen_q && (exit_wait_q != '1)) begin
         exit_wait_q <= exit_wait_q + 1'b1;
       end
     end

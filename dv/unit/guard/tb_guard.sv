@@ -332,7 +332,8 @@ module tb_guard;
   typedef enum int {
     STUCK_NONE,
     STUCK_ISOL,
-    STUCK_SEQ
+    STUCK_SEQ,
+    STUCK_SEQ_IDLE
   } stuck_e;
 
   task automatic start_run();
@@ -380,6 +381,12 @@ module tb_guard;
         isol_status.qch_wait = 1'b0;
         steps(int'(HandoffBound));
       end
+    end else if (stuck == STUCK_SEQ_IDLE) begin
+      // The sequencer drops run_active without starting the exit, so the
+      // guard sees the run end while the partition is still clamped
+      seq_events.run_active = 1'b0;
+      seq_state             = SEQ_IDLE;
+      steps(int'(HandoffBound) + 20);
     end else begin
       // Nothing answers, the guard's own path has to act
       steps(int'(HandoffBound) + 20);
@@ -1369,6 +1376,7 @@ module tb_guard;
     // Backstop
     backstop_case("backstop, isol stuck", STUCK_ISOL, FAULT_ABORT_WINDOWS);
     backstop_case("backstop, seq stuck", STUCK_SEQ, FAULT_PHASE);
+    backstop_case("backstop, seq ends the run without the exit", STUCK_SEQ_IDLE, FAULT_PHASE);
 
     // Reset in mid-run, then a start in the first cycle after it
     plan = clean_plan(4, 2, 3);
