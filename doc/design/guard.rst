@@ -297,9 +297,13 @@ Backstop
 ^^^^^^^^
 
 The backstop arms when a run in which every port accepted has ``exit_run``
-raised, or after a Q-channel timeout, as long as ``handoff_request`` has not
-been seen in this run. It is a level, so a port that accepts after the exit
-was ordered still arms it. If ``handoff_request`` has not risen after
+raised or has ended, or after a Q-channel timeout, as long as
+``handoff_request`` has not been seen in this run. It is a level, so a port
+that accepts after the exit was ordered still arms it. The exit order and the
+end of the run are remembered until the next ``START``, because a sequencer
+whose state is broken can drop ``run_active`` without ever starting the exit,
+which ends the run for the log and clears ``exit_run`` while the partition is
+still clamped with ``scan_en`` high. If ``handoff_request`` has not risen after
 ``GUARD_BACKSTOP_CYCLES`` (128) armed cycles, ``force_safe`` and
 ``hold_quiesce`` are set and kept until ``rst_n``, not even ``LOG_CLEAR``
 clears them. An ``ABORT`` sampled at edge ``t`` sets ``force_safe`` at edge
