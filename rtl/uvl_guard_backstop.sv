@@ -4,8 +4,9 @@
 // Q-channel timeout has been taken, the reset handoff must be requested. If
 // uvl_isol has not raised it within GUARD_BACKSTOP_CYCLES, we force the safe
 // state into the isolation and clock-gate output flops and keep it until
-// rst_n. The run end counts as well as the exit order, because a sequencer
-// with a broken state can drop its run flag without ever ordering the exit.
+// rst_n. The exit order is remembered past the end of the run, and the run end
+// counts as well, because a sequencer with a broken state can drop its run
+// flag without ever ordering the exit.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -19,6 +20,7 @@ module uvl_guard_backstop
 
     input logic log_run_start,
     input logic log_in_run,
+    input logic log_run_end,
     input logic log_exit_run_q,
     input logic log_qch_timeout_q,
 
@@ -30,6 +32,8 @@ module uvl_guard_backstop
 
   logic                  backstop_accepted_seen_q;
   logic                  backstop_handoff_seen_q;
+  logic                  backstop_exit_seen_q;
+  logic                  backstop_qch_seen_q;
   logic                  backstop_armed;
   logic [BACKSTOP_W-1:0] backstop_count_q;
   logic                  backstop_force_q;
@@ -39,10 +43,21 @@ module uvl_guard_backstop
     if (!rst_n) begin
       backstop_accepted_seen_q <= 1'b0;
       backstop_handoff_seen_q  <= 1'b0;
+      backstop_exit_seen_q     <= 1'b0;
+      backstop_qch_seen_q      <= 1'b0;
     end else if (log_run_start) begin
       backstop_accepted_seen_q <= 1'b0;
       backstop_handoff_seen_q  <= 1'b0;
+      backstop_exit_seen_q     <= 1'b0;
+      backstop_qch_seen_q      <= 1'b0;
     end else begin
+      // A run that ends without the handoff counts as an exit order
+      if (log_exit_run_q || log_run_end) begin
+        backstop_exit_seen_q <= 1'b1;
+      end
+      if (log_qch_timeout_q) begin
+        backstop_qch_seen_q <= 1'b1;
+      end
       if (log_in_run && isol_guard_status.all_accepted) begin
         backstop_accepted_seen_q <= 1'b1;
       end
@@ -56,8 +71,9 @@ module uvl_guard_backstop
   // ordered still arms the timer. A run that was clamped and has ended with no
   // handoff request arms it too, whatever the sequencer and uvl_isol report.
   assign backstop_armed = !backstop_handoff_seen_q && !isol_guard_status.handoff_request
-                        && ((backstop_accepted_seen_q && (log_exit_run_q || !log_in_run))
-                            || log_qch_timeout_q);
+                        && ((backstop_accepted_seen_q
+                             && (log_exit_run_q || backstop_exit_seen_q || !log_in_run))
+                            || log_qch_timeout_q || backstop_qch_seen_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
