@@ -715,8 +715,8 @@ resumes once the warning has been low for ``DROOP.RESUME`` consecutive cycles.
 A pause that lasts ``DROOP.LIMIT`` cycles aborts the run with the droop cause.
 A pause changes only timing, never the data shifted, compacted or compared,
 and a reseed that falls into a pause happens when shifting resumes. In
-manufacturing mode a droop warning during the windows aborts the run. Outside
-the windows the warning is ignored.
+manufacturing mode a droop warning from the first sync slot to the end of
+the flush window aborts the run. Outside these times the warning is ignored.
 
 OTP
 ---
