@@ -2,9 +2,11 @@
 //
 // Each wait named in the configuration has its own timer, restarted when the
 // wait starts. The OTP timer also restarts on every read issued, because
-// back-to-back reads keep the wait high and the limit is per read. The progress timer runs while a run is active and none of the
-// other waits nor a droop pause is in force, and every progress strobe from
-// the sequencer restarts it.
+// back-to-back reads keep the wait high and the limit is per read. The
+// progress timer runs through the whole run and every progress strobe from
+// the sequencer restarts it. It is held, not cleared, while one of the other
+// waits or a droop pause is in force, so a stall that an OTP read splits in
+// two still adds up.
 module uvl_guard_watchdog
   import uvl_pkg::*;
 (
@@ -35,6 +37,7 @@ module uvl_guard_watchdog
   logic watchdog_run_active_q;
   logic watchdog_progress_q;
   logic watchdog_progress_wait;
+  logic watchdog_progress_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,16 +61,17 @@ module uvl_guard_watchdog
 
   // A run counts as active from its start, so a sequencer that never raises
   // run_active still times out.
-  assign watchdog_progress_wait = (watchdog_run_active_q | log_in_run)
-                                & !watchdog_qch_wait_q
-                                & !watchdog_otp_wait_q
-                                & !watchdog_ack_wait_q
-                                & !watchdog_pause_q;
+  assign watchdog_progress_wait = watchdog_run_active_q | log_in_run;
+  assign watchdog_progress_hold = watchdog_qch_wait_q
+                                | watchdog_otp_wait_q
+                                | watchdog_ack_wait_q
+                                | watchdog_pause_q;
 
   uvl_guard_timer u_timer_qch (
       .clk            (clk),
       .rst_n          (rst_n),
       .timer_wait     (watchdog_qch_wait_q),
+      .timer_hold     (1'b0),
       .timer_restart  (1'b0),
       .timer_limit    (access_unit_cfg.wdog_qch),
       .timer_expired_q(watchdog_qch_expired_q)
@@ -77,6 +81,7 @@ module uvl_guard_watchdog
       .clk            (clk),
       .rst_n          (rst_n),
       .timer_wait     (watchdog_otp_wait_q),
+      .timer_hold     (1'b0),
       .timer_restart  (watchdog_otp_issue_q),
       .timer_limit    (access_unit_cfg.wdog_otp),
       .timer_expired_q(watchdog_otp_expired_q)
@@ -86,6 +91,7 @@ module uvl_guard_watchdog
       .clk            (clk),
       .rst_n          (rst_n),
       .timer_wait     (watchdog_ack_wait_q),
+      .timer_hold     (1'b0),
       .timer_restart  (1'b0),
       .timer_limit    (access_unit_cfg.wdog_reset),
       .timer_expired_q(watchdog_ack_expired_q)
@@ -95,6 +101,7 @@ module uvl_guard_watchdog
       .clk            (clk),
       .rst_n          (rst_n),
       .timer_wait     (watchdog_progress_wait),
+      .timer_hold     (watchdog_progress_hold),
       .timer_restart  (watchdog_progress_q),
       .timer_limit    (access_unit_cfg.wdog_progress),
       .timer_expired_q(watchdog_progress_expired_q)

@@ -63,7 +63,9 @@ A failing pattern marks the re-run, and a pattern with ``pattern_first``
 starts a new re-run. At the result of the pattern with ``pattern_last`` we set
 bit ``i`` of ``DIAG_RUN.RERUN`` and, if no pattern of the re-run failed, bit
 ``i`` of ``DIAG_CLEAN``. A re-run that an abort or a BIST fault cuts short
-sets neither. ``guard_diag_t.no_table`` sets bit ``i`` of
+sets neither, because the sequencer stops its windows at a slot boundary and
+the pattern with ``pattern_last`` never reaches its last shift, so no
+signature of it arrives. ``guard_diag_t.no_table`` sets bit ``i`` of
 ``DIAG_RUN.NO_TABLE``.
 
 Fail FIFO
@@ -121,5 +123,9 @@ traffic outside re-runs. It counts the group parities again from the raw
 chain responses and keeps its own FIFO model. It fills the FIFO until it
 drops, saturates the drop count, pops at every offset around a push with the
 FIFO empty and full, clears the log, and resets in the middle of a re-run.
+It also stops re-runs part way through a pattern, the last one included, as
+an abort or a BIST fault does, and checks that neither mask bit is set, that
+the entries already pushed stay, and that a later full re-run of the same
+interval is judged on its own patterns only.
 At the top level the ``top/diag_*`` tests run diagnostic re-runs end to end
 through the sequencer, the OTP tables and the registers.

@@ -157,11 +157,23 @@ log and ``exit_run`` within three cycles of the limit being passed.
      - ``WDOG_RESET``
      - 6
    * - progress
-     - a run is active (from ``START`` or ``run_active``) and none of the
-       waits above nor a droop pause is in force; every ``progress`` strobe
-       restarts it
+     - a run is active (from ``START`` or ``run_active``), held while one of
+       the waits above or a droop pause is in force, restarted by every
+       ``progress`` strobe
      - ``WDOG_PROGRESS``
      - 7
+
+The progress timer is the exception to the restart rule. A wait with its own
+limit holds it without clearing it, because a stall that an OTP read splits
+in two is still one stall of the run. For example, with ``WDOG_PROGRESS`` at
+45, 20 quiet cycles, an OTP read and 26 more quiet cycles time out. The
+sequencer raises ``progress`` on every shift, capture strobe and state
+change, and in manufacturing mode on every sync and warm-up slot, which shift
+nothing. A window that waits for override entries or a diagnostic word sees
+one counted cycle per read, between the answer and the next request, so a
+wait of ``n`` reads needs ``WDOG_PROGRESS`` above ``n``. The largest such wait
+is a record (11 words), 16 override words and a diagnostic word, far below
+the reset value of 4096.
 
 Health checks
 ^^^^^^^^^^^^^

@@ -320,10 +320,12 @@ module tb_diag;
   // unload as uvl_store does, and normal traffic mixed in the gaps
   task automatic run_rerun(input int unsigned interval, input int unsigned patterns,
                            input int unsigned shift_len, input int unsigned fail_percent,
-                           input int unsigned max_gap, input int unsigned capture_gap);
+                           input int unsigned max_gap, input int unsigned capture_gap,
+                           input int cut_pattern = -1);
     pattern_data_t current;
     pattern_data_t next;
     int unsigned   word_shift;
+    int unsigned   shifts;
     current = make_pattern(interval, 0, shift_len,
                            $urandom_range(0, 99) < fail_percent ? $urandom_range(1, 3) : 0);
     send_word(interval, 0, current.word);
@@ -342,7 +344,10 @@ module tb_diag;
         );
       end
       word_shift = $urandom_range(0, shift_len - 1);
-      for (int unsigned shift = 0; shift < shift_len; shift++) begin
+      // An abort or a BIST fault stops the windows at a slot boundary, so the
+      // cut pattern never reaches its last shift or its signature
+      shifts     = int'(pattern) == cut_pattern ? $urandom_range(0, shift_len - 1) : shift_len;
+      for (int unsigned shift = 0; shift < shifts; shift++) begin
         parity_in.valid             = 1'b1;
         parity_in.parity            = shift_parity(pattern % 2, shift);
         parity_in.tag               = '0;
@@ -381,6 +386,7 @@ module tb_diag;
       end
       parity_in.valid = 1'b0;
       steps(capture_gap);
+      if (int'(pattern) == cut_pattern) break;
       current = next;
     end
   endtask
@@ -560,6 +566,37 @@ module tb_diag;
     end
     expect_true(same_cycle_pops == 2, $sformatf(
                 "%0d pops met a push in the same cycle, expected 2", same_cycle_pops));
+    drain_pops();
+    log_clear();
+
+    // Re-runs that an abort or a BIST fault cuts short set neither bit and
+    // keep their entries. Each cut comes in a different pattern, the last one
+    // included, and a later full re-run of the same interval is judged on its
+    // own patterns only.
+    for (int cut = 0; cut < 4; cut++) begin
+      run_rerun(11, 4, 6, 100, 1, 5, cut);
+      steps(4);
+      expect_true(!status.rerun[11] && !status.clean[11], $sformatf(
+                  "re-run cut in pattern %0d sets neither bit", cut));
+      expect_true(
+          status.count == FAIL_COUNT_W'(cut), $sformatf(
+          "re-run cut in pattern %0d keeps its %0d entries, count %0d", cut, cut, status.count));
+      if (cut == 1) begin
+        expect_true(status.head.interval == 4'd11 && status.head.pattern == '0,
+                    "the kept entry is pattern 0 of the cut re-run");
+      end
+      drain_pops();
+      log_clear();
+    end
+    run_rerun(13, 3, 4, 100, 0, 4, 2);
+    run_rerun(13, 3, 4, 0, 0, 4);
+    steps(4);
+    expect_true(status.rerun[13] && status.clean[13] && status.count == 2,
+                "a clean re-run after a cut one of the same interval is clean");
+    run_rerun(14, 2, 3, 0, 0, 4, 1);
+    steps(4);
+    expect_true(!status.rerun[14] && !status.clean[14] && status.count == 2,
+                "a clean re-run cut in its last pattern sets neither bit");
     drain_pops();
     log_clear();
 

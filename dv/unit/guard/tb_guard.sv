@@ -832,6 +832,103 @@ module tb_guard;
     clear_log();
   endtask
 
+  // Progress watchdog against the waits that have their own limit
+  // Those waits hold the count without clearing it, so a stall that an OTP
+  // read splits in two times out at the sum of its two parts.
+  task automatic progress_split_case(input int unsigned limit, input int unsigned stall_first,
+                                     input bit over);
+    int unsigned stall_second;
+    stall_second = limit - stall_first + (over ? 1 : 0);
+    set_config(2, 2, 4, 0, 1'b0);
+    cfg.wdog_progress = WDOG_W'(limit);
+    clear_monitor();
+    start_run();
+    seq_events.progress = 1'b1;
+    step();
+    steps(stall_first);
+    store_status.otp_issue = 1'b1;
+    store_status.otp_wait  = 1'b1;
+    step();
+    store_status.otp_issue = 1'b0;
+    steps(int'(cfg.wdog_otp) - 1);
+    store_status.otp_wait = 1'b0;
+    steps(stall_second);
+    if (!over) begin
+      seq_events.progress = 1'b1;
+      step();
+    end
+    steps(int'(ExitLatencyMax) + 2);
+    if (over) begin
+      expect_true(exit_seen && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_PROGRESS),
+                  $sformatf(
+                  "progress stall of %0d + %0d cycles around an OTP read times out, cause 0x%08h",
+                  stall_first,
+                  stall_second,
+                  guard_log.cause
+                  ));
+    end else begin
+      expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
+                  "progress stall of %0d + %0d cycles around an OTP read is within %0d",
+                  stall_first,
+                  stall_second,
+                  limit
+                  ));
+    end
+    apply_reset(3);
+  endtask
+
+  // A window that waits for its override entries and diagnostic word behind
+  // a slow OTP: many reads, each answered just within WDOG_OTP, with one idle
+  // cycle between reads, and no shift until the last word is in
+  task automatic progress_slow_otp_case();
+    set_config(2, 2, 4, 0, 1'b0);
+    cfg.wdog_progress = 16'd45;
+    cfg.wdog_otp      = 16'd150;
+    clear_monitor();
+    start_run();
+    seq_events.progress = 1'b1;
+    step();
+    for (int unsigned read = 0; read < 28; read++) begin
+      store_status.otp_issue = 1'b1;
+      store_status.otp_wait  = 1'b1;
+      step();
+      store_status.otp_issue = 1'b0;
+      steps(int'(cfg.wdog_otp) - 1);
+      store_status.otp_wait = 1'b0;
+      step();
+    end
+    seq_events.progress = 1'b1;
+    step();
+    steps(8);
+    expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
+                "slow OTP behind a waiting window: no timeout, cause 0x%08h", guard_log.cause));
+    apply_reset(3);
+  endtask
+
+  // Sync and warm-up slots of a manufacturing run shift nothing, and their
+  // progress strobe, one per four-cycle slot, keeps a tight limit quiet
+  task automatic progress_mfg_slots_case();
+    set_config(2, 2, 4, 0, 1'b0);
+    cfg.len.mode      = MODE_MFG;
+    cfg_inv           = ~cfg.len;
+    cfg.wdog_progress = 16'd4;
+    clear_monitor();
+    start_run();
+    quiesce(4);
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      seq_events.progress = 1'b1;
+      steps(4);
+    end
+    expect_true(
+        !exit_seen && guard_log.cause == '0, $sformatf(
+        "manufacturing sync and warm-up slots: no progress timeout, cause 0x%08h", guard_log.cause
+        ));
+    steps(8);
+    expect_true(exit_seen && guard_log.cause[CAUSE_TIMEOUT_PROGRESS],
+                "manufacturing slots: the limit still fires once the strobes stop");
+    apply_reset(3);
+  endtask
+
   // A fault outside a run is logged and nothing else happens
   task automatic idle_fault_case(input string name, input int unsigned cause_bit);
     clear_monitor();
@@ -1437,6 +1534,11 @@ module tb_guard;
     watchdog_case("OTP watchdog", WAIT_OTP, 23, CAUSE_TIMEOUT_OTP);
     watchdog_case("reset acknowledge watchdog", WAIT_ACK, 51, CAUSE_TIMEOUT_ACK);
     watchdog_case("progress watchdog", WAIT_PROGRESS, 45, CAUSE_TIMEOUT_PROGRESS);
+    progress_split_case(45, 20, 1'b0);
+    progress_split_case(45, 20, 1'b1);
+    progress_split_case(60, 1, 1'b1);
+    progress_slow_otp_case();
+    progress_mfg_slots_case();
 
     // Forced nodes on the compare trees and class paths
     forced_node_case("tree A stuck equal", FORCE_TREE_A_EQUAL, 1'b1);
