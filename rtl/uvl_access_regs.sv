@@ -474,7 +474,9 @@ module uvl_access_regs
     claim       = 1'b0;
     pop         = 1'b0;
 
-    if (valid && !write) begin
+    if (valid && !write && (word == word_of(REG_FIFO_POP)) && !may_own) begin
+      error = 1'b1;
+    end else if (valid && !write) begin
       error = !is_mapped(word);
       rdata = read_view(
           state_in.cfg,

@@ -1,9 +1,10 @@
 // REG_ACCESS test data register
 //
 // Capture-DR loads the answer of the last completed access with its status,
-// and Update-DR hands the shifted request to the handshake. An update while the
-// handshake is busy is dropped and sets OVERRUN, so at most one access is in
-// flight and the request is never offered to a busy handshake.
+// and Update-DR hands the shifted request to the handshake, which launches it
+// on the falling edge in Update-DR. The update starts the access only if the
+// Capture-DR of the same scan showed BUSY 0, and otherwise sets OVERRUN, so a
+// scan that polls BUSY never replaces the answer that it waits for.
 module uvl_tap_access
   import uvl_pkg::*;
   import uvl_tap_pkg::*;
@@ -30,6 +31,7 @@ module uvl_tap_access
   logic [TAP_ACCESS_W-1:0] access_shift_q;
   logic [TAP_ACCESS_W-1:0] access_capture;
   logic                    access_overrun_q;
+  logic                    access_poll_busy_q;
   logic                    access_capture_en;
   logic                    access_shift_en;
   logic                    access_update_en;
@@ -57,19 +59,28 @@ module uvl_tap_access
     end
   end
 
+  // BUSY as this scan captured it
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      access_poll_busy_q <= 1'b0;
+    end else if (access_capture_en) begin
+      access_poll_busy_q <= handshake_access_busy;
+    end
+  end
+
   // Overrun, cleared by the capture that reports it
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       access_overrun_q <= 1'b0;
     end else if (access_capture_en) begin
       access_overrun_q <= 1'b0;
-    end else if (access_update_en && handshake_access_busy) begin
+    end else if (access_update_en && access_poll_busy_q) begin
       access_overrun_q <= 1'b1;
     end
   end
 
-  // Request
-  assign access_handshake_req_valid = access_update_en && !handshake_access_busy;
+  // Request, held through Update-DR and taken on its falling edge
+  assign access_handshake_req_valid = access_update_en && !access_poll_busy_q;
   assign access_handshake_req       = tap_access_req_t'(access_shift_q);
   assign access_tdo                 = access_shift_q[0];
 

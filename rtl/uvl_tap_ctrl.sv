@@ -1,6 +1,6 @@
 // IEEE 1149.1 TAP controller
 //
-// The 16-state machine steps on every rising tck edge from tap_tms. trst_n
+// The 16-state machine steps on every rising tck edge from tap_tms. Its reset
 // puts it in Test-Logic-Reset asynchronously, and five edges with tap_tms high
 // reach the same state from anywhere. The strobes name the current state, so
 // the registers act on the rising edge that leaves it.

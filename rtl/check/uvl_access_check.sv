@@ -24,7 +24,9 @@ module uvl_access_check
     input access_diag_t                     access_diag_pop,
     input logic                             handshake_regs_req_valid,
     input tap_access_req_t                  handshake_regs_req,
-    input logic                             regs_handshake_rsp_valid
+    input logic                             regs_handshake_rsp_valid,
+    input tap_access_rsp_t                  regs_handshake_rsp,
+    input logic                             apb_regs_error
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -52,13 +54,24 @@ module uvl_access_check
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_handshake_rsp_valid |-> !apb_regs_valid);
 
-  // Fail FIFO pop, one cycle per read of FIFO_POP that finds an entry
+  // Fail FIFO pop, one cycle per accepted read of FIFO_POP that finds an
+  // entry. A refused read pops nothing and returns 0.
+  logic apb_pop_read;
+  logic tap_pop_read;
+
+  assign apb_pop_read = apb_regs_valid && !apb_pwrite &&
+      (apb_paddr[APB_ADDR_W-1:2] == REG_FIFO_POP[APB_ADDR_W-1:2]);
+  assign tap_pop_read = regs_handshake_rsp_valid && !handshake_regs_req.write &&
+      (handshake_regs_req.addr[APB_ADDR_W-1:2] == REG_FIFO_POP[APB_ADDR_W-1:2]);
+
   a_pop_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_diag_pop.pop == (diag_access_status.head_valid && (
-      (apb_regs_valid && !apb_pwrite && (apb_paddr[APB_ADDR_W-1:2] == REG_FIFO_POP[APB_ADDR_W-1:2]))
-      || (regs_handshake_rsp_valid && !handshake_regs_req.write
-          && (handshake_regs_req.addr[APB_ADDR_W-1:2] == REG_FIFO_POP[APB_ADDR_W-1:2])))));
+      access_diag_pop.pop == (diag_access_status.head_valid &&
+      ((apb_pop_read && !apb_regs_error) || (tap_pop_read && !regs_handshake_rsp.error))));
+
+  a_refused_pop_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_pop_read && regs_handshake_rsp.error |-> regs_handshake_rsp.rdata == '0);
 
   // Configuration pair and legality
   a_cfg_inv_exact :

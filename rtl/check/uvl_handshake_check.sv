@@ -19,32 +19,57 @@ module uvl_handshake_check #(
     input logic                 clk_exec_q,
     input logic                 clk_tck_req_level_sync,
     input logic                 clk_tck_ack_level_q,
-    input logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q
+    input logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q,
+    input logic                 tck_ack_seen
 );
 
-  // tck side
+  // tck side, on the falling edge
   a_req_only_when_idle :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_req_valid |-> !tck_busy);
+  assert property (@(negedge tck) disable iff (!trst_n) tck_req_valid |-> !tck_busy);
 
   a_req_data_stable :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_clk_req_level_q && $past(
+  assert property (@(negedge tck) disable iff (!trst_n) tck_clk_req_level_q && $past(
       tck_clk_req_level_q
   ) |-> $stable(
       tck_clk_req_data_q
   ));
 
   a_busy_while_req :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_clk_req_level_q |-> tck_busy);
+  assert property (@(negedge tck) disable iff (!trst_n) tck_clk_req_level_q |-> tck_busy);
 
   a_req_rises_after_ack_low :
-  assert property (@(posedge tck) disable iff (!trst_n) $rose(
+  assert property (@(negedge tck) disable iff (!trst_n) $rose(
       tck_clk_req_level_q
   ) |-> !$past(
       clk_tck_ack_level_sync
   ));
 
   a_rsp_single_pulse :
-  assert property (@(posedge tck) disable iff (!trst_n) tck_rsp_valid |=> !tck_rsp_valid);
+  assert property (@(negedge tck) disable iff (!trst_n) tck_rsp_valid |=> !tck_rsp_valid);
+
+  // The answer word that the tck side takes is the one that stood when its
+  // first synchronizer stage saw the acknowledge, so no bit of it moved while
+  // the acknowledge crossed, whatever rst_n did meanwhile.
+  logic                 ack_first_q;
+  logic [RSP_WIDTH-1:0] answer_at_ack_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      ack_first_q <= 1'b0;
+    end else begin
+      ack_first_q <= clk_tck_ack_level_q;
+    end
+  end
+
+  always_ff @(posedge tck) begin
+    if (clk_tck_ack_level_q && !ack_first_q) begin
+      answer_at_ack_q <= clk_tck_rsp_data_q;
+    end
+  end
+
+  a_answer_stable_to_capture :
+  assert property (@(negedge tck) disable iff (!trst_n)
+      tck_ack_seen |-> clk_tck_rsp_data_q == answer_at_ack_q);
 
   // clk side
   a_exec_on_rising_req :

@@ -8,6 +8,10 @@ module uvl_tap_check
     input logic        tap_tdo,
     input logic        tap_tdo_en,
     input tap_state_e  tap_state,
+    // Only the data register strobes are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tap_strobe_t tap_strobe,
+    /* verilator lint_on UNUSEDSIGNAL */
     input tap_select_t ir_select,
     input logic        tap_handshake_req_valid,
     input logic        handshake_tap_busy
@@ -33,6 +37,23 @@ module uvl_tap_check
   assert property (@(posedge tck) disable iff (!trst_n)
       tms_high_count_q == 3'(TmsResetEdges) |-> tap_state == TAP_TEST_LOGIC_RESET);
 
+  // Test-Logic-Reset for the first two rising edges after trst_n
+  localparam int unsigned ResetHoldEdges = 2;
+
+  logic [1:0] edges_after_reset_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      edges_after_reset_q <= '0;
+    end else if (edges_after_reset_q != 2'(ResetHoldEdges + 1)) begin
+      edges_after_reset_q <= edges_after_reset_q + 1'b1;
+    end
+  end
+
+  a_reset_hold :
+  assert property (@(negedge tck) disable iff (!trst_n)
+      edges_after_reset_q <= 2'(ResetHoldEdges) |-> tap_state == TAP_TEST_LOGIC_RESET);
+
   a_one_register :
   assert property (@(posedge tck) disable iff (!trst_n) $onehot(
       {ir_select.idcode, ir_select.reg_access, ir_select.bypass}
@@ -46,28 +67,33 @@ module uvl_tap_check
   a_tdo_quiet :
   assert property (@(posedge tck) disable iff (!trst_n) !tap_tdo_en |-> !tap_tdo);
 
-  // REG_ACCESS requests, one in flight
+  // REG_ACCESS requests, offered in Update-DR and taken on its falling edge
   a_req_on_update :
-  assert property (@(posedge tck) disable iff (!trst_n)
+  assert property (@(negedge tck) disable iff (!trst_n)
       tap_handshake_req_valid |-> (tap_state == TAP_UPDATE_DR) && ir_select.reg_access);
 
   a_req_only_when_idle :
-  assert property (@(posedge tck) disable iff (!trst_n)
+  assert property (@(negedge tck) disable iff (!trst_n)
       tap_handshake_req_valid |-> !handshake_tap_busy);
 
-  // A request is in flight from the next edge on. The flag has an
-  // asynchronous reset, so a trst_n pulse between the two edges clears it.
-  logic req_offered_q;
+  a_req_taken :
+  assert property (@(posedge tck) disable iff (!trst_n)
+      tap_handshake_req_valid |-> handshake_tap_busy);
+
+  // Poll rule: an update starts an access exactly when the Capture-DR of its
+  // own scan showed BUSY 0
+  logic capture_busy_q;
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      req_offered_q <= 1'b0;
-    end else begin
-      req_offered_q <= tap_handshake_req_valid;
+      capture_busy_q <= 1'b0;
+    end else if (tap_strobe.capture_dr && ir_select.reg_access) begin
+      capture_busy_q <= handshake_tap_busy;
     end
   end
 
-  a_req_taken :
-  assert property (@(posedge tck) disable iff (!trst_n) req_offered_q |-> handshake_tap_busy);
+  a_update_follows_poll :
+  assert property (@(negedge tck) disable iff (!trst_n)
+      tap_strobe.update_dr && ir_select.reg_access |-> tap_handshake_req_valid == !capture_busy_q);
 
 endmodule

@@ -1,12 +1,14 @@
 // Four-phase level handshake from tck to clk
 //
-// The tck side raises a request level with its data word held, and the clk side
-// executes once on a rising synchronized request. The consumer answers with
-// clk_rsp_valid in that cycle or later, and only then does the acknowledge level
-// rise with the response held. Both levels return to zero before the next
-// access. Each side waits after its own reset until its synchronizer has
-// refilled, so a level left over from before the reset can neither start an
-// access on the clk side nor complete a new one on the tck side.
+// The tck side runs on the falling edge of tck, so a request offered in a TAP
+// state is launched at the falling edge in that state, as IEEE 1149.1 updates.
+// The clk side executes once on a rising synchronized request, and the
+// acknowledge level rises once the consumer has answered. The answer word is
+// never reset and changes only when an access executes, so it is stable
+// whenever the tck side can sample it. A stale flag, set by rst_n, marks an
+// answer that rst_n has lost and makes the tck side report RSP_STALE instead.
+// A request already high when rst_n is released is acknowledged that way and
+// never executed.
 module uvl_handshake #(
     parameter int unsigned                 REQ_WIDTH = 1,
     parameter int unsigned                 RSP_WIDTH = 1,
@@ -42,18 +44,18 @@ module uvl_handshake #(
   logic                 tck_ack_seen;
   logic                 tck_rsp_valid_q;
   logic [RSP_WIDTH-1:0] tck_rsp_data_q;
+  logic                 tck_rsp_stale_q;
 
   // clk side
-  logic [     STAGES:0] clk_settle_q;
-  logic                 clk_settled;
   logic                 clk_tck_req_level_sync;
   logic                 clk_req_seen_q;
   logic                 clk_req_seen_d;
   logic                 clk_exec_q;
   logic                 clk_exec_d;
   logic                 clk_tck_ack_level_q;
-  logic                 clk_ack_stale;
+  logic                 clk_rsp_load;
   logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q;
+  logic                 clk_tck_rsp_stale_q;
 
   // tck request path
   assign tck_ready      = tck_ready_q[STAGES];
@@ -70,7 +72,8 @@ module uvl_handshake #(
     end
   end
 
-  always_ff @(posedge tck or negedge trst_n) begin
+  // Request launch on the falling edge
+  always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_pending_q <= 1'b0;
     end else if (tck_req_accept || tck_req_raise) begin
@@ -78,7 +81,7 @@ module uvl_handshake #(
     end
   end
 
-  always_ff @(posedge tck or negedge trst_n) begin
+  always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_pending_data_q <= '0;
     end else if (tck_req_accept) begin
@@ -86,7 +89,7 @@ module uvl_handshake #(
     end
   end
 
-  always_ff @(posedge tck or negedge trst_n) begin
+  always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_clk_req_level_q <= 1'b0;
     end else if (tck_req_raise || tck_ack_seen) begin
@@ -96,7 +99,7 @@ module uvl_handshake #(
 
   // The crossing data word has no reset. Clearing it on trst_n could change it
   // while the clk side samples a request that trst_n has just cut short.
-  always_ff @(posedge tck) begin
+  always_ff @(negedge tck) begin
     if (tck_req_raise) begin
       tck_clk_req_data_q <= tck_pending_q ? tck_pending_data_q : tck_req_data;
     end
@@ -112,8 +115,8 @@ module uvl_handshake #(
       .sync_out(clk_tck_ack_level_sync)
   );
 
-  // tck response
-  always_ff @(posedge tck or negedge trst_n) begin
+  // tck response, taken on the falling edge with the acknowledge
+  always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_rsp_valid_q <= 1'b0;
     end else begin
@@ -121,44 +124,42 @@ module uvl_handshake #(
     end
   end
 
-  always_ff @(posedge tck or negedge trst_n) begin
+  // rst_n can set the stale flag just as it is sampled here. Only this one flop
+  // sees that, so the answer is either the whole word or RSP_STALE, and the
+  // word itself does not move.
+  always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      tck_rsp_data_q <= '0;
+      tck_rsp_data_q  <= '0;
+      tck_rsp_stale_q <= 1'b0;
     end else if (tck_ack_seen) begin
-      tck_rsp_data_q <= clk_tck_rsp_data_q;
+      tck_rsp_data_q  <= clk_tck_rsp_data_q;
+      tck_rsp_stale_q <= clk_tck_rsp_stale_q;
     end
   end
 
   assign tck_rsp_valid = tck_rsp_valid_q;
-  assign tck_rsp_data  = tck_rsp_data_q;
+  assign tck_rsp_data  = tck_rsp_stale_q ? RSP_STALE : tck_rsp_data_q;
 
   // clk request detection
+  // The request synchronizer has no reset and keeps sampling through rst_n, so
+  // at the first edge after reset it shows the request level as it stood when
+  // rst_n was released, whatever its state before.
   uvl_sync #(
       .WIDTH (1),
       .STAGES(STAGES)
   ) u_req_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (1'b1),
       .async_in(tck_clk_req_level_q),
       .sync_out(clk_tck_req_level_sync)
   );
 
-  assign clk_settled = clk_settle_q[STAGES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clk_settle_q <= '0;
-    end else if (!clk_settled) begin
-      clk_settle_q <= {clk_settle_q[STAGES-1:0], 1'b1};
-    end
-  end
-
-  // The edge detector resets to seen and stays there until the synchronizer
-  // has refilled. A request still high from before rst_n is then acknowledged
-  // without a clk_req_valid pulse, so it is never executed twice. While an
-  // access executes the detector holds, so a request that trst_n cut short and
-  // the tck side raised again waits for the answer of the first.
-  assign clk_req_seen_d = (clk_settled && !clk_exec_q) ? clk_tck_req_level_sync : clk_req_seen_q;
+  // The edge detector resets to seen. A request already high when rst_n was
+  // released is then acknowledged without a clk_req_valid pulse, so it is never
+  // executed twice. While an access executes the detector holds, so a request
+  // that trst_n cut short and the tck side raised again waits for the answer of
+  // the first.
+  assign clk_req_seen_d = !clk_exec_q ? clk_tck_req_level_sync : clk_req_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,11 +169,9 @@ module uvl_handshake #(
     end
   end
 
-  assign clk_req_valid = clk_settled & ~clk_exec_q & clk_tck_req_level_sync & ~clk_req_seen_q;
-  assign clk_exec_d = (clk_exec_q | clk_req_valid) & ~clk_rsp_valid;
-  assign clk_ack_stale = clk_settled & ~clk_exec_q & clk_tck_req_level_sync & clk_req_seen_q &
-      ~clk_tck_ack_level_q;
-  assign clk_req_data = tck_clk_req_data_q;
+  assign clk_req_valid = ~clk_exec_q & clk_tck_req_level_sync & ~clk_req_seen_q;
+  assign clk_exec_d    = (clk_exec_q | clk_req_valid) & ~clk_rsp_valid;
+  assign clk_req_data  = tck_clk_req_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,18 +185,28 @@ module uvl_handshake #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_tck_ack_level_q <= 1'b0;
-    end else if (clk_settled) begin
+    end else begin
       clk_tck_ack_level_q <= clk_tck_req_level_sync & clk_req_seen_d & ~clk_exec_d;
     end
   end
 
-  // The response word has no reset for the same reason as the request word.
-  // A request acknowledged without execution returns RSP_STALE.
+  // clk answer
+  // The answer word has no reset, for the same reason as the request word. A
+  // request acknowledged without execution leaves it alone and is answered
+  // through the stale flag.
+  assign clk_rsp_load = clk_rsp_valid && (clk_exec_q || clk_req_valid);
+
   always_ff @(posedge clk) begin
-    if (clk_rsp_valid && (clk_exec_q || clk_req_valid)) begin
+    if (clk_rsp_load) begin
       clk_tck_rsp_data_q <= clk_rsp_data;
-    end else if (clk_ack_stale) begin
-      clk_tck_rsp_data_q <= RSP_STALE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_tck_rsp_stale_q <= 1'b1;
+    end else if (clk_rsp_load) begin
+      clk_tck_rsp_stale_q <= 1'b0;
     end
   end
 

@@ -1,6 +1,7 @@
 rtl/uvl_pkg.sv
 rtl/uvl_tap_pkg.sv
 rtl/wrap/uvl_sync.sv
+rtl/wrap/uvl_reset_sync.sv
 rtl/wrap/uvl_handshake.sv
 rtl/uvl_tap_ctrl.sv
 rtl/uvl_tap_ir.sv

@@ -188,9 +188,14 @@ module tb_access;
         10'h01A: rdata = {env.dropped, 11'b0, env.fifo_count};
         10'h01B:
         rdata = env.head_valid ? {8'b0, env.head_pattern, 4'b0, env.head_interval, 8'b1} : 0;
+        // Only the owner, or either side while unowned, may pop
         10'h01C: begin
-          rdata = env.head_valid ? env.head_groups : 0;
-          pop   = env.head_valid;
+          if (may_own) begin
+            rdata = env.head_valid ? env.head_groups : 0;
+            pop   = env.head_valid;
+          end else begin
+            error = 1'b1;
+          end
         end
         10'h050: rdata = model.cfg.mfg_count;
         default: begin
@@ -515,6 +520,7 @@ module tb_access;
   int unsigned                    count_reset_meet;
   int unsigned                    count_mfg_write;
   int unsigned                    count_pop;
+  int unsigned                    count_pop_refused = 0;
   int unsigned                    count_tap_waited;
 
   //--------------------------------------------------------------------------
@@ -939,6 +945,9 @@ module tb_access;
         dual_exp_apb_error = error;
         dual_exp_apb_rdata = rdata;
         dual_exp_pop       = pop;
+        if (!dual_now.apb.write && dual_now.apb.addr[11:2] == 10'h01C && error) begin
+          count_pop_refused++;
+        end
         if (tap_present) begin
           count_same_cycle++;
           if (dual_now.apb.write && dual_tap_held.write && dual_now.apb.addr[11:2] == 10'h002 &&
@@ -962,7 +971,10 @@ module tb_access;
         dual_exp_tap_error = error;
         dual_exp_tap_rdata = rdata;
         dual_exp_pop       = pop;
-        dual_tap_waiting   = 1'b0;
+        if (!dual_tap_held.write && dual_tap_held.addr[11:2] == 10'h01C && error) begin
+          count_pop_refused++;
+        end
+        dual_tap_waiting = 1'b0;
       end
       model_end_cycle(dual_model, dual_world.env);
     end
@@ -1241,11 +1253,12 @@ module tb_access;
              count_refused, count_accepted_write, count_start, count_start_refused_log);
     $display("same cycle %0d, both START %0d, TAP takes with reset %0d, reset in access %0d",
              count_same_cycle, count_same_start, count_take_reset, count_reset_meet);
-    $display("manufacturing writes %0d, pops %0d, TAP waits behind APB twice %0d", count_mfg_write,
-             count_pop, count_tap_waited);
+    $display("manufacturing writes %0d, pops %0d, refused pops %0d, TAP waits behind APB twice %0d",
+             count_mfg_write, count_pop, count_pop_refused, count_tap_waited);
     if (count_start == 0 || count_start_refused_log == 0 || count_same_start == 0 ||
         count_take_reset == 0 || count_reset_meet == 0 || count_accepted_write == 0 ||
-        count_mfg_write == 0 || count_pop == 0 || count_tap_waited == 0) begin
+        count_mfg_write == 0 || count_pop == 0 || count_pop_refused == 0 ||
+        count_tap_waited == 0) begin
       report_error("a directed case never happened");
     end
     if (error_count != 0) begin

@@ -311,6 +311,7 @@ module tb_tap;
 
   jtag_state_e jtag_state = J_RESET;
   int unsigned tck_cycles = 0;
+  int unsigned reset_hold_edges = 0;
 
   function automatic jtag_state_e jtag_next(input jtag_state_e state, input bit tms);
     case (state)
@@ -348,8 +349,12 @@ module tb_tap;
     if (!shifting && tap_tdo !== 1'b0) begin
       report_error($sformatf("tap_tdo %b while not shifting", tap_tdo));
     end
-    tck        = 1'b1;
-    jtag_state = jtag_next(jtag_state, tms);
+    tck = 1'b1;
+    if (reset_hold_edges != 0) begin
+      reset_hold_edges--;
+    end else begin
+      jtag_state = jtag_next(jtag_state, tms);
+    end
     tck_cycles++;
     #(tck_half);
     if (tap_tdo !== tdo) begin
@@ -373,11 +378,21 @@ module tb_tap;
     tms_step(1'b0);
   endtask
 
+  // The TAP stays in Test-Logic-Reset for two rising edges after trst_n, and
+  // the tester holds tap_tms high for them
+  localparam int unsigned TrstHoldEdges = 2;
+
+  task automatic trst_release();
+    jtag_state       = J_RESET;
+    reset_hold_edges = TrstHoldEdges;
+    trst_n           = 1'b1;
+  endtask
+
   task automatic trst_pulse(input int unsigned width);
     trst_n = 1'b0;
     #(width);
-    jtag_state = J_RESET;
-    trst_n     = 1'b1;
+    trst_release();
+    repeat (TrstHoldEdges) tms_step(1'b1);
   endtask
 
   // From Run-Test/Idle back to Run-Test/Idle through Shift-IR
@@ -708,6 +723,20 @@ module tb_tap;
     tap_expect("FIFO_POP empty", 1'b0, AddrFifoPop, '0, 1'b0, 0);
     apb_expect("FIFO_POP empty over APB", 1'b0, AddrFifoPop, '0, 1'b0, 0);
     check_eq("pops", 64'(pop_count - pops_before), 3);
+
+    // Only the owner pops, and the other side's read is refused
+    for (int unsigned n = 3; n < 5; n++) fifo.push_back(entry_of(n));
+    apb_expect("APB MODE write takes ownership", 1'b1, AddrMode, '0, 1'b0, 0);
+    tap_expect("TAP FIFO_POP while APB owns", 1'b0, AddrFifoPop, '0, 1'b1, 0);
+    check_eq("no pop from the refused TAP read", 64'(pop_count - pops_before), 3);
+    apb_expect("APB FIFO_POP as owner", 1'b0, AddrFifoPop, '0, 1'b0, entry_of(3).groups);
+    apb_expect("APB RELEASE", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
+    tap_expect("TAP MODE write takes ownership", 1'b1, AddrMode, '0, 1'b0, 0);
+    apb_expect("APB FIFO_POP while the TAP owns", 1'b0, AddrFifoPop, '0, 1'b1, 0);
+    check_eq("no pop from the refused APB read", 64'(pop_count - pops_before), 4);
+    tap_expect("TAP FIFO_POP as owner", 1'b0, AddrFifoPop, '0, 1'b0, entry_of(4).groups);
+    check_eq("pops by the owners", 64'(pop_count - pops_before), 5);
+    tap_expect("TAP RELEASE", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
   endtask
 
   // Every speed of access completes by the Capture-DR after two idle cycles
@@ -738,6 +767,87 @@ module tb_tap;
     check_eq("first write applied, later ones dropped", 64'(rdata), 32'h0200_0011);
     expect_owner("after the overrun case", 2);
     tap_expect("TAP RELEASE", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
+  endtask
+
+  // The tester holds tap_tms low, then high, on the two edges after trst_n. The
+  // TAP stays in Test-Logic-Reset for both and selects IDCODE.
+  task automatic case_reset_hold();
+    logic [63:0] captured;
+    tms_step(1'b0);
+    tms_step(1'b1);
+    if (jtag_state != J_RESET) report_error("model left Test-Logic-Reset in the hold");
+    tms_step(1'b0);
+    shift_dr(32, 64'h0, captured);
+    check_eq("IDCODE after the reset hold", captured[31:0], 64'(IdcodeValue));
+  endtask
+
+  // Poll rule: an update whose own Capture-DR showed BUSY 1 starts nothing and
+  // sets OVERRUN, even when the access in flight completes before the update
+  task automatic case_poll_rule();
+    access_status_t        status;
+    bit                    error;
+    logic           [31:0] rdata;
+    @(negedge clk);
+    clk_run = 1'b0;
+    tap_scan(1'b1, AddrDroop, 32'h0400_0033, 2, status);
+    fork
+      begin
+        #(10 * 2 * tck_half);
+        clk_run = 1'b1;
+      end
+    join_none
+    tap_scan(1'b1, AddrDroop, 32'h0500_0044, 2, status);
+    check_eq("BUSY in the capture of the second scan", 64'(status.busy), 1);
+    tap_scan(1'b0, AddrId, '0, 1, status);
+    check_eq("first write answered, second update dropped", 64'(status), 64'h4_0000_0000);
+    apb(1'b0, AddrDroop, '0, error, rdata);
+    check_eq("DROOP keeps the first write", 64'(rdata), 32'h0400_0033);
+    tap_expect("TAP RELEASE", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
+  endtask
+
+  // A REG_ACCESS scan that stops in Update-DR after its falling edge
+  task automatic scan_to_update(input logic [44:0] request);
+    bit tdo;
+    tms_step(1'b1);
+    tms_step(1'b0);
+    tms_step(1'b0);
+    for (int unsigned i = 0; i < 45; i++) tck_cycle(i == 44, request[i], tdo);
+    tms_step(1'b1);
+    if (jtag_state != J_UPDATE_DR) report_error("model not in Update-DR");
+  endtask
+
+  // Update-DR acts on its falling edge. With tck stopped low after it, a write
+  // is applied, and a START met by rst_n is answered with ERROR and never runs.
+  task automatic case_update_stop();
+    access_status_t        status;
+    bit                    error;
+    logic           [31:0] rdata;
+    int unsigned           starts;
+    logic           [31:0] owner;
+    scan_to_update({1'b1, AddrDroop, 32'h0600_0055});
+    #(1_000_000);
+    apb(1'b0, AddrDroop, '0, error, rdata);
+    check_eq("write with tck stopped in Update-DR", 64'(rdata), 32'h0600_0055);
+    idle(1);
+    tap_scan(1'b0, AddrId, '0, 1, status);
+    check_eq("answer of the stopped write", 64'(status), 0);
+
+    scan_to_update({1'b1, AddrCtrl, CtrlStart});
+    #($urandom_range(0, 40_000));
+    rst_n = 1'b0;
+    #($urandom_range(5_000, 30_000));
+    rst_n  = 1'b1;
+    starts = start_count;
+    #(1_000_000);
+    check_eq("no START after rst_n", 64'(start_count - starts), 0);
+    idle(1);
+    tap_scan(1'b0, AddrId, '0, 1, status);
+    check_eq("START met by rst_n, BUSY", 64'(status.busy), 0);
+    check_eq("START met by rst_n, ERROR", 64'(status.error), 1);
+    check_eq("START met by rst_n, RDATA", 64'(status.rdata), 0);
+    apb(1'b0, AddrStatus, '0, error, owner);
+    check_eq("owner after rst_n", 64'(status_owner(owner)), 0);
+    check_eq("no run after rst_n", 64'(owner[2]), 0);
   endtask
 
   // A request held when rst_n releases is answered with ERROR and dropped
@@ -829,8 +939,8 @@ module tb_tap;
     #(20_000);
     rst_n = 1'b1;
     #(5_000);
-    trst_n = 1'b1;
-    tms_step(1'b0);
+    trst_release();
+    case_reset_hold();
     case_identification();
     case_paused_access();
     case_tap_owner();
@@ -838,6 +948,8 @@ module tb_tap;
     case_mfg();
     case_fifo();
     case_overrun();
+    case_poll_rule();
+    case_update_stop();
     case_rst_n_held();
     for (int unsigned trial = 0; trial < 12; trial++) begin
       case_trst_mid_access($urandom_range(0, 8) * 2 * tck_half + $urandom_range(0, 2 * tck_half));

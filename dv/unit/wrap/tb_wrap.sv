@@ -2,8 +2,9 @@
 //
 // We run the clock gate, the synchronizers and the handshake in one bench. The
 // handshake sees random traffic from a tck clock at a random ratio to clk, with
-// trst_n and rst_n pulsed alone at rest, mid-access and just after an executed
-// request, and an access in the first tck cycle after each reset. A scoreboard
+// trst_n and rst_n pulsed alone at rest, mid-access, just after an executed
+// request and while its acknowledge crosses to tck, and an access in the first
+// tck cycle after each reset. A scoreboard
 // keyed by a request tag checks that every access runs at most once on the clk
 // side with the data that tck sent, and that tck gets the expected response.
 // The clk-side responder answers zero to two cycles after the execute pulse.
@@ -154,6 +155,8 @@ module tb_wrap;
   end
 
   // tck driver
+  // The handshake takes requests and gives answers on the falling edge of tck,
+  // so the driver changes its inputs and samples its outputs on the rising edge.
   int unsigned                next_tag = 1;
   logic                       response_seen;
   logic        [RspWidth-1:0] response_data;
@@ -173,18 +176,18 @@ module tb_wrap;
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       held_response <= '0;
-    end else if (tck_rsp_valid) begin
-      held_response <= tck_rsp_data;
+    end else begin
+      if (!tck_rsp_valid && tck_rsp_data !== held_response) begin
+        report_error($sformatf("response word changed to %h between responses", tck_rsp_data));
+      end
+      if (tck_rsp_valid) begin
+        held_response <= tck_rsp_data;
+      end
     end
   end
 
-  always @(negedge tck) begin
-    if (trst_n && !tck_rsp_valid && tck_rsp_data !== held_response) begin
-      report_error($sformatf("response word changed to %h between responses", tck_rsp_data));
-    end
-  end
-
-  // Starts an access on the next tck edge and returns its tag
+  // Offers an access from the next rising edge of tck to the falling edge after
+  // it, and returns its tag at that falling edge
   task automatic send_request(output int unsigned tag);
     logic [ReqWidth-1:0] data;
     tag = next_tag;
@@ -192,12 +195,13 @@ module tb_wrap;
     data           = {tag[TagWidth-1:0], (ReqWidth - TagWidth)'($urandom())};
     sent_data[tag] = data;
     response_seen  = 1'b0;
-    tck_req_valid <= 1'b1;
-    tck_req_data  <= data;
     @(posedge tck);
     if (tck_busy) begin
       report_error($sformatf("tag %0d offered while busy", tag));
     end
+    tck_req_valid <= 1'b1;
+    tck_req_data  <= data;
+    @(negedge tck);
     tck_req_valid <= 1'b0;
     tck_req_data  <= $urandom();
   endtask
@@ -206,11 +210,11 @@ module tb_wrap;
   task automatic finish_request(input int unsigned tag, input bit drop_allowed);
     int unsigned waited = 0;
     while (!response_seen) begin
-      @(negedge tck);
+      @(posedge tck);
       if (!response_seen && !tck_rsp_valid && !tck_busy) begin
         report_error($sformatf("tck side not busy while tag %0d is in flight", tag));
       end
-      @(posedge tck);
+      @(negedge tck);
       waited++;
       if (waited > 200) begin
         report_error($sformatf("no response for tag %0d", tag));
@@ -351,6 +355,24 @@ module tb_wrap;
       report_error($sformatf(
                    "request executed %0d times around rst_n", execute_total - executed_before));
     end
+    full_access(1'b0);
+  endtask
+
+  // rst_n while the acknowledge crosses to tck, swept in steps of a quarter
+  // tck period over the two periods after it rises. The tck side must take the
+  // whole answer or RSP_STALE, and the checker's a_answer_stable_to_capture
+  // catches an answer word that moves while the tck side samples it.
+  task automatic run_rst_in_answer(input int unsigned step);
+    int unsigned tag;
+    wait_idle();
+    @(negedge tck);
+    send_request(tag);
+    wait (u_handshake.clk_tck_ack_level_q);
+    #(step * tck_half_period / 2 + 1);
+    rst_n = 1'b0;
+    #($urandom_range(3, 8) * 2 * ClkHalfPeriod);
+    rst_n = 1'b1;
+    finish_request(tag, 1'b1);
     full_access(1'b0);
   endtask
 
@@ -507,6 +529,9 @@ module tb_wrap;
       run_rst_mid_access($urandom_range(0, 3));
       run_rst_mid_access($urandom_range(4, 40));
       run_rst_after_execute();
+      for (int unsigned step = 0; step < 8; step++) begin
+        run_rst_in_answer(step);
+      end
       run_random_traffic(TrafficCount / 20);
     end
     run_random_traffic(TrafficCount / 4);
