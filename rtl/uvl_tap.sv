@@ -3,9 +3,9 @@
 // Everything here runs on tck and is reset by trst_n. The controller and the
 // instruction register pick one data register, which captures and shifts on
 // rising edges. tap_tdo and tap_tdo_en leave from falling-edge flops, so the
-// tester samples them on the next rising edge. The controller alone leaves
-// reset through a synchronizer, so it stays in Test-Logic-Reset for the first
-// two rising edges after trst_n rises.
+// tester samples them on the next rising edge. The controller is held in
+// Test-Logic-Reset by a reset synchronizer for the first two rising edges after
+// trst_n rises.
 module uvl_tap
   import uvl_pkg::*;
   import uvl_tap_pkg::*;
@@ -26,7 +26,7 @@ module uvl_tap
 
   localparam int unsigned CtrlResetStages = 2;
 
-  logic                           tck_ctrl_rst_n;
+  logic                           trst_ctrl_released;
   tap_state_e                     tap_state;
   tap_strobe_t                    tap_strobe;
   tap_select_t                    ir_select;
@@ -45,15 +45,16 @@ module uvl_tap
   ) u_ctrl_rst_sync (
       .clk        (tck),
       .async_rst_n(trst_n),
-      .sync_rst_n (tck_ctrl_rst_n)
+      .sync_rst_n (trst_ctrl_released)
   );
 
   uvl_tap_ctrl u_ctrl (
-      .tck       (tck),
-      .trst_n    (tck_ctrl_rst_n),
-      .tap_tms   (tap_tms),
-      .tap_state (tap_state),
-      .tap_strobe(tap_strobe)
+      .tck               (tck),
+      .trst_n            (trst_n),
+      .trst_ctrl_released(trst_ctrl_released),
+      .tap_tms           (tap_tms),
+      .tap_state         (tap_state),
+      .tap_strobe        (tap_strobe)
   );
 
   uvl_tap_ir u_ir (

@@ -1,14 +1,16 @@
 // IEEE 1149.1 TAP controller
 //
-// The 16-state machine steps on every rising tck edge from tap_tms. Its reset
-// puts it in Test-Logic-Reset asynchronously, and five edges with tap_tms high
-// reach the same state from anywhere. The strobes name the current state, so
+// The 16-state machine steps on every rising tck edge from tap_tms. trst_n
+// puts it in Test-Logic-Reset asynchronously, and it stays there until the
+// synchronized release, which comes two rising edges after trst_n rises. Five
+// edges with tap_tms high reach the same state from anywhere. The strobes name the current state, so
 // the registers act on the rising edge that leaves it.
 module uvl_tap_ctrl
   import uvl_tap_pkg::*;
 (
     input  logic        tck,
     input  logic        trst_n,
+    input  logic        trst_ctrl_released,
     input  logic        tap_tms,
     output tap_state_e  tap_state,
     output tap_strobe_t tap_strobe
@@ -42,6 +44,8 @@ module uvl_tap_ctrl
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
+      tap_state_q <= TAP_TEST_LOGIC_RESET;
+    end else if (!trst_ctrl_released) begin
       tap_state_q <= TAP_TEST_LOGIC_RESET;
     end else begin
       tap_state_q <= tap_state_d;
