@@ -306,23 +306,41 @@ cycle, from the request itself, so ``uvl_diag`` removes the head at the end
 of the cycle whose head was read. A registered pop would be one cycle late,
 and a TAP read served in that cycle would return the same head again. A read
 of an empty FIFO sends no pop, so an entry pushed in that cycle stays.
+A read of ``FIFO_POP`` from the side that does not own the block, while the
+other side does, is refused in ``serve`` like a write, so it returns 0 with
+``PSLVERR`` or ``ERROR`` and sends no pop. Because a TAP request that meets
+APB is served one cycle later, it sees the head that the APB pop left.
 
 TAP
 """
 
 The controller uses the customary 4-bit state encoding, and its strobes name
-the current state, so every register acts on the rising edge that leaves the
-state. The instruction and ``REG_ACCESS`` updates therefore happen at the end
-of Update-IR and Update-DR rather than on the falling edge inside them, which
-no port can tell apart. Every rising edge in Test-Logic-Reset loads
-``IDCODE``. ``tap_tdo`` and ``tap_tdo_en`` come from falling-edge flops fed
-from the state and the selected register's bit 0, with ``tap_tdo`` forced to
-0 outside Shift-IR and Shift-DR.
+the current state. The instruction and the shift registers act on the rising
+edge that leaves a state, which no port can tell apart from the falling edge
+inside it. ``REG_ACCESS`` is the exception, because a tester may stop ``tck``
+low in Update-DR and expects the access to start. We therefore hand the
+request to the handshake, whose ``tck`` side runs on the falling edge, so the
+request level rises at the falling edge in Update-DR. Every rising edge in
+Test-Logic-Reset loads ``IDCODE``. ``tap_tdo`` and ``tap_tdo_en`` come from
+falling-edge flops fed from the state and the selected register's bit 0, with
+``tap_tdo`` forced to 0 outside Shift-IR and Shift-DR.
+
+``trst_n`` resets every ``tck`` flop asynchronously. The controller also waits
+for a two-stage reset synchronizer on ``tck`` (``u_ctrl_rst_sync``), whose
+output it takes as a synchronous hold. It therefore stays in Test-Logic-Reset
+for the first two rising edges after ``trst_n`` rises, whatever ``tap_tms``
+is, and steps on the third. We use the synchronizer as a hold rather than as
+the controller's reset so that ``trst_n`` still reaches the state flops
+directly.
 
 ``REG_ACCESS`` shifts ``{WRITE, ADDR, WDATA}`` with ``WDATA`` bit 0 nearest
-``tap_tdo``. Capture-DR loads the status below. Update-DR hands the request
-to the handshake when it is idle, or drops it and sets ``OVERRUN`` when it is
-busy, so the handshake never sees a request while busy.
+``tap_tdo``. Capture-DR loads the status below and keeps the ``BUSY`` bit it
+captured in ``access_poll_busy_q``. Update-DR offers the request only if that
+bit is 0, and otherwise sets ``OVERRUN`` and offers nothing, even if the
+access in flight has completed since the capture. A scan that polls ``BUSY``
+therefore never replaces the answer it is waiting for. Because ``BUSY`` can
+only rise through this scan's own update, an offered request always finds the
+handshake idle.
 
 .. list-table::
    :header-rows: 1
@@ -340,20 +358,41 @@ busy, so the handshake never sees a request while busy.
    * - [44:35]
      - 0
 
-The handshake raises the request level on the Update-DR edge itself. On the
-``clk`` side the rising request passes two synchronizer stages, may wait one
-cycle behind APB, and is answered in the cycle it is served, after which the
-acknowledge rises. That is at most five ``clk`` cycles (about 16 ns), so at 40
-MHz the acknowledge is in the ``tck`` synchronizer by the first edge after
-Update-DR, and the answer is taken on the third. The Capture-DR after two
-cycles in Run-Test/Idle is the fourth edge, which leaves one edge for a
+The handshake raises the request level at the falling edge in Update-DR. On
+the ``clk`` side the rising request passes two synchronizer stages, may wait
+one cycle behind APB, and is answered in the cycle it is served, after which
+the acknowledge rises. That is at most five ``clk`` cycles (about 16 ns). The
+acknowledge synchronizer runs on the rising edge of ``tck`` and the answer is
+taken on a falling edge. Counting the rising edge that leaves Update-DR as
+the first, at 40 MHz the acknowledge is in the synchronizer by the second, and
+the answer is taken on the falling edge after the third. The Capture-DR after
+two cycles in Run-Test/Idle acts on the fifth, which leaves one edge for a
 synchronizer that resolves late. ``dv/unit/tap`` runs its 40 MHz cases with
 exactly two idle cycles.
 
 The handshake wrapper answers only once the consumer gives ``clk_rsp_valid``,
 because the register file may serve the request one cycle after it arrives.
-Its ``RSP_STALE`` parameter is the answer to a request that was held through
-``rst_n`` and dropped, which for the TAP is ``ERROR`` set and ``RDATA`` 0.
+The ``clk`` request synchronizer has no reset and keeps sampling through
+``rst_n``. The edge detector resets to "seen", so a request that was already
+high when ``rst_n`` was released is acknowledged without execution, and one
+raised after the release is served. In the top level, which releases the
+controller through its own two-stage synchronizer, a request raised after the
+first ``clk`` edge that sees ``rst_n`` high is served.
+
+The answer word on the ``clk`` side has no reset and is loaded only when an
+access executes, that is while the acknowledge is low and the ``tck`` side is
+waiting. It is therefore stable whenever the ``tck`` side can sample it, even
+across ``rst_n``. A reset-to-1 flag (``clk_tck_rsp_stale_q``) marks a word
+that does not belong to the current request. It is set by ``rst_n`` and
+cleared by the next execution, and the ``tck`` side takes it with the word and
+answers ``RSP_STALE`` (``ERROR`` set, ``RDATA`` 0) when it is set. If
+``rst_n`` arrives just as the ``tck`` side samples, only the flag can be
+caught changing. It is a single flop, so the answer is either the complete
+answer of the access, which executed before the reset, or ``ERROR`` with
+``RDATA`` 0, never a mix. The checker's ``a_answer_stable_to_capture``
+asserts that the word does not move between the first synchronizer stage
+seeing the acknowledge and the capture.
+
 ``trst_n`` resets the controller, the instruction, the shift registers,
 ``OVERRUN`` and the ``tck`` side of the handshake, which clears ``BUSY``,
 ``ERROR`` and ``RDATA``. A request that ``trst_n`` cut short is executed on
@@ -389,6 +428,12 @@ own state model, which checks ``tap_tdo_en`` and ``tap_tdo`` in every
 ``tck`` cycle. It covers the instruction capture, ``IDCODE`` after each kind
 of reset, ``BYPASS`` for several codes, scans paused through Exit2, the TMS
 reset, ``REG_ACCESS`` reads and writes with every refusal rule from both
-sides, the manufacturing and FIFO registers, ``OVERRUN`` with ``clk``
-stopped, a request held through ``rst_n``, ``trst_n`` at rest and in
-mid-access at random delays, and ``tck`` at 40 MHz, 250 MHz and 8 MHz.
+sides, the manufacturing and FIFO registers with the ``FIFO_POP`` ownership
+rule, ``OVERRUN`` with ``clk`` stopped, the poll rule with an access that
+completes between the capture and the update, ``tck`` stopped low in
+Update-DR for a write and for a ``START`` met by ``rst_n``, a request held
+through ``rst_n``, the two edges in Test-Logic-Reset after ``trst_n``,
+``trst_n`` at rest and in mid-access at random delays, and ``tck`` at 40 MHz,
+250 MHz and 8 MHz. ``dv/unit/wrap`` pulses ``rst_n`` at eight points, a
+quarter ``tck`` period apart, while an acknowledge crosses to ``tck``, and
+accepts only the whole answer or ``RSP_STALE``.
