@@ -46,7 +46,7 @@ fault-deps:
 
 fault-coverage: fault-deps $(FAULT_DUMPER) $(FAULT_NETLIST)
 	cd $(ABS_ROOT) && $(PYTHON) dv/fault/fault.py --netlist $(FAULT_NETLIST) --dumper $(FAULT_DUMPER) \
-	  --work $(FAULT_BUILD) --sample $(FAULT_SAMPLE) 2>&1 | grep -v 'Cuda unavailable' | tee $(FAULT_BUILD)/coverage.log
+	  --work $(FAULT_BUILD) --sample $(FAULT_SAMPLE) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_BUILD)/coverage.log
 
 # Result file holds pass, fail, timeout or no-build
 $(RESULTS)/model/fault_selftest: fault-deps FORCE

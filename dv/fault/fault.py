@@ -36,17 +36,18 @@ CHAINS = 512
 CAPTURE_K = 2
 PATTERNS_PER_INTERVAL = 256
 INTERVALS = 16
-WORDS = PATTERNS_PER_INTERVAL // 64
 
 # A transition fault delays its slow edge by more than two and less than three
 # clk periods, so a capture edge sees it when the launch was at most two edges
 # earlier. The first capture after the shift is always at least three edges away.
 SLOW_EDGES = 2
 
-# Capture setting of interval i is CAPTURES[i % 4]: pulses A, pulses B, B first, stagger
-CAPTURES = [(2, 2, 0, 0), (2, 2, 1, 1), (3, 2, 0, 2), (2, 3, 1, 3)]
+# Interval i uses CAPTURES[i % 2] (pulses A, pulses B, B first, stagger): four
+# pulses per domain, each domain first in turn. Fewer pulses gave less coverage.
+CAPTURES = [(4, 4, 0, 0), (4, 4, 1, 1)]
 SEED_BASE = 0x5256_4C42_0000_0001
 
+# Fault kinds: stuck-at 0 and 1, slow to rise and slow to fall
 SA0, SA1, STR, STF = 0, 1, 2, 3
 
 # Simulation primitives as plain integers for the kernel
@@ -169,8 +170,13 @@ class Netlist:
 
 # Scan stitching
 
-def stitch(netlist, shift_len=None):
-    """Chains per domain in natural name order, first flop at position 0 (next to the scan input)."""
+def stitch(netlist, shift_len=None, interleave=True):
+    """Chains per domain in natural name order, first flop at position 0 (next to the scan input).
+
+    Neighbouring outputs of the phase shifter carry the same sequence one shift
+    apart, so by default consecutive chains go to different phase-shifter groups
+    (chain j of the stitching order is block chain 64 * (j mod 8) + j div 8).
+    """
     order = sorted(range(netlist.flop_count), key=lambda f: natural_key(netlist.flop_names[f]))
     per_domain = [[f for f in order if netlist.flop_domain[f] == domain] for domain in (0, 1)]
     if shift_len is None:
@@ -191,6 +197,10 @@ def stitch(netlist, shift_len=None):
             chain_domain.append(domain)
             chain += 1
     assert chain <= CHAINS
+    if interleave:
+        groups = CHAINS // 64
+        assert chain <= CHAINS - (groups - 1)
+        chain_of = (chain_of % groups) * 64 + chain_of // groups
     return shift_len, chain_of, position_of, chain_domain
 
 
@@ -519,14 +529,14 @@ def simulate_fault(line, kind, good, loc, op_code, op_out, op_in, reader_ptr, re
             if out == line:
                 for word in range(words):
                     natural[frame, word] = result[word]
-                    if kind == 0:
+                    if kind == SA0:
                         forced[word] = np.uint64(0)
-                    elif kind == 1:
+                    elif kind == SA1:
                         forced[word] = ~np.uint64(0)
                     else:
                         forced[word] = result[word]
                         for earlier in range(first[frame], frame):
-                            if kind == 2:
+                            if kind == STR:
                                 forced[word] &= natural[earlier, word]
                             else:
                                 forced[word] |= natural[earlier, word]
@@ -663,6 +673,23 @@ def good_frames(netlist, loaded, window):
     return np.stack(frames), state
 
 
+def activity(good, window):
+    """Per simulator location: took 0, took 1, rose or fell into an at-speed capture, in any pattern."""
+    _, _, first = frame_tables(window)
+    zero = (~good).any(axis=2).any(axis=0)
+    one = good.any(axis=2).any(axis=0)
+    rise = np.zeros_like(one)
+    fall = np.zeros_like(one)
+    for frame in range(1, len(window)):
+        if first[frame] == frame:
+            continue
+        before_all = np.bitwise_and.reduce(good[first[frame]:frame], axis=0)
+        before_any = np.bitwise_or.reduce(good[first[frame]:frame], axis=0)
+        rise |= (good[frame] & ~before_all).any(axis=1)
+        fall |= (~good[frame] & before_any).any(axis=1)
+    return np.stack([zero, one, rise, fall])
+
+
 def x_flops(netlist, window):
     """Flops that hold an X after the capture window, by structural reach from the X inputs."""
     x_line = np.zeros(netlist.space, dtype=bool)
@@ -748,11 +775,16 @@ def wilson(detected, total, z=1.96):
 def run(args):
     started = time.time()
     netlist = Netlist(args.netlist, x_inputs=args.x_inputs, one_inputs=args.one_inputs)
-    shift_len, chain_of, position_of, chain_domain = stitch(netlist)
+    shift_len, chain_of, position_of, chain_domain = stitch(netlist, interleave=args.chain_order == 'interleaved')
     print(f'netlist: {len(netlist.circuit.cells)} cells, {netlist.flop_count} flops '
           f'({int((netlist.flop_domain == 0).sum())} in A, {int((netlist.flop_domain == 1).sum())} in B), '
           f'{len(chain_domain)} chains of up to {shift_len}', flush=True)
 
+    with open(f'{args.work}/chain_domains.txt', 'w') as domains:
+        domains.write('# chain domain length\n')
+        for chain in sorted(set(chain_of.tolist())):
+            members = chain_of == chain
+            domains.write(f'{chain} {"AB"[netlist.flop_domain[members][0]]} {int(members.sum())}\n')
     with open(f'{args.work}/chains.txt', 'w') as chains:
         chains.write('# chain position domain flop; position 0 is next to the scan input\n')
         for flop in sorted(range(netlist.flop_count), key=lambda f: (chain_of[f], position_of[f])):
@@ -764,7 +796,7 @@ def run(args):
     records = []
     reach = {}
     for interval in range(args.intervals):
-        capture = CAPTURES[interval % len(CAPTURES)]
+        capture = args.captures[interval % len(args.captures)]
         if capture not in reach:
             reach[capture] = x_flops(netlist, schedule(args.dumper, capture))
         reached = reach[capture]
@@ -781,6 +813,8 @@ def run(args):
                              check=True, capture_output=True, text=True).stdout
     windows, masks = parse_listing(listing)
     loads = read_loads(f'{args.work}/loads.bin', args.intervals, shift_len)
+    if args.loads == 'random':
+        loads = np.random.default_rng(args.seed).integers(0, 2**64, size=loads.shape, dtype=np.uint64)
     print(f'patterns: {args.intervals} intervals of {PATTERNS_PER_INTERVAL}, masked chains per interval: '
           f'{[int(mask.sum()) for mask in masks]}', flush=True)
 
@@ -795,9 +829,11 @@ def run(args):
 
     # Intervals
     rng = np.random.default_rng(args.seed)
+    active = np.zeros((4, netlist.sim.c_len), dtype=bool)
     for interval in range(args.intervals):
         loaded = chain_values(loads[interval], shift_len, chain_of, position_of)
         good, _ = good_frames(netlist, loaded, windows[interval])
+        active |= activity(good, windows[interval])
         if interval == 0 and args.check:
             mismatches = cross_check(netlist, good, args.check, rng)
             print(f'cross-check with kyupy fault injection: {2 * args.check} stuck-at faults, '
@@ -816,15 +852,24 @@ def run(args):
         chosen = entry['chosen']
         detected = int(entry['detected'][chosen].sum())
         if len(chosen) == total - proved:
-            coverage = detected / (total - proved)
-            print(f'{name}: {total} collapsed faults, {proved} proved undetectable, {detected} detected, '
-                  f'coverage {100 * coverage:.2f}% of detectable faults '
-                  f'({100 * detected / total:.2f}% of all)')
+            print(f'{name} coverage {100 * detected / (total - proved):.2f}%: {detected} detected of the '
+                  f'{total - proved} faults not proved undetectable ({total} collapsed, {proved} proved '
+                  f'undetectable, {100 * detected / total:.2f}% of all)')
         else:
             low, high = wilson(detected, len(chosen))
-            print(f'{name}: {total} collapsed faults, {proved} proved undetectable, sample of {len(chosen)}: '
-                  f'{detected} detected, coverage {100 * detected / len(chosen):.2f}% of detectable faults '
-                  f'(95% interval {100 * low:.2f}% to {100 * high:.2f}%)')
+            print(f'{name} coverage {100 * detected / len(chosen):.2f}% (95% interval {100 * low:.2f}% to '
+                  f'{100 * high:.2f}%): {detected} detected of a uniform sample of {len(chosen)} faults not '
+                  f'proved undetectable ({total} collapsed, {proved} proved undetectable)')
+        missed = entry['chosen'][~entry['detected'][entry['chosen']]]
+        locations = netlist.loc[entry['lines'][missed]]
+        kinds = entry['kinds'][missed]
+        # Stuck-at 0 needs the line at 1 and a slow rise needs a rise, and so on
+        needed = np.array([1, 0, 2, 3])[kinds]
+        quiet = int((~active[needed, locations]).sum())
+        what = 'never excited' if name == 'stuck-at' else 'never launched'
+        print(f'{name}: of {len(missed)} undetected, {quiet} {what} by any pattern, '
+              f'{len(missed) - quiet} not observed')
+        np.save(f'{args.work}/{name}_detected.npy', entry['detected'])
         write_undetected(f'{args.work}/{name}_undetected.txt', netlist, entry)
     print(f'run time {time.time() - started:.0f} s')
     return 0
@@ -847,25 +892,32 @@ def parse_listing(listing):
 
 
 def write_undetected(path, netlist, entry):
-    """Undetected faults by the module of a flop that their site feeds, for the analysis."""
-    feeds = np.full(netlist.space, -1, dtype=np.int64)
-    feeds[netlist.flop_d] = np.arange(netlist.flop_count)
+    """Undetected faults by the registers that their site reaches within one frame, for the analysis."""
+    registers = sorted({re.sub(r'\[\d+\]', '', name) for name in netlist.flop_names})
+    bit = {name: index for index, name in enumerate(registers)}
+    reach = [0] * netlist.space
+    for flop, line in enumerate(netlist.flop_d):
+        reach[line] |= 1 << bit[re.sub(r'\[\d+\]', '', netlist.flop_names[flop])]
     for op in range(len(netlist.op_code) - 1, -1, -1):
-        target = feeds[netlist.op_out[op]]
+        target = reach[netlist.op_out[op]]
         for line in netlist.op_in[op]:
-            if feeds[line] < 0:
-                feeds[line] = target
+            reach[line] |= target
     counts = {}
     for index in entry['chosen']:
         if entry['detected'][index]:
             continue
-        flop = feeds[entry['faults'][index][0]]
-        name = netlist.flop_names[flop] if flop >= 0 else '(outputs only)'
-        scope = '.'.join(name.split('.')[:-1]) or 'top'
-        counts[scope] = counts.get(scope, 0) + 1
+        mask = reach[entry['faults'][index][0]]
+        names = [registers[position] for position in range(len(registers)) if mask >> position & 1]
+        label = ' '.join(names) if len(names) <= 3 else f'{len(names)} registers'
+        counts[label or '(outputs only)'] = counts.get(label or '(outputs only)', 0) + 1
     with open(path, 'w') as out:
-        for scope, count in sorted(counts.items(), key=lambda item: -item[1]):
-            out.write(f'{count} {scope}\n')
+        out.write('# undetected faults, registers reached within one frame\n')
+        for label, count in sorted(counts.items(), key=lambda item: -item[1]):
+            out.write(f'{count} {label}\n')
+
+
+def capture_list(text):
+    return [tuple(int(field) for field in item.split(',')) for item in text.split(';')]
 
 
 def main():
@@ -877,6 +929,12 @@ def main():
     parser.add_argument('--sample', type=int, default=0, help='simulate a uniform sample of this size')
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--check', type=int, default=50, help='sites cross-checked with kyupy')
+    parser.add_argument('--captures', type=capture_list, default=CAPTURES,
+                        help='capture settings used in turn, as "A,B,B_FIRST,STAGGER;..."')
+    parser.add_argument('--chain-order', choices=('interleaved', 'sequential'), default='interleaved',
+                        help='sequential puts consecutive stitched chains on neighbouring phase-shifter outputs')
+    parser.add_argument('--loads', choices=('block', 'random'), default='block',
+                        help='random replaces the chain loads by independent bits, for comparison only')
     parser.add_argument('--x-inputs', nargs='*', default=['irq_async'])
     parser.add_argument('--one-inputs', nargs='*', default=['rst_a_n', 'rst_b_n'])
     return run(parser.parse_args())

@@ -1,0 +1,332 @@
+Reference partition and fault coverage
+======================================
+
+The coverage targets of the block are measured on a partition of our own, a
+small processor partition of 7,854 scan flops in two clock domains, under
+exactly the patterns that a default BIST run applies. The partition lives in
+``dv/refpart/`` and is not part of the shipped build. Yosys maps it to simple
+gates, kyupy reads that netlist, and ``make fault-coverage`` simulates every
+fault of the collapsed stuck-at and transition fault lists over the 16
+intervals of 256 patterns.
+
+The partition
+-------------
+
+The partition is written the way such logic normally is. It has no test
+points, its storage is plain flops with enables, and nothing was changed to
+make it easier to test. Its top level is ``uvl_rp_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Domain
+     - Flops
+     - Contents
+   * - ``uvl_rp_fetch``
+     - A
+     - 1,818
+     - program counter, one outstanding fetch, a 4-entry fetch queue and a
+       32-entry branch target buffer with 10-bit partial tags
+   * - ``uvl_rp_decode``, ``uvl_rp_core``
+     - A
+     - 331
+     - decode, hazard checks and bypass, the execute, memory and write-back
+       stage registers, a scoreboard for the arithmetic units and a trace port
+   * - ``uvl_rp_regfile``
+     - A
+     - 992
+     - 31 registers of 32 bits, two read ports and one write port
+   * - ``uvl_rp_alu``
+     - A
+     - 0
+     - add, subtract, logic, barrel shifter, compares, leading-zero count
+   * - ``uvl_rp_mds`` (two)
+     - A
+     - 566
+     - the combined radix-2 multiply, divide and square-root unit
+   * - ``uvl_rp_csr``, ``uvl_rp_mpu``
+     - A
+     - 1,251
+     - status, trap and scratch registers, 64-bit cycle and retired counters,
+       and 16 protection regions checked against every data access
+   * - ``uvl_rp_lsu``
+     - A
+     - 377
+     - memory stage with a 4-entry store buffer, load forwarding and the load
+       port
+   * - ``uvl_rp_bridge``
+     - A and B
+     - 274 and 146
+     - request queue (written in A, read in B) and response queue (written in
+       B, read in A)
+   * - ``uvl_rp_busif``
+     - B
+     - 211
+     - one transaction at a time from the bridge or the DMA to the local
+       registers or the registered external bus
+   * - ``uvl_rp_periph`` with ``uvl_rp_timer``, ``uvl_rp_crc``,
+       ``uvl_rp_irq``, ``uvl_rp_dma``
+     - B
+     - 1,888
+     - 16 scratch words, two prescaled timers, a CRC-32 engine, the interrupt
+       controller with four asynchronous lines, a word-copy DMA and a 32-entry
+       bus trace
+
+The flop counts come from the Yosys netlist, 5,609 in domain A and 2,245 in
+domain B. Yosys names a flop after the net it drives, so a few stage
+registers are counted with the unit whose port names them. Domain A runs at 320 MHz and
+domain B at 160 MHz from the same source, so every clk_b edge is a clk_a
+edge. The paths between the domains are ordinary timed paths: the bridge
+queues read the other side's pointer and storage directly, and the interrupt
+level from domain B goes straight into the trap logic of domain A.
+
+The arithmetic unit follows the combined radix-2 algorithms of "Verification
+of hardware combining multiplication, division and square root" (Walter),
+sections 3 and 4. One digit in {-1, 0, 1} is chosen per cycle from a
+two-fraction-bit estimate of the carry-save residual, and the digits are
+converted on the fly into the result and the result minus one unit in the
+last place, with the one-hot position register the paper calls for. A
+product needs X below 1/2 and Y normalized, a quotient X below 1/2 and Y in
+[1/2, 1), and a root X in [1/4, 1), with the first root digit forced to 1.
+The residual keeps three integer bits, which covers the bound |W| <= 1 of the
+paper's corollary after doubling and adding. A final carry-propagate add of
+the residual picks the result or the result minus one for division and root.
+
+Test conditions
+---------------
+
+During a BIST run the partition is quiesced and clamped, so the flow holds
+its inputs as follows and never observes its outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Value during the test
+   * - ``rst_a_n``, ``rst_b_n``
+     - 1 (the partition reset is applied only at the handoff)
+   * - ``irq_async[3:0]``
+     - X, because the lines come from outside the quiesced ports
+   * - every other input
+     - 0, held by the isolation at the partition boundary
+
+Scan stitching follows the block: 512 chains, each chain in one domain, at
+the shortest shift length that fits, which is 16 (351 chains in domain A,
+141 in domain B, 474 chains of 16 flops and 18 of 15). Flops are taken per
+domain in natural name order and cut into equal chains. Position 0 of a chain
+is the flop next to its scan input and the last position drives
+``chain_so``. The flow writes the chain map to ``build/fault/chains.txt`` and
+each chain's domain and length to ``build/fault/chain_domains.txt``. The
+netlist keeps plain flops, so the scan multiplexers and their faults are not
+modelled. A flop with an asynchronous reset is modelled as a gate on D, which
+puts the reset pins into the fault list.
+
+Patterns
+--------
+
+The 16 interval records (seed, capture setting, mask and ``LOW_TOGGLE`` 0)
+are written into an OTP image by the reference model's ``build_image`` and
+read back with ``record_from_words``, and the chain loads come from the
+model's ``ring_step`` and ``phase_shift`` in the small dumper
+``dv/fault/fault_patterns.cpp``. Pattern ``n`` of interval ``i`` uses the ring
+states ``n*L`` to ``n*L+L-1`` after ``SEED_i``. The bit of shift ``k`` is
+shifted in first when ``k`` is 0, so after ``L`` shifts it sits in the flop at
+position ``L-1-k``. A chain of 15 flops loses the bit of shift 0 out of its
+end. The self-test checks this order against its own ring generator and
+phase shifter written from the specification.
+
+The seeds are drawn with splitmix64 from a fixed start. The capture window of
+each interval comes from the model's ``capture_schedule`` with ``K`` = 2 (one
+partition-side scan-enable stage). The X inputs are traced structurally
+through every edge of the window, and every chain that holds a flop reached by
+an X at the end of the window is masked in that interval's record. A masked
+chain is not observed in that interval. No X then reaches an observed flop,
+so two-valued simulation is exact on every observed flop.
+
+Fault models
+------------
+
+Faults sit on every connection of the gate netlist: each gate output, each
+fanout branch and the flop outputs. Clock pins are not in the list. Stuck-at
+faults are collapsed by equivalence (a branch with its stem when there is no
+other branch, inverters and buffers, and the controlling value of AND, NAND,
+OR and NOR with their output). Transition faults are collapsed only through
+buffers, inverters and single branches.
+
+A stuck-at fault is present at every capture edge of the window. A
+transition fault delays the slow edge of its line by more than two and less
+than three clk periods, so a capture edge sees the old value when the
+transition was launched at most two edges earlier. The first edge of a window
+comes at least three edges after the last shift, so it always sees a settled
+line and only launches. Every flop captures on every pulse of its own domain,
+so faults propagate through all edges of the window, across the domains in
+the order that the schedule gives. A fault is detected when a flop on a chain
+that is not masked in that interval holds a different value after the window.
+Aliasing in the compactor and the 64-bit MISR is neglected.
+
+A fault counts as proved undetectable when its line is tied to the stuck
+value (or, for a transition, cannot switch at all) by the held inputs, or
+when no path that the held inputs leave open reaches a flop that some
+interval observes. Everything else is simulated, and coverage is given as
+detected faults over all faults that were not proved undetectable, with the
+share of all faults next to it.
+
+Simulation
+----------
+
+kyupy 0.0.5 reads the netlist (a small cell library maps the Yosys gate
+names to its primitives), levelizes it and simulates the fault-free frames
+with its bit-parallel logic simulator, 256 patterns at a time. kyupy's own
+fault injection re-evaluates the whole netlist for every fault, which would
+take days here, so the faults are simulated by a numba kernel of ours over
+kyupy's levelized operation table. It evaluates only the gates that a fault
+effect reaches, frame by frame, and drops a fault once detected. Before the
+first interval, the first-frame captures of sampled stuck-at faults are
+compared with kyupy's own fault injection and the run stops on any
+difference. The kernel, the fault lists and the proofs are also checked in CI
+on two small netlists whose answers are counted by hand in
+``dv/fault/fault_selftest.py``.
+
+The whole fault list is simulated, with no sampling. ``make fault-coverage``
+takes about eight minutes on eight cores: one for synthesis, one for reading
+and levelizing the netlist, and the rest for the two fault lists over the 16
+intervals.
+
+Results
+-------
+
+Both targets are missed. The figures come from ``make fault-coverage``. The
+first attempt stitched the chains in name order onto consecutive
+phase-shifter outputs and used two or three pulses per domain. The second
+interleaves the chains over the phase-shifter groups (stitched chain ``j``
+goes to block chain ``64*(j mod 8) + j div 8``) and uses four pulses per
+domain, with each domain first in every other interval. The second is what
+``make fault-coverage`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Stuck-at
+     - Transition
+   * - Collapsed faults
+     - 167,746
+     - 237,698
+   * - Proved undetectable
+     - 8,380
+     - 16,312
+   * - Detected, attempt 1
+     - 136,588 (85.71%)
+     - 103,754 (46.87%)
+   * - Detected, attempt 2 (``make fault-coverage``)
+     - 137,340 (86.18%)
+     - 108,028 (48.80%)
+   * - Target
+     - 92%
+     - 80%
+
+The percentages are of the faults not proved undetectable. Of all collapsed
+faults, attempt 2 detects 81.87% (stuck-at) and 45.45% (transition).
+
+To find the cause, the flow was run with independent random bits in place of
+the chain loads, with other capture settings and without the X sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Experiment
+     - Stuck-at
+     - Transition
+   * - Attempt 1 with independent random chain loads
+     - 86.45%
+     - 48.36%
+   * - Attempt 1 with one pulse per domain
+     - 83.08%
+     - 1.76%
+   * - Attempt 1 with three pulses per domain
+     - 85.69%
+     - 47.89%
+   * - Attempt 1 with four pulses per domain
+     - 85.81%
+     - 48.38%
+   * - Attempt 2 with independent random chain loads
+     - 85.17%
+     - 48.06%
+   * - Attempt 2 with ``irq_async`` held at 0, so nothing is masked
+     - 86.23%
+     - 49.14%
+
+Why the targets are missed
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block's patterns are not the cause. With interleaved chains they detect
+more faults than independent random loads do, and the X masks (one to three
+chains per interval) cost 0.05 and 0.34 points. The capture setting matters
+for transitions only between one pulse per domain, which launches nothing
+inside a domain, and two or more, which all land between 47% and 49%.
+
+The phase shifter has one weakness that the stitching has to work around.
+The three taps of chain ``r`` of a group all move with ``r``, so neighbouring
+chains of a group carry the same sequence one shift apart: the flop at
+position ``p`` of chain ``r`` always equals the flop at position ``p+1`` of
+chain ``r-1``, except next to the ring's feedback taps, and a group of 64
+chains holds only about 80 independent bits per pattern. Stitched in name
+order, a register laid over two neighbouring chains repeats itself, and
+attempt 1 lost 0.74 (stuck-at) and 1.49 (transition) points against random
+loads. Interleaving recovers this. A phase shifter whose neighbouring outputs
+are at least a chain length apart in the sequence would make the stitching
+order free again. That is a change of the block and is left to the
+integrator.
+
+The bulk of the miss is in the partition. Of the 22,026 undetected stuck-at
+faults only 1,934 never see their line at the opposite value, and 20,092 are
+excited but never reach an observed flop. They sit in logic that random
+patterns rarely sensitize:
+
+* 9,581 lie downstream of the 16 protection regions. A region's two 30-bit
+  magnitude comparators only decide the trap when no other region allows the
+  access, and a fault in a low comparator bit needs the higher bits of address
+  and bound equal. The region registers themselves load only on a CSR write
+  whose 12-bit address matches, and they are read back through the CSR read
+  mux, which needs such an address too.
+* 3,838 reach only the execute-result registers. Of these, 2,832 are on the
+  data paths of the CSR read mux (2,343 of them from the region registers,
+  counted above as well).
+* 1,108 reach only the 64-bit cycle and retired counters and 851 only the
+  timers: their carry logic needs long runs of ones below it, and their write
+  paths a decoded address.
+* 760 reach only the branch target buffer entries, whose update needs a
+  resolved branch at the entry's index, and its hit needs a 10-bit partial
+  tag to match.
+
+The lists of undetected faults by the registers they reach are written to
+``build/fault/stuck-at_undetected.txt`` and
+``build/fault/transition_undetected.txt``.
+
+Of the 113,358 undetected transition faults, 42,867 never switch between a
+launch and its capture in any pattern. Launch-on-capture launches from the
+partition's own response to the loaded state, and about three quarters of
+the flops (register file, branch target buffer, protection regions, scratch
+words, bus trace, queues and CSRs) hold their value unless a decoded write or
+a valid bit loads them, so their outputs and everything fed only by them
+stay still. The other 70,491 switch but meet the same hard-to-sensitize logic
+in the capture frame, where the state is the partition's functional
+successor and less random than a scan load.
+
+Test points on the write decodes and observation points on the comparator
+outputs are the usual remedy. They are later work of the block (test points
+controlled from the sequencer), so the misses stay in the README's known
+issues with the best figures above.
+
+Running the flow
+----------------
+
+``make fault-coverage`` builds the dumper, synthesizes the partition
+(``dv/fault/synth.tcl``), installs kyupy 0.0.5 into the Python that ``PYTHON``
+names if it is missing, and runs ``dv/fault/fault.py``. Its log and the
+per-register counts of undetected faults go to ``build/fault/``.
+``FAULT_SAMPLE=N`` simulates a uniform sample of N faults of each list
+instead and prints a 95% Wilson interval, and ``fault.py --loads random`` and
+``--captures`` repeat the experiments above. In CI, ``make test`` runs the
+self-test as ``model/fault_selftest``.
