@@ -14,7 +14,11 @@ The partition
 
 The partition is written the way such logic normally is. It has no test
 points, its storage is plain flops with enables, and nothing was changed to
-make it easier to test. Its top level is ``uvl_rp_top``.
+make it easier to test. Its top level is ``uvl_rp_top``. It has no testbench
+in the repository, because only its netlist enters the coverage figures. The
+arithmetic unit was checked once, in a scratch simulation, against
+floating-point products, quotients and roots of random operands, and nothing
+else of its function was run.
 
 .. list-table::
    :header-rows: 1
@@ -75,11 +79,13 @@ make it easier to test. Its top level is ``uvl_rp_top``.
 
 The flop counts come from the Yosys netlist, 5,609 in domain A and 2,245 in
 domain B. Yosys names a flop after the net it drives, so a few stage
-registers are counted with the unit whose port names them. Domain A runs at 320 MHz and
-domain B at 160 MHz from the same source, so every clk_b edge is a clk_a
-edge. The paths between the domains are ordinary timed paths: the bridge
-queues read the other side's pointer and storage directly, and the interrupt
-level from domain B goes straight into the trap logic of domain A.
+registers are counted with the unit whose port names them.
+
+Domain A runs at 320 MHz and domain B at 160 MHz from the same source, so
+every ``clk_b`` edge is a ``clk_a`` edge. The paths between the domains are
+ordinary timed paths. The bridge queues read the other side's pointer and
+storage directly, and the interrupt level from domain B goes straight into
+the trap logic of domain A.
 
 The arithmetic unit follows the combined radix-2 algorithms of "Verification
 of hardware combining multiplication, division and square root" (Walter),
@@ -89,8 +95,8 @@ converted on the fly into the result and the result minus one unit in the
 last place, with the one-hot position register the paper calls for. A
 product needs X below 1/2 and Y normalized, a quotient X below 1/2 and Y in
 [1/2, 1), and a root X in [1/4, 1), with the first root digit forced to 1.
-The residual keeps three integer bits, which covers the bound |W| <= 1 of the
-paper's corollary after doubling and adding. A final carry-propagate add of
+The residual keeps three integer bits, which covers the bound ``|W| <= 1``
+of the paper's corollary after doubling and adding. A final carry-propagate add of
 the residual picks the result or the result minus one for division and root.
 
 Test conditions
@@ -114,9 +120,10 @@ its inputs as follows and never observes its outputs.
 Scan stitching follows the block: 512 chains, each chain in one domain, at
 the shortest shift length that fits, which is 16 (351 chains in domain A,
 141 in domain B, 474 chains of 16 flops and 18 of 15). Flops are taken per
-domain in natural name order and cut into equal chains. Position 0 of a chain
-is the flop next to its scan input and the last position drives
-``chain_so``. The flow writes the chain map to ``build/fault/chains.txt`` and
+domain in natural name order and cut into equal chains, and stitched chain
+``j`` is connected to block chain ``64*(j mod 8) + j div 8``, for the reason
+given under `Results`_. Position 0 of a chain is the flop next to its scan
+input and the last position drives ``chain_so``. The flow writes the chain map to ``build/fault/chains.txt`` and
 each chain's domain and length to ``build/fault/chain_domains.txt``. The
 netlist keeps plain flops, so the scan multiplexers and their faults are not
 modelled. A flop with an asynchronous reset is modelled as a gate on D, which
@@ -189,9 +196,7 @@ on two small netlists whose answers are counted by hand in
 ``dv/fault/fault_selftest.py``.
 
 The whole fault list is simulated, with no sampling. ``make fault-coverage``
-takes about eight minutes on eight cores: one for synthesis, one for reading
-and levelizing the netlist, and the rest for the two fault lists over the 16
-intervals.
+takes about nine minutes on eight cores, synthesis included.
 
 Results
 -------
@@ -199,9 +204,8 @@ Results
 Both targets are missed. The figures come from ``make fault-coverage``. The
 first attempt stitched the chains in name order onto consecutive
 phase-shifter outputs and used two or three pulses per domain. The second
-interleaves the chains over the phase-shifter groups (stitched chain ``j``
-goes to block chain ``64*(j mod 8) + j div 8``) and uses four pulses per
-domain, with each domain first in every other interval. The second is what
+interleaves the chains over the eight phase-shifter groups and uses four
+pulses per domain, with each domain first in every other interval. The second is what
 ``make fault-coverage`` runs.
 
 .. list-table::
@@ -263,8 +267,9 @@ Why the targets are missed
 The block's patterns are not the cause. With interleaved chains they detect
 more faults than independent random loads do, and the X masks (one to three
 chains per interval) cost 0.05 and 0.34 points. The capture setting matters
-for transitions only between one pulse per domain, which launches nothing
-inside a domain, and two or more, which all land between 47% and 49%.
+little once a domain gets two pulses. One pulse per domain launches nothing
+inside a domain (1.76% transition coverage), and two to four pulses all give
+between 47% and 49%.
 
 The phase shifter has one weakness that the stitching has to work around.
 The three taps of chain ``r`` of a group all move with ``r``, so neighbouring
@@ -327,6 +332,8 @@ Running the flow
 names if it is missing, and runs ``dv/fault/fault.py``. Its log and the
 per-register counts of undetected faults go to ``build/fault/``.
 ``FAULT_SAMPLE=N`` simulates a uniform sample of N faults of each list
-instead and prints a 95% Wilson interval, and ``fault.py --loads random`` and
-``--captures`` repeat the experiments above. In CI, ``make test`` runs the
+instead and prints a 95% Wilson interval. The options ``--chain-order``,
+``--captures``, ``--loads random`` and ``--x-inputs`` of ``fault.py`` repeat
+the experiments above. Attempt 1, for example, is ``--chain-order sequential
+--captures "2,2,0,0;2,2,1,1;3,2,0,2;2,3,1,3"``. In CI, ``make test`` runs the
 self-test as ``model/fault_selftest``.

@@ -28,6 +28,12 @@ module uvl_rp_mds
   localparam int unsigned DIGIT_WIDTH = RESIDUAL_FRACTION + 2;
   localparam int unsigned COUNT_WIDTH = $clog2(FRACTION + 1);
 
+  // Residual estimate in quarters, and the integer part of a product digit
+  localparam logic [4:0] ESTIMATE_MINUS_QUARTER = 5'b11111;
+  localparam logic [4:0] ESTIMATE_MINUS_THREE_QUARTERS = 5'b11101;
+  localparam logic [2:0] INTEGER_PLUS_ONE = 3'b001;
+  localparam logic [2:0] INTEGER_MINUS_ONE = 3'b111;
+
   typedef logic [RESIDUAL_WIDTH-1:0] residual_t;
   typedef logic [DIGIT_WIDTH-1:0] digits_t;
 
@@ -70,7 +76,7 @@ module uvl_rp_mds
     if (op_q == MDS_MUL) begin
       if (!estimate[4]) begin
         digit = '{nonzero: 1'b1, negative: 1'b0};
-      end else if (estimate <= 5'b11101) begin
+      end else if (estimate <= ESTIMATE_MINUS_THREE_QUARTERS) begin
         digit = '{nonzero: 1'b1, negative: 1'b1};
       end
     end else if (op_q == MDS_SQRT && count_q == '0) begin
@@ -78,7 +84,7 @@ module uvl_rp_mds
     end else begin
       if (!estimate[4]) begin
         digit = '{nonzero: 1'b1, negative: 1'b0};
-      end else if (estimate != 5'b11111) begin
+      end else if (estimate != ESTIMATE_MINUS_QUARTER) begin
         digit = '{nonzero: 1'b1, negative: 1'b1};
       end
     end
@@ -104,7 +110,7 @@ module uvl_rp_mds
           addend[RESIDUAL_FRACTION-1:0] = {1'b0, x_q};
         end
         if (digit.nonzero) begin
-          addend[RESIDUAL_WIDTH-1:RESIDUAL_FRACTION] = digit.negative ? 3'b001 : 3'b111;
+          addend[RESIDUAL_WIDTH-1:RESIDUAL_FRACTION] = digit.negative ? INTEGER_PLUS_ONE : INTEGER_MINUS_ONE;
         end
       end
       MDS_DIV: begin

@@ -97,7 +97,7 @@ make format-check lint elab test mutants
 | `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
 
-`make fault-coverage` (outside CI, about eight minutes) measures the coverage
+`make fault-coverage` (outside CI, about nine minutes) measures the coverage
 targets on the reference partition of [doc/refpart.rst](doc/refpart.rst) with
 kyupy 0.0.5, and `make test` also runs the flow's self-test. The requirements
 name kyupy 0.0.6, which PyPI does not serve here, so `.ci/run` installs 0.0.5,
