@@ -283,16 +283,24 @@ Test plan
 The same-cycle case cannot be aimed from the TAP directly, because a TAP
 request reaches the register file through the ``tck`` to ``clk`` handshake.
 ``tap_same_cycle_start`` therefore finds, for each of the eight ``clk``
-phases of a 40 MHz ``tck``, the edge at which a TAP request alone is served,
+phases of a 40 MHz ``tck`` (the test fails unless the scans reach Exit1-DR
+in eight distinct phases), the edge at which a TAP request alone is served,
 in three ways that must agree: the fall of ``q_reqn`` after a TAP ``START``,
 with the delay measured for an APB ``START``, and APB reads of ``RESULT``
 placed around a TAP ``START`` and a TAP ``LOG_CLEAR``. A read sees a request
 from the edge after it was served, because ``apb_prdata`` is a flop loaded at
-the setup edge. The contest runs repeat the same scan with an APB ``START``
-placed from two edges before to two edges after that edge. APB must win from
-the same edge on, and the TAP must win when APB comes later. The error pair
-is not used as a reference: it clears one edge later after a TAP
-``LOG_CLEAR`` than after an APB one, which the specification leaves open.
+the setup edge. Because the update starts on the falling ``tck`` edge in
+Update-DR, the request is served before the scan's last ``tck`` cycle, so
+``q_reqn`` and the error pair are watched after every ``clk`` edge from the
+start of the scan, and the scan runs on with ``tck`` stopped in
+Run-Test/Idle until 48 edges after Exit1-DR so that every read and APB
+``START`` can be placed. The contest runs repeat the same scan with an APB
+``START`` placed from two edges before to two edges after that edge. APB
+must win from the same edge on, and the TAP must win when APB comes later.
+The 40 contests run even when the three measures disagree, and a contest
+that could not run is a failure. The error pair is not used as a reference:
+it clears one edge later after a TAP ``LOG_CLEAR`` than after an APB one,
+which the specification leaves open.
 
 Cover points
 ------------

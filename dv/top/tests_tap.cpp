@@ -10,6 +10,7 @@
 #include <fstream>
 #include <functional>
 #include <map>
+#include <set>
 #include <sstream>
 #include <string>
 
@@ -982,7 +983,15 @@ int test_tap_same_cycle_start(const TestContext& t) {
               (long long)start_latency, (long long)clear_latency);
 
   // The TAP scan from an aligned edge; returns the Exit1-DR edge. tick_hook
-  // runs before every tick of the scan.
+  // runs before every tick of the scan. An update starts on the falling tck
+  // edge in Update-DR, before the scan's last tck cycle, so q_reqn and the
+  // error pair are watched after every tick from the start of the scan:
+  // scan_fall is the first edge with every q_reqn low and scan_clear the first
+  // with the error pair clear (0 when not seen). The scan runs on in
+  // Run-Test/Idle with tck stopped until kScanRunOut edges after Exit1-DR, so
+  // that a hook may place an APB access at any edge it measures.
+  constexpr uint64_t kScanRunOut = 48;
+  uint64_t scan_fall = 0, scan_clear = 0;
   auto tap_scan = [&](int phase, uint32_t ctrl, bool power_on,
                       const std::function<void(uint64_t anchor)>& tick_hook) {
     align();
@@ -996,27 +1005,41 @@ int test_tap_same_cycle_start(const TestContext& t) {
     }
     jtag.idle(1);
     jtag.select_reg_access();
-    jtag.delay_ps((phase + 1) * 3125.0);
+    // delay_ps only holds the next edge back, and the next edge is already
+    // half a tck period away, so the phase is added to that half period
+    jtag.delay_ps(jtag.half_period_ps() + phase * 3125.0);
+    scan_fall = 0;
+    scan_clear = 0;
+    if (h.q_reqn() != kAllPortsAwake) h.error("q_reqn not all high when the scan starts");
+    bool error_set = h.safe_err_p();
     queue_to_exit1(jtag, reg_access_command(true, kRegCtrl, ctrl));
     jtag.clock(true, false);
     jtag.clock(false, false);
     uint64_t anchor = 0;
-    while (!jtag.queue_empty() || !h.apb_done()) {
+    while (!jtag.queue_empty() || !h.apb_done() || (anchor && h.cycle() < anchor + kScanRunOut)) {
       if (tick_hook) tick_hook(anchor);
       h.tick();
       if (!anchor && jtag.state() == TapState::kExit1Dr) anchor = h.cycle();
+      if (!scan_fall && h.q_reqn() == 0) scan_fall = h.cycle();
+      if (error_set && !scan_clear && !h.safe_err_p()) scan_clear = h.cycle();
     }
     jtag.take_samples();
+    if (!anchor) h.error("the scan never reached Exit1-DR");
+    if (scan_fall && scan_fall <= anchor)
+      h.error("every q_reqn fell at edge " + std::to_string(scan_fall) +
+              ", before the scan's Exit1-DR at edge " + std::to_string(anchor));
     return anchor;
   };
 
   const int phases = 8;  // one 40 MHz tck period
   int contests = 0;
+  std::set<uint64_t> anchor_phases;  // Exit1-DR edges modulo 8, one per phase
   for (int phase = 0; phase < phases; ++phase) {
     // TAP START alone
     h.begin_run();
     uint64_t anchor = tap_scan(phase, kCtrlStart, true, nullptr);
-    fall = wait_quiesce(h, 400);
+    anchor_phases.insert(anchor % phases);
+    fall = scan_fall ? scan_fall : wait_quiesce(h, 400);
     if (!fall) {
       h.error("TAP START never reached q_reqn");
       return h.errors();
@@ -1034,7 +1057,7 @@ int test_tap_same_cycle_start(const TestContext& t) {
     abort_and_wait(h);
     if (!h.write(kRegCtrl, kCtrlRelease)) h.error("APB RELEASE refused");
     uint64_t clear_anchor = tap_scan(phase, kCtrlLogClear, false, nullptr);
-    clear = wait_error_clear(h, 400);
+    clear = scan_clear ? scan_clear : wait_error_clear(h, 400);
     if (!clear) {
       h.error("TAP LOG_CLEAR never cleared the error pair");
       return h.errors();
@@ -1066,6 +1089,10 @@ int test_tap_same_cycle_start(const TestContext& t) {
           h.start_apb(false, kRegResult, 0);
           called = true;
         });
+        if (!called || !h.apb_last().ok) {
+          h.error("APB read of RESULT could not be placed at offset " + std::to_string(offset));
+          return -1;
+        }
         uint32_t seen = h.apb_last().rdata & 7;
         if (start) {
           wait_quiesce(h, 400);
@@ -1079,10 +1106,10 @@ int test_tap_same_cycle_start(const TestContext& t) {
     int64_t clear_read = read_offset(kCtrlLogClear, kResultNone);
     std::printf("phase %d: by APB reads of RESULT, START %lld, LOG_CLEAR %lld\n", phase,
                 (long long)start_read, (long long)clear_read);
-    if (start_read != tap_offset || clear_read != tap_offset) {
+    // The contests still run on the q_reqn measure when the measures differ,
+    // so that every case is reported
+    if (start_read != tap_offset || clear_read != tap_offset)
       h.error("the TAP request edge measured from q_reqn and from RESULT reads differ");
-      continue;
-    }
 
     for (int skew = -2; skew <= 2; ++skew) {
       // skew is the APB write edge minus the TAP request's edge
@@ -1131,6 +1158,11 @@ int test_tap_same_cycle_start(const TestContext& t) {
     }
   }
   std::printf("%d contests\n", contests);
+  if (int(anchor_phases.size()) != phases)
+    h.error("the scans reached Exit1-DR in " + std::to_string(anchor_phases.size()) +
+            " distinct clk phases, not " + std::to_string(phases));
+  if (contests != phases * 5)
+    h.error(std::to_string(contests) + " contests ran, not " + std::to_string(phases * 5));
   return h.errors();
 }
 
