@@ -117,10 +117,11 @@ its inputs as follows and never observes its outputs.
    * - every other input
      - 0, held by the isolation at the partition boundary
 
-Scan stitching follows the block: 512 chains, each chain in one domain, at
-the shortest shift length that fits, which is 16 (351 chains in domain A,
-141 in domain B, 474 chains of 16 flops and 18 of 15). Flops are taken per
-domain in natural name order and cut into equal chains, and stitched chain
+Scan stitching follows the block: all 512 chains, each in one domain, at the
+shortest shift length that fits, which is 16. Each domain gets chains in
+proportion to its flops (366 in domain A, 146 in domain B), so 174 chains
+have 16 flops and 338 have 15. Flops are taken per domain in natural name
+order and cut into equal chains, and stitched chain
 ``j`` is connected to block chain ``64*(j mod 8) + j div 8``, for the reason
 given under `Results`_. Position 0 of a chain is the flop next to its scan
 input and the last position drives ``chain_so``. The flow writes the chain map to ``build/fault/chains.txt`` and
@@ -196,17 +197,16 @@ on two small netlists whose answers are counted by hand in
 ``dv/fault/fault_selftest.py``.
 
 The whole fault list is simulated, with no sampling. ``make fault-coverage``
-takes about nine minutes on eight cores, synthesis included.
+takes about ten minutes on eight cores, synthesis included.
 
 Results
 -------
 
-Both targets are missed. The figures come from ``make fault-coverage``. The
-first attempt stitched the chains in name order onto consecutive
-phase-shifter outputs and used two or three pulses per domain. The second
-interleaves the chains over the eight phase-shifter groups and uses four
-pulses per domain, with each domain first in every other interval. The second is what
-``make fault-coverage`` runs.
+Both targets are missed. The first attempt stitched the chains in name order
+onto consecutive phase-shifter outputs and used two or three pulses per
+domain. The second interleaves the chains over the eight phase-shifter groups
+and uses four pulses per domain, with each domain first in every other
+interval, and is what ``make fault-coverage`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -221,20 +221,24 @@ pulses per domain, with each domain first in every other interval. The second is
      - 8,380
      - 16,312
    * - Detected, attempt 1
-     - 136,588 (85.71%)
-     - 103,754 (46.87%)
+     - 130,760 (82.05%)
+     - 99,328 (44.87%)
    * - Detected, attempt 2 (``make fault-coverage``)
-     - 137,340 (86.18%)
-     - 108,028 (48.80%)
+     - 137,396 (86.21%)
+     - 106,521 (48.12%)
    * - Target
      - 92%
      - 80%
 
 The percentages are of the faults not proved undetectable. Of all collapsed
-faults, attempt 2 detects 81.87% (stuck-at) and 45.45% (transition).
+faults, attempt 2 detects 81.91% (stuck-at) and 44.81% (transition). The
+transition figure counts every launch in the window. Counting only the
+transitions launched from the loaded state, as the plain launch-on-capture
+test does, gives 42.65%.
 
 To find the cause, the flow was run with independent random bits in place of
-the chain loads, with other capture settings and without the X sources.
+the chain loads, with other pulse counts, without the X sources and with
+launches from the loaded state only.
 
 .. list-table::
    :header-rows: 1
@@ -243,33 +247,36 @@ the chain loads, with other capture settings and without the X sources.
      - Stuck-at
      - Transition
    * - Attempt 1 with independent random chain loads
-     - 86.45%
-     - 48.36%
-   * - Attempt 1 with one pulse per domain
-     - 83.08%
-     - 1.76%
-   * - Attempt 1 with three pulses per domain
-     - 85.69%
-     - 47.89%
-   * - Attempt 1 with four pulses per domain
-     - 85.81%
-     - 48.38%
+     - 86.00%
+     - 47.63%
    * - Attempt 2 with independent random chain loads
-     - 85.17%
-     - 48.06%
+     - 86.37%
+     - 48.16%
+   * - Attempt 2 with one pulse per domain
+     - 85.30%
+     - 3.28%
+   * - Attempt 2 with two pulses per domain
+     - 86.18%
+     - 46.76%
+   * - Attempt 2 with three pulses per domain
+     - 86.13%
+     - 48.01%
    * - Attempt 2 with ``irq_async`` held at 0, so nothing is masked
-     - 86.23%
-     - 49.14%
+     - 86.26%
+     - 48.45%
+   * - Attempt 2 with launches from the loaded state only
+     - 86.21%
+     - 42.65%
 
 Why the targets are missed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block's patterns are not the cause. With interleaved chains they detect
-more faults than independent random loads do, and the X masks (one to three
-chains per interval) cost 0.05 and 0.34 points. The capture setting matters
-little once a domain gets two pulses. One pulse per domain launches nothing
-inside a domain (1.76% transition coverage), and two to four pulses all give
-between 47% and 49%.
+The block's patterns are not the cause once the chains are interleaved. They
+then come within 0.16 points of independent random loads, and the X masks
+(three chains per interval) cost 0.05 and 0.33 points. The pulse count
+matters little beyond two pulses per domain. One pulse per domain launches
+nothing inside a domain (3.28%), and two, three and four pulses give 46.76%,
+48.01% and 48.12%.
 
 The phase shifter has one weakness that the stitching has to work around.
 The three taps of chain ``r`` of a group all move with ``r``, so neighbouring
@@ -277,45 +284,48 @@ chains of a group carry the same sequence one shift apart: the flop at
 position ``p`` of chain ``r`` always equals the flop at position ``p+1`` of
 chain ``r-1``, except next to the ring's feedback taps, and a group of 64
 chains holds only about 80 independent bits per pattern. Stitched in name
-order, a register laid over two neighbouring chains repeats itself, and
-attempt 1 lost 0.74 (stuck-at) and 1.49 (transition) points against random
-loads. Interleaving recovers this. A phase shifter whose neighbouring outputs
-are at least a chain length apart in the sequence would make the stitching
-order free again. That is a change of the block and is left to the
+order, registers laid over neighbouring chains repeat themselves, and
+attempt 1 lost 3.95 (stuck-at) and 2.76 (transition) points against random
+loads. The loss depends on how the registers happen to fall onto the chains.
+An earlier stitching with 492 chains of 16 flops lost 0.74 and 1.49 points,
+and the same stitching moved attempt 2 by 0.68 points of transition coverage
+(48.80%). Interleaving removes the loss. A phase shifter whose neighbouring
+outputs are at least a chain length apart in the sequence would make the
+stitching order free again. That is a change of the block and is left to the
 integrator.
 
-The bulk of the miss is in the partition. Of the 22,026 undetected stuck-at
-faults only 1,934 never see their line at the opposite value, and 20,092 are
+The bulk of the miss is in the partition. Of the 21,970 undetected stuck-at
+faults only 1,969 never see their line at the opposite value, and 20,001 are
 excited but never reach an observed flop. They sit in logic that random
 patterns rarely sensitize:
 
-* 9,581 lie downstream of the 16 protection regions. A region's two 30-bit
+* 9,793 lie downstream of the 16 protection regions. A region's two 30-bit
   magnitude comparators only decide the trap when no other region allows the
   access, and a fault in a low comparator bit needs the higher bits of address
   and bound equal. The region registers themselves load only on a CSR write
   whose 12-bit address matches, and they are read back through the CSR read
   mux, which needs such an address too.
-* 3,838 reach only the execute-result registers. Of these, 2,832 are on the
-  data paths of the CSR read mux (2,343 of them from the region registers,
+* 4,007 reach only the execute-result registers. Of these, 2,958 are on the
+  data paths of the CSR read mux (2,559 of them from the region registers,
   counted above as well).
-* 1,108 reach only the 64-bit cycle and retired counters and 851 only the
-  timers: their carry logic needs long runs of ones below it, and their write
+* 1,073 reach only the 64-bit cycle and retired counters and 887 only the
+  timers. Their carry logic needs long runs of ones below it, and their write
   paths a decoded address.
-* 760 reach only the branch target buffer entries, whose update needs a
-  resolved branch at the entry's index, and its hit needs a 10-bit partial
+* 893 reach only the branch target buffer entries, whose update needs a
+  resolved branch at the entry's index, and whose hit needs a 10-bit partial
   tag to match.
 
 The lists of undetected faults by the registers they reach are written to
 ``build/fault/stuck-at_undetected.txt`` and
 ``build/fault/transition_undetected.txt``.
 
-Of the 113,358 undetected transition faults, 42,867 never switch between a
+Of the 114,865 undetected transition faults, 43,321 never switch between a
 launch and its capture in any pattern. Launch-on-capture launches from the
 partition's own response to the loaded state, and about three quarters of
 the flops (register file, branch target buffer, protection regions, scratch
 words, bus trace, queues and CSRs) hold their value unless a decoded write or
 a valid bit loads them, so their outputs and everything fed only by them
-stay still. The other 70,491 switch but meet the same hard-to-sensitize logic
+stay still. The other 71,544 switch but meet the same hard-to-sensitize logic
 in the capture frame, where the state is the partition's functional
 successor and less random than a scan load.
 
@@ -333,7 +343,7 @@ names if it is missing, and runs ``dv/fault/fault.py``. Its log and the
 per-register counts of undetected faults go to ``build/fault/``.
 ``FAULT_SAMPLE=N`` simulates a uniform sample of N faults of each list
 instead and prints a 95% Wilson interval. The options ``--chain-order``,
-``--captures``, ``--loads random`` and ``--x-inputs`` of ``fault.py`` repeat
-the experiments above. Attempt 1, for example, is ``--chain-order sequential
+``--captures``, ``--loads random``, ``--x-inputs`` and ``--launch loaded`` of
+``fault.py`` repeat the experiments above. Attempt 1, for example, is ``--chain-order sequential
 --captures "2,2,0,0;2,2,1,1;3,2,0,2;2,3,1,3"``. In CI, ``make test`` runs the
 self-test as ``model/fault_selftest``.

@@ -170,25 +170,31 @@ class Netlist:
 
 # Scan stitching
 
-def stitch(netlist, shift_len=None, interleave=True):
-    """Chains per domain in natural name order, first flop at position 0 (next to the scan input).
+def stitch(netlist, interleave=True):
+    """Every block chain used, each in one domain, flops in natural name order, position 0 next to the scan input.
 
-    Neighbouring outputs of the phase shifter carry the same sequence one shift
-    apart, so by default consecutive chains go to different phase-shifter groups
-    (chain j of the stitching order is block chain 64 * (j mod 8) + j div 8).
+    The shift length is the shortest that fits, and each domain gets chains in
+    proportion to its flops. Neighbouring outputs of the phase shifter carry the
+    same sequence one shift apart, so by default consecutive chains go to
+    different phase-shifter groups (chain j of the stitching order is block
+    chain 64 * (j mod 8) + j div 8).
     """
     order = sorted(range(netlist.flop_count), key=lambda f: natural_key(netlist.flop_names[f]))
     per_domain = [[f for f in order if netlist.flop_domain[f] == domain] for domain in (0, 1)]
-    if shift_len is None:
-        shift_len = 1
-        while sum(math.ceil(len(flops) / shift_len) for flops in per_domain) > CHAINS:
-            shift_len += 1
+    shift_len = 1
+    while sum(math.ceil(len(flops) / shift_len) for flops in per_domain) > CHAINS:
+        shift_len += 1
+    least = [math.ceil(len(flops) / shift_len) for flops in per_domain]
+    share = round(CHAINS * len(per_domain[0]) / netlist.flop_count)
+    counts = [max(least[0], min(CHAINS - least[1], share))]
+    counts.append(CHAINS - counts[0] if per_domain[1] else 0)
+
     chain_of = np.zeros(netlist.flop_count, dtype=np.int64)
     position_of = np.zeros(netlist.flop_count, dtype=np.int64)
     chain_domain = []
     chain = 0
     for domain, flops in enumerate(per_domain):
-        count = math.ceil(len(flops) / shift_len)
+        count = counts[domain]
         for index in range(count):
             members = flops[index * len(flops) // count:(index + 1) * len(flops) // count]
             for position, flop in enumerate(members):
@@ -196,10 +202,8 @@ def stitch(netlist, shift_len=None, interleave=True):
                 position_of[flop] = position
             chain_domain.append(domain)
             chain += 1
-    assert chain <= CHAINS
     if interleave:
         groups = CHAINS // 64
-        assert chain <= CHAINS - (groups - 1)
         chain_of = (chain_of % groups) * 64 + chain_of // groups
     return shift_len, chain_of, position_of, chain_domain
 
@@ -220,13 +224,18 @@ def interval_seeds(count):
     return seeds
 
 
-def frame_tables(window):
-    """Per capture edge: domain A and B pulses and the first frame still seen by a slow transition."""
+def frame_tables(window, loaded_only=False):
+    """Per capture edge: domain A and B pulses and the first frame still seen by a slow transition.
+
+    With loaded_only, only transitions launched from the loaded state count.
+    """
     times = [edge[0] for edge in window]
     clock_a = np.array([edge[1] for edge in window], dtype=np.int64)
     clock_b = np.array([edge[2] for edge in window], dtype=np.int64)
     first = np.array([min(g for g in range(f + 1) if times[g] >= times[f] - SLOW_EDGES)
                       for f in range(len(window))], dtype=np.int64)
+    if loaded_only:
+        first = np.where(first == 0, 0, np.arange(len(window)))
     return clock_a, clock_b, first
 
 
@@ -673,9 +682,9 @@ def good_frames(netlist, loaded, window):
     return np.stack(frames), state
 
 
-def activity(good, window):
+def activity(good, window, loaded_only=False):
     """Per simulator location: took 0, took 1, rose or fell into an at-speed capture, in any pattern."""
-    _, _, first = frame_tables(window)
+    _, _, first = frame_tables(window, loaded_only)
     zero = (~good).any(axis=2).any(axis=0)
     one = good.any(axis=2).any(axis=0)
     rise = np.zeros_like(one)
@@ -751,9 +760,9 @@ def fault_lists(netlist, value, seen, sample=0, seed=1):
     return lists
 
 
-def simulate_interval(netlist, lists, good, window, observed):
+def simulate_interval(netlist, lists, good, window, observed, loaded_only=False):
     """Marks the faults that this interval's patterns detect, given its fault-free frames."""
-    clock_a, clock_b, first = frame_tables(window)
+    clock_a, clock_b, first = frame_tables(window, loaded_only)
     for entry in lists.values():
         chosen = entry['chosen']
         active = ~entry['detected'][chosen]
@@ -833,14 +842,14 @@ def run(args):
     for interval in range(args.intervals):
         loaded = chain_values(loads[interval], shift_len, chain_of, position_of)
         good, _ = good_frames(netlist, loaded, windows[interval])
-        active |= activity(good, windows[interval])
+        active |= activity(good, windows[interval], args.launch == 'loaded')
         if interval == 0 and args.check:
             mismatches = cross_check(netlist, good, args.check, rng)
             print(f'cross-check with kyupy fault injection: {2 * args.check} stuck-at faults, '
                   f'{mismatches} mismatches', flush=True)
             if mismatches:
                 return 1
-        simulate_interval(netlist, lists, good, windows[interval], observed[interval])
+        simulate_interval(netlist, lists, good, windows[interval], observed[interval], args.launch == 'loaded')
         print(f'interval {interval}: ' + ', '.join(
             f'{name} {int(entry["detected"].sum())} detected' for name, entry in lists.items()) +
             f' ({time.time() - started:.0f} s)', flush=True)
@@ -933,6 +942,8 @@ def main():
                         help='capture settings used in turn, as "A,B,B_FIRST,STAGGER;..."')
     parser.add_argument('--chain-order', choices=('interleaved', 'sequential'), default='interleaved',
                         help='sequential puts consecutive stitched chains on neighbouring phase-shifter outputs')
+    parser.add_argument('--launch', choices=('every', 'loaded'), default='every',
+                        help='loaded counts only transitions launched from the loaded state')
     parser.add_argument('--loads', choices=('block', 'random'), default='block',
                         help='random replaces the chain loads by independent bits, for comparison only')
     parser.add_argument('--x-inputs', nargs='*', default=['irq_async'])

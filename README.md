@@ -97,7 +97,7 @@ make format-check lint elab test mutants
 | `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
 
-`make fault-coverage` (outside CI, about nine minutes) measures the coverage
+`make fault-coverage` (outside CI, about ten minutes) measures the coverage
 targets on the reference partition of [doc/refpart.rst](doc/refpart.rst) with
 kyupy 0.0.5, and `make test` also runs the flow's self-test. The requirements
 name kyupy 0.0.6, which PyPI does not serve here, so `.ci/run` installs 0.0.5,
@@ -117,8 +117,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Cause to the guard's backstop (`force_safe`, which sets `rh_req` one cycle later) with a stuck isolation unit or sequencer | 129 and 131 cycles | at most 256 | `make test` (`unit/guard`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Mutants (one-line RTL faults) | 30 rows: 25 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
-| Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.18% | at least 92% | `make fault-coverage` |
-| Launch-on-capture transition coverage, same partition and patterns, of 221,386 collapsed faults | 48.80% | at least 80% | `make fault-coverage` |
+| Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.21% | at least 92% | `make fault-coverage` |
+| Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% | at least 80% | `make fault-coverage` |
 | Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,551 ps (24,529 cells, 5,121 flops) | 0 or more | `make synth` |
 
 ## Known issues
@@ -147,7 +147,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   answers a read from before the reset after a new start would have that
   answer taken as the header, so the specification requires the OTP to drop
   a read in flight on `rst_n`.
-- The stuck-at coverage target is missed: 86.18% against 92% on the
+- The stuck-at coverage target is missed: 86.21% against 92% on the
   reference partition, the best of two attempts. The undetected faults sit in
   random-pattern-resistant logic of the partition (protection-region
   comparators, 12-bit CSR address decode, branch-target tag compare, 64-bit
@@ -155,12 +155,13 @@ known to fail, each with its reason; they run and are reported but do not fail
   patterns are not the cause: with the chains interleaved over the
   phase-shifter groups they do as well as independent random loads.
   Neighbouring phase-shifter outputs carry one sequence one shift apart, and
-  with name-ordered chains this cost 0.74 points (see
+  with name-ordered chains this cost 3.95 points (see
   [doc/refpart.rst](doc/refpart.rst)).
-- The transition coverage target is missed: 48.80% against 80%, the best
+- The transition coverage target is missed: 48.12% against 80%, the best
   of two attempts. Launch-on-capture launches nothing from registers that hold
   their value, which is most of the partition's storage, and the same
   random-pattern-resistant logic limits propagation. With name-ordered chains
-  the phase shifter cost 1.49 points.
+  the phase shifter cost 2.76 points. Counting only launches from the loaded
+  state, the figure is 42.65%.
 - The full 16 x 256 run takes about six minutes in simulation, so CI runs
   shortened runs and `make top-full` is run by hand.
