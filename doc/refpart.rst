@@ -287,9 +287,9 @@ chains holds only about 80 independent bits per pattern. Stitched in name
 order, registers laid over neighbouring chains repeat themselves, and
 attempt 1 lost 3.95 (stuck-at) and 2.76 (transition) points against random
 loads. The loss depends on how the registers happen to fall onto the chains.
-An earlier stitching with 492 chains of 16 flops lost 0.74 and 1.49 points,
-and the same stitching moved attempt 2 by 0.68 points of transition coverage
-(48.80%). Interleaving removes the loss. A phase shifter whose neighbouring
+An earlier stitching that left 20 chains empty lost only 0.74 and 1.49
+points, and with it attempt 2 reached 86.18% and 48.80%, which shows how far
+the figures move with the stitching alone. Interleaving removes the loss. A phase shifter whose neighbouring
 outputs are at least a chain length apart in the sequence would make the
 stitching order free again. That is a change of the block and is left to the
 integrator.
@@ -344,6 +344,6 @@ per-register counts of undetected faults go to ``build/fault/``.
 ``FAULT_SAMPLE=N`` simulates a uniform sample of N faults of each list
 instead and prints a 95% Wilson interval. The options ``--chain-order``,
 ``--captures``, ``--loads random``, ``--x-inputs`` and ``--launch loaded`` of
-``fault.py`` repeat the experiments above. Attempt 1, for example, is ``--chain-order sequential
---captures "2,2,0,0;2,2,1,1;3,2,0,2;2,3,1,3"``. In CI, ``make test`` runs the
-self-test as ``model/fault_selftest``.
+``fault.py`` repeat the experiments above. Attempt 1, for example, is run
+with ``--chain-order sequential --captures "2,2,0,0;2,2,1,1;3,2,0,2;2,3,1,3"``.
+In CI, ``make test`` runs the self-test as ``model/fault_selftest``.
