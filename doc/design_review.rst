@@ -82,8 +82,9 @@ a top-level test.
      - medium
      - A manufacturing run with no cause ends as complete, which does not set
        the error.
-     - ``unit/guard``, ``top/mfg_complete`` (a known failure: the block still
-       compares a signature in manufacturing mode and ends the run as fail)
+     - ``unit/guard``, ``top/mfg_complete`` (a clean run with retry and
+       diagnostics enabled ends complete with the error clear),
+       ``top/mfg_compressed_l200``, ``top/tap_mfg_run``
    * - R7
      - A deny on one port while another accepts leads to a reset handoff of a
        partition with traffic in flight, and QREQn was raised before a port
@@ -137,8 +138,7 @@ a top-level test.
        rounded up to a multiple of 4, at most 20 edges.
      - ``unit/seq`` (every legal setting in manufacturing mode),
        ``top/mfg_capture_sweep`` (every legal setting against the tester's
-       grid, which holds in all 224; a known failure because each run ends as
-       fail, not complete)
+       grid, which holds in all 224)
    * - S4
      - A TAP request still high when ``rst_n`` releases looks like a new
        rising request once the synchronizer refills, and the start runs again.

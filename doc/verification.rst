@@ -401,6 +401,18 @@ Unit tests
        classification, backstop with a stuck sequencer or isolation unit
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset
+   * - ``tap``
+     - the TAP controller bit by bit against the testbench's own state
+       machine, IDCODE, BYPASS, Capture-IR, ``REG_ACCESS`` reads and writes,
+       the poll rule and ``OVERRUN``, ``trst_n`` in mid-access, a request
+       held through ``rst_n``, the stable answer
+   * - ``decomp``
+     - the decompressor and the ring generator on the manufacturing slot
+       schedule, the ring held at zero through the sync slots
+   * - ``diag``
+     - group parity accumulation against the testbench's own parity, the
+       table compare, the fail FIFO full and dropping, a push and a pop in one
+       cycle, ``LOG_CLEAR``, re-runs cut short
 
 Mutants
 -------
@@ -416,35 +428,31 @@ first run.
 A row whose status names an ``eqy`` script is proved equivalent instead of
 tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
 on the original and the mutated copy, and an undecided or failed proof counts
-as a survivor. Four rows are proved this way: the two in the disabled
-per-pattern override stage of ``uvl_xmask``, a domain-B train end moved by one
-edge of the wrong parity in ``uvl_occ``, and the reset value of a compare rail
-that the guard reads only with its valid bit. One row is waived: the reset
-value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles after
-``rst_n``, while the warning is read only during the windows of a run, which
-cannot start that early. The last full run gave 30 rows, 25 killed by tests,
-4 proved equivalent and 1 waived (``make mutants``).
+as a survivor. Two rows are proved this way: a domain-B train end moved by
+one edge of the wrong parity in ``uvl_occ``, and the reset value of a compare
+rail that the guard reads only with its valid bit. One row is waived: the
+reset value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles
+after ``rst_n``, while the warning is read only during the windows of a run,
+which cannot start that early. Later draws added rows for the new units and
+lines, and rows whose line moved follow it with their text unchanged. The
+table holds 52 rows. Each row was killed or proved in runs of ``make
+mutants`` on the rows of one unit at a time, after the last change to that
+unit. A run of the whole table takes longer than the ten minutes that CI aims
+at, and its result is the one that CI reports.
 
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The
-top-level tests of per-pattern overrides, low-toggle shift, diagnostics and
-manufacturing mode are in the suite, and those that fail stand in the
-known-issues list with their reasons. The model side of the manufacturing
-tests (streams, expected outputs, X marking, the fault's predicted slots) and
-the tester model are also checked by ``make test-model``.
-
-The override, low-toggle and diagnostics tests pass. Three injection tests
-and the sweep fail and are listed as known failures: an extra hot bit in the
-state of ``uvl_seq``, ``uvl_occ`` or ``uvl_isol`` is detected, but it drops
-``clamp_en`` or raises ``q_reqn`` before the handoff, pulses the partition
-clocks between ``rh_req`` and ``rh_ack``, or never raises ``rh_req`` at all.
+Coverage, formal proofs and layout are not part of this release. The model
+side of the manufacturing tests (streams, expected outputs, X marking, the
+fault's predicted slots) and the tester model are also checked by ``make
+test-model``. Every test of the list passes, and ``dv/known_failures.txt`` is
+empty.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
 patterns at L = 200 costs 13,712 cycles (``diag_rerun_cycles``, from
-``top/diag_cost``). Where an injected upset raises ``rh_req``, it does so 6
-to 9 cycles after the fault in the named injection tests and at most 132
-cycles over ``top/inject_onehot_sweep`` (``bist_fault_to_rh_req_cycles``),
-against the specification's limit of 256 cycles.
+``top/diag_cost``). An injected upset raises ``rh_req`` at most 9 cycles
+after the fault in the injection tests and at most 7 cycles over
+``top/inject_onehot_sweep`` (``bist_fault_to_rh_req_cycles``), against the
+specification's limit of 256 cycles.

@@ -25,6 +25,16 @@
 #define UVL_SIG_LO_OFFSET         0x054u
 #define UVL_SIG_HI_OFFSET         0x058u
 #define UVL_OTP_STATUS_OFFSET     0x05Cu
+#define UVL_DIAG_RUN_OFFSET       0x060u
+#define UVL_DIAG_CLEAN_OFFSET     0x064u
+#define UVL_FIFO_STATUS_OFFSET    0x068u
+#define UVL_FIFO_HEAD_OFFSET      0x06Cu
+#define UVL_FIFO_POP_OFFSET       0x070u
+#define UVL_MFG_MASK_OFFSET(n)    (0x100u + 4u * (n))
+#define UVL_MFG_OVR_COUNT_OFFSET  0x140u
+#define UVL_MFG_OVR_SEL_OFFSET(e) (0x180u + 16u * (e))
+#define UVL_MFG_OVR_LO_OFFSET(e)  (0x184u + 16u * (e))
+#define UVL_MFG_OVR_HI_OFFSET(e)  (0x188u + 16u * (e))
 
 /* Fixed values */
 #define UVL_ID_VALUE              0x55564C42u
@@ -121,6 +131,33 @@
 /* OTP_STATUS */
 #define UVL_OTP_CORRECTED_MASK    0xFFFFu
 #define UVL_OTP_HEADER_OK         (1u << 16)
+
+/* DIAG_RUN: interval n re-run in bit n, failed without a table in bit 16+n */
+#define UVL_DIAG_RUN_RERUN(n)     (1u << (n))
+#define UVL_DIAG_RUN_NO_TABLE(n)  (1u << (16u + (n)))
+/* DIAG_CLEAN: interval n's re-run found no failing pattern in bit n */
+#define UVL_DIAG_CLEAN(n)         (1u << (n))
+
+/* FIFO_STATUS */
+#define UVL_FIFO_COUNT_MASK       0x1Fu
+#define UVL_FIFO_DEPTH            16u
+#define UVL_FIFO_DROPPED_SHIFT    16
+#define UVL_FIFO_DROPPED_MASK     (0xFFFFu << UVL_FIFO_DROPPED_SHIFT)
+
+/* FIFO_HEAD; FIFO_POP returns the head's group map and removes the head */
+#define UVL_FIFO_HEAD_VALID           (1u << 0)
+#define UVL_FIFO_HEAD_INTERVAL_SHIFT  8
+#define UVL_FIFO_HEAD_INTERVAL_MASK   (0xFu << UVL_FIFO_HEAD_INTERVAL_SHIFT)
+#define UVL_FIFO_HEAD_PATTERN_SHIFT   16
+#define UVL_FIFO_HEAD_PATTERN_MASK    (0xFFu << UVL_FIFO_HEAD_PATTERN_SHIFT)
+
+/* Manufacturing-mode masks and overrides */
+#define UVL_MFG_MASK_WORDS            16u
+#define UVL_MFG_OVERRIDES             8u
+#define UVL_MFG_OVR_SEL_PATTERN_SHIFT 0
+#define UVL_MFG_OVR_SEL_PATTERN_MASK  (0xFFFu << UVL_MFG_OVR_SEL_PATTERN_SHIFT)
+#define UVL_MFG_OVR_SEL_GROUP_SHIFT   12
+#define UVL_MFG_OVR_SEL_GROUP_MASK    (0x7u << UVL_MFG_OVR_SEL_GROUP_SHIFT)
 
 static inline uint32_t uvl_read(uintptr_t base, uint32_t offset)
 {

@@ -12,54 +12,63 @@ its self-checks turn every internal fault into a reported BIST fault rather
 than a pass.
 
 ```
- APB ─────┐                                     ┌──── safe_err_p/n
- TAP ─────┴── uvl_access ── config, commands ───┴── uvl_guard ── backstop ─┐
-                                 │                     ▲ counts, states,   │
- OTP ─────── uvl_store ── record ┤                     │ signature, errors │
-                                 ▼                     │                   │
-                              uvl_seq ── slot strobes, tag ───┐            │
-                               │   │                          │            │
-              reseed, step     │   └── uvl_occ ── part_clk_a, part_clk_b   │
-                               ▼       uvl_isol ─ q_reqn, clamp_en,  ◄─────┘
-                           uvl_prpg ─────────────► chain_si[511:0]
-                                                   scan_en, rh_req
+ APB ──────────────┐                                ┌── safe_err_p/n
+ TAP ── uvl_tap ───┴── uvl_access ── config, cmd ───┴── uvl_guard ── backstop ──┐
+                         │    ▲                            ▲                    │
+                 mfg masks    └── FIFO, DIAG_* ── uvl_diag │ counts, states,    │
+                         │                          ▲      │ signatures         │
+ OTP ── uvl_store ── record, overrides, diag words ─┤      │                    │
+                         │                          │      │                    │
+                      uvl_seq ── slot strobes, tag ─┼──────┘                    │
+                       │   │                        │                           │
+ tester_si ── uvl_decomp   └── uvl_occ ── part_clk_a, part_clk_b                │
+                  │            uvl_isol ── q_reqn, clamp_en, scan_en, rh_req ◄──┘
+                  ▼
+              uvl_prpg ───────────────────────────────► chain_si[511:0]
  chain_so[511:0] ──► uvl_compact ◄── uvl_xmask
-                        │     └────────────────► tester_so[7:0]
+                        │  │  └── framing ─────────────► tester_so[7:0]
+                        │  └── group parities ──► uvl_diag
                         ▼
-                     uvl_misr ── signature ──► uvl_guard
+                     uvl_misr ── signatures ──► uvl_guard, uvl_diag
 ```
 
 ## Features
-
-Working in this release:
 
 - BIST runs of 1 to 16 intervals of 1 to 256 patterns, shift length 1 to 200,
   with load and unload overlapped and a flush window at the end.
 - 64-bit ring generator (x^64 + x^63 + x^61 + x^60 + 1) with per-interval
   reseed and a three-tap phase shifter to 512 chains.
-- Per-interval X-mask switched by the unload window tag, so the last pattern
-  of an interval is unloaded under its own interval's mask.
+- Per-interval X-mask switched by the unload window tag, and per-pattern
+  overrides of up to eight 64-chain groups from the record's OTP table,
+  staged ahead and applied to exactly the unload of their pattern.
+- Low-toggle shift: a per-pattern selection of held 64-chain groups from an
+  8-bit selector seeded with the interval.
 - 512-to-64 odd-fanout compactor and 64-to-8 tester output level, pipelined.
 - 64-bit MISR (x^64 + x^4 + x^3 + x + 1) with an intermediate signature after
   every pattern and a parity-predicted duplicate.
-- Low-toggle shift: a per-pattern selection of held 64-chain groups from an
-  8-bit selector seeded with the interval.
-- Manufacturing-mode sequencing: ring clear, eight warm-up slots and
-  continuous-flow injection of the 8 tester channels into the ring generator.
+- Manufacturing mode: eight sync slots for tester alignment, eight warm-up
+  slots, continuous-flow injection of the 8 tester channels into the ring
+  generator, tester outputs at a fixed two-slot latency on a gap-free slot
+  grid, and masks and overrides from registers.
 - Launch-on-capture with 1 to 4 pulses per domain, either order, stagger 0 to
   6 edges, glitch-free clock gating and the functional and test clock
   handover.
 - Q-channel quiesce on every bus port with the quiesce cancel, clamp,
   pipelined scan enable, four-phase reset handoff and droop pause.
 - OTP reader with SECDED (72,64) correction and counting, header and record
-  checks, two-record staging with prefetch.
-- Guard: dual compare trees and class paths to a dual-rail error, the
-  complemented configuration copy, its own counts of shifts, patterns and
-  intervals, the record index check, four watchdogs, retry with the
-  intermittent class, the sticky log and its own path to the reset handoff.
+  checks, two-record staging with prefetch, override-table and
+  diagnostic-word reads.
+- Guard: dual compare trees and two error rails with their own cause flops
+  kept apart through synthesis, the complemented configuration copy, its own
+  counts of shifts, patterns and intervals, the record index check, four
+  watchdogs, retry with the intermittent class, the sticky log, one-hot state
+  decoding in every control unit and its own path to the reset handoff.
+- Diagnostics: a failing interval re-run with a per-pattern signature and 32
+  group parities compared with the OTP table, and a 16-entry fail FIFO with a
+  drop count.
 - APB4 register view and an IEEE 1149.1 TAP (IDCODE, BYPASS and the
   `REG_ACCESS` data register) on one register file, with ownership, run lock
-  and the refusal rules, and the diagnostic and manufacturing registers.
+  and the refusal rules.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 microarchitecture in [doc/design.rst](doc/design.rst), the test plan in
@@ -72,11 +81,14 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL, `uvl_top.f` (shipped build) and `uvl_check.f` (bound checkers) |
-| `rtl/wrap/` | clock gate, synchronizer, reset synchronizer and handshake wrappers |
+| `rtl/wrap/` | clock gate, synchronizer, reset synchronizer, handshake and FIFO wrappers |
 | `rtl/check/` | checker modules with the concurrent assertions, and their binds |
 | `dv/unit/` | one self-checking testbench per unit |
 | `dv/top/` | the C++ Verilator harness, partition and environment models, top-level tests |
-| `dv/model/` | the C++ reference model, SECDED and OTP image builder, galois check |
+| `dv/model/` | the C++ reference model, SECDED and OTP image builder, compressed-pattern solver, galois check |
+| `dv/tests/cases/` | the OpenOCD configuration and script of the TAP test |
+| `dv/refpart/` | the reference partition for the fault-coverage targets |
+| `dv/fault/` | the kyupy fault-simulation flow, its pattern dumper and self-test |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and the operator list |
 | `syn/` | the Yosys elaboration check, the SDC, and the OpenROAD flow configuration and timing script for `make synth` |
 | `doc/` | specification, design, verification plan, design review |
@@ -85,7 +97,8 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 ## Build and test
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
-Verible, g++ and Python 3.11 with `galois` 0.4.11 from PyPI. CI runs `.ci/run`,
+Verible, g++, OpenOCD (Debian package) and Python 3.11 with `galois` 0.4.11
+and `kyupy` 0.0.5 from PyPI. CI runs `.ci/run`,
 which installs what is missing and then runs the test command:
 
 ```
@@ -116,56 +129,65 @@ known to fail, each with its reason; they run and are reported but do not fail
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Capture overhead per pattern, worst of all 224 legal settings | 16 cycles | at most 16 | `make test` (`top/capture_sweep`) |
-| Abort to `rh_req`, worst seen | 5 cycles | at most 256 | `make test` (`top/abort_*`) |
-| BIST fault (uncorrectable OTP word) to `rh_req` | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`) |
-| Cause to the guard's backstop (`force_safe`, which sets `rh_req` one cycle later) with a stuck isolation unit or sequencer | 129 and 131 cycles | at most 256 | `make test` (`unit/guard`) |
+| Capture overhead per pattern, worst of all 224 legal settings | 16 cycles | at most 16 | `make test` (`top/capture_sweep`, `top/mfg_capture_sweep`) |
+| Abort to `rh_req`, worst seen | 8 cycles | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
+| BIST fault to `rh_req`, uncorrectable OTP word | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`) |
+| BIST fault to `rh_req`, an upset bit of any state register of the sequencer, OCC, isolation unit or OTP reader, worst of 38 | 7 cycles | at most 256 | `make test` (`top/inject_onehot_sweep`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
-| Mutants (one-line RTL faults) | 30 rows: 25 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
+| Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
+| Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
+| Mutants (one-line RTL faults) | 52 rows: 49 killed by tests, 2 proved equivalent, 1 waived, each in a run of its unit's rows after the unit's last change | every row killed or proved, at most 2 waived | `make mutants` |
 | Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.21% | at least 92% | `make fault-coverage` |
-| Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% | at least 80% | `make fault-coverage` |
-| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,551 ps (24,529 cells, 5,121 flops) | 0 or more | `make synth` |
+| Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% (42.65% counting only launches from the loaded state) | at least 80% | `make fault-coverage` |
+| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,564 ps on data paths, +97.9 ps with the recovery checks of the unbuffered reset net (51,901 cells, 8,884 flops) | 0 or more | `make synth` |
 
 ## Known issues
 
-- The TAP is tested at unit level only (`unit/tap`). The top-level TAP tests,
-  OpenOCD over remote_bitbang among them, are not written yet.
-- `top/apb_refusal` fails: it writes 0x100 as an unmapped address, and the
-  specification now maps that address as `MFG_MASK_0`.
-- The manufacturing-mode use of the `MFG_*` registers in `uvl_xmask` is not
-  connected, so the `MFG_*` registers have no effect yet.
-- Manufacturing mode is not built: no decompressor injection, warm-up, sync
-  word or tester output framing. Only its capture rounding to a multiple of 4
-  is in the sequencer.
-- Per-pattern mask overrides and low-toggle shift are not built. The override
-  stage in `uvl_xmask` is in place and disabled, and the `LOW_TOGGLE` field
-  has no effect.
-- Coverage, formal proofs and layout (`make pnr`) have not been run. The
-  `make synth` slack is taken after floorplan, before placement, clock tree
-  and routing, so it is not a sign-off figure, and hold was not checked.
-- The self-check causes inside the block (state not one-hot, PRPG and MISR
-  parity, configuration copy, compare rails) are injected only in the unit
-  tests of the guard, the ring generator and the MISR, not through the top
-  level.
-- The OTP port carries no read tag. An OTP that is not reset with `rst_n` and
-  answers a read from before the reset after a new start would have that
-  answer taken as the header, so the specification requires the OTP to drop
-  a read in flight on `rst_n`.
 - The stuck-at coverage target is missed: 86.21% against 92% on the
   reference partition, the best of two attempts. The undetected faults sit in
   random-pattern-resistant logic of the partition (protection-region
   comparators, 12-bit CSR address decode, branch-target tag compare, 64-bit
-  counters), which test points, later work, would address. The block's
-  patterns are not the cause: with the chains interleaved over the
-  phase-shifter groups they do as well as independent random loads.
-  Neighbouring phase-shifter outputs carry one sequence one shift apart, and
-  with name-ordered chains this cost 3.95 points (see
-  [doc/refpart.rst](doc/refpart.rst)).
-- The transition coverage target is missed: 48.12% against 80%, the best
-  of two attempts. Launch-on-capture launches nothing from registers that hold
+  counters), which test points, later work, would address. With the chains
+  interleaved over the phase-shifter groups the block's patterns do as well
+  as independent random loads (see [doc/refpart.rst](doc/refpart.rst)).
+- The transition coverage target is missed: 48.12% against 80%, the best of
+  two attempts. Launch-on-capture launches nothing from registers that hold
   their value, which is most of the partition's storage, and the same
-  random-pattern-resistant logic limits propagation. With name-ordered chains
-  the phase shifter cost 2.76 points. Counting only launches from the loaded
-  state, the figure is 42.65%.
+  random-pattern-resistant logic limits propagation.
+- The phase shifter is weak between neighbouring chains of a group. Their
+  taps are the same ring bits shifted by one, so neighbouring chains carry one
+  sequence one shift apart (with name-ordered chains this cost 3.95 points of
+  stuck-at and 2.76 points of transition coverage). A chain whose three taps
+  avoid the injected and feedback ring bits repeats its neighbour one shift
+  later (chain 286 repeats chain 285), so in manufacturing mode some test
+  cubes cannot be encoded by any channel stream. Better taps change the
+  specified constant table and every signature, and are not in this release.
+- Coverage, formal proofs and layout (`make pnr`) have not been run. The
+  `make synth` slack is taken after floorplan, before placement, clock tree
+  and routing, so it is not a sign-off figure, and hold was not checked.
+- The synthesized block has 8,884 flops and 51,901 cells (`make synth`),
+  over the plan's budget of about 5,000 flops and under 40,000 cells. The
+  manufacturing mask and override registers, the override stage of the
+  X-mask, the fail FIFO and the TAP account for most of the growth, so a
+  layout of the whole block is past the size that `make pnr` takes whole.
+- Parts of the guard's cause path are still single: each cause's check flop,
+  the log's cause vector, the compare valid (a stuck valid ends as cause 14)
+  and the `LOG_CLEAR` command.
+- With `L = 1` a diagnostic re-run window can finish before an abort reaches
+  the sequencer, and its last unload is then compared and sets `DIAG_RUN`,
+  which the specification reserves for a re-run that ran to its end. This
+  case is not tested.
+- Each OTP read of a waiting window leaves one cycle that the progress
+  watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
+  above `n` (at most about 28 reads, against a reset value of 4096).
+- The OTP port carries no read tag. An OTP that is not reset with `rst_n` and
+  answers a read from before the reset after a new start would have that
+  answer taken as the header, so the specification requires the OTP to drop
+  a read in flight on `rst_n`.
 - The full 16 x 256 run takes about six minutes in simulation, so CI runs
   shortened runs and `make top-full` is run by hand.
+- CI takes far longer than the ten minutes it aims at. Format check, lint,
+  elaboration and `make test` (164 tests) took about 12 minutes on the
+  8-core machine here, and `make mutants` then builds a unit testbench for
+  each of its 52 rows, where the TAP and access testbenches take several
+  minutes each to compile.
