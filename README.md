@@ -136,7 +136,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
-| Mutants (one-line RTL faults) | 52 rows: 49 killed by tests, 2 proved equivalent, 1 waived, each in a run of its unit's rows after the unit's last change | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults) | 52 rows: 49 killed by tests, 2 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
 | Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.21% | at least 92% | `make fault-coverage` |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% (42.65% counting only launches from the loaded state) | at least 80% | `make fault-coverage` |
 | Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,564 ps on data paths, +97.9 ps with the recovery checks of the unbuffered reset net (51,901 cells, 8,884 flops) | 0 or more | `make synth` |
@@ -186,8 +186,8 @@ known to fail, each with its reason; they run and are reported but do not fail
   a read in flight on `rst_n`.
 - The full 16 x 256 run takes about six minutes in simulation, so CI runs
   shortened runs and `make top-full` is run by hand.
-- CI takes far longer than the ten minutes it aims at. Format check, lint,
-  elaboration and `make test` (164 tests) took about 12 minutes on the
-  8-core machine here, and `make mutants` then builds a unit testbench for
-  each of its 52 rows, where the TAP and access testbenches take several
-  minutes each to compile.
+- CI takes far longer than the ten minutes it aims at: `.ci/run` took 44
+  minutes on the 8-core machine here. Format check, lint, elaboration and
+  `make test` (164 tests) took about 12 minutes, and `make mutants` builds a
+  unit testbench for each of its 52 rows, where the TAP and access
+  testbenches take several minutes each to compile.
