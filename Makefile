@@ -154,6 +154,8 @@ MODEL_NAMES := $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/model/*.py))))
 MODEL_RESULTS := $(MODEL_NAMES:%=$(RESULTS)/model/%)
 include $(ROOT)/dv/model/model.mk
 include $(ROOT)/dv/fault/fault.mk
+include $(wildcard $(ROOT)/dv/selffault/selffault.mk $(ROOT)/dv/coverage/coverage.mk \
+  $(ROOT)/dv/formal/formal.mk $(ROOT)/syn/pnr.mk)
 
 $(RESULTS)/model/%: FORCE
 	@mkdir -p $(@D) $(ABS_BUILD)/model
