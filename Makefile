@@ -152,6 +152,7 @@ $(RESULTS)/top/%: $(RESULTS)/top-build FORCE
 # Python model checks
 MODEL_NAMES := $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/model/*.py))))
 MODEL_RESULTS := $(MODEL_NAMES:%=$(RESULTS)/model/%)
+EXTRA_RESULTS :=
 include $(ROOT)/dv/model/model.mk
 include $(ROOT)/dv/fault/fault.mk
 include $(wildcard $(ROOT)/dv/selffault/selffault.mk $(ROOT)/dv/coverage/coverage.mk \
@@ -191,7 +192,7 @@ echo "$$pass passed, $$fail failed"; \
 [ $$fail -eq 0 ]
 endef
 
-ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(MODEL_RESULTS)
+ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(MODEL_RESULTS) $(EXTRA_RESULTS)
 
 test: $(ALL_RESULTS)
 	$(call summarize,$(ALL_RESULTS))
