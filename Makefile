@@ -75,15 +75,26 @@ format-check:
 UNIT_NAMES := $(sort $(notdir $(patsubst %/,%,$(wildcard $(ROOT)/dv/unit/*/))))
 UNIT_RESULTS := $(UNIT_NAMES:%=$(RESULTS)/unit/%)
 
+# Unit testbenches spend most of their time in the C++ compile and little in
+# the run, so they compile at -O0. ccache, where installed, serves the files
+# that a mutant leaves unchanged, so the cache is shared through the
+# environment by every copy of the tree.
+CCACHE := $(shell command -v ccache 2> /dev/null)
+VL_UNIT_FLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache)
+export CCACHE_DIR ?= $(ABS_BUILD)/ccache
+export CCACHE_BASEDIR ?= $(ABS_ROOT)
+export CCACHE_NOHASHDIR ?= 1
+
 define unit_build
 cd $(ABS_ROOT) && tb=dv/unit/$(1)/tb_$(1).sv && \
   if grep -q "tb_$(1)\.sv" dv/unit/$(1)/files.f; then tb=; fi && \
   if [ -f dv/unit/$(1)/main.cpp ]; then \
-    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module tb_$(1) \
+    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) --top-module tb_$(1) \
       --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
       -f dv/unit/$(1)/files.f $$tb $(ABS_ROOT)/dv/unit/$(1)/main.cpp; \
   else \
-    $(VERILATOR) --binary $(VL_SIM_FLAGS) --top-module tb_$(1) \
+    $(VERILATOR) --binary $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) --top-module tb_$(1) \
       --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
       -f dv/unit/$(1)/files.f $$tb; \
   fi

@@ -1,11 +1,20 @@
 #!/usr/bin/env bash
-# Draws mutant lines of rtl/uvl_UNIT.sv and appends them to the mutant table
+# Draws mutant lines of rtl/uvl_UNIT.sv, or of an RTL file given by its path,
+# and appends them to the mutant table
 set -euo pipefail
 
-unit=${1:?usage: mutant_draw.sh UNIT COUNT [TEST]}
-count=${2:?usage: mutant_draw.sh UNIT COUNT [TEST]}
-test=${3:-$unit}
-file=rtl/uvl_${unit}.sv
+usage="usage: mutant_draw.sh UNIT|FILE COUNT [TEST]"
+unit=${1:?$usage}
+count=${2:?$usage}
+if [[ $unit == */* ]]; then
+  file=$unit
+  unit=$(basename "$file" .sv)
+  unit=${unit#uvl_}
+else
+  file=rtl/uvl_${unit}.sv
+fi
+test=${3:-unit/$unit}
+[[ $test == */* ]] || test=unit/$test
 table=dv/mutants/table.tsv
 operators=dv/mutants/operators.txt
 [ -f "$file" ] || { echo "no $file" >&2; exit 1; }
@@ -76,7 +85,7 @@ while read -r _ line operator; do
     IFS=$'\t' read -r old new < <(awk -F'\t' -v op="$operator" '$1 == op { print $2 "\t" $3 }' "$operators")
     new_line=$(awk -v o="$old" -v n="$new" '{ i = index($0, o); print substr($0, 1, i - 1) n substr($0, i + length(o)) }' <<< "$old_line")
   fi
-  printf '%s-%02d\t%s\t%s\t%s\t%s\t%s\tunit/%s\tactive\n' "$unit" "$next_id" "$file" "$line" \
+  printf '%s-%02d\t%s\t%s\t%s\t%s\t%s\t%s\tactive\n' "$unit" "$next_id" "$file" "$line" \
     "$operator" "$old_line" "$new_line" "$test" >> "$table"
   next_id=$((next_id + 1))
 done <<< "$drawn"

@@ -9,12 +9,20 @@ jobs=${MUTANT_JOBS:-4}
 make=${MAKE:-make}
 export table out make
 
-# Unit test on a source tree, prints pass, fail, timeout or no-build
+# Every copy compiles through one ccache, so a mutant recompiles only the C++
+# files that its change reaches
+CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}/ccache")}
+CCACHE_BASEDIR=$PWD
+CCACHE_NOHASHDIR=1
+export CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+
+# Unit, top-level or model test on a source tree, prints pass, fail, timeout
+# or no-build
 run_test() {
   local root=$1 test=$2
-  $make -s --no-print-directory ROOT="$root" BUILD="$root/build" "unit-${test#unit/}" \
+  $make -s --no-print-directory ROOT="$root" BUILD="$root/build" "$root/build/results/$test" \
     > "$root.log" 2>&1 || true
-  cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build
+  cat "$root/build/results/$test" 2>/dev/null || echo no-build
 }
 
 # Equivalence proof of the mutant in root/rtl against rtl/, prints equivalent
@@ -53,7 +61,7 @@ run_mutant() {
       case $(run_test "$root" "$test") in
         pass) result=survived ;;
         fail) result=killed ;;
-        *) result=$(cat "$root/build/results/unit/${test#unit/}" 2>/dev/null || echo no-build) ;;
+        *) result=$(cat "$root/build/results/$test" 2>/dev/null || echo no-build) ;;
       esac
     fi
   fi
@@ -71,25 +79,30 @@ if [ -z "$rows" ]; then
 fi
 
 # Row checks
-bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^unit\/[A-Za-z0-9_]+$/ || ($8 != "active" \
+bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^(unit|top|model)\/[A-Za-z0-9_]+$/ || ($8 != "active" \
   && $8 !~ /^waived: ./ && $8 != "equivalent: dv/mutants/eqy/" $1 ".eqy")' <<< "$rows")
 [ -z "$bad" ] || { echo "mutants: malformed rows:"; echo "$bad"; exit 1; }
 waived=$(awk -F'\t' '$8 ~ /^waived/' <<< "$rows" | wc -l)
 [ "$waived" -le 2 ] || { echo "mutants: $waived waived rows, at most 2 allowed"; exit 1; }
 
-# Each test must pass on the unmutated design first
-failed=0
-for test in $(cut -f7 <<< "$rows" | sort -u); do
-  base=$out/baseline-${test#unit/}
+# Each test must pass on the unmutated design first. The baselines also fill
+# the compile cache for the mutants of their unit.
+run_baseline() {
+  local test=$1 base
+  base=$out/baseline-${test//\//-}
   rm -rf "$base"
   mkdir -p "$base"
   cp -r rtl "$base/rtl"
   ln -s "$PWD/dv" "$base/dv"
-  result=$(run_test "$base" "$test")
-  echo "baseline $test: $result"
-  [ "$result" = pass ] || failed=1
-done
-[ $failed -eq 0 ] || { echo "mutants: a baseline test does not pass"; exit 1; }
+  echo "baseline $test: $(run_test "$base" "$test")"
+}
+export -f run_baseline
+baselines=$(cut -f7 <<< "$rows" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {})
+echo "$baselines"
+if grep -qv ': pass$' <<< "$baselines"; then
+  echo "mutants: a baseline test does not pass"
+  exit 1
+fi
 
 cut -f1 <<< "$rows" | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {}
 
