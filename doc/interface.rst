@@ -850,7 +850,7 @@ refused access changes nothing. Read data of write-only fields is 0.
      - ``VERSION``
      - RO
      - 0x0001_0000
-     -
+     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.0)
    * - 0x008
      - ``CTRL``
      - WO

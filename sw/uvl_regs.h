@@ -39,6 +39,8 @@
 /* Fixed values */
 #define UVL_ID_VALUE              0x55564C42u
 #define UVL_VERSION_VALUE         0x00010000u
+#define UVL_VERSION_MAJOR(v)      (((v) >> 16) & 0xFFFFu)
+#define UVL_VERSION_MINOR(v)      ((v) & 0xFFFFu)
 
 /* CTRL, one bit per write */
 #define UVL_CTRL_START            (1u << 0)
