@@ -57,6 +57,11 @@ module uvl_isol
   // Our own wait bound runs this many cycles past the guard's watchdog, so the
   // guard always sees the timeout and logs it before we move on.
   localparam int unsigned WaitCountW = WDOG_W + 1;
+
+  // Synchronizer depth of the port answers
+  localparam int unsigned AnswerStages = 2;
+  localparam int unsigned AgeW = $clog2(AnswerStages + 1);
+  localparam logic [AgeW-1:0] AgeFresh = AgeW'(AnswerStages);
   localparam logic [WaitCountW-1:0] WaitMargin = WaitCountW'(16);
 
   localparam int unsigned ResumeW = $bits(access_unit_cfg.droop_resume);
@@ -70,7 +75,7 @@ module uvl_isol
 
   uvl_sync #(
       .WIDTH      (NUM_QPORTS),
-      .STAGES     (2),
+      .STAGES     (AnswerStages),
       .RESET_VALUE({NUM_QPORTS{1'b1}})
   ) u_sync_acceptn (
       .clk     (clk),
@@ -81,7 +86,7 @@ module uvl_isol
 
   uvl_sync #(
       .WIDTH      (NUM_QPORTS),
-      .STAGES     (2),
+      .STAGES     (AnswerStages),
       .RESET_VALUE('0)
   ) u_sync_deny (
       .clk     (clk),
@@ -92,7 +97,7 @@ module uvl_isol
 
   uvl_sync #(
       .WIDTH      (1),
-      .STAGES     (2),
+      .STAGES     (AnswerStages),
       .RESET_VALUE(1'b0)
   ) u_sync_ack (
       .clk     (clk),
@@ -113,15 +118,24 @@ module uvl_isol
   );
 
   // Port summaries
+  // For two cycles after a q_reqn or rh_req edge the synchronizers still
+  // hold answers to the previous level, so every wait ignores them until
+  // answer_fresh. Otherwise a late answer to the last request would pass for
+  // the answer to the new one.
+  logic answer_fresh;
   logic port_accept_all;
   logic port_answer_all;
   logic port_deny_any;
   logic port_run_all;
+  logic reset_ack_high;
+  logic reset_ack_low;
 
-  assign port_accept_all = &(~port_acceptn_sync);
-  assign port_answer_all = &(~port_acceptn_sync | port_deny_sync);
-  assign port_deny_any   = |port_deny_sync;
-  assign port_run_all    = &port_acceptn_sync & ~port_deny_any;
+  assign port_accept_all = answer_fresh & (&(~port_acceptn_sync));
+  assign port_answer_all = answer_fresh & (&(~port_acceptn_sync | port_deny_sync));
+  assign port_deny_any   = answer_fresh & (|port_deny_sync);
+  assign port_run_all    = answer_fresh & (&port_acceptn_sync) & ~(|port_deny_sync);
+  assign reset_ack_high  = answer_fresh & reset_ack_sync;
+  assign reset_ack_low   = answer_fresh & ~reset_ack_sync;
 
   // Requests from the sequencer and the guard
   logic run_end_request;
@@ -216,7 +230,7 @@ module uvl_isol
       end
 
       state_decode[HandoffBit]: begin
-        if (reset_ack_sync) begin
+        if (reset_ack_high) begin
           state_d = took_over_q ? ISOL_HANDBACK : ISOL_RELEASE;
         end
       end
@@ -228,7 +242,7 @@ module uvl_isol
       end
 
       state_decode[ReleaseBit]: begin
-        if (!reset_ack_sync || wait_expired_q) begin
+        if (reset_ack_low || wait_expired_q) begin
           state_d = ISOL_UNCLAMP;
         end
       end
@@ -404,10 +418,14 @@ module uvl_isol
   logic                  quiesce_d;
   logic                  clamp_d;
   logic                  handoff_d;
+  logic                  q_reqn_d;
+  logic                  rh_req_d;
   logic [NUM_QPORTS-1:0] q_reqn_q;
   logic                  clamp_en_q;
   logic                  scan_en_q;
   logic                  rh_req_q;
+  logic                  request_edge;
+  logic [      AgeW-1:0] answer_age_q;
 
   assign quiesce_d = ~(state_d[IdleBit] | state_d[CancelRunBit] | state_d[WakeBit] |
       state_d[ExitDoneBit] | state_d[CancelDoneBit]);
@@ -418,6 +436,9 @@ module uvl_isol
 
   // force_safe and hold_quiesce act on the flop inputs, not only through the
   // state, so they still work when the next-state logic is broken
+  assign q_reqn_d = ~(quiesce_d | force_safe | guard_isol_force.hold_quiesce);
+  assign rh_req_d = handoff_d | force_safe;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_reqn_q   <= '1;
@@ -425,10 +446,24 @@ module uvl_isol
       scan_en_q  <= 1'b0;
       rh_req_q   <= 1'b0;
     end else begin
-      q_reqn_q   <= {NUM_QPORTS{~(quiesce_d | force_safe | guard_isol_force.hold_quiesce)}};
+      q_reqn_q   <= {NUM_QPORTS{q_reqn_d}};
       clamp_en_q <= clamp_d | force_safe;
       scan_en_q  <= state_d[ActiveBit] & seq_isol_ctrl.scan_en & ~force_safe;
-      rh_req_q   <= handoff_d | force_safe;
+      rh_req_q   <= rh_req_d;
+    end
+  end
+
+  // Answer age
+  assign request_edge = (q_reqn_d != q_reqn_q[0]) | (rh_req_d != rh_req_q);
+  assign answer_fresh = (answer_age_q == AgeFresh);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_age_q <= '0;
+    end else if (request_edge) begin
+      answer_age_q <= '0;
+    end else if (!answer_fresh) begin
+      answer_age_q <= answer_age_q + 1'b1;
     end
   end
 
