@@ -19,6 +19,8 @@ FAULT_BUILD := $(ABS_BUILD)/fault
 FAULT_DUMPER := $(FAULT_BUILD)/fault_patterns
 FAULT_NETLIST := $(FAULT_BUILD)/uvl_rp_top.v
 FAULT_SAMPLE ?= 0
+# Extra options of fault.py, for example --chain-order sequential
+FAULT_ARGS ?=
 
 MODEL_RESULTS += $(RESULTS)/model/fault_selftest
 
@@ -46,7 +48,7 @@ fault-deps:
 
 fault-coverage: fault-deps $(FAULT_DUMPER) $(FAULT_NETLIST)
 	cd $(ABS_ROOT) && $(PYTHON) dv/fault/fault.py --netlist $(FAULT_NETLIST) --dumper $(FAULT_DUMPER) \
-	  --work $(FAULT_BUILD) --sample $(FAULT_SAMPLE) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_BUILD)/coverage.log
+	  --work $(FAULT_BUILD) --sample $(FAULT_SAMPLE) $(FAULT_ARGS) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_BUILD)/coverage.log
 
 # Result file holds pass, fail, timeout or no-build
 $(RESULTS)/model/fault_selftest: fault-deps FORCE
