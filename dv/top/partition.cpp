@@ -127,6 +127,7 @@ void Partition::capture_edge(bool pulse_a, bool pulse_b) {
       case Fault::SLOW_FALL:
         if (last == 1 && !d) value_now = true;
         break;
+      case Fault::INVERT: value_now = !d; break;
     }
     set_bit(next[fault.flop], fault.chain, value_now);
   }

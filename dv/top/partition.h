@@ -32,7 +32,7 @@ struct XSource {
 };
 
 struct Fault {
-  enum Kind { STUCK0, STUCK1, SLOW_RISE, SLOW_FALL } kind;
+  enum Kind { STUCK0, STUCK1, SLOW_RISE, SLOW_FALL, INVERT } kind;
   int chain;
   int flop;
   int first_capture;
