@@ -39,7 +39,7 @@ $(foreach index,$(wordlist 2,$(words $(ordered_goals)),$(shell seq 1 $(words $(o
 .PHONY: help lint elab test test-unit test-top test-model format format-check mutants clean FORCE
 
 help:
-	@echo "targets: lint elab test test-unit test-top test-model format format-check mutants synth clean"
+	@echo "targets: lint elab test test-unit test-top test-model tables format format-check mutants synth clean"
 
 # Lint
 lint:

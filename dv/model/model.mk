@@ -23,7 +23,14 @@ MODEL_HEADERS := $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/top/partition.h
 
 MODEL_RESULTS += $(RESULTS)/model/model_selftest
 
-.PHONY: model model-selftest model-galois model-deps
+.PHONY: model model-selftest model-galois model-deps tables tables-check
+
+# Phase-shifter and compactor tables, drawn and proven by the generator
+tables:
+	cd $(ABS_ROOT) && $(PYTHON) scripts/gen_tables.py
+
+tables-check:
+	cd $(ABS_ROOT) && $(PYTHON) scripts/gen_tables.py --check
 
 model: model-selftest model-galois
 
