@@ -174,10 +174,9 @@ def stitch(netlist, interleave=True):
     """Every block chain used, each in one domain, flops in natural name order, position 0 next to the scan input.
 
     The shift length is the shortest that fits, and each domain gets chains in
-    proportion to its flops. Neighbouring outputs of the phase shifter carry the
-    same sequence one shift apart, so by default consecutive chains go to
-    different phase-shifter groups (chain j of the stitching order is block
-    chain 64 * (j mod 8) + j div 8).
+    proportion to its flops. With interleave, consecutive chains go to different
+    64-chain groups (chain j of the stitching order is block chain
+    64 * (j mod 8) + j div 8).
     """
     order = sorted(range(netlist.flop_count), key=lambda f: natural_key(netlist.flop_names[f]))
     per_domain = [[f for f in order if netlist.flop_domain[f] == domain] for domain in (0, 1)]
@@ -941,7 +940,7 @@ def main():
     parser.add_argument('--captures', type=capture_list, default=CAPTURES,
                         help='capture settings used in turn, as "A,B,B_FIRST,STAGGER;..."')
     parser.add_argument('--chain-order', choices=('interleaved', 'sequential'), default='interleaved',
-                        help='sequential puts consecutive stitched chains on neighbouring phase-shifter outputs')
+                        help='sequential puts consecutive stitched chains on consecutive block chains')
     parser.add_argument('--launch', choices=('every', 'loaded'), default='every',
                         help='loaded counts only transitions launched from the loaded state')
     parser.add_argument('--loads', choices=('block', 'random'), default='block',

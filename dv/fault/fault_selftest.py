@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import subprocess
 import sys
 
@@ -10,6 +11,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fault  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 # Flops a and b (domain A) feed y = a & b, and y with c (domain B) feeds
 # z = (a & b) | c. Flops a, b and c load from inputs, which are held at 0, and
@@ -89,9 +92,23 @@ def ring_step(ring):
     return ((ring << 1) & (2**64 - 1)) ^ (RING_FEEDBACK if ring >> 63 else 0)
 
 
+def phase_shifter_taps():
+    """Ring bits of each chain, read from the constant table's C++ copy."""
+    with open(os.path.join(ROOT, 'dv', 'model', 'uvl_tables.h')) as header:
+        text = header.read()
+    body = text[text.index('kPhaseShifterTaps'):]
+    body = body[body.index('=') + 1:body.index(';')]
+    values = [int(value, 0) for value in re.findall(r'0[xX][0-9a-fA-F]+|\d+', body)]
+    if len(values) != 3 * fault.CHAINS:
+        raise ValueError(f'kPhaseShifterTaps holds {len(values)} values')
+    return [values[3 * chain:3 * chain + 3] for chain in range(fault.CHAINS)]
+
+
+TAPS = phase_shifter_taps()
+
+
 def chain_input(ring, chain):
-    group, row = divmod(chain, 64)
-    taps = (row, (row + 3 + 2 * group) % 64, (row + 23 + 5 * group) % 64)
+    taps = TAPS[chain]
     return ((ring >> taps[0]) ^ (ring >> taps[1]) ^ (ring >> taps[2])) & 1
 
 

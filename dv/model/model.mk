@@ -19,11 +19,12 @@ MODEL_INCLUDES := -I$(ABS_ROOT)/dv/model -I$(ABS_ROOT)/dv/top
 MODEL_LIB_SOURCES := $(ABS_ROOT)/dv/model/uvl_model.cpp $(ABS_ROOT)/dv/model/uvl_datapath.cpp \
   $(ABS_ROOT)/dv/model/uvl_mfg.cpp \
   $(ABS_ROOT)/dv/top/partition.cpp
-MODEL_HEADERS := $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/top/partition.h $(ABS_ROOT)/dv/top/tester.h
+MODEL_HEADERS := $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/model/uvl_tables.h $(ABS_ROOT)/dv/top/partition.h \
+  $(ABS_ROOT)/dv/top/tester.h
 
 MODEL_RESULTS += $(RESULTS)/model/model_selftest
 
-.PHONY: model model-selftest model-galois model-deps tables tables-check
+.PHONY: model model-selftest model-galois model-deps tables tables-check table-figures
 
 # Phase-shifter and compactor tables, drawn and proven by the generator
 tables:
@@ -36,6 +37,10 @@ model: model-selftest model-galois
 
 $(MODEL_BUILD)/model_selftest: $(ABS_ROOT)/dv/model/model_selftest.cpp $(MODEL_LIB_SOURCES) $(ABS_ROOT)/dv/top/tester.cpp \
   $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(MODEL_INCLUDES) $(filter %.cpp,$^) -o $@
+
+$(MODEL_BUILD)/table_figures: $(ABS_ROOT)/dv/model/table_figures.cpp $(MODEL_LIB_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(MODEL_INCLUDES) $(filter %.cpp,$^) -o $@
 
@@ -75,5 +80,13 @@ model-selftest: $(MODEL_BUILD)/model_selftest
 
 model-galois: model-deps $(MODEL_BUILD)/seq_dump
 	cd $(ABS_ROOT) && SEQ_DUMP=$(MODEL_BUILD)/seq_dump $(PYTHON) dv/model/galois_check.py
+
+# Separation of the phase-shifter and compactor tables, and the share of random
+# cubes that encode in manufacturing mode, over TABLE_FIGURE_RUNS runs of 64
+# patterns at L = 200 for each care-bit count
+TABLE_FIGURE_RUNS ?= 64
+
+table-figures: $(MODEL_BUILD)/table_figures
+	$(MODEL_BUILD)/table_figures $(TABLE_FIGURE_RUNS)
 
 FORCE:

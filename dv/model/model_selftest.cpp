@@ -1,6 +1,7 @@
 // Reference model checks against hand-worked examples
 #include <algorithm>
 #include <cinttypes>
+#include <map>
 #include <cstdio>
 #include <random>
 #include <set>
@@ -8,6 +9,7 @@
 
 #include "tester.h"
 #include "uvl_model.h"
+#include "uvl_tables.h"
 
 namespace {
 
@@ -29,6 +31,12 @@ std::string hex(uint64_t value) {
   return text;
 }
 
+// Phase-shifter output straight from the constant table
+bool table_bit(uint64_t ring, int chain) {
+  const auto& taps = uvl_tables::kPhaseShifterTaps[chain];
+  return ((ring >> taps[0]) ^ (ring >> taps[1]) ^ (ring >> taps[2])) & 1u;
+}
+
 uint64_t column_mask(int chain) {
   uint64_t mask = 0;
   for (int row : uvl::compactor_column(chain)) mask |= uint64_t{1} << row;
@@ -38,17 +46,17 @@ uint64_t column_mask(int chain) {
 // Phase shifter and compactor tables
 
 void check_tables() {
-  using Triple = std::array<int, 3>;
-  check(uvl::phase_shifter_taps(0) == Triple{0, 3, 23}, "phase shifter taps of chain 0");
-  check(uvl::phase_shifter_taps(63) == Triple{63, 2, 22}, "phase shifter taps of chain 63");
-  check(uvl::phase_shifter_taps(64) == Triple{0, 5, 28}, "phase shifter taps of chain 64");
-  check(uvl::phase_shifter_taps(300) == Triple{44, 55, 23}, "phase shifter taps of chain 300");
-  check(uvl::phase_shifter_taps(511) == Triple{63, 16, 57}, "phase shifter taps of chain 511");
-
-  // Ring bit 23 alone drives chain 0 through its third tap, and chain 20 through its second
-  const uvl::Bits512 single = uvl::phase_shift(uint64_t{1} << 23);
-  check(uvl::bit_of(single, 0) && uvl::bit_of(single, 20) && uvl::bit_of(single, 23) && !uvl::bit_of(single, 1),
-        "phase shifter output for ring bit 23");
+  // Every ring bit alone drives exactly the chains that tap it
+  bool single_bits = true;
+  for (int ring_bit = 0; ring_bit < 64; ring_bit++) {
+    const uvl::Bits512 single = uvl::phase_shift(uint64_t{1} << ring_bit);
+    for (int chain = 0; chain < uvl::kNumChains; chain++) {
+      const auto& taps = uvl_tables::kPhaseShifterTaps[chain];
+      const bool tapped = taps[0] == ring_bit || taps[1] == ring_bit || taps[2] == ring_bit;
+      single_bits &= uvl::bit_of(single, chain) == tapped;
+    }
+  }
+  check(single_bits, "phase shifter output for each single ring bit");
 
   std::set<uint64_t> triples;
   bool three_distinct = true;
@@ -60,10 +68,6 @@ void check_tables() {
   }
   check(three_distinct, "every phase shifter triple has three distinct bits");
   check(triples.size() == uvl::kNumChains, "phase shifter triples distinct");
-
-  check(uvl::compactor_column(0) == Triple{0, 1, 9}, "compactor column of chain 0");
-  check(uvl::compactor_column(64) == Triple{0, 2, 16}, "compactor column of chain 64");
-  check(uvl::compactor_column(511) == Triple{63, 7, 57}, "compactor column of chain 511");
 
   std::set<uint64_t> columns;
   bool weight_three = true;
@@ -84,11 +88,17 @@ void check_tables() {
   check(tester_fanout, "every chain reaches one or three tester outputs");
   check(single_chain, "one chain compacts to its own column");
 
-  // Chains 0 and 64 share row 0, so they cancel there
+  // Two chains that share a MISR input cancel there
+  int first = -1, second = -1;
+  for (int a = 0; a < uvl::kNumChains && second < 0; a++)
+    for (int b = a + 1; b < uvl::kNumChains && second < 0; b++)
+      if (__builtin_popcountll(column_mask(a) & column_mask(b)) == 1) first = a, second = b;
   uvl::Bits512 pair{};
-  uvl::set_bit(pair, 0, true);
-  uvl::set_bit(pair, 64, true);
-  check(uvl::compact(pair) == ((1ull << 1) | (1ull << 9) | (1ull << 2) | (1ull << 16)), "chains 0 and 64 compacted");
+  uvl::set_bit(pair, first, true);
+  uvl::set_bit(pair, second, true);
+  check(second >= 0 && uvl::compact(pair) == (column_mask(first) ^ column_mask(second)) &&
+            __builtin_popcountll(uvl::compact(pair)) == 4,
+        "two chains with one shared MISR input compacted");
   check(uvl::tester_outputs(0x0000000000000101ull) == 0 && uvl::tester_outputs(0x3ull) == 0x3,
         "tester outputs fold rows modulo 8");
 
@@ -113,6 +123,72 @@ void check_tables() {
   }
   check(shifter_words, "word-wide phase shifter equals the per-chain taps");
   check(compactor_words, "word-wide compactor equals the per-chain columns");
+}
+
+// Table separation
+
+// Counts chain pairs and distances below steps where one chain's output repeats
+// another's. Sixty-four consecutive states of a primitive ring span every
+// state, so equal 64-bit runs of output mean equal sequences. With inject, the
+// ring takes random channel bits at every step, and only repeats that no
+// stream can break stay equal.
+size_t brute_repeats(int steps, bool inject) {
+  std::mt19937_64 rng(91);
+  uint64_t ring = rng() | 1;
+  std::vector<uvl::Bits512> outputs;
+  for (int step = 0; step < steps + 64; step++) {
+    outputs.push_back(uvl::phase_shift(ring));
+    ring = uvl::ring_step(ring) ^ (inject ? uvl::injection_bits(static_cast<uint8_t>(rng())) : 0);
+  }
+  auto run_of = [&outputs](int chain, int start) {
+    uint64_t run = 0;
+    for (int k = 0; k < 64; k++) run |= uint64_t{uvl::bit_of(outputs[static_cast<size_t>(start + k)], chain)} << k;
+    return run;
+  };
+  std::multiset<uint64_t> first_runs;
+  for (int chain = 0; chain < uvl::kNumChains; chain++) first_runs.insert(run_of(chain, 0));
+  size_t count = 0;
+  for (int chain = 0; chain < uvl::kNumChains; chain++)
+    for (int distance = 1; distance < steps; distance++) count += first_runs.count(run_of(chain, distance));
+  return count;
+}
+
+// Counts chain pairs and distances below shifts whose single errors leave the
+// MISR unchanged, by folding both errors through the compactor
+size_t brute_cancellations(int shifts) {
+  std::map<uint64_t, int> chain_of_column;
+  for (int chain = 0; chain < uvl::kNumChains; chain++) {
+    uvl::Bits512 response{};
+    uvl::set_bit(response, chain, true);
+    chain_of_column[uvl::compact(response)] = chain;
+  }
+  size_t count = 0;
+  for (int chain = 0; chain < uvl::kNumChains; chain++) {
+    uvl::Bits512 response{};
+    uvl::set_bit(response, chain, true);
+    uint64_t misr = uvl::misr_step(0, uvl::compact(response));
+    for (int distance = 1; distance < shifts; distance++) {
+      misr = uvl::misr_step(misr, 0);
+      count += chain_of_column.count(misr);
+    }
+  }
+  return count;
+}
+
+void check_separation() {
+  const auto repeats = uvl::phase_shifter_repeats(2000, false);
+  const auto stream_free = uvl::phase_shifter_repeats(uvl::kMaxShiftLen, true);
+  const auto cancellations = uvl::compactor_cancellations(uvl::kMaxShiftLen);
+  check(repeats.size() == brute_repeats(2000, false), "phase shifter repeats against a walk of the outputs");
+  check(stream_free.size() == brute_repeats(uvl::kMaxShiftLen, true),
+        "stream-free repeats against a walk with random injection");
+  check(cancellations.size() == brute_cancellations(uvl::kMaxShiftLen),
+        "compactor cancellations against single errors through the MISR");
+  check(repeats.empty(), "no chain repeats another within 2000 ring steps (" + std::to_string(repeats.size()) + ")");
+  check(stream_free.empty(), "no chain repeats another whatever the channel streams (" +
+                                 std::to_string(stream_free.size()) + ")");
+  check(cancellations.empty(), "no two single-chain errors cancel within one unload (" +
+                                   std::to_string(cancellations.size()) + ")");
 }
 
 // Ring generator and MISR steps
@@ -759,9 +835,8 @@ FlatRun flat_run(const uvl::RunConfig& cfg, const std::vector<uvl::IntervalRecor
       std::vector<uvl::Bits512> loads(static_cast<size_t>(length));
       for (int shift = 0; shift < length; shift++) {
         for (int chain = 0; chain < uvl::kNumChains; chain++) {
-          const int g = chain / 64, r = chain % 64;
-          const bool bit = ((ring >> r) ^ (ring >> ((r + 3 + 2 * g) % 64)) ^ (ring >> ((r + 23 + 5 * g) % 64))) & 1u;
-          const bool value = held[g] && shift > 0 ? uvl::bit_of(loads[0], chain) : bit;
+          const bool bit = table_bit(ring, chain);
+          const bool value = held[chain / 64] && shift > 0 ? uvl::bit_of(loads[0], chain) : bit;
           uvl::set_bit(loads[static_cast<size_t>(shift)], chain, value);
         }
         ring = (ring << 1) ^ ((ring >> 63) ? 0xB000000000000001ull : 0);
@@ -1106,17 +1181,14 @@ void check_solver() {
     check(loaded, name + "care bits reach their flops");
   }
 
-  // Chain 286 at shift k + 1 repeats chain 285 at shift k, because no tap of
-  // 286 is an injected or feedback bit
+  // Opposite values on neighbouring chains one shift apart encode
   {
     uvl::RunConfig cfg;
     cfg.mode = 1;
     cfg.shift_len = 12;
     std::vector<uvl::TestCube> cubes(1);
     cubes[0].bits = {{285, 3, false}, {286, 2, true}};
-    check(uvl::solve_compressed(cfg, cubes, 1).unencodable == std::vector<int>{0}, "shifted copy of a chain is reported");
-    cubes[0].bits[1].value = false;
-    check(uvl::solve_compressed(cfg, cubes, 1).unencodable.empty(), "consistent copy encodes");
+    check(uvl::solve_compressed(cfg, cubes, 1).unencodable.empty(), "chains 285 and 286 one shift apart encode");
   }
 
   // Independent re-simulation of the ring for one window
@@ -1138,8 +1210,7 @@ void check_solver() {
     if (frame.kind[slot] == 'S' && frame.window[slot] == 2) {
       for (const auto& bit : cubes[2].bits) {
         if (4 - bit.flop != frame.shift[slot]) continue;
-        const int g = bit.chain / 64, r = bit.chain % 64;
-        every &= (((ring >> r) ^ (ring >> ((r + 3 + 2 * g) % 64)) ^ (ring >> ((r + 23 + 5 * g) % 64))) & 1u) == bit.value;
+        every &= table_bit(ring, bit.chain) == bit.value;
       }
     }
     if (frame.kind[slot] == 'W' || frame.kind[slot] == 'S') {
@@ -1306,6 +1377,7 @@ void check_tester() {
 
 int main() {
   check_tables();
+  check_separation();
   check_steps();
   check_secded();
   check_capture();

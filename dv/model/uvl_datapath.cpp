@@ -1,5 +1,6 @@
 // Datapath primitives, SECDED and the OTP image
 #include "uvl_model.h"
+#include "uvl_tables.h"
 
 #include <algorithm>
 #include <cstddef>
@@ -14,6 +15,15 @@ constexpr uint64_t kRingFeedback = 0xB000000000000001ull;
 constexpr uint64_t kMisrFeedback = 0x000000000000001Bull;
 
 int parity64(uint64_t value) { return __builtin_parityll(value); }
+
+// Bit c is the parity of ring bits 8c and 8c + 4
+uint8_t injection_parities(uint64_t bits) {
+  uint8_t parities = 0;
+  for (int channel = 0; channel < 8; channel++) {
+    parities |= static_cast<uint8_t>((((bits >> (8 * channel)) ^ (bits >> (8 * channel + 4))) & 1u) << channel);
+  }
+  return parities;
+}
 
 std::array<int, 64> make_data_positions() {
   std::array<int, 64> positions{};
@@ -38,11 +48,8 @@ uint8_t hamming_bits(uint64_t data) {
   return bits;
 }
 
-uint64_t rotate_right(uint64_t value, int amount) {
-  return amount == 0 ? value : (value >> amount) | (value << (64 - amount));
-}
-
-uint64_t rotate_left(uint64_t value, int amount) { return rotate_right(value, (64 - amount) % 64); }
+template <typename Word>
+using ByteTables = std::array<std::array<Word, 256>, 8>;
 
 int round_up(int value, int multiple) { return (value + multiple - 1) / multiple * multiple; }
 
@@ -89,9 +96,8 @@ DecodeResult secded_decode(uint64_t data, uint8_t check) {
 uint64_t ring_step(uint64_t ring) { return (ring << 1) ^ ((ring >> 63) ? kRingFeedback : 0); }
 
 std::array<int, 3> phase_shifter_taps(int chain) {
-  const int group = chain / 64;
-  const int row = chain % 64;
-  return {row, (row + 3 + 2 * group) % 64, (row + 23 + 5 * group) % 64};
+  const auto& taps = uvl_tables::kPhaseShifterTaps[chain];
+  return {taps[0], taps[1], taps[2]};
 }
 
 bool phase_shifter_bit(uint64_t ring, int chain) {
@@ -99,12 +105,23 @@ bool phase_shifter_bit(uint64_t ring, int chain) {
   return ((ring >> taps[0]) ^ (ring >> taps[1]) ^ (ring >> taps[2])) & 1u;
 }
 
-// Word g of the output is chain_si[64g+63:64g]. Chain r of group g takes ring
-// bit (r + a) mod 64, which is ring rotated right by a.
+// Chain inputs driven by each value of one ring byte, XORed over the 8 bytes
 Bits512 phase_shift(uint64_t ring) {
+  static const ByteTables<Bits512> tables = [] {
+    ByteTables<Bits512> built{};
+    for (int chain = 0; chain < kNumChains; chain++) {
+      for (int tap : phase_shifter_taps(chain)) {
+        for (int value = 0; value < 256; value++) {
+          if ((value >> (tap % 8)) & 1) built[tap / 8][value][chain / 64] ^= uint64_t{1} << (chain % 64);
+        }
+      }
+    }
+    return built;
+  }();
   Bits512 bits{};
-  for (int group = 0; group < kChainGroups; group++) {
-    bits[group] = ring ^ rotate_right(ring, (3 + 2 * group) % 64) ^ rotate_right(ring, (23 + 5 * group) % 64);
+  for (int byte = 0; byte < 8; byte++) {
+    const Bits512& part = tables[byte][(ring >> (8 * byte)) & 0xFF];
+    for (int word = 0; word < kChainWords; word++) bits[word] ^= part[word];
   }
   return bits;
 }
@@ -112,18 +129,27 @@ Bits512 phase_shift(uint64_t ring) {
 // Compactor and MISR
 
 std::array<int, 3> compactor_column(int chain) {
-  const int group = chain / 64;
-  const int row = chain % 64;
-  return {row, (row + 1 + group) % 64, (row + 9 + 7 * group) % 64};
+  const auto& rows = uvl_tables::kCompactorTaps[chain];
+  return {rows[0], rows[1], rows[2]};
 }
 
-// Chain r of group g reaches rows r, r + 1 + g and r + 9 + 7g (mod 64), so a
-// group's word lands on the rows rotated left by those offsets.
+// MISR inputs driven by each value of one response byte, XORed over the 64
+// bytes
 uint64_t compact(const Bits512& masked_response) {
+  static const std::array<std::array<uint64_t, 256>, kNumChains / 8> tables = [] {
+    std::array<std::array<uint64_t, 256>, kNumChains / 8> built{};
+    for (int chain = 0; chain < kNumChains; chain++) {
+      uint64_t column = 0;
+      for (int row : compactor_column(chain)) column ^= uint64_t{1} << row;
+      for (int value = 0; value < 256; value++) {
+        if ((value >> (chain % 8)) & 1) built[chain / 8][value] ^= column;
+      }
+    }
+    return built;
+  }();
   uint64_t compacted = 0;
-  for (int group = 0; group < kChainGroups; group++) {
-    const uint64_t word = masked_response[group];
-    compacted ^= word ^ rotate_left(word, (1 + group) % 64) ^ rotate_left(word, (9 + 7 * group) % 64);
+  for (int byte = 0; byte < kNumChains / 8; byte++) {
+    compacted ^= tables[byte][(masked_response[byte / 8] >> (8 * (byte % 8))) & 0xFF];
   }
   return compacted;
 }
@@ -138,6 +164,58 @@ uint8_t tester_outputs(uint64_t compacted) {
 
 uint64_t misr_step(uint64_t misr, uint64_t compacted) {
   return (misr << 1) ^ ((misr >> 63) ? kMisrFeedback : 0) ^ compacted;
+}
+
+// Table separation
+
+// A chain's phase-shifter output is the parity of the ring and its tap mask.
+// One ring step ahead, the same output is the parity of the ring before the
+// step and this mask.
+uint64_t functional_back(uint64_t taps) {
+  return (taps >> 1) | (uint64_t(parity64(taps & kRingFeedback)) << 63);
+}
+
+std::vector<ChainRelation> phase_shifter_repeats(int steps, bool streams_free) {
+  std::map<uint64_t, int> chain_of_taps;
+  std::vector<uint64_t> taps_of(kNumChains, 0);
+  for (int chain = 0; chain < kNumChains; chain++) {
+    for (int tap : phase_shifter_taps(chain)) taps_of[chain] |= uint64_t{1} << tap;
+    chain_of_taps[taps_of[chain]] = chain;
+  }
+
+  std::vector<ChainRelation> repeats;
+  for (int chain = 0; chain < kNumChains; chain++) {
+    uint64_t functional = taps_of[chain];
+    for (int distance = 1; distance < steps; distance++) {
+      // An injection reaches the output unless the mask holds both or neither
+      // bit of every channel
+      if (streams_free && injection_parities(functional) != 0) break;
+      functional = functional_back(functional);
+      const auto found = chain_of_taps.find(functional);
+      if (found != chain_of_taps.end()) repeats.push_back({found->second, chain, distance});
+    }
+  }
+  return repeats;
+}
+
+std::vector<ChainRelation> compactor_cancellations(int shifts) {
+  std::map<uint64_t, int> chain_of_column;
+  std::vector<uint64_t> column_of(kNumChains, 0);
+  for (int chain = 0; chain < kNumChains; chain++) {
+    for (int row : compactor_column(chain)) column_of[chain] |= uint64_t{1} << row;
+    chain_of_column[column_of[chain]] = chain;
+  }
+
+  std::vector<ChainRelation> cancellations;
+  for (int chain = 0; chain < kNumChains; chain++) {
+    uint64_t shifted = column_of[chain];
+    for (int distance = 1; distance < shifts; distance++) {
+      shifted = misr_step(shifted, 0);
+      const auto found = chain_of_column.find(shifted);
+      if (found != chain_of_column.end()) cancellations.push_back({chain, found->second, distance});
+    }
+  }
+  return cancellations;
 }
 
 // Capture window

@@ -87,6 +87,19 @@ uint64_t compact(const Bits512& masked_response);
 uint8_t tester_outputs(uint64_t compacted);
 uint64_t misr_step(uint64_t misr, uint64_t compacted);
 
+// Table separation. A phase-shifter repeat is a chain whose output equals an
+// earlier chain's output distance ring steps before, for every ring state, and
+// with streams_free for every injected channel stream as well. A compactor
+// cancellation is an error on chain earlier at unload shift t and one on
+// chain at shift t + distance that leave the MISR unchanged.
+struct ChainRelation {
+  int earlier;
+  int chain;
+  int distance;
+};
+std::vector<ChainRelation> phase_shifter_repeats(int steps, bool streams_free);
+std::vector<ChainRelation> compactor_cancellations(int shifts);
+
 // Capture window
 struct CaptureCfg {
   int pulses_a = 1, pulses_b = 1;  // pulse counts, 1 to 4 (register field + 1)
