@@ -100,9 +100,12 @@ window before it, with that pattern's equations kept, and the earlier window
 is fixed once pattern ``w`` is solved. Chains shorter than 16 flops inject
 fewer than 128 bits a window, so there the free injections reach back over
 as many windows as it takes to have 128. A cube that cannot be encoded is
-dropped whole and reported. Some cubes cannot be encoded by any stream: a
-chain whose three taps avoid the injected and feedback ring bits repeats its
-neighbour's value one shift later, for example chain 286 repeats chain 285.
+dropped whole and reported.
+
+The model, the fault-flow pattern dumper and the solver read the
+phase-shifter and compactor tables from ``dv/model/uvl_tables.h``. The table
+generator ``scripts/gen_tables.py`` writes that file together with the RTL
+table package, so the model never takes a table from the RTL.
 
 ``make test-model`` runs two checks. ``model_selftest`` compares the model
 with separate computations: a flat walk of each pattern through the
@@ -113,6 +116,59 @@ and the solver's streams re-simulated through a separate ring walk and the
 partition model, which must load every care bit. ``galois_check.py`` checks
 the ring, MISR and selector polynomials (``x^8 + x^4 + x^3 + x^2 + 1``,
 primitive, period 255) and their sequences with the ``galois`` package.
+
+Table separation and encoding
+-----------------------------
+
+``make table-figures`` measures the tables on the model. It counts the
+chain pairs whose phase-shifter outputs repeat each other within 2,000 ring
+steps, the pairs that repeat within a 200-shift window whatever the tester
+injects, and the chain pairs and distances at which two single-chain errors
+cancel in the MISR within a 200-shift unload. It then solves one random test
+cube per pattern in 64 runs of 64 patterns at ``L = 200`` (4,096 cubes for
+each care-bit count) and counts the cubes that the solver encodes. A cube
+has its care bits at distinct random flops with random values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Earlier tables
+     - Generated tables
+   * - Chain pairs repeating within 2,000 ring steps
+     - 5,508
+     - 0
+   * - Chain pairs repeating within 200 shifts whatever the streams
+     - 224
+     - 0
+   * - Chain pairs and distances cancelling within a 200-shift unload
+     - 8,716
+     - 0
+   * - of them neighbouring chains one shift apart
+     - 488
+     - 0
+   * - Cubes encoded, 20 care bits per pattern
+     - 4,095 of 4,096 (99.98%)
+     - 4,096 of 4,096 (100%)
+   * - Cubes encoded, 40 care bits per pattern
+     - 4,084 of 4,096 (99.71%)
+     - 4,096 of 4,096 (100%)
+   * - Cubes encoded, 60 care bits per pattern
+     - 4,070 of 4,096 (99.37%)
+     - 4,096 of 4,096 (100%)
+
+The earlier tables gave chain ``r`` of group ``g`` the ring bits ``r``,
+``r+3+2g`` and ``r+23+5g`` and the MISR inputs ``r``, ``r+1+g`` and
+``r+9+7g`` (modulo 64). A chain whose three taps avoid the injected and
+feedback ring bits then repeats its neighbour one shift later whatever the
+tester sends (chain 286 repeats chain 285), so a cube that wants different
+values on such a pair cannot be encoded. The lost cubes grow with the care
+bits because more of them land on such pairs. With the generated tables no
+such pair is left, and ``model_selftest`` checks that all three counts are
+zero, each against a brute-force walk of the outputs or the MISR, and that a
+cube with opposite values on chains 285 and 286 one shift apart encodes.
+The earlier figures were measured with the same tool compiled against a copy
+of ``uvl_tables.h`` written from the earlier formulas.
 
 Tester model
 ------------
@@ -162,7 +218,9 @@ Test plan
      - ``bist_l200``, ``bist_short``, ``bist_random``
    * - Partition faults
      - ``partition_fault`` (stuck-at), ``transition_fault``,
-       ``fail_continue``
+       ``fail_continue``, ``alias_neighbour_chains`` (flop ``p`` of chain 100
+       and flop ``p-1`` of chain 101 inverted in every capture, so their
+       errors reach the compactor one unload shift apart, must end as a fail)
    * - Intervals, reseed, masks, X sources
      - ``multi_interval_xmask`` (an X source in a chain masked only in the
        previous interval)
