@@ -376,12 +376,13 @@ One step is ``R' = (R << 1) XOR (R[63] ? 0xB000_0000_0000_0001 : 0)``, keeping
 64 bits. In polynomial terms ``R' = x * R mod p(x)`` with bit ``i`` the
 coefficient of ``x^i``.
 
-The phase shifter gives chain ``j`` (``g = j div 64``, ``r = j mod 64``) the
-XOR of three ring bits:
+The phase shifter gives chain ``j`` the XOR of three ring bits from row ``j``
+of the phase-shifter table ``PS``:
 
-``chain_si[j] = R[r] XOR R[(r + 3 + 2g) mod 64] XOR R[(r + 23 + 5g) mod 64]``.
+``chain_si[j] = R[PS[j][0]] XOR R[PS[j][1]] XOR R[PS[j][2]]``.
 
-The 512 triples are distinct and each has three distinct bits.
+The phase-shifter table and the compactor table are given in
+`Phase-shifter and compactor tables`_.
 
 For shift ``k`` of a pattern the chain inputs are taken from the ring state
 ``R_k`` and then the ring steps, ``R_(k+1) = step(R_k)``. The first pattern of
@@ -396,19 +397,76 @@ masked and compacted:
   pattern being unloaded (see `X-masking`_).
 * ``c[i]`` for ``i`` in 0 to 63 is the XOR of ``m[j]`` over the chains whose
   column contains ``i``. Chain ``j`` has the column
-  ``{r, (r + 1 + g) mod 64, (r + 9 + 7g) mod 64}``. The 512 columns are
-  distinct and have exactly three ones.
+  ``{CP[j][0], CP[j][1], CP[j][2]}`` from the compactor table ``CP``.
 * The MISR ``M`` folds ``c`` once per shift:
   ``M' = (M << 1) XOR (M[63] ? 0x0000_0000_0000_001B : 0) XOR c``, which is
   ``x * M + c`` modulo the primitive polynomial
   ``q(x) = x^64 + x^4 + x^3 + x + 1``.
 * The tester outputs are a second XOR level, ``t[k]`` is the XOR of
-  ``c[i]`` over ``i mod 8 = k``. Every chain reaches one or three tester
-  outputs.
+  ``c[i]`` over ``i mod 8 = k``. Every chain reaches exactly three tester
+  outputs, because the three inputs of a column differ modulo 8.
 
 The MISR is set to zero before the first shift of each interval's first
 unloaded pattern. After the last shift of the interval's last pattern, ``M``
 is the interval's signature and is compared with ``SIGNATURE_i``.
+
+Phase-shifter and compactor tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two tables are constants of this specification. Each has 512 rows of
+three indices in 0 to 63, one row per chain in chain order. ``PS[j]`` holds
+the ring bits of chain ``j`` and ``CP[j]`` the MISR inputs of its column. The
+RTL reads them from the package ``uvl_table_pkg`` (``PS_TAP_TABLE`` and
+``CP_TAP_TABLE``), and the reference model reads the same numbers from its
+header ``uvl_tables.h`` (``kPhaseShifterTaps`` and ``kCompactorTaps``). Both
+files are written by the table generator (``make tables``) and are never
+edited by hand. The generator draws the rows from a fixed seed, so it writes
+the same files on every run.
+
+The tables replace the offset formulas of earlier versions, in which chain
+``r`` of a group used ring bits ``r``, ``r+3+2g`` and ``r+23+5g`` and MISR
+inputs ``r``, ``r+1+g`` and ``r+9+7g``. Every signature and every expected
+tester output changes with them.
+
+Write ``L_j(R)`` for the phase-shifter output of chain ``j`` on ring state
+``R``, and ``c_j(x)`` for the column of chain ``j`` as a polynomial with
+coefficient 1 at ``x^i`` for each MISR input ``i``. The tables have these
+properties:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Phase shifter
+     - Compactor
+   * - Row
+     - three distinct ring bits
+     - three distinct MISR inputs, distinct modulo 8
+   * - Load on each bit
+     - every ring bit feeds exactly 24 chains
+     - every MISR input collects exactly 24 chains
+   * - Separation
+     - ``L_i(x^d * R)`` and ``L_j(R)`` differ as functions of ``R`` for
+       every pair of chains and every ``d`` from 0 to 51,200, except
+       ``i = j`` with ``d = 0``
+     - ``x^d * c_i(x) mod q(x)`` differs from ``c_j(x)`` for every pair of
+       chains and every ``d`` from 0 to 200, except ``i = j`` with ``d = 0``
+   * - Closest pair (``make test``, ``model/galois_check``)
+     - 84,099,668,584,799 ring steps
+     - 105,491,498,941,968 shifts
+
+In words, no chain carries another chain's sequence, or its own, shifted by
+up to 51,200 ring steps, which is one interval of 256 patterns of 200 shifts.
+Two error bits on two chains, or on one chain at two shifts, of one unload of
+up to 200 shifts reach the MISR as ``x^d * c_i + c_j``, which is never zero,
+so two errors never cancel in the signature. The distinct residues modulo 8
+make every chain visible on three tester outputs in manufacturing mode.
+
+The generator proves the separation by stepping every row through the whole
+range. The galois check of ``make test`` proves it again with discrete
+logarithms in GF(2^64) and reports the closest pairs given above. It also
+checks the rows and loads, and that the model header holds the same numbers
+as the RTL package.
 
 Windows, intervals and the tag
 ------------------------------

@@ -593,40 +593,15 @@ package uvl_pkg;
     STORE_ERROR  = 6'b10_0000
   } store_state_e;
 
-  // Constant tables
-  localparam int unsigned PS_OFFSET_1_BASE = 3;
-  localparam int unsigned PS_OFFSET_1_STEP = 2;
-  localparam int unsigned PS_OFFSET_2_BASE = 23;
-  localparam int unsigned PS_OFFSET_2_STEP = 5;
-  localparam int unsigned CP_OFFSET_1_BASE = 1;
-  localparam int unsigned CP_OFFSET_1_STEP = 1;
-  localparam int unsigned CP_OFFSET_2_BASE = 9;
-  localparam int unsigned CP_OFFSET_2_STEP = 7;
-
-  // Ring bit k (0..2) of chain j's phase-shifter XOR
+  // Phase-shifter and compactor tables
+  // The rows live in uvl_table_pkg, which is generated together with its
+  // proof of separation. Edit the generator, never the table.
   function automatic int unsigned ps_tap(input int unsigned chain, input int unsigned k);
-    int unsigned group;
-    int unsigned row;
-    group = chain / CHAIN_GROUP_W;
-    row   = chain % CHAIN_GROUP_W;
-    case (k)
-      0:       ps_tap = row;
-      1:       ps_tap = (row + PS_OFFSET_1_BASE + PS_OFFSET_1_STEP * group) % RING_W;
-      default: ps_tap = (row + PS_OFFSET_2_BASE + PS_OFFSET_2_STEP * group) % RING_W;
-    endcase
+    ps_tap = uvl_table_pkg::PS_TAP_TABLE[chain][k];
   endfunction
 
-  // MISR input k (0..2) that chain j feeds through the compactor
   function automatic int unsigned cp_tap(input int unsigned chain, input int unsigned k);
-    int unsigned group;
-    int unsigned row;
-    group = chain / CHAIN_GROUP_W;
-    row   = chain % CHAIN_GROUP_W;
-    case (k)
-      0:       cp_tap = row;
-      1:       cp_tap = (row + CP_OFFSET_1_BASE + CP_OFFSET_1_STEP * group) % MISR_W;
-      default: cp_tap = (row + CP_OFFSET_2_BASE + CP_OFFSET_2_STEP * group) % MISR_W;
-    endcase
+    cp_tap = uvl_table_pkg::CP_TAP_TABLE[chain][k];
   endfunction
 
   // Compactor column of chain j as a 64-bit mask

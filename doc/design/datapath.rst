@@ -60,8 +60,10 @@ sits in front of the phase shifter, so the deepest path is the feedback XOR,
 the injection XOR, the mux and the two XOR levels of a three-input phase
 shifter row, all inside one cycle.
 
-Each chain input is the XOR of three ring bits from ``ps_tap``. A 64-chain
-group whose ``hold_groups`` bit is set keeps its ``chain_si`` at a step. The
+Each chain input is the XOR of the three ring bits that ``ps_tap`` reads from
+the phase-shifter table. Every ring bit drives exactly 24 of these XORs. A
+64-chain group whose ``hold_groups`` bit is set keeps its ``chain_si`` at a
+step. The
 ring and ``chain_si`` are reset to zero, so ``chain_si`` meets its port reset
 value and the parity pair agrees from the first cycle.
 
@@ -146,7 +148,7 @@ uvl_compact
 
 Stage 0 registers ``chain_so`` (512 flops with ``sample`` as enable) and the
 tag. Stage 1 masks the responses and folds them into 64 bits through the
-``cp_tap`` columns, and into 32 group parities (the XOR of the 16 masked bits
+``cp_tap`` columns of the compactor table, and into 32 group parities (the XOR of the 16 masked bits
 of chains ``16k`` to ``16k+15``). Every chain has three distinct MISR inputs
 and every MISR input collects 24 chains. ``compact_misr_t`` and
 ``compact_diag_t`` carry word, parities and tag from the same sample two
@@ -163,6 +165,67 @@ registered before and after, so the latency is fixed. ``seq_tester_t.sync``
 loads ``0xA5``, or ``0x5A`` with ``odd``, into the same register with the same
 four-cycle hold, at ``E_n + 2`` of each warm-up slot. In BIST mode neither
 the delay line nor the sync is taken, so ``tester_so`` stays 0.
+
+Phase-shifter and compactor tables
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first version built both tables from offsets that moved with the chain
+index, so chain ``r+1`` of a group used the ring bits of chain ``r`` shifted
+up by one. The ring multiplies by ``x``, and away from the feedback taps that
+shift is exactly one step of the ring, so chain ``r+1`` carried chain ``r``'s
+sequence one step later. A 64-chain group held only about 80 independent
+bits per pattern, the fault coverage depended on the stitching order (3.95
+points of stuck-at lost with name-ordered chains) and in manufacturing mode
+some cubes could not be encoded at all, because chain 286 repeated chain 285.
+Counted on that table, 5,508 pairs of chains repeated each other within 2,000
+ring steps. The compactor had the same fault on the unload side. The column
+of chain ``r+1`` was ``x`` times the column of chain ``r``, and the MISR
+computes ``x * M + c``, so an error on chain ``r`` at shift ``t`` and one on
+chain ``r+1`` at shift ``t+1`` cancelled exactly. 488 neighbouring pairs
+cancelled one shift apart, and 8,716 pairs of chains and offsets cancelled
+within one 200-shift unload.
+
+The tables are now drawn by ``scripts/gen_tables.py`` (``make tables``) and
+written into ``uvl_table_pkg`` and the model's ``uvl_tables.h``. The
+generator starts from a shuffled pool that holds every bit 24 times, so the
+load on each ring bit and each MISR input is exactly the mean, as it was
+with the offset formulas. The XOR trees therefore keep their shape (three
+inputs per chain, 24 per MISR input, 24 loads per ring bit), although the
+wiring is no longer regular. ``make synth`` has not been rerun with the new
+tables. It then trades single taps between rows until every row has three
+distinct bits (and, for the compactor, three distinct residues modulo 8) and
+no two rows are translates of each other. Translates are what made the old
+tables fail, and they meet after a few steps of either register. Finally it
+proves the separation by brute force. For the phase shifter it advances all
+512 linear forms one ring step at a time for 51,200 steps and looks each one
+up among the original forms. For the compactor it multiplies each column by
+``x`` 200 times and does the same. Rows of a pair that meets are traded
+again and the proof is repeated. With the fixed seed the first phase-shifter
+draw had two meetings (the closest 4 steps apart), the second draw held, and
+the first compactor draw held. A run takes about 45 seconds, and
+``make tables-check`` redraws and compares the result with the committed
+files.
+
+The galois check proves the same properties another way, so that a fault in
+the generator does not hide a fault in the tables. A linear form ``L`` on the
+ring has exactly one field element ``beta`` with ``L(R) = Tr(beta * R)``,
+found by solving against the trace matrix of the polynomial basis. Advancing
+the form by ``d`` steps multiplies ``beta`` by ``x^d``, so chain ``i``
+advanced by ``d`` equals chain ``j`` exactly when
+``log(beta_j) - log(beta_i) = d`` modulo ``2^64 - 1``. The check takes the
+discrete logarithms of all 512 ``beta`` (Pohlig-Hellman, since
+``2^64 - 1`` has no prime factor above 6,700,417), sorts them, and the
+smallest cyclic gap is the closest pair. The columns are field elements of
+the MISR field already, and the same gap test applies with 200 as the bound.
+To show that the method really finds a meeting, the check also plants a copy
+of chain 0 advanced by 777 ring steps, and of column 0 multiplied by
+``x^150``, and expects exactly those offsets back. The closest pairs are
+84,099,668,584,799 ring steps and 105,491,498,941,968 shifts, about what
+random forms give (``(2^64 - 1) / 512^2`` is about 7 x 10^13). The whole
+check takes about a minute.
+
+Note that the separation is a statement about two errors. Three or more error
+bits can still cancel, as in any MISR, with a probability of about 2^-64.
 
 uvl_misr
 ^^^^^^^^
@@ -189,8 +252,8 @@ Verification
 Each unit has its own testbench in ``dv/unit``. The expected values are
 computed in the testbench from the formulas in the interface specification
 (section Datapath): polynomial products reduced by long division, the
-phase-shifter and column formulas, and the window schedule of the unit
-contracts. Each test runs with resets in mid-traffic and an access in the
+phase-shifter and compactor tables as the specified constants, and the window
+schedule of the unit contracts. Each test runs with resets in mid-traffic and an access in the
 first cycle after reset.
 
 .. list-table::
@@ -201,8 +264,9 @@ first cycle after reset.
    * - ``prpg``
      - ring and every ``chain_si`` bit in every cycle, ``x^64`` from seed 1,
        reseed and clear in mid-stream, hold groups, injection with the chains
-       from the injected state, the parity pair in every cycle, and the ring
-       against ``seed * x^n mod p(x)``
+       from the injected state, the parity pair in every cycle, the ring
+       against ``seed * x^n mod p(x)``, and no chain repeating another chain
+       on ``chain_si`` within 2,000 steps
    * - ``decomp``
      - ``uvl_decomp`` with the real ring generator on the manufacturing slot
        schedule, each channel alone on its two ring bits, random channel
@@ -223,5 +287,7 @@ first cycle after reset.
        against the sync words and the tester values of the slot grid
    * - ``misr``
      - folds and snapshots, restart at interval start, invalid words
-       ignored, and a forced MISR flop reported on the next edge and kept
-       until reset
+       ignored, two chain errors in one unload leaving a nonzero signature
+       (every neighbouring pair one shift apart in both orders, and 300
+       random pairs at offsets up to 199), and a forced MISR flop reported on
+       the next edge and kept until reset

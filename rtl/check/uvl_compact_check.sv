@@ -15,6 +15,11 @@ module uvl_compact_check
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Table size
+  if (uvl_table_pkg::TABLE_CHAINS != NUM_CHAINS) begin : g_table_rows
+    $error("compactor table has %0d rows for %0d chains", uvl_table_pkg::TABLE_CHAINS, NUM_CHAINS);
+  end
+
   localparam int unsigned COMPACT_LATENCY = 2;
 
   // Longest time a tester value or sync word can still be on its way or shown

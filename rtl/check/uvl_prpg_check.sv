@@ -14,6 +14,13 @@ module uvl_prpg_check
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Table size
+  if (uvl_table_pkg::TABLE_CHAINS != NUM_CHAINS) begin : g_table_rows
+    $error(
+        "phase-shifter table has %0d rows for %0d chains", uvl_table_pkg::TABLE_CHAINS, NUM_CHAINS
+    );
+  end
+
   logic prpg_check_any_strobe;
 
   assign prpg_check_any_strobe = seq_prpg_ctrl.clear | seq_prpg_ctrl.reseed | seq_prpg_ctrl.step;

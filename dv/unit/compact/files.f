@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_compact.sv
 rtl/check/uvl_compact_check.sv

@@ -1,7 +1,7 @@
 // Compactor unit testbench
 //
 // Expected MISR inputs, group parities and tester outputs are computed from
-// the column, group and tester formulas of the specification. Every sample
+// the column table and the group and tester formulas of the specification. Every sample
 // pushes its expected word, parities and tag into a queue, and the outputs
 // must match them exactly two cycles later, with nothing in between. In BIST
 // mode tester_so must stay 0. Directed phases send a single-chain error down
@@ -78,14 +78,12 @@ module tb_compact;
     end
   endtask
 
-  // Column of chain j = 64g + r: {r, (r + 1 + g) mod 64, (r + 9 + 7g) mod 64}
+  // Column of chain j from the table
   function automatic logic [63:0] column(input int j);
-    int          g = j / 64;
-    int          r = j % 64;
     logic [63:0] result = '0;
-    result[r]            = 1'b1;
-    result[(r+1+g)%64]   = 1'b1;
-    result[(r+9+7*g)%64] = 1'b1;
+    for (int tap = 0; tap < 3; tap++) begin
+      result[uvl_table_pkg::CP_TAP_TABLE[j][tap]] = 1'b1;
+    end
     return result;
   endfunction
 

@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_decomp.sv
 rtl/uvl_prpg.sv

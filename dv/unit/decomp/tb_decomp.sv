@@ -85,9 +85,9 @@ module tb_decomp;
   function automatic logic [NUM_CHAINS-1:0] phase_shift(input logic [63:0] ring);
     logic [NUM_CHAINS-1:0] result;
     for (int j = 0; j < NUM_CHAINS; j++) begin
-      int g = j / 64;
-      int r = j % 64;
-      result[j] = ring[r] ^ ring[(r+3+2*g)%64] ^ ring[(r+23+5*g)%64];
+      result[j] = ring[uvl_table_pkg::PS_TAP_TABLE[j][0]]
+                ^ ring[uvl_table_pkg::PS_TAP_TABLE[j][1]]
+                ^ ring[uvl_table_pkg::PS_TAP_TABLE[j][2]];
     end
     return result;
   endfunction

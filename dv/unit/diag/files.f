@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/wrap/uvl_fifo.sv
 rtl/uvl_diag.sv

@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_timer.sv

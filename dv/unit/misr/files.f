@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_misr.sv
 rtl/check/uvl_misr_check.sv

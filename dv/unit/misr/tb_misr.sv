@@ -7,9 +7,10 @@
 // with idle cycles, invalid words and unload-invalid words mixed in, and
 // resets land in mid-traffic. Diagnostic re-run intervals restart the model
 // at every pattern and expect a snapshot after each one. In manufacturing
-// mode the model folds nothing and expects no snapshot. The last phase forces
-// one MISR flop and expects the parity duplicate to report it in the next
-// cycle.
+// mode the model folds nothing and expects no snapshot. A directed phase
+// folds two chain errors through their compactor columns from the table and
+// expects a nonzero signature. The last phase forces one MISR flop and
+// expects the parity duplicate to report it in the next cycle.
 module tb_misr;
   import uvl_pkg::*;
 
@@ -24,6 +25,7 @@ module tb_misr;
   localparam int unsigned ClkHalfPeriod = 1562;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned RandomPatterns = 300;
+  localparam int unsigned ErrorPairTrials = 300;
 
   logic          clk;
   logic          rst_n;
@@ -269,6 +271,54 @@ module tb_misr;
     end
   endtask
 
+  // Compactor column of a chain from the table
+  function automatic logic [63:0] column(input int chain);
+    logic [63:0] result = '0;
+    for (int tap = 0; tap < 3; tap++) begin
+      result[uvl_table_pkg::CP_TAP_TABLE[chain][tap]] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // An error on chain first at shift 0 and one on chain second at shift
+  // offset leave x^offset * c_first + c_second in the pattern's signature,
+  // which must not be zero.
+  task automatic fold_error_pair(input int first, input int second, input int unsigned offset);
+    win_tag_t tag;
+    for (int unsigned shift = 0; shift <= offset; shift++) begin
+      tag                     = '0;
+      tag.unload_valid        = 1'b1;
+      tag.pattern_first       = 1'b1;
+      tag.slot_first          = shift == 0;
+      tag.slot_last           = shift == offset;
+      compact_misr_data.valid = 1'b1;
+      compact_misr_data.data  = '0;
+      compact_misr_data.tag   = tag;
+      if (shift == 0) compact_misr_data.data ^= column(first);
+      if (shift == offset) compact_misr_data.data ^= column(second);
+      @(negedge clk);
+    end
+    drive_idle();
+    if (misr_guard_sig.sig_valid === 1'b1 && misr_guard_sig.signature === '0) begin
+      report_error(
+          $sformatf(
+          "errors on chain %0d and chain %0d %0d shifts later cancel", first, second, offset));
+    end
+  endtask
+
+  task automatic check_error_pairs();
+    for (int chain = 0; chain + 1 < NUM_CHAINS; chain++) begin
+      fold_error_pair(chain, chain + 1, 1);
+      fold_error_pair(chain + 1, chain, 1);
+    end
+    for (int trial = 0; trial < ErrorPairTrials; trial++) begin
+      int first = $urandom_range(0, NUM_CHAINS - 1);
+      int second = $urandom_range(0, NUM_CHAINS - 2);
+      if (second >= first) second++;
+      fold_error_pair(first, second, $urandom_range(0, CHAIN_LEN_MAX - 1));
+    end
+  endtask
+
   // Forced MISR flop caught by the parity duplicate. The forced value is
   // static because a force may not read automatic variables.
   logic [63:0] forced_signature;
@@ -346,6 +396,9 @@ module tb_misr;
     run_interval(4'd8, 3, 5, 0);
     run_interval(4'd7, 5, 1, 2, 1'b1);
     run_interval(4'd9, 2, 33, 0, 1'b1);
+
+    // Two chain errors in one unload
+    check_error_pairs();
 
     // Unload-invalid window between intervals reaches nothing
     run_pattern(4'd4, 8'd0, 1'b1, 1'b1, 6, 1'b0, 2);

@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_prpg.sv
 rtl/check/uvl_prpg_check.sv

@@ -4,8 +4,10 @@
 // carry-less multiply by x and a long division by p(x). Between reseeds
 // without injection it also checks the ring against seed * x^n mod p(x),
 // computed by square and multiply. chain_si is checked against the phase
-// shifter formula applied to the model's ring, with hold groups, and the
+// shifter table applied to the model's ring, with hold groups, and the
 // parity pair must agree with each other and with the model in every cycle.
+// A separate phase records every chain's sequence and looks for two chains
+// that repeat each other within a short offset.
 module tb_prpg;
   import uvl_pkg::*;
 
@@ -21,6 +23,9 @@ module tb_prpg;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned RandomOperations = 20_000;
   localparam logic [64:0] PFull = 65'h1_B000_0000_0000_0001;
+  localparam int unsigned SeparationWindow = 128;
+  localparam int unsigned SeparationOffsets = 2000;
+  localparam int unsigned SeparationSteps = SeparationWindow + SeparationOffsets;
 
   logic                          clk;
   logic                          rst_n;
@@ -92,13 +97,13 @@ module tb_prpg;
     return result;
   endfunction
 
-  // Phase shifter from the formula, chain j = 64g + r
+  // Phase shifter from the table
   function automatic logic [NUM_CHAINS-1:0] phase_shift(input logic [63:0] ring);
     logic [NUM_CHAINS-1:0] result;
     for (int j = 0; j < NUM_CHAINS; j++) begin
-      int g = j / 64;
-      int r = j % 64;
-      result[j] = ring[r] ^ ring[(r+3+2*g)%64] ^ ring[(r+23+5*g)%64];
+      result[j] = ring[uvl_table_pkg::PS_TAP_TABLE[j][0]]
+                ^ ring[uvl_table_pkg::PS_TAP_TABLE[j][1]]
+                ^ ring[uvl_table_pkg::PS_TAP_TABLE[j][2]];
     end
     return result;
   endfunction
@@ -225,6 +230,50 @@ module tb_prpg;
     end
   endtask
 
+  // Every chain's sequence over SeparationWindow + SeparationOffsets steps.
+  // A window of chain i that starts d steps in must differ from the first
+  // window of every other chain, and from its own for d > 0.
+  task automatic check_separation();
+    logic        [SeparationSteps-1:0] sequence_of   [NUM_CHAINS];
+    int unsigned                       first_chain   [logic        [SeparationWindow-1:0]];
+    int unsigned                       meeting_count;
+
+    do_reseed({$urandom, $urandom});
+    for (int unsigned step = 0; step < SeparationSteps; step++) begin
+      do_step('0, 1'b0, '0);
+      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+        sequence_of[chain][step] = chain_si[chain];
+      end
+    end
+
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      logic [SeparationWindow-1:0] start_window = sequence_of[chain][0+:SeparationWindow];
+      if (first_chain.exists(start_window)) begin
+        report_error($sformatf(
+                     "chains %0d and %0d carry the same sequence", first_chain[start_window], chain
+                     ));
+      end
+      first_chain[start_window] = chain;
+    end
+
+    meeting_count = 0;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      for (int offset = 1; offset <= SeparationOffsets; offset++) begin
+        logic [SeparationWindow-1:0] window = sequence_of[chain][offset+:SeparationWindow];
+        if (first_chain.exists(window)) begin
+          meeting_count++;
+          if (meeting_count <= 4) begin
+            report_error(
+                $sformatf(
+                "chain %0d repeats chain %0d %0d steps later", chain, first_chain[window], offset));
+          end
+        end
+      end
+    end
+    $display("tb_prpg: %0d chains over %0d offsets, %0d repeats", NUM_CHAINS, SeparationOffsets,
+             meeting_count);
+  endtask
+
   task automatic random_operation();
     int unsigned choice = $urandom_range(0, 99);
     if (choice < 2) begin
@@ -275,6 +324,9 @@ module tb_prpg;
       repeat (5) do_step(NUM_CHAIN_GROUPS'(1) << group, 1'b0, '0);
       do_step('0, 1'b0, '0);
     end
+
+    // No two chains repeat each other within SeparationOffsets steps
+    check_separation();
 
     // Injection into the next state
     do_clear();

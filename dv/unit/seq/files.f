@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/wrap/uvl_clock_gate.sv
 rtl/wrap/uvl_sync.sv

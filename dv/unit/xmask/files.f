@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_xmask.sv
 rtl/check/uvl_xmask_check.sv
