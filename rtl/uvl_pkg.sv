@@ -593,9 +593,12 @@ package uvl_pkg;
     STORE_ERROR  = 6'b10_0000
   } store_state_e;
 
-  // Phase-shifter and compactor tables
-  // The rows live in uvl_table_pkg, which is generated together with its
-  // proof of separation. Edit the generator, never the table.
+  // Phase-shifter and compactor taps
+  // The rows come from uvl_table_pkg, which is generated together with its
+  // proof of separation, so a change goes through the generator. The indices
+  // stay int for the callers' loop variables, and only their low bits select
+  // a row and a tap.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned ps_tap(input int unsigned chain, input int unsigned k);
     ps_tap = uvl_table_pkg::PS_TAP_TABLE[chain][k];
   endfunction
@@ -603,6 +606,7 @@ package uvl_pkg;
   function automatic int unsigned cp_tap(input int unsigned chain, input int unsigned k);
     cp_tap = uvl_table_pkg::CP_TAP_TABLE[chain][k];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Compactor column of chain j as a 64-bit mask
   function automatic logic [MISR_W-1:0] cp_column(input int unsigned chain);

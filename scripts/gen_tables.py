@@ -174,6 +174,8 @@ def draw(name, rng, tester_spread, prove, span):
         meetings = prove(table.rows)
         if not meetings:
             low, high = fan(table.rows)
+            if low != FANOUT or high != FANOUT or not all(table.good(chain) for chain in range(CHAINS)):
+                raise RuntimeError(f"{name}: rows or loads broken by the repair")
             print(f"{name}: proof holds after {round_index} draw(s), no two chains meet for d in 0..{span}, "
                   f"fan {low}..{high}")
             return table.rows
