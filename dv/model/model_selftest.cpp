@@ -78,14 +78,14 @@ void check_tables() {
     weight_three &= __builtin_popcountll(mask) == 3;
     columns.insert(mask);
     const int outputs = __builtin_popcount(uvl::tester_outputs(mask));
-    tester_fanout &= outputs == 1 || outputs == 3;
+    tester_fanout &= outputs == 3;
     uvl::Bits512 response{};
     uvl::set_bit(response, chain, true);
     single_chain &= uvl::compact(response) == mask;
   }
   check(weight_three, "every compactor column has weight 3");
   check(columns.size() == uvl::kNumChains, "compactor columns distinct");
-  check(tester_fanout, "every chain reaches one or three tester outputs");
+  check(tester_fanout, "every chain reaches exactly three tester outputs");
   check(single_chain, "one chain compacts to its own column");
 
   // Two chains that share a MISR input cancel there
