@@ -189,12 +189,9 @@ The tables are now drawn by ``scripts/gen_tables.py`` (``make tables``) and
 written into ``uvl_table_pkg`` and the model's ``uvl_tables.h``. The
 generator starts from a shuffled pool that holds every bit 24 times, so the
 load on each ring bit and each MISR input is exactly the mean, as it was
-with the offset formulas. The XOR trees therefore keep their shape (three
-inputs per chain, 24 per MISR input, 24 loads per ring bit), although the
-wiring is no longer regular. ``make synth`` has not been rerun with the new
-tables. It then trades single taps between rows until every row has three
-distinct bits (and, for the compactor, three distinct residues modulo 8) and
-no two rows are translates of each other. Translates are what made the old
+with the offset formulas. It then trades single taps between rows until
+every row has three distinct bits (and, for the compactor, three distinct
+residues modulo 8) and no two rows are translates of each other. Translates are what made the old
 tables fail, and they meet after a few steps of either register. Finally it
 proves the separation by brute force. For the phase shifter it advances all
 512 linear forms one ring step at a time for 51,200 steps and looks each one
@@ -205,6 +202,10 @@ draw had two meetings (the closest 4 steps apart), the second draw held, and
 the first compactor draw held. A run takes about 45 seconds, and
 ``make tables-check`` redraws and compares the result with the committed
 files.
+
+Because the loads are unchanged, the XOR trees keep their shape (three inputs
+per chain, 24 per MISR input, 24 loads per ring bit), although the wiring is
+no longer regular. ``make synth`` has not been rerun with the new tables.
 
 The galois check proves the same properties another way, so that a fault in
 the generator does not hide a fault in the tables. A linear form ``L`` on the
