@@ -616,7 +616,12 @@ as the first attempt. During the re-run, for every pattern ``p``:
 When the last unload of the re-run has been compared, bit ``i`` of
 ``DIAG_RUN.RERUN`` is set, and if no pattern failed bit ``i`` of
 ``DIAG_CLEAN`` is set as well. A re-run that an abort or a BIST fault ends
-early sets neither bit, and the entries it pushed stay in the FIFO. The interval stays a fail
+early sets neither bit, and the entries it pushed stay in the FIFO. This
+holds for every abort or BIST fault taken before the last unload's signature
+reaches the compare, even when the sequencer, which stops at a pulse
+boundary, still completes that unload (with ``L = 1`` an abort during the
+last window can do so). An abort that arrives after that compare leaves both
+bits as the re-run set them. The interval stays a fail
 in both cases, because the run's result comes from the normal pass and its
 retries only. A re-run changes none of ``RESULT``, ``CAUSE``, ``CLASS_*``,
 ``RETRIES`` and ``SIG_*``. With ``MODE.STOP_ON_FAIL`` the run stops after
@@ -1185,7 +1190,9 @@ Errors and classification
      - BIST fault
      - exit
    * - 16
-     - compare rails disagree, or the error outputs are not complementary
+     - compare rails disagree, the two copies of the guard's cause path
+       disagree, a ``LOG_CLEAR`` command is held, or the error outputs are not
+       complementary
      - BIST fault
      - exit
    * - 17
@@ -1230,7 +1237,19 @@ configured count left unclassified is a BIST fault with cause 14.
 The error outputs are a complementary pair from two flops: ``(0, 1)`` means
 no error, ``(1, 0)`` means error, and equal values mean the block itself is
 broken. The error is set as soon as any class other than pass or complete is
-recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it.
+recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``RESULT`` never
+reads pass or complete while the error is set: a run that ends with the error
+set and no cause, fail or intermittent interval to explain it, or with cause 0
+and neither a fail nor an intermittent interval, is a BIST fault with cause
+16.
+
+The register file issues ``LOG_CLEAR`` for one cycle per accepted write, so
+the guard sees it in at most three consecutive cycles (an APB write, a TAP
+write served in the next cycle, and another APB write). A command that lasts
+a fourth cycle is a fault of the block: it is refused, every later
+``LOG_CLEAR`` is refused until ``rst_n``, and cause 16 is logged. A run that
+orders more than four retries and re-runs per configured interval (which the
+retry rules never do) is a BIST fault with cause 14.
 
 Reset of one domain
 -------------------

@@ -6,7 +6,8 @@
 // are compared with the pattern's table word, and a pattern that differs is
 // pushed into the fail FIFO, or counted as dropped when the FIFO is full. The
 // per-interval re-run, clean and no-table masks and the FIFO are part of the
-// sticky log and are cleared only by LOG_CLEAR.
+// sticky log and are cleared only by LOG_CLEAR. A re-run whose last result
+// meets the guard's exit order sets no mask bit.
 module uvl_diag
   import uvl_pkg::*;
 (
@@ -128,6 +129,8 @@ module uvl_diag
   end
 
   // Re-run summary
+  // With a short shift the sequencer can finish the last unload after the
+  // exit was ordered, so the last result only counts while no exit is in force.
   assign diag_rerun_fail_before = !diag_result_first_q1 && diag_rerun_fail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,7 +151,7 @@ module uvl_diag
       diag_clean_q    <= '0;
       diag_no_table_q <= '0;
     end else begin
-      if (diag_result_valid_q1 && diag_result_last_q1) begin
+      if (diag_result_valid_q1 && diag_result_last_q1 && !guard_diag_ctrl.exit_run) begin
         diag_rerun_q[diag_result_entry_q1.interval] <= 1'b1;
         diag_clean_q[diag_result_entry_q1.interval] <=
             !(diag_rerun_fail_before || diag_result_fail_q1);

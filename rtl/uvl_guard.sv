@@ -4,7 +4,8 @@
 // counts what the run actually did against the complemented configuration
 // copy, watches every wait of the run and the health of the other units, and
 // classifies the run into the log and the dual-rail error, whose two rails
-// are built apart. A final fail can be re-run for diagnostics. Every reason to
+// are built apart and fed from two copies of the cause path. A final fail can
+// be re-run for diagnostics. Every reason to
 // end a run early leaves through exit_run, and its own backstop forces the
 // safe state if the reset handoff does not follow.
 module uvl_guard
@@ -53,6 +54,10 @@ module uvl_guard
   logic                  watchdog_otp_expired_q;
   logic                  watchdog_ack_expired_q;
   logic                  watchdog_progress_expired_q;
+  logic                  watchdog_qch_expired_inv_q;
+  logic                  watchdog_otp_expired_inv_q;
+  logic                  watchdog_ack_expired_inv_q;
+  logic                  watchdog_progress_expired_inv_q;
 
   // Health
   logic                  health_onehot_error_q;
@@ -62,11 +67,21 @@ module uvl_guard
   logic                  health_otp_uncorrectable_q;
   logic                  health_otp_bad_header_q;
   logic                  health_record_index_error_q;
+  logic                  health_onehot_error_inv_q;
+  logic                  health_prpg_parity_error_inv_q;
+  logic                  health_misr_parity_error_inv_q;
+  logic                  health_phase_error_inv_q;
+  logic                  health_otp_uncorrectable_inv_q;
+  logic                  health_otp_bad_header_inv_q;
+  logic                  health_record_index_error_inv_q;
 
   // Counts
   logic                  count_error_q;
   logic                  count_index_error_q;
   logic                  count_config_error_q;
+  logic                  count_error_inv_q;
+  logic                  count_index_error_inv_q;
+  logic                  count_config_error_inv_q;
   logic                  count_flush_seen_q;
   logic                  count_retry_wait_q;
 
@@ -79,8 +94,17 @@ module uvl_guard
   logic                  log_retry_q;
   logic [INTERVAL_W-1:0] log_retry_interval_q;
   logic                  log_qch_timeout_q;
+  logic [   CAUSE_W-1:0] log_cause_new;
+  logic [   CAUSE_W-1:0] log_cause_q;
+  logic                  log_mode_bist;
+
+  // Second copy
+  logic                  shadow_compare_fail;
+  logic [   CAUSE_W-1:0] shadow_cause_inv_q;
+  logic                  shadow_split_q;
 
   logic [   CAUSE_W-1:0] check_cause;
+  logic [   CAUSE_W-1:0] check_cause_inv;
 
   uvl_guard_compare u_compare (
       .clk                   (clk),
@@ -101,61 +125,75 @@ module uvl_guard
   );
 
   uvl_guard_watchdog u_watchdog (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .access_unit_cfg            (access_unit_cfg),
-      .seq_guard_events           (seq_guard_events),
-      .store_guard_status         (store_guard_status),
-      .isol_guard_status          (isol_guard_status),
-      .log_in_run                 (log_in_run),
-      .watchdog_qch_expired_q     (watchdog_qch_expired_q),
-      .watchdog_otp_expired_q     (watchdog_otp_expired_q),
-      .watchdog_ack_expired_q     (watchdog_ack_expired_q),
-      .watchdog_progress_expired_q(watchdog_progress_expired_q)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .access_unit_cfg                (access_unit_cfg),
+      .seq_guard_events               (seq_guard_events),
+      .store_guard_status             (store_guard_status),
+      .isol_guard_status              (isol_guard_status),
+      .log_in_run                     (log_in_run),
+      .watchdog_qch_expired_q         (watchdog_qch_expired_q),
+      .watchdog_otp_expired_q         (watchdog_otp_expired_q),
+      .watchdog_ack_expired_q         (watchdog_ack_expired_q),
+      .watchdog_progress_expired_q    (watchdog_progress_expired_q),
+      .watchdog_qch_expired_inv_q     (watchdog_qch_expired_inv_q),
+      .watchdog_otp_expired_inv_q     (watchdog_otp_expired_inv_q),
+      .watchdog_ack_expired_inv_q     (watchdog_ack_expired_inv_q),
+      .watchdog_progress_expired_inv_q(watchdog_progress_expired_inv_q)
   );
 
   uvl_guard_health u_health (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .seq_guard_state            (seq_guard_state),
-      .occ_guard_state            (occ_guard_state),
-      .isol_guard_state           (isol_guard_state),
-      .store_guard_state          (store_guard_state),
-      .prpg_guard_parity          (prpg_guard_parity),
-      .misr_guard_sig             (misr_guard_sig),
-      .occ_guard_events           (occ_guard_events),
-      .store_guard_status         (store_guard_status),
-      .health_onehot_error_q      (health_onehot_error_q),
-      .health_prpg_parity_error_q (health_prpg_parity_error_q),
-      .health_misr_parity_error_q (health_misr_parity_error_q),
-      .health_phase_error_q       (health_phase_error_q),
-      .health_otp_uncorrectable_q (health_otp_uncorrectable_q),
-      .health_otp_bad_header_q    (health_otp_bad_header_q),
-      .health_record_index_error_q(health_record_index_error_q)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .seq_guard_state                (seq_guard_state),
+      .occ_guard_state                (occ_guard_state),
+      .isol_guard_state               (isol_guard_state),
+      .store_guard_state              (store_guard_state),
+      .prpg_guard_parity              (prpg_guard_parity),
+      .misr_guard_sig                 (misr_guard_sig),
+      .occ_guard_events               (occ_guard_events),
+      .store_guard_status             (store_guard_status),
+      .health_onehot_error_q          (health_onehot_error_q),
+      .health_prpg_parity_error_q     (health_prpg_parity_error_q),
+      .health_misr_parity_error_q     (health_misr_parity_error_q),
+      .health_phase_error_q           (health_phase_error_q),
+      .health_otp_uncorrectable_q     (health_otp_uncorrectable_q),
+      .health_otp_bad_header_q        (health_otp_bad_header_q),
+      .health_record_index_error_q    (health_record_index_error_q),
+      .health_onehot_error_inv_q      (health_onehot_error_inv_q),
+      .health_prpg_parity_error_inv_q (health_prpg_parity_error_inv_q),
+      .health_misr_parity_error_inv_q (health_misr_parity_error_inv_q),
+      .health_phase_error_inv_q       (health_phase_error_inv_q),
+      .health_otp_uncorrectable_inv_q (health_otp_uncorrectable_inv_q),
+      .health_otp_bad_header_inv_q    (health_otp_bad_header_inv_q),
+      .health_record_index_error_inv_q(health_record_index_error_inv_q)
   );
 
   uvl_guard_count u_count (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .access_unit_cfg     (access_unit_cfg),
-      .access_guard_cfg_inv(access_guard_cfg_inv),
-      .seq_guard_events    (seq_guard_events),
-      .store_seq_record    (store_seq_record),
-      .occ_guard_events    (occ_guard_events),
-      .log_run_start       (log_run_start),
-      .log_in_run          (log_in_run),
-      .log_run_end         (log_run_end),
-      .log_exit_run_q      (log_exit_run_q),
-      .log_stop_q          (log_stop_q),
-      .log_retry_q         (log_retry_q),
-      .log_retry_interval_q(log_retry_interval_q),
-      .compare_valid_q1    (compare_valid_q1),
-      .compare_interval_q1 (compare_interval_q1),
-      .count_error_q       (count_error_q),
-      .count_index_error_q (count_index_error_q),
-      .count_config_error_q(count_config_error_q),
-      .count_flush_seen_q  (count_flush_seen_q),
-      .count_retry_wait_q  (count_retry_wait_q)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .access_unit_cfg         (access_unit_cfg),
+      .access_guard_cfg_inv    (access_guard_cfg_inv),
+      .seq_guard_events        (seq_guard_events),
+      .store_seq_record        (store_seq_record),
+      .occ_guard_events        (occ_guard_events),
+      .log_run_start           (log_run_start),
+      .log_in_run              (log_in_run),
+      .log_run_end             (log_run_end),
+      .log_exit_run_q          (log_exit_run_q),
+      .log_stop_q              (log_stop_q),
+      .log_retry_q             (log_retry_q),
+      .log_retry_interval_q    (log_retry_interval_q),
+      .compare_valid_q1        (compare_valid_q1),
+      .compare_interval_q1     (compare_interval_q1),
+      .count_error_q           (count_error_q),
+      .count_index_error_q     (count_index_error_q),
+      .count_config_error_q    (count_config_error_q),
+      .count_error_inv_q       (count_error_inv_q),
+      .count_index_error_inv_q (count_index_error_inv_q),
+      .count_config_error_inv_q(count_config_error_inv_q),
+      .count_flush_seen_q      (count_flush_seen_q),
+      .count_retry_wait_q      (count_retry_wait_q)
   );
 
   // Causes from the checks
@@ -176,6 +214,26 @@ module uvl_guard
     check_cause[CAUSE_CLKB_PHASE]        = health_phase_error_q;
   end
 
+  // Complemented copies, low for a cause
+  // The record index has two checks, so its copy is the AND of both
+  // complements.
+  always_comb begin
+    check_cause_inv = '1;
+    check_cause_inv[CAUSE_TIMEOUT_QCH] = watchdog_qch_expired_inv_q;
+    check_cause_inv[CAUSE_TIMEOUT_OTP] = watchdog_otp_expired_inv_q;
+    check_cause_inv[CAUSE_TIMEOUT_ACK] = watchdog_ack_expired_inv_q;
+    check_cause_inv[CAUSE_TIMEOUT_PROGRESS] = watchdog_progress_expired_inv_q;
+    check_cause_inv[CAUSE_OTP_UNCORRECTABLE] = health_otp_uncorrectable_inv_q;
+    check_cause_inv[CAUSE_OTP_HEADER] = health_otp_bad_header_inv_q;
+    check_cause_inv[CAUSE_RECORD_INDEX] = health_record_index_error_inv_q & count_index_error_inv_q;
+    check_cause_inv[CAUSE_ONEHOT] = health_onehot_error_inv_q;
+    check_cause_inv[CAUSE_PRPG_PARITY] = health_prpg_parity_error_inv_q;
+    check_cause_inv[CAUSE_MISR_PARITY] = health_misr_parity_error_inv_q;
+    check_cause_inv[CAUSE_COUNT] = count_error_inv_q;
+    check_cause_inv[CAUSE_CONFIG_PAIR] = count_config_error_inv_q;
+    check_cause_inv[CAUSE_CLKB_PHASE] = health_phase_error_inv_q;
+  end
+
   uvl_guard_log u_log (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -185,6 +243,7 @@ module uvl_guard
       .seq_guard_events      (seq_guard_events),
       .isol_guard_status     (isol_guard_status),
       .check_cause           (check_cause),
+      .check_cause_inv       (check_cause_inv),
       .compare_valid_q2      (compare_valid_q2),
       .compare_interval_q2   (compare_interval_q2),
       .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
@@ -194,6 +253,9 @@ module uvl_guard
       .compare_signature_q1  (compare_signature_q1),
       .count_flush_seen_q    (count_flush_seen_q),
       .count_retry_wait_q    (count_retry_wait_q),
+      .shadow_compare_fail   (shadow_compare_fail),
+      .shadow_cause_inv_q    (shadow_cause_inv_q),
+      .shadow_split_q        (shadow_split_q),
       .log_run_start         (log_run_start),
       .log_in_run            (log_in_run),
       .log_run_end           (log_run_end),
@@ -202,11 +264,33 @@ module uvl_guard
       .log_retry_q           (log_retry_q),
       .log_retry_interval_q  (log_retry_interval_q),
       .log_qch_timeout_q     (log_qch_timeout_q),
+      .log_cause_new         (log_cause_new),
+      .log_cause_q           (log_cause_q),
+      .log_mode_bist         (log_mode_bist),
       .guard_seq_ctrl        (guard_seq_ctrl),
       .guard_diag_ctrl       (guard_diag_ctrl),
       .guard_access_log      (guard_access_log),
       .safe_err_p            (safe_err_p),
       .safe_err_n            (safe_err_n)
+  );
+
+  uvl_guard_shadow u_shadow (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .access_guard_cfg_inv  (access_guard_cfg_inv),
+      .access_unit_cmd       (access_unit_cmd),
+      .misr_guard_sig        (misr_guard_sig),
+      .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
+      .check_cause_inv       (check_cause_inv),
+      .check_cause           (check_cause),
+      .compare_valid_q1      (compare_valid_q1),
+      .compare_valid_q2      (compare_valid_q2),
+      .log_cause_new         (log_cause_new),
+      .log_cause_q           (log_cause_q),
+      .log_mode_bist         (log_mode_bist),
+      .shadow_compare_fail   (shadow_compare_fail),
+      .shadow_cause_inv_q    (shadow_cause_inv_q),
+      .shadow_split_q        (shadow_split_q)
   );
 
   uvl_guard_backstop u_backstop (

@@ -116,12 +116,11 @@ module uvl_guard_compare
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      compare_interval_q1      <= '0;
-      compare_diag_q1          <= 1'b0;
-      compare_no_table_q1      <= 1'b1;
-      compare_signature_q1     <= '0;
-      tree_a_chunk_equal_q1    <= '0;
-      tree_b_chunk_mismatch_q1 <= '1;
+      compare_interval_q1   <= '0;
+      compare_diag_q1       <= 1'b0;
+      compare_no_table_q1   <= 1'b1;
+      compare_signature_q1  <= '0;
+      tree_a_chunk_equal_q1 <= '0;
     end else if (compare_strobe) begin
       compare_interval_q1  <= misr_guard_sig.tag.interval;
       compare_diag_q1      <= misr_guard_sig.tag.diag;
@@ -131,6 +130,18 @@ module uvl_guard_compare
         tree_a_chunk_equal_q1[chunk] <=
             misr_guard_sig.signature[chunk*CHUNK_W+:CHUNK_W]
             == expected_active_q[chunk*CHUNK_W+:CHUNK_W];
+      end
+    end
+  end
+
+  // Tree B loads in every cycle, so that its result does not depend on the
+  // compare valid of tree A. Both valid copies mark the cycle that holds a
+  // compare.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_b_chunk_mismatch_q1 <= '1;
+    end else begin
+      for (int unsigned chunk = 0; chunk < NUM_CHUNKS; chunk++) begin
         tree_b_chunk_mismatch_q1[chunk] <=
             |(tree_b_signature_inv[chunk*CHUNK_W+:CHUNK_W]
             ^ expected_active_inv_q[chunk*CHUNK_W+:CHUNK_W]);
@@ -156,12 +167,18 @@ module uvl_guard_compare
       compare_diag_q2        <= 1'b0;
       compare_no_table_q2    <= 1'b1;
       compare_rail_a_pass_q2 <= 1'b0;
-      compare_rail_b_fail_q2 <= 1'b1;
     end else if (compare_valid_q1) begin
       compare_interval_q2    <= compare_interval_q1;
       compare_diag_q2        <= compare_diag_q1;
       compare_no_table_q2    <= compare_no_table_q1;
       compare_rail_a_pass_q2 <= tree_a_equal;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_rail_b_fail_q2 <= 1'b1;
+    end else begin
       compare_rail_b_fail_q2 <= tree_b_mismatch;
     end
   end

@@ -36,12 +36,16 @@ module uvl_guard_count
     output logic count_error_q,
     output logic count_index_error_q,
     output logic count_config_error_q,
+    output logic count_error_inv_q,
+    output logic count_index_error_inv_q,
+    output logic count_config_error_inv_q,
     output logic count_flush_seen_q,
     output logic count_retry_wait_q
 );
 
   localparam int unsigned INTERVAL_COUNT_W = INTERVAL_W + 1;
   localparam int unsigned PATTERN_COUNT_W = PATTERN_W + 1;
+  localparam int unsigned RETRY_COUNT_W = INTERVAL_COUNT_W + RETRY_W;
 
   // Expected lengths from the complemented copy
   logic [     SHIFT_LEN_W-1:0] count_shift_len_q;
@@ -64,6 +68,8 @@ module uvl_guard_count
   logic [INTERVAL_COUNT_W-1:0] count_compares_q;
   logic                        count_skip_commit_q;
   logic                        count_retry_pending_q;
+  logic [   RETRY_COUNT_W-1:0] count_retries_q;
+  logic [   RETRY_COUNT_W-1:0] count_retry_bound;
 
   // Checks
   logic                        count_checking;
@@ -77,22 +83,29 @@ module uvl_guard_count
   logic                        count_index_bad;
   logic                        count_mfg_wrap;
   logic                        count_mfg_pattern_bad;
+  logic                        count_config_bad;
+  logic                        count_retry_bad;
+  logic                        count_any_error;
 
   // Configuration pair and lengths
+  assign count_config_bad = (access_guard_cfg_inv ^ access_unit_cfg.len) != '1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_config_error_q <= 1'b0;
-      count_shift_len_q    <= '0;
-      count_patterns_q     <= '0;
-      count_intervals_q    <= '0;
-      count_bist_q         <= 1'b1;
+      count_config_error_q     <= 1'b0;
+      count_config_error_inv_q <= 1'b1;
+      count_shift_len_q        <= '0;
+      count_patterns_q         <= '0;
+      count_intervals_q        <= '0;
+      count_bist_q             <= 1'b1;
     end else begin
-      count_config_error_q <= (access_guard_cfg_inv ^ access_unit_cfg.len) != '1;
-      count_shift_len_q    <= ~access_guard_cfg_inv.shift_len;
-      count_patterns_q     <= {1'b0, ~access_guard_cfg_inv.pattern_last} + 1'b1;
-      count_intervals_q    <= {1'b0, ~access_guard_cfg_inv.interval_last} + 1'b1;
+      count_config_error_q     <= count_config_bad;
+      count_config_error_inv_q <= !count_config_bad;
+      count_shift_len_q        <= ~access_guard_cfg_inv.shift_len;
+      count_patterns_q         <= {1'b0, ~access_guard_cfg_inv.pattern_last} + 1'b1;
+      count_intervals_q        <= {1'b0, ~access_guard_cfg_inv.interval_last} + 1'b1;
       // The complemented copy holds MODE_MFG in a BIST run
-      count_bist_q         <= access_guard_cfg_inv.mode == MODE_MFG;
+      count_bist_q             <= access_guard_cfg_inv.mode == MODE_MFG;
     end
   end
 
@@ -213,6 +226,22 @@ module uvl_guard_count
     end
   end
 
+  // Retry orders of the run
+  // An interval takes at most RETRY_LIMIT retries and one diagnostic re-run,
+  // at most 2^RETRY_W orders, so a lost retry count cannot loop forever.
+  assign count_retry_bound = {count_intervals_q, {RETRY_W{1'b0}}};
+  assign count_retry_bad   = log_in_run & log_retry_q & (count_retries_q == count_retry_bound);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_retries_q <= '0;
+    end else if (log_run_start) begin
+      count_retries_q <= '0;
+    end else if (log_retry_q && count_retries_q != count_retry_bound) begin
+      count_retries_q <= count_retries_q + 1'b1;
+    end
+  end
+
   // Flush seen, cleared when a retry reopens the run
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,14 +274,20 @@ module uvl_guard_count
   assign count_index_bad = log_in_run & count_load_commit_q & !count_retry_wait_q
                          & ({1'b0, count_record_index_q} != count_commits_q);
 
+  assign count_any_error = count_window_error | count_commit_error | count_flush_error
+                         | count_compare_error | count_end_error | count_retry_bad;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_error_q       <= 1'b0;
-      count_index_error_q <= 1'b0;
+      count_error_q           <= 1'b0;
+      count_index_error_q     <= 1'b0;
+      count_error_inv_q       <= 1'b1;
+      count_index_error_inv_q <= 1'b1;
     end else begin
-      count_error_q       <= count_window_error | count_commit_error | count_flush_error
-                           | count_compare_error | count_end_error;
-      count_index_error_q <= count_index_bad;
+      count_error_q           <= count_any_error;
+      count_index_error_q     <= count_index_bad;
+      count_error_inv_q       <= !count_any_error;
+      count_index_error_inv_q <= !count_index_bad;
     end
   end
 

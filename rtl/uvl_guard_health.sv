@@ -1,7 +1,8 @@
 // State encoding, parity, clock phase and OTP error checks
 //
 // Every input is registered once and checked in the next stage, so each
-// error flop sees one short cone. The checks run whether or not a run is
+// error flop sees one short cone. Each error flop has a complemented twin that
+// feeds the second error rail. The checks run whether or not a run is
 // active, because a broken state machine or a lost clk_b phase matters to
 // the partition in functional operation as well.
 module uvl_guard_health
@@ -28,7 +29,14 @@ module uvl_guard_health
     output logic health_phase_error_q,
     output logic health_otp_uncorrectable_q,
     output logic health_otp_bad_header_q,
-    output logic health_record_index_error_q
+    output logic health_record_index_error_q,
+    output logic health_onehot_error_inv_q,
+    output logic health_prpg_parity_error_inv_q,
+    output logic health_misr_parity_error_inv_q,
+    output logic health_phase_error_inv_q,
+    output logic health_otp_uncorrectable_inv_q,
+    output logic health_otp_bad_header_inv_q,
+    output logic health_record_index_error_inv_q
 );
 
   // Registered inputs
@@ -99,6 +107,27 @@ module uvl_guard_health
       health_otp_uncorrectable_q  <= health_uncorrectable_q;
       health_otp_bad_header_q     <= health_bad_header_q;
       health_record_index_error_q <= health_index_q;
+    end
+  end
+
+  // Complemented copies for the second error rail
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_onehot_error_inv_q       <= 1'b1;
+      health_prpg_parity_error_inv_q  <= 1'b1;
+      health_misr_parity_error_inv_q  <= 1'b1;
+      health_phase_error_inv_q        <= 1'b1;
+      health_otp_uncorrectable_inv_q  <= 1'b1;
+      health_otp_bad_header_inv_q     <= 1'b1;
+      health_record_index_error_inv_q <= 1'b1;
+    end else begin
+      health_onehot_error_inv_q       <= &health_onehot_ok;
+      health_prpg_parity_error_inv_q  <= !health_prpg_parity_diff_q;
+      health_misr_parity_error_inv_q  <= !health_misr_parity_q;
+      health_phase_error_inv_q        <= !health_phase_q;
+      health_otp_uncorrectable_inv_q  <= !health_uncorrectable_q;
+      health_otp_bad_header_inv_q     <= !health_bad_header_q;
+      health_record_index_error_inv_q <= !health_index_q;
     end
   end
 

@@ -2,13 +2,15 @@
 // dual-rail error
 //
 // The two compare rails enter two separately built class paths, each in its
-// own rail module with its own cause flops and error flop. A compare whose
-// paths disagree, or error flops that stop being complementary, is a rails
-// fault, so a stuck node on one path turns a mismatch or a BIST fault into a
-// BIST fault rather than a pass. Every cause detected while a run is active
-// raises exit_run for the rest of the run, while a BIST fault outside a run
-// is only logged. A final fail with DIAG_EN is re-run once through the retry
-// order, and the compares of that re-run are ignored.
+// own rail module with its own cause flops and error flop. Rail B takes its
+// compare fail and check causes from the second copy in uvl_guard_shadow. A
+// compare whose paths disagree, error flops that stop being complementary, or
+// a split between the two copies is a rails fault, so a stuck node on one path
+// turns a mismatch or a BIST fault into a BIST fault rather than a pass.
+// Every cause detected while a run is active raises exit_run for the rest of
+// the run, while a BIST fault outside a run is only logged. A final fail with
+// DIAG_EN is re-run once through the retry order, and the compares of that
+// re-run are ignored.
 module uvl_guard_log
   import uvl_pkg::*;
 (
@@ -24,8 +26,9 @@ module uvl_guard_log
     input isol_guard_t isol_guard_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Causes found by the other checks
+    // Causes found by the other checks, and their complemented copies
     input logic [CAUSE_W-1:0] check_cause,
+    input logic [CAUSE_W-1:0] check_cause_inv,
 
     // Compare rails
     input logic                  compare_valid_q2,
@@ -38,6 +41,11 @@ module uvl_guard_log
     input logic                  count_flush_seen_q,
     input logic                  count_retry_wait_q,
 
+    // Second copy of the cause path
+    input logic               shadow_compare_fail,
+    input logic [CAUSE_W-1:0] shadow_cause_inv_q,
+    input logic               shadow_split_q,
+
     // Run state for the counts and the backstop
     output logic                  log_run_start,
     output logic                  log_in_run,
@@ -47,6 +55,9 @@ module uvl_guard_log
     output logic                  log_retry_q,
     output logic [INTERVAL_W-1:0] log_retry_interval_q,
     output logic                  log_qch_timeout_q,
+    output logic [   CAUSE_W-1:0] log_cause_new,
+    output logic [   CAUSE_W-1:0] log_cause_q,
+    output logic                  log_mode_bist,
 
     output guard_seq_t  guard_seq_ctrl,
     output guard_diag_t guard_diag_ctrl,
@@ -84,14 +95,13 @@ module uvl_guard_log
   logic                                         log_rails_fault;
   logic                                         log_rails_split;
   logic                                         log_mismatch;
-  logic    [          CAUSE_W-1:0]              log_cause_new;
+  logic                                         log_result_unexplained;
   logic                                         log_exit_cause;
 
   // Class paths
   logic                                         path_a_fail;
   logic                                         path_b_fail;
   logic                                         path_a_compare_fail;
-  logic                                         path_b_compare_fail;
   logic                                         log_compare_seen;
   logic                                         log_compare;
 
@@ -108,7 +118,9 @@ module uvl_guard_log
   logic                                         log_retry_diag_q;
 
   // Sticky log
-  logic    [          CAUSE_W-1:0]              log_cause_q;
+  logic                                         log_clear;
+  logic                                         log_clear_stuck_q;
+  logic    [          CAUSE_W-1:0]              log_cause_view;
   logic    [NUM_INTERVALS_MAX-1:0][        2:0] log_class_q;
   logic    [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] log_retries_q;
   logic    [           MISR_W-1:0]              log_signature_q;
@@ -180,6 +192,8 @@ module uvl_guard_log
     end
   end
 
+  assign log_mode_bist = log_mode_q == MODE_BIST;
+
   // Class paths
   // The compares of a diagnostic re-run are seen only to end the re-run. A
   // manufacturing run compares nothing, so a signature that arrives anyway
@@ -217,6 +231,7 @@ module uvl_guard_log
 
   assign guard_diag_ctrl.no_table = log_diag_no_table & log_in_run;
   assign guard_diag_ctrl.interval = compare_interval_q2;
+  assign guard_diag_ctrl.exit_run = log_exit_run_q;
 
   // Aborts are ignored once the exit has begun
   // An abort after the flush is kept aside and only taken if a retry of the
@@ -262,21 +277,23 @@ module uvl_guard_log
 
   // New causes
   always_comb begin
-    log_cause_new                    = check_cause & CAUSE_BIST_MASK;
-    log_cause_new[CAUSE_MISMATCH]    = log_mismatch;
-    log_cause_new[CAUSE_RAILS]       = check_cause[CAUSE_RAILS] | log_rails_fault | log_rails_split;
-    log_cause_new[CAUSE_COUNT]       = check_cause[CAUSE_COUNT] | log_classes_missing;
-    log_cause_new[CAUSE_ABORT]       = log_abort_late;
+    log_cause_new = check_cause & CAUSE_BIST_MASK;
+    log_cause_new[CAUSE_MISMATCH] = log_mismatch;
+    log_cause_new[CAUSE_RAILS]       = check_cause[CAUSE_RAILS] | log_rails_fault | log_rails_split
+                                     | shadow_split_q | log_clear_stuck_q | log_result_unexplained;
+    log_cause_new[CAUSE_COUNT] = check_cause[CAUSE_COUNT] | log_classes_missing;
+    log_cause_new[CAUSE_ABORT] = log_abort_late;
     log_cause_new[CAUSE_ABORT_EARLY] = log_abort_early;
-    log_cause_new[CAUSE_QDENY]       = log_denied_q & log_in_run;
-    log_cause_new[CAUSE_DROOP]       = log_droop_abort_q & log_in_run;
+    log_cause_new[CAUSE_QDENY] = log_denied_q & log_in_run;
+    log_cause_new[CAUSE_DROOP] = log_droop_abort_q & log_in_run;
   end
 
   assign log_exit_cause      = (|(log_cause_new & ~CAUSE_MISMATCH_MASK)) | log_abort_taken;
 
-  // Error rails, each from its own class path
+  // Error rails
+  // Rail A takes its compare fail from the log's class path, rail B from the
+  // second copy, which counts on its own compare valid and mode.
   assign path_a_compare_fail = log_compare & path_a_fail;
-  assign path_b_compare_fail = log_compare & path_b_fail;
 
   uvl_guard_rail #(
       .INVERTED(1'b0)
@@ -284,6 +301,7 @@ module uvl_guard_log
       .clk                  (clk),
       .rst_n                (rst_n),
       .log_rail_cause       (log_cause_new),
+      .check_rail_cause     (check_cause),
       .log_rail_abort       (log_abort_taken),
       .log_rail_compare_fail(path_a_compare_fail),
       .log_rail_clear       (access_unit_cmd.log_clear),
@@ -296,8 +314,9 @@ module uvl_guard_log
       .clk                  (clk),
       .rst_n                (rst_n),
       .log_rail_cause       (log_cause_new),
+      .check_rail_cause     (check_cause_inv),
       .log_rail_abort       (log_abort_taken),
-      .log_rail_compare_fail(path_b_compare_fail),
+      .log_rail_compare_fail(shadow_compare_fail),
       .log_rail_clear       (access_unit_cmd.log_clear),
       .rail_error_q         (log_err_n_q)
   );
@@ -348,11 +367,20 @@ module uvl_guard_log
   assign guard_seq_ctrl.stop           = log_stop_q;
   assign guard_seq_ctrl.qch_timeout    = log_qch_timeout_q;
 
+  // LOG_CLEAR of the log's own storage
+  uvl_guard_clear u_clear (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_request(access_unit_cmd.log_clear),
+      .clear_accept (log_clear),
+      .clear_stuck_q(log_clear_stuck_q)
+  );
+
   // Causes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_cause_q <= '0;
-    end else if (access_unit_cmd.log_clear) begin
+    end else if (log_clear) begin
       log_cause_q <= log_cause_new;
     end else begin
       log_cause_q <= log_cause_q | log_cause_new;
@@ -366,7 +394,7 @@ module uvl_guard_log
       log_retries_q          <= '0;
       log_any_fail_q         <= 1'b0;
       log_any_intermittent_q <= 1'b0;
-    end else if (access_unit_cmd.log_clear) begin
+    end else if (log_clear) begin
       log_class_q            <= '0;
       log_retries_q          <= '0;
       log_any_fail_q         <= 1'b0;
@@ -391,7 +419,7 @@ module uvl_guard_log
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_signature_q <= '0;
-    end else if (access_unit_cmd.log_clear) begin
+    end else if (log_clear) begin
       log_signature_q <= '0;
     end else if (log_compare) begin
       log_signature_q <= compare_signature_q1;
@@ -414,8 +442,15 @@ module uvl_guard_log
   end
 
   assign log_classes_missing = log_ending_q & (log_mode_q == MODE_BIST) & !log_any_fail_q
-                             & ((log_cause_q & ~CAUSE_MISMATCH_MASK) == '0)
+                             & ((log_cause_view & ~CAUSE_MISMATCH_MASK) == '0)
                              & !log_classes_complete;
+
+  // A run that ends with neither a cause nor a fail nor an intermittent
+  // interval must have a clear error pair and no mismatch. Otherwise a lost
+  // class or fail flag would read as a pass while the pair shows the error.
+  assign log_result_unexplained = log_ending_q & !log_any_fail_q & !log_any_intermittent_q
+                                & (((log_cause_view | check_cause) & ~CAUSE_MISMATCH_MASK) == '0)
+                                & (log_cause_view[CAUSE_MISMATCH] | log_err_p_q | !log_err_n_q);
 
   // A result is logged at the end of a run, or by a fault outside one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -423,10 +458,13 @@ module uvl_guard_log
       log_logged_q <= 1'b0;
     end else if (log_ending_q || (!log_running_q && (log_cause_new != '0))) begin
       log_logged_q <= 1'b1;
-    end else if (access_unit_cmd.log_clear) begin
+    end else if (log_clear) begin
       log_logged_q <= 1'b0;
     end
   end
+
+  // The two cause copies together, so a cause lost by one still reads
+  assign log_cause_view = log_cause_q | ~shadow_cause_inv_q;
 
   // Run result, worst class first
   always_comb begin
@@ -434,9 +472,9 @@ module uvl_guard_log
       log_result = RESULT_RUNNING;
     end else if (!log_logged_q) begin
       log_result = RESULT_NONE;
-    end else if ((log_cause_q & CAUSE_ABORTED_MASK) != '0) begin
+    end else if ((log_cause_view & CAUSE_ABORTED_MASK) != '0) begin
       log_result = RESULT_ABORTED;
-    end else if ((log_cause_q & CAUSE_BIST_MASK) != '0) begin
+    end else if ((log_cause_view & CAUSE_BIST_MASK) != '0) begin
       log_result = RESULT_BIST_FAULT;
     end else if (log_any_fail_q) begin
       log_result = RESULT_FAIL;
@@ -450,7 +488,7 @@ module uvl_guard_log
   end
 
   assign guard_access_log.result           = log_result;
-  assign guard_access_log.cause            = log_cause_q;
+  assign guard_access_log.cause            = log_cause_view;
   assign guard_access_log.interval_class   = log_class_q;
   assign guard_access_log.interval_retries = log_retries_q;
   assign guard_access_log.signature        = log_signature_q;

@@ -1,12 +1,14 @@
 // One rail of the dual-rail error
 //
-// Each rail takes the new causes, its own compare rail and the abort into its
-// own flops, reduces them and sets its own error flop. The clear wins over
-// the reduction, because the causes held in the flops were logged before the
-// clear, so the error is cleared together with the log. Rail B keeps every flop
-// complemented and reduces with an AND of the complements, so its gates have
-// nothing in common with rail A. The module is kept as its own hierarchy
-// through synthesis, so the two rails are never merged.
+// Each rail takes the new causes, its own copy of the check flops, its own
+// compare fail and the abort into its own flops, reduces them and sets its
+// own error flop. The clear wins over the reduction, because the causes held
+// in the flops were logged before the clear, so the error is cleared together
+// with the log. Each rail filters LOG_CLEAR on its own and takes a stuck clear
+// as a cause. Rail B keeps every flop complemented and reduces with an AND of
+// the complements, so its gates have nothing in common with rail A. The
+// module is kept as its own hierarchy through synthesis, so the two rails are
+// never merged.
 (* keep_hierarchy *)
 module uvl_guard_rail
   import uvl_pkg::*;
@@ -17,6 +19,8 @@ module uvl_guard_rail
     input logic rst_n,
 
     input logic [CAUSE_W-1:0] log_rail_cause,
+    // This rail's own check flops, complemented in rail B
+    input logic [CAUSE_W-1:0] check_rail_cause,
     input logic               log_rail_abort,
     input logic               log_rail_compare_fail,
     input logic               log_rail_clear,
@@ -31,6 +35,16 @@ module uvl_guard_rail
   logic               rail_abort_q;
   logic               rail_compare_fail_q;
   logic               rail_reduced;
+  logic               rail_clear;
+  logic               rail_clear_stuck_q;
+
+  uvl_guard_clear u_clear (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_request(log_rail_clear),
+      .clear_accept (rail_clear),
+      .clear_stuck_q(rail_clear_stuck_q)
+  );
 
   if (!INVERTED) begin : g_true
 
@@ -41,20 +55,20 @@ module uvl_guard_rail
         rail_abort_q        <= 1'b0;
         rail_compare_fail_q <= 1'b0;
       end else begin
-        rail_cause_q        <= log_rail_cause & CAUSE_RAIL_MASK;
+        rail_cause_q        <= (log_rail_cause | check_rail_cause) & CAUSE_RAIL_MASK;
         rail_abort_q        <= log_rail_abort;
         rail_compare_fail_q <= log_rail_compare_fail;
       end
     end
 
     // Reduction
-    assign rail_reduced = (|rail_cause_q) | rail_abort_q | rail_compare_fail_q;
+    assign rail_reduced = (|rail_cause_q) | rail_abort_q | rail_compare_fail_q | rail_clear_stuck_q;
 
     // Error flop, high for an error
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_error_q <= 1'b0;
-      end else if (log_rail_clear) begin
+      end else if (rail_clear) begin
         rail_error_q <= 1'b0;
       end else if (rail_reduced) begin
         rail_error_q <= 1'b1;
@@ -70,20 +84,21 @@ module uvl_guard_rail
         rail_abort_q        <= 1'b1;
         rail_compare_fail_q <= 1'b1;
       end else begin
-        rail_cause_q        <= ~(log_rail_cause & CAUSE_RAIL_MASK);
-        rail_abort_q        <= ~log_rail_abort;
+        rail_cause_q <= ~(log_rail_cause & CAUSE_RAIL_MASK) & (check_rail_cause | ~CAUSE_RAIL_MASK);
+        rail_abort_q <= ~log_rail_abort;
         rail_compare_fail_q <= ~log_rail_compare_fail;
       end
     end
 
     // Reduction, low for any cause
-    assign rail_reduced = (&rail_cause_q) & rail_abort_q & rail_compare_fail_q;
+    assign rail_reduced = (&rail_cause_q) & rail_abort_q & rail_compare_fail_q
+                        & !rail_clear_stuck_q;
 
     // Error flop, low for an error
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_error_q <= 1'b1;
-      end else if (log_rail_clear) begin
+      end else if (rail_clear) begin
         rail_error_q <= 1'b1;
       end else if (!rail_reduced) begin
         rail_error_q <= 1'b0;

@@ -5,7 +5,8 @@
 // the progress timer uses for the waits that have their own watchdog. A wait
 // that is still in force and not held after LIMIT counted cycles fires one
 // expiry strobe, and the counter then holds until the wait ends, so one wait
-// never reports twice.
+// never reports twice. The expiry is also kept in a complemented flop of its
+// own for the second error rail.
 module uvl_guard_timer
   import uvl_pkg::*;
 (
@@ -15,16 +16,19 @@ module uvl_guard_timer
     input  logic              timer_hold,
     input  logic              timer_restart,
     input  logic [WDOG_W-1:0] timer_limit,
-    output logic              timer_expired_q
+    output logic              timer_expired_q,
+    output logic              timer_expired_inv_q
 );
 
   logic [WDOG_W-1:0] timer_count_q;
   logic              timer_fired_q;
   logic              timer_at_limit;
   logic              timer_counting;
+  logic              timer_expiry;
 
   assign timer_at_limit = timer_count_q == timer_limit;
   assign timer_counting = timer_wait && !timer_restart && !timer_hold;
+  assign timer_expiry   = timer_counting && !timer_fired_q && timer_at_limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -38,12 +42,14 @@ module uvl_guard_timer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timer_fired_q   <= 1'b0;
-      timer_expired_q <= 1'b0;
+      timer_fired_q       <= 1'b0;
+      timer_expired_q     <= 1'b0;
+      timer_expired_inv_q <= 1'b1;
     end else begin
-      timer_fired_q   <= timer_wait && !timer_restart
-                       && (timer_fired_q || (timer_counting && timer_at_limit));
-      timer_expired_q <= timer_counting && !timer_fired_q && timer_at_limit;
+      timer_fired_q       <= timer_wait && !timer_restart
+                           && (timer_fired_q || (timer_counting && timer_at_limit));
+      timer_expired_q <= timer_expiry;
+      timer_expired_inv_q <= !timer_expiry;
     end
   end
 

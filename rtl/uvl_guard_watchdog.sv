@@ -25,7 +25,11 @@ module uvl_guard_watchdog
     output logic watchdog_qch_expired_q,
     output logic watchdog_otp_expired_q,
     output logic watchdog_ack_expired_q,
-    output logic watchdog_progress_expired_q
+    output logic watchdog_progress_expired_q,
+    output logic watchdog_qch_expired_inv_q,
+    output logic watchdog_otp_expired_inv_q,
+    output logic watchdog_ack_expired_inv_q,
+    output logic watchdog_progress_expired_inv_q
 );
 
   // Registered waits
@@ -68,43 +72,47 @@ module uvl_guard_watchdog
                                 | watchdog_pause_q;
 
   uvl_guard_timer u_timer_qch (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .timer_wait     (watchdog_qch_wait_q),
-      .timer_hold     (1'b0),
-      .timer_restart  (1'b0),
-      .timer_limit    (access_unit_cfg.wdog_qch),
-      .timer_expired_q(watchdog_qch_expired_q)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .timer_wait         (watchdog_qch_wait_q),
+      .timer_hold         (1'b0),
+      .timer_restart      (1'b0),
+      .timer_limit        (access_unit_cfg.wdog_qch),
+      .timer_expired_q    (watchdog_qch_expired_q),
+      .timer_expired_inv_q(watchdog_qch_expired_inv_q)
   );
 
   uvl_guard_timer u_timer_otp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .timer_wait     (watchdog_otp_wait_q),
-      .timer_hold     (1'b0),
-      .timer_restart  (watchdog_otp_issue_q),
-      .timer_limit    (access_unit_cfg.wdog_otp),
-      .timer_expired_q(watchdog_otp_expired_q)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .timer_wait         (watchdog_otp_wait_q),
+      .timer_hold         (1'b0),
+      .timer_restart      (watchdog_otp_issue_q),
+      .timer_limit        (access_unit_cfg.wdog_otp),
+      .timer_expired_q    (watchdog_otp_expired_q),
+      .timer_expired_inv_q(watchdog_otp_expired_inv_q)
   );
 
   uvl_guard_timer u_timer_ack (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .timer_wait     (watchdog_ack_wait_q),
-      .timer_hold     (1'b0),
-      .timer_restart  (1'b0),
-      .timer_limit    (access_unit_cfg.wdog_reset),
-      .timer_expired_q(watchdog_ack_expired_q)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .timer_wait         (watchdog_ack_wait_q),
+      .timer_hold         (1'b0),
+      .timer_restart      (1'b0),
+      .timer_limit        (access_unit_cfg.wdog_reset),
+      .timer_expired_q    (watchdog_ack_expired_q),
+      .timer_expired_inv_q(watchdog_ack_expired_inv_q)
   );
 
   uvl_guard_timer u_timer_progress (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .timer_wait     (watchdog_progress_wait),
-      .timer_hold     (watchdog_progress_hold),
-      .timer_restart  (watchdog_progress_q),
-      .timer_limit    (access_unit_cfg.wdog_progress),
-      .timer_expired_q(watchdog_progress_expired_q)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .timer_wait         (watchdog_progress_wait),
+      .timer_hold         (watchdog_progress_hold),
+      .timer_restart      (watchdog_progress_q),
+      .timer_limit        (access_unit_cfg.wdog_progress),
+      .timer_expired_q    (watchdog_progress_expired_q),
+      .timer_expired_inv_q(watchdog_progress_expired_inv_q)
   );
 
 endmodule

@@ -132,6 +132,7 @@ package uvl_pkg;
   localparam logic [11:0] DROOP_RESUME_RESET = 12'd64;
   localparam logic [15:0] DROOP_LIMIT_RESET = 16'd4096;
   localparam int unsigned GUARD_BACKSTOP_CYCLES = 128;
+  localparam int unsigned GUARD_CLEAR_RUN_MAX = 3;
 
   // Modes and owners
   typedef enum logic {
@@ -414,10 +415,12 @@ package uvl_pkg;
     logic                  qch_timeout;
   } guard_seq_t;
 
-  // uvl_guard -> uvl_diag, an interval that failed without a diagnostic table
+  // uvl_guard -> uvl_diag, an interval that failed without a diagnostic table,
+  // and the exit order of the run
   typedef struct packed {
     logic                  no_table;
     logic [INTERVAL_W-1:0] interval;
+    logic                  exit_run;
   } guard_diag_t;
 
   // uvl_guard -> uvl_isol and top-level backstop

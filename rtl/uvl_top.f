@@ -32,7 +32,9 @@ rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_count.sv
 rtl/uvl_guard_health.sv
+rtl/uvl_guard_clear.sv
 rtl/uvl_guard_rail.sv
+rtl/uvl_guard_shadow.sv
 rtl/uvl_guard_log.sv
 rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv

@@ -25,7 +25,7 @@ the same pattern, with the pattern's word of the diagnostic table.
      - table word of one pattern, one-cycle valid
    * - ``guard_diag_ctrl`` (``guard_diag_t``)
      - ``uvl_guard``
-     - interval that failed without a table
+     - interval that failed without a table, and the exit order
    * - ``access_diag_pop`` (``access_diag_t``)
      - ``uvl_access``
      - one-cycle pop per accepted read of ``FIFO_POP``
@@ -63,9 +63,16 @@ A failing pattern marks the re-run, and a pattern with ``pattern_first``
 starts a new re-run. At the result of the pattern with ``pattern_last`` we set
 bit ``i`` of ``DIAG_RUN.RERUN`` and, if no pattern of the re-run failed, bit
 ``i`` of ``DIAG_CLEAN``. A re-run that an abort or a BIST fault cuts short
-sets neither, because the sequencer stops its windows at a slot boundary and
+sets neither. Usually the sequencer stops its windows at a slot boundary and
 the pattern with ``pattern_last`` never reaches its last shift, so no
-signature of it arrives. ``guard_diag_t.no_table`` sets bit ``i`` of
+signature of it arrives. With a short shift the last window can still finish,
+though. With ``L = 1`` an abort taken during the boundary window's only shift
+slot lets that slot complete, and the last signature still arrives. We
+therefore take the last result only while
+``guard_diag_t.exit_run`` is low. The guard raises it one cycle after it
+takes the abort or the fault, and the result is registered one cycle after
+``sig_valid``, so a cause taken up to the cycle of the last ``sig_valid``
+leaves both bits clear. ``guard_diag_t.no_table`` sets bit ``i`` of
 ``DIAG_RUN.NO_TABLE``.
 
 Fail FIFO
@@ -112,7 +119,8 @@ staged with the right interval and pattern, that pushes come only from
 failing patterns and drops only from a full FIFO without a pop, that a pop
 finds an entry, that ``DROPPED`` never falls except at ``LOG_CLEAR`` and
 counts every drop below saturation, that a clean bit never stands without its
-re-run bit, and that the head reads 0 when empty. ``uvl_fifo_check`` asserts
+re-run bit, that no summary bit is set while the exit order is in force, and
+that the head reads 0 when empty. ``uvl_fifo_check`` asserts
 no push into a full FIFO without a pop, no pop of an empty FIFO, a count
 within 0 to 16 that follows every taken push and pop, and an empty FIFO after
 a clear.
@@ -126,6 +134,9 @@ FIFO empty and full, clears the log, and resets in the middle of a re-run.
 It also stops re-runs part way through a pattern, the last one included, as
 an abort or a BIST fault does, and checks that neither mask bit is set, that
 the entries already pushed stay, and that a later full re-run of the same
-interval is judged on its own patterns only.
+interval is judged on its own patterns only. Re-runs of one and two shifts
+per pattern that finish their last unload with the exit order raised zero,
+one and two cycles after the last ``sig_valid`` check that only the last of
+these sets the bits.
 At the top level the ``top/diag_*`` tests run diagnostic re-runs end to end
 through the sequencer, the OTP tables and the registers.

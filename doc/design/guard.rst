@@ -30,6 +30,12 @@ reduction deep per stage.
    * - ``uvl_guard_rail``
      - one error rail (cause flops, reduction and error flop), instantiated
        twice
+   * - ``uvl_guard_shadow``
+     - second copy of the cause path for rail B, and the cross-check of the
+       two copies
+   * - ``uvl_guard_clear``
+     - ``LOG_CLEAR`` filter, one in the log, one in each rail and one in the
+       second copy
    * - ``uvl_guard_backstop``
      - own path to ``force_safe`` and ``hold_quiesce``
 
@@ -61,8 +67,11 @@ The compare runs on ``sig_valid`` with ``pattern_last``:
      - class path A, sets ``safe_err_p``
      - class path B, clears ``safe_err_n``
 
-Stage 1 reads the MISR output flops directly, so there is no copy of the
-expected value per compare. This is safe because the next active switch comes
+Tree A's stages load on the compare valid. Tree B's stages load in every
+cycle, so that its root does not depend on tree A's valid, and the compare
+valid is kept twice (see `Second copy of the cause path`_). Stage 1 reads the
+MISR output flops directly, so there is no copy of the expected value per
+compare. This is safe because the next active switch comes
 at the first sample after the capture window, at least two edges after stage 1
 has loaded (the bound checker asserts it). In stage 3 the rails must disagree:
 A pass with B not failing is a pass, A failing with B failing is a mismatch,
@@ -106,12 +115,23 @@ is only compared with it, every cycle, whether a run is active or not
      - run start, set to the retried interval by a retry
      - every compare, against ``tag.interval``, and run end
      - the tag interval, and ``I`` at run end
+   * - retry and re-run orders
+     - run start
+     - every order
+     - at most ``4 * I``
 
 A run that ends without a ``flush_done`` and without an exit or stop is a
 count fault too. Checks stop once ``exit_run`` or ``stop`` is raised, because
 the sequencer then cuts its window short. A retry cuts a window short as well,
 so the shift count is dropped at the retry's first commit. All count faults
 are cause 14 except the index.
+
+An interval can take at most ``RETRY_LIMIT`` (3 or less) retries and one
+diagnostic re-run, so a run never orders more than ``4 * I`` of them. The
+bound catches a retry count in the log that has lost a bit. With
+``RETRY_LIMIT`` at 2 and bit 1 of interval 0's count stuck at 0, a
+permanently failing interval would otherwise be retried forever with the
+partition clamped, and the progress watchdog would never fire.
 
 The record index closes the stuck-address case. If bit 3 of the sequencer's
 record index is stuck at 0 in a 16-interval run, interval 8 commits record 0,
@@ -268,9 +288,11 @@ Error rails
 
 ``safe_err_p`` and ``safe_err_n`` come from two instances of
 ``uvl_guard_rail``. Each rail takes the new cause vector (cause 0 excluded),
-its own class path's compare fail and the abort order into flops of its own,
-reduces them and sets its error flop. Rail A keeps true
-values and reduces with an OR. Rail B (``INVERTED``) keeps every flop
+its own copy of the check flops, its own compare fail and the abort order
+into flops of its own, reduces them and sets its error flop. Rail A's copy
+and compare fail come from the log, rail B's from the second copy (see
+`Second copy of the cause path`_). Rail A keeps true values and reduces with
+an OR. Rail B (``INVERTED``) keeps every flop
 complemented, reduces with an AND of the complements and clears
 ``safe_err_n`` on a cause. The two rails therefore share no gate and no flop
 after the log's cause vector, so no single stuck node in a rail can hide a
@@ -290,7 +312,8 @@ cause on both.
      - AND into ``rail_reduced`` (low on a cause), clears ``safe_err_n``
 
 The error pair follows a cause one cycle after the log's ``CAUSE`` register.
-``LOG_CLEAR`` wins over the reduction, because whatever the cause flops hold
+A ``LOG_CLEAR`` that the rail's own filter accepts wins over the reduction,
+because whatever the cause flops hold
 in that cycle was logged before the clear, so the pair returns to ``(0, 1)``
 at the same edge as the log is cleared. A cause detected in the cycle of the
 clear is kept in the log and sets the pair again one cycle later.
@@ -314,11 +337,96 @@ modules with their own gates and nothing is shared across their boundary.
 No line in ``syn/`` is needed for it. ``make elab`` reads the design without
 ``--keep-hierarchy`` and is not affected.
 
-Inputs that stay single are the per-cause check flops in front of the log and
-the log's cause vector itself. A stuck check flop hides its own cause from
-the log and from both rails alike. The compare valid is single too, and a
-stuck compare valid leaves intervals unclassified, which ends the run as a
-BIST fault (cause 14).
+Second copy of the cause path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rails are apart, but the log in front of them is built once. A stuck
+check flop, a stuck bit of the log's cause vector, a stuck compare valid or
+run mode flag, or a stuck ``LOG_CLEAR`` would hide a fail or a BIST fault
+from both rails alike. ``uvl_guard_shadow`` therefore keeps a second copy of
+each of these, complemented and computed from the raw inputs, and feeds rail
+B from it. Like the rails it carries ``keep_hierarchy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Log's copy (rail A)
+     - Second copy (rail B)
+   * - check flops
+     - ``check_cause``, one flop per check
+     - ``check_cause_inv``, a complemented flop beside each check flop,
+       loaded from the same check
+   * - compare valid
+     - ``compare_valid_q1``, ``compare_valid_q2``
+     - ``shadow_valid_n_q1``, ``shadow_valid_n_q2``, low for a compare, from
+       ``sig_valid`` and ``pattern_last``
+   * - run mode
+     - ``log_mode_q`` from the true configuration at ``START``
+     - ``shadow_bist_q`` from the complemented copy at ``START``
+   * - sticky causes
+     - ``log_cause_q``
+     - ``shadow_cause_inv_q``, complemented
+   * - ``LOG_CLEAR``
+     - the log's own filter
+     - the second copy's own filter, and one in each rail
+
+Rail B takes the complemented check flops into its cause flops next to the
+log's new causes, and its compare fail is tree B's root qualified by the
+second copy's valid and mode. It counts every compare of a BIST run, those of
+a diagnostic re-run included. That is harmless because a re-run only follows
+a final fail, which has already set the error.
+
+Every cycle the two copies of each item are compared, and any difference is
+registered as ``shadow_split_q``, which the log records as cause 16. The
+``CAUSE`` register and the run result read the OR of both cause vectors, so a
+cause that one copy lost still counts. For example, with the log's bit 12
+stuck at 0 a PRPG parity fault outside a run still reads as a BIST fault with
+causes 12 and 16, where before it read as a pass with the error pair set.
+
+At the end of a run the log also checks that the result it is about to show
+agrees with the error pair. A run with no cause, no fail and no intermittent
+interval, but with the error set or cause 0 logged, gets cause 16. This
+catches a lost fail flag or a mismatch node stuck at 0 in the log, which the
+rails see through their own compare fail.
+
+``LOG_CLEAR`` arrives as a one-cycle command, and the register file can
+issue it in at most three consecutive cycles. Each filter refuses a fourth
+cycle and every clear after it until ``rst_n``, and reports it: the log and
+the second copy as cause 16, and each rail by setting its error. A stuck
+command from reset is therefore logged four cycles after reset, and it can
+never again clear the pair. A filter whose output is stuck at 1 clears only
+its own part, which the cross-check or the pair then shows.
+
+What stays single
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - Why it is left single
+   * - logic in front of each check flop (timers, count comparators, one-hot
+       decoders, parity XORs)
+     - a stuck node there hides only its own check, and matters only together
+       with a second fault in the checked unit
+   * - the log's local causes (abort, deny, droop, early abort, classes
+       missing, rails fault) in ``log_cause_new``
+     - the abort causes are not a fail or a BIST fault, and the others are
+       second checks behind a copy that is already duplicated
+   * - ``shadow_split_q``, the end-of-run check and the clear filters' stuck
+       flags
+     - each checks a copy against another, so its own fault is latent until
+       a second fault occurs
+   * - the compare strobe from ``uvl_misr``, the expected signature source
+       ``head.signature`` and the compare interval
+     - they lie outside the guard or are checked by the counts (cause 14)
+   * - the encoding of ``RESULT`` towards the register file
+     - a stuck result bit can misread a class, but the error pair, which the
+       safety manager reads, does not pass through it
+   * - run tracking (``log_in_run``, ``log_running_q``)
+     - a stuck flag leaves ``RESULT`` at running or none, never at pass, and
+       rail B still reports a mismatch on its own
 
 Backstop
 ^^^^^^^^
@@ -351,6 +459,9 @@ Choices where the specification is silent
 * A final fail found while an exit or stop is already in force is not
   re-run, but a missing table is still logged in ``DIAG_RUN.NO_TABLE``.
 * ``retry_diag`` is high only together with ``retry``.
+* ``guard_diag_t.exit_run`` carries ``exit_run`` to ``uvl_diag``, which sets
+  no ``DIAG_RUN`` or ``DIAG_CLEAN`` bit for a re-run whose last result meets
+  it.
 * Cause 0 is set by any mismatch, including one that a retry later turns into
   intermittent.
 * If ``run_active`` never rises after ``START``, the progress watchdog logs

@@ -9,6 +9,7 @@ module uvl_diag_check
     input cmd_t                                 access_unit_cmd,
     input misr_guard_t                          misr_guard_sig,
     input store_diag_t                          store_diag_word,
+    input guard_diag_t                          guard_diag_ctrl,
     input diag_access_t                         diag_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                 diag_compare,
@@ -81,6 +82,16 @@ module uvl_diag_check
   ) + 1'b1);
 
   // Summary masks
+  // A re-run that meets the exit order sets no summary bit
+  a_no_summary_in_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_diag_ctrl.exit_run && !access_unit_cmd.log_clear
+      |=> diag_rerun_q == $past(
+      diag_rerun_q
+  ) && diag_clean_q == $past(
+      diag_clean_q
+  ));
+
   a_clean_after_rerun :
   assert property (@(posedge clk) disable iff (!rst_n) (diag_clean_q & ~diag_rerun_q) == '0);
 

@@ -2,25 +2,30 @@
 module uvl_guard_check
   import uvl_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmd_t         access_unit_cmd,
-    input seq_unload_t  seq_unload_tag,
-    input misr_guard_t  misr_guard_sig,
-    input seq_state_e   seq_guard_state,
-    input occ_state_e   occ_guard_state,
-    input isol_state_e  isol_guard_state,
-    input store_state_e store_guard_state,
-    input guard_seq_t   guard_seq_ctrl,
-    input guard_isol_t  guard_isol_force,
-    input isol_guard_t  isol_guard_status,
-    input log_t         guard_access_log,
+    input cmd_t                       access_unit_cmd,
+    input seq_unload_t                seq_unload_tag,
+    input misr_guard_t                misr_guard_sig,
+    input seq_state_e                 seq_guard_state,
+    input occ_state_e                 occ_guard_state,
+    input isol_state_e                isol_guard_state,
+    input store_state_e               store_guard_state,
+    input guard_seq_t                 guard_seq_ctrl,
+    input guard_isol_t                guard_isol_force,
+    input isol_guard_t                isol_guard_status,
+    input log_t                       guard_access_log,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         safe_err_p,
-    input logic         safe_err_n,
-    input logic         log_in_run
+    input logic                       safe_err_p,
+    input logic                       safe_err_n,
+    input logic                       log_in_run,
+    input logic         [CAUSE_W-1:0] check_cause,
+    input logic         [CAUSE_W-1:0] check_cause_inv,
+    input logic         [CAUSE_W-1:0] log_cause_q,
+    input logic         [CAUSE_W-1:0] shadow_cause_inv_q,
+    input logic                       shadow_split_q
 );
 
   logic states_onehot;
@@ -51,6 +56,67 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_access_log.cause != '0 && !access_unit_cmd.log_clear
       |=> safe_err_p && !safe_err_n && guard_access_log.error);
+
+  // A log that reads pass, complete or nothing has a clear error pair
+  a_pass_without_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.result inside {RESULT_NONE, RESULT_PASS, RESULT_COMPLETE}
+      |-> !safe_err_p && safe_err_n && !guard_access_log.error);
+
+  // Second copy of the cause path
+  // The check flops and the sticky causes are kept true and complemented,
+  // and the copies never split in a healthy block.
+  a_check_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (check_cause ^ check_cause_inv) == '1);
+
+  a_cause_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (log_cause_q ^ shadow_cause_inv_q) == '1);
+
+  a_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) !shadow_split_q);
+
+  // LOG_CLEAR
+  // The register file never holds the command for more than three cycles in
+  // a row. A fourth cycle is a stuck command, which the guard must log as the
+  // rails cause with the error set, and not clear.
+  logic [2:0] clear_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_run_q <= '0;
+    end else if (!access_unit_cmd.log_clear) begin
+      clear_run_q <= '0;
+    end else if (clear_run_q != '1) begin
+      clear_run_q <= clear_run_q + 1'b1;
+    end
+  end
+
+  a_clear_run_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.log_clear |-> clear_run_q < 3'(GUARD_CLEAR_RUN_MAX));
+
+  a_stuck_clear_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.log_clear && clear_run_q >= 3'(GUARD_CLEAR_RUN_MAX)
+      |-> ##2 guard_access_log.cause[CAUSE_RAILS] && safe_err_p && !safe_err_n);
+
+  // Retry orders of one run, at most 2^RETRY_W per interval
+  localparam int unsigned RETRY_ORDERS_MAX = NUM_INTERVALS_MAX << RETRY_W;
+
+  logic [7:0] retry_orders_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_orders_q <= '0;
+    end else if (access_unit_cmd.start) begin
+      retry_orders_q <= '0;
+    end else if (guard_seq_ctrl.retry && retry_orders_q != '1) begin
+      retry_orders_q <= retry_orders_q + 1'b1;
+    end
+  end
+
+  a_retry_orders_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_orders_q <= 8'(RETRY_ORDERS_MAX));
 
   // One-hot states reach the log
   a_onehot_logged :

@@ -1,15 +1,16 @@
 # guard_compare-01 against rtl/, run by scripts/mutant_run.sh in the mutant's
-# folder where gold/ is rtl/ and rtl/ holds the mutant. The log reads the rails
-# only with compare_valid_q2, which rises one edge after the rails load, so the
-# reset value of rail B never reaches a guard output. The rail and the valid
-# stage are left unmatched for that reason.
+# folder where gold/ is rtl/ and rtl/ holds the mutant. The rail B flop loads
+# in every cycle, and the log and the second copy read it only with their
+# compare valid, which is low in the first cycle after reset, so its reset
+# value never reaches a guard output. The rail and the valid stage are left
+# unmatched for that reason.
 
 [gold]
-read_slang gold/uvl_pkg.sv gold/uvl_guard_compare.sv gold/uvl_guard_timer.sv gold/uvl_guard_watchdog.sv gold/uvl_guard_health.sv gold/uvl_guard_count.sv gold/uvl_guard_rail.sv gold/uvl_guard_log.sv gold/uvl_guard_backstop.sv gold/uvl_guard.sv --top uvl_guard
+read_slang gold/uvl_pkg.sv gold/uvl_guard_compare.sv gold/uvl_guard_timer.sv gold/uvl_guard_watchdog.sv gold/uvl_guard_health.sv gold/uvl_guard_count.sv gold/uvl_guard_clear.sv gold/uvl_guard_rail.sv gold/uvl_guard_shadow.sv gold/uvl_guard_log.sv gold/uvl_guard_backstop.sv gold/uvl_guard.sv --top uvl_guard
 prep -flatten -top uvl_guard
 
 [gate]
-read_slang rtl/uvl_pkg.sv rtl/uvl_guard_compare.sv rtl/uvl_guard_timer.sv rtl/uvl_guard_watchdog.sv rtl/uvl_guard_health.sv rtl/uvl_guard_count.sv rtl/uvl_guard_rail.sv rtl/uvl_guard_log.sv rtl/uvl_guard_backstop.sv rtl/uvl_guard.sv --top uvl_guard
+read_slang rtl/uvl_pkg.sv rtl/uvl_guard_compare.sv rtl/uvl_guard_timer.sv rtl/uvl_guard_watchdog.sv rtl/uvl_guard_health.sv rtl/uvl_guard_count.sv rtl/uvl_guard_clear.sv rtl/uvl_guard_rail.sv rtl/uvl_guard_shadow.sv rtl/uvl_guard_log.sv rtl/uvl_guard_backstop.sv rtl/uvl_guard.sv --top uvl_guard
 prep -flatten -top uvl_guard
 
 [match uvl_guard]

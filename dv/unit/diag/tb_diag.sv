@@ -142,7 +142,7 @@ module tb_diag;
         end
         if (result.first) model_pattern_failed[result.entry.interval] = 1'b0;
         if (result.fail) model_pattern_failed[result.entry.interval] = 1'b1;
-        if (result.last) begin
+        if (result.last && !guard_in.exit_run) begin
           model_rerun[result.entry.interval] = 1'b1;
           model_clean[result.entry.interval] = !model_pattern_failed[result.entry.interval];
         end
@@ -321,7 +321,7 @@ module tb_diag;
   task automatic run_rerun(input int unsigned interval, input int unsigned patterns,
                            input int unsigned shift_len, input int unsigned fail_percent,
                            input int unsigned max_gap, input int unsigned capture_gap,
-                           input int cut_pattern = -1);
+                           input int cut_pattern = -1, input int exit_offset = -1);
     pattern_data_t current;
     pattern_data_t next;
     int unsigned   word_shift;
@@ -369,7 +369,15 @@ module tb_diag;
           misr_sig.signature = current.signature;
           misr_sig.tag       = parity_in.tag;
           parity_in.valid    = 1'b0;
-          step();
+          // Exit order from the guard, counted from the last signature
+          if (pattern == patterns - 1 && exit_offset >= 0) begin
+            for (int offset = 0; offset <= exit_offset; offset++) begin
+              if (offset == exit_offset) guard_in.exit_run = 1'b1;
+              step();
+            end
+          end else begin
+            step();
+          end
         end else begin
           repeat ($urandom_range(
               0, max_gap
@@ -599,6 +607,25 @@ module tb_diag;
                 "a clean re-run cut in its last pattern sets neither bit");
     drain_pops();
     log_clear();
+
+    // With one shift per pattern the last unload can end after the exit order.
+    // An exit in force when the last result is taken, one cycle after its
+    // signature, leaves both bits clear, and a later one does not.
+    for (int offset = 0; offset < 3; offset++) begin
+      for (int shift_len = 1; shift_len <= 2; shift_len++) begin
+        run_rerun(6, 3, shift_len, 0, 0, 4, -1, offset);
+        steps(4);
+        expect_true(status.rerun[6] == (offset == 2) && status.clean[6] == (offset == 2), $sformatf(
+                    "exit %0d cycles after the last signature, L = %0d: rerun %0b clean %0b",
+                    offset,
+                    shift_len,
+                    status.rerun[6],
+                    status.clean[6]
+                    ));
+        guard_in.exit_run = 1'b0;
+        log_clear();
+      end
+    end
 
     // Random re-runs with random pops and gaps
     random_pops = 1'b1;

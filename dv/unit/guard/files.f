@@ -4,7 +4,9 @@ rtl/uvl_guard_timer.sv
 rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_health.sv
 rtl/uvl_guard_count.sv
+rtl/uvl_guard_clear.sv
 rtl/uvl_guard_rail.sv
+rtl/uvl_guard_shadow.sv
 rtl/uvl_guard_log.sv
 rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv

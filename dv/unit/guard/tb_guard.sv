@@ -161,11 +161,13 @@ module tb_guard;
 
   // Cycle stepping
   // Inputs change at the falling edge. Strobes last exactly one cycle.
+  bit clear_stuck = 1'b0;
+
   task automatic step();
     @(negedge clk);
     cmd.start                = 1'b0;
     cmd.abort                = 1'b0;
-    cmd.log_clear            = 1'b0;
+    cmd.log_clear            = clear_stuck;
     seq_events.load_commit   = 1'b0;
     seq_events.pending_load  = 1'b0;
     seq_events.window_start  = 1'b0;
@@ -484,7 +486,8 @@ module tb_guard;
         rerun_compare_cycle = cycle + 1;
         rerun_interval      = -1;
       end else begin
-        if (plan.mismatch[unload_interval][attempts[unload_interval]]) begin
+        if (plan.mismatch[unload_interval][attempts[unload_interval] > 3 ? 3 :
+                                           attempts[unload_interval]]) begin
           flip_bit                     = 6'($urandom_range(0, MISR_W - 1));
           misr_sig.signature[flip_bit] = ~misr_sig.signature[flip_bit];
         end
@@ -1372,6 +1375,187 @@ module tb_guard;
     clear_log();
   endtask
 
+  // Stuck nodes of the log's copy of the cause path
+  // Each case runs with one node of the log's own copy forced, which the
+  // second copy has to catch. None may end as a pass, as complete, or with
+  // the error pair clear.
+  typedef enum int {
+    STUCK_CHECK_FLOP,
+    STUCK_CHECK_COPY,
+    STUCK_CAUSE_BIT,
+    STUCK_CAUSE_COPY
+  } stuck_copy_e;
+
+  task automatic force_copy_node(input stuck_copy_e node, input int unsigned cause_bit);
+    case ({
+      node, cause_bit
+    })
+      {
+        STUCK_CHECK_FLOP, CAUSE_PRPG_PARITY
+      } :
+      force u_guard.u_health.health_prpg_parity_error_q = 1'b0;
+      {STUCK_CHECK_FLOP, CAUSE_ONEHOT} : force u_guard.u_health.health_onehot_error_q = 1'b0;
+      {
+        STUCK_CHECK_FLOP, CAUSE_OTP_UNCORRECTABLE
+      } :
+      force u_guard.u_health.health_otp_uncorrectable_q = 1'b0;
+      {STUCK_CHECK_FLOP, CAUSE_CONFIG_PAIR} : force u_guard.u_count.count_config_error_q = 1'b0;
+      {
+        STUCK_CHECK_COPY, CAUSE_PRPG_PARITY
+      } :
+      force u_guard.u_health.health_prpg_parity_error_inv_q = 1'b1;
+      {STUCK_CHECK_COPY, CAUSE_ONEHOT} : force u_guard.u_health.health_onehot_error_inv_q = 1'b1;
+      {
+        STUCK_CHECK_COPY, CAUSE_OTP_UNCORRECTABLE
+      } :
+      force u_guard.u_health.health_otp_uncorrectable_inv_q = 1'b1;
+      {STUCK_CHECK_COPY, CAUSE_CONFIG_PAIR} : force u_guard.u_count.count_config_error_inv_q = 1'b1;
+      {STUCK_CAUSE_BIT, CAUSE_PRPG_PARITY} : force u_guard.u_log.log_cause_q[12] = 1'b0;
+      {STUCK_CAUSE_BIT, CAUSE_ONEHOT} : force u_guard.u_log.log_cause_q[11] = 1'b0;
+      {STUCK_CAUSE_BIT, CAUSE_OTP_UNCORRECTABLE} : force u_guard.u_log.log_cause_q[8] = 1'b0;
+      {STUCK_CAUSE_BIT, CAUSE_CONFIG_PAIR} : force u_guard.u_log.log_cause_q[15] = 1'b0;
+      {STUCK_CAUSE_COPY, CAUSE_PRPG_PARITY} : force u_guard.u_shadow.shadow_cause_inv_q[12] = 1'b1;
+      {STUCK_CAUSE_COPY, CAUSE_ONEHOT} : force u_guard.u_shadow.shadow_cause_inv_q[11] = 1'b1;
+      {
+        STUCK_CAUSE_COPY, CAUSE_OTP_UNCORRECTABLE
+      } :
+      force u_guard.u_shadow.shadow_cause_inv_q[8] = 1'b1;
+      default: force u_guard.u_shadow.shadow_cause_inv_q[15] = 1'b1;
+    endcase
+  endtask
+
+  task automatic release_copy_nodes();
+    release u_guard.u_health.health_prpg_parity_error_q;
+    release u_guard.u_health.health_onehot_error_q;
+    release u_guard.u_health.health_otp_uncorrectable_q;
+    release u_guard.u_count.count_config_error_q;
+    release u_guard.u_health.health_prpg_parity_error_inv_q;
+    release u_guard.u_health.health_onehot_error_inv_q;
+    release u_guard.u_health.health_otp_uncorrectable_inv_q;
+    release u_guard.u_count.count_config_error_inv_q;
+    release u_guard.u_log.log_cause_q;
+    release u_guard.u_shadow.shadow_cause_inv_q;
+  endtask
+
+  task automatic copy_node_case(input stuck_copy_e node, input int unsigned cause_bit);
+    string name;
+    name = $sformatf("%s quiet, cause %0d", node.name(), cause_bit);
+    clear_monitor();
+    $assertoff;
+    force_copy_node(node, cause_bit);
+    if (cause_bit == CAUSE_ONEHOT) seq_state = SEQ_IDLE;
+    inject_idle_cause(cause_bit);
+    expect_true(
+        guard_log.cause[cause_bit] && guard_log.cause[CAUSE_RAILS], $sformatf(
+        "%s: cause 0x%08h, expected bit %0d and the rails cause", name, guard_log.cause, cause_bit
+        ));
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d", name, guard_log.result));
+    expect_true(guard_log.error && (safe_err_p || !safe_err_n), $sformatf(
+                "%s: pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    // The copies stay split until the log is rebuilt, so reset instead of a clear
+    release_copy_nodes();
+    apply_reset(3);
+    $asserton;
+  endtask
+
+  task automatic expect_not_pass(input string name, input bit pair_set);
+    expect_true(
+        guard_log.result != RESULT_PASS && guard_log.result != RESULT_COMPLETE
+                && guard_log.result != RESULT_NONE && guard_log.result != RESULT_RUNNING,
+        $sformatf("%s: result %0d", name, guard_log.result));
+    if (pair_set) begin
+      expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf(
+                  "%s: pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    end else begin
+      expect_true(safe_err_p || !safe_err_n, $sformatf(
+                  "%s: pair (%0b, %0b) is clear", name, safe_err_p, safe_err_n));
+    end
+  endtask
+
+  task automatic stuck_node_cases();
+    plan_t plan;
+    stuck_copy_e nodes[4] = '{
+        STUCK_CHECK_FLOP,
+        STUCK_CHECK_COPY,
+        STUCK_CAUSE_BIT,
+        STUCK_CAUSE_COPY
+    };
+    int unsigned causes[4] = '{
+        CAUSE_PRPG_PARITY,
+        CAUSE_ONEHOT,
+        CAUSE_OTP_UNCORRECTABLE,
+        CAUSE_CONFIG_PAIR
+    };
+    foreach (nodes[node]) begin
+      foreach (causes[index]) copy_node_case(nodes[node], causes[index]);
+    end
+
+    // Run mode flop of the log stuck at manufacturing in a failing BIST run
+    plan             = clean_plan(3, 2, 3);
+    plan.mismatch[1] = 4'b0001;
+    $assertoff;
+    force u_guard.u_log.log_mode_q = MODE_MFG;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_mode_q;
+    expect_not_pass("log mode stuck at manufacturing", 1'b1);
+    expect_true(guard_log.cause[CAUSE_RAILS], "log mode stuck: rails cause");
+    apply_reset(3);
+    $asserton;
+
+    // Fail flag of the log stuck at 0
+    $assertoff;
+    force u_guard.u_log.log_any_fail_q = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_any_fail_q;
+    expect_not_pass("fail flag stuck at 0", 1'b1);
+    apply_reset(3);
+    $asserton;
+
+    // Mismatch node of the log stuck at 0, the interval reads pass
+    $assertoff;
+    force u_guard.u_log.log_mismatch = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_mismatch;
+    expect_not_pass("mismatch node stuck at 0", 1'b1);
+    apply_reset(3);
+    $asserton;
+
+    // Retry counts stuck at 0 with a permanent mismatch: the retry orders
+    // are bounded by the run's own count, not by the log's
+    plan             = clean_plan(2, 2, 3);
+    plan.retry_limit = 2;
+    plan.mismatch[0] = 4'b1111;
+    $assertoff;
+    force u_guard.u_log.log_retries_q = '0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_retries_q;
+    expect_not_pass("retry counts stuck at 0", 1'b1);
+    expect_true(
+        guard_log.cause[CAUSE_COUNT] && exit_seen && retry_strobes == (2 << RETRY_W) + 1, $sformatf(
+        "retry counts stuck at 0: %0d retries, cause 0x%08h", retry_strobes, guard_log.cause));
+    apply_reset(3);
+    $asserton;
+
+    // LOG_CLEAR stuck at 1 from reset, then a failing run
+    $assertoff;
+    apply_reset(3);
+    clear_stuck = 1'b1;
+    steps(8);
+    expect_true(
+        guard_log.cause == (CAUSE_W'(1) << CAUSE_RAILS) && safe_err_p && !safe_err_n, $sformatf(
+        "stuck LOG_CLEAR: cause 0x%08h pair (%0b, %0b)", guard_log.cause, safe_err_p, safe_err_n));
+    plan             = clean_plan(3, 2, 3);
+    plan.mismatch[2] = 4'b0001;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    steps(20);
+    expect_not_pass("stuck LOG_CLEAR, failing run", 1'b1);
+    clear_stuck = 1'b0;
+    apply_reset(3);
+    $asserton;
+    steps(2);
+  endtask
+
   // Random plans against the reference classification
   function automatic plan_t random_plan();
     plan_t plan;
@@ -1599,19 +1783,41 @@ module tb_guard;
     // exit flops: a run whose intervals mismatch must never end as a pass
     plan             = clean_plan(2, 2, 3);
     plan.mismatch[0] = 4'b0001;
+    // The second copy of the compare valid splits at the first compare, and
+    // rail B still counts the mismatch
+    $assertoff;
     force u_guard.u_compare.compare_valid_q2 = 1'b0;
     run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
     release u_guard.u_compare.compare_valid_q2;
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT] && safe_err_p,
-                "compare valid stuck at 0: BIST fault with the count cause");
+    $asserton;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
+                && !safe_err_n,
+        "compare valid stuck at 0: BIST fault with the rails cause");
     clear_log();
 
+    $assertoff;
     force u_guard.u_log.log_compare = 1'b0;
     run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
     release u_guard.u_log.log_compare;
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT] && safe_err_p,
-                "log compare stuck at 0: BIST fault with the count cause");
+    $asserton;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
+                && !safe_err_n,
+        "log compare stuck at 0: BIST fault with the rails cause");
     clear_log();
+
+    // A passing run with a stuck compare valid ends as a BIST fault too
+    $assertoff;
+    force u_guard.u_compare.compare_valid_q1 = 1'b0;
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_compare.compare_valid_q1;
+    $asserton;
+    expect_true(guard_log.result == RESULT_BIST_FAULT && safe_err_p && !safe_err_n, $sformatf(
+                "first compare valid stuck at 0 in a clean run: result %0d", guard_log.result));
+    clear_log();
+
+    stuck_node_cases();
 
     plan = clean_plan(4, 2, 3);
     for (int i = 0; i < 4; i++) plan.mismatch[i] = 4'b1111;
