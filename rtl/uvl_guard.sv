@@ -84,6 +84,7 @@ module uvl_guard
   logic                  count_config_error_inv_q;
   logic                  count_flush_seen_q;
   logic                  count_retry_wait_q;
+  logic                  count_retry_pending_q;
 
   // Run state
   logic                  log_run_start;
@@ -193,7 +194,8 @@ module uvl_guard
       .count_index_error_inv_q (count_index_error_inv_q),
       .count_config_error_inv_q(count_config_error_inv_q),
       .count_flush_seen_q      (count_flush_seen_q),
-      .count_retry_wait_q      (count_retry_wait_q)
+      .count_retry_wait_q      (count_retry_wait_q),
+      .count_retry_pending_q   (count_retry_pending_q)
   );
 
   // Causes from the checks
@@ -253,6 +255,7 @@ module uvl_guard
       .compare_signature_q1  (compare_signature_q1),
       .count_flush_seen_q    (count_flush_seen_q),
       .count_retry_wait_q    (count_retry_wait_q),
+      .count_retry_pending_q (count_retry_pending_q),
       .shadow_compare_fail   (shadow_compare_fail),
       .shadow_cause_inv_q    (shadow_cause_inv_q),
       .shadow_split_q        (shadow_split_q),

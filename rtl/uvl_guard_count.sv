@@ -40,7 +40,8 @@ module uvl_guard_count
     output logic count_index_error_inv_q,
     output logic count_config_error_inv_q,
     output logic count_flush_seen_q,
-    output logic count_retry_wait_q
+    output logic count_retry_wait_q,
+    output logic count_retry_pending_q
 );
 
   localparam int unsigned INTERVAL_COUNT_W = INTERVAL_W + 1;
@@ -67,7 +68,6 @@ module uvl_guard_count
   logic [INTERVAL_COUNT_W-1:0] count_commits_q;
   logic [INTERVAL_COUNT_W-1:0] count_compares_q;
   logic                        count_skip_commit_q;
-  logic                        count_retry_pending_q;
   logic [   RETRY_COUNT_W-1:0] count_retries_q;
   logic [   RETRY_COUNT_W-1:0] count_retry_bound;
 
@@ -196,7 +196,10 @@ module uvl_guard_count
     end
   end
 
-  // The first commit of a run and of a retry has no full interval before it
+  // The first commit of a run and of a retry has no full interval before it.
+  // Until the retry's first commit the windows of the abandoned flow can still
+  // end in a compare, which with one-shift windows of one pattern arrives
+  // after the retry start, so compares are not counted until then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_skip_commit_q   <= 1'b1;
@@ -221,7 +224,8 @@ module uvl_guard_count
       count_compares_q <= '0;
     end else if (count_retry_start_q) begin
       count_compares_q <= {1'b0, log_retry_interval_q};
-    end else if (compare_valid_q1 && count_compares_q != '1) begin
+    end else if (compare_valid_q1 && !count_retry_wait_q && !count_retry_pending_q
+                 && count_compares_q != '1) begin
       count_compares_q <= count_compares_q + 1'b1;
     end
   end
@@ -264,6 +268,7 @@ module uvl_guard_count
                              & (count_shift_bad
                                 | (count_bist_q ? count_capture_bad : count_mfg_pattern_bad));
   assign count_compare_error = log_in_run & count_bist_q & compare_valid_q1
+                             & !count_retry_wait_q & !count_retry_pending_q
                              & ({1'b0, compare_interval_q1} != count_compares_q);
   assign count_end_error     = log_run_end & !log_exit_run_q & !log_stop_q
                              & (!count_flush_seen_q | count_retry_wait_q

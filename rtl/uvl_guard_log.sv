@@ -40,6 +40,7 @@ module uvl_guard_log
     input logic [    MISR_W-1:0] compare_signature_q1,
     input logic                  count_flush_seen_q,
     input logic                  count_retry_wait_q,
+    input logic                  count_retry_pending_q,
 
     // Second copy of the cause path
     input logic               shadow_compare_fail,
@@ -103,6 +104,7 @@ module uvl_guard_log
   logic                                         path_b_fail;
   logic                                         path_a_compare_fail;
   logic                                         log_compare_seen;
+  logic                                         log_retry_flow;
   logic                                         log_compare;
 
   // Retry policy
@@ -197,8 +199,12 @@ module uvl_guard_log
   // Class paths
   // The compares of a diagnostic re-run are seen only to end the re-run. A
   // manufacturing run compares nothing, so a signature that arrives anyway
-  // leaves the class, SIG and retry logs alone and orders no retry.
-  assign log_compare_seen = compare_valid_q2 & log_in_run & (log_mode_q == MODE_BIST);
+  // leaves the class, SIG and retry logs alone and orders no retry. From a
+  // retry order to the retry's first record commit, compares come from the
+  // abandoned windows, which the retry replays, so they are not seen.
+  assign log_retry_flow = log_retry_q | count_retry_wait_q | count_retry_pending_q;
+  assign log_compare_seen = compare_valid_q2 & log_in_run & (log_mode_q == MODE_BIST)
+                          & !log_retry_flow;
   assign log_compare = log_compare_seen & !compare_diag_q2 & !log_rerun_q;
   assign path_a_fail = !compare_rail_a_pass_q2;
   assign path_b_fail = compare_rail_b_fail_q2;
@@ -217,7 +223,7 @@ module uvl_guard_log
   assign log_diag_order = log_final_fail & access_unit_cfg.diag_enable & !compare_no_table_q2
                         & !log_exit_run_q & !log_stop_q;
   assign log_diag_no_table = log_final_fail & access_unit_cfg.diag_enable & compare_no_table_q2;
-  assign log_rerun_end = log_compare_seen & log_rerun_q & !log_retry_q & !count_retry_wait_q;
+  assign log_rerun_end = log_compare_seen & log_rerun_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -191,7 +191,9 @@ guard flags a Q-channel timeout. A pulse whose strobe was already issued
 completes, and no later strobe is issued.
 
 A retry waits for the next boundary, so a started capture train and its scan
-enable rise complete. There we pulse ``seq_store_t.restart`` with
+enable rise complete. With one-shift windows the slot in flight is a whole
+unload, so its signature still reaches the guard after ``retry_start``, and
+the guard ignores compares until the retry's first record commit. There we pulse ``seq_store_t.restart`` with
 ``first_index`` set to the retried interval and ``seq_guard_t.retry_start``,
 set the window counters back to pattern 0 of that interval with an
 unload-invalid tag, and wait in ``SEQ_RECORD`` for the fresh record. The

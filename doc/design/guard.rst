@@ -218,6 +218,16 @@ Otherwise the interval is logged as fail, and ``stop`` is raised and held for
 the rest of the run if ``STOP_ON_FAIL`` is set. A matching compare logs pass,
 or intermittent when the interval has used a retry.
 
+From the retry order until the retry's first record commit, compares are
+neither counted nor classified. The sequencer takes the retry at its next slot
+boundary, so the window it abandons can still finish an unload. With ``P = 1``
+and ``L = 1`` that unload is a whole interval: a retry of interval 2 ordered
+in the capture of the window that unloaded it can meet the one-slot window
+that unloads interval 3, and its compare arrives a few cycles after
+``retry_start``. The retry replays interval 3 anyway, and the retry's first
+commit needs a full record read, which takes longer than the compare
+pipeline.
+
 Diagnostic re-run
 ^^^^^^^^^^^^^^^^^
 
@@ -232,9 +242,8 @@ the shift, capture, commit and compare counts, and the abort kept aside after
 the flush all treat it exactly as they treat a retry. It differs in the log.
 From the order until the re-run ends, compares are seen but not classified,
 so the class, retry count, ``SIG_*``, cause 0 and the rails check are left as
-the normal pass set them. The re-run ends at the first compare after the
-sequencer has reported ``retry_start``, which is the compare of its last
-pattern. Compares whose tag has ``diag`` set are ignored as well, so a
+the normal pass set them. The re-run ends at the first compare seen after its
+first record commit, which is the compare of its last pattern. Compares whose tag has ``diag`` set are ignored as well, so a
 sequencer that drops the tag bit cannot turn the re-run into an intermittent
 interval, and one that sets it wrongly leaves intervals unclassified, which
 the end-of-run check reports as cause 14.

@@ -8,6 +8,7 @@ module uvl_guard_check
     /* verilator lint_off UNUSEDSIGNAL */
     input cmd_t                       access_unit_cmd,
     input seq_unload_t                seq_unload_tag,
+    input seq_guard_t                 seq_guard_events,
     input misr_guard_t                misr_guard_sig,
     input seq_state_e                 seq_guard_state,
     input occ_state_e                 occ_guard_state,
@@ -114,6 +115,33 @@ module uvl_guard_check
       retry_orders_q <= retry_orders_q + 1'b1;
     end
   end
+
+  // One retry in flight
+  // Compares from the abandoned windows are ignored until the retry's first
+  // record commit, so no second order can come from them.
+  logic retry_open_q;
+  logic retry_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_open_q    <= 1'b0;
+      retry_started_q <= 1'b0;
+    end else if (access_unit_cmd.start || !log_in_run) begin
+      retry_open_q    <= 1'b0;
+      retry_started_q <= 1'b0;
+    end else if (guard_seq_ctrl.retry) begin
+      retry_open_q    <= 1'b1;
+      retry_started_q <= 1'b0;
+    end else if (seq_guard_events.retry_start) begin
+      retry_started_q <= 1'b1;
+    end else if (retry_started_q && seq_guard_events.load_commit) begin
+      retry_open_q    <= 1'b0;
+      retry_started_q <= 1'b0;
+    end
+  end
+
+  a_one_retry_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_seq_ctrl.retry |-> !retry_open_q);
 
   a_retry_orders_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) retry_orders_q <= 8'(RETRY_ORDERS_MAX));

@@ -312,6 +312,7 @@ module tb_guard;
   bit                           abort_before_retry_start = 1'b0;
   int                           rerun_interval = -1;
   bit                           abort_in_rerun = 1'b0;
+  bit                           abandoned_compare = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -619,6 +620,22 @@ module tb_guard;
         end
         seq_events.retry_start = 1'b1;
         step();
+        // With one-shift windows of one pattern the abandoned window still
+        // unloads the next interval, and its compare arrives after the start
+        if (abandoned_compare && retry_interval_seen + 1 < plan.intervals) begin
+          steps(3);
+          misr_sig.sig_valid         = 1'b1;
+          misr_sig.signature         = {$urandom, $urandom};
+          misr_sig.tag               = '0;
+          misr_sig.tag.unload_valid  = 1'b1;
+          misr_sig.tag.interval      = INTERVAL_W'(retry_interval_seen + 1);
+          misr_sig.tag.pattern       = PATTERN_W'(plan.patterns - 1);
+          misr_sig.tag.pattern_first = plan.patterns == 1;
+          misr_sig.tag.pattern_last  = 1'b1;
+          misr_sig.tag.slot_first    = 1'b1;
+          misr_sig.tag.slot_last     = 1'b1;
+          step();
+        end
         window       = retry_interval_seen * plan.patterns;
         unload_valid = 1'b0;
         continue;
@@ -1884,11 +1901,25 @@ module tb_guard;
     plan.diag_enable = 1'b0;
     rerun_case("diagnostics off: no re-run", plan);
 
-    // An abort in the re-run ends the run as in a normal window
-    plan             = clean_plan(4, 2, 3);
+    // Compares of the abandoned windows after the retry start, P = 1, L = 1
+    abandoned_compare = 1'b1;
+    plan              = clean_plan(4, 1, 1);
+    plan.retry_limit  = 2;
+    plan.mismatch[2]  = 4'b0001;
+    run_and_check("abandoned compare after a retry start, P = 1, L = 1", plan);
+    plan.mismatch[0] = 4'b0011;
+    run_and_check("abandoned compares after two retries, P = 1, L = 1", plan);
+    plan             = clean_plan(3, 1, 1);
     plan.diag_enable = 1'b1;
     plan.mismatch[1] = 4'b0001;
-    abort_in_rerun   = 1'b1;
+    rerun_case("abandoned compare after a re-run start, P = 1, L = 1", plan);
+    abandoned_compare = 1'b0;
+
+    // An abort in the re-run ends the run as in a normal window
+    plan              = clean_plan(4, 2, 3);
+    plan.diag_enable  = 1'b1;
+    plan.mismatch[1]  = 4'b0001;
+    abort_in_rerun    = 1'b1;
     run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
     abort_in_rerun = 1'b0;
     expect_true(
