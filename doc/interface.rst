@@ -1302,6 +1302,9 @@ Requests that meet
      - exit at the next pulse boundary, aborted, cause 1
    * - ``ABORT`` during the exit
      - ignored, the run keeps the class it had
+   * - ``ABORT`` during a quiesce cancel that a deny or a BIST fault started
+     - ignored, the run keeps the class and causes it had (cause 18 is not
+       added)
    * - ``ABORT`` and a BIST fault in the same cycle
      - both causes logged, result aborted
    * - droop warning at an interval boundary (reseed)

@@ -38,7 +38,9 @@ module uvl_guard_rail
   logic               rail_clear;
   logic               rail_clear_stuck_q;
 
-  uvl_guard_clear u_clear (
+  uvl_guard_clear #(
+      .INVERTED(INVERTED)
+  ) u_clear (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear_request(log_rail_clear),

@@ -80,7 +80,9 @@ module uvl_guard_shadow
   assign shadow_compare_fail = !shadow_valid_n_q2 && compare_rail_b_fail_q2 && shadow_bist_q;
 
   // Sticky causes
-  uvl_guard_clear u_clear (
+  uvl_guard_clear #(
+      .INVERTED(1'b1)
+  ) u_clear (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear_request(access_unit_cmd.log_clear),

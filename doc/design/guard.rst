@@ -405,7 +405,10 @@ cycle and every clear after it until ``rst_n``, and reports it: the log and
 the second copy as cause 16, and each rail by setting its error. A stuck
 command from reset is therefore logged four cycles after reset, and it can
 never again clear the pair. A filter whose output is stuck at 1 clears only
-its own part, which the cross-check or the pair then shows.
+its own part, which the cross-check or the pair then shows. The filters of
+rail B and of the second copy keep their counter and flag complemented, so a
+flattened netlist cannot merge them with the log's and rail A's, which
+compute the same function from the same input.
 
 What stays single
 ^^^^^^^^^^^^^^^^^
