@@ -1182,7 +1182,8 @@ Errors and classification
      - BIST fault
      - exit
    * - 14
-     - shift, pattern or interval count mismatch
+     - shift, pattern or interval count mismatch, or a run that stays active
+       after its isolation sequence has ended
      - BIST fault
      - exit
    * - 15

@@ -76,6 +76,7 @@ module uvl_guard_count
   logic                        count_shift_bad;
   logic                        count_capture_bad;
   logic                        count_window_error;
+  logic                        count_overrun_error;
   logic                        count_commit_error;
   logic                        count_flush_error;
   logic                        count_compare_error;
@@ -259,6 +260,16 @@ module uvl_guard_count
 
   // Count checks
   assign count_window_error = count_checking & count_capture_start_q & count_shift_bad;
+
+  // A window, interval or run that goes on past its length is caught at the
+  // first shift, capture or wrap too many. The checks at the capture, commit
+  // and flush would never come if the sequencer's counters stopped short of
+  // their last value, and every shift keeps the progress watchdog quiet.
+  assign count_overrun_error = count_checking
+                             & ((count_shift_pulse_q & (count_shifts_q == count_shift_len_q))
+                                | (count_bist_q & count_capture_start_q
+                                   & (count_captures_q == count_patterns_q))
+                                | (count_mfg_wrap & (count_commits_q == count_intervals_q)));
   assign count_commit_error  = count_checking & count_load_commit_q & !count_skip_commit_q
                              & count_capture_bad;
   // A manufacturing run has no records and no compares. Its flush must come
@@ -280,7 +291,8 @@ module uvl_guard_count
                          & ({1'b0, count_record_index_q} != count_commits_q);
 
   assign count_any_error = count_window_error | count_commit_error | count_flush_error
-                         | count_compare_error | count_end_error | count_retry_bad;
+                         | count_compare_error | count_end_error | count_retry_bad
+                         | count_overrun_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -71,6 +71,8 @@ module uvl_guard_log
       (1 << CAUSE_ABORT) | (1 << CAUSE_QDENY) | (1 << CAUSE_DROOP) | (1 << CAUSE_ABORT_EARLY));
   localparam logic [CAUSE_W-1:0] CAUSE_MISMATCH_MASK = CAUSE_W'(1 << CAUSE_MISMATCH);
   localparam logic [CAUSE_W-1:0] CAUSE_BIST_MASK = ~(CAUSE_ABORTED_MASK | CAUSE_MISMATCH_MASK);
+  localparam int unsigned RELEASE_W = $clog2(GUARD_RELEASE_CYCLES + 1);
+  localparam logic [RELEASE_W-1:0] RELEASE_LAST = RELEASE_W'(GUARD_RELEASE_CYCLES);
 
   // Run tracking
   logic                                         log_running_q;
@@ -82,6 +84,9 @@ module uvl_guard_log
   logic                                         log_denied_q;
   logic                                         log_droop_abort_q;
   mode_e                                        log_mode_q;
+  logic                                         log_isol_busy_seen_q;
+  logic    [        RELEASE_W-1:0]              log_release_count_q;
+  logic                                         log_run_stale;
 
   // Local causes
   logic                                         log_abort_taken;
@@ -157,7 +162,34 @@ module uvl_guard_log
   // A sequencer that never reports its run active ends the run at the progress
   // timeout, so RESULT and the run lock cannot stay at running until rst_n.
   assign log_run_end   = log_in_run & ((log_run_seen_q & !log_run_active_q)
-                                     | (!log_run_seen_q & check_cause[CAUSE_TIMEOUT_PROGRESS]));
+                                     | (!log_run_seen_q & check_cause[CAUSE_TIMEOUT_PROGRESS])
+                                     | log_run_stale);
+
+  // Run left active after the isolation unit has finished
+  // A healthy sequencer drops run_active within a few cycles of the isolation
+  // unit going idle. One whose state is broken can keep it high for ever,
+  // after a handoff that has already released the partition, so the run ends
+  // for the log GUARD_RELEASE_CYCLES later, with cause 14.
+  assign log_run_stale = log_in_run & (log_release_count_q == RELEASE_LAST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_isol_busy_seen_q <= 1'b0;
+      log_release_count_q  <= '0;
+    end else if (log_run_start) begin
+      log_isol_busy_seen_q <= 1'b0;
+      log_release_count_q  <= '0;
+    end else begin
+      if (log_in_run && isol_guard_status.busy) begin
+        log_isol_busy_seen_q <= 1'b1;
+      end
+      if (!(log_in_run && log_isol_busy_seen_q && !isol_guard_status.busy && log_run_active_q)) begin
+        log_release_count_q <= '0;
+      end else if (log_release_count_q != RELEASE_LAST) begin
+        log_release_count_q <= log_release_count_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +319,7 @@ module uvl_guard_log
     log_cause_new[CAUSE_MISMATCH] = log_mismatch;
     log_cause_new[CAUSE_RAILS]       = check_cause[CAUSE_RAILS] | log_rails_fault | log_rails_split
                                      | shadow_split_q | log_clear_stuck_q | log_result_unexplained;
-    log_cause_new[CAUSE_COUNT] = check_cause[CAUSE_COUNT] | log_classes_missing;
+    log_cause_new[CAUSE_COUNT] = check_cause[CAUSE_COUNT] | log_classes_missing | log_run_stale;
     log_cause_new[CAUSE_ABORT] = log_abort_late;
     log_cause_new[CAUSE_ABORT_EARLY] = log_abort_early;
     log_cause_new[CAUSE_QDENY] = log_denied_q & log_in_run;

@@ -133,6 +133,7 @@ package uvl_pkg;
   localparam logic [15:0] DROOP_LIMIT_RESET = 16'd4096;
   localparam int unsigned GUARD_BACKSTOP_CYCLES = 128;
   localparam int unsigned GUARD_CLEAR_RUN_MAX = 3;
+  localparam int unsigned GUARD_RELEASE_CYCLES = 16;
 
   // Modes and owners
   typedef enum logic {

@@ -121,7 +121,16 @@ is only compared with it, every cycle, whether a run is active or not
      - at most ``4 * I``
 
 A run that ends without a ``flush_done`` and without an exit or stop is a
-count fault too. Checks stop once ``exit_run`` or ``stop`` is raised, because
+count fault too. So is a window, interval or manufacturing run that goes on
+past its length: the shift pulse after the ``L``-th of a window, the capture
+after the ``P``-th of a BIST interval, and a manufacturing wrap after the
+``I``-th are caught as they happen. The checks at the capture, commit and
+flush would never come if a sequencer counter stopped short of its last
+value, and the progress watchdog stays quiet because every shift is
+progress. With bit 3 of the sequencer's shift counter stuck at 0 and ``L`` at
+12, say, the first window would shift for ever with the partition clamped.
+Instead the 13th shift pulse is a count fault and the exit follows three
+cycles later. Checks stop once ``exit_run`` or ``stop`` is raised, because
 the sequencer then cuts its window short. A retry cuts a window short as well,
 so the shift count is dropped at the retry's first commit. All count faults
 are cause 14 except the index.
@@ -209,7 +218,12 @@ Classification and retry
 A run is tracked from an accepted ``START`` until ``run_active`` is seen low
 after having been high. ``RESULT`` reads running during that time and for one
 more cycle, which lets the end-of-run count check reach the cause register
-first.
+first. A sequencer with a broken state can keep ``run_active`` high after the
+isolation unit has finished the handoff and gone idle. Once the isolation
+unit has been busy in the run, we therefore also end the run when it has been
+idle for ``GUARD_RELEASE_CYCLES`` (16) cycles with ``run_active`` still high,
+and log cause 14. A healthy sequencer drops ``run_active`` one or two cycles
+after the isolation unit reports the end of the exit.
 
 On a mismatch of interval ``i``, if the retries used by ``i`` are below
 ``RETRY_LIMIT`` and no exit or stop is in force, the guard pulses

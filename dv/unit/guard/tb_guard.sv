@@ -329,15 +329,20 @@ module tb_guard;
     FAULT_EXTRA_WINDOW,
     FAULT_NO_FLUSH,
     FAULT_ABORT_IN_EXIT,
-    FAULT_WAKE_TIMEOUT
+    FAULT_WAKE_TIMEOUT,
+    FAULT_RUNAWAY_SHIFT,
+    FAULT_RUNAWAY_CAPTURE
   } fault_e;
 
   typedef enum int {
     STUCK_NONE,
     STUCK_ISOL,
     STUCK_SEQ,
-    STUCK_SEQ_IDLE
+    STUCK_SEQ_IDLE,
+    STUCK_SEQ_ACTIVE
   } stuck_e;
+
+  bit stale_run_ended;
 
   task automatic start_run();
     step();
@@ -367,7 +372,7 @@ module tb_guard;
     seq_state  = SEQ_EXIT;
     isol_state = ISOL_HANDOFF;
     steps(3);
-    if (stuck == STUCK_NONE) begin
+    if (stuck == STUCK_NONE || stuck == STUCK_SEQ_ACTIVE) begin
       isol_status.handoff_request = 1'b1;
       isol_status.ack_wait        = 1'b1;
       steps(10);
@@ -382,6 +387,15 @@ module tb_guard;
         isol_status.qch_wait = 1'b1;
         steps(int'(cfg.wdog_qch) + 8);
         isol_status.qch_wait = 1'b0;
+        steps(int'(HandoffBound));
+      end
+      if (stuck == STUCK_SEQ_ACTIVE) begin
+        // The handoff is done and the partition released, but the sequencer
+        // keeps run_active high
+        isol_status.busy = 1'b0;
+        isol_state       = ISOL_IDLE;
+        steps(GUARD_RELEASE_CYCLES + 4);
+        stale_run_ended = guard_log.result != RESULT_RUNNING;
         steps(int'(HandoffBound));
       end
     end else if (stuck == STUCK_SEQ_IDLE) begin
@@ -586,6 +600,29 @@ module tb_guard;
         occ_events.capture_start = 1'b1;
         steps(4);
       end
+      if (fault == FAULT_RUNAWAY_SHIFT && window == fault_window) begin
+        // A window whose shift counter never reaches its last value
+        for (int unsigned shift = 0; shift < 4 * plan.shift_len + 8 && !exit_seen; shift++) begin
+          if (shift == plan.shift_len) cause_cycle = cycle + 1;
+          occ_events.shift_pulse = 1'b1;
+          seq_events.progress    = 1'b1;
+          steps(2);
+        end
+      end
+      if (fault == FAULT_RUNAWAY_CAPTURE && window == fault_window) begin
+        // An interval whose pattern counter never reaches its last value
+        for (int unsigned extra = 0; extra < 2 * plan.patterns + 2 && !exit_seen; extra++) begin
+          for (int unsigned shift = 0; shift < plan.shift_len; shift++) begin
+            occ_events.shift_pulse = 1'b1;
+            seq_events.progress    = 1'b1;
+            steps(2);
+          end
+          occ_events.capture_start = 1'b1;
+          seq_events.progress      = 1'b1;
+          step();
+          steps(4);
+        end
+      end
       if (fault == FAULT_SHORT_WINDOW && window == fault_window) begin
         cause_cycle = cycle + 1;
         run_window(plan, window, unload_valid, plan.shift_len - 1, window < last_window);
@@ -758,7 +795,8 @@ module tb_guard;
     expect_true(exit_seen == exit_expected, $sformatf("%s: exit_run %0b", name, exit_seen));
     if (exit_expected && exit_seen && fault != FAULT_NONE && fault != FAULT_EARLY_END
         && fault != FAULT_SHORT_WINDOW && fault != FAULT_MISSING_CAPTURE
-        && fault != FAULT_EXTRA_WINDOW && fault != FAULT_WAKE_TIMEOUT) begin
+        && fault != FAULT_EXTRA_WINDOW && fault != FAULT_WAKE_TIMEOUT
+        && fault != FAULT_RUNAWAY_CAPTURE) begin
       expect_true(exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
                   "%s: exit_run %0d cycles after the cause", name, exit_cycle - cause_cycle));
     end
@@ -1682,6 +1720,25 @@ module tb_guard;
               CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
     run_fault("flush never reported", plan, FAULT_NO_FLUSH, 0, RESULT_BIST_FAULT,
               CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
+    run_fault("window that never ends", plan, FAULT_RUNAWAY_SHIFT, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    run_fault("interval that never ends", plan, FAULT_RUNAWAY_CAPTURE, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+
+    // run_active left high after the handoff
+    stale_run_ended = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_SEQ_ACTIVE, 0);
+    expect_true(stale_run_ended, "run_active left high after the handoff: RESULT leaves running");
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT)
+                && safe_err_p && !safe_err_n,
+        $sformatf(
+        "run_active left high after the handoff: result %0d cause 0x%08h",
+        guard_log.result,
+        guard_log.cause
+        ));
+    expect_true(!force_seen, "run_active left high after the handoff: no forced state");
+    clear_log();
 
     run_fault("Q-channel timeout at wake-up", plan, FAULT_WAKE_TIMEOUT, 0, RESULT_BIST_FAULT,
               CAUSE_W'(1) << CAUSE_TIMEOUT_QCH, 1'b1);
