@@ -117,6 +117,25 @@ void expect_idle_outputs(Harness& h) {
   expect_eq(h, "q_reqn after the run", h.q_reqn(), (1u << kNumQPorts) - 1);
 }
 
+Log expect_stopped_run(Harness& h, const StopExpect& expect) {
+  h.wait_run_end(expect.max_cycles);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, expect.result);
+  expect_eq(h, "CAUSE", log.cause & expect.cause_mask, expect.cause);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, uint64_t(expect.rh_req_rises));
+  if (!expect.rh_req_rises) expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+
+  // The harness marks the handoff done only after a shift, so a run stopped
+  // before its first shift is checked at the reset controller instead
+  if (expect.shifted && !h.shifts_this_run) h.error("the run stopped before its first shift");
+  bool handoff = expect.shifted ? h.handoff_done : !h.resetctl.ack && !h.resetctl.seen_req;
+  if (expect.rh_req_rises && !handoff) h.error("reset handoff did not complete");
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+  return log;
+}
+
 // Whole-log comparison against the model
 void expect_prediction(Harness& h, const Log& log, const RunPrediction& p) {
   expect_eq(h, "RESULT", log.result & 7, uint32_t(p.result));
@@ -427,24 +446,21 @@ int run_abort(const TestContext& t, AbortAt where) {
     metric("abort_to_rh_req_cycles", cycles);
     if (cycles > 256) h.error("abort to rh_req over 256 cycles");
   }
-  h.wait_run_end(100000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_idle_outputs(h);
   if (where == AbortAt::EXIT) {
+    h.wait_run_end(100000);
+    h.ticks(16);
+    Log log = read_log(h);
+    expect_idle_outputs(h);
     RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
     expect_prediction(h, log, p);
     return h.errors();
   }
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
-  expect_eq(h, "CAUSE", log.cause, where == AbortAt::QUIESCE ? kCauseAbortQuiesce : kCauseAbort);
-  expect_error_pair(h, true);
-  if (where == AbortAt::QUIESCE) {
-    expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
-    expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
-  } else if (!h.handoff_done) {
-    h.error("reset handoff did not complete after ABORT");
-  }
+  StopExpect stop;
+  stop.cause = where == AbortAt::QUIESCE ? kCauseAbortQuiesce : kCauseAbort;
+  stop.rh_req_rises = where == AbortAt::QUIESCE ? 0 : 1;
+  stop.shifted = where != AbortAt::QUIESCE;
+  stop.max_cycles = 100000;
+  expect_stopped_run(h, stop);
   return h.errors();
 }
 
@@ -492,15 +508,10 @@ int test_qch_timeout(const TestContext& t) {
   h.power_on_reset();
   configure(h, spec);
   start(h);
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE", log.cause, kCauseQchTimeout);
+  StopExpect stop{kResultBistFault, kCauseQchTimeout};
+  stop.shifted = false;
+  expect_stopped_run(h, stop);
   expect_eq(h, "clamp_en rises", h.clamp_rise_count, 1);
-  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
   return h.errors();
 }
 
@@ -574,14 +585,9 @@ int test_droop_limit(const TestContext& t) {
   if (cycles > 200 + 256) h.error("droop abort reached rh_req over 256 cycles after the limit");
   h.ticks(50);
   h.droop_warn = false;
-  h.wait_run_end(20000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
-  expect_eq(h, "CAUSE", log.cause, kCauseDroop);
-  if (!h.handoff_done) h.error("reset handoff did not complete");
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
+  StopExpect stop{kResultAborted, kCauseDroop};
+  stop.max_cycles = 20000;
+  expect_stopped_run(h, stop);
   return h.errors();
 }
 
@@ -920,13 +926,8 @@ int test_reset_rst_b_n(const TestContext& t) {
   h.wait_for([&] { return h.rh_req_rise_count > 0; }, 1000, "rh_req after a lost clk_b phase");
   std::printf("rst_b_n to rh_req %llu cycles\n",
               (unsigned long long)(h.rh_req_rise_cycle - reset_cycle + 6));
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE.CLK_B_LOST", (log.cause >> 17) & 1, 1);
-  expect_error_pair(h, true);
-  expect_idle_outputs(h);
+  StopExpect stop{kResultBistFault, kCauseClkBLost, kCauseClkBLost};
+  expect_stopped_run(h, stop);
   return h.errors();
 }
 
@@ -1135,15 +1136,7 @@ int run_otp_uncorrectable(const TestContext& t, bool read_error) {
   std::printf("uncorrectable word to rh_req %lld cycles\n", cycles);
   metric("bist_fault_to_rh_req_cycles", cycles);
   if (!h.otp.bad_response_cycle || cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE", log.cause, kCauseOtpUncorrectable);
-  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
-  if (!h.handoff_done) h.error("reset handoff did not complete");
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
+  expect_stopped_run(h, StopExpect{kResultBistFault, kCauseOtpUncorrectable});
   return h.errors();
 }
 
@@ -1161,15 +1154,7 @@ int test_otp_no_answer(const TestContext& t) {
   h.power_on_reset();
   configure(h, spec);
   start(h);
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE", log.cause, kCauseOtpTimeout);
-  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
-  if (!h.handoff_done) h.error("reset handoff did not complete");
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
+  expect_stopped_run(h, StopExpect{kResultBistFault, kCauseOtpTimeout});
   return h.errors();
 }
 
@@ -1301,13 +1286,9 @@ int test_reset_rst_b_n_held(const TestContext& t) {
   h.ticks(40);
   configure(h, spec);
   start(h);
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE clk_b phase", (log.cause >> 17) & 1, 1);
-  expect_error_pair(h, true);
-  expect_idle_outputs(h);
+  StopExpect stop{kResultBistFault, kCauseClkBLost, kCauseClkBLost};
+  stop.shifted = false;
+  expect_stopped_run(h, stop);
   return h.errors();
 }
 

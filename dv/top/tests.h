@@ -53,6 +53,19 @@ Log read_log(Harness& h);
 void expect_eq(Harness& h, const char* what, uint64_t seen, uint64_t expected);
 void expect_error_pair(Harness& h, bool error);
 void expect_idle_outputs(Harness& h);
+
+// End of a run stopped by an abort or a BIST fault
+struct StopExpect {
+  uint32_t result = kResultAborted;
+  uint32_t cause = 0;
+  uint32_t cause_mask = ~0u;  // CAUSE bits compared with cause
+  int rh_req_rises = 1;       // 0 for a quiesce cancel
+  bool shifted = true;        // the stop came after the first shift
+  uint64_t max_cycles = 50000;
+};
+// Waits for the run end and checks RESULT, CAUSE, the rh_req rises, the
+// completed handoff, the idle outputs and the error pair
+Log expect_stopped_run(Harness& h, const StopExpect& expect);
 void expect_prediction(Harness& h, const Log& log, const RunPrediction& p);
 void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0);
 RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on = true,

@@ -290,15 +290,7 @@ int test_diag_abort_rerun(const TestContext& t) {
   long long cycles = (long long)(h.rh_req_rise_cycle - abort_cycle);
   metric("abort_to_rh_req_cycles", cycles);
   if (cycles > 256) h.error("abort to rh_req over 256 cycles");
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
-  expect_eq(h, "CAUSE", log.cause, kCauseMismatch | kCauseAbort);
-  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
-  if (!h.handoff_done) h.error("reset handoff did not complete");
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
+  expect_stopped_run(h, StopExpect{kResultAborted, kCauseMismatch | kCauseAbort});
   return h.errors();
 }
 
@@ -325,15 +317,7 @@ int test_diag_table_uncorrectable(const TestContext& t) {
     if (cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
   }
   if (h.shifts_this_run <= s.rerun_shift) h.error("the run ended before the re-run");
-  h.wait_run_end(50000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE", log.cause, kCauseMismatch | kCauseOtpUncorrectable);
-  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
-  if (!h.handoff_done) h.error("reset handoff did not complete");
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
+  expect_stopped_run(h, StopExpect{kResultBistFault, kCauseMismatch | kCauseOtpUncorrectable});
   return h.errors();
 }
 

@@ -206,15 +206,9 @@ int run_broken_table(const TestContext& t, TableFault fault) {
   h.power_on_reset();
   configure(h, spec);
   start(h);
-  h.wait_run_end(200000);
-  h.ticks(16);
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
-  expect_eq(h, "CAUSE", log.cause, kCauseBadRecordField);
-  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
-  if (!h.handoff_done) h.error("reset handoff did not complete");
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
+  StopExpect stop{kResultBistFault, kCauseBadRecordField};
+  stop.max_cycles = 200000;
+  expect_stopped_run(h, stop);
   return h.errors();
 }
 
