@@ -155,11 +155,13 @@ void Harness::set_rst_n(bool level) {
   top_->rst_n = level;
   eval();
   if (!level) {
-    // The integrator resets the partition with rst_n
+    // The integrator resets the partition with rst_n, and the OTP drops a
+    // read in flight because its port carries no tag
     in_test = false;
     run_shifted_ = false;
     capture_open = false;
     part.reset();
+    otp.busy = false;
     if (top_->scan_en || top_->clamp_en || top_->rh_req || top_->otp_req ||
         top_->q_reqn != (1u << kNumQPorts) - 1 || top_->apb_pready || top_->safe_err_p ||
         !top_->safe_err_n)
@@ -436,8 +438,6 @@ void Harness::tick() {
   if (!held_bits_.empty()) apply_held_bits();
 
   uint64_t outputs_at_edge = output_signature();
-  if (scan_en_pre && !top_->scan_en) scan_en_fall_cycle_ = cycle_;
-  if (!scan_en_pre && top_->scan_en) scan_en_rise_cycle_ = cycle_;
 
   bool pulse_a = top_->part_clk_a && !prev_part_clk_a_;
   bool pulse_b = top_->part_clk_b && !prev_part_clk_b_;
@@ -480,6 +480,11 @@ void Harness::tick() {
     so_pending_ = false;
   }
   partition_edge(pulse_a, pulse_b, scan_en_seen, si_pre);
+
+  // Recorded after the partition, because an exit may drop scan_en on the
+  // edge of a shift that still closes the previous capture window
+  if (scan_en_pre && !top_->scan_en) scan_en_fall_cycle_ = cycle_;
+  if (!scan_en_pre && top_->scan_en) scan_en_rise_cycle_ = cycle_;
   if (pulse_a || pulse_b) {
     if (!b_edge && pulse_b) error("domain B pulse off a B edge");
     last_pulse_a_cycle = pulse_a ? cycle_ : last_pulse_a_cycle;

@@ -1250,14 +1250,15 @@ int test_otp_slow(const TestContext& t) {
 
 // P = 1 with the default capture (d = 8): the retry order reaches the
 // sequencer after the next window has already committed its record
-int test_retry_intermittent_p1(const TestContext& t) {
+int run_retry_intermittent_p1(const TestContext& t, int length, int interval) {
   std::mt19937_64 rng(t.seed);
-  RunSpec spec = basic_spec(16, 4, 1, t.seed);
+  RunSpec spec = basic_spec(length, 4, 1, t.seed);
   spec.cfg.retry_limit = 2;
   make_records(spec, rng, false);
   for (int attempt = 0; attempt < 64; ++attempt) {
-    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 16), 0, 0};
-    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), interval,
+                interval};
+    if (bit_of(spec.records[interval].mask, fault.chain)) continue;
     spec.faults = {fault};
     if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
   }
@@ -1266,6 +1267,23 @@ int test_retry_intermittent_p1(const TestContext& t) {
   RunPrediction p = run_and_check(h, spec);
   expect_eq(h, "model result", p.result, kResultIntermittent);
   return h.errors();
+}
+
+int test_retry_intermittent_p1(const TestContext& t) {
+  return run_retry_intermittent_p1(t, 16, 0);
+}
+
+// The shortest windows there are, one shift each, with the retry in each of
+// the first three intervals
+int test_retry_intermittent_p1_l1(const TestContext& t) {
+  int errors = 0;
+  for (int interval = 0; interval < 3; ++interval) {
+    std::printf("--- retry of interval %d\n", interval);
+    int failed = run_retry_intermittent_p1(t, 1, interval);
+    if (failed) std::printf("failing case: retry of interval %d\n", interval);
+    errors += failed;
+  }
+  return errors;
 }
 
 // rst_b_n held from power-on, so the clk_b phase is never seen, then a run:
@@ -1777,6 +1795,7 @@ const bool registered = register_tests({
     {"log_clear_end_race", test_log_clear_end_race},
     {"retry_intermittent", test_retry_intermittent},
     {"retry_intermittent_p1", test_retry_intermittent_p1},
+    {"retry_intermittent_p1_l1", test_retry_intermittent_p1_l1},
     {"reset_rst_b_n_held", test_reset_rst_b_n_held},
     {"retry_fail", test_retry_fail},
     {"otp_single_bit", test_otp_single_bit},

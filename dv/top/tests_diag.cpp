@@ -294,6 +294,168 @@ int test_diag_abort_rerun(const TestContext& t) {
   return h.errors();
 }
 
+// Window whose first shift loads pattern 0 of the interval for the second
+// time, which is the re-run's unload-invalid window, or -1
+int rerun_first_window(const Harness& h, const RunSpec& spec, int interval) {
+  Bits512 first_load = phase_shift(spec.records[size_t(interval)].seed);
+  int seen = 0;
+  for (size_t w = 0; w < h.shift_windows.size(); ++w)
+    if (h.shift_windows[w].first == first_load && ++seen == 2) return int(w);
+  return -1;
+}
+
+// With L = 1 a window is one shift and one capture pulse, so an ABORT swept
+// cycle by cycle over the end of a re-run lands before, inside and after the
+// window that unloads the re-run's last pattern. DIAG_RUN and DIAG_CLEAN may
+// show the re-run only once that unload has shifted, and must show it once
+// the next window has shifted or the exit has begun. Between the two either
+// is legal, but a bit that is set must be the model's. The sweeps re-run
+// interval 0 finding every pattern matching, interval 0 finding failing
+// patterns, and the last interval, whose re-run ends with the flush window.
+//
+// Where the re-run starts is found from the chain inputs of a run without an
+// ABORT, because at L = 1 the compare may come after the next window has
+// begun, and that window then runs before the re-run.
+int test_diag_abort_rerun_l1(const TestContext& t) {
+  const int intervals = 3;
+  struct Sweep {
+    int interval;
+    bool rerun_fails;
+    int patterns;
+  };
+  const Sweep sweeps[] = {{0, false, 4}, {0, true, 4}, {intervals - 1, false, 4}, {1, false, 2}};
+  int errors = 0;
+  int landed[4] = {0, 0, 0, 0};  // before, in the capture before, after the shift of, after the last window
+  for (const Sweep& sweep : sweeps) {
+    const int interval = sweep.interval, patterns = sweep.patterns;
+    const uint32_t bit = 1u << interval;
+    std::mt19937_64 rng(t.seed + uint64_t(interval) + uint64_t(sweep.rerun_fails));
+    RunSpec spec = diag_spec(1, intervals, patterns, t.seed, rng);
+    finish_records(spec, rng);
+    int first_capture = interval * patterns;
+    int last_capture = sweep.rerun_fails ? 1 << 30 : first_capture + patterns - 1;
+    if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, sweep.rerun_fails ? 2 : 0,
+                    1000, first_capture, last_capture))
+      return setup_error("no stuck-at fault that fails the interval");
+    print_faults(spec);
+    RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+    if (!(p.diag_run & bit) || (p.diag_run & (bit - 1)))
+      return setup_error("the model does not re-run the interval first");
+    if (bool(p.diag_clean & bit) == sweep.rerun_fails)
+      return setup_error("the re-run does not find what the sweep needs");
+    std::printf("interval %d: model RESULT %d DIAG_RUN 0x%x DIAG_CLEAN 0x%x, %zu pushes\n",
+                interval, p.result, p.diag_run, p.diag_clean, p.diag_pushes.size());
+
+    int first_window = -1, last_window = -1;
+    {
+      Harness h(t.argc, t.argv, t.seed, faulty(spec));
+      h.record_shift_windows = true;
+      run_diag(h, spec);
+      first_window = rerun_first_window(h, spec, interval);
+      if (first_window < 0) h.error("no window loads the interval's first pattern a second time");
+      last_window = first_window + patterns;
+      std::printf("re-run windows %d to %d\n", first_window, last_window);
+      errors += h.errors();
+      if (first_window < 0) return errors;
+    }
+
+    // From the re-run's first shift to two windows after the re-run
+    const int offsets = 10 * (patterns + 3);
+    for (int offset = 0; offset < offsets; ++offset) {
+      Harness h(t.argc, t.argv, t.seed, faulty(spec));
+      h.strict_timing = false;
+      h.record_shift_windows = true;
+      load_image(h, spec);
+      h.power_on_reset();
+      configure(h, spec);
+      start(h);
+
+      // At L = 1 window w ends its shift with w + 1 shifts
+      if (!h.wait_for([&] { return h.shifts_this_run > uint64_t(first_window); }, 200000,
+                      "the re-run's first shift")) {
+        errors += h.errors();
+        continue;
+      }
+      h.ticks(offset);
+      bool exit_started = h.rh_req_rise_count > 0;
+      if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+      int shifts_at_abort = int(h.shifts_this_run);
+
+      // The exit begins after the flush window's shift, and an ABORT in the
+      // exit is ignored
+      h.wait_run_end(50000);
+      bool flush_done = interval == intervals - 1 && shifts_at_abort > last_window;
+      bool ignored = exit_started || (flush_done && (h.read(kRegResult) & 7) != kResultAborted);
+      if (ignored) {
+        h.ticks(16);
+        expect_prediction(h, read_log(h), p);
+        expect_idle_outputs(h);
+      } else {
+        expect_stopped_run(h, StopExpect{kResultAborted, kCauseMismatch | kCauseAbort});
+      }
+      bool last_shifted = int(h.shifts_this_run) > last_window;
+      if (last_shifted && rerun_first_window(h, spec, interval) != first_window)
+        h.error("the re-run started in another window than without the ABORT");
+      bool moved_on = shifts_at_abort > last_window + 1 || ignored;
+      ++landed[std::min(3, std::max(0, shifts_at_abort - last_window + 1))];
+      uint32_t diag_run = h.read(kRegDiagRun), diag_clean = h.read(kRegDiagClean);
+      bool shown = (diag_run & bit) || (diag_clean & bit);
+      std::printf("offset %d: %d shifts at the ABORT, %llu at the end, ABORT ignored %d, DIAG_RUN "
+                  "0x%x DIAG_CLEAN 0x%x\n",
+                  offset, shifts_at_abort, (unsigned long long)h.shifts_this_run, int(ignored),
+                  diag_run, diag_clean);
+      if (!last_shifted && shown)
+        h.error("DIAG_RUN or DIAG_CLEAN shows a re-run whose last unload never shifted");
+      if (moved_on || shown) {
+        expect_eq(h, "DIAG_RUN.RERUN of the interval", diag_run & bit, p.diag_run & bit);
+        expect_eq(h, "DIAG_CLEAN of the interval", diag_clean & bit, p.diag_clean & bit);
+      }
+      expect_eq(h, "DIAG_RUN of other intervals", diag_run & ~bit, 0);
+      expect_eq(h, "DIAG_CLEAN of other intervals", diag_clean & ~bit, 0);
+
+      // What was pushed before the ABORT stays, in the model's order
+      expect_eq(h, "FIFO_STATUS.DROPPED", h.read(kRegFifoStatus) >> 16, 0);
+      std::vector<DiagEntry> seen = drain_fifo(h);
+      if (seen.size() > p.diag_pushes.size()) h.error("more FIFO entries than the model pushes");
+      for (size_t n = 0; n < seen.size() && n < p.diag_pushes.size(); ++n)
+        if (!(seen[n] == p.diag_pushes[n]))
+          h.error("FIFO entry " + std::to_string(n) + ": expected " +
+                  entry_text(p.diag_pushes[n]) + ", seen " + entry_text(seen[n]));
+      if (h.errors())
+        std::printf("failing case: interval %d, P %d, re-run fails %d, offset %d\n", interval,
+                    patterns, int(sweep.rerun_fails), offset);
+      errors += h.errors();
+    }
+  }
+  std::printf("ABORTs before the window ahead of the last %d, in the capture ahead of the last "
+              "window %d, after its shift %d, later %d\n",
+              landed[0], landed[1], landed[2], landed[3]);
+  for (int place = 0; place < 4; ++place)
+    check_eq(errors, "sweeps without an ABORT at one of the four places", landed[place] > 0, 1);
+  return errors;
+}
+
+// Re-runs of one-pattern intervals, the shortest a re-run can be, over a
+// few shift lengths
+int test_diag_rerun_p1(const TestContext& t) {
+  int errors = 0;
+  for (int length : {1, 2, 4, 16}) {
+    std::mt19937_64 rng(t.seed + uint64_t(length));
+    RunSpec spec = diag_spec(length, 3, 1, t.seed, rng);
+    finish_records(spec, rng);
+    if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, 0, 1000, 1, 1))
+      return setup_error("no stuck-at fault that fails interval 1");
+    std::printf("--- L %d\n", length);
+    print_faults(spec);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    RunPrediction p = run_diag(h, spec);
+    expect_eq(h, "model DIAG_RUN", p.diag_run, 2);
+    if (h.errors()) std::printf("failing case: L %d\n", length);
+    errors += h.errors();
+  }
+  return errors;
+}
+
 // An uncorrectable word in the diagnostic table is a BIST fault when read
 int test_diag_table_uncorrectable(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
@@ -460,6 +622,8 @@ const bool registered = register_tests({
     {"diag_fifo_live", test_diag_fifo_live},
     {"diag_no_table", test_diag_no_table},
     {"diag_abort_rerun", test_diag_abort_rerun},
+    {"diag_abort_rerun_l1", test_diag_abort_rerun_l1},
+    {"diag_rerun_p1", test_diag_rerun_p1},
     {"diag_table_uncorrectable", test_diag_table_uncorrectable},
     {"diag_droop", test_diag_droop},
     {"diag_clean", test_diag_clean},
