@@ -516,24 +516,51 @@ int test_qch_timeout(const TestContext& t) {
 }
 
 // Droop pause in mid-shift or across a reseed, data unchanged
-int run_droop(const TestContext& t, bool at_reseed) {
+enum class DroopAt { SHIFT, RESEED, LAUNCH_CAPTURE, FLUSH };
+
+int run_droop(const TestContext& t, DroopAt where) {
   std::mt19937_64 rng(t.seed);
-  const int patterns = 3;
-  RunSpec spec = basic_spec(16, 2, patterns, t.seed);
-  make_records(spec, rng);
+  const int patterns = 3, length = 16;
+  RunSpec spec = basic_spec(length, 2, patterns, t.seed);
+  if (where == DroopAt::LAUNCH_CAPTURE) {
+    // B launches at 4, then A from 10 and B again from 12
+    spec.records.resize(2);
+    for (int i = 0; i < 2; ++i) {
+      spec.records[size_t(i)].index = i;
+      spec.records[size_t(i)].seed = rng() | 1;
+      spec.records[size_t(i)].cap = CaptureCfg{4, 4, true, 6};
+    }
+  }
+  make_records(spec, rng, where != DroopAt::LAUNCH_CAPTURE);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
   load_image(h, spec);
   h.power_on_reset();
   configure(h, spec);
   start(h);
-  bool ok;
-  if (at_reseed)
-    ok = h.wait_for([&] { return h.windows.size() == size_t(patterns) && h.capture_open; }, 20000,
-                    "capture of the last window of interval 0");
-  else
-    ok = h.wait_for([&] { return h.shifts_this_run == 40; }, 20000, "mid-window shift");
+  bool ok = false;
+  const uint64_t flush_first = uint64_t(2 * patterns * length);
+  switch (where) {
+    case DroopAt::SHIFT:
+      ok = h.wait_for([&] { return h.shifts_this_run == 40; }, 20000, "mid-window shift");
+      break;
+    case DroopAt::RESEED:
+      ok = h.wait_for([&] { return h.windows.size() == size_t(patterns) && h.capture_open; },
+                      20000, "capture of the last window of interval 0");
+      break;
+    case DroopAt::LAUNCH_CAPTURE:
+      ok = h.wait_for([&] { return h.windows.size() == 2 && h.capture_open; }, 20000,
+                      "launch pulse");
+      break;
+    case DroopAt::FLUSH:
+      ok = h.wait_for([&] { return h.shifts_this_run == flush_first + 4; }, 20000,
+                      "shift of the flush window");
+      break;
+  }
   if (!ok) return h.errors();
+  const size_t window_at_droop = h.windows.size();
+  if (where == DroopAt::LAUNCH_CAPTURE && h.windows.back().pulses.size() != 1)
+    h.error("the droop warning did not come between the launch and capture pulses");
   uint64_t shifts_at_droop = h.shifts_this_run;
   h.droop_warn = true;
   h.ticks(40);
@@ -556,11 +583,20 @@ int run_droop(const TestContext& t, bool at_reseed) {
   expect_prediction(h, log, p);
   expect_eq(h, "model result", p.result, kResultPass);
   expect_idle_outputs(h);
+
+  // A train under way completes, with every pulse of its setting
+  if (where == DroopAt::LAUNCH_CAPTURE && h.windows.size() >= window_at_droop)
+    expect_eq(h, "pulses of the train the warning met", h.windows[window_at_droop - 1].pulses.size(),
+              capture_schedule(spec.records[0].cap, kScanEnK).size());
   return h.errors();
 }
 
-int test_droop_shift(const TestContext& t) { return run_droop(t, false); }
-int test_droop_reseed(const TestContext& t) { return run_droop(t, true); }
+int test_droop_shift(const TestContext& t) { return run_droop(t, DroopAt::SHIFT); }
+int test_droop_reseed(const TestContext& t) { return run_droop(t, DroopAt::RESEED); }
+int test_droop_launch_capture(const TestContext& t) {
+  return run_droop(t, DroopAt::LAUNCH_CAPTURE);
+}
+int test_droop_flush(const TestContext& t) { return run_droop(t, DroopAt::FLUSH); }
 
 // A droop pause longer than DROOP.LIMIT aborts the run through the exit
 int test_droop_limit(const TestContext& t) {
@@ -1760,6 +1796,382 @@ int test_log_clear_end_race(const TestContext& t) {
   return wrong;
 }
 
+// Stops and droop warnings at further points of a run
+
+void begin(Harness& h, const RunSpec& spec) {
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+}
+
+// ABORT now and check that rh_req follows within 256 cycles
+void abort_now(Harness& h) {
+  uint64_t rises = h.rh_req_rise_count;
+  if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+  uint64_t abort_cycle = h.cycle();
+  if (!h.wait_for([&] { return h.rh_req_rise_count > rises; }, 1000, "rh_req after ABORT")) return;
+  long long cycles = (long long)(h.rh_req_rise_cycle - abort_cycle);
+  std::printf("abort to rh_req %lld cycles\n", cycles);
+  metric("abort_to_rh_req_cycles", cycles);
+  if (cycles > 256) h.error("abort to rh_req over 256 cycles");
+}
+
+// ABORT with the clamp up and before the first shift, so the exit runs
+// without a window
+int test_abort_takeover(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 1, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  begin(h, spec);
+  if (!h.wait_for([&] { return h.clamp_en(); }, 2000, "clamp_en")) return h.errors();
+  abort_now(h);
+  StopExpect stop{kResultAborted, kCauseAbort};
+  stop.shifted = false;
+  expect_stopped_run(h, stop);
+  expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+  return h.errors();
+}
+
+// ABORT while the first window waits for its record, with a read outstanding
+int test_abort_record_wait(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 1, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  for (uint32_t word = 0; word < kRecordWords; ++word) h.otp.latency_of[kRecordBase + word] = 150;
+  begin(h, spec);
+  if (!h.wait_for([&] { return h.clamp_en(); }, 2000, "clamp_en")) return h.errors();
+  h.ticks(200);
+  if (h.shifts_this_run) h.error("the first window did not wait for its record");
+  if (!h.otp.busy) h.error("no OTP read outstanding at the ABORT");
+  abort_now(h);
+  StopExpect stop{kResultAborted, kCauseAbort};
+  stop.shifted = false;
+  expect_stopped_run(h, stop);
+  expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+  return h.errors();
+}
+
+// ABORT in the flush window, after the last capture
+int test_abort_flush(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 16, intervals = 2, patterns = 3;
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  begin(h, spec);
+  const uint64_t flush_first = uint64_t(intervals * patterns * length);
+  if (!h.wait_for([&] { return h.shifts_this_run == flush_first + length / 2; }, 40000,
+                  "shift of the flush window"))
+    return h.errors();
+  abort_now(h);
+  Log log = expect_stopped_run(h, StopExpect{kResultAborted, kCauseAbort});
+  if (h.shifts_this_run >= flush_first + length) h.error("the flush window ran to its end");
+  expect_eq(h, "class of interval 0", log.class_lo & 7, kResultPass);
+  uint32_t last = (log.class_lo >> 4) & 7;
+  if (last != kResultNone && last != kResultAborted)
+    h.error("interval 1 classed " + std::to_string(last) + " although its compare never came");
+  return h.errors();
+}
+
+// ABORT during a droop pause shorter than DROOP.LIMIT: the exit does not
+// wait for the resume, and the droop cause stays clear
+int test_abort_droop_pause(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(16, 1, 6, t.seed);
+  spec.droop = (4000u << 16) | 64;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  begin(h, spec);
+  if (!h.wait_for([&] { return h.shifts_this_run == 30; }, 20000, "mid-window shift"))
+    return h.errors();
+  h.droop_warn = true;
+  h.ticks(100);
+  uint64_t paused = h.shifts_this_run;
+  h.ticks(20);
+  expect_eq(h, "shifts in the droop pause", h.shifts_this_run, paused);
+  abort_now(h);
+  h.ticks(50);
+  h.droop_warn = false;
+  expect_stopped_run(h, StopExpect{kResultAborted, kCauseAbort});
+  return h.errors();
+}
+
+// A droop warning before the windows and in the exit is ignored, even when
+// it lasts longer than DROOP.LIMIT
+int test_droop_outside_windows(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(16, 1, 4, t.seed);
+  spec.droop = (100u << 16) | 16;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  for (auto& q : h.qport) q.latency = 300;
+  begin(h, spec);
+  h.droop_warn = true;
+  h.ticks(250);
+  if (h.clamp_rise_count) h.error("the ports accepted while the warning was meant for the quiesce");
+  h.droop_warn = false;
+  if (!h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req")) return h.errors();
+  h.droop_warn = true;
+  h.wait_run_end(50000);
+  h.droop_warn = false;
+  h.ticks(16);
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_shift_span(h, spec);
+  expect_idle_outputs(h);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  return h.errors();
+}
+
+// A mismatch found while a droop pause is in force: the retry starts after
+// the resume, and its first shift loads pattern 0 of the interval again
+int test_droop_retry(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 16, patterns = 4;
+  RunSpec spec = basic_spec(length, 2, patterns, t.seed);
+  spec.cfg.retry_limit = 1;
+  make_records(spec, rng);
+  bool found = false;
+  for (int attempt = 0; attempt < 64 && !found; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0,
+                patterns - 1};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    found = predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent;
+  }
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (!found) h.error("test setup: no fault that the retry clears");
+  h.strict_timing = false;
+  h.record_shift_windows = true;
+  begin(h, spec);
+
+  // The boundary window's last shift unloads interval 0's last pattern
+  const uint64_t unloaded = uint64_t((patterns + 1) * length);
+  if (!h.wait_for([&] { return h.shifts_this_run == unloaded; }, 40000, "boundary window"))
+    return h.errors();
+  h.droop_warn = true;
+  h.ticks(300);
+  expect_eq(h, "shifts in the droop pause", h.shifts_this_run, unloaded);
+  h.droop_warn = false;
+  uint64_t release_cycle = h.cycle();
+  size_t windows_before = h.shift_windows.size();
+  if (h.wait_for([&] { return h.shifts_this_run > unloaded; }, 2000, "shift after the resume")) {
+    uint64_t resume = h.last_shift_cycle - release_cycle;
+    std::printf("first shift %llu cycles after the warning fell\n", (unsigned long long)resume);
+    if (resume < 64) h.error("shifting resumed before DROOP.RESUME cycles");
+    if (h.shift_windows.size() != windows_before + 1 ||
+        h.shift_windows.back().first != phase_shift(spec.records[0].seed))
+      h.error("the first window after the resume is not the retry of interval 0");
+  }
+  h.wait_run_end(100000);
+  h.ticks(16);
+  Log log = read_log(h);
+  RunPrediction after = predict_retry_timing(spec, true);
+  RunPrediction before = predict_retry_timing(spec, false);
+  if (!log_matches(log, after) && !log_matches(log, before)) expect_prediction(h, log, after);
+  expect_error_pair(h, true);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
+// Causes that the ports can raise
+
+// A progress watchdog of 2 cycles expires in the first slot without a pulse
+int test_progress_timeout(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 4, t.seed);
+  spec.wdog_progress = 2;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  begin(h, spec);
+  h.wait_run_end(50000);
+  std::printf("stopped after %llu shifts, clamp %s\n", (unsigned long long)h.shifts_this_run,
+              h.clamp_rise_count ? "raised" : "never raised");
+
+  // Before every port accepted it cancels the quiesce, later it takes the exit
+  StopExpect stop{kResultBistFault, kCauseProgressTimeout};
+  stop.rh_req_rises = h.clamp_rise_count ? 1 : 0;
+  stop.shifted = h.shifts_this_run > 0;
+  expect_stopped_run(h, stop);
+  return h.errors();
+}
+
+// A bad header, read while the ports answer, cancels the quiesce
+int test_otp_bad_header(const TestContext& t) {
+  const char* names[] = {"magic", "version", "record count"};
+  int errors = 0;
+  for (int variant = 0; variant < 3; ++variant) {
+    std::mt19937_64 rng(t.seed + uint64_t(variant));
+    RunSpec spec = basic_spec(8, 2, 2, t.seed);
+    make_records(spec, rng);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    load_image(h, spec);
+    uint64_t header = header_word(2);
+    if (variant == 0) header ^= uint64_t(1) << 40;
+    if (variant == 1) header = (header & ~(uint64_t(0xFF) << 24)) | uint64_t(2) << 24;
+    if (variant == 2) header = header_word(1);
+    h.otp.image.put(0, header);
+    OtpScan scan = scan_image(h.otp.image, spec.cfg);
+    std::printf("--- bad %s, header 0x%016llx\n", names[variant], (unsigned long long)header);
+    expect_eq(h, "model cause", scan.cause, kCauseBadHeader);
+    for (auto& q : h.qport) q.latency = 300;
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    StopExpect stop{kResultBistFault, scan.cause};
+    stop.rh_req_rises = 0;
+    stop.shifted = false;
+    Log log = expect_stopped_run(h, stop);
+    expect_eq(h, "OTP_STATUS.HEADER_OK", (log.otp_status >> 16) & 1, 0);
+    expect_eq(h, "record reads", h.otp.reads_of[kRecordBase + 1], 0);
+    if (h.errors()) std::printf("failing case: bad %s\n", names[variant]);
+    errors += h.errors();
+  }
+  return errors;
+}
+
+// A bad record prefetched during the run is a BIST fault when it is read
+int run_bad_record(const TestContext& t, bool wrong_index) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 3, 3, t.seed);
+  make_records(spec, rng);
+  if (wrong_index)
+    spec.records[2].index = 1;
+  else
+    spec.records[2].cap.stagger = 7;
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  OtpScan scan = scan_image(h.otp.image, spec.cfg);
+  expect_eq(h, "model bad record", uint64_t(scan.bad_record), 2);
+  expect_eq(h, "model cause", scan.cause, wrong_index ? kCauseRecordIndex : kCauseBadRecordField);
+  h.strict_timing = false;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  expect_stopped_run(h, StopExpect{kResultBistFault, scan.cause});
+  expect_eq(h, "reads of the bad record's word 0", h.otp.reads_of[kRecordBase + 2 * kRecordStride],
+            1);
+  return h.errors();
+}
+
+int test_record_stagger7(const TestContext& t) { return run_bad_record(t, false); }
+int test_record_index(const TestContext& t) { return run_bad_record(t, true); }
+
+// Resets in the middle of traffic
+
+// An APB transfer whose access phase meets rst_n waits and completes once
+// the controller runs
+int test_reset_apb_meets_rst_n(const TestContext& t) {
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
+  h.power_on_reset();
+  if (!h.write(kRegRun, 0x00080103)) h.error("RUN write refused");
+
+  h.start_apb(false, kRegRun, 0);
+  h.tick();
+  h.set_rst_n(false);
+  h.ticks(3);
+  if (h.apb_done()) h.error("the read completed while the controller was in reset");
+  h.set_rst_n(true);
+  h.wait_for([&] { return h.apb_done(); }, 20, "read across rst_n");
+  ApbResult read = h.apb_last();
+  expect_eq(h, "RUN read across rst_n", read.rdata, 0x00C8FF0F);
+  expect_eq(h, "PSLVERR of the read", read.slverr, 0);
+  if (read.wait_cycles < 3) h.error("the read did not wait through the reset");
+
+  h.start_apb(true, kRegMode, 4);
+  h.tick();
+  h.set_rst_n(false);
+  h.ticks(2);
+  if (h.apb_done()) h.error("the write completed while the controller was in reset");
+  h.set_rst_n(true);
+  h.wait_for([&] { return h.apb_done(); }, 20, "write across rst_n");
+  expect_eq(h, "PSLVERR of the write", h.apb_last().slverr, 0);
+  expect_eq(h, "MODE after the write across rst_n", h.read(kRegMode), 4);
+  expect_eq(h, "OWNER after the write across rst_n", h.read(kRegStatus) & 3, 1);
+  expect_error_pair(h, false);
+  return h.errors();
+}
+
+// APB traffic goes on without wait states while trst_n or rst_b_n alone is
+// asserted and in the first cycle after each
+int test_reset_apb_traffic(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
+  h.power_on_reset();
+  h.ticks(20);
+  uint32_t last = 0x10000040;
+  auto traffic = [&](const std::string& what, int count) {
+    for (int n = 0; n < count; ++n) {
+      uint32_t value = 0x10000000u | uint32_t(1 + rng() % 0xFFF);
+      ApbResult write = h.apb(true, kRegDroop, value);
+      ApbResult read = h.apb(false, kRegDroop, 0);
+      if (write.slverr || write.wait_cycles) h.error("DROOP write " + what + " refused or waited");
+      if (read.wait_cycles) h.error("DROOP read " + what + " waited");
+      expect_eq(h, ("DROOP read " + what).c_str(), read.rdata, value);
+      last = value;
+    }
+  };
+  auto first_read = [&](const std::string& what) {
+    h.start_apb(false, kRegDroop, 0);
+    h.wait_for([&] { return h.apb_done(); }, 20, "read right after the reset");
+    expect_eq(h, ("DROOP read in the first cycle after " + what).c_str(), h.apb_last().rdata, last);
+    expect_eq(h, ("wait states in the first cycle after " + what).c_str(),
+              uint64_t(h.apb_last().wait_cycles), 0);
+  };
+
+  h.set_trst_n(false);
+  traffic("with trst_n asserted", 8);
+  h.set_trst_n(true);
+  first_read("trst_n");
+  expect_eq(h, "RESULT after trst_n", h.read(kRegResult), 0);
+
+  h.set_rst_b_n(false);
+  traffic("with rst_b_n asserted", 8);
+  h.set_rst_b_n(true);
+  first_read("rst_b_n");
+  h.ticks(20);
+
+  // Once the toggle was seen, its loss with no run active is logged only
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE", log.cause, kCauseClkBLost);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
+  expect_error_pair(h, true);
+  return h.errors();
+}
+
+// rst_n while an OTP read is outstanding, then the next run configured from
+// the first cycle after it
+int test_reset_rst_n_otp(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(10, 1, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.otp.latency = 60;
+  begin(h, spec);
+  if (!h.wait_for([&] { return h.otp.busy && h.otp.reads >= 3; }, 2000, "record read"))
+    return h.errors();
+  h.ticks(20);
+  h.set_rst_n(false);
+  h.ticks(2);
+  h.set_rst_n(true);
+  h.start_apb(true, kRegMode, mode_register(spec.cfg));
+  h.wait_for([&] { return h.apb_done(); }, 20, "MODE write right after rst_n");
+  expect_eq(h, "PSLVERR of the first write", h.apb_last().slverr, 0);
+  h.wait_for([&] { return !h.resetctl.ack && !h.resetctl.seen_req; }, 200, "reset controller idle");
+  h.otp.latency = 2;
+  RunPrediction p = run_and_check(h, spec, false);
+  expect_eq(h, "model result", p.result, kResultPass);
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"registers", test_registers},
     {"bist_l200", test_bist_l200},
@@ -1780,6 +2192,8 @@ const bool registered = register_tests({
     {"qch_timeout", test_qch_timeout},
     {"droop_shift", test_droop_shift},
     {"droop_reseed", test_droop_reseed},
+    {"droop_launch_capture", test_droop_launch_capture},
+    {"droop_flush", test_droop_flush},
     {"droop_limit", test_droop_limit},
     {"droop_random", test_droop_random},
     {"reset_rst_n_random", test_reset_rst_n_random},
@@ -1807,6 +2221,19 @@ const bool registered = register_tests({
     {"qch_wake_timeout", test_qch_wake_timeout},
     {"stress_random", test_stress_random},
     {"stress_abort", test_stress_abort},
+    {"abort_takeover", test_abort_takeover},
+    {"abort_record_wait", test_abort_record_wait},
+    {"abort_flush", test_abort_flush},
+    {"abort_droop_pause", test_abort_droop_pause},
+    {"droop_outside_windows", test_droop_outside_windows},
+    {"droop_retry", test_droop_retry},
+    {"progress_timeout", test_progress_timeout},
+    {"otp_bad_header", test_otp_bad_header},
+    {"record_stagger7", test_record_stagger7},
+    {"record_index", test_record_index},
+    {"reset_apb_meets_rst_n", test_reset_apb_meets_rst_n},
+    {"reset_apb_traffic", test_reset_apb_traffic},
+    {"reset_rst_n_otp", test_reset_rst_n_otp},
 });
 
 }  // namespace
