@@ -39,6 +39,8 @@ const InjectTarget kTargets[] = {
      kCauseRailsDisagree},
     {"inject_compare_tree_b", "u_guard.u_compare.tree_b_chunk_mismatch_q1", Upset::kHold, 0, true,
      kCauseRailsDisagree},
+    {"inject_count_shifts", "u_guard.u_count.count_shifts_q", Upset::kFlip, 0, false,
+     kCauseCountMismatch},
 };
 
 const char kTopScope[] = "top.uvl_top.";
@@ -188,6 +190,43 @@ int test_inject_onehot_sweep(const TestContext& t) {
   return int(failed.size());
 }
 
+// A flipped bit of the guard's own shift count shows as a count mismatch.
+// The count is checked at points of the run that the ports do not show, so
+// the cycles from the upset to rh_req are printed but not held to 256.
+int test_inject_count(const TestContext& t) {
+  const InjectTarget* target = find_target(t.name);
+  if (!target) return 1;
+  std::mt19937_64 rng(t.seed);
+  const int length = 16, patterns = 4;
+  RunSpec spec = basic_spec(length, 2, patterns, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  std::string path = full_path(*target);
+  if (!h.signal_exists(path)) {
+    h.error("register " + path + " not found in the design");
+    return h.errors();
+  }
+  h.strict_timing = false;
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.shifts_this_run >= uint64_t(length + length / 2); }, 100000,
+                  "second window"))
+    return h.errors();
+  h.mark_upset();
+  if (!h.flip_bit(path, target->bit)) h.error("could not upset " + path);
+  uint64_t upset_cycle = h.cycle();
+  if (h.wait_for([&] { return h.rh_req(); }, 100000, "rh_req after the upset"))
+    std::printf("upset to rh_req %llu cycles\n", (unsigned long long)(h.cycle() - upset_cycle));
+  StopExpect stop{kResultBistFault, target->cause, target->cause};
+  stop.max_cycles = 100000;
+  Log log = expect_stopped_run(h, stop);
+  std::printf("RESULT %u CAUSE 0x%05x after %llu shifts\n", log.result & 7, log.cause,
+              (unsigned long long)h.shifts_this_run);
+  return h.errors();
+}
+
 // Every register of the table exists, so a renamed one fails here by name
 int test_inject_names(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
@@ -214,6 +253,7 @@ const bool registered = register_tests({
     {"inject_compare_tree_a", test_inject},
     {"inject_compare_tree_b", test_inject},
     {"inject_onehot_sweep", test_inject_onehot_sweep},
+    {"inject_count_shifts", test_inject_count},
 });
 
 }  // namespace
