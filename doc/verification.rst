@@ -170,28 +170,43 @@ Test plan
      - ``retry_intermittent`` (a mismatch that passes on retry),
        ``retry_intermittent_p1`` (one pattern per interval, shortest capture
        window), ``retry_fail``, ``abort_retry_gap`` (an abort swept around the
-       retry of the last interval)
+       retry of the last interval), ``retry_intermittent_p1_l1`` (one shift
+       per window, the retry in each of the first three intervals)
    * - Aborts and the 256-cycle bound
-     - ``abort_quiesce``, ``abort_shift``, ``abort_launch_capture`` (between
-       the launch and capture pulses), ``abort_capture``, ``abort_exit``,
-       ``abort_random_*``
+     - ``abort_quiesce``, ``abort_takeover`` (clamp up, before the first
+       shift), ``abort_record_wait`` (the first window waiting for a late
+       record), ``abort_shift``, ``abort_launch_capture`` (between the launch
+       and capture pulses), ``abort_capture``, ``abort_flush``,
+       ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``
    * - Q-channel
      - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
-       pause), ``droop_limit``, ``droop_random_*``
+       pause), ``droop_launch_capture`` (the train under way completes),
+       ``droop_flush``, ``droop_retry`` (a mismatch found during a pause, the
+       retry starting after the resume), ``droop_outside_windows`` (a warning
+       longer than ``LIMIT`` in the quiesce and in the exit is ignored),
+       ``droop_limit``, ``droop_random_*``
    * - Capture overhead
      - ``capture_sweep`` (every legal pulse, order and stagger setting, each
        overhead at most 16 cycles)
    * - OTP
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
-       ``otp_no_answer``, ``otp_slow``
+       ``otp_no_answer``, ``otp_slow``, ``otp_bad_header`` (magic, version
+       and record count, each cancelling the quiesce), ``record_stagger7``,
+       ``record_index`` (a bad prefetched record)
+   * - Progress watchdog
+     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
-       ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
-       ``reset_trst_n``
+       ``reset_apb_meets_rst_n`` (an APB read and write whose access phase
+       meets ``rst_n`` wait and complete), ``reset_rst_n_otp`` (``rst_n``
+       with an OTP read outstanding), ``reset_rst_b_n``,
+       ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``, ``reset_trst_n``,
+       ``reset_apb_traffic`` (APB without wait states under ``trst_n`` and
+       ``rst_b_n`` and in the first cycle after each)
    * - Registers and ownership
      - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
        ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
@@ -260,7 +275,10 @@ Test plan
        ``diag_transition``, ``diag_overflow`` (drop count),
        ``diag_fifo_live`` (``FIFO_HEAD`` and ``FIFO_POP`` read while the run
        goes on), ``diag_no_table``, ``diag_table_uncorrectable`` (cause 8 in
-       the re-run), ``diag_abort_rerun``, ``diag_droop``, ``diag_clean``,
+       the re-run), ``diag_abort_rerun``, ``diag_abort_rerun_l1`` (an
+       ``ABORT`` swept cycle by cycle over the end of re-runs at L = 1,
+       against ``DIAG_RUN`` and ``DIAG_CLEAN``), ``diag_rerun_p1`` (re-runs of
+       one-pattern intervals at L = 1 to 16), ``diag_droop``, ``diag_clean``,
        ``diag_stop_on_fail``, ``diag_result_same`` (the result registers
        with and without ``DIAG_EN``), ``diag_cost`` (cycles of one re-run at
        L = 200 and P = 16)
@@ -273,6 +291,8 @@ Test plan
        flop in each compare tree (``inject_compare_tree_a``,
        ``inject_compare_tree_b``). Each must end as a BIST fault with the
        error set and ``rh_req`` within 256 cycles of the fault.
+       ``inject_count_shifts`` flips a bit of the guard's own shift count,
+       which must end as a BIST fault with the count mismatch cause.
        ``inject_names`` fails by name when a register of the table has moved
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
@@ -356,6 +376,95 @@ Each cover point below is reached by the test named with it.
      - ``diag_abort_rerun``, ``diag_droop``, ``diag_table_uncorrectable``
    * - BIST fault from an upset flop in each checked unit
      - ``inject_*``
+   * - Every legal capture setting (1 to 4 pulses per domain, both orders,
+       stagger 0 to 6) in both modes
+     - ``capture_sweep``, ``mfg_capture_sweep``
+   * - Abort in every phase of a BIST run: quiesce, clamp up before the first
+       shift, record wait, shift, between launch and capture, capture train,
+       flush window, retry, re-run, droop pause, exit
+     - ``abort_quiesce``, ``abort_takeover``, ``abort_record_wait``,
+       ``abort_shift``, ``abort_launch_capture``, ``abort_capture``,
+       ``abort_flush``, ``abort_retry_gap``, ``diag_abort_rerun``,
+       ``abort_droop_pause``, ``abort_exit``
+   * - Abort before, inside and after the last window of a re-run at L = 1
+     - ``diag_abort_rerun_l1``
+   * - Droop warning in a shift, at a reseed, between launch and capture, in
+       the flush window, in a re-run, and ignored before and after the
+       windows
+     - ``droop_shift``, ``droop_reseed``, ``droop_launch_capture``,
+       ``droop_flush``, ``diag_droop``, ``droop_outside_windows``
+   * - Signature mismatch found during a droop pause
+     - ``droop_retry``
+   * - Retry that fails on every attempt
+     - ``retry_fail``
+   * - Override at the first and the last pattern of an interval
+     - ``xmask_ovr_first_last``
+   * - Each side taking the block while it is unowned
+     - ``apb_refusal`` (APB), ``tap_refusal`` (TAP after an APB ``RELEASE``)
+   * - APB access phase meeting ``rst_n``
+     - ``reset_apb_meets_rst_n``
+   * - Each result class and each cause bit
+     - see `Result classes and causes`_
+
+Result classes and causes
+-------------------------
+
+Every code of ``RESULT`` and every bit of ``CAUSE`` is raised by a
+top-level test. The causes in bits 11 to 16 have no stimulus at the ports,
+because they report a fault inside the block. The top-level tests raise them
+by upsetting a flop through VPI in the testbench build, and unit test
+``guard`` forces them as well. The second half of cause 16 (error outputs
+that are not complementary) is reached in unit test ``guard`` only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result or cause
+     - Test
+   * - ``RESULT`` none, running
+     - ``registers``, ``tap_refusal``
+   * - ``RESULT`` pass, intermittent, fail
+     - ``bist_l200``, ``retry_intermittent``, ``partition_fault``
+   * - ``RESULT`` BIST fault, aborted, complete
+     - ``otp_double_bit``, ``abort_shift``, ``mfg_complete``
+   * - 0 signature mismatch
+     - ``partition_fault``, ``retry_fail``
+   * - 1 ``ABORT`` ending in the exit
+     - ``abort_shift`` and the other ``abort_*`` tests
+   * - 2 ``q_deny``
+     - ``qdeny``
+   * - 3 droop
+     - ``droop_limit``, ``mfg_droop``
+   * - 4 Q-channel timeout
+     - ``qch_timeout``, ``qch_wake_timeout``
+   * - 5 OTP timeout
+     - ``otp_no_answer``
+   * - 6 reset acknowledge timeout
+     - ``rh_ack_never``, ``rh_ack_stuck``
+   * - 7 progress timeout
+     - ``progress_timeout``
+   * - 8 OTP uncorrectable
+     - ``otp_double_bit``, ``otp_read_error``, ``diag_table_uncorrectable``
+   * - 9 bad header or record field
+     - ``otp_bad_header``, ``record_stagger7``, ``xmask_table_*``
+   * - 10 record index
+     - ``record_index``
+   * - 11 state not one-hot
+     - ``inject_onehot_*`` (upset)
+   * - 12 PRPG parity
+     - ``inject_prpg_ring`` (upset)
+   * - 13 MISR parity
+     - ``inject_misr_bit`` (upset)
+   * - 14 count mismatch
+     - ``inject_count_shifts`` (upset)
+   * - 15 configuration copy
+     - ``inject_config_copy`` (upset)
+   * - 16 compare rails disagree
+     - ``inject_compare_tree_a``, ``inject_compare_tree_b`` (stuck flop)
+   * - 17 ``clk_b`` phase lost
+     - ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``
+   * - 18 ``ABORT`` ending in a quiesce cancel
+     - ``abort_quiesce``
 
 Unit tests
 ----------

@@ -8,6 +8,7 @@
 
 #include "harness.h"
 #include "tester.h"
+#include "tests.h"
 
 namespace uvl {
 
@@ -35,10 +36,6 @@ void expect_eq(Harness& h, const std::string& what, uint64_t seen, uint64_t expe
 uint32_t capture_register(const CaptureCfg& cap) {
   return uint32_t(cap.pulses_a - 1) | uint32_t(cap.pulses_b - 1) << 2 | uint32_t(cap.b_first) << 4 |
          uint32_t(cap.stagger) << 5;
-}
-
-uint32_t run_register(const RunConfig& cfg) {
-  return uint32_t(cfg.interval_last) | uint32_t(cfg.pattern_last) << 8 | uint32_t(cfg.shift_len) << 16;
 }
 
 // One manufacturing run: configuration, X map, masks, cubes and their streams
@@ -101,7 +98,7 @@ struct Log {
   uint32_t result, cause, class_lo, class_hi, retries, sig_lo, sig_hi, otp_status, status, diag_run;
 };
 
-Log read_log(Harness& h) {
+Log read_mfg_log(Harness& h) {
   Log log;
   log.result = h.read(kRegResult);
   log.cause = h.read(kRegCause);
@@ -114,18 +111,6 @@ Log read_log(Harness& h) {
   log.status = h.read(kRegStatus);
   log.diag_run = h.read(kRegDiagRun);
   return log;
-}
-
-void expect_error_pair(Harness& h, bool error) {
-  expect_eq(h, "safe_err_p", h.safe_err_p(), error);
-  expect_eq(h, "safe_err_n", h.safe_err_n(), !error);
-}
-
-void expect_idle_outputs(Harness& h) {
-  expect_eq(h, "clamp_en after the run", h.clamp_en(), 0);
-  expect_eq(h, "scan_en after the run", h.scan_en(), 0);
-  expect_eq(h, "rh_req after the run", h.rh_req(), 0);
-  expect_eq(h, "q_reqn after the run", h.q_reqn(), (1u << kNumQPorts) - 1);
 }
 
 // A complete manufacturing run: nothing but RESULT complete, no error
@@ -271,7 +256,7 @@ int run_compressed(const TestContext& t, int length, int intervals, int patterns
   MfgRun run = run_manufacturing(h, spec);
   if (run.prediction.x_reached_outputs) h.error("test setup lets an X reach tester_so");
   std::printf("care bits checked in the partition %d, wrong %d\n", run.care_bits_checked, run.care_bits_wrong);
-  expect_complete_log(h, read_log(h));
+  expect_complete_log(h, read_mfg_log(h));
   expect_idle_outputs(h);
   expect_capture_windows(h, spec, size_t(spec.patterns()));
   expect_eq(h, "shift pulses", h.shifts_this_run, uint64_t(spec.patterns() + 1) * uint64_t(length));
@@ -328,7 +313,7 @@ int test_mfg_fault(const TestContext& t) {
     if (seen[slot] >= 0 && uint8_t(seen[slot]) != good.tester_so[slot]) differing.insert(int(slot));
   if (differing != predicted) h.error("slots differing from the fault-free outputs are not the predicted ones");
   if (differing.count(target_slot)) std::printf("mismatch seen in the targeted slot %d\n", target_slot);
-  expect_complete_log(h, read_log(h));
+  expect_complete_log(h, read_mfg_log(h));
   return h.errors();
 }
 
@@ -352,7 +337,7 @@ int test_mfg_x_unmasked(const TestContext& t) {
   if (x_slots != std::vector<int>{expected_slot}) h.error("X predicted in other slots than chain 401's unload");
   if (run.tester->x_slots_skipped() != x_slots) h.error("tester skipped other slots than the predicted X");
   std::printf("unmasked X: tester skipped %d bits, they carry no prediction\n", run.tester->x_bits_skipped());
-  expect_complete_log(h, read_log(h));
+  expect_complete_log(h, read_mfg_log(h));
   return h.errors();
 }
 
@@ -376,7 +361,7 @@ int test_mfg_override(const TestContext& t) {
   MfgRun run = run_manufacturing(h, spec);
   if (run.prediction.x_reached_outputs) h.error("override does not cover the X in the model");
   expect_eq(h, "X bits skipped", uint64_t(run.tester->x_bits_skipped()), 0);
-  expect_complete_log(h, read_log(h));
+  expect_complete_log(h, read_mfg_log(h));
   return h.errors();
 }
 
@@ -390,7 +375,7 @@ int test_mfg_complete(const TestContext& t) {
   make_streams(spec, rng, 8);
   Harness h(t.argc, t.argv, t.seed, spec.faulty());
   run_manufacturing(h, spec);
-  Log log = read_log(h);
+  Log log = read_mfg_log(h);
   expect_complete_log(h, log);
   expect_idle_outputs(h);
   if (!h.handoff_done) h.error("reset handoff did not complete");
@@ -467,17 +452,10 @@ int run_stop(const TestContext& t, Place where, bool droop) {
   h.ticks(16);
   h.tester = nullptr;
 
-  Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
-  expect_eq(h, "CAUSE", log.cause, droop ? kCauseDroop : kCauseAbort);
-  expect_error_pair(h, true);
-  expect_idle_outputs(h);
-  // The harness marks a handoff done only after a shift, and a stop before
-  // the first shift has none, so there we look at the reset controller instead
-  const bool exit_done = before_shifts && h.shifts_this_run == 0
-                             ? h.rh_req_rise_count == 1 && !h.rh_req() && !h.resetctl.ack && !h.clamp_en()
-                             : h.handoff_done;
-  if (!exit_done) h.error("reset handoff did not complete after the stop");
+  StopExpect stop{kResultAborted, droop ? kCauseDroop : kCauseAbort};
+  stop.shifted = !before_shifts;
+  stop.max_cycles = 100000;
+  expect_stopped_run(h, stop);
 
   // Every slot strobed before the stop matched
   if (!tester.aligned()) h.error("tester never saw the sync sequence");
@@ -528,7 +506,7 @@ int test_mfg_capture_sweep(const TestContext& t) {
     const bool grid_ok = h.errors() == before;
 
     const int before_log = h.errors();
-    expect_complete_log(h, read_log(h));
+    expect_complete_log(h, read_mfg_log(h));
     const bool log_ok = h.errors() == before_log;
 
     grid_failures += !grid_ok;
@@ -575,6 +553,10 @@ const std::map<std::string, TestFunction>& registry() {
   return tests;
 }
 
+int run_registered(TestFunction test, int argc, char** argv, uint64_t seed) {
+  return test(TestContext{argc, argv, seed});
+}
+
 std::string base_name(const std::string& name) {
   // A numbered variant such as mfg_fault_s3 runs mfg_fault
   if (registry().count(name)) return name;
@@ -592,7 +574,7 @@ int run_mfg_test(const std::string& name, int argc, char** argv, uint64_t seed) 
     std::printf("unknown test %s\n", name.c_str());
     return 1;
   }
-  return found->second(TestContext{argc, argv, seed});
+  return run_registered(found->second, argc, argv, seed);
 }
 
 }  // namespace uvl
