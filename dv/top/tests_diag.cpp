@@ -322,15 +322,22 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
     int interval;
     bool rerun_fails;
     int patterns;
+    CaptureCfg cap;
+    int otp_latency;
   };
-  const Sweep sweeps[] = {{0, false, 4}, {0, true, 4}, {intervals - 1, false, 4}, {1, false, 2}};
+  // The longest capture train and a slow OTP, which makes windows wait for
+  // their records and table words, change where a window can be cut
+  const CaptureCfg longest{4, 4, true, 6};
+  const Sweep sweeps[] = {{0, false, 4, kSingleEdge, 2},  {0, true, 4, kSingleEdge, 2},
+                          {intervals - 1, false, 4, kSingleEdge, 2}, {1, false, 2, kSingleEdge, 2},
+                          {0, true, 4, longest, 2},  {0, false, 4, kSingleEdge, 9}};
   int errors = 0;
   int landed[4] = {0, 0, 0, 0};  // before, in the capture before, after the shift of, after the last window
   for (const Sweep& sweep : sweeps) {
     const int interval = sweep.interval, patterns = sweep.patterns;
     const uint32_t bit = 1u << interval;
     std::mt19937_64 rng(t.seed + uint64_t(interval) + uint64_t(sweep.rerun_fails));
-    RunSpec spec = diag_spec(1, intervals, patterns, t.seed, rng);
+    RunSpec spec = diag_spec(1, intervals, patterns, t.seed, rng, sweep.cap);
     finish_records(spec, rng);
     int first_capture = interval * patterns;
     int last_capture = sweep.rerun_fails ? 1 << 30 : first_capture + patterns - 1;
@@ -343,28 +350,35 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       return setup_error("the model does not re-run the interval first");
     if (bool(p.diag_clean & bit) == sweep.rerun_fails)
       return setup_error("the re-run does not find what the sweep needs");
-    std::printf("interval %d: model RESULT %d DIAG_RUN 0x%x DIAG_CLEAN 0x%x, %zu pushes\n",
-                interval, p.result, p.diag_run, p.diag_clean, p.diag_pushes.size());
+    std::printf("interval %d, capture %d A %d B, OTP latency %d: model RESULT %d DIAG_RUN 0x%x "
+                "DIAG_CLEAN 0x%x, %zu pushes\n",
+                interval, sweep.cap.pulses_a, sweep.cap.pulses_b, sweep.otp_latency, p.result,
+                p.diag_run, p.diag_clean, p.diag_pushes.size());
 
     int first_window = -1, last_window = -1;
+    uint64_t run_shifts = 0;
     {
       Harness h(t.argc, t.argv, t.seed, faulty(spec));
       h.record_shift_windows = true;
+      h.otp.latency = sweep.otp_latency;
       run_diag(h, spec);
       first_window = rerun_first_window(h, spec, interval);
       if (first_window < 0) h.error("no window loads the interval's first pattern a second time");
       last_window = first_window + patterns;
+      run_shifts = h.shifts_this_run;
       std::printf("re-run windows %d to %d\n", first_window, last_window);
       errors += h.errors();
       if (first_window < 0) return errors;
     }
 
     // From the re-run's first shift to two windows after the re-run
-    const int offsets = 10 * (patterns + 3);
+    const int window_cycles = capture_distance(sweep.cap, 0, kScanEnK) + 2 * sweep.otp_latency;
+    const int offsets = window_cycles * (patterns + 3);
     for (int offset = 0; offset < offsets; ++offset) {
       Harness h(t.argc, t.argv, t.seed, faulty(spec));
       h.strict_timing = false;
       h.record_shift_windows = true;
+      h.otp.latency = sweep.otp_latency;
       load_image(h, spec);
       h.power_on_reset();
       configure(h, spec);
@@ -384,7 +398,7 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       // The exit begins after the flush window's shift, and an ABORT in the
       // exit is ignored
       h.wait_run_end(50000);
-      bool flush_done = interval == intervals - 1 && shifts_at_abort > last_window;
+      bool flush_done = uint64_t(shifts_at_abort) >= run_shifts;
       bool ignored = exit_started || (flush_done && (h.read(kRegResult) & 7) != kResultAborted);
       if (ignored) {
         h.ticks(16);
@@ -422,8 +436,8 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
           h.error("FIFO entry " + std::to_string(n) + ": expected " +
                   entry_text(p.diag_pushes[n]) + ", seen " + entry_text(seen[n]));
       if (h.errors())
-        std::printf("failing case: interval %d, P %d, re-run fails %d, offset %d\n", interval,
-                    patterns, int(sweep.rerun_fails), offset);
+        std::printf("failing case: interval %d, P %d, re-run fails %d, OTP latency %d, offset %d\n",
+                    interval, patterns, int(sweep.rerun_fails), sweep.otp_latency, offset);
       errors += h.errors();
     }
   }
