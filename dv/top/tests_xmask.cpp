@@ -187,6 +187,46 @@ int test_xmask_ovr_late(const TestContext& t) {
   return run_override_case(t, c);
 }
 
+// ABORT while a window waits before its first shift for late override
+// entries, with a table read outstanding
+int test_xmask_abort_override_wait(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  OverrideCase c;
+  c.xs = {{1, 2, 333, 8}};
+  c.decoys = 0;
+  std::set<EntryKey> x_entries;
+  RunSpec spec = override_spec(c, rng, t.seed, x_entries);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  const IntervalRecord& record = spec.records[1];
+  const uint32_t table_end = record.override_addr + 2 * uint32_t(record.override_count);
+  for (uint32_t word = record.override_addr; word < table_end; ++word) h.otp.latency_of[word] = 400;
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+
+  auto table_read = [&] {
+    return h.otp.busy && h.otp.pending_addr >= record.override_addr &&
+           h.otp.pending_addr < table_end;
+  };
+  if (!h.wait_for([&] { return table_read() && h.cycle() > h.last_shift_cycle + 60; }, 40000,
+                  "a window waiting for its override entries"))
+    return h.errors();
+  uint64_t shifts = h.shifts_this_run;
+  if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+  uint64_t abort_cycle = h.cycle();
+  if (h.wait_for([&] { return h.rh_req(); }, 1000, "rh_req after ABORT")) {
+    long long cycles = (long long)(h.cycle() - abort_cycle);
+    std::printf("abort to rh_req %lld cycles, %llu shifts\n", cycles, (unsigned long long)shifts);
+    metric("abort_to_rh_req_cycles", cycles);
+    if (cycles > 256) h.error("abort to rh_req over 256 cycles");
+  }
+  expect_stopped_run(h, StopExpect{kResultAborted, kCauseAbort});
+  expect_eq(h, "shift pulses after the ABORT", h.shifts_this_run, shifts);
+  return h.errors();
+}
+
 // A broken table in the prefetched record of interval 1 is a bad record
 int run_broken_table(const TestContext& t, TableFault fault) {
   std::mt19937_64 rng(t.seed);
@@ -231,6 +271,7 @@ const bool registered = register_tests({
     {"xmask_ovr_boundary", test_xmask_ovr_boundary},
     {"xmask_ovr_multi", test_xmask_ovr_multi},
     {"xmask_ovr_late", test_xmask_ovr_late},
+    {"xmask_abort_override_wait", test_xmask_abort_override_wait},
     {"xmask_table_unsorted", test_xmask_table_unsorted},
     {"xmask_table_duplicate", test_xmask_table_duplicate},
     {"xmask_table_beyond_last", test_xmask_table_beyond_last},
