@@ -261,7 +261,8 @@ Test plan
        interval's override), ``xmask_ovr_multi`` (eight entries on one
        pattern), ``xmask_ovr_late`` (override words 150 cycles late, the
        windows wait before their first shift and the signatures do not
-       change). A broken table is a bad record (cause 9):
+       change), ``xmask_abort_override_wait`` (an ``ABORT`` while a window
+       waits for its entries). A broken table is a bad record (cause 9):
        ``xmask_table_unsorted``, ``xmask_table_duplicate``,
        ``xmask_table_beyond_last``, ``xmask_table_stray``
    * - Low-toggle shift
@@ -380,10 +381,10 @@ Each cover point below is reached by the test named with it.
        stagger 0 to 6) in both modes
      - ``capture_sweep``, ``mfg_capture_sweep``
    * - Abort in every phase of a BIST run: quiesce, clamp up before the first
-       shift, record wait, shift, between launch and capture, capture train,
-       flush window, retry, re-run, droop pause, exit
+       shift, record wait, override wait, shift, between launch and capture,
+       capture train, flush window, retry, re-run, droop pause, exit
      - ``abort_quiesce``, ``abort_takeover``, ``abort_record_wait``,
-       ``abort_shift``, ``abort_launch_capture``, ``abort_capture``,
+       ``xmask_abort_override_wait``, ``abort_shift``, ``abort_launch_capture``, ``abort_capture``,
        ``abort_flush``, ``abort_retry_gap``, ``diag_abort_rerun``,
        ``abort_droop_pause``, ``abort_exit``
    * - Abort before, inside and after the last window of a re-run at L = 1
