@@ -306,10 +306,11 @@ int rerun_first_window(const Harness& h, const RunSpec& spec, int interval) {
 
 // With L = 1 a window is one shift and one capture pulse, so an ABORT swept
 // cycle by cycle over the end of a re-run lands before, inside and after the
-// window that unloads the re-run's last pattern. DIAG_RUN and DIAG_CLEAN may
-// show the re-run only once that unload has shifted, and must show it once
-// the next window has shifted or the exit has begun. Between the two either
-// is legal, but a bit that is set must be the model's. The sweeps re-run
+// window that unloads the re-run's last pattern. DIAG_RUN and DIAG_CLEAN stay
+// clear for an ABORT taken at or before that unload's shift edge, although
+// the slot under way still completes the shift, and show the model's values
+// once the next window has shifted or the exit has begun. In between they
+// switch once, from clear to the model's values. The sweeps re-run
 // interval 0 finding every pattern matching, interval 0 finding failing
 // patterns, and the last interval, whose re-run ends with the flush window.
 //
@@ -371,6 +372,8 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       if (first_window < 0) return errors;
     }
 
+    bool switched = false;
+
     // From the re-run's first shift to two windows after the re-run
     const int window_cycles = capture_distance(sweep.cap, 0, kScanEnK) + 2 * sweep.otp_latency;
     const int offsets = window_cycles * (patterns + 3);
@@ -392,8 +395,14 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       }
       h.ticks(offset);
       bool exit_started = h.rh_req_rise_count > 0;
-      if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+
+      // The write is taken at the edge that ends its access phase, so only
+      // the shifts before that edge came ahead of the ABORT
+      h.start_apb(true, kRegCtrl, kCtrlAbort);
+      h.tick();
       int shifts_at_abort = int(h.shifts_this_run);
+      h.wait_for([&] { return h.apb_done(); }, 20, "ABORT write");
+      if (h.apb_last().slverr) h.error("ABORT refused");
 
       // The exit begins after the flush window's shift, and an ABORT in the
       // exit is ignored
@@ -407,9 +416,10 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       } else {
         expect_stopped_run(h, StopExpect{kResultAborted, kCauseMismatch | kCauseAbort});
       }
-      bool last_shifted = int(h.shifts_this_run) > last_window;
-      if (last_shifted && rerun_first_window(h, spec, interval) != first_window)
+      if (int(h.shifts_this_run) > last_window &&
+          rerun_first_window(h, spec, interval) != first_window)
         h.error("the re-run started in another window than without the ABORT");
+      bool last_before = shifts_at_abort > last_window;
       bool moved_on = shifts_at_abort > last_window + 1 || ignored;
       ++landed[std::min(3, std::max(0, shifts_at_abort - last_window + 1))];
       uint32_t diag_run = h.read(kRegDiagRun), diag_clean = h.read(kRegDiagClean);
@@ -418,8 +428,11 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
                   "0x%x DIAG_CLEAN 0x%x\n",
                   offset, shifts_at_abort, (unsigned long long)h.shifts_this_run, int(ignored),
                   diag_run, diag_clean);
-      if (!last_shifted && shown)
-        h.error("DIAG_RUN or DIAG_CLEAN shows a re-run whose last unload never shifted");
+      if (!last_before && !ignored && shown)
+        h.error("DIAG_RUN or DIAG_CLEAN shows a re-run whose last unload had not shifted when the "
+                "ABORT was taken");
+      if (switched && !shown) h.error("DIAG_RUN clear for a later ABORT than one that left it set");
+      switched = switched || shown;
       if (moved_on || shown) {
         expect_eq(h, "DIAG_RUN.RERUN of the interval", diag_run & bit, p.diag_run & bit);
         expect_eq(h, "DIAG_CLEAN of the interval", diag_clean & bit, p.diag_clean & bit);
