@@ -523,7 +523,7 @@ int run_droop(const TestContext& t, DroopAt where) {
   const int patterns = 3, length = 16;
   RunSpec spec = basic_spec(length, 2, patterns, t.seed);
   if (where == DroopAt::LAUNCH_CAPTURE) {
-    // B launches at 4, then A from 10 and B again from 12
+    // B pulses at 4, 6, 8 and 10, A at 10 to 13
     spec.records.resize(2);
     for (int i = 0; i < 2; ++i) {
       spec.records[size_t(i)].index = i;

@@ -333,7 +333,9 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
                           {intervals - 1, false, 4, kSingleEdge, 2}, {1, false, 2, kSingleEdge, 2},
                           {0, true, 4, longest, 2},  {0, false, 4, kSingleEdge, 9}};
   int errors = 0;
-  int landed[4] = {0, 0, 0, 0};  // before, in the capture before, after the shift of, after the last window
+  // ABORTs taken before the window ahead of the last one shifted, after it,
+  // after the last window's shift, and after the next window's shift
+  int landed[4] = {0, 0, 0, 0};
   for (const Sweep& sweep : sweeps) {
     const int interval = sweep.interval, patterns = sweep.patterns;
     const uint32_t bit = 1u << interval;
@@ -454,8 +456,8 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       errors += h.errors();
     }
   }
-  std::printf("ABORTs before the window ahead of the last %d, in the capture ahead of the last "
-              "window %d, after its shift %d, later %d\n",
+  std::printf("ABORTs before the shift ahead of the last re-run window %d, after it %d, after the "
+              "last window's shift %d, after the next window's shift %d\n",
               landed[0], landed[1], landed[2], landed[3]);
   for (int place = 0; place < 4; ++place)
     check_eq(errors, "sweeps without an ABORT at one of the four places", landed[place] > 0, 1);
