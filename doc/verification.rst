@@ -413,12 +413,12 @@ Result classes and causes
 Every code of ``RESULT`` and every bit of ``CAUSE`` is raised by a
 top-level test. The causes in bits 11 to 16 have no stimulus at the ports,
 because they report a fault inside the block. The top-level tests raise them
-by upsetting a flop through VPI in the testbench build, and unit test
-``guard`` forces them as well. The other reasons for cause 16 (the two
-copies of the guard's cause path disagreeing, a ``LOG_CLEAR`` command held
-for a fourth cycle, error outputs that are not complementary) are forced in
-unit test ``guard`` only, because the register file issues ``LOG_CLEAR`` for
-one cycle per write.
+by upsetting a flop through VPI in the testbench build. The other reasons
+for cause 16 (the two copies of the guard's cause path disagreeing, a
+``LOG_CLEAR`` command held for a fourth cycle, error outputs that are not
+complementary) are left to unit test ``guard``, which forces a node of the
+cause-path copy, a held ``LOG_CLEAR`` and a lost rail. The register file
+issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
 
 .. list-table::
    :header-rows: 1
