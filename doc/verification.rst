@@ -177,7 +177,10 @@ Test plan
        shift), ``abort_record_wait`` (the first window waiting for a late
        record), ``abort_shift``, ``abort_launch_capture`` (between the launch
        and capture pulses), ``abort_capture``, ``abort_flush``,
-       ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``
+       ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
+       ``abort_bist_fault`` (an ``ABORT`` swept across an uncorrectable
+       record word, logging the abort alone, both causes, or the fault alone
+       when the ``ABORT`` meets the exit)
    * - Q-channel
      - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
    * - Droop
@@ -396,6 +399,8 @@ Each cover point below is reached by the test named with it.
        ``droop_flush``, ``diag_droop``, ``droop_outside_windows``
    * - Signature mismatch found during a droop pause
      - ``droop_retry``
+   * - ``ABORT`` and a BIST fault in the same cycle
+     - ``abort_bist_fault``
    * - Retry that fails on every attempt
      - ``retry_fail``
    * - Override at the first and the last pattern of an interval

@@ -1980,6 +1980,79 @@ int test_droop_retry(const TestContext& t) {
   return h.errors();
 }
 
+// ABORT swept across the cycle where a prefetched record word turns out to
+// be uncorrectable. Accepted in the same cycle as the fault, both causes are
+// logged and the run is aborted; taken after the fault, the ABORT meets the
+// exit and is ignored. Some offset of the sweep must give each outcome.
+int test_abort_bist_fault(const TestContext& t) {
+  const uint32_t bad_word = 0x25;  // record 1, mask word 2
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 2, 3, t.seed);
+  make_records(spec, rng);
+  uint64_t fault_cycle = 0;
+  int errors = 0;
+  {
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.otp.data_flip[bad_word] = 0x0000010000000100ull;
+    begin(h, spec);
+    expect_stopped_run(h, StopExpect{kResultBistFault, kCauseOtpUncorrectable});
+    fault_cycle = h.otp.bad_response_cycle;
+    if (!fault_cycle) h.error("the bad word was never read");
+    errors += h.errors();
+    if (!fault_cycle) return errors;
+  }
+
+  int both = 0, fault_only = 0;
+  for (int offset = -12; offset <= 12; ++offset) {
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.otp.data_flip[bad_word] = 0x0000010000000100ull;
+    begin(h, spec);
+
+    // The write is taken at the edge two cycles after its setup phase starts
+    uint64_t accept = fault_cycle + uint64_t(offset);
+    if (!h.wait_for([&] { return h.cycle() + 2 >= accept; }, 100000, "the ABORT's setup phase"))
+      return errors + h.errors();
+    bool exit_started = h.rh_req_rise_count > 0;
+    h.start_apb(true, kRegCtrl, kCtrlAbort);
+    h.wait_for([&] { return h.apb_done(); }, 20, "ABORT write");
+    if (h.apb_last().slverr) h.error("ABORT refused");
+    // An earlier ABORT may stop the reads before the bad word
+    if (h.otp.bad_response_cycle && h.otp.bad_response_cycle != fault_cycle)
+      h.error("the bad word was answered in another cycle than in the run without ABORT");
+    if (h.wait_for([&] { return h.rh_req_rise_count > 0; }, 1000, "rh_req")) {
+      long long cycles = (long long)(h.rh_req_rise_cycle - std::min(accept, fault_cycle));
+      if (cycles > 256) h.error("rh_req over 256 cycles after the ABORT or the fault");
+    }
+
+    h.wait_run_end(50000);
+    uint32_t cause = h.read(kRegCause);
+    bool aborted = cause & kCauseAbort;
+    StopExpect stop{aborted ? kResultAborted : kResultBistFault,
+                    aborted ? cause : kCauseOtpUncorrectable};
+    stop.shifted = h.shifts_this_run > 0;
+    Log log = expect_stopped_run(h, stop);
+    if (log.cause & ~(kCauseAbort | kCauseOtpUncorrectable))
+      h.error("CAUSE has bits that neither the ABORT nor the bad word raise");
+    if (aborted && exit_started) h.error("an ABORT in the exit was logged");
+    std::printf("ABORT taken %+d cycles from the bad word: RESULT %u CAUSE 0x%05x\n", offset,
+                log.result & 7, log.cause);
+    both += log.cause == (kCauseAbort | kCauseOtpUncorrectable);
+    fault_only += log.cause == kCauseOtpUncorrectable;
+    if (h.errors()) std::printf("failing case: offset %+d\n", offset);
+    errors += h.errors();
+  }
+  std::printf("%d offsets logged both causes, %d the fault alone\n", both, fault_only);
+  if (!both) {
+    std::printf("ERROR no offset logged the ABORT and the fault together\n");
+    ++errors;
+  }
+  if (!fault_only) {
+    std::printf("ERROR no offset logged the fault alone\n");
+    ++errors;
+  }
+  return errors;
+}
+
 // Causes that the ports can raise
 
 // A progress watchdog of 2 cycles expires in the first slot without a pulse
@@ -2225,6 +2298,7 @@ const bool registered = register_tests({
     {"abort_record_wait", test_abort_record_wait},
     {"abort_flush", test_abort_flush},
     {"abort_droop_pause", test_abort_droop_pause},
+    {"abort_bist_fault", test_abort_bist_fault},
     {"droop_outside_windows", test_droop_outside_windows},
     {"droop_retry", test_droop_retry},
     {"progress_timeout", test_progress_timeout},
