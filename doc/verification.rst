@@ -562,11 +562,8 @@ What is not run
 Coverage, formal proofs and layout are not part of this release. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Two top-level tests fail and are listed with their reasons in
-``dv/known_failures.txt``: a retry and a diagnostic re-run of a one-pattern
-interval at L = 1 end as a BIST fault with a count mismatch
-(``retry_intermittent_p1_l1``, ``diag_rerun_p1``). Every other test of the
-list passes.
+test-model``. Every top-level test of the list passes, and
+``dv/known_failures.txt`` lists no top-level test.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16

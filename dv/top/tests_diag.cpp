@@ -312,7 +312,8 @@ int rerun_first_window(const Harness& h, const RunSpec& spec, int interval) {
 // once the next window has shifted or the exit has begun. In between they
 // switch once, from clear to the model's values. The sweeps re-run
 // interval 0 finding every pattern matching, interval 0 finding failing
-// patterns, and the last interval, whose re-run ends with the flush window.
+// patterns, the last interval, whose re-run ends with the flush window, and
+// intervals of two and of one pattern.
 //
 // Where the re-run starts is found from the chain inputs of a run without an
 // ABORT, because at L = 1 the compare may come after the next window has
@@ -331,7 +332,8 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
   const CaptureCfg longest{4, 4, true, 6};
   const Sweep sweeps[] = {{0, false, 4, kSingleEdge, 2},  {0, true, 4, kSingleEdge, 2},
                           {intervals - 1, false, 4, kSingleEdge, 2}, {1, false, 2, kSingleEdge, 2},
-                          {0, true, 4, longest, 2},  {0, false, 4, kSingleEdge, 9}};
+                          {0, true, 4, longest, 2},  {0, false, 4, kSingleEdge, 9},
+                          {1, false, 1, kSingleEdge, 2}};
   int errors = 0;
   // ABORTs taken before the window ahead of the last one shifted, after it,
   // after the last window's shift, and after the next window's shift
