@@ -173,8 +173,9 @@ Test plan
        retry of the last interval), ``retry_intermittent_p1_l1`` (one shift
        per window, the retry in each of the first three intervals)
    * - Aborts and the 256-cycle bound
-     - ``abort_quiesce``, ``abort_takeover`` (clamp up, before the first
-       shift), ``abort_record_wait`` (the first window waiting for a late
+     - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
+       quiesce cancel wakes the ports), ``abort_takeover`` (clamp up, before
+       the first shift), ``abort_record_wait`` (the first window waiting for a late
        record), ``abort_shift``, ``abort_launch_capture`` (between the launch
        and capture pulses), ``abort_capture``, ``abort_flush``,
        ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
@@ -185,7 +186,12 @@ Test plan
      - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
-       pause), ``droop_launch_capture`` (the train under way completes),
+       pause, the warning raised at the interval's last shift so that the
+       pause holds the slot boundary that reseeds), ``droop_capture`` (a
+       warning in the capture train before a reseed),
+       ``droop_launch_capture`` (the train under way completes),
+       ``droop_entry`` (a warning raised in the entry and still up when the
+       windows begin, under and over ``LIMIT``),
        ``droop_flush``, ``droop_retry`` (a mismatch found during a pause, the
        retry starting after the resume), ``droop_outside_windows`` (a warning
        longer than ``LIMIT`` in the quiesce and in the exit is ignored),
@@ -383,6 +389,8 @@ Each cover point below is reached by the test named with it.
    * - Every legal capture setting (1 to 4 pulses per domain, both orders,
        stagger 0 to 6) in both modes
      - ``capture_sweep``, ``mfg_capture_sweep``
+   * - ``ABORT`` during a quiesce cancel
+     - ``abort_cancel``
    * - Abort in every phase of a BIST run: quiesce, clamp up before the first
        shift, record wait, override wait, shift, between launch and capture,
        capture train, flush window, retry, re-run, droop pause, exit
@@ -392,11 +400,12 @@ Each cover point below is reached by the test named with it.
        ``abort_droop_pause``, ``abort_exit``
    * - Abort before, inside and after the last window of a re-run at L = 1
      - ``diag_abort_rerun_l1``
-   * - Droop warning in a shift, at a reseed, between launch and capture, in
-       the flush window, in a re-run, and ignored before and after the
-       windows
-     - ``droop_shift``, ``droop_reseed``, ``droop_launch_capture``,
-       ``droop_flush``, ``diag_droop``, ``droop_outside_windows``
+   * - Droop warning in a shift, at a reseed, in a capture train, between
+       launch and capture, in the flush window, in a re-run, up from the
+       entry into the first window, and ignored before and after the windows
+     - ``droop_shift``, ``droop_reseed``, ``droop_capture``,
+       ``droop_launch_capture``, ``droop_flush``, ``diag_droop``,
+       ``droop_entry``, ``droop_outside_windows``
    * - Signature mismatch found during a droop pause
      - ``droop_retry``
    * - ``ABORT`` and a BIST fault in the same cycle
@@ -562,8 +571,9 @@ What is not run
 Coverage, formal proofs and layout are not part of this release. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Every top-level test of the list passes, and
-``dv/known_failures.txt`` lists no top-level test.
+test-model``. One top-level test fails and is listed with its reason in
+``dv/known_failures.txt``: ``abort_cancel``, whose ``ABORT`` during a
+quiesce cancel is not logged. Every other top-level test of the list passes.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16

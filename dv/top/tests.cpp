@@ -516,7 +516,7 @@ int test_qch_timeout(const TestContext& t) {
 }
 
 // Droop pause in mid-shift or across a reseed, data unchanged
-enum class DroopAt { SHIFT, RESEED, LAUNCH_CAPTURE, FLUSH };
+enum class DroopAt { SHIFT, RESEED, CAPTURE, LAUNCH_CAPTURE, FLUSH };
 
 int run_droop(const TestContext& t, DroopAt where) {
   std::mt19937_64 rng(t.seed);
@@ -545,6 +545,12 @@ int run_droop(const TestContext& t, DroopAt where) {
       ok = h.wait_for([&] { return h.shifts_this_run == 40; }, 20000, "mid-window shift");
       break;
     case DroopAt::RESEED:
+      // At the last shift of interval 0, so that the pause is up before the
+      // capture train ends and holds the slot boundary that reseeds
+      ok = h.wait_for([&] { return h.shifts_this_run == uint64_t(patterns * length); }, 20000,
+                      "last shift of interval 0");
+      break;
+    case DroopAt::CAPTURE:
       ok = h.wait_for([&] { return h.windows.size() == size_t(patterns) && h.capture_open; },
                       20000, "capture of the last window of interval 0");
       break;
@@ -593,6 +599,7 @@ int run_droop(const TestContext& t, DroopAt where) {
 
 int test_droop_shift(const TestContext& t) { return run_droop(t, DroopAt::SHIFT); }
 int test_droop_reseed(const TestContext& t) { return run_droop(t, DroopAt::RESEED); }
+int test_droop_capture(const TestContext& t) { return run_droop(t, DroopAt::CAPTURE); }
 int test_droop_launch_capture(const TestContext& t) {
   return run_droop(t, DroopAt::LAUNCH_CAPTURE);
 }
@@ -2053,6 +2060,80 @@ int test_abort_bist_fault(const TestContext& t) {
   return errors;
 }
 
+// ABORT while a quiesce cancelled by a deny is still waking the ports: the
+// run ends in the cancel, so the ABORT is logged as one that ends in a
+// quiesce cancel, and no second quiesce, clamp or handoff follows
+int test_abort_cancel(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.qport[1].mode = QMode::DENY;
+  h.qport[1].latency = 5;
+  begin(h, spec);
+  if (!h.wait_for([&] { return h.qport[1].deny; }, 200, "q_deny")) return h.errors();
+  for (auto& q : h.qport) q.latency = 60;
+  if (!h.wait_for([&] { return h.q_reqn() != 0; }, 5000, "q_reqn rising in the cancel"))
+    return h.errors();
+  h.ticks(10);
+  expect_eq(h, "STATUS.RUN_ACTIVE in the cancel", (h.read(kRegStatus) >> 2) & 1, 1);
+  expect_eq(h, "RESULT in the cancel", h.read(kRegResult) & 7, kResultRunning);
+  if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+  StopExpect stop{kResultAborted, kCauseDeny | kCauseAbortQuiesce};
+  stop.rh_req_rises = 0;
+  stop.shifted = false;
+  expect_stopped_run(h, stop);
+  expect_eq(h, "quiesce requests", h.quiesce_count, 1);
+  return h.errors();
+}
+
+// A droop warning raised in the entry and still high when the windows
+// begin holds the first shift, and one held for DROOP.LIMIT aborts the run
+// before any shift
+int test_droop_entry(const TestContext& t) {
+  int errors = 0;
+  for (int over_limit = 0; over_limit < 2; ++over_limit) {
+    std::mt19937_64 rng(t.seed);
+    RunSpec spec = basic_spec(16, 1, 4, t.seed);
+    spec.droop = (over_limit ? 300u : 4000u) << 16 | 64;
+    make_records(spec, rng);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.strict_timing = false;
+    begin(h, spec);
+    if (!h.wait_for([&] { return h.q_reqn() == 0; }, 200, "q_reqn low")) return errors + h.errors();
+    h.droop_warn = true;
+    std::printf("--- warning %s DROOP.LIMIT\n", over_limit ? "over" : "under");
+    if (over_limit) {
+      h.wait_for([&] { return h.rh_req(); }, 2000, "rh_req after a pause over the limit");
+      h.droop_warn = false;
+      StopExpect stop{kResultAborted, kCauseDroop};
+      stop.shifted = false;
+      expect_stopped_run(h, stop);
+      expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+    } else {
+      h.ticks(200);
+      expect_eq(h, "shifts with the warning up from the entry", h.shifts_this_run, 0);
+      if (!h.clamp_en()) h.error("the entry had not ended under the warning");
+      h.droop_warn = false;
+      uint64_t release_cycle = h.cycle();
+      if (h.wait_for([&] { return h.shifts_this_run > 0; }, 1000, "first shift")) {
+        uint64_t resume = h.last_shift_cycle - release_cycle;
+        std::printf("first shift %llu cycles after the warning fell\n", (unsigned long long)resume);
+        if (resume < 64) h.error("the first shift came before DROOP.RESUME cycles");
+      }
+      h.wait_run_end(50000);
+      h.ticks(16);
+      RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+      expect_prediction(h, read_log(h), p);
+      expect_eq(h, "model result", p.result, kResultPass);
+      expect_idle_outputs(h);
+    }
+    if (h.errors()) std::printf("failing case: warning %s the limit\n", over_limit ? "over" : "under");
+    errors += h.errors();
+  }
+  return errors;
+}
+
 // Causes that the ports can raise
 
 // A progress watchdog of 2 cycles expires in the first slot without a pulse
@@ -2265,6 +2346,7 @@ const bool registered = register_tests({
     {"qch_timeout", test_qch_timeout},
     {"droop_shift", test_droop_shift},
     {"droop_reseed", test_droop_reseed},
+    {"droop_capture", test_droop_capture},
     {"droop_launch_capture", test_droop_launch_capture},
     {"droop_flush", test_droop_flush},
     {"droop_limit", test_droop_limit},
@@ -2299,6 +2381,8 @@ const bool registered = register_tests({
     {"abort_flush", test_abort_flush},
     {"abort_droop_pause", test_abort_droop_pause},
     {"abort_bist_fault", test_abort_bist_fault},
+    {"abort_cancel", test_abort_cancel},
+    {"droop_entry", test_droop_entry},
     {"droop_outside_windows", test_droop_outside_windows},
     {"droop_retry", test_droop_retry},
     {"progress_timeout", test_progress_timeout},
