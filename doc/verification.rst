@@ -174,7 +174,7 @@ Test plan
        per window, the retry in each of the first three intervals)
    * - Aborts and the 256-cycle bound
      - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
-       quiesce cancel wakes the ports), ``abort_takeover`` (clamp up, before
+       quiesce cancel wakes the ports is ignored), ``abort_takeover`` (clamp up, before
        the first shift), ``abort_record_wait`` (the first window waiting for a late
        record), ``abort_shift``, ``abort_launch_capture`` (between the launch
        and capture pulses), ``abort_capture``, ``abort_flush``,
@@ -571,9 +571,8 @@ What is not run
 Coverage, formal proofs and layout are not part of this release. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. One top-level test fails and is listed with its reason in
-``dv/known_failures.txt``: ``abort_cancel``, whose ``ABORT`` during a
-quiesce cancel is not logged. Every other top-level test of the list passes.
+test-model``. Every top-level test of the list passes, and
+``dv/known_failures.txt`` lists no top-level test.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16

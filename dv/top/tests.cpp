@@ -2060,9 +2060,9 @@ int test_abort_bist_fault(const TestContext& t) {
   return errors;
 }
 
-// ABORT while a quiesce cancelled by a deny is still waking the ports: the
-// run ends in the cancel, so the ABORT is logged as one that ends in a
-// quiesce cancel, and no second quiesce, clamp or handoff follows
+// ABORT while a quiesce cancelled by a deny is still waking the ports. It is
+// ignored, so the run keeps the deny alone, and no second quiesce, clamp or
+// handoff follows.
 int test_abort_cancel(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = basic_spec(8, 1, 2, t.seed);
@@ -2079,7 +2079,7 @@ int test_abort_cancel(const TestContext& t) {
   expect_eq(h, "STATUS.RUN_ACTIVE in the cancel", (h.read(kRegStatus) >> 2) & 1, 1);
   expect_eq(h, "RESULT in the cancel", h.read(kRegResult) & 7, kResultRunning);
   if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
-  StopExpect stop{kResultAborted, kCauseDeny | kCauseAbortQuiesce};
+  StopExpect stop{kResultAborted, kCauseDeny};
   stop.rh_req_rises = 0;
   stop.shifted = false;
   expect_stopped_run(h, stop);
