@@ -1,0 +1,24 @@
+// Global-time clock source for the two-clock proofs
+//
+// clk toggles at every solver step and clk_b rises with every second clk
+// rise, from either phase. The proof wrapper named by FORMAL_WRAPPER gets both
+// clocks and a flag that is high in the first step only.
+module uvl_formal_clocks;
+
+  reg  [1:0] phase_q;
+  reg        init_q = 1'b1;
+  wire       clk = phase_q[0];
+  wire       clk_b = ~(phase_q[1] ^ phase_q[0]);
+
+  always @($global_clock) begin
+    phase_q <= phase_q + 2'd1;
+    init_q  <= 1'b0;
+  end
+
+  `FORMAL_WRAPPER u_formal (
+      .clk  (clk),
+      .clk_b(clk_b),
+      .init (init_q)
+  );
+
+endmodule
