@@ -7,21 +7,19 @@ module uvl_isol_formal
 ) (
     input logic clk,
     input logic clk_b,
-    input logic init
+    input logic init,
+    input logic                  rst_release,
+    input logic                  rst_b_n,
+    input cfg_t                  cfg_free,
+    input seq_isol_t             seq_isol_free,
+    input seq_occ_t              seq_occ_free,
+    input logic                  force_safe_free,
+    input logic [NUM_QPORTS-1:0] q_acceptn_free,
+    input logic [NUM_QPORTS-1:0] q_deny_free,
+    input logic [NUM_QPORTS-1:0] q_active_free,
+    input logic                  rh_ack_free,
+    input logic                  droop_warn_free
 );
-
-  // Free inputs
-  (* anyseq *) logic                  rst_release;
-  (* anyseq *) logic                  rst_b_n;
-  (* anyseq *) cfg_t                  cfg_free;
-  (* anyseq *) seq_isol_t             seq_isol_free;
-  (* anyseq *) seq_occ_t              seq_occ_free;
-  (* anyseq *) logic                  force_safe_free;
-  (* anyseq *) logic [NUM_QPORTS-1:0] q_acceptn_free;
-  (* anyseq *) logic [NUM_QPORTS-1:0] q_deny_free;
-  (* anyseq *) logic [NUM_QPORTS-1:0] q_active_free;
-  (* anyseq *) logic                  rh_ack_free;
-  (* anyseq *) logic                  droop_warn_free;
 
   // Reset, released once in step with clk
   logic rst_n;
