@@ -14,4 +14,5 @@ rtl/check/uvl_isol_check.sv
 rtl/check/uvl_guard_check.sv
 rtl/check/uvl_diag_check.sv
 rtl/check/uvl_fifo_check.sv
+rtl/check/uvl_top_check.sv
 rtl/check/uvl_binds.sv

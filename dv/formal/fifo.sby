@@ -7,7 +7,7 @@ abc pdr
 [script]
 read_slang -D FORMAL uvl_pkg.sv uvl_fifo.sv uvl_diag.sv uvl_fifo_formal.sv --top uvl_fifo_formal
 prep -flatten -top uvl_fifo_formal
-cutpoint w:u_diag.diag_result_valid_q1 w:u_diag.diag_result_fail_q1 w:u_diag.diag_result_entry_q1
+cutpoint w:u_diag.diag_result_valid_q1 w:u_diag.diag_result_fail_q1
 opt_clean
 
 [files]

@@ -2,22 +2,22 @@
 module uvl_access_formal
   import uvl_pkg::*;
 (
-    input logic clk,
-    input logic                  rst_release,
-    input logic                  apb_req_valid,
-    input logic                  apb_req_write,
-    input logic [APB_ADDR_W-1:0] apb_req_addr,
-    input logic [APB_DATA_W-1:0] apb_req_wdata,
-    input logic                  tap_new,
-    input logic                  tap_new_write,
-    input logic [APB_ADDR_W-1:0] tap_new_addr,
-    input logic [APB_DATA_W-1:0] tap_new_wdata,
-    input logic                  run_end_free,
-    input result_e               result_free,
-    input status_t               status_free,
-    input log_t                  log_free,
-    input store_guard_t          store_free,
-    input diag_access_t          diag_free
+    input logic                          clk,
+    input logic                          rst_release,
+    input logic                          apb_req_valid,
+    input logic                          apb_req_write,
+    input logic         [APB_ADDR_W-1:0] apb_req_addr,
+    input logic         [APB_DATA_W-1:0] apb_req_wdata,
+    input logic                          tap_new,
+    input logic                          tap_new_write,
+    input logic         [APB_ADDR_W-1:0] tap_new_addr,
+    input logic         [APB_DATA_W-1:0] tap_new_wdata,
+    input logic                          run_end_free,
+    input result_e                       result_free,
+    input status_t                       status_free,
+    input log_t                          log_free,
+    input store_guard_t                  store_free,
+    input diag_access_t                  diag_free
 );
 
   logic init_q = 1'b1;
@@ -99,12 +99,12 @@ module uvl_access_formal
     assume (result_free != RESULT_RUNNING);
   end
 
-  logic          apb_rsp_error;
-  logic [31:0]   apb_rsp_rdata;
-  cfg_t          access_unit_cfg;
-  cfg_len_t      access_guard_cfg_inv;
-  access_xmask_t access_xmask_mfg;
-  access_diag_t  access_diag_pop;
+  logic                 apb_rsp_error;
+  logic          [31:0] apb_rsp_rdata;
+  cfg_t                 access_unit_cfg;
+  cfg_len_t             access_guard_cfg_inv;
+  access_xmask_t        access_xmask_mfg;
+  access_diag_t         access_diag_pop;
 
   uvl_access_regs u_regs (
       .clk                 (clk),
@@ -134,28 +134,28 @@ module uvl_access_formal
   );
 
   // The request served in this cycle
-  logic                  served;
-  requester_e            served_requester;
-  logic                  served_write;
-  logic [APB_ADDR_W-1:0] served_addr;
-  logic [APB_DATA_W-1:0] served_wdata;
-  logic                  served_error;
-  logic                  config_word;
-  logic                  ctrl_word;
-  logic                  claims;
-  owner_e                owner_now;
-  owner_e                served_side;
-  logic                  locked;
+  logic                        served;
+  requester_e                  served_requester;
+  logic                        served_write;
+  logic       [APB_ADDR_W-1:0] served_addr;
+  logic       [APB_DATA_W-1:0] served_wdata;
+  logic                        served_error;
+  logic                        config_word;
+  logic                        ctrl_word;
+  logic                        claims;
+  owner_e                      owner_now;
+  owner_e                      served_side;
+  logic                        locked;
 
-  assign served       = apb_req_valid || tap_rsp_valid;
-  assign served_requester    = apb_req_valid ? REQUESTER_APB : REQUESTER_TAP;
+  assign served = apb_req_valid || tap_rsp_valid;
+  assign served_requester = apb_req_valid ? REQUESTER_APB : REQUESTER_TAP;
   assign served_write = apb_req_valid ? apb_req_write : tap_write;
-  assign served_addr  = apb_req_valid ? apb_req_addr : tap_addr;
+  assign served_addr = apb_req_valid ? apb_req_addr : tap_addr;
   assign served_wdata = apb_req_valid ? apb_req_wdata : tap_wdata;
   assign served_error = apb_rsp_error;
-  assign owner_now        = u_regs.owner_q;
-  assign served_side         = (served_requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
-  assign locked       = run_q || access_unit_cmd.start;
+  assign owner_now = u_regs.owner_q;
+  assign served_side = (served_requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
+  assign locked = run_q || access_unit_cmd.start;
 
   // Configuration words and START
   assign config_word = served_addr[APB_ADDR_W-1:2] inside {

@@ -6,18 +6,18 @@ module uvl_fifo_formal
     parameter int unsigned WIDTH = 3,
     parameter int unsigned DEPTH = 4
 ) (
-    input logic             clk,
-    input logic             rst_release,
-    input logic             fifo_push,
-    input logic [WIDTH-1:0] fifo_push_data,
-    input logic             fifo_pop,
-    input logic             fifo_clear,
-    input cmd_t             access_unit_cmd,
-    input access_diag_t     access_diag_pop,
-    input misr_guard_t      misr_guard_sig,
-    input compact_diag_t    compact_diag_parity,
-    input guard_diag_t      guard_diag_ctrl,
-    input store_diag_t      store_diag_word
+    input logic                      clk,
+    input logic                      rst_release,
+    input logic                      fifo_push,
+    input logic          [WIDTH-1:0] fifo_push_data,
+    input logic                      fifo_pop,
+    input logic                      fifo_clear,
+    input cmd_t                      access_unit_cmd,
+    input access_diag_t              access_diag_pop,
+    input misr_guard_t               misr_guard_sig,
+    input compact_diag_t             compact_diag_parity,
+    input guard_diag_t               guard_diag_ctrl,
+    input store_diag_t               store_diag_word
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -61,15 +61,15 @@ module uvl_fifo_formal
   );
 
   // Reference queue, entry 0 is the oldest
-  logic [DEPTH-1:0][WIDTH-1:0] queue_q;
-  logic [  COUNT_W-1:0]        queue_count_q;
+  logic [  DEPTH-1:0][WIDTH-1:0] queue_q;
+  logic [COUNT_W-1:0]            queue_count_q;
 
   assign pop_taken  = fifo_pop && queue_count_q != '0;
   assign push_taken = fifo_push && (queue_count_q != COUNT_W'(DEPTH) || pop_taken);
 
   always_ff @(posedge clk) begin
-    logic [DEPTH-1:0][WIDTH-1:0] queue;
-    logic [  COUNT_W-1:0]        count;
+    logic [  DEPTH-1:0][WIDTH-1:0] queue;
+    logic [COUNT_W-1:0]            count;
     queue = queue_q;
     count = queue_count_q;
     if (pop_taken) begin

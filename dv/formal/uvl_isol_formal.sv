@@ -5,20 +5,20 @@ module uvl_isol_formal
 #(
     parameter int unsigned NUM_QPORTS = NUM_QPORTS_DEFAULT
 ) (
-    input logic clk,
-    input logic clk_b,
-    input logic init,
-    input logic                  rst_release,
-    input logic                  rst_b_n,
-    input cfg_t                  cfg_free,
-    input seq_isol_t             seq_isol_free,
-    input seq_occ_t              seq_occ_free,
-    input logic                  force_safe_free,
-    input logic [NUM_QPORTS-1:0] q_acceptn_free,
-    input logic [NUM_QPORTS-1:0] q_deny_free,
-    input logic [NUM_QPORTS-1:0] q_active_free,
-    input logic                  rh_ack_free,
-    input logic                  droop_warn_free
+    input logic                       clk,
+    input logic                       clk_b,
+    input logic                       init,
+    input logic                       rst_release,
+    input logic                       rst_b_n,
+    input cfg_t                       cfg_free,
+    input seq_isol_t                  seq_isol_free,
+    input seq_occ_t                   seq_occ_free,
+    input logic                       force_safe_free,
+    input logic      [NUM_QPORTS-1:0] q_acceptn_free,
+    input logic      [NUM_QPORTS-1:0] q_deny_free,
+    input logic      [NUM_QPORTS-1:0] q_active_free,
+    input logic                       rh_ack_free,
+    input logic                       droop_warn_free
 );
 
   // Reset, released once in step with clk
@@ -52,23 +52,23 @@ module uvl_isol_formal
   end
 
   // Inputs sampled in clk
-  seq_isol_t             seq_isol_q;
-  seq_occ_t              seq_occ_q;
-  guard_isol_t           guard_isol_q;
-  logic [NUM_QPORTS-1:0] q_acceptn_q;
-  logic [NUM_QPORTS-1:0] q_deny_q;
-  logic [NUM_QPORTS-1:0] q_active_q;
-  logic                  rh_ack_q;
-  logic                  droop_warn_q;
+  seq_isol_t                    seq_isol_q;
+  seq_occ_t                     seq_occ_q;
+  guard_isol_t                  guard_isol_q;
+  logic        [NUM_QPORTS-1:0] q_acceptn_q;
+  logic        [NUM_QPORTS-1:0] q_deny_q;
+  logic        [NUM_QPORTS-1:0] q_active_q;
+  logic                         rh_ack_q;
+  logic                         droop_warn_q;
 
   always_ff @(posedge clk) begin
-    seq_isol_q                <= seq_isol_free;
-    seq_occ_q                 <= seq_occ_free;
-    q_acceptn_q               <= q_acceptn_free;
-    q_deny_q                  <= q_deny_free;
-    q_active_q                <= q_active_free;
-    rh_ack_q                  <= rh_ack_free;
-    droop_warn_q              <= droop_warn_free;
+    seq_isol_q   <= seq_isol_free;
+    seq_occ_q    <= seq_occ_free;
+    q_acceptn_q  <= q_acceptn_free;
+    q_deny_q     <= q_deny_free;
+    q_active_q   <= q_active_free;
+    rh_ack_q     <= rh_ack_free;
+    droop_warn_q <= droop_warn_free;
   end
 
   always_comb begin

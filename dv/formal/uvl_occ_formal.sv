@@ -2,26 +2,26 @@
 module uvl_occ_formal
   import uvl_pkg::*;
 (
-    input  logic        clk,
-    input  logic        clk_b,
-    input  logic        rst_b_n,
-    input  logic        rst_release,
-    input  seq_occ_t    seq_occ_free,
-    input  isol_occ_t   isol_occ_free,
-    input  logic        force_safe_free,
-    output logic        rst_n,
-    output logic        part_clk_a,
-    output logic        part_clk_b,
-    output logic        gate_a_latched,
-    output logic        gate_b_latched,
-    output logic        gate_a_enable,
-    output logic        gate_b_enable,
-    output logic        capture_start,
-    output logic        capture_done,
-    output logic        capture_busy,
-    output logic        train_stop,
-    output cap_cfg_t    train_cfg,
-    output logic        functional_clocks
+    input  logic      clk,
+    input  logic      clk_b,
+    input  logic      rst_b_n,
+    input  logic      rst_release,
+    input  seq_occ_t  seq_occ_free,
+    input  isol_occ_t isol_occ_free,
+    input  logic      force_safe_free,
+    output logic      rst_n,
+    output logic      part_clk_a,
+    output logic      part_clk_b,
+    output logic      gate_a_latched,
+    output logic      gate_b_latched,
+    output logic      gate_a_enable,
+    output logic      gate_b_enable,
+    output logic      capture_start,
+    output logic      capture_done,
+    output logic      capture_busy,
+    output logic      train_stop,
+    output cap_cfg_t  train_cfg,
+    output logic      functional_clocks
 );
 
   // Reset, released once in step with clk
@@ -85,16 +85,16 @@ module uvl_occ_formal
     end
   end
 
-  assign gate_a_latched    = u_occ.u_gate_a.clk_gate_enable_latched;
-  assign gate_b_latched    = u_occ.u_gate_b.clk_gate_enable_latched;
-  assign gate_a_enable     = u_occ.gate_a_enable_q;
-  assign gate_b_enable     = u_occ.gate_b_enable_q;
-  assign capture_start     = occ_guard_events.capture_start;
-  assign capture_done      = occ_seq_status.capture_done;
-  assign capture_busy      = occ_seq_status.capture_busy;
+  assign gate_a_latched = u_occ.u_gate_a.clk_gate_enable_latched;
+  assign gate_b_latched = u_occ.u_gate_b.clk_gate_enable_latched;
+  assign gate_a_enable = u_occ.gate_a_enable_q;
+  assign gate_b_enable = u_occ.gate_b_enable_q;
+  assign capture_start = occ_guard_events.capture_start;
+  assign capture_done = occ_seq_status.capture_done;
+  assign capture_busy = occ_seq_status.capture_busy;
   assign train_stop        = seq_occ_q.stop || !seq_occ_q.run || isol_occ_q.handback
       || guard_isol_q.force_safe;
-  assign train_cfg         = train_cfg_q;
+  assign train_cfg = train_cfg_q;
   assign functional_clocks = occ_isol_status.functional_clocks;
 
 endmodule

@@ -19,6 +19,7 @@ module uvl_access_check
     input cfg_len_t                         access_guard_cfg_inv,
     input cmd_t                             access_unit_cmd,
     input logic            [APB_ADDR_W-1:0] apb_paddr,
+    input logic            [APB_DATA_W-1:0] apb_pwdata,
     input diag_access_t                     diag_access_status,
     input access_xmask_t                    access_xmask_mfg,
     input access_diag_t                     access_diag_pop,
@@ -114,5 +115,85 @@ module uvl_access_check
   a_no_start_with_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(access_unit_cmd.start && (access_unit_cmd.log_clear || access_unit_cmd.abort)));
+
+  // Ownership
+  // The request served in a cycle is APB's if it has one, else the TAP's.
+  owner_e                  owner;
+  owner_e                  served_side;
+  logic                    served;
+  logic                    served_write;
+  logic   [APB_ADDR_W-1:0] served_addr;
+  logic   [APB_DATA_W-1:0] served_wdata;
+  logic                    served_error;
+  logic                    served_claims;
+  logic                    config_word;
+  logic                    run_locked;
+
+  assign owner = u_regs.owner_q;
+  assign served = apb_regs_valid || regs_handshake_rsp_valid;
+  assign served_side = apb_regs_valid ? OWNER_APB : OWNER_TAP;
+  assign served_write = apb_regs_valid ? apb_pwrite : handshake_regs_req.write;
+  assign served_addr = apb_regs_valid ? apb_paddr : handshake_regs_req.addr;
+  assign served_wdata = apb_regs_valid ? apb_pwdata : handshake_regs_req.wdata;
+  assign served_error = apb_regs_valid ? apb_regs_error : regs_handshake_rsp.error;
+  assign run_locked   = access_unit_cmd.start || seq_access_status.run_active
+      || guard_access_log.result == RESULT_RUNNING;
+
+  assign config_word = served_addr[APB_ADDR_W-1:2] inside {
+      REG_MODE[APB_ADDR_W-1:2], REG_RUN[APB_ADDR_W-1:2], REG_CAPTURE[APB_ADDR_W-1:2],
+      REG_DROOP[APB_ADDR_W-1:2], REG_WDOG_QCH[APB_ADDR_W-1:2], REG_WDOG_OTP[APB_ADDR_W-1:2],
+      REG_WDOG_RESET[APB_ADDR_W-1:2], REG_WDOG_PROGRESS[APB_ADDR_W-1:2],
+      REG_MFG_OVR_COUNT[APB_ADDR_W-1:2]}
+      || (served_addr >= REG_MFG_MASK_BASE && served_addr < REG_MFG_MASK_BASE + 12'h40)
+      || (served_addr >= REG_MFG_OVR_BASE && served_addr < REG_MFG_OVR_BASE + 12'h80
+          && served_addr[3:2] != 2'd3);
+  assign served_claims = served && served_write && (config_word
+      || (served_addr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2] && served_wdata == 32'd1));
+
+  a_owner_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owner inside {OWNER_NONE, OWNER_APB, OWNER_TAP});
+
+  a_owner_through_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n) owner != OWNER_NONE |=> owner == $past(
+      owner
+  ) || owner == OWNER_NONE);
+
+  a_claim_by_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_claims && !served_error |-> (owner == served_side || owner == OWNER_NONE)
+      && !run_locked);
+
+  a_claim_owns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_claims && !served_error |=> owner == $past(
+      served_side
+  ));
+
+  // Run lock, from the accepted START until RESULT leaves running
+  a_run_lock_holds_config :
+  assert property (@(posedge clk) disable iff (!rst_n) run_locked |=> $stable(
+      access_unit_cfg
+  ) && $stable(
+      access_guard_cfg_inv
+  ) && $stable(
+      access_xmask_mfg
+  ));
+
+  // A refused request changes nothing
+  a_refused_changes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) served && served_error |=> $stable(
+      access_unit_cfg
+  ) && $stable(
+      access_guard_cfg_inv
+  ) && $stable(
+      access_xmask_mfg
+  ) && $stable(
+      owner
+  ) && access_unit_cmd == '0);
+
+  a_refused_pops_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served && served_error |-> !access_diag_pop.pop);
 
 endmodule

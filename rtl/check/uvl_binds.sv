@@ -17,3 +17,4 @@ bind uvl_diag uvl_diag_check u_diag_check (.*);
 bind uvl_fifo uvl_fifo_check #(.DEPTH(DEPTH)) u_fifo_check (.*);
 bind uvl_seq uvl_seq_check #(.SCAN_EN_PART_STAGES(SCAN_EN_PART_STAGES)) u_seq_check (.*);
 bind uvl_occ uvl_occ_check u_occ_check (.*);
+bind uvl_top uvl_top_check #(.NUM_QPORTS(NUM_QPORTS)) u_top_check (.*);

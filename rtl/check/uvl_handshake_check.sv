@@ -6,6 +6,11 @@ module uvl_handshake_check #(
     input logic                 tck,
     input logic                 trst_n,
     input logic                 tck_req_valid,
+    input logic                 tck_req_accept,
+    input logic [REQ_WIDTH-1:0] tck_req_data,
+    input logic                 tck_rsp_stale_q,
+    input logic [RSP_WIDTH-1:0] tck_rsp_data_q,
+    input logic                 clk_rsp_load,
     input logic                 tck_busy,
     input logic                 tck_rsp_valid,
     input logic                 tck_clk_req_level_q,
@@ -16,6 +21,7 @@ module uvl_handshake_check #(
     input logic                 clk_req_valid,
     input logic [REQ_WIDTH-1:0] clk_req_data,
     input logic                 clk_rsp_valid,
+    input logic [RSP_WIDTH-1:0] clk_rsp_data,
     input logic                 clk_exec_q,
     input logic                 clk_tck_req_level_sync,
     input logic                 clk_tck_ack_level_q,
@@ -109,5 +115,81 @@ module uvl_handshake_check #(
   ) |-> $stable(
       clk_tck_rsp_data_q
   ));
+
+  // Each request the TAP makes is executed at most once, and never one it did
+  // not make. Its answer comes once, and is the answer of its execution, or
+  // the dropped answer if rst_n met it. The accept toggle carries the request
+  // count into clk.
+  localparam int unsigned AnswerAgeW = 5;
+  localparam logic [AnswerAgeW-1:0] AnswerAgeLimit = AnswerAgeW'(16);
+
+  logic                  accept_toggle_q;
+  logic                  accept_toggle_clk_q;
+  logic                  request_new;
+  logic [ REQ_WIDTH-1:0] request_data_q;
+  logic                  request_waiting_q;
+  logic                  request_executed_q;
+  logic [           3:0] reset_epoch_q;
+  logic [           3:0] request_epoch_q;
+  logic [ RSP_WIDTH-1:0] request_answer_q;
+  logic [AnswerAgeW-1:0] request_age_q;
+
+  // rst_n can be asserted between clk edges, so its count runs on its edge
+  always_ff @(negedge rst_n) begin
+    reset_epoch_q <= reset_epoch_q + 4'd1;
+  end
+
+  always_ff @(negedge tck) begin
+    if (trst_n && tck_req_accept) begin
+      accept_toggle_q <= !accept_toggle_q;
+      request_data_q  <= tck_req_data;
+      request_epoch_q <= reset_epoch_q;
+    end
+  end
+
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      request_waiting_q <= 1'b0;
+    end else if (tck_req_accept || tck_rsp_valid) begin
+      request_waiting_q <= tck_req_accept;
+    end
+  end
+
+  assign request_new = accept_toggle_clk_q != accept_toggle_q;
+
+  always_ff @(posedge clk) begin
+    accept_toggle_clk_q <= accept_toggle_q;
+    if (request_new) begin
+      request_executed_q <= clk_req_valid;
+    end else begin
+      request_executed_q <= request_executed_q || clk_req_valid;
+    end
+    if (clk_rsp_load) begin
+      request_answer_q <= clk_rsp_data;
+    end
+  end
+
+  always_ff @(posedge tck) begin
+    if (!request_waiting_q || !rst_n) begin
+      request_age_q <= '0;
+    end else if (request_age_q != '1) begin
+      request_age_q <= request_age_q + 1'b1;
+    end
+  end
+
+  a_exec_once_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clk_req_valid |-> !request_new && !request_executed_q && clk_req_data == request_data_q);
+
+  a_answer_once_per_request :
+  assert property (@(negedge tck) disable iff (!trst_n) tck_rsp_valid |-> request_waiting_q);
+
+  a_answer_is_own :
+  assert property (@(negedge tck) disable iff (!trst_n)
+      tck_rsp_valid |-> tck_rsp_stale_q ? request_epoch_q != reset_epoch_q
+      : request_executed_q && tck_rsp_data_q == request_answer_q);
+
+  a_answer_in_time :
+  assert property (@(negedge tck) disable iff (!trst_n) request_age_q <= AnswerAgeLimit);
 
 endmodule

@@ -16,6 +16,9 @@ module uvl_isol_check
     /* verilator lint_off UNUSEDSIGNAL */
     input isol_seq_t                    isol_seq_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [NUM_QPORTS-1:0] q_acceptn,
+    input logic                         rh_ack,
+    input logic                         wait_expired_q,
     input isol_state_e                  state_q,
     input logic        [NUM_QPORTS-1:0] port_acceptn_sync,
     input logic        [NUM_QPORTS-1:0] port_deny_sync
@@ -96,6 +99,47 @@ module uvl_isol_check
   a_safe_terminal :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == ISOL_SAFE |=> state_q == ISOL_SAFE);
+
+  // Every port has accepted the current request
+  logic [NUM_QPORTS-1:0] port_accepted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_accepted_q <= '0;
+    end else begin
+      port_accepted_q <= ~q_reqn & (port_accepted_q | ~q_acceptn);
+    end
+  end
+
+  a_scan_en_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_en |-> clamp_en && quiesced && port_accepted_q == '1);
+
+  // Quiesce and clamp from the first scan enable until the handoff completes,
+  // which is rh_req fallen and rh_ack low, or the rh_ack fall timed out
+  logic isolation_held_q;
+  logic handoff_seen_q;
+  logic handoff_done;
+
+  assign handoff_done = handoff_seen_q && !rh_req
+      && (!rh_ack || (state_q == ISOL_RELEASE && wait_expired_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      isolation_held_q <= 1'b0;
+      handoff_seen_q   <= 1'b0;
+    end else if (isolation_held_q && handoff_done) begin
+      isolation_held_q <= 1'b0;
+      handoff_seen_q   <= 1'b0;
+    end else begin
+      isolation_held_q <= isolation_held_q || scan_en;
+      handoff_seen_q   <= handoff_seen_q || (isolation_held_q && rh_req);
+    end
+  end
+
+  a_isolated_until_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      isolation_held_q && !handoff_done |-> clamp_en && quiesced);
 
   // Done and busy levels
   a_done_exclusive :

@@ -3,6 +3,7 @@ module uvl_occ_check
   import uvl_pkg::*;
 (
     input logic        clk,
+    input logic        clk_b,
     input logic        rst_n,
     // Only a few fields of each bundle are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -161,6 +162,99 @@ module uvl_occ_check
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_occ_ctrl.stop |=> !occ_guard_events.capture_pulse_a && !occ_guard_events.capture_pulse_b
       && !occ_guard_events.shift_pulse);
+
+  // Capture window, from the edge after capture_start to the edge of its last
+  // pulse. Gate A pulses at every clk edge that ends a cycle with its enable
+  // high, gate B only when that edge is also a B edge. The train is built from
+  // the capture setting of the cycle before capture_start.
+  logic [1:0] accept_a_m1_q;
+  logic [1:0] accept_b_m1_q;
+  logic [1:0] window_a_m1_q;
+  logic [1:0] window_b_m1_q;
+  logic       window_q;
+  logic       window_cut_q;
+  logic [2:0] window_a_count_q;
+  logic [2:0] window_b_count_q;
+  logic       in_window;
+  logic       pulse_a;
+  logic       pulse_b;
+  logic [2:0] window_a_total;
+  logic [2:0] window_b_total;
+  logic [2:0] window_a_wanted;
+  logic [2:0] window_b_wanted;
+
+  assign in_window       = window_q && !occ_guard_events.capture_start;
+  assign pulse_a         = gate_a_enable_q;
+  assign pulse_b         = gate_b_enable_q && b_edge_q;
+  assign window_a_total  = window_a_count_q + 3'(pulse_a);
+  assign window_b_total  = window_b_count_q + 3'(pulse_b);
+  assign window_a_wanted = {1'b0, window_a_m1_q} + 3'd1;
+  assign window_b_wanted = {1'b0, window_b_m1_q} + 3'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_a_m1_q    <= '0;
+      accept_b_m1_q    <= '0;
+      window_a_m1_q    <= '0;
+      window_b_m1_q    <= '0;
+      window_q         <= 1'b0;
+      window_cut_q     <= 1'b0;
+      window_a_count_q <= '0;
+      window_b_count_q <= '0;
+    end else begin
+      accept_a_m1_q <= seq_occ_ctrl.capture_cfg.pulses_a_m1;
+      accept_b_m1_q <= seq_occ_ctrl.capture_cfg.pulses_b_m1;
+      if (occ_guard_events.capture_start) begin
+        window_a_m1_q    <= accept_a_m1_q;
+        window_b_m1_q    <= accept_b_m1_q;
+        window_q         <= 1'b1;
+        window_cut_q     <= train_stop;
+        window_a_count_q <= '0;
+        window_b_count_q <= '0;
+      end else if (window_q) begin
+        window_a_count_q <= window_a_total;
+        window_b_count_q <= window_b_total;
+        window_cut_q     <= window_cut_q || train_stop;
+        if (!occ_seq_status.capture_busy) begin
+          window_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_window_pulses_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_window |-> window_a_total <= window_a_wanted && window_b_total <= window_b_wanted);
+
+  a_window_pulses_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_window && !occ_seq_status.capture_busy && occ_seq_status.capture_done && !window_cut_q
+      && !train_stop |-> window_a_total == window_a_wanted && window_b_total == window_b_wanted);
+
+  // Outside the windows test mode opens both gates together, for shifts only
+  a_shift_pairs_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_window && !occ_isol_status.functional_clocks |-> gate_a_enable_q == gate_b_enable_q);
+
+  // The latched gate enables hold through the high phase of their clocks
+  logic gate_a_latched_q;
+  logic gate_b_latched_q;
+
+  always_ff @(posedge clk) begin
+    gate_a_latched_q <= u_gate_a.clk_gate_enable_latched;
+  end
+
+  always_ff @(posedge clk_b) begin
+    gate_b_latched_q <= u_gate_b.clk_gate_enable_latched;
+  end
+
+  a_gate_a_enable_held :
+  assert property (@(negedge clk) disable iff (!rst_n)
+      u_gate_a.clk_gate_enable_latched == gate_a_latched_q);
+
+  a_gate_b_enable_held :
+  assert property (@(negedge clk_b) disable iff (!rst_n)
+      u_gate_b.clk_gate_enable_latched == gate_b_latched_q);
 
   a_takeover_handback_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
