@@ -161,9 +161,11 @@ module uvl_handshake_formal #(
     end
   end
 
-  // Answer time in tck cycles, counted while both sides run
-  always_ff @(posedge tck) begin
-    if (!waiting_q || !rst_n) begin
+  // Answer time in tck cycles since the request or the last rst_n
+  always_ff @(posedge tck or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (!waiting_q) begin
       age_q <= '0;
     end else if (age_q != '1) begin
       age_q <= age_q + 1'b1;

@@ -169,8 +169,10 @@ module uvl_handshake_check #(
     end
   end
 
-  always_ff @(posedge tck) begin
-    if (!request_waiting_q || !rst_n) begin
+  always_ff @(posedge tck or negedge rst_n) begin
+    if (!rst_n) begin
+      request_age_q <= '0;
+    end else if (!request_waiting_q) begin
       request_age_q <= '0;
     end else if (request_age_q != '1) begin
       request_age_q <= request_age_q + 1'b1;
