@@ -7,7 +7,7 @@ smtbmc yices
 
 [script]
 read_slang -D FORMAL uvl_pkg.sv uvl_access_regs.sv uvl_access_formal.sv --top uvl_access_formal
-prep -top uvl_access_formal
+prep -flatten -top uvl_access_formal
 
 [files]
 ../../rtl/uvl_pkg.sv

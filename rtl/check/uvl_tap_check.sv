@@ -96,4 +96,29 @@ module uvl_tap_check
   assert property (@(negedge tck) disable iff (!trst_n)
       tap_strobe.update_dr && ir_select.reg_access |-> tap_handshake_req_valid == !capture_busy_q);
 
+  // Request spacing that the handshake proof assumes: the two rising edges
+  // before the update saw BUSY low, and at least seven rising edges passed
+  // since trst_n (two held in Test-Logic-Reset, then the shortest path)
+  localparam int unsigned RequestAfterReset = 7;
+
+  logic [1:0] idle_edges_q;
+  logic [2:0] edges_since_reset_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      idle_edges_q        <= '0;
+      edges_since_reset_q <= '0;
+    end else begin
+      idle_edges_q <= {idle_edges_q[0], !handshake_tap_busy};
+      if (edges_since_reset_q != 3'(RequestAfterReset)) begin
+        edges_since_reset_q <= edges_since_reset_q + 1'b1;
+      end
+    end
+  end
+
+  a_req_spacing :
+  assert property (@(negedge tck) disable iff (!trst_n)
+      tap_handshake_req_valid |-> idle_edges_q == 2'b11
+      && edges_since_reset_q == 3'(RequestAfterReset));
+
 endmodule
