@@ -131,19 +131,22 @@ module uvl_handshake_check #(
   logic                  request_executed_q;
   logic [           3:0] reset_epoch_q;
   logic [           3:0] request_epoch_q;
+  logic                  request_in_reset_q;
   logic [ RSP_WIDTH-1:0] request_answer_q;
   logic [AnswerAgeW-1:0] request_age_q;
 
-  // rst_n can be asserted between clk edges, so its count runs on its edge
+  // rst_n can be asserted between clk edges, so its count runs on its edge.
+  // A request made while rst_n is low is answered as dropped too.
   always_ff @(negedge rst_n) begin
     reset_epoch_q <= reset_epoch_q + 4'd1;
   end
 
   always_ff @(negedge tck) begin
     if (trst_n && tck_req_accept) begin
-      accept_toggle_q <= !accept_toggle_q;
-      request_data_q  <= tck_req_data;
-      request_epoch_q <= reset_epoch_q;
+      accept_toggle_q    <= !accept_toggle_q;
+      request_data_q     <= tck_req_data;
+      request_epoch_q    <= reset_epoch_q;
+      request_in_reset_q <= !rst_n;
     end
   end
 
@@ -188,7 +191,7 @@ module uvl_handshake_check #(
 
   a_answer_is_own :
   assert property (@(negedge tck) disable iff (!trst_n)
-      tck_rsp_valid |-> tck_rsp_stale_q ? request_epoch_q != reset_epoch_q
+      tck_rsp_valid |-> tck_rsp_stale_q ? request_in_reset_q || request_epoch_q != reset_epoch_q
       : request_executed_q && tck_rsp_data_q == request_answer_q);
 
   a_answer_in_time :
