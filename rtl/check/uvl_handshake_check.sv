@@ -172,14 +172,30 @@ module uvl_handshake_check #(
     end
   end
 
+  // The answer time counts only tck cycles in which clk ran at least four
+  // cycles, as in the proof, so a stopped clk or a fast tck is not counted
+  logic [7:0] clk_edge_count_q;
+  logic [7:0] clk_edge_seen_q;
+  logic       tck_cycle_counts;
+
+  always_ff @(posedge clk) begin
+    clk_edge_count_q <= clk_edge_count_q + 8'd1;
+  end
+
+  assign tck_cycle_counts = (clk_edge_count_q - clk_edge_seen_q) >= 8'd4;
+
   always_ff @(posedge tck or negedge rst_n) begin
     if (!rst_n) begin
       request_age_q <= '0;
     end else if (!request_waiting_q) begin
       request_age_q <= '0;
-    end else if (request_age_q != '1) begin
+    end else if (tck_cycle_counts && request_age_q != '1) begin
       request_age_q <= request_age_q + 1'b1;
     end
+  end
+
+  always_ff @(posedge tck) begin
+    clk_edge_seen_q <= clk_edge_count_q;
   end
 
   a_exec_once_per_request :
