@@ -1,5 +1,4 @@
-// Abort bound proof wrapper: uvl_seq, uvl_isol and uvl_guard together, with
-// the OCC, the OTP reader, the datapath and the guard's detectors left free
+// Abort bound proof wrapper for uvl_seq, uvl_isol and uvl_guard together
 module uvl_abort_formal
   import uvl_pkg::*;
 #(

@@ -1,5 +1,4 @@
-// Fail FIFO proof wrapper: the FIFO storage at a reduced size against a
-// shifting reference queue, and the drop count of uvl_diag at full size
+// Fail FIFO proof wrapper
 module uvl_fifo_formal
   import uvl_pkg::*;
 #(

@@ -1,10 +1,8 @@
 // Global-time clock source for the two-clock proofs
-//
-// clk toggles at every solver step and clk_b rises with every second clk
-// rise, from either phase. The proof wrapper named by FORMAL_WRAPPER gets both
-// clocks and a flag that is high in the first step only.
 module uvl_formal_clocks;
 
+  // clk toggles at every step, clk_b rises with every second clk rise from
+  // either phase, and init is high in the first step only
   reg  [1:0] phase_q;
   reg        init_q = 1'b1;
   wire       clk = phase_q[0];

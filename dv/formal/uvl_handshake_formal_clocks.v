@@ -1,12 +1,11 @@
 // Global-time clock source for the handshake proof
-//
-// clk toggles at every solver step. tck toggles when the solver chooses, but
-// holds each level for at least four steps, so clk runs at least four times
-// as fast as tck (the specification has eight) with any phase between them.
 module uvl_handshake_formal_clocks (
     input wire tck_toggle
 );
 
+  // clk toggles at every step. tck toggles when the solver chooses but holds
+  // each level for at least four steps, so clk runs at least four times as
+  // fast as tck (the specification has eight), at any phase.
   reg       tck_q;
   reg [1:0] hold_q;
   reg       clk_q = 1'b0;

@@ -1,5 +1,4 @@
-// Isolation order proof wrapper: uvl_isol and uvl_occ with a free sequencer
-// and guard
+// Isolation order proof wrapper for uvl_isol and uvl_occ
 module uvl_isol_formal
   import uvl_pkg::*;
 #(
