@@ -28,7 +28,10 @@ RESULTS := $(ABS_BUILD)/results
 
 # Verilator flags shared by every simulation build
 # Random initial state comes from --x-initial unique and the seed plusargs.
-VL_SIM_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(VL_JOBS)
+# Every test writes line, branch and cover-property counts for make coverage.
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user
+VL_SIM_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(VL_JOBS) \
+                $(VL_COVERAGE_FLAGS)
 VL_RUN_ARGS := +verilator+quiet +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Check goals given together run in the order given, each in parallel inside

@@ -15,3 +15,13 @@ rtl/check/uvl_guard_check.sv
 rtl/check/uvl_diag_check.sv
 rtl/check/uvl_fifo_check.sv
 rtl/check/uvl_binds.sv
+rtl/check/uvl_cover_seq.sv
+rtl/check/uvl_cover_occ.sv
+rtl/check/uvl_cover_guard.sv
+rtl/check/uvl_cover_health.sv
+rtl/check/uvl_cover_count.sv
+rtl/check/uvl_cover_access.sv
+rtl/check/uvl_cover_xmask.sv
+rtl/check/uvl_cover_diag.sv
+rtl/check/uvl_cover_handshake.sv
+rtl/check/uvl_cover_binds.sv

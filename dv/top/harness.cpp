@@ -4,9 +4,11 @@
 #include <cstdio>
 #include <cstring>
 #include <stdexcept>
+#include <string>
 
 #include "Vuvl_top.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 #include "verilated_vpi.h"
 
 namespace uvl {
@@ -63,7 +65,15 @@ Harness::Harness(int argc, char** argv, uint64_t seed, const PartitionConfig& pa
   eval();
 }
 
-Harness::~Harness() { top_->final(); }
+Harness::~Harness() {
+  top_->final();
+#if VM_COVERAGE
+  // A test can run several harnesses, and each writes its own file, which
+  // make coverage merges
+  static int coverage_files = 0;
+  context_->coveragep()->write("coverage_" + std::to_string(coverage_files++) + ".dat");
+#endif
+}
 
 void Harness::eval() {
   top_->eval();

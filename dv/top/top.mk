@@ -15,8 +15,11 @@ TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
 # Fixed seeds: --x-initial unique draws the random initial state from the seed.
 # --vpi and inject.vlt let the injection tests upset the design's flops by name
 # in this testbench build only.
+# The coverage flags leave counts for make coverage, one file per harness.
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user
 TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
                 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+                $(VL_COVERAGE_FLAGS) \
                 -CFLAGS "-O2 -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
 
 # Test list, "name seed" per line. A line without a seed gets an argument that

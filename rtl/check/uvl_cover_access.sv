@@ -1,0 +1,56 @@
+// Register file cover points
+module uvl_cover_access
+  import uvl_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        apb_req_valid,
+    input logic                        apb_req_write,
+    input logic       [APB_ADDR_W-1:0] apb_req_addr,
+    input logic       [APB_DATA_W-1:0] apb_req_wdata,
+    input logic                        tap_req_valid,
+    input logic                        tap_req_write,
+    input logic       [APB_ADDR_W-1:0] tap_req_addr,
+    input logic       [APB_DATA_W-1:0] tap_req_wdata,
+    input logic                        tap_wait_q,
+    input logic                        claim,
+    input requester_e                  req_requester,
+    input logic                        pop,
+    // Only a few fields of each bundle are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_t                        cmd_served,
+    input status_t                     seq_access_status
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam logic [APB_DATA_W-1:0] CtrlStart = APB_DATA_W'(1);
+
+  logic apb_start;
+  logic tap_start;
+
+  assign apb_start = apb_req_valid && apb_req_write && (apb_req_addr == REG_CTRL)
+      && (apb_req_wdata == CtrlStart);
+  assign tap_start = (tap_req_valid || tap_wait_q) && tap_req_write && (tap_req_addr == REG_CTRL)
+      && (tap_req_wdata == CtrlStart);
+
+  // Ownership and starts from each side
+  c_claim_apb :
+  cover property (@(posedge clk) disable iff (!rst_n) claim && (req_requester == REQUESTER_APB));
+  c_claim_tap :
+  cover property (@(posedge clk) disable iff (!rst_n) claim && (req_requester == REQUESTER_TAP));
+  c_start_apb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_served.start && (cmd_served.requester == REQUESTER_APB));
+  c_start_tap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_served.start && (cmd_served.requester == REQUESTER_TAP));
+
+  // APB and TAP start requests meet in one cycle
+  c_same_cycle_start :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_start && tap_start);
+
+  // FIFO popped while the run goes on
+  c_pop_live :
+  cover property (@(posedge clk) disable iff (!rst_n) pop && seq_access_status.run_active);
+
+endmodule

@@ -1,0 +1,127 @@
+// Sequencer cover points
+module uvl_cover_seq
+  import uvl_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    // Only a few fields of each bundle are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_t       access_unit_cmd,
+    input store_seq_t store_seq_record,
+    input isol_seq_t  isol_seq_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_state_e state_q,
+    input logic       mode_mfg,
+    input logic       slot_prelude,
+    input logic       slot_sync,
+    input logic       window_load,
+    input logic       decide_hold,
+    input logic       decide_wait_record,
+    input logic       decide_reseed,
+    input logic       decide_capture,
+    input logic       record_missing,
+    input logic       unload_missing,
+    input cap_cfg_t   capture_cfg
+);
+
+  logic abort;
+  logic pause;
+  logic droop_abort;
+  logic mfg_shift;
+  logic mfg_warmup;
+
+  assign abort       = access_unit_cmd.abort;
+  assign pause       = isol_seq_status.pause;
+  assign droop_abort = isol_seq_status.droop_abort;
+  assign mfg_shift   = mode_mfg && !slot_prelude && (state_q == SEQ_SHIFT);
+  assign mfg_warmup  = slot_prelude && !slot_sync;
+
+  // Abort in every phase
+  c_abort_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_ENTRY));
+  c_abort_settle :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_SETTLE));
+  c_abort_record :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_RECORD));
+  c_abort_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_SHIFT));
+  c_abort_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_CAPTURE));
+  c_abort_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_DRAIN));
+  c_abort_halt :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_HALT));
+  c_abort_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_EXIT));
+  c_abort_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && (state_q == SEQ_CANCEL));
+  c_abort_mfg_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && slot_sync);
+  c_abort_mfg_warmup :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && mfg_warmup);
+  c_abort_mfg_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && mfg_shift);
+
+  // Droop pause in every window phase
+  c_droop_settle :
+  cover property (@(posedge clk) disable iff (!rst_n) pause && (state_q == SEQ_SETTLE));
+  c_droop_record :
+  cover property (@(posedge clk) disable iff (!rst_n) pause && (state_q == SEQ_RECORD));
+  c_droop_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) pause && (state_q == SEQ_SHIFT));
+  c_droop_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) pause && (state_q == SEQ_CAPTURE));
+  c_droop_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) pause && (state_q == SEQ_DRAIN));
+  c_droop_reseed :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_hold && window_load && !mode_mfg);
+
+  // A droop warning in manufacturing mode aborts the run
+  c_droop_mfg_sync :
+  cover property (@(posedge clk) disable iff (!rst_n) droop_abort && slot_sync);
+  c_droop_mfg_warmup :
+  cover property (@(posedge clk) disable iff (!rst_n) droop_abort && mfg_warmup);
+  c_droop_mfg_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) droop_abort && mfg_shift);
+
+  // Waits for OTP
+  c_wait_record :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_wait_record && record_missing);
+  c_wait_override :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_wait_record && unload_missing);
+
+  // Low-toggle share of each interval
+  logic [2:0] share;
+  assign share = store_seq_record.head.low_toggle;
+
+  c_toggle_share_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 0);
+  c_toggle_share_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 1);
+  c_toggle_share_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 2);
+  c_toggle_share_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 3);
+  c_toggle_share_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 4);
+  c_toggle_share_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 5);
+  c_toggle_share_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 6);
+  c_toggle_share_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_reseed && share == 7);
+
+  // Shortest and longest capture windows in manufacturing mode
+  logic capture_shortest;
+  logic capture_longest;
+  assign capture_shortest = (capture_cfg.pulses_a_m1 == 2'd0) && (capture_cfg.pulses_b_m1 == 2'd0)
+      && (capture_cfg.stagger == 3'd0);
+  assign capture_longest = (capture_cfg.pulses_a_m1 == 2'd0) && (capture_cfg.pulses_b_m1 == 2'd3)
+      && !capture_cfg.b_first && (capture_cfg.stagger == 3'd6);
+
+  c_mfg_capture_shortest :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_capture && mode_mfg && capture_shortest);
+  c_mfg_capture_longest :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_capture && mode_mfg && capture_longest);
+
+endmodule
