@@ -10,4 +10,6 @@ rtl/uvl_tap.sv
 rtl/uvl_access_regs.sv
 rtl/uvl_access.sv
 rtl/check/uvl_access_check.sv
+rtl/check/uvl_cover_access.sv
+rtl/check/uvl_cover_handshake.sv
 dv/unit/access/tb_access.sv

@@ -578,6 +578,8 @@ module tb_access;
       .access_diag_pop     (a_pop)
   );
 
+  bind uvl_access_regs uvl_cover_access u_cover_access (.*);
+  bind uvl_handshake uvl_cover_handshake u_cover_handshake (.*);
   bind uvl_access uvl_access_check u_access_check (.*);
 
   // APB transfers queued by the test sequence

@@ -11,6 +11,7 @@
 module tb_diag;
   import uvl_pkg::*;
 
+  bind uvl_diag uvl_cover_diag u_cover_diag (.*);
   bind uvl_diag uvl_diag_check u_diag_check (.*);
   bind uvl_fifo uvl_fifo_check #(.DEPTH(DEPTH)) u_fifo_check (.*);
 

@@ -10,6 +10,9 @@
 // error rail at a time.
 module tb_guard;
   import uvl_pkg::*;
+  bind uvl_guard_log uvl_cover_guard u_cover_guard (.*);
+  bind uvl_guard_health uvl_cover_health u_cover_health (.*);
+  bind uvl_guard_count uvl_cover_count u_cover_count (.*);
   bind uvl_guard uvl_guard_check u_guard_check (.*);
 
   localparam int unsigned ClkHalfPeriod = 1562;

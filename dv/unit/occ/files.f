@@ -4,4 +4,5 @@ rtl/wrap/uvl_sync.sv
 rtl/wrap/uvl_reset_sync.sv
 rtl/uvl_occ.sv
 rtl/check/uvl_occ_check.sv
+rtl/check/uvl_cover_occ.sv
 dv/unit/occ/tb_occ.sv

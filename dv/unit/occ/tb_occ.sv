@@ -2,6 +2,7 @@
 module tb_occ;
   import uvl_pkg::*;
 
+  bind uvl_occ uvl_cover_occ u_cover_occ (.*);
   bind uvl_occ uvl_occ_check u_occ_check (.*);
 
   localparam int WATCHDOG_CYCLES = 200_000;

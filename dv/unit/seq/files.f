@@ -10,5 +10,7 @@ rtl/uvl_seq.sv
 rtl/uvl_occ.sv
 rtl/check/uvl_seq_check.sv
 rtl/check/uvl_occ_check.sv
+rtl/check/uvl_cover_seq.sv
+rtl/check/uvl_cover_occ.sv
 dv/unit/seq/seq_env.sv
 dv/unit/seq/tb_seq.sv

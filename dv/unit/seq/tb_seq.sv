@@ -1,6 +1,8 @@
 // Sequencer unit test, one environment per scan-enable depth
 module tb_seq;
 
+  bind uvl_seq uvl_cover_seq u_cover_seq (.*);
+  bind uvl_occ uvl_cover_occ u_cover_occ (.*);
   bind uvl_seq uvl_seq_check #(.SCAN_EN_PART_STAGES(SCAN_EN_PART_STAGES)) u_seq_check (.*);
   bind uvl_occ uvl_occ_check u_occ_check (.*);
 

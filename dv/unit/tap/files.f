@@ -12,4 +12,6 @@ rtl/uvl_access.sv
 rtl/check/uvl_handshake_check.sv
 rtl/check/uvl_access_check.sv
 rtl/check/uvl_tap_check.sv
+rtl/check/uvl_cover_access.sv
+rtl/check/uvl_cover_handshake.sv
 dv/unit/tap/tb_tap.sv

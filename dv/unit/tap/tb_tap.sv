@@ -144,6 +144,8 @@ module tb_tap;
       .access_diag_pop     (access_diag_pop)
   );
 
+  bind uvl_access_regs uvl_cover_access u_cover_access (.*);
+  bind uvl_handshake uvl_cover_handshake u_cover_handshake (.*);
   bind uvl_access uvl_access_check u_access_check (.*);
   bind uvl_tap uvl_tap_check u_tap_check (.*);
   // verilog_format: off

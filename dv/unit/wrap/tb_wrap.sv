@@ -84,6 +84,7 @@ module tb_wrap;
       .clk_rsp_data (clk_rsp_data)
   );
 
+  bind uvl_handshake uvl_cover_handshake u_cover_handshake (.*);
   bind uvl_handshake uvl_handshake_check #(
       .REQ_WIDTH(REQ_WIDTH),
       .RSP_WIDTH(RSP_WIDTH)

@@ -14,6 +14,7 @@
 module tb_xmask;
   import uvl_pkg::*;
 
+  bind uvl_xmask uvl_cover_xmask u_cover_xmask (.*);
   bind uvl_xmask uvl_xmask_check u_xmask_check (.*);
 
   // The models update with blocking assignments at the clock edge, and the
