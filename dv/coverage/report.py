@@ -41,6 +41,24 @@ def count_files(args, failures):
     return files
 
 
+def cover_hits_by_test(args, files):
+    hits = {}
+    for path in files:
+        test = os.path.relpath(os.path.dirname(path), args.build)
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                if "\x02user\x01" not in line:
+                    continue
+                match = POINT.match(line)
+                if not match or int(match.group(2)) == 0:
+                    continue
+                items = match.group(1).split("\x01")[1:]
+                fields = dict(item.partition("\x02")[::2] for item in items)
+                module = os.path.splitext(os.path.basename(fields.get("f", "")))[0]
+                hits.setdefault(f"{module}.{fields.get('o', '')}", set()).add(test)
+    return hits
+
+
 def merge(args, files, out_dir):
     merged = os.path.join(out_dir, "merged.dat")
     info = os.path.join(out_dir, "coverage.info")
@@ -101,8 +119,8 @@ def shipped_files(args):
     return files
 
 
-# Exclusions, one per line: FILE "TEXT" # REASON
-EXCLUSION = re.compile(r'^(\S+)\s+"(.+)"\s+#\s*(\S.*)$')
+# Exclusions, one per line: FILE "TEXT" ["END"] # REASON
+EXCLUSION = re.compile(r'^(\S+)\s+"([^"]+)"(?:\s+"([^"]+)")?\s+#\s*(\S.*)$')
 
 
 def read_exclusions(args, failures):
@@ -115,18 +133,28 @@ def read_exclusions(args, failures):
             if not match:
                 failures.append(f"{args.exclusions}:{number}: not FILE \"TEXT\" # REASON")
                 continue
-            source, text, _ = match.groups()
+            source, text, end_text, _ = match.groups()
             try:
                 with open(os.path.join(args.root, source)) as rtl:
-                    hits = [n for n, rtl_line in enumerate(rtl, 1) if text in rtl_line]
+                    lines = rtl.readlines()
             except OSError:
                 failures.append(f"{args.exclusions}:{number}: no file {source}")
                 continue
+            hits = [n for n, rtl_line in enumerate(lines, 1) if text in rtl_line]
             if len(hits) != 1:
                 failures.append(f"{args.exclusions}:{number}: \"{text}\" matches {len(hits)} "
                                 f"lines of {source}, not one")
                 continue
-            excluded[(os.path.normpath(source), hits[0])] = number
+            last = hits[0]
+            if end_text:
+                ends = [n for n in range(hits[0], len(lines) + 1) if end_text in lines[n - 1]]
+                if not ends:
+                    failures.append(f"{args.exclusions}:{number}: no \"{end_text}\" after line "
+                                    f"{hits[0]} of {source}")
+                    continue
+                last = ends[0]
+            for line in range(hits[0], last + 1):
+                excluded[(os.path.normpath(source), line)] = number
     return excluded
 
 
@@ -182,7 +210,7 @@ def main():
     for source, figures in rows:
         report.append(f"{source:34} {cell(figures['line'])} {cell(figures['branch'])}")
     report.append(f"{'Total':34} {cell(totals['line'])} {cell(totals['branch'])}")
-    report.append(f"{len(files)} count files, {len(excluded)} exclusions")
+    report.append(f"{len(files)} count files, {len(set(excluded.values()))} exclusions")
 
     # Cover properties
     labels = {}
@@ -212,10 +240,12 @@ def main():
         handle.write("\n".join(report) + "\n")
     with open(os.path.join(out_dir, "uncovered.txt"), "w") as handle:
         handle.write("\n".join(uncovered) + "\n")
+    by_test = cover_hits_by_test(args, files)
     with open(os.path.join(out_dir, "covers.txt"), "w") as handle:
         for (path, label), count in sorted(labels.items()):
-            module = os.path.splitext(os.path.basename(path))[0]
-            handle.write(f"{module}.{label} {count}\n")
+            name = f"{os.path.splitext(os.path.basename(path))[0]}.{label}"
+            tests = " ".join(sorted(by_test.get(name, [])))
+            handle.write(f"{name} {count} {tests}\n")
     print("\n".join(report))
     for failure in failures:
         print(f"FAILED: {failure}")
