@@ -305,56 +305,152 @@ which the specification leaves open.
 Cover points
 ------------
 
-Each cover point below is reached by the test named with it.
+Each cover point is a cover property in one of the bound cover checkers
+(``rtl/check/uvl_cover_*.sv``), named below as module and label, and is
+reached by the tests named with it. ``make coverage`` fails on any cover
+property that no test of ``make test`` hits.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
+     - Cover property
      - Test
    * - Abort between the launch and capture pulses
-     - ``abort_launch_capture``
+     - ``uvl_cover_occ.c_stop_between_pulses``
+     - ``abort_launch_capture``, ``mfg_abort_launch_capture``, unit tests
+       ``occ`` and ``seq``
    * - X source in a chain whose mask belongs to the previous interval
+     - ``uvl_cover_xmask.c_mask_change`` (a new interval mask reaches the
+       shadow while the old one is in use)
      - ``multi_interval_xmask``
    * - Reseed that coincides with a droop pause
-     - ``droop_reseed``
+     - ``uvl_cover_seq.c_droop_reseed`` (the pause holds the slot boundary
+       that would reseed)
+     - ``stress_random_*`` (four seeds), unit test ``seq``. ``droop_reseed``
+       raises the warning after this boundary and does not hit it
    * - APB and TAP requesting a run in the same cycle
+     - ``uvl_cover_access.c_same_cycle_start``
      - ``tap_same_cycle_start``, unit test ``access``
    * - Mismatch that passes on retry, reported as intermittent
+     - ``uvl_cover_guard.c_retry_pass``, ``uvl_cover_guard.c_result_intermittent``
      - ``retry_intermittent``
+   * - Retry that fails again
+     - ``uvl_cover_guard.c_retry_fail``
+     - ``retry_fail``
+   * - Every capture setting corner: 1 and 4 pulses in each domain, either
+       order, stagger 0 and 6
+     - ``uvl_cover_occ.c_capture_aA_bB_O_first_sS`` for A and B in 1 and 4,
+       O in a and b, S in 0 and 6 (16 properties)
+     - ``capture_sweep``, ``mfg_capture_sweep``, unit tests ``seq`` and
+       ``occ``
    * - Worst capture window (one A pulse, stagger 6, four B pulses)
+     - ``uvl_cover_occ.c_capture_a1_b4_a_first_s6``
      - ``capture_sweep``, unit tests ``seq`` and ``occ``
-   * - Manufacturing-mode capture distance a multiple of 4
+   * - Shortest and longest capture window in manufacturing mode, where the
+       capture distance is a multiple of 4
+     - ``uvl_cover_seq.c_mfg_capture_shortest``,
+       ``uvl_cover_seq.c_mfg_capture_longest``
      - ``mfg_capture_sweep``, unit test ``seq``
-   * - Abort in a sync slot, in the warm-up and between launch and capture
-       in manufacturing mode
-     - ``mfg_abort_sync``, ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
-   * - Droop warning in a sync slot and in the warm-up in manufacturing mode
-     - ``mfg_droop_sync``, ``mfg_droop_warmup``
+   * - Abort in every sequencer state of a run
+     - ``uvl_cover_seq.c_abort_entry``, ``c_abort_settle``,
+       ``c_abort_record``, ``c_abort_shift``, ``c_abort_capture``,
+       ``c_abort_drain``, ``c_abort_halt``, ``c_abort_exit``,
+       ``c_abort_cancel``
+     - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
+       ``abort_retry_gap`` (record and drain), ``abort_shift``,
+       ``abort_capture``, ``abort_random_s54`` (halt), ``abort_exit``.
+       No test reaches ``c_abort_cancel``
+   * - Abort in a sync slot, in the warm-up and in a shift slot in
+       manufacturing mode
+     - ``uvl_cover_seq.c_abort_mfg_sync``, ``c_abort_mfg_warmup``,
+       ``c_abort_mfg_shift``
+     - ``mfg_abort_sync``, ``mfg_abort_warmup``, ``mfg_abort_shift``
+   * - Droop pause in every window state
+     - ``uvl_cover_seq.c_droop_settle``, ``c_droop_record``,
+       ``c_droop_shift``, ``c_droop_capture``, ``c_droop_drain``
+     - ``droop_shift``, ``droop_limit`` (capture), ``droop_random_s33``
+       (drain), ``stress_random_*`` (record), unit test ``seq``. No test
+       reaches ``c_droop_settle``
+   * - Droop warning in a sync slot, in the warm-up and in a shift slot in
+       manufacturing mode
+     - ``uvl_cover_seq.c_droop_mfg_sync``, ``c_droop_mfg_warmup``,
+       ``c_droop_mfg_shift``
+     - ``mfg_droop_sync``, ``mfg_droop_warmup``, ``mfg_droop``, unit test
+       ``seq``
+   * - Every run result: pass, intermittent, fail, BIST fault, aborted and
+       complete
+     - ``uvl_cover_guard.c_result_pass``, ``c_result_intermittent``,
+       ``c_result_fail``, ``c_result_bist_fault``, ``c_result_aborted``,
+       ``c_result_complete``
+     - ``bist_l200``, ``retry_intermittent``, ``partition_fault``,
+       ``inject_*``, ``abort_capture``, ``mfg_complete``
+   * - Interval classes as they are written, and a retry order
+     - ``uvl_cover_guard.c_class_pass``, ``c_class_bist_fault``,
+       ``c_fail_no_retry``, ``c_retry_order``
+     - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
+       ``retry_fail``
+   * - Every cause bit of the sticky log
+     - ``uvl_cover_guard.c_cause_*``, one per cause (19 properties)
+     - the abort, Q-channel, droop, OTP, reset, watchdog and injection
+       tests. The count, record index and progress timeout causes are hit
+       only by unit test ``guard``
+   * - Record not staged, window waiting for OTP
+     - ``uvl_cover_seq.c_wait_record``
+     - ``otp_slow``
    * - Stuck interval index repeating records 0 to 7
+     - ``uvl_cover_count.c_index_repeat``
      - unit test ``guard``
    * - BIST fault with no run active
+     - ``uvl_cover_guard.c_fault_outside_run``
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
-     - ``tap_rst_n_held``, unit test ``wrap``
+     - ``uvl_cover_handshake.c_request_through_reset``
+     - ``tap_rst_n_held``, unit tests ``tap`` and ``wrap``
+   * - APB and TAP each taking ownership and starting a run
+     - ``uvl_cover_access.c_claim_apb``, ``c_claim_tap``, ``c_start_apb``,
+       ``c_start_tap``
+     - nearly every top-level test for APB, ``tap_mfg_run``,
+       ``tap_openocd`` and the other TAP tests, unit tests ``access`` and
+       ``tap``
+   * - Override at the first and at the last pattern of an interval
+     - ``uvl_cover_xmask.c_override_first``, ``c_override_last``
+     - ``xmask_ovr_first_last``
    * - X source on the last pattern of an interval, covered only by that
        interval's override
+     - ``uvl_cover_xmask.c_override_boundary``
      - ``xmask_ovr_boundary``
    * - Override entries late, window waiting before its first shift
+     - ``uvl_cover_seq.c_wait_override``
      - ``xmask_ovr_late``
    * - Eight override entries on one pattern
+     - ``uvl_cover_xmask.c_override_eight_groups``
      - ``xmask_ovr_multi``
+   * - Manufacturing-mode override from the registers
+     - ``uvl_cover_xmask.c_mfg_override``
+     - ``mfg_override``
    * - Every low-toggle share from 0 to 7
+     - ``uvl_cover_seq.c_toggle_share_0`` to ``c_toggle_share_7``
      - ``low_toggle``
    * - Fail FIFO full, pushes dropped and counted
-     - ``diag_overflow``
+     - ``uvl_cover_diag.c_fifo_drop``
+     - ``diag_overflow``, unit test ``diag``
+   * - Full fail FIFO pushed and popped in one cycle
+     - ``uvl_cover_diag.c_fifo_full_push_pop``
+     - unit test ``diag``
    * - FIFO popped while the run is active
+     - ``uvl_cover_access.c_pop_live``
      - ``diag_fifo_live``
-   * - Re-run that finds every pattern matching
-     - ``diag_clean``
+   * - Re-run that finds every pattern matching, and one that does not
+     - ``uvl_cover_diag.c_rerun_clean``, ``c_rerun_failing``
+     - ``diag_clean``, ``diag_stuck``
    * - Abort, droop pause and uncorrectable table word during a re-run
+     - ``uvl_cover_guard.c_rerun_abort``, ``c_rerun_droop``,
+       ``c_rerun_uncorrectable``
      - ``diag_abort_rerun``, ``diag_droop``, ``diag_table_uncorrectable``
    * - BIST fault from an upset flop in each checked unit
+     - ``uvl_cover_health.c_upset_seq``, ``c_upset_occ``, ``c_upset_isol``,
+       ``c_upset_store``, ``c_upset_prpg``, ``c_upset_misr``
      - ``inject_*``
 
 Unit tests
@@ -438,10 +534,257 @@ lines, and rows whose line moved follow it with their text unchanged. The
 table holds 52 rows, and the last full run gave 49 killed by tests, 2 proved
 equivalent and 1 waived (``make mutants``).
 
+Coverage
+--------
+
+Every simulation build of ``make test`` is compiled with Verilator's
+``--coverage-line`` and ``--coverage-user`` (``VL_COVERAGE_FLAGS`` in the
+Makefile and in ``dv/top/top.mk``). A unit test writes ``coverage.dat`` in its
+run folder, and a top-level test writes one ``coverage_N.dat`` for each
+harness it builds, because a test such as ``capture_sweep`` builds several.
+``make coverage`` runs no simulation. It merges these files with
+``verilator_coverage`` and reports the shipped RTL, which is the files of
+``rtl/uvl_top.f``. Checkers and testbenches are not counted. The counts of one
+source position are added over every instance and every build, so the figure
+of a unit comes from its unit test and the top-level tests together.
+
+``make coverage`` fails when:
+
+* a unit or top-level test of the list left no counts;
+* the line or the branch figure of the shipped RTL is below 90%;
+* a cover property in the bound checkers was never hit, or a cover label of
+  ``rtl/check/uvl_cover_*.sv`` is missing from the counts;
+* an exclusion does not match exactly one line, or excludes no point.
+
+The counts of an earlier run are deleted before the first test of ``make
+test`` starts, so a test that crashed or timed out cannot pass on old counts.
+Given on one command line with ``make test``, ``make coverage`` waits for the
+tests.
+
+Verilator places a line point on every block of statements (a process body,
+each branch of an ``if``, each case item) and a branch point on each arm of an
+``if`` and of a conditional operator, including an ``else`` that is not
+written. The figures count these points. ``verilator_coverage --write-info``
+also writes an lcov file (``build/coverage/coverage.info``) for ``genhtml``,
+but on a line with several points it writes one BRDA record per point and
+instance, so the branch figure is not taken from it. The report, the missed
+points and the tests that hit each cover property are written to
+``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason. An
+exclusion names a source line by its text, or a range of lines by the text
+of its first and last line, so it follows the code when the file changes.
+There are seven:
+
+* three constant functions (``cfg_reset_value`` and the two SECDED tables),
+  which are evaluated at elaboration only;
+* the default item of the TAP state decode, which no value selects because the
+  16 states fill the 4-bit encoding;
+* three branches that are unreachable by design: the hold of a full drain
+  count in ``uvl_seq``, the hold of an expired wait count in ``uvl_isol``, and
+  the branch after the header read in ``uvl_store`` that finds the first
+  interval beyond the last one.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` after ``make test``
+(``SEED=1``, 14 unit tests and 147 top-level tests, 260 count files).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/wrap/uvl_clock_gate.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/wrap/uvl_sync.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/wrap/uvl_reset_sync.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/wrap/uvl_handshake.sv``
+     - 100.0% (18 of 18)
+     - 100.0% (30 of 30)
+   * - ``rtl/wrap/uvl_fifo.sv``
+     - 100.0% (6 of 6)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_tap_ctrl.sv``
+     - 100.0% (21 of 21)
+     - 100.0% (32 of 32)
+   * - ``rtl/uvl_tap_ir.sv``
+     - 100.0% (6 of 6)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_tap_access.sv``
+     - 100.0% (8 of 8)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_tap.sv``
+     - 100.0% (11 of 11)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_access_regs.sv``
+     - 95.0% (76 of 80)
+     - 100.0% (46 of 46)
+   * - ``rtl/uvl_access.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_seq_window.sv``
+     - 100.0% (20 of 20)
+     - 100.0% (16 of 16)
+   * - ``rtl/uvl_seq_capture.sv``
+     - 100.0% (15 of 15)
+     - 100.0% (14 of 14)
+   * - ``rtl/uvl_seq_toggle.sv``
+     - 100.0% (4 of 4)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_seq_slot.sv``
+     - 100.0% (5 of 5)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_seq.sv``
+     - 100.0% (53 of 53)
+     - 100.0% (32 of 32)
+   * - ``rtl/uvl_decomp.sv``
+     - 100.0% (5 of 5)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_prpg.sv``
+     - 100.0% (13 of 13)
+     - 100.0% (16 of 16)
+   * - ``rtl/uvl_xmask.sv``
+     - 100.0% (16 of 16)
+     - 100.0% (18 of 18)
+   * - ``rtl/uvl_compact.sv``
+     - 100.0% (23 of 23)
+     - 100.0% (20 of 20)
+   * - ``rtl/uvl_misr.sv``
+     - 100.0% (9 of 9)
+     - 100.0% (14 of 14)
+   * - ``rtl/uvl_store_secded.sv``
+     - 100.0% (6 of 6)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_store_read.sv``
+     - 100.0% (4 of 4)
+     - 100.0% (10 of 10)
+   * - ``rtl/uvl_store_table.sv``
+     - 100.0% (25 of 25)
+     - 100.0% (46 of 46)
+   * - ``rtl/uvl_store.sv``
+     - 100.0% (34 of 34)
+     - 96.6% (56 of 58)
+   * - ``rtl/uvl_occ.sv``
+     - 100.0% (36 of 36)
+     - 100.0% (34 of 34)
+   * - ``rtl/uvl_isol.sv``
+     - 100.0% (53 of 53)
+     - 100.0% (54 of 54)
+   * - ``rtl/uvl_guard_timer.sv``
+     - 100.0% (4 of 4)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_guard_watchdog.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/uvl_guard_compare.sv``
+     - 100.0% (15 of 15)
+     - 100.0% (16 of 16)
+   * - ``rtl/uvl_guard_count.sv``
+     - 100.0% (29 of 29)
+     - 100.0% (22 of 22)
+   * - ``rtl/uvl_guard_health.sv``
+     - 100.0% (3 of 3)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_guard_rail.sv``
+     - 100.0% (8 of 8)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_guard_log.sv``
+     - 100.0% (54 of 54)
+     - 100.0% (24 of 24)
+   * - ``rtl/uvl_guard_backstop.sv``
+     - 100.0% (9 of 9)
+     - 100.0% (12 of 12)
+   * - ``rtl/uvl_guard.sv``
+     - 100.0% (1 of 1)
+     - none
+   * - ``rtl/uvl_diag.sv``
+     - 100.0% (16 of 16)
+     - 100.0% (20 of 20)
+   * - Total
+     - 99.3% (611 of 615)
+     - 99.7% (610 of 612)
+
+The package files and ``uvl_top.sv`` hold no points. Six points are missed:
+
+* four case items of ``is_mapped`` and ``is_config`` in
+  ``uvl_access_regs.sv``, whose body is a ``return``. Every register access
+  runs them, but Verilator 5.052 places the counter after the ``return``, so
+  they never count (a small example shows the same). They are left in the
+  figures;
+* the restart branch at the header read in ``uvl_store.sv``, which is
+  unreachable by design because a retry needs a compare, and its unwritten
+  ``else``, a restart that finds the store idle or in its error state. The
+  ``else`` can only be reached by an OTP error in the cycle between the
+  sequencer's retry decision and the restart strobe, which no test aims at.
+  The two share a line with reachable code, so they are not excluded.
+
+Of the 109 cover properties, 107 are hit. ``uvl_cover_seq.c_abort_cancel``
+(an abort while the sequencer cancels the quiesce) and
+``uvl_cover_seq.c_droop_settle`` (a droop pause already active when the
+windows begin) are reached by no test, so ``make coverage`` fails until a
+test reaches them.
+
+Cost
+~~~~
+
+The coverage counters slow both the builds and the runs. The figures below
+are CPU seconds (user time) of the same build or test with and without
+``VL_COVERAGE_FLAGS``, measured one after the other on the shared 8-core
+machine, whose load average was about 28 at the time, so wall times were
+longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or test
+     - Without coverage
+     - With coverage
+   * - Top-level harness build
+     - 126 s
+     - 189 s
+   * - Unit test ``seq`` build
+     - 81 s
+     - 114 s
+   * - ``capture_sweep``
+     - 1.7 s
+     - 2.3 s
+   * - ``mfg_compressed_l200``
+     - 8.5 s
+     - 12.5 s
+   * - ``mfg_capture_sweep``
+     - 6.6 s
+     - 13.2 s
+   * - ``tap_rst_n_held``
+     - 14.3 s
+     - 26.9 s
+   * - ``tap_tck_slow``
+     - 19.8 s
+     - 34.5 s
+
+Builds take about 1.4 to 1.5 times as long and the long tests 1.4 to 2 times
+as long. Note that the unit builds, not the tests, set the length of ``make
+test``: in the run above (``make -j2 VL_JOBS=2 test``, 40.5 minutes) the unit
+builds took 59 minutes of the wall time added up, the build of the ``tap``
+testbench alone 26 minutes, and the 147 top-level tests 7.3 minutes.
+Verilator's ``--build`` passes its ``-j`` to a make that joins the jobserver
+of ``make -j2``, so one unit build takes both job slots and the unit builds run
+one after the other. ``make coverage`` itself takes about 5 seconds.
+
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The model
+Formal proofs and layout are not part of this release. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
 test-model``. Every test of the list passes, and ``dv/known_failures.txt`` is
