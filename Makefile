@@ -29,7 +29,8 @@ RESULTS := $(ABS_BUILD)/results
 # Verilator flags shared by every simulation build
 # Random initial state comes from --x-initial unique and the seed plusargs.
 # Every test writes line, branch and cover-property counts for make coverage.
-VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user
+# scope.vlt leaves the testbenches and assertion checkers uncounted.
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user $(ABS_ROOT)/dv/coverage/scope.vlt
 VL_SIM_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(VL_JOBS) \
                 $(VL_COVERAGE_FLAGS)
 VL_RUN_ARGS := +verilator+quiet +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2

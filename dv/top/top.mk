@@ -16,7 +16,7 @@ TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
 # --vpi and inject.vlt let the injection tests upset the design's flops by name
 # in this testbench build only.
 # The coverage flags leave counts for make coverage, one file per harness.
-VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user $(TOP_ROOT)/dv/coverage/scope.vlt
 TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
                 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
                 $(VL_COVERAGE_FLAGS) \
