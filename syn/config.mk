@@ -1,9 +1,14 @@
-# OpenROAD flow configuration for uvl_top on ASAP7
+# OpenROAD flow configuration for uvl_top and its units on ASAP7
+# UNIT picks the top: uvl_top for the whole block or one of its units for a
+# layout of that unit alone, every one from the same sources and SDC.
 
 UVL_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+UNIT ?= uvl_top
 
 export PLATFORM = asap7
-export DESIGN_NAME = uvl_top
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = uvl
+export FLOW_VARIANT = $(UNIT)
 export VERILOG_FILES = $(addprefix $(UVL_ROOT)/,$(shell cat $(UVL_ROOT)/rtl/uvl_top.f))
 export SDC_FILE = $(UVL_ROOT)/syn/uvl_top.sdc
 
@@ -19,7 +24,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
+# Units with wide struct ports need the core edge for their pins, so small
+# units get a lower utilization.
+CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

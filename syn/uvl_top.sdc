@@ -1,16 +1,51 @@
-# Timing constraints for uvl_top
+# Timing constraints for uvl_top and for each of its units as a top
+# A unit carries the top-level ports it drives under their top-level names,
+# so the interface delays below apply to it unchanged. Its other ports connect
+# to sibling units and get the half-cycle budget at the end of this file.
 
 set clk_period 3125
+set clk_b_period [expr {2 * $clk_period}]
 set tck_period 25000
+
+proc uvl_ports {patterns} {
+  return [get_ports -quiet $patterns]
+}
+
+proc uvl_has {patterns} {
+  return [expr {[llength [uvl_ports $patterns]] > 0}]
+}
 
 # Clocks
 # clk_b is divided from clk outside the block, so its rising edges line up
 # with every other clk rising edge and the two are timed as one synchronous
 # pair.
-create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name clk_b -period [expr {2 * $clk_period}] \
-  -waveform [list 0 $clk_period] [get_ports clk_b]
-create_clock -name tck -period $tck_period [get_ports tck]
+set sync_clocks {}
+if {[uvl_has clk]} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+  lappend sync_clocks clk
+}
+if {[uvl_has clk_b]} {
+  create_clock -name clk_b -period $clk_b_period -waveform [list 0 $clk_period] \
+    [get_ports clk_b]
+  lappend sync_clocks clk_b
+}
+if {[uvl_has tck]} {
+  create_clock -name tck -period $tck_period [get_ports tck]
+}
+
+# Partition clocks
+# The OCC gates clk and clk_b for the partition. Naming the gate outputs lets
+# the partition's own constraints refer to them.
+if {[uvl_has part_clk_a]} {
+  create_generated_clock -name part_clk_a -source [get_ports clk] -divide_by 1 \
+    [get_ports part_clk_a]
+  lappend sync_clocks part_clk_a
+}
+if {[uvl_has part_clk_b]} {
+  create_generated_clock -name part_clk_b -source [get_ports clk_b] -divide_by 1 \
+    [get_ports part_clk_b]
+  lappend sync_clocks part_clk_b
+}
 
 # tck and clk crossings
 # The only paths between tck and clk are inside the TAP handshake wrapper. The
@@ -19,50 +54,139 @@ create_clock -name tck -period $tck_period [get_ports tck]
 # its level rises until after the other side has seen it, so it is sampled at
 # least two destination cycles after it settles. No path between the two
 # clocks is timed.
-set_clock_groups -asynchronous -group {clk clk_b} -group {tck}
+if {[uvl_has tck] && [llength $sync_clocks] > 0} {
+  set_clock_groups -asynchronous -group $sync_clocks -group {tck}
+}
 
-# Inputs on clk
-set clk_inputs [get_ports {rst_n apb_paddr* apb_psel apb_penable apb_pwrite \
-  apb_pwdata* apb_pstrb* apb_pprot* tester_si* chain_so* q_acceptn* q_deny* \
-  q_active* rh_ack droop_warn otp_rvalid otp_rdata* otp_rcheck* otp_rerror}]
-set_input_delay -clock clk -max 800 $clk_inputs
-set_input_delay -clock clk -min 100 $clk_inputs
+set named_ports {clk clk_b tck part_clk_a part_clk_b}
 
-# Outputs on clk
-set clk_outputs [get_ports {apb_prdata* apb_pready apb_pslverr tester_so* \
-  chain_si* scan_en q_reqn* clamp_en rh_req otp_req otp_addr* safe_err_p \
-  safe_err_n}]
-set_output_delay -clock clk -max 800 $clk_outputs
-set_output_delay -clock clk -min -50 $clk_outputs
+proc uvl_io_delay {direction clock max min patterns} {
+  global named_ports
+  set ports [uvl_ports $patterns]
+  if {[llength $ports] == 0} {
+    return
+  }
+  foreach port $ports {
+    lappend named_ports [get_full_name $port]
+  }
+  if {$direction eq "in"} {
+    set_input_delay -clock $clock -max $max $ports
+    set_input_delay -clock $clock -min $min $ports
+  } else {
+    set_output_delay -clock $clock -max $max $ports
+    set_output_delay -clock $clock -min $min $ports
+  }
+}
 
-# Inputs on clk_b
-set_input_delay -clock clk_b -max 800 [get_ports rst_b_n]
-set_input_delay -clock clk_b -min 100 [get_ports rst_b_n]
+# Minimum delays
+# An input minimum is the clk-to-q of the driving flop at the fast corner. An
+# output minimum of -50 ps is the hold time of the receiving flop with its
+# clock skew.
+set in_min 50
+set out_min -50
+
+# APB
+# The bridge drives from flops on clk and samples on clk, with the
+# interconnect between, so 40 % of the cycle goes to the outside.
+set apb_delay 1250
+uvl_io_delay in clk $apb_delay $in_min \
+  {apb_paddr* apb_psel apb_penable apb_pwrite apb_pwdata* apb_pstrb* apb_pprot*}
+uvl_io_delay out clk $apb_delay $out_min {apb_prdata* apb_pready apb_pslverr}
+
+# OTP
+# The OTP read port is registered on clk at both ends.
+set otp_delay 1250
+uvl_io_delay in clk $otp_delay $in_min {otp_rvalid otp_rdata* otp_rcheck* otp_rerror}
+uvl_io_delay out clk $otp_delay $out_min {otp_req otp_addr*}
+
+# Q-channel, clamp, reset handoff and droop
+# The inputs only enter two-flop synchronizers (false paths below), and the
+# outputs go to the power controller, which samples them on clk.
+set power_delay 1250
+uvl_io_delay in clk $power_delay $in_min {q_acceptn* q_deny* q_active* rh_ack droop_warn}
+uvl_io_delay out clk $power_delay $out_min {q_reqn* clamp_en rh_req}
+
+# Safety manager
+uvl_io_delay out clk $power_delay $out_min {safe_err_p safe_err_n}
+
+# Tester channels
+# The channels cross the pads to the tester, so half the cycle goes outside.
+set tester_delay 1560
+uvl_io_delay in clk $tester_delay $in_min {tester_si*}
+uvl_io_delay out clk $tester_delay $out_min {tester_so*}
+
+# Scan chains and scan enable
+# The chain ends are spread over the partition, so half the cycle goes to the
+# wires. scan_en enters the partition's own pipeline on the free-running clk.
+set chain_delay 1560
+uvl_io_delay in clk $chain_delay $in_min {chain_so*}
+uvl_io_delay out clk $chain_delay $out_min {chain_si*}
+uvl_io_delay out clk 1250 $out_min {scan_en}
+
+# Scan chain multicycle
+# Shift edges are four clk edges apart. chain_si settles two edges before the
+# shift that loads it, and chain_so is sampled three edges after the shift
+# that moves it, so both have at least two clk cycles.
+set chain_ports [uvl_ports {chain_si* chain_so*}]
+if {[llength $chain_ports] > 0} {
+  set_multicycle_path -setup 2 -through $chain_ports
+  set_multicycle_path -hold 1 -through $chain_ports
+}
 
 # TAP
 # tap_tms and tap_tdi are sampled on the rising edge. tap_tdo and tap_tdo_en
 # leave falling-edge flops, so they have half a tck period to reach the
 # tester, which samples them on the next rising edge.
-set tck_inputs [get_ports {trst_n tap_tms tap_tdi}]
-set tck_outputs [get_ports {tap_tdo tap_tdo_en}]
-set_input_delay -clock tck -max 6000 $tck_inputs
-set_input_delay -clock tck -min 500 $tck_inputs
-set_output_delay -clock tck -max 6000 $tck_outputs
-set_output_delay -clock tck -min -500 $tck_outputs
+uvl_io_delay in tck 6000 500 {tap_tms tap_tdi}
+uvl_io_delay out tck 6000 -500 {tap_tdo tap_tdo_en}
 
-# Scan chain ports
-# The partition has at least two clk cycles from a shift or capture edge to
-# chain_so and from chain_si to the shift edge, because shift edges are four
-# clk edges apart and the sampling edges sit between them.
-set chain_ports [get_ports {chain_si* chain_so*}]
-set_multicycle_path -setup 2 -through $chain_ports
-set_multicycle_path -hold 1 -through $chain_ports
+# Resets
+# rst_b_n and trst_n are asserted asynchronously and released through their
+# own reset synchronizers, so the raw ports carry no timed path. The same
+# holds for rst_n of the whole block, but a unit receives rst_n from the
+# controller's reset synchronizer and times it as a port between units.
+set whole_block [expr {[uvl_has apb_psel] && [uvl_has part_clk_a]}]
+uvl_io_delay in clk_b 1250 $in_min {rst_b_n}
+uvl_io_delay in tck 6000 500 {trst_n}
+set reset_ports [uvl_ports {rst_b_n trst_n}]
+if {$whole_block} {
+  uvl_io_delay in clk 1250 $in_min {rst_n}
+  lappend reset_ports {*}[uvl_ports rst_n]
+}
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
 
 # Asynchronous inputs
 # These only enter two-flop synchronizers, so no clk relation exists to time.
-set_false_path -from [get_ports {q_acceptn* q_deny* q_active* rh_ack droop_warn}]
+set async_ports [uvl_ports {q_acceptn* q_deny* q_active* rh_ack droop_warn}]
+if {[llength $async_ports] > 0} {
+  set_false_path -from $async_ports
+}
 
-# Resets
-# Resets are asserted asynchronously and released through reset
-# synchronizers, so the raw ports carry no timed path.
-set_false_path -from [get_ports {rst_n rst_b_n trst_n}]
+# Ports between units
+# A unit laid out alone gets half the clk cycle on each side of a port to a
+# sibling unit, so the two halves add up to one cycle when the units are
+# joined. Every such path starts and ends on clk. A zero minimum on both
+# sides keeps the joined path free of hold violations.
+set half_period [expr {$clk_period / 2}]
+set unit_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $named_ports [get_full_name $port]] < 0} {
+    lappend unit_inputs $port
+  }
+}
+set unit_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $named_ports [get_full_name $port]] < 0} {
+    lappend unit_outputs $port
+  }
+}
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -clock clk -max $half_period $unit_inputs
+  set_input_delay -clock clk -min 0 $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -clock clk -max $half_period $unit_outputs
+  set_output_delay -clock clk -min 0 $unit_outputs
+}
