@@ -190,3 +190,21 @@ if {[llength $unit_outputs] > 0} {
   set_output_delay -clock clk -max $half_period $unit_outputs
   set_output_delay -clock clk -min 0 $unit_outputs
 }
+
+# Paths through a unit
+# A path from an input port straight to an output port that leads to a
+# sibling unit, or from a sibling straight to an output port, has no flop in
+# this unit, so the budgets on its two ends leave it nothing. The joined
+# timing of all unit layouts times these paths whole.
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {clk clk_b tck} [get_full_name $port]] < 0} {
+    lappend data_inputs $port
+  }
+}
+if {[llength $unit_outputs] > 0} {
+  set_false_path -from $data_inputs -to $unit_outputs
+}
+if {[llength $unit_inputs] > 0} {
+  set_false_path -from $unit_inputs -to [all_outputs]
+}

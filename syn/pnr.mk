@@ -1,0 +1,48 @@
+# Layout and netlist checks on the OpenROAD flow, outside CI
+
+# Layout units, largest first
+PNR_UNITS ?= uvl_access uvl_xmask uvl_store uvl_compact uvl_guard uvl_diag uvl_prpg \
+             uvl_seq uvl_isol uvl_occ uvl_misr uvl_decomp
+PNR_BUILD ?= $(ABS_BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-check pnr-flow-home netlist-test netlist-x
+
+pnr-flow-home:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+
+# One layout per unit
+# The flow skips the steps whose results are already there, so a second run
+# only reports.
+$(PNR_BUILD)/%.done: pnr-flow-home FORCE
+	@mkdir -p $(PNR_BUILD)
+	@$(PNR_FLOW) UNIT=$* > $(PNR_BUILD)/$*.log 2>&1 || \
+	  { echo "pnr: flow failed for $* (log in $(PNR_BUILD)/$*.log)"; exit 1; }
+	$(PNR_FLOW) UNIT=$* run RUN_SCRIPT=$(ABS_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > /dev/null 2>&1 || { echo "pnr: report failed for $*"; exit 1; }
+	@touch $@
+
+pnr-check:
+	$(PYTHON) syn/pnr_check.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_UNITS:%=$(PNR_BUILD)/%.done) || status=1; \
+	$(MAKE) --no-print-directory pnr-check; \
+	exit $$status
+
+# Synthesized netlist of the whole block
+NETLIST_BUILD ?= $(ABS_BUILD)/netlist
+NETLIST_V = $(NETLIST_BUILD)/results/asap7/uvl/uvl_top/1_2_yosys.v
+NETLIST_FLOW = $(MAKE) --no-print-directory -C $(NETLIST_BUILD) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk UNIT=uvl_top NUM_CORES=$(PNR_CORES)
+
+$(NETLIST_V): pnr-flow-home FORCE
+	@mkdir -p $(NETLIST_BUILD)
+	$(NETLIST_FLOW) synth > $(NETLIST_BUILD)/synth.log 2>&1 || \
+	  { echo "netlist: synthesis failed (log in $(NETLIST_BUILD)/synth.log)"; exit 1; }
+
+include $(ROOT)/dv/netlist/netlist.mk
