@@ -36,11 +36,12 @@ pnr:
 
 # Synthesized netlist of the whole block
 NETLIST_BUILD ?= $(ABS_BUILD)/netlist
-NETLIST_V = $(NETLIST_BUILD)/results/asap7/uvl/uvl_top/1_2_yosys.v
+NETLIST_SYNTH_V = $(NETLIST_BUILD)/results/asap7/uvl/uvl_top/1_2_yosys.v
+NETLIST_V ?= $(NETLIST_SYNTH_V)
 NETLIST_FLOW = $(MAKE) --no-print-directory -C $(NETLIST_BUILD) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk UNIT=uvl_top NUM_CORES=$(PNR_CORES)
 
-$(NETLIST_V): pnr-flow-home FORCE
+$(NETLIST_SYNTH_V): pnr-flow-home FORCE
 	@mkdir -p $(NETLIST_BUILD)
 	$(NETLIST_FLOW) synth > $(NETLIST_BUILD)/synth.log 2>&1 || \
 	  { echo "netlist: synthesis failed (log in $(NETLIST_BUILD)/synth.log)"; exit 1; }

@@ -1,6 +1,22 @@
 # Routing and per-corner timing of a finished layout, one "key value" a line
 
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# Unconstrained endpoints, one a line after check_setup's own warning lines
+proc uvl_unconstrained {} {
+  set report_file [file join $::env(RESULTS_DIR) unconstrained.txt]
+  check_setup -unconstrained_endpoints -verbose > $report_file
+  set report [open $report_file r]
+  set count 0
+  while {[gets $report line] >= 0} {
+    if {[string trim $line] ne "" && ![string match "Warning*" $line]} {
+      incr count
+    }
+  }
+  close $report
+  return $count
+}
+
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
@@ -52,20 +68,20 @@ foreach inst [$block getInsts] {
 }
 puts "pnr_report cells $cell_count"
 puts "pnr_report sequential $flop_count"
-puts "pnr_report core_area_um2 [format %.1f [ord::dbu_to_microns [ord::dbu_to_microns [[$block getCoreArea] area]]]]"
-puts "pnr_report design_area_um2 [format %.1f [rsz::design_area]]"
+set dbu [$block getDbUnitsPerMicron]
+puts "pnr_report core_area_um2 [format %.1f [expr {double([[$block getCoreArea] area]) / $dbu / $dbu}]]"
+puts "pnr_report design_area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
 
 # Timing per corner
 foreach corner $::env(CORNERS) {
-  set setup [sta::worst_slack_corner [sta::find_corner $corner] max]
-  set hold [sta::worst_slack_corner [sta::find_corner $corner] min]
+  set setup [sta::worst_slack -max -corner $corner]
+  set hold [sta::worst_slack -min -corner $corner]
   puts "pnr_report setup_ws_$corner [format %.1f $setup]"
   puts "pnr_report hold_ws_$corner [format %.1f $hold]"
 }
 
 # Unconstrained endpoints
-set unconstrained [llength [sta::unconstrained_endpoints]]
-puts "pnr_report unconstrained_endpoints $unconstrained"
+puts "pnr_report unconstrained_endpoints [uvl_unconstrained]"
 
 # Worst paths, for the log
 foreach corner $::env(CORNERS) {

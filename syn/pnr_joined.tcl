@@ -1,0 +1,69 @@
+# Timing of uvl_top joined from the routed unit layouts
+# Each unit keeps its own clock tree and extracted parasitics, and the wires
+# between units are ideal. Clock trees of different units are not balanced
+# against each other, so skew between units is as the unit layouts left it.
+
+# Unconstrained endpoints, one a line after check_setup's own warning lines
+proc uvl_unconstrained {} {
+  set report_file [file join $::env(RESULTS_DIR) unconstrained.txt]
+  check_setup -unconstrained_endpoints -verbose > $report_file
+  set report [open $report_file r]
+  set count 0
+  while {[gets $report line] >= 0} {
+    if {[string trim $line] ne "" && ![string match "Warning*" $line]} {
+      incr count
+    }
+  }
+  close $report
+  return $count
+}
+
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+
+set units_dir [file dirname $::env(RESULTS_DIR)]
+foreach unit $::env(PNR_UNITS) {
+  read_verilog [file join $units_dir $unit 6_final.v]
+}
+
+# Parameter lists of the black boxes mean nothing to the netlist reader
+set glue_in [open $::env(GLUE_V) r]
+set glue_text [read $glue_in]
+close $glue_in
+regsub -all {#\(\s*(\.[A-Za-z_0-9]+\([^()]*\),?\s*)*\)} $glue_text {} glue_text
+set glue_file [file join $::env(RESULTS_DIR) uvl_top_joined.v]
+set glue_out [open $glue_file w]
+puts -nonewline $glue_out $glue_text
+close $glue_out
+read_verilog $glue_file
+link_design uvl_top
+
+read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
+
+# Unit parasitics, by instance
+foreach inst [get_cells *] {
+  set unit [get_property $inst ref_name]
+  if {[lsearch -exact $::env(PNR_UNITS) $unit] < 0} {
+    puts "pnr_report error unit_[get_full_name $inst]"
+    exit 1
+  }
+  read_spef -path [get_full_name $inst] [file join $units_dir $unit 6_final.spef]
+}
+
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -max -corner $corner]
+  set hold [sta::worst_slack -min -corner $corner]
+  puts "pnr_report setup_ws_$corner [format %.1f $setup]"
+  puts "pnr_report hold_ws_$corner [format %.1f $hold]"
+}
+puts "pnr_report unconstrained_endpoints [uvl_unconstrained]"
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 5 -format end
+  report_checks -path_delay min -corner $corner -group_path_count 5 -format end
+}
+report_checks -path_delay max -corner WC
+report_checks -path_delay min -corner BC
