@@ -1,15 +1,17 @@
 # Layout and netlist checks on the OpenROAD flow, outside CI
 
 # Layout units, largest first
+# The controller's reset synchronizer is a unit of its own, so the joined
+# timing has every cell of uvl_top.
 PNR_UNITS ?= uvl_access uvl_xmask uvl_store uvl_compact uvl_guard uvl_diag uvl_prpg \
-             uvl_seq uvl_isol uvl_occ uvl_misr uvl_decomp
+             uvl_seq uvl_isol uvl_occ uvl_misr uvl_decomp uvl_reset_sync
 PNR_BUILD ?= $(ABS_BUILD)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-check pnr-flow-home netlist-test netlist-x
+.PHONY: pnr pnr-check pnr-joined pnr-flow-home netlist-test netlist-x
 
 pnr-flow-home:
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -25,12 +27,25 @@ $(PNR_BUILD)/%.done: pnr-flow-home FORCE
 	  > /dev/null 2>&1 || { echo "pnr: report failed for $*"; exit 1; }
 	@touch $@
 
+# Joined timing
+# uvl_top is read as its unit layouts wired together, each with its own
+# parasitics, so paths between units are timed whole.
+PNR_GLUE_V = $(PNR_BUILD)/uvl_top_glue.v
+
+pnr-joined: pnr-flow-home
+	@mkdir -p $(PNR_BUILD)/logs/asap7/uvl/uvl_top $(PNR_BUILD)/results/asap7/uvl/uvl_top
+	TOP_F=$(TOP_F) GLUE_V=$(PNR_GLUE_V) PNR_UNITS="$(PNR_UNITS)" $(YOSYS) -q -c syn/pnr_glue.tcl
+	GLUE_V=$(PNR_GLUE_V) PNR_UNITS="$(PNR_UNITS)" $(PNR_FLOW) UNIT=uvl_top run \
+	  RUN_SCRIPT=$(ABS_ROOT)/syn/pnr_joined.tcl RUN_LOG_NAME_STEM=pnr_joined > /dev/null 2>&1 || \
+	  { echo "pnr: joined timing failed (log in $(PNR_BUILD)/logs/asap7/uvl/uvl_top/pnr_joined.log)"; exit 1; }
+
 pnr-check:
 	$(PYTHON) syn/pnr_check.py $(PNR_BUILD) $(PNR_UNITS)
 
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_UNITS:%=$(PNR_BUILD)/%.done) || status=1; \
+	$(MAKE) --no-print-directory pnr-joined || status=1; \
 	$(MAKE) --no-print-directory pnr-check; \
 	exit $$status
 

@@ -78,6 +78,24 @@ def check_unit(build, unit):
     return misses, values
 
 
+def check_joined(build):
+    report_log = build / "logs" / "asap7" / "uvl" / "uvl_top" / "pnr_joined.log"
+    if not report_log.is_file():
+        return [f"{report_log} is missing"], {}
+    values = read_report(report_log)
+    misses = []
+    if "error" in values:
+        misses.append(f"report error {values['error']}")
+    for key in [f"{check}_ws_{corner}" for corner in CORNERS for check in ("setup", "hold")]:
+        if key not in values:
+            misses.append(f"{key} missing from {report_log}")
+        elif float(values[key]) < 0:
+            misses.append(f"{key} is {values[key]} ps")
+    if values.get("unconstrained_endpoints", "missing") != "0":
+        misses.append(f"unconstrained endpoints: {values.get('unconstrained_endpoints', 'missing')}")
+    return misses, values
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", type=Path)
@@ -111,6 +129,18 @@ def main():
         for miss in misses:
             print(f"  FAIL {unit}: {miss}")
         failed = failed or bool(misses)
+
+    try:
+        misses, values = check_joined(args.build)
+    except (OSError, ValueError) as error:
+        misses, values = [str(error)], {}
+    row = ["joined", "-", "-", "-"] + [
+        str(values.get(f"{check}_ws_{corner}", "-")) for corner in CORNERS for check in ("setup", "hold")
+    ]
+    print(" ".join(row))
+    for miss in misses:
+        print(f"  FAIL joined: {miss}")
+    failed = failed or bool(misses)
     print("pnr: FAIL" if failed else "pnr: PASS")
     return 1 if failed else 0
 
