@@ -39,7 +39,7 @@ netlist-x: $(NETLIST_V)
 	  > $(NETLIST_BUILD)/x/build.log 2>&1 || \
 	  { echo "netlist-x: Icarus build failed (log in $(NETLIST_BUILD)/x/build.log)"; exit 1; }
 	@cd $(NETLIST_BUILD)/x && $(VVP) -n sim > run.log 2>&1; rc=$$?; \
-	grep -e ERROR -e samples run.log | head -n 21 || true; \
+	grep -e ERROR -e samples -e "at start" run.log | head -n 21 || true; \
 	if [ $$rc -eq 0 ] && grep -qx PASS run.log && ! grep -qx FAIL run.log; then result=PASS; else result=FAIL; fi; \
 	echo "netlist-x: $$result (log in $(NETLIST_BUILD)/x/run.log)"; \
 	[ $$result = PASS ]

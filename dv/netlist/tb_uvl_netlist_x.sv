@@ -1,6 +1,7 @@
 // Synthesized uvl_top from an unknown start: every flop and latch of the
-// netlist begins at X, the inputs are idle, and the three resets are held for
-// a few cycles and released. From the release on, the control outputs must
+// netlist begins at X, the resets are X for the first half cycle, the other
+// inputs are idle, and the three resets are then held for a few cycles and
+// released. From the release on, the control outputs must
 // never be X or Z at either clk edge.
 `timescale 1ps / 1ps
 module tb_uvl_netlist_x;
@@ -21,9 +22,9 @@ module tb_uvl_netlist_x;
   always #(TckHalfPeriod) tck = ~tck;
 
   // Idle inputs
-  logic                 rst_n = 1'b0;
-  logic                 rst_b_n = 1'b0;
-  logic                 trst_n = 1'b0;
+  logic                 rst_n = 1'bx;
+  logic                 rst_b_n = 1'bx;
+  logic                 trst_n = 1'bx;
   logic [NumQports-1:0] q_acceptn = '1;
   logic [NumQports-1:0] q_deny = '0;
   logic [NumQports-1:0] q_active = '1;
@@ -126,13 +127,24 @@ module tb_uvl_netlist_x;
     end
   end
 
+  // Start state, for the log only
+  initial begin
+    #(ClkHalfPeriod - 1);
+    $display("at start: clamp_en %b q_reqn %b scan_en %b rh_req %b safe_err %b%b part_clk %b%b",
+             clamp_en, q_reqn, scan_en, rh_req, safe_err_p, safe_err_n, part_clk_a, part_clk_b);
+  end
+
   // Reset and release
   initial begin
+    #(ClkHalfPeriod);
+    rst_n   = 1'b0;
+    rst_b_n = 1'b0;
+    trst_n  = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     #(ClkHalfPeriod / 2);
-    rst_b_n = 1'b1;
-    trst_n  = 1'b1;
-    rst_n   = 1'b1;
+    rst_b_n  = 1'b1;
+    trst_n   = 1'b1;
+    rst_n    = 1'b1;
     checking = 1'b1;
     repeat (CheckCycles) @(posedge clk);
     checking = 1'b0;
