@@ -8,8 +8,10 @@ PNR_UNITS ?= uvl_access uvl_xmask uvl_store uvl_compact uvl_guard uvl_diag uvl_p
 PNR_BUILD ?= $(ABS_BUILD)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
-PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk NUM_CORES=$(PNR_CORES)
+# The flow's own makefile is not safe under -j or -k, so it gets none of our
+# make flags.
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $(PNR_BUILD) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr pnr-check pnr-joined pnr-flow-home netlist-test netlist-x
 
@@ -53,8 +55,9 @@ pnr:
 NETLIST_BUILD ?= $(ABS_BUILD)/netlist
 NETLIST_SYNTH_V = $(NETLIST_BUILD)/results/asap7/uvl/uvl_top/1_2_yosys.v
 NETLIST_V ?= $(NETLIST_SYNTH_V)
-NETLIST_FLOW = $(MAKE) --no-print-directory -C $(NETLIST_BUILD) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk UNIT=uvl_top NUM_CORES=$(PNR_CORES)
+NETLIST_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
+  -C $(NETLIST_BUILD) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk \
+  UNIT=uvl_top NUM_CORES=$(PNR_CORES)
 
 $(NETLIST_SYNTH_V): pnr-flow-home FORCE
 	@mkdir -p $(NETLIST_BUILD)
