@@ -3,20 +3,7 @@
 # between units are ideal. Clock trees of different units are not balanced
 # against each other, so skew between units is as the unit layouts left it.
 
-# Unconstrained endpoints, one a line after check_setup's own warning lines
-proc uvl_unconstrained {} {
-  set report_file [file join $::env(RESULTS_DIR) unconstrained.txt]
-  check_setup -unconstrained_endpoints -verbose > $report_file
-  set report [open $report_file r]
-  set count 0
-  while {[gets $report line] >= 0} {
-    if {[string trim $line] ne "" && ![string match "Warning*" $line]} {
-      incr count
-    }
-  }
-  close $report
-  return $count
-}
+source [file join [file dirname [info script]] pnr_util.tcl]
 
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 read_lef $::env(TECH_LEF)
@@ -59,7 +46,7 @@ foreach corner $::env(CORNERS) {
   puts "pnr_report setup_ws_$corner [format %.1f $setup]"
   puts "pnr_report hold_ws_$corner [format %.1f $hold]"
 }
-puts "pnr_report unconstrained_endpoints [uvl_unconstrained]"
+uvl_report_counts [uvl_unconstrained]
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 5 -format end

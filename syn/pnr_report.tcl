@@ -1,21 +1,7 @@
 # Routing and per-corner timing of a finished layout, one "key value" a line
 
 source $::env(SCRIPTS_DIR)/load.tcl
-
-# Unconstrained endpoints, one a line after check_setup's own warning lines
-proc uvl_unconstrained {} {
-  set report_file [file join $::env(RESULTS_DIR) unconstrained.txt]
-  check_setup -unconstrained_endpoints -verbose > $report_file
-  set report [open $report_file r]
-  set count 0
-  while {[gets $report line] >= 0} {
-    if {[string trim $line] ne "" && ![string match "Warning*" $line]} {
-      incr count
-    }
-  }
-  close $report
-  return $count
-}
+source [file join [file dirname [info script]] pnr_util.tcl]
 
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -81,7 +67,7 @@ foreach corner $::env(CORNERS) {
 }
 
 # Unconstrained endpoints
-puts "pnr_report unconstrained_endpoints [uvl_unconstrained]"
+uvl_report_counts [uvl_unconstrained]
 
 # Worst paths, for the log
 foreach corner $::env(CORNERS) {
