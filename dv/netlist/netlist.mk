@@ -2,6 +2,11 @@
 
 ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v)) $(ASAP7_CELL_DIR)/empty.v
+
+# Verilator gets our own models of the sequential cells in place of the
+# platform's UDP tables, which it evaluates without flop semantics.
+ASAP7_VL_MODELS = $(foreach model,$(ASAP7_CELL_MODELS),$(if $(findstring _SEQ_,$(model)),,$(model))) \
+                  $(ABS_ROOT)/dv/netlist/asap7_seq_models.sv
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -13,13 +18,13 @@ NETLIST_TEST ?= bist_short
 NETLIST_TEST_SEED = $(shell awk '$$1 == "$(NETLIST_TEST)" {print $$2}' $(ABS_ROOT)/dv/top/tests.txt)
 NETLIST_BIN = $(NETLIST_BUILD)/obj/Vuvl_top_netlist
 
-$(NETLIST_BIN): $(NETLIST_V)
+$(NETLIST_BIN): $(NETLIST_V) $(ABS_ROOT)/dv/netlist/asap7_seq_models.sv
 	@mkdir -p $(NETLIST_BUILD)/obj
 	cd $(ABS_ROOT) && $(VERILATOR) --cc --exe --build --top-module uvl_top -O2 --vpi \
 	  --x-assign unique --x-initial unique -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -Wno-SPECIFYIGN -CFLAGS "-O2 -std=c++17 -I$(ABS_ROOT)/dv/top -I$(ABS_ROOT)/dv/model" \
 	  --Mdir $(NETLIST_BUILD)/obj -o $(NETLIST_BIN) \
-	  $(NETLIST_V) $(ASAP7_CELL_MODELS) $(TOP_CPP) > $(NETLIST_BUILD)/verilator.log 2>&1 || \
+	  $(NETLIST_V) $(ASAP7_VL_MODELS) $(TOP_CPP) > $(NETLIST_BUILD)/verilator.log 2>&1 || \
 	  { echo "netlist-test: Verilator build failed (log in $(NETLIST_BUILD)/verilator.log)"; exit 1; }
 
 netlist-test: $(NETLIST_BIN)
