@@ -167,8 +167,7 @@ if {[llength $async_ports] > 0} {
 # Ports between units
 # A unit laid out alone gets half the clk cycle on each side of a port to a
 # sibling unit, so the two halves add up to one cycle when the units are
-# joined. Every such path starts and ends on clk. A zero minimum on both
-# sides keeps the joined path free of hold violations.
+# joined. Every such path starts and ends on clk.
 set half_period [expr {$clk_period / 2}]
 set unit_inputs {}
 foreach port [all_inputs] {
@@ -189,6 +188,16 @@ if {[llength $unit_inputs] > 0} {
 if {[llength $unit_outputs] > 0} {
   set_output_delay -clock clk -max $half_period $unit_outputs
   set_output_delay -clock clk -min 0 $unit_outputs
+}
+
+# Hold from a sibling unit
+# Hold on such a path is set by the difference between the launching and the
+# capturing unit's clock trees, which a unit alone cannot see. Against an ideal
+# launch clock, the capturing tree's full latency would show as a violation
+# at every input flop and swamp the hold repair, so the joined timing checks
+# these paths instead.
+if {[llength $unit_inputs] > 0} {
+  set_false_path -hold -from $unit_inputs
 }
 
 # Paths through a unit
