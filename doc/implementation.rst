@@ -1,0 +1,219 @@
+Implementation
+==============
+
+Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
+PDK (RVT cells). Synthesized whole, the block has 51,901 cells and 8,884 flops
+(``make synth``), which is past the size that the flow routes in the time we
+have, so we lay it out unit by unit. Every unit instantiated in ``uvl_top`` is
+its own top, taken from the same sources, one flow configuration
+(``syn/config.mk``) and one SDC (``syn/uvl_top.sdc``). The routed units are
+then read back together as ``uvl_top`` and timed as one design.
+
+Running the layout
+------------------
+
+``make pnr`` needs ``FLOW_HOME`` pointing at the ``flow`` folder of an
+OpenROAD flow scripts installation. For each unit it runs the whole flow
+(synthesis, floorplan, placement, clock tree, global and detailed routing,
+extraction), in a build folder outside the sources (``build/pnr`` unless
+``PNR_BUILD`` is given). Two units run at a time with two cores each
+(``PNR_JOBS``, ``PNR_CORES``), largest first. A unit that is already routed
+is not run again, only reported.
+
+.. code-block:: sh
+
+   make pnr                                   # every unit, joined timing, check
+   make pnr PNR_UNITS="uvl_xmask uvl_prpg"    # some units only
+
+After each unit, ``syn/pnr_report.tcl`` loads the routed database with its
+extracted parasitics and writes the cell and flop counts, the area, the worst
+setup and hold slack at each corner and the count of unrouted nets and
+unconstrained endpoints. ``syn/pnr_joined.tcl`` then reads every routed unit
+netlist with its own parasitics under a ``uvl_top`` that only wires them
+together (made from the RTL by ``syn/pnr_glue.tcl``, which refuses any logic
+outside the units), applies the same SDC and reports the slack of the whole
+block. ``syn/pnr_check.py`` reads these reports and the router's violation
+count and fails on any miss.
+
+A unit passes when every net is routed, the detailed router ends with no DRC
+violation, no endpoint is unconstrained, and the worst setup and hold slack
+(recovery and removal included) are zero or more at the slow (``WC``, SS
+corner libraries) and the fast (``BC``, FF) corner. The joined timing passes
+on the same slack and endpoint rules.
+
+Units and what stays untimed
+----------------------------
+
+The units are ``uvl_access`` (with the TAP), ``uvl_xmask``, ``uvl_store``,
+``uvl_compact``, ``uvl_guard``, ``uvl_diag``, ``uvl_prpg``, ``uvl_seq``,
+``uvl_isol``, ``uvl_occ``, ``uvl_misr``, ``uvl_decomp`` and the controller's
+reset synchronizer (``uvl_reset_sync``). None is above 40,000 cells.
+
+A unit alone cannot see the other end of a port to a sibling unit, so the SDC
+gives each such port half of the ``clk`` period on the outside, and leaves
+hold on paths from a sibling and paths straight through a unit (input to
+output with no flop) to the joined timing. The joined timing sees every path between
+units whole, with each unit's own clock tree and parasitics. What it does not
+see:
+
+* the wires between units, which are ideal because the units are not placed
+  together;
+* the balance between the clock trees of different units, which a placement
+  of the whole block would build, so the skew between units is what the unit
+  layouts left;
+* the placement of the block's ports, since each unit places its own pins.
+
+Constraints
+-----------
+
+``syn/uvl_top.sdc`` is written for ``uvl_top`` and applies unchanged to
+every unit. A unit carries the block ports it drives under their block names
+(``uvl_isol`` has ``q_reqn`` and ``scan_en``, for example), so each
+interface delay finds its ports wherever they are, and a clock or delay whose
+ports are absent is skipped.
+
+.. list-table:: Clocks
+   :header-rows: 1
+
+   * - Clock
+     - Period
+     - Relation
+   * - ``clk``
+     - 3,125 ps (320 MHz)
+     - reference
+   * - ``clk_b``
+     - 6,250 ps (160 MHz)
+     - synchronous to ``clk``, rising edges aligned, timed with it
+   * - ``part_clk_a``, ``part_clk_b``
+     - as ``clk``, ``clk_b``
+     - generated clocks at the OCC's clock-gate outputs
+   * - ``tck``
+     - 25,000 ps (40 MHz)
+     - asynchronous, its own clock group
+
+Every port but the clocks has a maximum and a minimum delay. An input
+minimum of 50 ps is the clock-to-output time of a driving flop at the fast
+corner, and an output minimum of -50 ps is the hold time of a receiving flop
+with its clock skew.
+
+.. list-table:: Port delays (ps, relative to the clock named)
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Max
+     - Min
+     - Reason
+   * - APB inputs
+     - ``clk``
+     - 1,250
+     - 50
+     - bridge flops plus interconnect, 40 % of the cycle outside
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - ``clk``
+     - 1,250
+     - -50
+     - sampled by the bridge, 40 % outside
+   * - OTP read inputs
+     - ``clk``
+     - 1,250
+     - 50
+     - OTP read port registered on ``clk``
+   * - ``otp_req``, ``otp_addr``
+     - ``clk``
+     - 1,250
+     - -50
+     - as above
+   * - ``q_acceptn``, ``q_deny``, ``q_active``, ``rh_ack``, ``droop_warn``
+     - ``clk``
+     - 1,250
+     - 50
+     - enter two-flop synchronizers, also declared false paths
+   * - ``q_reqn``, ``clamp_en``, ``rh_req``, ``safe_err_p``, ``safe_err_n``
+     - ``clk``
+     - 1,250
+     - -50
+     - sampled by the power controller and safety manager on ``clk``
+   * - ``tester_si``
+     - ``clk``
+     - 1,560
+     - 50
+     - crosses the pads from the tester, half the cycle outside
+   * - ``tester_so``
+     - ``clk``
+     - 1,560
+     - -50
+     - as above
+   * - ``chain_so``
+     - ``clk``
+     - 1,560
+     - 50
+     - chain ends spread over the partition, half the cycle on the wires
+   * - ``chain_si``
+     - ``clk``
+     - 1,560
+     - -50
+     - as above
+   * - ``scan_en``
+     - ``clk``
+     - 1,250
+     - -50
+     - first flop of the partition's scan-enable pipeline
+   * - ``tap_tms``, ``tap_tdi``, ``trst_n``
+     - ``tck``
+     - 6,000
+     - 500
+     - driven by the tester after a rising edge, sampled at the next one,
+       6 ns for pads and board
+   * - ``tap_tdo``, ``tap_tdo_en``
+     - ``tck``
+     - 6,000
+     - -500
+     - leave falling-edge flops, sampled by the tester on the next rising
+       edge
+   * - ``rst_n`` (whole block), ``rst_b_n``
+     - ``clk``, ``clk_b``
+     - 1,250
+     - 50
+     - raw resets into reset synchronizers, also declared false paths
+   * - ports between units
+     - ``clk``
+     - 1,562
+     - 0
+     - half the cycle on each side of the port
+
+.. list-table:: Timing exceptions
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+   * - ``tck`` asynchronous to ``clk``, ``clk_b`` and the partition clocks
+     - The only crossings are in the TAP handshake wrapper, whose request
+       and acknowledge levels enter two-flop synchronizers and whose data
+       words are held stable from before the level rises until the other
+       side has seen it.
+   * - two-cycle setup (hold on the launch edge) through ``chain_si`` and
+       ``chain_so``
+     - Shift edges are four ``clk`` edges apart. ``chain_si`` settles two
+       edges before the shift that loads it, and ``chain_so`` is sampled
+       three edges after the shift that moves it.
+   * - false path from ``q_acceptn``, ``q_deny``, ``q_active``, ``rh_ack``,
+       ``droop_warn``
+     - They only enter two-flop synchronizers.
+   * - false path from ``rst_b_n``, ``trst_n`` and the block's ``rst_n``
+     - Each is asserted asynchronously and released through its own reset
+       synchronizer. A unit's ``rst_n`` comes from the controller's reset
+       synchronizer and is timed as a port between units.
+   * - no hold check from a port from a sibling unit, in a unit alone
+     - Hold on such a path depends on the launching and the capturing
+       unit's clock trees together. Against an ideal launch clock the
+       capturing tree's whole latency shows as a violation at every input
+       flop, which swamped the flow's hold repair in ``uvl_xmask``. The
+       joined timing checks these paths with both trees.
+   * - false path from any input to a port towards a sibling unit, and from
+       a port from a sibling to any output, in a unit alone
+     - Such a path has no flop in the unit, so the two budgets leave it
+       nothing. The joined timing times it whole.
+
+The ``tck`` crossings are declared from the structure of the handshake
+wrapper. No CDC tool has checked them.
