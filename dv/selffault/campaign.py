@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+"""Self-fault campaign: sample, run and classify stuck-at faults of the BIST units."""
+
+import argparse
+import collections
+import hashlib
+import math
+import os
+import random
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+BATCH = 24
+RUN_ARGS = ['+test=selffault', '+seed=1', '+verilator+seed+1', '+verilator+rand+reset+2']
+DETECTED = ('self-check', 'mismatch')
+
+
+def wilson(detected, total, z=1.96):
+    if total == 0:
+        return 0.0, 0.0
+    share = detected / total
+    centre = (share + z * z / (2 * total)) / (1 + z * z / total)
+    half = z * math.sqrt(share * (1 - share) / total + z * z / (4 * total * total)) / (1 + z * z / total)
+    return centre - half, centre + half
+
+
+def read_faults(build, unit):
+    path = os.path.join(build, unit, 'faults.tsv')
+    faults = []
+    with open(path) as listing:
+        for line in listing:
+            if line.startswith('#'):
+                continue
+            name, index, site, value, size, net = line.rstrip('\n').split('\t')
+            faults.append((int(index), int(site), int(value), int(size), net))
+    digest = hashlib.sha1(open(path, 'rb').read()).hexdigest()[:8]
+    return faults, digest
+
+
+def run_batch(build, unit, batch, guard, tag):
+    """Runs one batch in one process and returns {index: (kind, fields, notes)}."""
+    folder = os.path.join(build, unit, 'runs')
+    os.makedirs(folder, exist_ok=True)
+    listing = os.path.join(folder, f'{tag}.list')
+    with open(listing, 'w') as out:
+        for index, site, value, _, _ in batch:
+            out.write(f'{index} {site} {value}\n')
+    command = [os.path.join(build, unit, 'obj', 'Vuvl_top')] + RUN_ARGS + [f'+selffault_list={listing}']
+    if guard:
+        command.append('+selffault_guard')
+    try:
+        run = subprocess.run(command, cwd=folder, capture_output=True, text=True, timeout=120 * len(batch) + 300)
+        text = run.stdout
+    except subprocess.TimeoutExpired as expired:
+        text = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or '')
+    with open(os.path.join(folder, f'{tag}.log'), 'w') as log:
+        log.write(text)
+    outcomes, notes, clean = {}, [], None
+    for line in text.splitlines():
+        if line.startswith('ERROR'):
+            notes.append(line)
+        if not line.startswith('selffault '):
+            continue
+        fields = line.split()
+        index = int(fields[1])
+        if index < 0:
+            clean = fields[4]
+        else:
+            outcomes[index] = (fields[4], ' '.join(fields[5:]), ' | '.join(notes[:2]))
+        notes = []
+    expected = 'fail-reported' if guard else 'passed'
+    if clean != expected:
+        return None, f'{unit} batch {tag}: the fault-free run ended as {clean}, see {folder}/{tag}.log'
+    return outcomes, None
+
+
+def result_path(build, unit, guard, digest):
+    return os.path.join(build, unit, f'results-{"guard" if guard else "bist"}-{digest}.tsv')
+
+
+def read_results(path):
+    done = {}
+    if os.path.exists(path):
+        for line in open(path):
+            index, outcome, fields, notes = line.rstrip('\n').split('\t')
+            done[int(index)] = (outcome, fields, notes)
+    return done
+
+
+def run_faults(build, plan, guard, jobs, deadline, rng):
+    """Runs the planned faults that have no result yet, in random order, so
+    that the faults run by the deadline are still a uniform sample."""
+    work = []
+    for unit, (faults, digest) in plan.items():
+        done = read_results(result_path(build, unit, guard, digest))
+        todo = [fault for fault in faults if fault[0] not in done]
+        rng.shuffle(todo)
+        work += [(unit, todo[start:start + BATCH]) for start in range(0, len(todo), BATCH)]
+    rng.shuffle(work)
+    problems = []
+    kind = 'guard' if guard else 'bist'
+
+    def job(unit, batch):
+        if deadline and time.time() > deadline:
+            return None, None
+        return run_batch(build, unit, batch, guard, f'{kind}-{batch[0][0]}')
+
+    with ThreadPoolExecutor(jobs) as pool:
+        futures = [(unit, batch, pool.submit(job, unit, batch)) for unit, batch in work]
+        finished = 0
+        for unit, batch, future in futures:
+            outcomes, problem = future.result()
+            if problem:
+                problems.append(problem)
+            if not outcomes:
+                continue
+            with open(result_path(build, unit, guard, plan[unit][1]), 'a') as results:
+                for fault in batch:
+                    outcome = outcomes.get(fault[0], ('no-result', '', 'no outcome line'))
+                    results.write(f'{fault[0]}\t' + '\t'.join(outcome) + '\n')
+            finished += len(batch)
+            print(f'{kind}: {finished} faults run', flush=True)
+    results = {}
+    for unit, (faults, digest) in plan.items():
+        done = read_results(result_path(build, unit, guard, digest))
+        results[unit] = {fault[0]: done[fault[0]] for fault in faults if fault[0] in done}
+    return results, problems
+
+
+def reproduce(unit, site, value, guard):
+    extra = ' +selffault_guard' if guard else ''
+    return (f'make self-fault-build && build/selffault/{unit}/obj/Vuvl_top ' + ' '.join(RUN_ARGS) +
+            f' +selffault_fault={site}:{value}{extra}')
+
+
+def classify(outcome):
+    if outcome in DETECTED or outcome == 'passed':
+        return outcome
+    if outcome.startswith('did-not-end'):
+        return 'did-not-end'
+    return 'other'
+
+
+def summarize(units, sampled, results, listing):
+    print()
+    print(f'{"unit":<12} {"collapsed":>9} {"sampled":>7} {"run":>5} {"self-check":>10} {"mismatch":>8} '
+          f'{"passed":>6} {"no-end":>6} {"other":>5} {"detected":>8}  95% interval')
+    totals = collections.Counter()
+
+    def row(name, collapsed, planned, counts):
+        run = sum(counts.values())
+        detected = counts['self-check'] + counts['mismatch']
+        low, high = wilson(detected, run)
+        print(f'{name:<12} {collapsed:>9} {planned:>7} {run:>5} {counts["self-check"]:>10} '
+              f'{counts["mismatch"]:>8} {counts["passed"]:>6} {counts["did-not-end"]:>6} {counts["other"]:>5} '
+              f'{100 * detected / max(run, 1):>7.1f}%  {100 * low:.1f}% to {100 * high:.1f}%')
+        return low
+
+    planned = 0
+    share, variance = 0.0, 0.0
+    for unit in units:
+        counts = collections.Counter(classify(outcome) for outcome, _, _ in results[unit].values())
+        row(unit, listing[unit], len(sampled[unit]), counts)
+        totals.update(counts)
+        planned += len(sampled[unit])
+        run = sum(counts.values())
+        weight = listing[unit] / sum(listing.values())
+        detected = (counts['self-check'] + counts['mismatch']) / max(run, 1)
+        share += weight * detected
+        variance += weight * weight * detected * (1 - detected) / max(run - 1, 1)
+    row('pooled', sum(listing.values()), planned, totals)
+
+    # The faults run by a deadline need not keep the proportional allocation,
+    # so the overall figure weights each unit by its collapsed list
+    low, high = share - 1.96 * math.sqrt(variance), share + 1.96 * math.sqrt(variance)
+    print(f'{"overall":<12} weighted by collapsed faults per unit: {100 * share:.1f}%, '
+          f'95% interval {100 * low:.1f}% to {100 * high:.1f}%')
+    return low, sum(totals.values())
+
+
+def campaign(args):
+    rng = random.Random(args.seed)
+    units = list(args.units)
+    deadline = time.time() + 60 * args.minutes if args.minutes else 0
+    listing, sampled, digests = {}, {}, {}
+    problems = []
+    everything = {unit: read_faults(args.build, unit) for unit in units + ([args.guard] if args.guard else [])}
+    total = sum(len(everything[unit][0]) for unit in units)
+
+    # Proportional allocation, so the pooled share needs no weights
+    for unit in units:
+        faults, digests[unit] = everything[unit]
+        listing[unit] = len(faults)
+        count = len(faults) if args.sample <= 0 else min(len(faults), math.ceil(args.sample * len(faults) / total))
+        sampled[unit] = sorted(rng.sample(faults, count))
+        print(f'{unit}: {len(sampled[unit])} of {listing[unit]} collapsed faults sampled', flush=True)
+    chosen = []
+    if args.guard:
+        faults, digest = everything[args.guard]
+        count = len(faults) if args.guard_sample <= 0 else min(len(faults), args.guard_sample)
+        chosen = sorted(rng.sample(faults, count))
+        print(f'{args.guard}: {len(chosen)} of {len(faults)} collapsed faults sampled', flush=True)
+
+    results = {}
+    if not args.report:
+        plan = {unit: (sampled[unit], digests[unit]) for unit in units if not args.only or unit in args.only}
+        if plan:
+            _, problems = run_faults(args.build, plan, False, args.jobs, deadline, rng)
+    for unit in units:
+        done = read_results(result_path(args.build, unit, False, digests[unit]))
+        results[unit] = {fault[0]: done[fault[0]] for fault in sampled[unit] if fault[0] in done}
+
+    low, run = summarize(units, sampled, results, listing)
+    print(f'target: at least 90% detected, lower bound of the 95% interval {100 * low:.1f}% over {run} faults: '
+          f'{"met" if low >= 0.9 and run >= min(4000, total) else "not met"}')
+
+    print('\nundetected faults by net:')
+    for unit in units:
+        for index, site, value, size, net in sampled[unit]:
+            if index in results[unit] and classify(results[unit][index][0]) != 'self-check' \
+                    and classify(results[unit][index][0]) != 'mismatch':
+                outcome, fields, notes = results[unit][index]
+                print(f'  {unit} {net} stuck-at-{value} ({outcome}; {fields})')
+
+    print('\nsafety faults (no handoff, or clamped without it):')
+    for unit in units:
+        for index, site, value, size, net in sampled[unit]:
+            if index in results[unit] and classify(results[unit][index][0]) == 'did-not-end':
+                outcome, fields, notes = results[unit][index]
+                print(f'  {unit} {net} stuck-at-{value}: {outcome}; {fields}; {notes}')
+                print(f'    {reproduce(unit, site, value, False)}')
+
+    if args.guard:
+        faults, digest = everything[args.guard]
+        if not args.report and (not args.only or args.guard in args.only):
+            _, guard_problems = run_faults(args.build, {args.guard: (chosen, digest)}, True, args.jobs, deadline, rng)
+            problems += guard_problems
+        done = read_results(result_path(args.build, args.guard, True, digest))
+        ran = [fault for fault in chosen if fault[0] in done]
+        counts = collections.Counter(done[fault[0]][0] for fault in ran)
+        right = counts['fail-reported'] + counts['self-check'] + counts['mismatch']
+        low, high = wilson(right, len(ran))
+        print(f'\n{args.guard} with a partition fault: {len(ran)} of {len(chosen)} sampled faults run '
+              f'({len(faults)} collapsed), {right} end with the fail or a self-check error reported '
+              f'({100 * right / max(len(ran), 1):.1f}%, 95% interval {100 * low:.1f}% to {100 * high:.1f}%)')
+        for outcome, count in sorted(counts.items()):
+            print(f'  {outcome}: {count}')
+        print('wrong passes and runs that did not end:')
+        for index, site, value, size, net in ran:
+            outcome, fields, notes = done[index]
+            if outcome not in ('fail-reported', 'self-check', 'mismatch'):
+                print(f'  {args.guard} {net} stuck-at-{value}: {outcome}; {fields}')
+                print(f'    {reproduce(args.guard, site, value, True)}')
+
+    for problem in problems:
+        print(f'ERROR: {problem}')
+    return 1 if problems else 0
+
+
+def known(args):
+    """Faults of known outcome, one line each: unit, stuck value, expected class, net."""
+    cases = []
+    for line in open(args.known):
+        if line.strip() and not line.startswith('#'):
+            unit, value, expected, net = line.rstrip('\n').split('\t')
+            cases.append((unit, int(value), expected, net))
+    failures = 0
+    for unit in sorted({case[0] for case in cases}):
+        faults, _ = read_faults(args.build, unit)
+        batch = []
+        for name, value, expected, net in cases:
+            if name != unit:
+                continue
+            matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
+            if len(matches) != 1:
+                print(f'{unit} {net} stuck-at-{value}: {len(matches)} faults in the list match')
+                failures += 1
+            else:
+                batch.append((matches[0], expected))
+        outcomes, problem = run_batch(args.build, unit, [fault for fault, _ in batch], False, 'known')
+        if problem:
+            print(problem)
+            failures += 1
+            continue
+        for fault, expected in batch:
+            outcome = outcomes.get(fault[0], ('no-result', '', ''))
+            seen = classify(outcome[0])
+            failures += seen != expected
+            print(f'{unit} {fault[4]} stuck-at-{fault[2]}: expected {expected}, seen {outcome[0]} '
+                  f'({outcome[1]}) {"ok" if seen == expected else "MISMATCH"}')
+    print('FAIL' if failures else 'PASS')
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--build', required=True)
+    parser.add_argument('--units', nargs='*', default=[])
+    parser.add_argument('--guard')
+    parser.add_argument('--jobs', type=int, default=3)
+    parser.add_argument('--sample', type=int, default=4000, help='faults over the units, 0 for all')
+    parser.add_argument('--guard-sample', type=int, default=600, help='guard faults, 0 for all')
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--known', help='run the listed faults of known outcome instead')
+    parser.add_argument('--only', nargs='*', help='run only these units, then report on all')
+    parser.add_argument('--report', action='store_true', help='report on the results so far, run nothing')
+    parser.add_argument('--minutes', type=float, default=0, help='start no batch after this many minutes')
+    args = parser.parse_args()
+    sys.exit(known(args) if args.known else campaign(args))
+
+
+if __name__ == '__main__':
+    main()

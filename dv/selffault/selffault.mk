@@ -1,0 +1,94 @@
+# Self-fault campaign on the BIST's own gate netlists
+#
+# Included by the top Makefile after dv/top/top.mk. make self-fault runs the
+# campaign outside CI; make test runs a few faults of known outcome.
+
+ROOT ?= .
+BUILD ?= build
+PYTHON ?= python3
+YOSYS ?= yosys
+VERILATOR ?= verilator
+TEST_TIMEOUT ?= 600
+ABS_ROOT ?= $(abspath $(ROOT))
+ABS_BUILD ?= $(abspath $(BUILD))
+RESULTS ?= $(ABS_BUILD)/results
+TOP_F ?= rtl/uvl_top.f
+CHECK_F ?= rtl/uvl_check.f
+
+SELFFAULT_BUILD := $(ABS_BUILD)/selffault
+SELFFAULT_UNITS := uvl_seq uvl_prpg uvl_compact uvl_misr uvl_guard
+SELFFAULT_JOBS ?= 3
+SELFFAULT_SAMPLE ?= 4000
+SELFFAULT_GUARD_SAMPLE ?= 600
+SELFFAULT_SEED ?= 1
+SELFFAULT_OPT ?= -O2
+SELFFAULT_PARAMS_uvl_seq := --parameter SCAN_EN_PART_STAGES=1
+
+# Same harness sources and flags as the top build, with the unit's RTL, its
+# checker and its bind taken out and the instrumented netlist put in
+SELFFAULT_VL_FLAGS := --cc --exe --build --top-module uvl_top $(SELFFAULT_OPT) --assert --vpi \
+  --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "$(SELFFAULT_OPT) -std=c++17 -I$(ABS_ROOT)/dv/top -I$(ABS_ROOT)/dv/model"
+
+.PHONY: self-fault self-fault-build self-fault-netlists
+
+define selffault_unit_rules
+$(SELFFAULT_BUILD)/$(1)/netlist.json: $(ABS_ROOT)/dv/selffault/synth.tcl $(ABS_ROOT)/$(TOP_F) \
+    $(wildcard $(ABS_ROOT)/rtl/*.sv)
+	@mkdir -p $$(@D)
+	cd $(ABS_ROOT) && UNIT=$(1) TOP_F=$(TOP_F) NETLIST=$$@ \
+	  $(YOSYS) -q -l $(SELFFAULT_BUILD)/$(1)/yosys.log -c dv/selffault/synth.tcl
+
+$(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv: $(SELFFAULT_BUILD)/$(1)/netlist.json $(ABS_ROOT)/dv/selffault/instrument.py
+	$(PYTHON) $(ABS_ROOT)/dv/selffault/instrument.py --json $$< --unit $(1) --clock clk \
+	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv $(SELFFAULT_PARAMS_$(1))
+
+$(SELFFAULT_BUILD)/$(1)/files.f: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv $(ABS_ROOT)/$(TOP_F) $(ABS_ROOT)/$(CHECK_F)
+	cd $(ABS_ROOT) && grep -v -E '^rtl/$(1)(_[a-z_]+)?\.sv$$$$' $(TOP_F) > $$@.tmp
+	echo $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv >> $$@.tmp
+	cd $(ABS_ROOT) && grep -v -e 'rtl/check/$(1)_check\.sv' -e 'rtl/check/uvl_binds\.sv' $(CHECK_F) >> $$@.tmp
+	cd $(ABS_ROOT) && grep -v -E '^bind $(1) ' rtl/check/uvl_binds.sv > $(SELFFAULT_BUILD)/$(1)/binds.sv
+	echo $(SELFFAULT_BUILD)/$(1)/binds.sv >> $$@.tmp
+	mv $$@.tmp $$@
+
+$(SELFFAULT_BUILD)/$(1)/obj/Vuvl_top: $(SELFFAULT_BUILD)/$(1)/files.f $(TOP_CPP) \
+    $(wildcard $(ABS_ROOT)/dv/top/*.h $(ABS_ROOT)/dv/model/*.h)
+	cd $(ABS_ROOT) && $(VERILATOR) $(SELFFAULT_VL_FLAGS) --Mdir $(SELFFAULT_BUILD)/$(1)/obj -o $$@ \
+	  $(ABS_ROOT)/dv/top/inject.vlt -f $(SELFFAULT_BUILD)/$(1)/files.f $(TOP_CPP) \
+	  > $(SELFFAULT_BUILD)/$(1)/build.log 2>&1 || { tail -n 20 $(SELFFAULT_BUILD)/$(1)/build.log; exit 1; }
+endef
+$(foreach unit,$(SELFFAULT_UNITS),$(eval $(call selffault_unit_rules,$(unit))))
+
+SELFFAULT_BINS := $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/obj/Vuvl_top)
+
+self-fault-netlists: $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
+
+self-fault-build: $(SELFFAULT_BINS)
+
+# The campaign: a uniform sample per unit, in proportion to its collapsed list
+self-fault: $(SELFFAULT_BINS)
+	cd $(ABS_ROOT) && $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
+	  --units uvl_seq uvl_prpg uvl_compact uvl_misr --guard uvl_guard --jobs $(SELFFAULT_JOBS) \
+	  --sample $(SELFFAULT_SAMPLE) --guard-sample $(SELFFAULT_GUARD_SAMPLE) --seed $(SELFFAULT_SEED) \
+	  2>&1 | tee $(SELFFAULT_BUILD)/campaign.log
+
+# Faults of known outcome through the same flow
+EXTRA_RESULTS += $(RESULTS)/selffault/known
+
+$(RESULTS)/selffault/known: FORCE
+	@mkdir -p $(@D) $(SELFFAULT_BUILD)
+	@rm -f $@
+	@log=$(SELFFAULT_BUILD)/known.log; \
+	if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
+	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
+	    > $(SELFFAULT_BUILD)/known.build.log 2>&1; then \
+	  echo no-build > $@; \
+	else \
+	  rc=0; (cd $(ABS_ROOT) && timeout $(TEST_TIMEOUT) $(PYTHON) dv/selffault/campaign.py \
+	    --build $(SELFFAULT_BUILD) --known dv/selffault/known.tsv --jobs 2) > $$log 2>&1 || rc=$$?; \
+	  last=$$(tail -n 1 $$log); \
+	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
+	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
+	  else echo fail > $@; fi; \
+	fi; \
+	echo "selffault/known: $$(cat $@) (log in $$log)"

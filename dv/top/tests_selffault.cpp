@@ -1,0 +1,201 @@
+// Stuck-at faults in a unit's gate netlist, one run each
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "tests.h"
+
+namespace {
+
+int selected_site = -1;
+int selected_value = 0;
+
+}  // namespace
+
+// Read by the instrumented netlist once, when the model is built
+extern "C" int uvl_selffault_site() { return selected_site; }
+extern "C" int uvl_selffault_value() { return selected_value; }
+
+namespace uvl {
+
+namespace {
+
+struct SiteFault {
+  long index;
+  int site;
+  int value;
+};
+
+// Fixed seed and geometry, so a fault's outcome depends on the fault alone
+constexpr uint64_t kRunSeed = 1;
+constexpr int kLength = 200;
+constexpr int kIntervals = 4;
+constexpr int kPatterns = 16;
+constexpr uint64_t kWatchdogCycles = 200000;
+
+const char* argument(const TestContext& t, const char* prefix) {
+  size_t length = std::strlen(prefix);
+  for (int n = 1; n < t.argc; ++n)
+    if (!std::strncmp(t.argv[n], prefix, length)) return t.argv[n] + length;
+  return nullptr;
+}
+
+// Faults from +selffault_fault=SITE:VALUE or from +selffault_list=FILE, whose
+// lines are "index site value"
+bool read_faults(const TestContext& t, std::vector<SiteFault>& faults) {
+  if (const char* text = argument(t, "+selffault_fault=")) {
+    SiteFault fault{0, -1, 0};
+    if (std::sscanf(text, "%d:%d", &fault.site, &fault.value) != 2) return false;
+    faults.push_back(fault);
+    return true;
+  }
+  const char* path = argument(t, "+selffault_list=");
+  if (!path) return false;
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    SiteFault fault;
+    if (!(fields >> fault.index >> fault.site >> fault.value)) return false;
+    faults.push_back(fault);
+  }
+  return !faults.empty();
+}
+
+RunSpec campaign_spec(bool partition_fault) {
+  std::mt19937_64 rng(kRunSeed);
+  RunSpec spec = basic_spec(kLength, kIntervals, kPatterns, kRunSeed);
+  spec.cfg.retry_limit = 1;
+  spec.cfg.stop_on_fail = true;
+  make_records(spec, rng);
+  if (!partition_fault) return spec;
+
+  // A stuck chain flop on an unmasked chain that the model sees as a fail
+  for (int attempt = 0; attempt < 256; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % kLength), 0,
+                1 << 30};
+    if (bit_of(spec.records[0].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultFail) break;
+  }
+  return spec;
+}
+
+// Outcome of one run, as the block reports it
+struct Outcome {
+  const char* kind;
+  Log log;
+  uint64_t cycles;
+  int errors;
+};
+
+Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result) {
+  Harness h(t.argc, t.argv, kRunSeed, faulty(spec));
+  h.strict_timing = false;
+  load_image(h, spec);
+  h.power_on_reset();
+
+  // Partition-side protocol checks become notes, the safety invariants stay
+  h.mark_upset();
+  configure(h, spec);
+  start(h);
+  uint64_t start_cycle = h.cycle();
+  bool ended = false;
+  while (!ended && h.cycle() - start_cycle < kWatchdogCycles) {
+    h.ticks(64);
+    uint32_t status = h.read(kRegStatus);
+    ended = !(status & 4) && (h.read(kRegResult) & 7) != kResultRunning;
+  }
+
+  // The exit ends when the reset controller drops rh_ack
+  if (ended) h.wait_for([&] { return !h.rh_req() && !h.clamp_en(); }, 4096, "exit");
+  h.ticks(16);
+  Outcome outcome{"", read_log(h), h.cycle() - start_cycle, 0};
+  uint32_t result = outcome.log.result & 7;
+  bool error_pair = h.safe_err_p() && !h.safe_err_n();
+  bool shifted = h.shifts_this_run > 0;
+  if (!ended) {
+    outcome.kind = h.rh_req() ? "did-not-end-held" : "did-not-end";
+  } else if (shifted && !h.handoff_done) {
+    outcome.kind = "did-not-end-no-handoff";
+  } else if (h.clamp_en() || h.scan_en()) {
+    outcome.kind = "did-not-end-clamped";
+  } else if (result == kResultBistFault || result == kResultAborted) {
+    outcome.kind = "self-check";
+  } else if (result == kResultFail || result == kResultIntermittent) {
+    outcome.kind = expected_result == kResultFail ? "fail-reported" : "mismatch";
+  } else if (error_pair) {
+    outcome.kind = "self-check";
+  } else if (result == expected_result) {
+    outcome.kind = expected_result == kResultFail ? "fail-reported" : "passed";
+  } else if (result == kResultPass || result == kResultComplete) {
+    outcome.kind = "wrong-pass";
+  } else {
+    outcome.kind = "other";
+  }
+  outcome.errors = h.errors();
+  return outcome;
+}
+
+void print_outcome(const SiteFault& fault, const Outcome& outcome) {
+  std::printf(
+      "selffault %ld %d %d %s result %u cause 0x%05x error %u class 0x%08x%08x cycles %llu "
+      "harness_errors %d\n",
+      fault.index, fault.site, fault.value, outcome.kind, outcome.log.result & 7,
+      outcome.log.cause, (outcome.log.status >> 16) & 1, outcome.log.class_hi,
+      outcome.log.class_lo, (unsigned long long)outcome.cycles, outcome.errors);
+  std::fflush(stdout);
+}
+
+// +selffault_guard runs with a partition fault, so the right answer is fail
+int test_selffault(const TestContext& t) {
+  std::vector<SiteFault> faults;
+  if (!read_faults(t, faults)) {
+    std::printf("no faults: give +selffault_fault=SITE:VALUE or +selffault_list=FILE\n");
+    return 1;
+  }
+  bool guard = argument(t, "+selffault_guard") != nullptr;
+  RunSpec spec = campaign_spec(guard);
+  int expected = predict(spec.cfg, spec.records, faulty(spec)).result;
+  if (expected != (guard ? kResultFail : kResultPass)) {
+    std::printf("the model predicts result %d for the campaign run\n", expected);
+    return 1;
+  }
+
+  // The fault-free netlist must give the model's answer before its faults count
+  int errors = 0;
+  selected_site = -1;
+  Outcome clean = run_one(t, spec, expected);
+  print_outcome(SiteFault{-1, -1, 0}, clean);
+  if (std::strcmp(clean.kind, guard ? "fail-reported" : "passed") || clean.errors) {
+    std::printf("ERROR: the fault-free netlist ends as %s with %d harness errors\n", clean.kind,
+                clean.errors);
+    return 1;
+  }
+  for (const SiteFault& fault : faults) {
+    selected_site = fault.site;
+    selected_value = fault.value;
+    try {
+      print_outcome(fault, run_one(t, spec, expected));
+    } catch (const std::exception& failure) {
+      std::printf("selffault %ld %d %d did-not-end-watchdog %s\n", fault.index, fault.site,
+                  fault.value, failure.what());
+    }
+  }
+  selected_site = -1;
+  return errors;
+}
+
+const bool registered = register_tests({
+    {"selffault", test_selffault},
+});
+
+}  // namespace
+
+}  // namespace uvl
