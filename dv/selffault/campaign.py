@@ -12,7 +12,7 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-BATCH = 24
+BATCH = 8
 RUN_ARGS = ['+test=selffault', '+seed=1', '+verilator+seed+1', '+verilator+rand+reset+2']
 DETECTED = ('self-check', 'mismatch')
 
@@ -50,11 +50,17 @@ def run_batch(build, unit, batch, guard, tag):
     command = [os.path.join(build, unit, 'obj', 'Vuvl_top')] + RUN_ARGS + [f'+selffault_list={listing}']
     if guard:
         command.append('+selffault_guard')
+    status = 'ended'
     try:
         run = subprocess.run(command, cwd=folder, capture_output=True, text=True, timeout=120 * len(batch) + 300)
         text = run.stdout
+        if run.returncode < 0:
+            status = 'killed'
+        elif run.returncode:
+            status = 'crash'
     except subprocess.TimeoutExpired as expired:
         text = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or '')
+        status = 'timeout'
     with open(os.path.join(folder, f'{tag}.log'), 'w') as log:
         log.write(text)
     outcomes, notes, clean = {}, [], None
@@ -73,6 +79,13 @@ def run_batch(build, unit, batch, guard, tag):
     expected = 'fail-reported' if guard else 'passed'
     if clean != expected:
         return None, f'{unit} batch {tag}: the fault-free run ended as {clean}, see {folder}/{tag}.log'
+
+    # The fault that stopped a process gets its reason, the rest stay to run
+    if status in ('crash', 'timeout'):
+        for index, _, _, _, _ in batch:
+            if index not in outcomes:
+                outcomes[index] = (f'no-result-{status}', '', ' | '.join(notes[:2]))
+                break
     return outcomes, None
 
 
@@ -89,13 +102,28 @@ def read_results(path):
     return done
 
 
+def running_elsewhere(build):
+    """Faults of batches that another campaign is running now."""
+    busy = set()
+    listing = subprocess.run(['ps', '-eo', 'args'], capture_output=True, text=True).stdout
+    for line in listing.splitlines():
+        for word in line.split():
+            if word.startswith('+selffault_list=') and word[16:].startswith(build):
+                path = word[16:]
+                unit = os.path.relpath(path, build).split(os.sep)[0]
+                if os.path.exists(path):
+                    busy |= {(unit, int(entry.split()[0])) for entry in open(path) if entry.strip()}
+    return busy
+
+
 def run_faults(build, plan, guard, jobs, deadline, rng):
     """Runs the planned faults that have no result yet, in random order, so
     that the faults run by the deadline are still a uniform sample."""
     work = []
+    busy = running_elsewhere(build)
     for unit, (faults, digest) in plan.items():
         done = read_results(result_path(build, unit, guard, digest))
-        todo = [fault for fault in faults if fault[0] not in done]
+        todo = [fault for fault in faults if fault[0] not in done and (unit, fault[0]) not in busy]
         rng.shuffle(todo)
         work += [(unit, todo[start:start + BATCH]) for start in range(0, len(todo), BATCH)]
     rng.shuffle(work)
@@ -118,9 +146,9 @@ def run_faults(build, plan, guard, jobs, deadline, rng):
                 continue
             with open(result_path(build, unit, guard, plan[unit][1]), 'a') as results:
                 for fault in batch:
-                    outcome = outcomes.get(fault[0], ('no-result', '', 'no outcome line'))
-                    results.write(f'{fault[0]}\t' + '\t'.join(outcome) + '\n')
-            finished += len(batch)
+                    if fault[0] in outcomes:
+                        results.write(f'{fault[0]}\t' + '\t'.join(outcomes[fault[0]]) + '\n')
+            finished += len(outcomes)
             print(f'{kind}: {finished} faults run', flush=True)
     results = {}
     for unit, (faults, digest) in plan.items():

@@ -21,6 +21,7 @@ SELFFAULT_JOBS ?= 3
 SELFFAULT_SAMPLE ?= 4000
 SELFFAULT_GUARD_SAMPLE ?= 600
 SELFFAULT_SEED ?= 1
+SELFFAULT_MINUTES ?= 0
 SELFFAULT_OPT ?= -O2
 SELFFAULT_PARAMS_uvl_seq := --parameter SCAN_EN_PART_STAGES=1
 
@@ -65,11 +66,13 @@ self-fault-netlists: $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
 
 self-fault-build: $(SELFFAULT_BINS)
 
-# The campaign: a uniform sample per unit, in proportion to its collapsed list
+# A uniform sample per unit, in proportion to its collapsed list. With
+# SELFFAULT_MINUTES set, no batch starts after that time.
 self-fault: $(SELFFAULT_BINS)
 	cd $(ABS_ROOT) && $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
 	  --units uvl_seq uvl_prpg uvl_compact uvl_misr --guard uvl_guard --jobs $(SELFFAULT_JOBS) \
 	  --sample $(SELFFAULT_SAMPLE) --guard-sample $(SELFFAULT_GUARD_SAMPLE) --seed $(SELFFAULT_SEED) \
+	  --minutes $(SELFFAULT_MINUTES) \
 	  2>&1 | tee $(SELFFAULT_BUILD)/campaign.log
 
 # Faults of known outcome through the same flow
