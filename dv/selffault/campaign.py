@@ -255,7 +255,8 @@ def campaign(args):
     print('\nsafety faults (no handoff, or clamped without it):')
     for unit in units:
         for index, site, value, size, net in sampled[unit]:
-            if index in results[unit] and classify(results[unit][index][0]) == 'did-not-end':
+            if index in results[unit] and classify(results[unit][index][0]) == 'did-not-end' \
+                    and results[unit][index][0] != 'did-not-end-released':
                 outcome, fields, notes = results[unit][index]
                 print(f'  {unit} {net} stuck-at-{value}: {outcome}; {fields}; {notes}')
                 print(f'    {reproduce(unit, site, value, False)}')

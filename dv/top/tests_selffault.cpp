@@ -93,6 +93,8 @@ struct Outcome {
   Log log;
   uint64_t cycles;
   int errors;
+  bool clamp = false;
+  bool handoff = false;
 };
 
 Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result) {
@@ -116,11 +118,16 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result) 
   // The exit ends when the reset controller drops rh_ack
   if (ended) h.wait_for([&] { return !h.rh_req() && !h.clamp_en(); }, 4096, "exit");
   h.ticks(16);
-  Outcome outcome{"", read_log(h), h.cycle() - start_cycle, 0};
+  Outcome outcome{"", read_log(h), h.cycle() - start_cycle, 0, false, false};
   uint32_t result = outcome.log.result & 7;
   bool error_pair = h.safe_err_p() && !h.safe_err_n();
   bool shifted = h.shifts_this_run > 0;
-  if (!ended) {
+  outcome.clamp = h.clamp_en();
+  outcome.handoff = h.handoff_done;
+  if (!ended && h.handoff_done && !h.clamp_en()) {
+    // Released after the handoff, but the log never leaves running
+    outcome.kind = "did-not-end-released";
+  } else if (!ended) {
     outcome.kind = h.rh_req() ? "did-not-end-held" : "did-not-end";
   } else if (shifted && !h.handoff_done) {
     outcome.kind = "did-not-end-no-handoff";
@@ -146,10 +153,11 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result) 
 void print_outcome(const SiteFault& fault, const Outcome& outcome) {
   std::printf(
       "selffault %ld %d %d %s result %u cause 0x%05x error %u class 0x%08x%08x cycles %llu "
-      "harness_errors %d\n",
+      "clamp %d handoff %d harness_errors %d\n",
       fault.index, fault.site, fault.value, outcome.kind, outcome.log.result & 7,
       outcome.log.cause, (outcome.log.status >> 16) & 1, outcome.log.class_hi,
-      outcome.log.class_lo, (unsigned long long)outcome.cycles, outcome.errors);
+      outcome.log.class_lo, (unsigned long long)outcome.cycles, int(outcome.clamp),
+      int(outcome.handoff), outcome.errors);
   std::fflush(stdout);
 }
 
