@@ -45,8 +45,9 @@ def run_batch(build, unit, batch, guard, tag):
     os.makedirs(folder, exist_ok=True)
     listing = os.path.join(folder, f'{tag}.list')
     with open(listing, 'w') as out:
-        for index, site, value, _, _ in batch:
-            out.write(f'{index} {site} {value}\n')
+        for fault in batch:
+            option = f' {fault[5]}' if len(fault) > 5 else ''
+            out.write(f'{fault[0]} {fault[1]} {fault[2]}{option}\n')
     command = [os.path.join(build, unit, 'obj', 'Vuvl_top')] + RUN_ARGS + [f'+selffault_list={listing}']
     if guard:
         command.append('+selffault_guard')
@@ -82,7 +83,7 @@ def run_batch(build, unit, batch, guard, tag):
 
     # The fault that stopped a process gets its reason, the rest stay to run
     if status in ('crash', 'timeout'):
-        for index, _, _, _, _ in batch:
+        for index, *_ in batch:
             if index not in outcomes:
                 outcomes[index] = (f'no-result-{status}', '', ' | '.join(notes[:2]))
                 break
@@ -288,37 +289,53 @@ def campaign(args):
     return 1 if problems else 0
 
 
+# Stands for "no fault" in the known list, with index and site out of range
+NO_FAULT = 10 ** 7
+
+
 def known(args):
-    """Faults of known outcome, one line each: unit, stuck value, expected class, net."""
+    """Faults of known outcome, one line each: unit, stuck value, expected
+    class, net, and optionally no_ack. The net "none" runs without a fault."""
     cases = []
     for line in open(args.known):
         if line.strip() and not line.startswith('#'):
-            unit, value, expected, net = line.rstrip('\n').split('\t')
-            cases.append((unit, int(value), expected, net))
+            fields = line.rstrip('\n').split('\t')
+            unit, value, expected, net = fields[:4]
+            option = fields[4] if len(fields) > 4 else ''
+            cases.append((unit, int(value), expected, net, option))
     failures = 0
-    for unit in sorted({case[0] for case in cases}):
-        faults, _ = read_faults(args.build, unit)
-        batch = []
-        for name, value, expected, net in cases:
-            if name != unit:
-                continue
-            matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
+    batches = {}
+    for unit, value, expected, net, option in cases:
+        if net == 'none':
+            fault = (NO_FAULT + len(batches.get(unit, [])), -1, 0, 1, 'no fault')
+        else:
+            matches = [fault for fault in read_faults(args.build, unit)[0] if fault[4] == net and fault[2] == value]
             if len(matches) != 1:
                 print(f'{unit} {net} stuck-at-{value}: {len(matches)} faults in the list match')
                 failures += 1
-            else:
-                batch.append((matches[0], expected))
-        outcomes, problem = run_batch(args.build, unit, [fault for fault, _ in batch], False, 'known')
+                continue
+            fault = matches[0]
+        batches.setdefault(unit, []).append((fault + (option,) if option else fault, expected))
+
+    def run(unit):
+        return run_batch(args.build, unit, [fault for fault, _ in batches[unit]], False, 'known')
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        answers = dict(zip(batches, pool.map(run, batches)))
+    for unit, (outcomes, problem) in answers.items():
         if problem:
             print(problem)
             failures += 1
             continue
-        for fault, expected in batch:
+        for fault, expected in batches[unit]:
             outcome = outcomes.get(fault[0], ('no-result', '', ''))
             seen = classify(outcome[0])
             failures += seen != expected
-            print(f'{unit} {fault[4]} stuck-at-{fault[2]}: expected {expected}, seen {outcome[0]} '
-                  f'({outcome[1]}) {"ok" if seen == expected else "MISMATCH"}')
+            what = f'{fault[4]} stuck-at-{fault[2]}' if fault[1] >= 0 else 'no fault'
+            if len(fault) > 5:
+                what += f', {fault[5]}'
+            print(f'{unit} {what}: expected {expected}, seen {outcome[0]} ({outcome[1]}) '
+                  f'{"ok" if seen == expected else "MISMATCH"}')
     print('FAIL' if failures else 'PASS')
     return 1 if failures else 0
 

@@ -75,23 +75,24 @@ self-fault: $(SELFFAULT_BINS)
 	  --minutes $(SELFFAULT_MINUTES) \
 	  2>&1 | tee $(SELFFAULT_BUILD)/campaign.log
 
-# Faults of known outcome through the same flow
-EXTRA_RESULTS += $(RESULTS)/selffault/known
+# Faults of known outcome through the same flow, and the safety faults the
+# campaign found, each with the class the specification asks for
+EXTRA_RESULTS += $(RESULTS)/selffault/known $(RESULTS)/selffault/safety
 
-$(RESULTS)/selffault/known: FORCE
+$(RESULTS)/selffault/%: FORCE
 	@mkdir -p $(@D) $(SELFFAULT_BUILD)
 	@rm -f $@
-	@log=$(SELFFAULT_BUILD)/known.log; \
+	@log=$(SELFFAULT_BUILD)/$*.log; \
 	if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
 	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
-	    > $(SELFFAULT_BUILD)/known.build.log 2>&1; then \
+	    > $(SELFFAULT_BUILD)/$*.build.log 2>&1; then \
 	  echo no-build > $@; \
 	else \
 	  rc=0; (cd $(ABS_ROOT) && timeout $(TEST_TIMEOUT) $(PYTHON) dv/selffault/campaign.py \
-	    --build $(SELFFAULT_BUILD) --known dv/selffault/known.tsv --jobs 2) > $$log 2>&1 || rc=$$?; \
+	    --build $(SELFFAULT_BUILD) --known dv/selffault/$*.tsv --jobs 2) > $$log 2>&1 || rc=$$?; \
 	  last=$$(tail -n 1 $$log); \
 	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
 	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
 	  else echo fail > $@; fi; \
 	fi; \
-	echo "selffault/known: $$(cat $@) (log in $$log)"
+	echo "selffault/$*: $$(cat $@) (log in $$log)"

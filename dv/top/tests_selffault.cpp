@@ -28,6 +28,7 @@ struct SiteFault {
   long index;
   int site;
   int value;
+  bool no_ack = false;  // the reset controller never acknowledges
 };
 
 // Fixed seed and geometry, so a fault's outcome depends on the fault alone
@@ -45,10 +46,10 @@ const char* argument(const TestContext& t, const char* prefix) {
 }
 
 // Faults from +selffault_fault=SITE:VALUE or from +selffault_list=FILE, whose
-// lines are "index site value"
+// lines are "index site value", optionally followed by no_ack
 bool read_faults(const TestContext& t, std::vector<SiteFault>& faults) {
   if (const char* text = argument(t, "+selffault_fault=")) {
-    SiteFault fault{0, -1, 0};
+    SiteFault fault{0, -1, 0, false};
     if (std::sscanf(text, "%d:%d", &fault.site, &fault.value) != 2) return false;
     faults.push_back(fault);
     return true;
@@ -63,6 +64,11 @@ bool read_faults(const TestContext& t, std::vector<SiteFault>& faults) {
     std::istringstream fields(line);
     SiteFault fault;
     if (!(fields >> fault.index >> fault.site >> fault.value)) return false;
+    std::string option;
+    if (fields >> option) {
+      if (option != "no_ack") return false;
+      fault.no_ack = true;
+    }
     faults.push_back(fault);
   }
   return !faults.empty();
@@ -97,9 +103,10 @@ struct Outcome {
   bool handoff = false;
 };
 
-Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result) {
+Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, bool no_ack) {
   Harness h(t.argc, t.argv, kRunSeed, faulty(spec));
   h.strict_timing = false;
+  if (no_ack) h.resetctl.mode = ResetMode::NEVER_ACK;
   load_image(h, spec);
   h.power_on_reset();
 
@@ -179,8 +186,8 @@ int test_selffault(const TestContext& t) {
   // The fault-free netlist must give the model's answer before its faults count
   int errors = 0;
   selected_site = -1;
-  Outcome clean = run_one(t, spec, expected);
-  print_outcome(SiteFault{-1, -1, 0}, clean);
+  Outcome clean = run_one(t, spec, expected, false);
+  print_outcome(SiteFault{-1, -1, 0, false}, clean);
   if (std::strcmp(clean.kind, guard ? "fail-reported" : "passed") || clean.errors) {
     std::printf("ERROR: the fault-free netlist ends as %s with %d harness errors\n", clean.kind,
                 clean.errors);
@@ -190,7 +197,7 @@ int test_selffault(const TestContext& t) {
     selected_site = fault.site;
     selected_value = fault.value;
     try {
-      print_outcome(fault, run_one(t, spec, expected));
+      print_outcome(fault, run_one(t, spec, expected, fault.no_ack));
     } catch (const std::exception& failure) {
       std::printf("selffault %ld %d %d did-not-end-watchdog %s\n", fault.index, fault.site,
                   fault.value, failure.what());
