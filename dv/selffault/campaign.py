@@ -35,7 +35,9 @@ def read_faults(build, unit):
                 continue
             name, index, site, value, size, net = line.rstrip('\n').split('\t')
             faults.append((int(index), int(site), int(value), int(size), net))
-    digest = hashlib.sha1(open(path, 'rb').read()).hexdigest()[:8]
+    # Results belong to the instrumented netlist, not to the labels of the list
+    netlist = os.path.join(build, unit, f'{unit}_fault.sv')
+    digest = hashlib.sha1(open(netlist, 'rb').read()).hexdigest()[:8]
     return faults, digest
 
 
