@@ -215,8 +215,8 @@ def schedule(dumper, capture):
     return [tuple(int(field) for field in line.split()) for line in output.splitlines()]
 
 
-def interval_seeds(count):
-    state, seeds = SEED_BASE, []
+def interval_seeds(count, base=SEED_BASE):
+    state, seeds = base, []
     for _ in range(count):
         state, value = splitmix64(state)
         seeds.append(value | 1)
@@ -800,7 +800,7 @@ def run(args):
                          f'{netlist.flop_names[flop]}\n')
 
     # Interval records: capture setting, seed and a mask that covers every chain an X reaches
-    seeds = interval_seeds(args.intervals)
+    seeds = interval_seeds(args.intervals, args.seed_base)
     records = []
     reach = {}
     for interval in range(args.intervals):
@@ -937,6 +937,8 @@ def main():
     parser.add_argument('--sample', type=int, default=0, help='simulate a uniform sample of this size')
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--check', type=int, default=50, help='sites cross-checked with kyupy')
+    parser.add_argument('--seed-base', type=lambda text: int(text, 0), default=SEED_BASE,
+                        help='splitmix64 start of the interval seeds')
     parser.add_argument('--captures', type=capture_list, default=CAPTURES,
                         help='capture settings used in turn, as "A,B,B_FIRST,STAGGER;..."')
     parser.add_argument('--chain-order', choices=('interleaved', 'sequential'), default='interleaved',
