@@ -592,7 +592,8 @@ int run_droop(const TestContext& t, DroopAt where) {
 
   // A train under way completes, with every pulse of its setting
   if (where == DroopAt::LAUNCH_CAPTURE && h.windows.size() >= window_at_droop)
-    expect_eq(h, "pulses of the train the warning met", h.windows[window_at_droop - 1].pulses.size(),
+    expect_eq(h, "pulses of the train the warning met",
+              h.windows[window_at_droop - 1].pulses.size(),
               capture_schedule(spec.records[0].cap, kScanEnK).size());
   return h.errors();
 }
@@ -2128,7 +2129,8 @@ int test_droop_entry(const TestContext& t) {
       expect_eq(h, "model result", p.result, kResultPass);
       expect_idle_outputs(h);
     }
-    if (h.errors()) std::printf("failing case: warning %s the limit\n", over_limit ? "over" : "under");
+    if (h.errors())
+      std::printf("failing case: warning %s the limit\n", over_limit ? "over" : "under");
     errors += h.errors();
   }
   return errors;

@@ -346,8 +346,9 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
     finish_records(spec, rng);
     int first_capture = interval * patterns;
     int last_capture = sweep.rerun_fails ? 1 << 30 : first_capture + patterns - 1;
-    if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, sweep.rerun_fails ? 2 : 0,
-                    1000, first_capture, last_capture))
+    size_t min_pushes = sweep.rerun_fails ? 2 : 0;
+    if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, min_pushes, 1000,
+                    first_capture, last_capture))
       return setup_error("no stuck-at fault that fails the interval");
     print_faults(spec);
     RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
