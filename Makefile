@@ -28,7 +28,11 @@ RESULTS := $(ABS_BUILD)/results
 
 # Verilator flags shared by every simulation build
 # Random initial state comes from --x-initial unique and the seed plusargs.
-VL_SIM_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(VL_JOBS)
+# Every test writes line, branch and cover-property counts for make coverage.
+# scope.vlt leaves the testbenches and assertion checkers uncounted.
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user $(ABS_ROOT)/dv/coverage/scope.vlt
+VL_SIM_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(VL_JOBS) \
+                $(VL_COVERAGE_FLAGS)
 VL_RUN_ARGS := +verilator+quiet +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Check goals given together run in the order given, each in parallel inside
@@ -39,7 +43,7 @@ $(foreach index,$(wordlist 2,$(words $(ordered_goals)),$(shell seq 1 $(words $(o
 .PHONY: help lint elab test test-unit test-top test-model format format-check mutants clean FORCE
 
 help:
-	@echo "targets: lint elab test test-unit test-top test-model format format-check mutants synth clean"
+	@echo "targets: lint elab test test-unit test-top test-model tables format format-check mutants synth clean"
 
 # Lint
 lint:
@@ -75,15 +79,26 @@ format-check:
 UNIT_NAMES := $(sort $(notdir $(patsubst %/,%,$(wildcard $(ROOT)/dv/unit/*/))))
 UNIT_RESULTS := $(UNIT_NAMES:%=$(RESULTS)/unit/%)
 
+# Unit testbenches spend most of their time in the C++ compile and little in
+# the run, so they compile at -O0. ccache, where installed, serves the files
+# that a mutant leaves unchanged, so the cache is shared through the
+# environment by every copy of the tree.
+CCACHE := $(shell command -v ccache 2> /dev/null)
+VL_UNIT_FLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache)
+export CCACHE_DIR ?= $(ABS_BUILD)/ccache
+export CCACHE_BASEDIR ?= $(ABS_ROOT)
+export CCACHE_NOHASHDIR ?= 1
+
 define unit_build
 cd $(ABS_ROOT) && tb=dv/unit/$(1)/tb_$(1).sv && \
   if grep -q "tb_$(1)\.sv" dv/unit/$(1)/files.f; then tb=; fi && \
   if [ -f dv/unit/$(1)/main.cpp ]; then \
-    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) --top-module tb_$(1) \
+    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) --top-module tb_$(1) \
       --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
       -f dv/unit/$(1)/files.f $$tb $(ABS_ROOT)/dv/unit/$(1)/main.cpp; \
   else \
-    $(VERILATOR) --binary $(VL_SIM_FLAGS) --top-module tb_$(1) \
+    $(VERILATOR) --binary $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) --top-module tb_$(1) \
       --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
       -f dv/unit/$(1)/files.f $$tb; \
   fi

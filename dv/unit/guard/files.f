@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_timer.sv
@@ -11,4 +12,7 @@ rtl/uvl_guard_log.sv
 rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv
 rtl/check/uvl_guard_check.sv
+rtl/check/uvl_cover_guard.sv
+rtl/check/uvl_cover_health.sv
+rtl/check/uvl_cover_count.sv
 dv/unit/guard/tb_guard.sv
