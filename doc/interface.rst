@@ -1268,7 +1268,11 @@ capture pulse or state change of the run happens. It does not count while an
 OTP read is outstanding (that read has ``WDOG_OTP``), while the block waits
 for a Q-channel answer or for ``rh_ack`` (``WDOG_QCH``, ``WDOG_RESET``), or
 during a droop pause (``DROOP.LIMIT``). A count that reaches
-``WDOG_PROGRESS`` is a progress timeout. A window that waits for override
+``WDOG_PROGRESS`` is a progress timeout. From the last accept of the quiesce
+until the flush window has ended, or an exit or stop was ordered, a run in
+which no shift or capture pulse reaches the partition for 1024 cycles, not
+counting the same waits, is a progress timeout as well, whatever state
+changes happen. A window that waits for override
 entries or a diagnostic word therefore never times out on progress while the
 OTP keeps answering within ``WDOG_OTP``.
 

@@ -6,7 +6,9 @@
 // progress timer runs through the whole run and every progress strobe from
 // the sequencer restarts it. It is held, not cleared, while one of the other
 // waits or a droop pause is in force, so a stall that an OTP read splits in
-// two still adds up.
+// two still adds up. The pulse timer does not trust the sequencer's progress
+// strobe: during the windows it restarts only on a shift or capture pulse
+// that the clock controller issued, and its expiry is a progress timeout too.
 module uvl_guard_watchdog
   import uvl_pkg::*;
 (
@@ -19,8 +21,12 @@ module uvl_guard_watchdog
     input seq_guard_t   seq_guard_events,
     input store_guard_t store_guard_status,
     input isol_guard_t  isol_guard_status,
+    input occ_guard_t   occ_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         log_in_run,
+    input logic         log_exit_run_q,
+    input logic         log_stop_q,
+    input logic         count_flush_seen_q,
 
     output logic watchdog_qch_expired_q,
     output logic watchdog_otp_expired_q,
@@ -42,6 +48,13 @@ module uvl_guard_watchdog
   logic watchdog_progress_q;
   logic watchdog_progress_wait;
   logic watchdog_progress_hold;
+  logic watchdog_accepted_q;
+  logic watchdog_pulse_q;
+  logic watchdog_windows;
+  logic watchdog_stall_expired_q;
+  logic watchdog_stall_expired_inv_q;
+  logic watchdog_wait_expired_q;
+  logic watchdog_wait_expired_inv_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,6 +65,8 @@ module uvl_guard_watchdog
       watchdog_pause_q      <= 1'b0;
       watchdog_run_active_q <= 1'b0;
       watchdog_progress_q   <= 1'b0;
+      watchdog_accepted_q   <= 1'b0;
+      watchdog_pulse_q      <= 1'b0;
     end else begin
       watchdog_qch_wait_q   <= isol_guard_status.qch_wait;
       watchdog_otp_wait_q   <= store_guard_status.otp_wait;
@@ -60,6 +75,8 @@ module uvl_guard_watchdog
       watchdog_pause_q      <= isol_guard_status.pause;
       watchdog_run_active_q <= seq_guard_events.run_active;
       watchdog_progress_q   <= seq_guard_events.progress;
+      watchdog_accepted_q   <= isol_guard_status.all_accepted;
+      watchdog_pulse_q      <= occ_guard_events.shift_pulse | occ_guard_events.capture_start;
     end
   end
 
@@ -111,8 +128,31 @@ module uvl_guard_watchdog
       .timer_hold         (watchdog_progress_hold),
       .timer_restart      (watchdog_progress_q),
       .timer_limit        (access_unit_cfg.wdog_progress),
-      .timer_expired_q    (watchdog_progress_expired_q),
-      .timer_expired_inv_q(watchdog_progress_expired_inv_q)
+      .timer_expired_q    (watchdog_wait_expired_q),
+      .timer_expired_inv_q(watchdog_wait_expired_inv_q)
   );
+
+  // Pulses in the windows
+  // From the last accept to the flush, an exit or a stop, the partition must
+  // see a shift or capture pulse at least every GUARD_PULSE_CYCLES, apart
+  // from the waits above. The longest gap of a healthy run is the 64 cycles
+  // of the manufacturing prelude, or a record wait, which the OTP wait holds.
+  assign watchdog_windows = log_in_run & watchdog_accepted_q & !log_exit_run_q & !log_stop_q
+                          & !count_flush_seen_q;
+
+  uvl_guard_timer u_timer_pulse (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .timer_wait         (watchdog_windows),
+      .timer_hold         (watchdog_progress_hold),
+      .timer_restart      (watchdog_pulse_q),
+      .timer_limit        (WDOG_W'(GUARD_PULSE_CYCLES)),
+      .timer_expired_q    (watchdog_stall_expired_q),
+      .timer_expired_inv_q(watchdog_stall_expired_inv_q)
+  );
+
+  assign watchdog_progress_expired_q = watchdog_wait_expired_q | watchdog_stall_expired_q;
+  assign watchdog_progress_expired_inv_q = watchdog_wait_expired_inv_q
+                                         & watchdog_stall_expired_inv_q;
 
 endmodule

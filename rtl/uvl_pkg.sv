@@ -134,6 +134,7 @@ package uvl_pkg;
   localparam int unsigned GUARD_BACKSTOP_CYCLES = 128;
   localparam int unsigned GUARD_CLEAR_RUN_MAX = 3;
   localparam int unsigned GUARD_RELEASE_CYCLES = 16;
+  localparam int unsigned GUARD_PULSE_CYCLES = 1024;
 
   // Modes and owners
   typedef enum logic {

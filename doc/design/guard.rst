@@ -191,6 +191,20 @@ log and ``exit_run`` within three cycles of the limit being passed.
        ``progress`` strobe
      - ``WDOG_PROGRESS``
      - 7
+   * - pulse
+     - every port has accepted and no flush, exit or stop has been seen, held
+       like the progress timer, restarted by a shift pulse or capture start
+       from ``uvl_occ``
+     - ``GUARD_PULSE_CYCLES`` (1024)
+     - 7
+
+The pulse timer covers a sequencer that keeps raising ``progress`` without
+issuing pulses, for example one whose state toggles between two window
+states while the partition sits clamped with ``scan_en`` high. It counts from
+``uvl_occ``'s own pulse events, which the sequencer cannot fake. Its limit is
+fixed, because the longest pulse-free stretch of a healthy run is known: the
+64 cycles of the manufacturing prelude, the settle, or a record or table wait,
+in which the OTP wait holds the timer except for one cycle per read.
 
 The progress timer is the exception to the restart rule. A wait with its own
 limit holds it without clearing it, because a stall that an OTP read splits

@@ -334,7 +334,8 @@ module tb_guard;
     FAULT_ABORT_IN_EXIT,
     FAULT_WAKE_TIMEOUT,
     FAULT_RUNAWAY_SHIFT,
-    FAULT_RUNAWAY_CAPTURE
+    FAULT_RUNAWAY_CAPTURE,
+    FAULT_NO_PULSES
   } fault_e;
 
   typedef enum int {
@@ -612,6 +613,14 @@ module tb_guard;
           steps(2);
         end
       end
+      if (fault == FAULT_NO_PULSES && window == fault_window) begin
+        // The sequencer keeps reporting progress, but no pulse is issued
+        for (int unsigned slot = 0; slot < GUARD_PULSE_CYCLES / 2 && !exit_seen; slot++) begin
+          if (slot == 0) cause_cycle = cycle + 1;
+          seq_events.progress = 1'b1;
+          steps(4);
+        end
+      end
       if (fault == FAULT_RUNAWAY_CAPTURE && window == fault_window) begin
         // An interval whose pattern counter never reaches its last value
         for (int unsigned extra = 0; extra < 2 * plan.patterns + 2 && !exit_seen; extra++) begin
@@ -799,7 +808,7 @@ module tb_guard;
     if (exit_expected && exit_seen && fault != FAULT_NONE && fault != FAULT_EARLY_END
         && fault != FAULT_SHORT_WINDOW && fault != FAULT_MISSING_CAPTURE
         && fault != FAULT_EXTRA_WINDOW && fault != FAULT_WAKE_TIMEOUT
-        && fault != FAULT_RUNAWAY_CAPTURE) begin
+        && fault != FAULT_RUNAWAY_CAPTURE && fault != FAULT_NO_PULSES) begin
       expect_true(exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
                   "%s: exit_run %0d cycles after the cause", name, exit_cycle - cause_cycle));
     end
@@ -1727,6 +1736,12 @@ module tb_guard;
               CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
     run_fault("interval that never ends", plan, FAULT_RUNAWAY_CAPTURE, 3, RESULT_BIST_FAULT,
               CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    run_fault("progress strobes without pulses", plan, FAULT_NO_PULSES, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_TIMEOUT_PROGRESS, 1'b1);
+    expect_true(exit_cycle - cause_cycle <= GUARD_PULSE_CYCLES + ExitLatencyMax, $sformatf(
+                "progress strobes without pulses: exit %0d cycles after the stall began",
+                exit_cycle - cause_cycle
+                ));
 
     // run_active left high after the handoff
     stale_run_ended = 1'b0;
