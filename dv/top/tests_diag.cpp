@@ -382,22 +382,26 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
     // From the re-run's first shift to two windows after the re-run
     const int window_cycles = capture_distance(sweep.cap, 0, kScanEnK) + 2 * sweep.otp_latency;
     const int offsets = window_cycles * (patterns + 3);
+    // One harness serves the whole sweep, with a power-on reset before each
+    // run, because every harness leaves its own coverage file. Each reset
+    // starts on a multiple of 8 cycles, as in a new harness, so that clk_b
+    // has the same phase in every run.
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.strict_timing = false;
+    h.record_shift_windows = true;
+    h.otp.latency = sweep.otp_latency;
+    load_image(h, spec);
     for (int offset = 0; offset < offsets; ++offset) {
-      Harness h(t.argc, t.argv, t.seed, faulty(spec));
-      h.strict_timing = false;
-      h.record_shift_windows = true;
-      h.otp.latency = sweep.otp_latency;
-      load_image(h, spec);
+      const int errors_before = h.errors();
+      h.ticks(int(8 - h.cycle() % 8) % 8);
       h.power_on_reset();
       configure(h, spec);
       start(h);
 
       // At L = 1 window w ends its shift with w + 1 shifts
       if (!h.wait_for([&] { return h.shifts_this_run > uint64_t(first_window); }, 200000,
-                      "the re-run's first shift")) {
-        errors += h.errors();
-        continue;
-      }
+                      "the re-run's first shift"))
+        break;
       h.ticks(offset);
       bool exit_started = h.rh_req_rise_count > 0;
 
@@ -453,11 +457,11 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
         if (!(seen[n] == p.diag_pushes[n]))
           h.error("FIFO entry " + std::to_string(n) + ": expected " +
                   entry_text(p.diag_pushes[n]) + ", seen " + entry_text(seen[n]));
-      if (h.errors())
+      if (h.errors() > errors_before)
         std::printf("failing case: interval %d, P %d, re-run fails %d, OTP latency %d, offset %d\n",
                     interval, patterns, int(sweep.rerun_fails), sweep.otp_latency, offset);
-      errors += h.errors();
     }
+    errors += h.errors();
   }
   std::printf("ABORTs before the shift ahead of the last re-run window %d, after it %d, after the "
               "last window's shift %d, after the next window's shift %d\n",
