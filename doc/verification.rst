@@ -415,8 +415,9 @@ property that no test of ``make test`` hits.
    * - Reseed that coincides with a droop pause
      - ``uvl_cover_seq.c_droop_reseed`` (the pause holds the slot boundary
        that would reseed)
-     - ``stress_random_*`` (four seeds), unit test ``seq``. ``droop_reseed``
-       raises the warning after this boundary and does not hit it
+     - ``droop_reseed`` (the warning raised at the interval's last shift, not
+       yet confirmed by ``make coverage``), ``stress_random_*`` (four seeds),
+       unit test ``seq``
    * - APB and TAP requesting a run in the same cycle
      - ``uvl_cover_access.c_same_cycle_start``
      - ``tap_same_cycle_start``, unit test ``access``
@@ -447,8 +448,8 @@ property that no test of ``make test`` hits.
        ``c_abort_cancel``
      - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
        ``abort_retry_gap`` (record and drain), ``abort_shift``,
-       ``abort_capture``, ``abort_random_s54`` (halt), ``abort_exit``.
-       No test reaches ``c_abort_cancel``
+       ``abort_capture``, ``abort_random_s54`` (halt), ``abort_exit``,
+       ``abort_cancel`` (cancel, not yet confirmed by ``make coverage``)
    * - Abort in a sync slot, in the warm-up and in a shift slot in
        manufacturing mode
      - ``uvl_cover_seq.c_abort_mfg_sync``, ``c_abort_mfg_warmup``,
@@ -458,8 +459,8 @@ property that no test of ``make test`` hits.
      - ``uvl_cover_seq.c_droop_settle``, ``c_droop_record``,
        ``c_droop_shift``, ``c_droop_capture``, ``c_droop_drain``
      - ``droop_shift``, ``droop_limit`` (capture), ``droop_random_s33``
-       (drain), ``stress_random_*`` (record), unit test ``seq``. No test
-       reaches ``c_droop_settle``
+       (drain), ``stress_random_*`` (record), ``droop_entry`` (settle, not
+       yet confirmed by ``make coverage``), unit test ``seq``
    * - Droop warning in a sync slot, in the warm-up and in a shift slot in
        manufacturing mode
      - ``uvl_cover_seq.c_droop_mfg_sync``, ``c_droop_mfg_warmup``,
@@ -480,9 +481,8 @@ property that no test of ``make test`` hits.
        ``retry_fail``
    * - Every cause bit of the sticky log
      - ``uvl_cover_guard.c_cause_*``, one per cause (19 properties)
-     - the abort, Q-channel, droop, OTP, reset, watchdog and injection
-       tests. The count, record index and progress timeout causes are hit
-       only by unit test ``guard``
+     - the tests of `Result classes and causes`_, which raise every cause
+       bit at the top level, and unit test ``guard``
    * - Record not staged, window waiting for OTP
      - ``uvl_cover_seq.c_wait_record``
      - ``otp_slow``
@@ -540,20 +540,29 @@ property that no test of ``make test`` hits.
      - ``uvl_cover_health.c_upset_seq``, ``c_upset_occ``, ``c_upset_isol``,
        ``c_upset_store``, ``c_upset_prpg``, ``c_upset_misr``
      - ``inject_*``
-   * - Every legal capture setting (1 to 4 pulses per domain, both orders,
-       stagger 0 to 6) in both modes
-     - ``capture_sweep``, ``mfg_capture_sweep``
-   * - ``ABORT`` during a quiesce cancel
-     - ``abort_cancel``
-   * - Abort in every phase of a BIST run: quiesce, clamp up before the first
-       shift, record wait, override wait, shift, between launch and capture,
-       capture train, flush window, retry, re-run, droop pause, exit
-     - ``abort_quiesce``, ``abort_takeover``, ``abort_record_wait``,
-       ``xmask_abort_override_wait``, ``abort_shift``, ``abort_launch_capture``, ``abort_capture``,
-       ``abort_flush``, ``abort_retry_gap``, ``diag_abort_rerun``,
-       ``abort_droop_pause``, ``abort_exit``
+
+The corner cases below have no cover property of their own. Each is reached
+by the tests named with it, which check where the stimulus landed from the
+ports (shift and pulse counts, ``q_reqn``, ``clamp_en``, the OTP model).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Test
+   * - Abort in every phase of a BIST run: quiesce, quiesce cancel, clamp up
+       before the first shift, record wait, override wait, shift, between
+       launch and capture, capture train, flush window, retry, re-run, droop
+       pause, exit
+     - ``abort_quiesce``, ``abort_cancel``, ``abort_takeover``,
+       ``abort_record_wait``, ``xmask_abort_override_wait``, ``abort_shift``,
+       ``abort_launch_capture``, ``abort_capture``, ``abort_flush``,
+       ``abort_retry_gap``, ``diag_abort_rerun``, ``abort_droop_pause``,
+       ``abort_exit``
    * - Abort before, inside and after the last window of a re-run at L = 1
      - ``diag_abort_rerun_l1``
+   * - ``ABORT`` and a BIST fault in the same cycle
+     - ``abort_bist_fault``
    * - Droop warning in a shift, at a reseed, in a capture train, between
        launch and capture, in the flush window, in a re-run, up from the
        entry into the first window, and ignored before and after the windows
@@ -562,18 +571,11 @@ property that no test of ``make test`` hits.
        ``droop_entry``, ``droop_outside_windows``
    * - Signature mismatch found during a droop pause
      - ``droop_retry``
-   * - ``ABORT`` and a BIST fault in the same cycle
-     - ``abort_bist_fault``
-   * - Retry that fails on every attempt
-     - ``retry_fail``
-   * - Override at the first and the last pattern of an interval
-     - ``xmask_ovr_first_last``
-   * - Each side taking the block while it is unowned
-     - ``apb_refusal`` (APB), ``tap_refusal`` (TAP after an APB ``RELEASE``)
+   * - Every legal capture setting (1 to 4 pulses per domain, both orders,
+       stagger 0 to 6) in both modes
+     - ``capture_sweep``, ``mfg_capture_sweep``
    * - APB access phase meeting ``rst_n``
      - ``reset_apb_meets_rst_n``
-   * - Each result class and each cause bit
-     - see `Result classes and causes`_
 
 Result classes and causes
 -------------------------
