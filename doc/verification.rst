@@ -415,9 +415,8 @@ property that no test of ``make test`` hits.
    * - Reseed that coincides with a droop pause
      - ``uvl_cover_seq.c_droop_reseed`` (the pause holds the slot boundary
        that would reseed)
-     - ``droop_reseed`` (the warning raised at the interval's last shift, not
-       yet confirmed by ``make coverage``), ``stress_random_*`` (four seeds),
-       unit test ``seq``
+     - ``droop_reseed`` (the warning raised at the interval's last shift),
+       ``stress_random_*`` (four seeds), unit test ``seq``
    * - APB and TAP requesting a run in the same cycle
      - ``uvl_cover_access.c_same_cycle_start``
      - ``tap_same_cycle_start``, unit test ``access``
@@ -449,7 +448,7 @@ property that no test of ``make test`` hits.
      - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
        ``abort_retry_gap`` (record and drain), ``abort_shift``,
        ``abort_capture``, ``abort_random_s54`` (halt), ``abort_exit``,
-       ``abort_cancel`` (cancel, not yet confirmed by ``make coverage``)
+       ``abort_cancel`` (cancel)
    * - Abort in a sync slot, in the warm-up and in a shift slot in
        manufacturing mode
      - ``uvl_cover_seq.c_abort_mfg_sync``, ``c_abort_mfg_warmup``,
@@ -459,8 +458,8 @@ property that no test of ``make test`` hits.
      - ``uvl_cover_seq.c_droop_settle``, ``c_droop_record``,
        ``c_droop_shift``, ``c_droop_capture``, ``c_droop_drain``
      - ``droop_shift``, ``droop_limit`` (capture), ``droop_random_s33``
-       (drain), ``stress_random_*`` (record), ``droop_entry`` (settle, not
-       yet confirmed by ``make coverage``), unit test ``seq``
+       (drain), ``stress_random_*`` (record), ``droop_entry`` (settle), unit
+       test ``seq``
    * - Droop warning in a sync slot, in the warm-up and in a shift slot in
        manufacturing mode
      - ``uvl_cover_seq.c_droop_mfg_sync``, ``c_droop_mfg_warmup``,
