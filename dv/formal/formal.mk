@@ -18,7 +18,7 @@ $(RESULTS)/formal/%: FORCE
 	(cd $(ABS_ROOT)/dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(ABS_BUILD)/formal/$* $*.sby) \
 	  > $(ABS_BUILD)/formal/$*.log 2>&1 || rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	status=$$(cat $(ABS_BUILD)/formal/$*/status 2>/dev/null | awk '{print $$1}'); \
+	status=$$(awk '{print $$1}' $(ABS_BUILD)/formal/$*/status 2>/dev/null || true); \
 	if [ $$rc -eq 124 ]; then echo timeout > $@; \
 	elif [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then echo pass > $@; \
 	else echo "fail" > $@; fi; \
