@@ -438,10 +438,315 @@ lines, and rows whose line moved follow it with their text unchanged. The
 table holds 52 rows, and the last full run gave 49 killed by tests, 2 proved
 equivalent and 1 waived (``make mutants``).
 
+Formal proofs
+-------------
+
+``make formal`` proves six groups of properties with SymbiYosys, the ones
+that simulation misses most easily. Each group has one ``.sby`` file and one
+proof wrapper in ``dv/formal``. The wrapper instantiates the RTL unchanged,
+drives its inputs from free signals, states the environment as assumptions and
+the property as immediate assertions, because ``read_slang`` takes immediate
+assertions or a clocked assertion of one expression only. Each proof runs in
+its own folder under ``build/formal`` and prints one line. A proof that fails,
+ends undecided (an induction step that does not close), stops with an error or
+runs past ``FORMAL_TIMEOUT`` (600 s) fails ``make formal``. The proofs run in
+parallel under ``make -j``.
+
+The clock controller, the isolation proof (which contains the OCC) and the
+handshake have two clocks. They run with ``multiclock on`` from a small clock
+source in plain Verilog, read with Yosys's own frontend because ``read_slang``
+does not take ``$global_clock``. One solver step is half a ``clk`` period, and
+``clk_b`` rises with every second ``clk`` rise, from either phase. ``tck``
+toggles when the solver chooses but holds each level for at least four steps,
+so ``clk`` runs at least four times as fast as ``tck``, at any phase. The
+clock gate keeps its latch model (``SYNTHESIS`` undefined), so the latched
+enable and the gated clocks are seen step by step.
+
+The free inputs are ports of the wrapper. We do not put ``(* anyseq *)`` on a
+variable, because with ``read_slang`` each read of such a variable got a value
+of its own, which let an early version of the ownership proof fail on a trace
+that no design could produce.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Design and sizes
+     - Assumptions
+   * - ``occ``
+     - Each capture window that nothing cut short (stop, run end, handback,
+       safe state) gives exactly ``PULSES_A_M1+1`` rising edges of
+       ``part_clk_a`` and ``PULSES_B_M1+1`` of ``part_clk_b``, and no window
+       gives more. Outside the windows, in test mode, the two partition clocks
+       only pulse together (shifts). Each gated clock passes whole high phases
+       of its clock, and each latched gate enable changes only while its clock
+       is low.
+     - ``uvl_occ`` at full size. A window runs from the edge after
+       ``capture_start`` to the edge of its last pulse.
+     - Sequencer, isolation and guard inputs free and held between ``clk``
+       edges. ``STAGGER`` is not 7, takeover and handback are not requested
+       together, ``rst_n`` is released once, ``rst_b_n`` is free.
+   * - ``isol``
+     - No test pulse (an OCC gate enable outside functional clocking) and no
+       ``scan_en`` unless ``clamp_en`` is high, every ``q_reqn`` is low and
+       every port has accepted the current request. From the first test pulse
+       or ``scan_en`` until the handoff completes, ``clamp_en`` stays high and
+       every ``q_reqn`` low, through aborts, droop and the guard's safe state.
+       The handoff completes when ``rh_req`` has fallen and ``rh_ack`` is low,
+       or when the wait for the ``rh_ack`` fall has run out (a logged BIST
+       fault).
+     - ``uvl_isol`` and ``uvl_occ``, two ports. ``WDOG_QCH``, ``WDOG_RESET``,
+       ``DROOP.LIMIT`` and ``DROOP.RESUME`` at most 3.
+     - Sequencer requests free in any order, ``force_safe`` free and then held
+       until ``rst_n``, droop warning free. Ports and reset controller keep
+       the Q-channel and four-phase rules. A run starts only after every port
+       has shown ``q_acceptn`` high and ``rh_ack`` low for three cycles (see
+       `Findings`_).
+   * - ``abort``
+     - An abort that the guard takes, or a BIST fault that it finds, while
+       every port has accepted and before the run has raised ``rh_req``,
+       reaches ``rh_req`` within 256 ``clk`` cycles.
+     - ``uvl_seq``, ``uvl_isol`` and ``uvl_guard`` together, one port, at
+       reduced counter widths: ``L`` at most 2, ``P`` and ``I`` at most 2, the
+       wait limits at most 3. The guard's fault detectors (``check_cause``),
+       compare results and count flags are cut into free signals, so a fault
+       can be found in any cycle. The OCC, the OTP reader and the datapath are
+       free.
+     - ``START`` only while no run is locked and the log is clear, one command
+       per cycle, configuration fixed after reset.
+   * - ``access``
+     - The owner is never APB and the TAP together and changes only from or to
+       unowned. An accepted configuration write or ``START`` comes from the
+       owner, or with the block unowned, outside a run, and leaves the
+       requester as owner. While the run lock holds, the configuration, its
+       complement and the manufacturing registers do not change. A refused
+       request changes no configuration and no owner, issues no command and
+       pops nothing.
+     - ``uvl_access_regs`` at full size.
+     - One APB transfer per two cycles. One TAP request at a time, its fields
+       held until answered. The sequencer and guard show a run from the cycle
+       after ``START`` until it ends, with ``RESULT`` at running meanwhile.
+   * - ``handshake``
+     - Every request that the ``clk`` side executes is one that the TAP made,
+       and none is executed twice. Every answer is for the waiting request and
+       is the answer of its execution, or the dropped answer when ``rst_n``
+       met it. A waiting request is answered within 16 ``tck`` cycles of its
+       Update-DR or of the last ``rst_n`` release. ``rst_n`` and ``trst_n``
+       are asserted alone or together at any time.
+     - ``uvl_handshake`` with 2-bit requests, 3-bit answers and two
+       synchronizer stages.
+     - The TAP requests only while not busy, no sooner than the second rising
+       edge after the Capture-DR that showed ``BUSY`` low, and no sooner than
+       the seventh after ``trst_n`` (two in Test-Logic-Reset, then the shortest
+       path to Update-DR). The register file answers in the cycle of the
+       request or the next one.
+   * - ``fifo``
+     - ``uvl_fifo`` against a shifting reference queue: count, head valid,
+       full and head data agree, so nothing is lost, duplicated or reordered,
+       and a push into a full FIFO that meets a pop is kept. The fail FIFO of
+       ``uvl_diag`` at full size: its count and ``DROPPED`` equal our own count
+       of entries and of pushes refused when full, saturating at 0xFFFF, and
+       ``LOG_CLEAR`` empties both.
+     - ``uvl_fifo`` at depth 4 and width 3. ``uvl_diag`` at depth 16, with the
+       pushes taken from a cut point on its compare result flops, so any push
+       sequence is allowed.
+     - Pops, clears and ``LOG_CLEAR`` free.
+
+Every proof starts from reset with all other state free. The results and
+times below are from one ``make formal -j2`` run on a shared machine, which
+took 2 minutes 12 seconds in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Mode
+     - Result
+     - Time
+   * - ``occ``
+     - prove, ``abc pdr`` (unbounded)
+     - proved
+     - 79 s
+   * - ``isol``
+     - prove, ``abc pdr`` (unbounded)
+     - proved
+     - 73 s
+   * - ``abort``
+     - prove, k-induction with ``smtbmc yices``, depth 4, with four lemmas
+       (the backstop count stays below 128, its handoff flag equals ours,
+       while we wait it is armed and has counted at least as far as we have,
+       and its safe state raises ``rh_req`` one cycle later)
+     - proved
+     - 7 s
+   * - ``access``
+     - prove, k-induction with ``smtbmc yices``, depth 4
+     - proved
+     - 19 s
+   * - ``handshake``
+     - prove, ``abc pdr`` (unbounded)
+     - proved
+     - 34 s
+   * - ``fifo``
+     - prove, ``abc pdr`` (unbounded)
+     - proved
+     - 10 s
+
+The abort proof shows that ``rh_req`` rises at most 130 cycles after the
+trigger through the guard's backstop alone (128 cycles of count, one cycle to
+the safe state, one to ``rh_req``), whatever the sequencer, the OCC and the
+fault detectors do. The normal exit is much faster (8 cycles, the worst that
+``make test`` sees in ``top/abort_*``). An ``ABORT`` that arrives during the exit is ignored by
+the specification and is outside the trigger.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof was also run once by hand on a copy of the RTL with one line
+changed to break its property. These are deliberate test bugs, never a switch
+in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - File
+     - Change
+     - Result
+   * - ``occ``
+     - ``uvl_occ.sv``
+     - ``last_a = start_a + pulses_a_m1`` becomes ``... + pulses_a_m1 + 1``
+     - fails, one A pulse too many
+   * - ``occ``
+     - ``uvl_clock_gate.sv``
+     - the enable latch opens while ``clk`` is high
+     - fails, cut pulse
+   * - ``isol``
+     - ``uvl_isol.sv``
+     - ``port_accept_all`` takes any port instead of every port
+     - fails, test pulse with a port not accepted
+   * - ``isol``
+     - ``uvl_isol.sv``
+     - ``clamp_d`` without the release state
+     - fails, clamp released before ``rh_ack`` falls
+   * - ``abort``
+     - ``uvl_guard_backstop.sv``
+     - ``force_safe`` tied to 0
+     - undecided (the base case to depth 4 passes, the induction step fails),
+       which fails ``make formal``. A real trace past 256 cycles was not
+       searched for.
+   * - ``access``
+     - ``uvl_access_regs.sv``
+     - ``may_own`` tied to 1
+     - fails, the other side writes while the block is owned
+   * - ``handshake``
+     - ``uvl_handshake.sv``
+     - reset value of ``clk_req_seen_q`` 0 instead of 1
+     - fails, a request that the TAP did not make is executed after reset
+   * - ``fifo``
+     - ``uvl_diag.sv``
+     - ``diag_drop`` without ``!diag_pop``
+     - fails, a push that meets a pop is dropped and counted
+   * - ``fifo``
+     - ``uvl_fifo.sv``
+     - the entry is written at the read pointer
+     - fails, head data wrong
+
+Concurrent assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+Each proven property is also written as concurrent SVA in a bound checker, so
+it runs in every Verilator build with ``--assert``. In the checkers a gate
+passes a pulse at the ``clk`` edge that ends a cycle with its enable high
+(gate B only when that edge is a B edge), where the proof counts the edges of
+the gated clocks themselves. The handshake checker counts the answer time
+only over ``tck`` cycles in which ``clk`` ran at least four cycles, which is
+every ``tck`` cycle of the proof, so a test that stops ``clk`` or runs ``tck``
+fast does not trip it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Checker
+     - Assertions
+   * - ``occ``
+     - ``uvl_occ_check``
+     - ``a_window_pulses_bounded``, ``a_window_pulses_exact``,
+       ``a_shift_pairs_outside_window``, ``a_gate_a_enable_held``,
+       ``a_gate_b_enable_held``
+   * - ``isol``
+     - ``uvl_isol_check``, ``uvl_top_check``
+     - ``a_scan_en_after_accept``, ``a_isolated_until_handoff`` (both),
+       ``a_test_pulse_isolated``
+   * - ``abort``
+     - ``uvl_top_check``
+     - ``a_abort_reaches_rh_req``
+   * - ``access``
+     - ``uvl_access_check``
+     - ``a_owner_legal``, ``a_owner_through_unowned``, ``a_claim_by_owner``,
+       ``a_claim_owns``, ``a_run_lock_holds_config``,
+       ``a_refused_changes_nothing``, ``a_refused_pops_nothing``
+   * - ``handshake``
+     - ``uvl_handshake_check``
+     - ``a_exec_once_per_request``, ``a_answer_once_per_request``,
+       ``a_answer_is_own``, ``a_answer_in_time``
+   * - ``fifo``
+     - ``uvl_top_check``
+     - ``a_fifo_count``, ``a_fifo_in_order``, ``a_fifo_drops_counted``
+
+The unit tests ``occ``, ``isol``, ``access``, ``wrap`` and ``tap`` pass with
+these assertions, and so do these 50 top-level tests:
+
+* ``bist_short``, ``capture_sweep``, ``mfg_capture_sweep``, ``apb_refusal``,
+  ``log_clear_end_race``, ``retry_intermittent``;
+* ``abort_quiesce``, ``abort_shift``, ``abort_launch_capture``,
+  ``abort_capture``, ``abort_exit``, ``abort_retry_gap``,
+  ``abort_random_s51``, ``abort_random_s52``, ``stress_abort_s2002``,
+  ``mfg_abort_shift``, ``mfg_abort_launch_capture``;
+* ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``rh_ack_never``,
+  ``rh_ack_stuck``, ``droop_shift``, ``droop_reseed``, ``droop_limit``;
+* ``reset_rst_n``, ``reset_rst_n_random_s41``, ``reset_rst_b_n``,
+  ``reset_rst_b_n_idle``, ``reset_trst_n``;
+* every ``tap_*`` test except ``tap_openocd``;
+* ``diag_stuck``, ``diag_overflow``, ``diag_fifo_live``,
+  ``diag_abort_rerun``, ``inject_onehot_isol``, ``inject_onehot_occ``,
+  ``inject_onehot_sweep``.
+
+The rest of the list was not rerun with them. Two of the new
+assertions were also seen to fire in the unit tests on a copy of the RTL
+with a deliberate test bug: ``a_window_pulses_bounded`` on the extra A pulse
+of ``uvl_occ`` and ``a_isolated_until_handoff`` on the clamp released in the
+release state of ``uvl_isol``.
+
+Findings
+~~~~~~~~
+
+The isolation proof found that ``uvl_isol`` can end a wait on synchronizer
+values from before its own request edge. After a Q-channel timeout exit in
+which the ports accept late, the wake-up wait ends at once on the old
+``q_acceptn`` high, and a new entry within two cycles takes the old accept as
+the answer to the new request, so test pulses start with no port having
+accepted it. A run that starts while ``rh_ack`` is still high from an earlier
+fall timeout takes that level as the new acknowledge in the same way. A real
+restart needs ``LOG_CLEAR`` and ``START`` after the logged BIST fault, so the
+case is narrow, and the proof now assumes that a run starts only after the
+peers have been idle for three cycles.
+
+The handshake proof needs the TAP's request spacing. A ``rst_n`` pulse while
+the acknowledge is high splits it in two, and a request raised between the
+two halves would take the second half as its own answer. The TAP cannot
+raise a request that fast (its Update-DR follows Capture-DR and Exit1-DR), so
+the proof models that spacing, and ``uvl_tap_check`` asserts it
+(``a_req_spacing``).
+
 What is not run
 ---------------
 
-Coverage, formal proofs and layout are not part of this release. The model
+Coverage and layout are not part of this release. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
 test-model``. Every test of the list passes, and ``dv/known_failures.txt`` is
