@@ -100,9 +100,12 @@ window before it, with that pattern's equations kept, and the earlier window
 is fixed once pattern ``w`` is solved. Chains shorter than 16 flops inject
 fewer than 128 bits a window, so there the free injections reach back over
 as many windows as it takes to have 128. A cube that cannot be encoded is
-dropped whole and reported. Some cubes cannot be encoded by any stream: a
-chain whose three taps avoid the injected and feedback ring bits repeats its
-neighbour's value one shift later, for example chain 286 repeats chain 285.
+dropped whole and reported.
+
+The model, the fault-flow pattern dumper and the solver read the
+phase-shifter and compactor tables from ``dv/model/uvl_tables.h``. The table
+generator ``scripts/gen_tables.py`` writes that file together with the RTL
+table package, so the model never takes a table from the RTL.
 
 ``make test-model`` runs two checks. ``model_selftest`` compares the model
 with separate computations: a flat walk of each pattern through the
@@ -113,6 +116,59 @@ and the solver's streams re-simulated through a separate ring walk and the
 partition model, which must load every care bit. ``galois_check.py`` checks
 the ring, MISR and selector polynomials (``x^8 + x^4 + x^3 + x^2 + 1``,
 primitive, period 255) and their sequences with the ``galois`` package.
+
+Table separation and encoding
+-----------------------------
+
+``make table-figures`` measures the tables on the model. It counts the
+chain pairs whose phase-shifter outputs repeat each other within 2,000 ring
+steps, the pairs that repeat within a 200-shift window whatever the tester
+injects, and the chain pairs and distances at which two single-chain errors
+cancel in the MISR within a 200-shift unload. It then solves one random test
+cube per pattern in 64 runs of 64 patterns at ``L = 200`` (4,096 cubes for
+each care-bit count) and counts the cubes that the solver encodes. A cube
+has its care bits at distinct random flops with random values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Earlier tables
+     - Generated tables
+   * - Chain pairs repeating within 2,000 ring steps
+     - 5,508
+     - 0
+   * - Chain pairs repeating within 200 shifts whatever the streams
+     - 224
+     - 0
+   * - Chain pairs and distances cancelling within a 200-shift unload
+     - 8,716
+     - 0
+   * - of them neighbouring chains one shift apart
+     - 488
+     - 0
+   * - Cubes encoded, 20 care bits per pattern
+     - 4,095 of 4,096 (99.98%)
+     - 4,096 of 4,096 (100%)
+   * - Cubes encoded, 40 care bits per pattern
+     - 4,084 of 4,096 (99.71%)
+     - 4,096 of 4,096 (100%)
+   * - Cubes encoded, 60 care bits per pattern
+     - 4,070 of 4,096 (99.37%)
+     - 4,096 of 4,096 (100%)
+
+The earlier tables gave chain ``r`` of group ``g`` the ring bits ``r``,
+``r+3+2g`` and ``r+23+5g`` and the MISR inputs ``r``, ``r+1+g`` and
+``r+9+7g`` (modulo 64). A chain whose three taps avoid the injected and
+feedback ring bits then repeats its neighbour one shift later whatever the
+tester sends (chain 286 repeats chain 285), so a cube that wants different
+values on such a pair cannot be encoded. The lost cubes grow with the care
+bits because more of them land on such pairs. With the generated tables no
+such pair is left, and ``model_selftest`` checks that all three counts are
+zero, each against a brute-force walk of the outputs or the MISR, and that a
+cube with opposite values on chains 285 and 286 one shift apart encodes.
+The earlier figures were measured with the same tool compiled against a copy
+of ``uvl_tables.h`` written from the earlier formulas.
 
 Tester model
 ------------
@@ -162,7 +218,9 @@ Test plan
      - ``bist_l200``, ``bist_short``, ``bist_random``
    * - Partition faults
      - ``partition_fault`` (stuck-at), ``transition_fault``,
-       ``fail_continue``
+       ``fail_continue``, ``alias_neighbour_chains`` (flop ``p`` of chain 100
+       and flop ``p-1`` of chain 101 inverted in every capture, so their
+       errors reach the compactor one unload shift apart, must end as a fail)
    * - Intervals, reseed, masks, X sources
      - ``multi_interval_xmask`` (an X source in a chain masked only in the
        previous interval)
@@ -170,28 +228,52 @@ Test plan
      - ``retry_intermittent`` (a mismatch that passes on retry),
        ``retry_intermittent_p1`` (one pattern per interval, shortest capture
        window), ``retry_fail``, ``abort_retry_gap`` (an abort swept around the
-       retry of the last interval)
+       retry of the last interval), ``retry_intermittent_p1_l1`` (one shift
+       per window, the retry in each of the first three intervals)
    * - Aborts and the 256-cycle bound
-     - ``abort_quiesce``, ``abort_shift``, ``abort_launch_capture`` (between
-       the launch and capture pulses), ``abort_capture``, ``abort_exit``,
-       ``abort_random_*``
+     - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
+       quiesce cancel wakes the ports is ignored), ``abort_takeover`` (clamp up, before
+       the first shift), ``abort_record_wait`` (the first window waiting for a late
+       record), ``abort_shift``, ``abort_launch_capture`` (between the launch
+       and capture pulses), ``abort_capture``, ``abort_flush``,
+       ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
+       ``abort_bist_fault`` (an ``ABORT`` swept across an uncorrectable
+       record word, logging the abort alone, both causes, or the fault alone
+       when the ``ABORT`` meets the exit)
    * - Q-channel
      - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
-       pause), ``droop_limit``, ``droop_random_*``
+       pause, the warning raised at the interval's last shift so that the
+       pause holds the slot boundary that reseeds), ``droop_capture`` (a
+       warning in the capture train before a reseed),
+       ``droop_launch_capture`` (the train under way completes),
+       ``droop_entry`` (a warning raised in the entry and still up when the
+       windows begin, under and over ``LIMIT``),
+       ``droop_flush``, ``droop_retry`` (a mismatch found during a pause, the
+       retry starting after the resume), ``droop_outside_windows`` (a warning
+       longer than ``LIMIT`` in the quiesce and in the exit is ignored),
+       ``droop_limit``, ``droop_random_*``
    * - Capture overhead
      - ``capture_sweep`` (every legal pulse, order and stagger setting, each
        overhead at most 16 cycles)
    * - OTP
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
-       ``otp_no_answer``, ``otp_slow``
+       ``otp_no_answer``, ``otp_slow``, ``otp_bad_header`` (magic, version
+       and record count, each cancelling the quiesce), ``record_stagger7``,
+       ``record_index`` (a bad prefetched record)
+   * - Progress watchdog
+     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
-       ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
-       ``reset_trst_n``
+       ``reset_apb_meets_rst_n`` (an APB read and write whose access phase
+       meets ``rst_n`` wait and complete), ``reset_rst_n_otp`` (``rst_n``
+       with an OTP read outstanding), ``reset_rst_b_n``,
+       ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``, ``reset_trst_n``,
+       ``reset_apb_traffic`` (APB without wait states under ``trst_n`` and
+       ``rst_b_n`` and in the first cycle after each)
    * - Registers and ownership
      - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
        ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
@@ -246,7 +328,8 @@ Test plan
        interval's override), ``xmask_ovr_multi`` (eight entries on one
        pattern), ``xmask_ovr_late`` (override words 150 cycles late, the
        windows wait before their first shift and the signatures do not
-       change). A broken table is a bad record (cause 9):
+       change), ``xmask_abort_override_wait`` (an ``ABORT`` while a window
+       waits for its entries). A broken table is a bad record (cause 9):
        ``xmask_table_unsorted``, ``xmask_table_duplicate``,
        ``xmask_table_beyond_last``, ``xmask_table_stray``
    * - Low-toggle shift
@@ -260,7 +343,10 @@ Test plan
        ``diag_transition``, ``diag_overflow`` (drop count),
        ``diag_fifo_live`` (``FIFO_HEAD`` and ``FIFO_POP`` read while the run
        goes on), ``diag_no_table``, ``diag_table_uncorrectable`` (cause 8 in
-       the re-run), ``diag_abort_rerun``, ``diag_droop``, ``diag_clean``,
+       the re-run), ``diag_abort_rerun``, ``diag_abort_rerun_l1`` (an
+       ``ABORT`` swept cycle by cycle over the end of re-runs at L = 1,
+       against ``DIAG_RUN`` and ``DIAG_CLEAN``), ``diag_rerun_p1`` (re-runs of
+       one-pattern intervals at L = 1 to 16), ``diag_droop``, ``diag_clean``,
        ``diag_stop_on_fail``, ``diag_result_same`` (the result registers
        with and without ``DIAG_EN``), ``diag_cost`` (cycles of one re-run at
        L = 200 and P = 16)
@@ -273,6 +359,8 @@ Test plan
        flop in each compare tree (``inject_compare_tree_a``,
        ``inject_compare_tree_b``). Each must end as a BIST fault with the
        error set and ``rh_req`` within 256 cycles of the fault.
+       ``inject_count_shifts`` flips a bit of the guard's own shift count,
+       which must end as a BIST fault with the count mismatch cause.
        ``inject_names`` fails by name when a register of the table has moved
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
@@ -305,57 +393,250 @@ which the specification leaves open.
 Cover points
 ------------
 
-Each cover point below is reached by the test named with it.
+Each cover point is a cover property in one of the bound cover checkers
+(``rtl/check/uvl_cover_*.sv``), named below as module and label, and is
+reached by the tests named with it. ``make coverage`` fails on any cover
+property that no test of ``make test`` hits.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
+     - Cover property
      - Test
    * - Abort between the launch and capture pulses
-     - ``abort_launch_capture``
+     - ``uvl_cover_occ.c_stop_between_pulses``
+     - ``abort_launch_capture``, ``mfg_abort_launch_capture``, unit tests
+       ``occ`` and ``seq``
    * - X source in a chain whose mask belongs to the previous interval
+     - ``uvl_cover_xmask.c_mask_change`` (a new interval mask reaches the
+       shadow while the old one is in use)
      - ``multi_interval_xmask``
    * - Reseed that coincides with a droop pause
-     - ``droop_reseed``
+     - ``uvl_cover_seq.c_droop_reseed`` (the pause holds the slot boundary
+       that would reseed)
+     - ``stress_random_*`` (four seeds), unit test ``seq``. ``droop_reseed``
+       raises the warning after this boundary and does not hit it
    * - APB and TAP requesting a run in the same cycle
+     - ``uvl_cover_access.c_same_cycle_start``
      - ``tap_same_cycle_start``, unit test ``access``
    * - Mismatch that passes on retry, reported as intermittent
+     - ``uvl_cover_guard.c_retry_pass``, ``uvl_cover_guard.c_result_intermittent``
      - ``retry_intermittent``
+   * - Retry that fails again
+     - ``uvl_cover_guard.c_retry_fail``
+     - ``retry_fail``
+   * - Every capture setting corner: 1 and 4 pulses in each domain, either
+       order, stagger 0 and 6
+     - ``uvl_cover_occ.c_capture_aA_bB_O_first_sS`` for A and B in 1 and 4,
+       O in a and b, S in 0 and 6 (16 properties)
+     - ``capture_sweep``, ``mfg_capture_sweep``, unit tests ``seq`` and
+       ``occ``
    * - Worst capture window (one A pulse, stagger 6, four B pulses)
+     - ``uvl_cover_occ.c_capture_a1_b4_a_first_s6``
      - ``capture_sweep``, unit tests ``seq`` and ``occ``
-   * - Manufacturing-mode capture distance a multiple of 4
+   * - Shortest and longest capture window in manufacturing mode, where the
+       capture distance is a multiple of 4
+     - ``uvl_cover_seq.c_mfg_capture_shortest``,
+       ``uvl_cover_seq.c_mfg_capture_longest``
      - ``mfg_capture_sweep``, unit test ``seq``
-   * - Abort in a sync slot, in the warm-up and between launch and capture
-       in manufacturing mode
-     - ``mfg_abort_sync``, ``mfg_abort_warmup``, ``mfg_abort_launch_capture``
-   * - Droop warning in a sync slot and in the warm-up in manufacturing mode
-     - ``mfg_droop_sync``, ``mfg_droop_warmup``
+   * - Abort in every sequencer state of a run
+     - ``uvl_cover_seq.c_abort_entry``, ``c_abort_settle``,
+       ``c_abort_record``, ``c_abort_shift``, ``c_abort_capture``,
+       ``c_abort_drain``, ``c_abort_halt``, ``c_abort_exit``,
+       ``c_abort_cancel``
+     - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
+       ``abort_retry_gap`` (record and drain), ``abort_shift``,
+       ``abort_capture``, ``abort_random_s54`` (halt), ``abort_exit``.
+       No test reaches ``c_abort_cancel``
+   * - Abort in a sync slot, in the warm-up and in a shift slot in
+       manufacturing mode
+     - ``uvl_cover_seq.c_abort_mfg_sync``, ``c_abort_mfg_warmup``,
+       ``c_abort_mfg_shift``
+     - ``mfg_abort_sync``, ``mfg_abort_warmup``, ``mfg_abort_shift``
+   * - Droop pause in every window state
+     - ``uvl_cover_seq.c_droop_settle``, ``c_droop_record``,
+       ``c_droop_shift``, ``c_droop_capture``, ``c_droop_drain``
+     - ``droop_shift``, ``droop_limit`` (capture), ``droop_random_s33``
+       (drain), ``stress_random_*`` (record), unit test ``seq``. No test
+       reaches ``c_droop_settle``
+   * - Droop warning in a sync slot, in the warm-up and in a shift slot in
+       manufacturing mode
+     - ``uvl_cover_seq.c_droop_mfg_sync``, ``c_droop_mfg_warmup``,
+       ``c_droop_mfg_shift``
+     - ``mfg_droop_sync``, ``mfg_droop_warmup``, ``mfg_droop``, unit test
+       ``seq``
+   * - Every run result: pass, intermittent, fail, BIST fault, aborted and
+       complete
+     - ``uvl_cover_guard.c_result_pass``, ``c_result_intermittent``,
+       ``c_result_fail``, ``c_result_bist_fault``, ``c_result_aborted``,
+       ``c_result_complete``
+     - ``bist_l200``, ``retry_intermittent``, ``partition_fault``,
+       ``inject_*``, ``abort_capture``, ``mfg_complete``
+   * - Interval classes as they are written, and a retry order
+     - ``uvl_cover_guard.c_class_pass``, ``c_class_bist_fault``,
+       ``c_fail_no_retry``, ``c_retry_order``
+     - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
+       ``retry_fail``
+   * - Every cause bit of the sticky log
+     - ``uvl_cover_guard.c_cause_*``, one per cause (19 properties)
+     - the abort, Q-channel, droop, OTP, reset, watchdog and injection
+       tests. The count, record index and progress timeout causes are hit
+       only by unit test ``guard``
+   * - Record not staged, window waiting for OTP
+     - ``uvl_cover_seq.c_wait_record``
+     - ``otp_slow``
    * - Stuck interval index repeating records 0 to 7
+     - ``uvl_cover_count.c_index_repeat``
      - unit test ``guard``
    * - BIST fault with no run active
+     - ``uvl_cover_guard.c_fault_outside_run``
      - ``reset_rst_b_n_idle``, unit test ``guard``
    * - TAP request held through ``rst_n``
-     - ``tap_rst_n_held``, unit test ``wrap``
+     - ``uvl_cover_handshake.c_request_through_reset``
+     - ``tap_rst_n_held``, unit tests ``tap`` and ``wrap``
+   * - APB and TAP each taking ownership and starting a run
+     - ``uvl_cover_access.c_claim_apb``, ``c_claim_tap``, ``c_start_apb``,
+       ``c_start_tap``
+     - nearly every top-level test for APB, ``tap_mfg_run``,
+       ``tap_openocd`` and the other TAP tests, unit tests ``access`` and
+       ``tap``
+   * - Override at the first and at the last pattern of an interval
+     - ``uvl_cover_xmask.c_override_first``, ``c_override_last``
+     - ``xmask_ovr_first_last``
    * - X source on the last pattern of an interval, covered only by that
        interval's override
+     - ``uvl_cover_xmask.c_override_boundary``
      - ``xmask_ovr_boundary``
    * - Override entries late, window waiting before its first shift
+     - ``uvl_cover_seq.c_wait_override``
      - ``xmask_ovr_late``
    * - Eight override entries on one pattern
+     - ``uvl_cover_xmask.c_override_eight_groups``
      - ``xmask_ovr_multi``
+   * - Manufacturing-mode override from the registers
+     - ``uvl_cover_xmask.c_mfg_override``
+     - ``mfg_override``
    * - Every low-toggle share from 0 to 7
+     - ``uvl_cover_seq.c_toggle_share_0`` to ``c_toggle_share_7``
      - ``low_toggle``
    * - Fail FIFO full, pushes dropped and counted
-     - ``diag_overflow``
+     - ``uvl_cover_diag.c_fifo_drop``
+     - ``diag_overflow``, unit test ``diag``
+   * - Full fail FIFO pushed and popped in one cycle
+     - ``uvl_cover_diag.c_fifo_full_push_pop``
+     - unit test ``diag``
    * - FIFO popped while the run is active
+     - ``uvl_cover_access.c_pop_live``
      - ``diag_fifo_live``
-   * - Re-run that finds every pattern matching
-     - ``diag_clean``
+   * - Re-run that finds every pattern matching, and one that does not
+     - ``uvl_cover_diag.c_rerun_clean``, ``c_rerun_failing``
+     - ``diag_clean``, ``diag_stuck``
    * - Abort, droop pause and uncorrectable table word during a re-run
+     - ``uvl_cover_guard.c_rerun_abort``, ``c_rerun_droop``,
+       ``c_rerun_uncorrectable``
      - ``diag_abort_rerun``, ``diag_droop``, ``diag_table_uncorrectable``
    * - BIST fault from an upset flop in each checked unit
+     - ``uvl_cover_health.c_upset_seq``, ``c_upset_occ``, ``c_upset_isol``,
+       ``c_upset_store``, ``c_upset_prpg``, ``c_upset_misr``
      - ``inject_*``
+   * - Every legal capture setting (1 to 4 pulses per domain, both orders,
+       stagger 0 to 6) in both modes
+     - ``capture_sweep``, ``mfg_capture_sweep``
+   * - ``ABORT`` during a quiesce cancel
+     - ``abort_cancel``
+   * - Abort in every phase of a BIST run: quiesce, clamp up before the first
+       shift, record wait, override wait, shift, between launch and capture,
+       capture train, flush window, retry, re-run, droop pause, exit
+     - ``abort_quiesce``, ``abort_takeover``, ``abort_record_wait``,
+       ``xmask_abort_override_wait``, ``abort_shift``, ``abort_launch_capture``, ``abort_capture``,
+       ``abort_flush``, ``abort_retry_gap``, ``diag_abort_rerun``,
+       ``abort_droop_pause``, ``abort_exit``
+   * - Abort before, inside and after the last window of a re-run at L = 1
+     - ``diag_abort_rerun_l1``
+   * - Droop warning in a shift, at a reseed, in a capture train, between
+       launch and capture, in the flush window, in a re-run, up from the
+       entry into the first window, and ignored before and after the windows
+     - ``droop_shift``, ``droop_reseed``, ``droop_capture``,
+       ``droop_launch_capture``, ``droop_flush``, ``diag_droop``,
+       ``droop_entry``, ``droop_outside_windows``
+   * - Signature mismatch found during a droop pause
+     - ``droop_retry``
+   * - ``ABORT`` and a BIST fault in the same cycle
+     - ``abort_bist_fault``
+   * - Retry that fails on every attempt
+     - ``retry_fail``
+   * - Override at the first and the last pattern of an interval
+     - ``xmask_ovr_first_last``
+   * - Each side taking the block while it is unowned
+     - ``apb_refusal`` (APB), ``tap_refusal`` (TAP after an APB ``RELEASE``)
+   * - APB access phase meeting ``rst_n``
+     - ``reset_apb_meets_rst_n``
+   * - Each result class and each cause bit
+     - see `Result classes and causes`_
+
+Result classes and causes
+-------------------------
+
+Every code of ``RESULT`` and every bit of ``CAUSE`` is raised by a
+top-level test. The causes in bits 11 to 16 have no stimulus at the ports,
+because they report a fault inside the block. The top-level tests raise them
+by upsetting a flop through VPI in the testbench build. The other reasons
+for cause 16 (the two copies of the guard's cause path disagreeing, a
+``LOG_CLEAR`` command held for a fourth cycle, error outputs that are not
+complementary) are left to unit test ``guard``, which forces a node of the
+cause-path copy, a held ``LOG_CLEAR`` and a lost rail. The register file
+issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result or cause
+     - Test
+   * - ``RESULT`` none, running
+     - ``registers``, ``tap_refusal``
+   * - ``RESULT`` pass, intermittent, fail
+     - ``bist_l200``, ``retry_intermittent``, ``partition_fault``
+   * - ``RESULT`` BIST fault, aborted, complete
+     - ``otp_double_bit``, ``abort_shift``, ``mfg_complete``
+   * - 0 signature mismatch
+     - ``partition_fault``, ``retry_fail``
+   * - 1 ``ABORT`` ending in the exit
+     - ``abort_shift`` and the other ``abort_*`` tests
+   * - 2 ``q_deny``
+     - ``qdeny``
+   * - 3 droop
+     - ``droop_limit``, ``mfg_droop``
+   * - 4 Q-channel timeout
+     - ``qch_timeout``, ``qch_wake_timeout``
+   * - 5 OTP timeout
+     - ``otp_no_answer``
+   * - 6 reset acknowledge timeout
+     - ``rh_ack_never``, ``rh_ack_stuck``
+   * - 7 progress timeout
+     - ``progress_timeout``
+   * - 8 OTP uncorrectable
+     - ``otp_double_bit``, ``otp_read_error``, ``diag_table_uncorrectable``
+   * - 9 bad header or record field
+     - ``otp_bad_header``, ``record_stagger7``, ``xmask_table_*``
+   * - 10 record index
+     - ``record_index``
+   * - 11 state not one-hot
+     - ``inject_onehot_*`` (upset)
+   * - 12 PRPG parity
+     - ``inject_prpg_ring`` (upset)
+   * - 13 MISR parity
+     - ``inject_misr_bit`` (upset)
+   * - 14 count mismatch
+     - ``inject_count_shifts`` (upset)
+   * - 15 configuration copy
+     - ``inject_config_copy`` (upset)
+   * - 16 compare rails disagree
+     - ``inject_compare_tree_a``, ``inject_compare_tree_b`` (stuck flop)
+   * - 17 ``clk_b`` phase lost
+     - ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``
+   * - 18 ``ABORT`` ending in a quiesce cancel
+     - ``abort_quiesce``
 
 Unit tests
 ----------
@@ -437,6 +718,253 @@ which cannot start that early. Later draws added rows for the new units and
 lines, and rows whose line moved follow it with their text unchanged. The
 table holds 52 rows, and the last full run gave 49 killed by tests, 2 proved
 equivalent and 1 waived (``make mutants``).
+
+Coverage
+--------
+
+Every simulation build of ``make test`` is compiled with Verilator's
+``--coverage-line`` and ``--coverage-user`` (``VL_COVERAGE_FLAGS`` in the
+Makefile and in ``dv/top/top.mk``). A unit test writes ``coverage.dat`` in its
+run folder, and a top-level test writes one ``coverage_N.dat`` for each
+harness it builds, because a test such as ``capture_sweep`` builds several.
+``make coverage`` runs no simulation. It merges these files with
+``verilator_coverage`` and reports the shipped RTL, which is the files of
+``rtl/uvl_top.f``. Checkers and testbenches are not counted. The counts of one
+source position are added over every instance and every build, so the figure
+of a unit comes from its unit test and the top-level tests together.
+
+``make coverage`` fails when:
+
+* a unit or top-level test of the list left no counts;
+* the line or the branch figure of the shipped RTL is below 90%;
+* a cover property in the bound checkers was never hit, or a cover label of
+  ``rtl/check/uvl_cover_*.sv`` is missing from the counts;
+* an exclusion does not match exactly one line, or excludes no point.
+
+The counts of an earlier run are deleted before the first test of ``make
+test`` starts, so a test that crashed or timed out cannot pass on old counts.
+Given on one command line with ``make test``, ``make coverage`` waits for the
+tests.
+
+Verilator places a line point on every block of statements (a process body,
+each branch of an ``if``, each case item) and a branch point on each arm of an
+``if`` and of a conditional operator, including an ``else`` that is not
+written. The figures count these points. ``verilator_coverage --write-info``
+also writes an lcov file (``build/coverage/coverage.info``) for ``genhtml``,
+but on a line with several points it writes one BRDA record per point and
+instance, so the branch figure is not taken from it. The report, the missed
+points and the tests that hit each cover property are written to
+``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason. An
+exclusion names a source line by its text, or a range of lines by the text
+of its first and last line, so it follows the code when the file changes.
+There are seven:
+
+* three constant functions (``cfg_reset_value`` and the two SECDED tables),
+  which are evaluated at elaboration only;
+* the default item of the TAP state decode, which no value selects because the
+  16 states fill the 4-bit encoding;
+* three branches that are unreachable by design: the hold of a full drain
+  count in ``uvl_seq``, the hold of an expired wait count in ``uvl_isol``, and
+  the branch after the header read in ``uvl_store`` that finds the first
+  interval beyond the last one.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` after ``make test``
+(``SEED=1``, 14 unit tests and 147 top-level tests, 260 count files).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/wrap/uvl_clock_gate.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/wrap/uvl_sync.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/wrap/uvl_reset_sync.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/wrap/uvl_handshake.sv``
+     - 100.0% (18 of 18)
+     - 100.0% (30 of 30)
+   * - ``rtl/wrap/uvl_fifo.sv``
+     - 100.0% (6 of 6)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_tap_ctrl.sv``
+     - 100.0% (21 of 21)
+     - 100.0% (32 of 32)
+   * - ``rtl/uvl_tap_ir.sv``
+     - 100.0% (6 of 6)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_tap_access.sv``
+     - 100.0% (8 of 8)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_tap.sv``
+     - 100.0% (11 of 11)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_access_regs.sv``
+     - 95.0% (76 of 80)
+     - 100.0% (46 of 46)
+   * - ``rtl/uvl_access.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_seq_window.sv``
+     - 100.0% (20 of 20)
+     - 100.0% (16 of 16)
+   * - ``rtl/uvl_seq_capture.sv``
+     - 100.0% (15 of 15)
+     - 100.0% (14 of 14)
+   * - ``rtl/uvl_seq_toggle.sv``
+     - 100.0% (4 of 4)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_seq_slot.sv``
+     - 100.0% (5 of 5)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_seq.sv``
+     - 100.0% (53 of 53)
+     - 100.0% (32 of 32)
+   * - ``rtl/uvl_decomp.sv``
+     - 100.0% (5 of 5)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_prpg.sv``
+     - 100.0% (13 of 13)
+     - 100.0% (16 of 16)
+   * - ``rtl/uvl_xmask.sv``
+     - 100.0% (16 of 16)
+     - 100.0% (18 of 18)
+   * - ``rtl/uvl_compact.sv``
+     - 100.0% (23 of 23)
+     - 100.0% (20 of 20)
+   * - ``rtl/uvl_misr.sv``
+     - 100.0% (9 of 9)
+     - 100.0% (14 of 14)
+   * - ``rtl/uvl_store_secded.sv``
+     - 100.0% (6 of 6)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_store_read.sv``
+     - 100.0% (4 of 4)
+     - 100.0% (10 of 10)
+   * - ``rtl/uvl_store_table.sv``
+     - 100.0% (25 of 25)
+     - 100.0% (46 of 46)
+   * - ``rtl/uvl_store.sv``
+     - 100.0% (34 of 34)
+     - 96.6% (56 of 58)
+   * - ``rtl/uvl_occ.sv``
+     - 100.0% (36 of 36)
+     - 100.0% (34 of 34)
+   * - ``rtl/uvl_isol.sv``
+     - 100.0% (53 of 53)
+     - 100.0% (54 of 54)
+   * - ``rtl/uvl_guard_timer.sv``
+     - 100.0% (4 of 4)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_guard_watchdog.sv``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+   * - ``rtl/uvl_guard_compare.sv``
+     - 100.0% (15 of 15)
+     - 100.0% (16 of 16)
+   * - ``rtl/uvl_guard_count.sv``
+     - 100.0% (29 of 29)
+     - 100.0% (22 of 22)
+   * - ``rtl/uvl_guard_health.sv``
+     - 100.0% (3 of 3)
+     - 100.0% (4 of 4)
+   * - ``rtl/uvl_guard_rail.sv``
+     - 100.0% (8 of 8)
+     - 100.0% (8 of 8)
+   * - ``rtl/uvl_guard_log.sv``
+     - 100.0% (54 of 54)
+     - 100.0% (24 of 24)
+   * - ``rtl/uvl_guard_backstop.sv``
+     - 100.0% (9 of 9)
+     - 100.0% (12 of 12)
+   * - ``rtl/uvl_guard.sv``
+     - 100.0% (1 of 1)
+     - none
+   * - ``rtl/uvl_diag.sv``
+     - 100.0% (16 of 16)
+     - 100.0% (20 of 20)
+   * - Total
+     - 99.3% (611 of 615)
+     - 99.7% (610 of 612)
+
+The package files and ``uvl_top.sv`` hold no points. Six points are missed:
+
+* four case items of ``is_mapped`` and ``is_config`` in
+  ``uvl_access_regs.sv``, whose body is a ``return``. Every register access
+  runs them, but Verilator 5.052 places the counter after the ``return``, so
+  they never count (a small example shows the same). They are left in the
+  figures;
+* the restart branch at the header read in ``uvl_store.sv``, which is
+  unreachable by design because a retry needs a compare, and its unwritten
+  ``else``, a restart that finds the store idle or in its error state. The
+  ``else`` can only be reached by an OTP error in the cycle between the
+  sequencer's retry decision and the restart strobe, which no test aims at.
+  The two share a line with reachable code, so they are not excluded.
+
+Of the 109 cover properties, 107 are hit. ``uvl_cover_seq.c_abort_cancel``
+(an abort while the sequencer cancels the quiesce) and
+``uvl_cover_seq.c_droop_settle`` (a droop pause already active when the
+windows begin) are reached by no test, so ``make coverage`` fails until a
+test reaches them.
+
+Cost
+~~~~
+
+The coverage counters slow both the builds and the runs. The figures below
+are CPU seconds (user time) of the same build or test with and without
+``VL_COVERAGE_FLAGS``, measured one after the other on the shared 8-core
+machine, whose load average was about 28 at the time, so wall times were
+longer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or test
+     - Without coverage
+     - With coverage
+   * - Top-level harness build
+     - 126 s
+     - 189 s
+   * - Unit test ``seq`` build
+     - 81 s
+     - 114 s
+   * - ``capture_sweep``
+     - 1.7 s
+     - 2.3 s
+   * - ``mfg_compressed_l200``
+     - 8.5 s
+     - 12.5 s
+   * - ``mfg_capture_sweep``
+     - 6.6 s
+     - 13.2 s
+   * - ``tap_rst_n_held``
+     - 14.3 s
+     - 26.9 s
+   * - ``tap_tck_slow``
+     - 19.8 s
+     - 34.5 s
+
+Builds take about 1.4 to 1.5 times as long and the long tests 1.4 to 2 times
+as long. Note that the unit builds, not the tests, set the length of ``make
+test``: in the run above (``make -j2 VL_JOBS=2 test``, 40.5 minutes) the unit
+builds took 59 minutes of the wall time added up, the build of the ``tap``
+testbench alone 26 minutes, and the 147 top-level tests 7.3 minutes.
+Verilator's ``--build`` passes its ``-j`` to a make that joins the jobserver
+of ``make -j2``, so one unit build takes both job slots and the unit builds run
+one after the other. ``make coverage`` itself takes about 5 seconds.
 
 Formal proofs
 -------------
@@ -746,11 +1274,11 @@ the proof models that spacing, and ``uvl_tap_check`` asserts it
 What is not run
 ---------------
 
-Coverage and layout are not part of this release. The model
+Layout is not part of this release. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Every test of the list passes, and ``dv/known_failures.txt`` is
-empty.
+test-model``. Every top-level test of the list passes, and
+``dv/known_failures.txt`` lists no top-level test.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16

@@ -174,10 +174,9 @@ def stitch(netlist, interleave=True):
     """Every block chain used, each in one domain, flops in natural name order, position 0 next to the scan input.
 
     The shift length is the shortest that fits, and each domain gets chains in
-    proportion to its flops. Neighbouring outputs of the phase shifter carry the
-    same sequence one shift apart, so by default consecutive chains go to
-    different phase-shifter groups (chain j of the stitching order is block
-    chain 64 * (j mod 8) + j div 8).
+    proportion to its flops. With interleave, consecutive chains go to different
+    64-chain groups (chain j of the stitching order is block chain
+    64 * (j mod 8) + j div 8).
     """
     order = sorted(range(netlist.flop_count), key=lambda f: natural_key(netlist.flop_names[f]))
     per_domain = [[f for f in order if netlist.flop_domain[f] == domain] for domain in (0, 1)]
@@ -216,8 +215,8 @@ def schedule(dumper, capture):
     return [tuple(int(field) for field in line.split()) for line in output.splitlines()]
 
 
-def interval_seeds(count):
-    state, seeds = SEED_BASE, []
+def interval_seeds(count, base=SEED_BASE):
+    state, seeds = base, []
     for _ in range(count):
         state, value = splitmix64(state)
         seeds.append(value | 1)
@@ -801,7 +800,7 @@ def run(args):
                          f'{netlist.flop_names[flop]}\n')
 
     # Interval records: capture setting, seed and a mask that covers every chain an X reaches
-    seeds = interval_seeds(args.intervals)
+    seeds = interval_seeds(args.intervals, args.seed_base)
     records = []
     reach = {}
     for interval in range(args.intervals):
@@ -938,10 +937,12 @@ def main():
     parser.add_argument('--sample', type=int, default=0, help='simulate a uniform sample of this size')
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--check', type=int, default=50, help='sites cross-checked with kyupy')
+    parser.add_argument('--seed-base', type=lambda text: int(text, 0), default=SEED_BASE,
+                        help='splitmix64 start of the interval seeds')
     parser.add_argument('--captures', type=capture_list, default=CAPTURES,
                         help='capture settings used in turn, as "A,B,B_FIRST,STAGGER;..."')
     parser.add_argument('--chain-order', choices=('interleaved', 'sequential'), default='interleaved',
-                        help='sequential puts consecutive stitched chains on neighbouring phase-shifter outputs')
+                        help='sequential puts consecutive stitched chains on consecutive block chains')
     parser.add_argument('--launch', choices=('every', 'loaded'), default='every',
                         help='loaded counts only transitions launched from the loaded state')
     parser.add_argument('--loads', choices=('block', 'random'), default='block',

@@ -10,6 +10,9 @@
 // error rail at a time.
 module tb_guard;
   import uvl_pkg::*;
+  bind uvl_guard_log uvl_cover_guard u_cover_guard (.*);
+  bind uvl_guard_health uvl_cover_health u_cover_health (.*);
+  bind uvl_guard_count uvl_cover_count u_cover_count (.*);
   bind uvl_guard uvl_guard_check u_guard_check (.*);
 
   localparam int unsigned ClkHalfPeriod = 1562;
@@ -161,11 +164,13 @@ module tb_guard;
 
   // Cycle stepping
   // Inputs change at the falling edge. Strobes last exactly one cycle.
+  bit clear_stuck = 1'b0;
+
   task automatic step();
     @(negedge clk);
     cmd.start                = 1'b0;
     cmd.abort                = 1'b0;
-    cmd.log_clear            = 1'b0;
+    cmd.log_clear            = clear_stuck;
     seq_events.load_commit   = 1'b0;
     seq_events.pending_load  = 1'b0;
     seq_events.window_start  = 1'b0;
@@ -310,6 +315,7 @@ module tb_guard;
   bit                           abort_before_retry_start = 1'b0;
   int                           rerun_interval = -1;
   bit                           abort_in_rerun = 1'b0;
+  bit                           abandoned_compare = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -326,15 +332,20 @@ module tb_guard;
     FAULT_EXTRA_WINDOW,
     FAULT_NO_FLUSH,
     FAULT_ABORT_IN_EXIT,
-    FAULT_WAKE_TIMEOUT
+    FAULT_WAKE_TIMEOUT,
+    FAULT_RUNAWAY_SHIFT,
+    FAULT_RUNAWAY_CAPTURE
   } fault_e;
 
   typedef enum int {
     STUCK_NONE,
     STUCK_ISOL,
     STUCK_SEQ,
-    STUCK_SEQ_IDLE
+    STUCK_SEQ_IDLE,
+    STUCK_SEQ_ACTIVE
   } stuck_e;
+
+  bit stale_run_ended;
 
   task automatic start_run();
     step();
@@ -364,7 +375,7 @@ module tb_guard;
     seq_state  = SEQ_EXIT;
     isol_state = ISOL_HANDOFF;
     steps(3);
-    if (stuck == STUCK_NONE) begin
+    if (stuck == STUCK_NONE || stuck == STUCK_SEQ_ACTIVE) begin
       isol_status.handoff_request = 1'b1;
       isol_status.ack_wait        = 1'b1;
       steps(10);
@@ -379,6 +390,15 @@ module tb_guard;
         isol_status.qch_wait = 1'b1;
         steps(int'(cfg.wdog_qch) + 8);
         isol_status.qch_wait = 1'b0;
+        steps(int'(HandoffBound));
+      end
+      if (stuck == STUCK_SEQ_ACTIVE) begin
+        // The handoff is done and the partition released, but the sequencer
+        // keeps run_active high
+        isol_status.busy = 1'b0;
+        isol_state       = ISOL_IDLE;
+        steps(GUARD_RELEASE_CYCLES + 4);
+        stale_run_ended = guard_log.result != RESULT_RUNNING;
         steps(int'(HandoffBound));
       end
     end else if (stuck == STUCK_SEQ_IDLE) begin
@@ -484,7 +504,8 @@ module tb_guard;
         rerun_compare_cycle = cycle + 1;
         rerun_interval      = -1;
       end else begin
-        if (plan.mismatch[unload_interval][attempts[unload_interval]]) begin
+        if (plan.mismatch[unload_interval][attempts[unload_interval] > 3 ? 3 :
+                                           attempts[unload_interval]]) begin
           flip_bit                     = 6'($urandom_range(0, MISR_W - 1));
           misr_sig.signature[flip_bit] = ~misr_sig.signature[flip_bit];
         end
@@ -582,6 +603,29 @@ module tb_guard;
         occ_events.capture_start = 1'b1;
         steps(4);
       end
+      if (fault == FAULT_RUNAWAY_SHIFT && window == fault_window) begin
+        // A window whose shift counter never reaches its last value
+        for (int unsigned shift = 0; shift < 4 * plan.shift_len + 8 && !exit_seen; shift++) begin
+          if (shift == plan.shift_len) cause_cycle = cycle + 1;
+          occ_events.shift_pulse = 1'b1;
+          seq_events.progress    = 1'b1;
+          steps(2);
+        end
+      end
+      if (fault == FAULT_RUNAWAY_CAPTURE && window == fault_window) begin
+        // An interval whose pattern counter never reaches its last value
+        for (int unsigned extra = 0; extra < 2 * plan.patterns + 2 && !exit_seen; extra++) begin
+          for (int unsigned shift = 0; shift < plan.shift_len; shift++) begin
+            occ_events.shift_pulse = 1'b1;
+            seq_events.progress    = 1'b1;
+            steps(2);
+          end
+          occ_events.capture_start = 1'b1;
+          seq_events.progress      = 1'b1;
+          step();
+          steps(4);
+        end
+      end
       if (fault == FAULT_SHORT_WINDOW && window == fault_window) begin
         cause_cycle = cycle + 1;
         run_window(plan, window, unload_valid, plan.shift_len - 1, window < last_window);
@@ -616,6 +660,22 @@ module tb_guard;
         end
         seq_events.retry_start = 1'b1;
         step();
+        // With one-shift windows of one pattern the abandoned window still
+        // unloads the next interval, and its compare arrives after the start
+        if (abandoned_compare && retry_interval_seen + 1 < plan.intervals) begin
+          steps(3);
+          misr_sig.sig_valid         = 1'b1;
+          misr_sig.signature         = {$urandom, $urandom};
+          misr_sig.tag               = '0;
+          misr_sig.tag.unload_valid  = 1'b1;
+          misr_sig.tag.interval      = INTERVAL_W'(retry_interval_seen + 1);
+          misr_sig.tag.pattern       = PATTERN_W'(plan.patterns - 1);
+          misr_sig.tag.pattern_first = plan.patterns == 1;
+          misr_sig.tag.pattern_last  = 1'b1;
+          misr_sig.tag.slot_first    = 1'b1;
+          misr_sig.tag.slot_last     = 1'b1;
+          step();
+        end
         window       = retry_interval_seen * plan.patterns;
         unload_valid = 1'b0;
         continue;
@@ -738,7 +798,8 @@ module tb_guard;
     expect_true(exit_seen == exit_expected, $sformatf("%s: exit_run %0b", name, exit_seen));
     if (exit_expected && exit_seen && fault != FAULT_NONE && fault != FAULT_EARLY_END
         && fault != FAULT_SHORT_WINDOW && fault != FAULT_MISSING_CAPTURE
-        && fault != FAULT_EXTRA_WINDOW && fault != FAULT_WAKE_TIMEOUT) begin
+        && fault != FAULT_EXTRA_WINDOW && fault != FAULT_WAKE_TIMEOUT
+        && fault != FAULT_RUNAWAY_CAPTURE) begin
       expect_true(exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
                   "%s: exit_run %0d cycles after the cause", name, exit_cycle - cause_cycle));
     end
@@ -1372,6 +1433,187 @@ module tb_guard;
     clear_log();
   endtask
 
+  // Stuck nodes of the log's copy of the cause path
+  // Each case runs with one node of the log's own copy forced, which the
+  // second copy has to catch. None may end as a pass, as complete, or with
+  // the error pair clear.
+  typedef enum int {
+    STUCK_CHECK_FLOP,
+    STUCK_CHECK_COPY,
+    STUCK_CAUSE_BIT,
+    STUCK_CAUSE_COPY
+  } stuck_copy_e;
+
+  task automatic force_copy_node(input stuck_copy_e node, input int unsigned cause_bit);
+    case ({
+      node, cause_bit
+    })
+      {
+        STUCK_CHECK_FLOP, CAUSE_PRPG_PARITY
+      } :
+      force u_guard.u_health.health_prpg_parity_error_q = 1'b0;
+      {STUCK_CHECK_FLOP, CAUSE_ONEHOT} : force u_guard.u_health.health_onehot_error_q = 1'b0;
+      {
+        STUCK_CHECK_FLOP, CAUSE_OTP_UNCORRECTABLE
+      } :
+      force u_guard.u_health.health_otp_uncorrectable_q = 1'b0;
+      {STUCK_CHECK_FLOP, CAUSE_CONFIG_PAIR} : force u_guard.u_count.count_config_error_q = 1'b0;
+      {
+        STUCK_CHECK_COPY, CAUSE_PRPG_PARITY
+      } :
+      force u_guard.u_health.health_prpg_parity_error_inv_q = 1'b1;
+      {STUCK_CHECK_COPY, CAUSE_ONEHOT} : force u_guard.u_health.health_onehot_error_inv_q = 1'b1;
+      {
+        STUCK_CHECK_COPY, CAUSE_OTP_UNCORRECTABLE
+      } :
+      force u_guard.u_health.health_otp_uncorrectable_inv_q = 1'b1;
+      {STUCK_CHECK_COPY, CAUSE_CONFIG_PAIR} : force u_guard.u_count.count_config_error_inv_q = 1'b1;
+      {STUCK_CAUSE_BIT, CAUSE_PRPG_PARITY} : force u_guard.u_log.log_cause_q[12] = 1'b0;
+      {STUCK_CAUSE_BIT, CAUSE_ONEHOT} : force u_guard.u_log.log_cause_q[11] = 1'b0;
+      {STUCK_CAUSE_BIT, CAUSE_OTP_UNCORRECTABLE} : force u_guard.u_log.log_cause_q[8] = 1'b0;
+      {STUCK_CAUSE_BIT, CAUSE_CONFIG_PAIR} : force u_guard.u_log.log_cause_q[15] = 1'b0;
+      {STUCK_CAUSE_COPY, CAUSE_PRPG_PARITY} : force u_guard.u_shadow.shadow_cause_inv_q[12] = 1'b1;
+      {STUCK_CAUSE_COPY, CAUSE_ONEHOT} : force u_guard.u_shadow.shadow_cause_inv_q[11] = 1'b1;
+      {
+        STUCK_CAUSE_COPY, CAUSE_OTP_UNCORRECTABLE
+      } :
+      force u_guard.u_shadow.shadow_cause_inv_q[8] = 1'b1;
+      default: force u_guard.u_shadow.shadow_cause_inv_q[15] = 1'b1;
+    endcase
+  endtask
+
+  task automatic release_copy_nodes();
+    release u_guard.u_health.health_prpg_parity_error_q;
+    release u_guard.u_health.health_onehot_error_q;
+    release u_guard.u_health.health_otp_uncorrectable_q;
+    release u_guard.u_count.count_config_error_q;
+    release u_guard.u_health.health_prpg_parity_error_inv_q;
+    release u_guard.u_health.health_onehot_error_inv_q;
+    release u_guard.u_health.health_otp_uncorrectable_inv_q;
+    release u_guard.u_count.count_config_error_inv_q;
+    release u_guard.u_log.log_cause_q;
+    release u_guard.u_shadow.shadow_cause_inv_q;
+  endtask
+
+  task automatic copy_node_case(input stuck_copy_e node, input int unsigned cause_bit);
+    string name;
+    name = $sformatf("%s quiet, cause %0d", node.name(), cause_bit);
+    clear_monitor();
+    $assertoff;
+    force_copy_node(node, cause_bit);
+    if (cause_bit == CAUSE_ONEHOT) seq_state = SEQ_IDLE;
+    inject_idle_cause(cause_bit);
+    expect_true(
+        guard_log.cause[cause_bit] && guard_log.cause[CAUSE_RAILS], $sformatf(
+        "%s: cause 0x%08h, expected bit %0d and the rails cause", name, guard_log.cause, cause_bit
+        ));
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d", name, guard_log.result));
+    expect_true(guard_log.error && (safe_err_p || !safe_err_n), $sformatf(
+                "%s: pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    // The copies stay split until the log is rebuilt, so reset instead of a clear
+    release_copy_nodes();
+    apply_reset(3);
+    $asserton;
+  endtask
+
+  task automatic expect_not_pass(input string name, input bit pair_set);
+    expect_true(
+        guard_log.result != RESULT_PASS && guard_log.result != RESULT_COMPLETE
+                && guard_log.result != RESULT_NONE && guard_log.result != RESULT_RUNNING,
+        $sformatf("%s: result %0d", name, guard_log.result));
+    if (pair_set) begin
+      expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf(
+                  "%s: pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    end else begin
+      expect_true(safe_err_p || !safe_err_n, $sformatf(
+                  "%s: pair (%0b, %0b) is clear", name, safe_err_p, safe_err_n));
+    end
+  endtask
+
+  task automatic stuck_node_cases();
+    plan_t plan;
+    stuck_copy_e nodes[4] = '{
+        STUCK_CHECK_FLOP,
+        STUCK_CHECK_COPY,
+        STUCK_CAUSE_BIT,
+        STUCK_CAUSE_COPY
+    };
+    int unsigned causes[4] = '{
+        CAUSE_PRPG_PARITY,
+        CAUSE_ONEHOT,
+        CAUSE_OTP_UNCORRECTABLE,
+        CAUSE_CONFIG_PAIR
+    };
+    foreach (nodes[node]) begin
+      foreach (causes[index]) copy_node_case(nodes[node], causes[index]);
+    end
+
+    // Run mode flop of the log stuck at manufacturing in a failing BIST run
+    plan             = clean_plan(3, 2, 3);
+    plan.mismatch[1] = 4'b0001;
+    $assertoff;
+    force u_guard.u_log.log_mode_q = MODE_MFG;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_mode_q;
+    expect_not_pass("log mode stuck at manufacturing", 1'b1);
+    expect_true(guard_log.cause[CAUSE_RAILS], "log mode stuck: rails cause");
+    apply_reset(3);
+    $asserton;
+
+    // Fail flag of the log stuck at 0
+    $assertoff;
+    force u_guard.u_log.log_any_fail_q = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_any_fail_q;
+    expect_not_pass("fail flag stuck at 0", 1'b1);
+    apply_reset(3);
+    $asserton;
+
+    // Mismatch node of the log stuck at 0, the interval reads pass
+    $assertoff;
+    force u_guard.u_log.log_mismatch = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_mismatch;
+    expect_not_pass("mismatch node stuck at 0", 1'b1);
+    apply_reset(3);
+    $asserton;
+
+    // Retry counts stuck at 0 with a permanent mismatch: the retry orders
+    // are bounded by the run's own count, not by the log's
+    plan             = clean_plan(2, 2, 3);
+    plan.retry_limit = 2;
+    plan.mismatch[0] = 4'b1111;
+    $assertoff;
+    force u_guard.u_log.log_retries_q = '0;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_retries_q;
+    expect_not_pass("retry counts stuck at 0", 1'b1);
+    expect_true(
+        guard_log.cause[CAUSE_COUNT] && exit_seen && retry_strobes == (2 << RETRY_W) + 1, $sformatf(
+        "retry counts stuck at 0: %0d retries, cause 0x%08h", retry_strobes, guard_log.cause));
+    apply_reset(3);
+    $asserton;
+
+    // LOG_CLEAR stuck at 1 from reset, then a failing run
+    $assertoff;
+    apply_reset(3);
+    clear_stuck = 1'b1;
+    steps(8);
+    expect_true(
+        guard_log.cause == (CAUSE_W'(1) << CAUSE_RAILS) && safe_err_p && !safe_err_n, $sformatf(
+        "stuck LOG_CLEAR: cause 0x%08h pair (%0b, %0b)", guard_log.cause, safe_err_p, safe_err_n));
+    plan             = clean_plan(3, 2, 3);
+    plan.mismatch[2] = 4'b0001;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    steps(20);
+    expect_not_pass("stuck LOG_CLEAR, failing run", 1'b1);
+    clear_stuck = 1'b0;
+    apply_reset(3);
+    $asserton;
+    steps(2);
+  endtask
+
   // Random plans against the reference classification
   function automatic plan_t random_plan();
     plan_t plan;
@@ -1481,6 +1723,25 @@ module tb_guard;
               CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
     run_fault("flush never reported", plan, FAULT_NO_FLUSH, 0, RESULT_BIST_FAULT,
               CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
+    run_fault("window that never ends", plan, FAULT_RUNAWAY_SHIFT, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+    run_fault("interval that never ends", plan, FAULT_RUNAWAY_CAPTURE, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+
+    // run_active left high after the handoff
+    stale_run_ended = 1'b0;
+    run_plan(plan, FAULT_NONE, STUCK_SEQ_ACTIVE, 0);
+    expect_true(stale_run_ended, "run_active left high after the handoff: RESULT leaves running");
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT)
+                && safe_err_p && !safe_err_n,
+        $sformatf(
+        "run_active left high after the handoff: result %0d cause 0x%08h",
+        guard_log.result,
+        guard_log.cause
+        ));
+    expect_true(!force_seen, "run_active left high after the handoff: no forced state");
+    clear_log();
 
     run_fault("Q-channel timeout at wake-up", plan, FAULT_WAKE_TIMEOUT, 0, RESULT_BIST_FAULT,
               CAUSE_W'(1) << CAUSE_TIMEOUT_QCH, 1'b1);
@@ -1599,19 +1860,41 @@ module tb_guard;
     // exit flops: a run whose intervals mismatch must never end as a pass
     plan             = clean_plan(2, 2, 3);
     plan.mismatch[0] = 4'b0001;
+    // The second copy of the compare valid splits at the first compare, and
+    // rail B still counts the mismatch
+    $assertoff;
     force u_guard.u_compare.compare_valid_q2 = 1'b0;
     run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
     release u_guard.u_compare.compare_valid_q2;
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT] && safe_err_p,
-                "compare valid stuck at 0: BIST fault with the count cause");
+    $asserton;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
+                && !safe_err_n,
+        "compare valid stuck at 0: BIST fault with the rails cause");
     clear_log();
 
+    $assertoff;
     force u_guard.u_log.log_compare = 1'b0;
     run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
     release u_guard.u_log.log_compare;
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT] && safe_err_p,
-                "log compare stuck at 0: BIST fault with the count cause");
+    $asserton;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
+                && !safe_err_n,
+        "log compare stuck at 0: BIST fault with the rails cause");
     clear_log();
+
+    // A passing run with a stuck compare valid ends as a BIST fault too
+    $assertoff;
+    force u_guard.u_compare.compare_valid_q1 = 1'b0;
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_compare.compare_valid_q1;
+    $asserton;
+    expect_true(guard_log.result == RESULT_BIST_FAULT && safe_err_p && !safe_err_n, $sformatf(
+                "first compare valid stuck at 0 in a clean run: result %0d", guard_log.result));
+    clear_log();
+
+    stuck_node_cases();
 
     plan = clean_plan(4, 2, 3);
     for (int i = 0; i < 4; i++) plan.mismatch[i] = 4'b1111;
@@ -1678,11 +1961,25 @@ module tb_guard;
     plan.diag_enable = 1'b0;
     rerun_case("diagnostics off: no re-run", plan);
 
-    // An abort in the re-run ends the run as in a normal window
-    plan             = clean_plan(4, 2, 3);
+    // Compares of the abandoned windows after the retry start, P = 1, L = 1
+    abandoned_compare = 1'b1;
+    plan              = clean_plan(4, 1, 1);
+    plan.retry_limit  = 2;
+    plan.mismatch[2]  = 4'b0001;
+    run_and_check("abandoned compare after a retry start, P = 1, L = 1", plan);
+    plan.mismatch[0] = 4'b0011;
+    run_and_check("abandoned compares after two retries, P = 1, L = 1", plan);
+    plan             = clean_plan(3, 1, 1);
     plan.diag_enable = 1'b1;
     plan.mismatch[1] = 4'b0001;
-    abort_in_rerun   = 1'b1;
+    rerun_case("abandoned compare after a re-run start, P = 1, L = 1", plan);
+    abandoned_compare = 1'b0;
+
+    // An abort in the re-run ends the run as in a normal window
+    plan              = clean_plan(4, 2, 3);
+    plan.diag_enable  = 1'b1;
+    plan.mismatch[1]  = 4'b0001;
+    abort_in_rerun    = 1'b1;
     run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
     abort_in_rerun = 1'b0;
     expect_true(

@@ -1,3 +1,4 @@
+rtl/uvl_table_pkg.sv
 rtl/uvl_pkg.sv
 rtl/uvl_tap_pkg.sv
 rtl/wrap/uvl_sync.sv
@@ -12,4 +13,6 @@ rtl/uvl_access.sv
 rtl/check/uvl_handshake_check.sv
 rtl/check/uvl_access_check.sv
 rtl/check/uvl_tap_check.sv
+rtl/check/uvl_cover_access.sv
+rtl/check/uvl_cover_handshake.sv
 dv/unit/tap/tb_tap.sv
