@@ -6,11 +6,12 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS uvl_pkg.sv uvl_clock_gate.sv uvl_sync.sv uvl_reset_sync.sv uvl_occ.sv uvl_occ_formal.sv --top uvl_occ_formal
+read_slang -D FORMAL -U SYNTHESIS uvl_table_pkg.sv uvl_pkg.sv uvl_clock_gate.sv uvl_sync.sv uvl_reset_sync.sv uvl_occ.sv uvl_occ_formal.sv --top uvl_occ_formal
 read_verilog -formal uvl_occ_formal_clocks.v
 prep -flatten -top uvl_occ_formal_clocks
 
 [files]
+../../rtl/uvl_table_pkg.sv
 ../../rtl/uvl_pkg.sv
 ../../rtl/wrap/uvl_clock_gate.sv
 ../../rtl/wrap/uvl_sync.sv
