@@ -139,10 +139,7 @@ module uvl_isol_formal
       .occ_guard_state (occ_guard_state)
   );
 
-  // Q-channel ports and the reset controller keep their protocols. A run
-  // starts only once every port has run and rh_ack has been low for three
-  // cycles, because uvl_isol can end a wait on synchronizer values from
-  // before its last request edge when a peer answered after its time-out.
+  // Q-channel ports and the reset controller keep their protocols
   logic [NUM_QPORTS-1:0] q_reqn_past_q;
   logic [NUM_QPORTS-1:0] q_acceptn_past_q;
   logic [NUM_QPORTS-1:0] q_deny_past_q;
@@ -157,16 +154,6 @@ module uvl_isol_formal
     rh_ack_past_q    <= rh_ack_q;
   end
 
-  logic [1:0] peers_idle_q;
-
-  always_ff @(posedge clk) begin
-    if (!(q_acceptn_q == '1 && q_deny_q == '0 && !rh_ack_q)) begin
-      peers_idle_q <= '0;
-    end else if (peers_idle_q != 2'd3) begin
-      peers_idle_q <= peers_idle_q + 2'd1;
-    end
-  end
-
   always_comb begin
     if (!rst_n) begin
       assume (q_acceptn_q == '1 && q_deny_q == '0 && !rh_ack_q);
@@ -179,7 +166,6 @@ module uvl_isol_formal
         assume (q_deny_q[port] || !q_deny_past_q[port] || q_reqn_past_q[port]);
       end
       assume (!rh_ack_q || rh_ack_past_q || rh_req_past_q);
-      assume (!seq_isol_q.entry || isol_guard_state != ISOL_IDLE || peers_idle_q == 2'd3);
       assume (rh_ack_q || !rh_ack_past_q || !rh_req_past_q);
     end
   end
