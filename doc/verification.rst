@@ -1031,9 +1031,8 @@ Properties
        ``DROOP.LIMIT`` and ``DROOP.RESUME`` at most 3.
      - Sequencer requests free in any order, ``force_safe`` free and then held
        until ``rst_n``, droop warning free. Ports and reset controller keep
-       the Q-channel and four-phase rules. A run starts only after every port
-       has shown ``q_acceptn`` high and ``rh_ack`` low for three cycles (see
-       `Findings`_).
+       the Q-channel and four-phase rules, and may answer at any time after
+       the request, also after a time-out.
    * - ``abort``
      - An abort that the guard takes, or a BIST fault that it finds, while
        every port has accepted and before the run has raised ``rh_req``,
@@ -1085,8 +1084,9 @@ Properties
      - Pops, clears and ``LOG_CLEAR`` free.
 
 Every proof starts from reset with all other state free. The results and
-times below are from one ``make formal -j2`` run on a shared machine, which
-took 2 minutes 12 seconds in all.
+times below are from one ``make formal`` run, one proof after the other as CI
+runs it, on a shared machine. It took 3 minutes 1 second in all, and a run
+with ``make -j2 formal`` took just under 2 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1098,11 +1098,11 @@ took 2 minutes 12 seconds in all.
    * - ``occ``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 79 s
+     - 39 s
    * - ``isol``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 73 s
+     - 60 s
    * - ``abort``
      - prove, k-induction with ``smtbmc yices``, depth 4, with four lemmas
        (the backstop count stays below 128, its handoff flag equals ours,
@@ -1113,15 +1113,15 @@ took 2 minutes 12 seconds in all.
    * - ``access``
      - prove, k-induction with ``smtbmc yices``, depth 4
      - proved
-     - 19 s
+     - 24 s
    * - ``handshake``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 34 s
+     - 39 s
    * - ``fifo``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 10 s
+     - 11 s
 
 The abort proof shows that ``rh_req`` rises at most 130 cycles after the
 trigger through the guard's backstop alone (128 cycles of count, one cycle to
@@ -1151,7 +1151,8 @@ in the product.
    * - ``occ``
      - ``uvl_clock_gate.sv``
      - the enable latch opens while ``clk`` is high
-     - fails, cut pulse
+     - fails, the A pulses move off the ``clk`` edges and the window count
+       comes out short
    * - ``isol``
      - ``uvl_isol.sv``
      - ``port_accept_all`` takes any port instead of every port
@@ -1253,16 +1254,16 @@ release state of ``uvl_isol``.
 Findings
 ~~~~~~~~
 
-The isolation proof found that ``uvl_isol`` can end a wait on synchronizer
-values from before its own request edge. After a Q-channel timeout exit in
-which the ports accept late, the wake-up wait ends at once on the old
-``q_acceptn`` high, and a new entry within two cycles takes the old accept as
-the answer to the new request, so test pulses start with no port having
-accepted it. A run that starts while ``rh_ack`` is still high from an earlier
-fall timeout takes that level as the new acknowledge in the same way. A real
-restart needs ``LOG_CLEAR`` and ``START`` after the logged BIST fault, so the
-case is narrow, and the proof now assumes that a run starts only after the
-peers have been idle for three cycles.
+The isolation proof, run on an earlier ``uvl_isol``, found that a wait could
+end on synchronizer values from before its own request edge. After a
+Q-channel timeout exit in which the ports accepted late, the wake-up wait
+ended at once on the old ``q_acceptn`` high, and a new entry within two
+cycles took the old accept as the answer to the new request, so test pulses
+started with no port having accepted it. A run that started while ``rh_ack``
+was still high from an earlier fall timeout took that level as the new
+acknowledge in the same way. ``uvl_isol`` now ignores the synchronized
+answers for two cycles after each ``q_reqn`` or ``rh_req`` edge
+(``answer_fresh``), and the proof holds with ports that answer at any time.
 
 The handshake proof needs the TAP's request spacing. A ``rst_n`` pulse while
 the acknowledge is high splits it in two, and a request raised between the
