@@ -121,9 +121,10 @@ Scan stitching follows the block: all 512 chains, each in one domain, at the
 shortest shift length that fits, which is 16. Each domain gets chains in
 proportion to its flops (366 in domain A, 146 in domain B), so 174 chains
 have 16 flops and 338 have 15. Flops are taken per domain in natural name
-order and cut into equal chains, and stitched chain
-``j`` is connected to block chain ``64*(j mod 8) + j div 8``, for the reason
-given under `Results`_. Position 0 of a chain is the flop next to its scan
+order and cut into equal chains. By default stitched chain ``j`` is connected
+to block chain ``64*(j mod 8) + j div 8`` (interleaved order), and with
+``--chain-order sequential`` to block chain ``j`` (plain name order), so that
+registers in name order lie on consecutive block chains. Position 0 of a chain is the flop next to its scan
 input and the last position drives ``chain_so``. The flow writes the chain map to ``build/fault/chains.txt`` and
 each chain's domain and length to ``build/fault/chain_domains.txt``. The
 netlist keeps plain flops, so the scan multiplexers and their faults are not
@@ -141,8 +142,8 @@ model's ``ring_step`` and ``phase_shift`` in the small dumper
 states ``n*L`` to ``n*L+L-1`` after ``SEED_i``. The bit of shift ``k`` is
 shifted in first when ``k`` is 0, so after ``L`` shifts it sits in the flop at
 position ``L-1-k``. A chain of 15 flops loses the bit of shift 0 out of its
-end. The self-test checks this order against its own ring generator and
-phase shifter written from the specification.
+end. The self-test checks this order against its own ring generator and a
+phase shifter that reads the specification's table.
 
 The seeds are drawn with splitmix64 from a fixed start. The capture window of
 each interval comes from the model's ``capture_schedule`` with ``K`` = 2 (one
@@ -202,102 +203,219 @@ takes about ten minutes on eight cores, synthesis included.
 Results
 -------
 
-Both targets are missed. The first attempt stitched the chains in name order
-onto consecutive phase-shifter outputs and used two or three pulses per
-domain. The second interleaves the chains over the eight phase-shifter groups
-and uses four pulses per domain, with each domain first in every other
-interval, and is what ``make fault-coverage`` runs.
+Both targets are missed, and the miss lies in the partition. The runs below
+use the phase-shifter and compactor tables of the specification, four pulses
+per domain and each domain first in every other interval. The block's
+patterns come within half a point of independent random chain loads in both
+stitching orders, with one exception, the transition figure in plain name
+order, which is discussed below. Random loads miss the targets by the same
+margin as the block's patterns.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Run
      - Stuck-at
      - Transition
+     - Measured by
    * - Collapsed faults
      - 167,746
      - 237,698
+     -
    * - Proved undetectable
      - 8,380
      - 16,312
-   * - Detected, attempt 1
-     - 130,760 (82.05%)
-     - 99,328 (44.87%)
-   * - Detected, attempt 2 (``make fault-coverage``)
-     - 137,396 (86.21%)
-     - 106,521 (48.12%)
+     -
+   * - Interleaved order
+     - 137,209 (86.10%)
+     - 106,487 (48.10%)
+     - ``make fault-coverage``
+   * - Plain name order
+     - 137,608 (86.35%)
+     - 104,578 (47.24%)
+     - ``make fault-coverage FAULT_ARGS="--chain-order sequential"``
+   * - Independent random loads, interleaved order
+     - 137,641 (86.37%)
+     - 106,620 (48.16%)
+     - ``make fault-coverage FAULT_ARGS="--loads random"``
+   * - Independent random loads, plain name order
+     - 136,967 (85.94%)
+     - 106,897 (48.29%)
+     - ``make fault-coverage FAULT_ARGS="--loads random --chain-order sequential"``
    * - Target
      - 92%
      - 80%
+     -
 
 The percentages are of the faults not proved undetectable. Of all collapsed
-faults, attempt 2 detects 81.91% (stuck-at) and 44.81% (transition). The
-transition figure counts every launch in the window. Counting only the
-transitions launched from the loaded state, as the plain launch-on-capture
-test does, gives 42.65%.
+faults, the interleaved order detects 81.80% (stuck-at) and 44.80%
+(transition). The transition figure counts every launch in the window. With
+random loads the chain order only decides which random bits a chain gets, so
+the two random runs are two draws of the same experiment, and they differ by
+0.43 (stuck-at) and 0.13 (transition) points.
 
-To find the cause, the flow was run with independent random bits in place of
-the chain loads, with other pulse counts, without the X sources and with
-launches from the loaded state only.
+Earlier tables
+~~~~~~~~~~~~~~
+
+Earlier versions of the block gave chain ``r`` of group ``g`` the ring bits
+``r``, ``r+3+2g`` and ``r+23+5g``, so neighbouring chains of a group carried
+one sequence one shift apart. Registers stitched in name order onto
+consecutive chains then repeated themselves, and the stitching had to
+interleave the chains over the groups to come near random loads. With the
+generated tables the name order gains 4.04 (stuck-at) and 1.86 (transition)
+points, and the interleaved order stays where it was.
 
 .. list-table::
    :header-rows: 1
 
-   * - Experiment
+   * - Tables and order
      - Stuck-at
      - Transition
-   * - Attempt 1 with independent random chain loads
+   * - Earlier tables, plain name order
+     - 131,171 (82.31%)
+     - 100,460 (45.38%)
+   * - Earlier tables, interleaved order
+     - 137,396 (86.21%)
+     - 106,521 (48.12%)
+   * - Generated tables, plain name order
+     - 137,608 (86.35%)
+     - 104,578 (47.24%)
+   * - Generated tables, interleaved order
+     - 137,209 (86.10%)
+     - 106,487 (48.10%)
+
+Every row is a full run of ``make fault-coverage`` with the same capture
+settings. The earlier-table rows were run before the tables changed.
+
+Capture settings and masks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture settings and masks that the block controls were each tried once
+with the generated tables in the interleaved order, as sampled runs
+(``FAULT_SAMPLE=30000``) on one common sample of 30,000 faults of each list,
+so that the rows compare with each other more closely than their 95%
+intervals of about 0.4 (stuck-at) and 0.6 (transition) points suggest. A
+capture list gives pulses A, pulses B, ``B_FIRST`` and ``STAGGER`` per
+interval, used in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting (``fault.py`` option)
+     - Masked chains per interval
+     - Stuck-at, sampled
+     - Transition, sampled
+   * - As ``make fault-coverage`` runs, ``--captures "4,4,0,0;4,4,1,1"``
+     - 3
      - 86.00%
-     - 47.63%
-   * - Attempt 2 with independent random chain loads
-     - 86.37%
-     - 48.16%
-   * - Attempt 2 with one pulse per domain
+     - 48.11%
+   * - Stagger 6, ``--captures "4,4,0,6;4,4,1,6"``
+     - 3 and 368 in turn
+     - 83.47%
+     - 44.97%
+   * - Domain A first in every interval, ``--captures "4,4,0,0"``
+     - 3
+     - 85.94%
+     - 48.07%
+   * - Four settings per run, ``--captures "4,4,0,0;4,4,1,1;2,2,0,2;3,3,1,4"``
+     - 3, 3, 1 and 286 in turn
+     - 85.41%
+     - 47.50%
+   * - ``irq_async`` held at 0, so nothing is masked, ``--x-inputs``
+     - 0
+     - 86.01%
+     - 48.52%
+
+None of them helps, so ``make fault-coverage`` keeps its settings. With domain
+B first and a stagger of 4 or more, the X of the asynchronous interrupt
+lines is captured in domain B early enough to pass into the trap logic of
+domain A and then through the pipeline on the remaining A pulses, and the
+mask has to take out most of domain A. The masks are per chain, and the X
+reaches the same flops in every pattern, so per-pattern overrides cannot
+unmask more than the interval mask does. With the settings of ``make
+fault-coverage`` the X costs 0.01 (stuck-at) and 0.41 (transition) points in
+the sample, which is the most that a finer mask could win back.
+
+The earlier experiments on the pulse count and the launch, run with the
+earlier tables in the interleaved order, still describe the partition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Experiment, earlier tables, interleaved order, full runs
+     - Stuck-at
+     - Transition
+   * - One pulse per domain
      - 85.30%
      - 3.28%
-   * - Attempt 2 with two pulses per domain
+   * - Two pulses per domain
      - 86.18%
      - 46.76%
-   * - Attempt 2 with three pulses per domain
+   * - Three pulses per domain
      - 86.13%
      - 48.01%
-   * - Attempt 2 with ``irq_async`` held at 0, so nothing is masked
+   * - Four pulses per domain, as ``make fault-coverage`` runs
+     - 86.21%
+     - 48.12%
+   * - ``irq_async`` held at 0, so nothing is masked
      - 86.26%
      - 48.45%
-   * - Attempt 2 with launches from the loaded state only
+   * - Launches from the loaded state only
      - 86.21%
      - 42.65%
+
+One pulse per domain launches nothing inside a domain. Counting only the
+transitions launched from the loaded state, as the plain launch-on-capture
+test does, gives 42.65%.
 
 Why the targets are missed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block's patterns are not the cause once the chains are interleaved. They
-then come within 0.16 points of independent random loads, and the X masks
-(three chains per interval) cost 0.05 and 0.33 points. The pulse count
-matters little beyond two pulses per domain. One pulse per domain launches
-nothing inside a domain (3.28%), and two, three and four pulses give 46.76%,
-48.01% and 48.12%.
+The block's patterns are not the cause. In the interleaved order they come
+within 0.27 (stuck-at) and 0.06 (transition) points of random loads, and in
+name order the stuck-at figure is within 0.02 points. The X masks cost little
+as long as the X stays in a few chains, and the pulse count matters little
+beyond two pulses per domain (see `Capture settings and masks`_).
 
-The phase shifter has one weakness that the stitching has to work around.
-The three taps of chain ``r`` of a group all move with ``r``, so neighbouring
-chains of a group carry the same sequence one shift apart: the flop at
-position ``p`` of chain ``r`` always equals the flop at position ``p+1`` of
-chain ``r-1``, except next to the ring's feedback taps, and a group of 64
-chains holds only about 80 independent bits per pattern. Stitched in name
-order, registers laid over neighbouring chains repeat themselves, and
-attempt 1 lost 3.95 (stuck-at) and 2.76 (transition) points against random
-loads. The loss depends on how the registers happen to fall onto the chains.
-An earlier stitching that left 20 chains empty lost only 0.74 and 1.49
-points, and with it attempt 2 reached 86.18% and 48.80%, which shows how far
-the figures move with the stitching alone. Interleaving removes the loss. A phase shifter whose neighbouring
-outputs are at least a chain length apart in the sequence would make the
-stitching order free again. That is a change of the block and is left to the
-integrator.
+The transition figure in name order is 0.92 points below random loads in the
+interleaved order and 1.05 points below random loads in name order. The
+faults it loses against the interleaved order sit mostly in the residual and
+divisor registers of the arithmetic unit (``sum_q``, ``y_q``), the CRC
+register and the bridge response queue, and the last two also move by
+several hundred faults between the two random draws. The generated tables
+have no pairwise relation between chains. Neighbouring rows share taps no
+more often than random three-bit rows do, and only two neighbouring pairs
+of the 511 lose rank over 16 shifts, which is the rate for any two rows.
+What remains is the dependence that any 64-bit generator has: one pattern
+loads 8,192 bits from 64 bits of state. Four neighbouring chains over 16
+shifts give 64 load bits whose rank falls short of 64 by 2.9 on average in
+name order and by 2.6 when interleaved. Random three-tap tables give 2.5 to
+2.8 and random dense taps 0.8, so this is the price of three taps per chain
+and not of the particular table. Which faults it costs depends on how
+registers fall onto chains, as it did before the tables changed, when a
+stitching that left 20 chains empty moved the transition figure by 0.7
+points.
+A second set of interval seeds (``--seed-base 0x1234567``), sampled on the
+same 30,000 faults as `Capture settings and masks`_, shows how much of the
+gap belongs to the seeds. Name order goes from 46.96% to 47.59% transition
+and the interleaved order from 48.11% to 48.03%, while stuck-at stays at
+86.23% and moves from 86.00% to 85.90%. The name-order gap to the
+interleaved order is therefore 1.15 points with the default seeds and 0.44
+points with the second set. We list the name-order transition figure as
+missing the half-point margin. The interleaved order, which ``make
+fault-coverage`` runs, meets it in both figures.
 
-The bulk of the miss is in the partition. Of the 21,970 undetected stuck-at
-faults only 1,969 never see their line at the opposite value, and 20,001 are
-excited but never reach an observed flop. They sit in logic that random
-patterns rarely sensitize:
+The bulk of the miss is in the partition. The breakdown below was taken
+from the run with the earlier tables in the interleaved order, which left
+21,970 stuck-at faults undetected. The interleaved run with the generated
+tables leaves 22,157 (1,939 never excited, 20,218 excited but never
+observed). Its list by register is led by the same registers as the list
+of the earlier-table run in name order: the cones that reach many registers,
+the trace and memory-stage registers, the protection regions, the branch
+target buffer, the timers and the 64-bit counters. Of the 21,970, only
+1,969 never see their line at the opposite value, and 20,001 are excited but
+never reach an observed flop. They sit in logic that random patterns rarely
+sensitize:
 
 * 9,793 lie downstream of the 16 protection regions. A region's two 30-bit
   magnitude comparators only decide the trap when no other region allows the
@@ -319,7 +437,8 @@ The lists of undetected faults by the registers they reach are written to
 ``build/fault/stuck-at_undetected.txt`` and
 ``build/fault/transition_undetected.txt``.
 
-Of the 114,865 undetected transition faults, 43,321 never switch between a
+Of the 114,865 undetected transition faults of the earlier-table run, 43,321
+(42,474 of 114,899 in the interleaved run with the generated tables) never switch between a
 launch and its capture in any pattern. Launch-on-capture launches from the
 partition's own response to the loaded state, and about three quarters of
 the flops (register file, branch target buffer, protection regions, scratch
@@ -332,7 +451,8 @@ successor and less random than a scan load.
 Test points on the write decodes and observation points on the comparator
 outputs are the usual remedy. They are later work of the block (test points
 controlled from the sequencer), so the misses stay in the README's known
-issues with the best figures above.
+issues with the best figures above, 86.35% stuck-at (plain name order) and
+48.10% transition (interleaved order).
 
 Running the flow
 ----------------
@@ -342,8 +462,10 @@ Running the flow
 names if it is missing, and runs ``dv/fault/fault.py``. Its log and the
 per-register counts of undetected faults go to ``build/fault/``.
 ``FAULT_SAMPLE=N`` simulates a uniform sample of N faults of each list
-instead and prints a 95% Wilson interval. The options ``--chain-order``,
-``--captures``, ``--loads random``, ``--x-inputs`` and ``--launch loaded`` of
-``fault.py`` repeat the experiments above. Attempt 1, for example, is run
-with ``--chain-order sequential --captures "2,2,0,0;2,2,1,1;3,2,0,2;2,3,1,3"``.
-In CI, ``make test`` runs the self-test as ``model/fault_selftest``.
+instead and prints a 95% Wilson interval. ``FAULT_ARGS`` passes options to
+``fault.py``, and ``--chain-order``, ``--captures``, ``--loads random``,
+``--x-inputs``, ``--launch loaded`` and ``--seed-base`` repeat the runs
+above. The plain name order, for example, is run with
+``make fault-coverage FAULT_ARGS="--chain-order sequential"``. The numba
+kernel takes as many threads as ``NUMBA_NUM_THREADS`` allows, and a full run
+took 13 to 20 minutes with three threads on a shared machine. In CI, ``make test`` runs the self-test as ``model/fault_selftest``.
