@@ -36,12 +36,17 @@ module uvl_guard_count
     output logic count_error_q,
     output logic count_index_error_q,
     output logic count_config_error_q,
+    output logic count_error_inv_q,
+    output logic count_index_error_inv_q,
+    output logic count_config_error_inv_q,
     output logic count_flush_seen_q,
-    output logic count_retry_wait_q
+    output logic count_retry_wait_q,
+    output logic count_retry_pending_q
 );
 
   localparam int unsigned INTERVAL_COUNT_W = INTERVAL_W + 1;
   localparam int unsigned PATTERN_COUNT_W = PATTERN_W + 1;
+  localparam int unsigned RETRY_COUNT_W = INTERVAL_COUNT_W + RETRY_W;
 
   // Expected lengths from the complemented copy
   logic [     SHIFT_LEN_W-1:0] count_shift_len_q;
@@ -63,13 +68,15 @@ module uvl_guard_count
   logic [INTERVAL_COUNT_W-1:0] count_commits_q;
   logic [INTERVAL_COUNT_W-1:0] count_compares_q;
   logic                        count_skip_commit_q;
-  logic                        count_retry_pending_q;
+  logic [   RETRY_COUNT_W-1:0] count_retries_q;
+  logic [   RETRY_COUNT_W-1:0] count_retry_bound;
 
   // Checks
   logic                        count_checking;
   logic                        count_shift_bad;
   logic                        count_capture_bad;
   logic                        count_window_error;
+  logic                        count_overrun_error;
   logic                        count_commit_error;
   logic                        count_flush_error;
   logic                        count_compare_error;
@@ -77,22 +84,29 @@ module uvl_guard_count
   logic                        count_index_bad;
   logic                        count_mfg_wrap;
   logic                        count_mfg_pattern_bad;
+  logic                        count_config_bad;
+  logic                        count_retry_bad;
+  logic                        count_any_error;
 
   // Configuration pair and lengths
+  assign count_config_bad = (access_guard_cfg_inv ^ access_unit_cfg.len) != '1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_config_error_q <= 1'b0;
-      count_shift_len_q    <= '0;
-      count_patterns_q     <= '0;
-      count_intervals_q    <= '0;
-      count_bist_q         <= 1'b1;
+      count_config_error_q     <= 1'b0;
+      count_config_error_inv_q <= 1'b1;
+      count_shift_len_q        <= '0;
+      count_patterns_q         <= '0;
+      count_intervals_q        <= '0;
+      count_bist_q             <= 1'b1;
     end else begin
-      count_config_error_q <= (access_guard_cfg_inv ^ access_unit_cfg.len) != '1;
-      count_shift_len_q    <= ~access_guard_cfg_inv.shift_len;
-      count_patterns_q     <= {1'b0, ~access_guard_cfg_inv.pattern_last} + 1'b1;
-      count_intervals_q    <= {1'b0, ~access_guard_cfg_inv.interval_last} + 1'b1;
+      count_config_error_q     <= count_config_bad;
+      count_config_error_inv_q <= !count_config_bad;
+      count_shift_len_q        <= ~access_guard_cfg_inv.shift_len;
+      count_patterns_q         <= {1'b0, ~access_guard_cfg_inv.pattern_last} + 1'b1;
+      count_intervals_q        <= {1'b0, ~access_guard_cfg_inv.interval_last} + 1'b1;
       // The complemented copy holds MODE_MFG in a BIST run
-      count_bist_q         <= access_guard_cfg_inv.mode == MODE_MFG;
+      count_bist_q             <= access_guard_cfg_inv.mode == MODE_MFG;
     end
   end
 
@@ -183,7 +197,10 @@ module uvl_guard_count
     end
   end
 
-  // The first commit of a run and of a retry has no full interval before it
+  // The first commit of a run and of a retry has no full interval before it.
+  // Until the retry's first commit the windows of the abandoned flow can still
+  // end in a compare, which with one-shift windows of one pattern arrives
+  // after the retry start, so compares are not counted until then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_skip_commit_q   <= 1'b1;
@@ -208,8 +225,25 @@ module uvl_guard_count
       count_compares_q <= '0;
     end else if (count_retry_start_q) begin
       count_compares_q <= {1'b0, log_retry_interval_q};
-    end else if (compare_valid_q1 && count_compares_q != '1) begin
+    end else if (compare_valid_q1 && !count_retry_wait_q && !count_retry_pending_q
+                 && count_compares_q != '1) begin
       count_compares_q <= count_compares_q + 1'b1;
+    end
+  end
+
+  // Retry orders of the run
+  // An interval takes at most RETRY_LIMIT retries and one diagnostic re-run,
+  // at most 2^RETRY_W orders, so a lost retry count cannot loop forever.
+  assign count_retry_bound = {count_intervals_q, {RETRY_W{1'b0}}};
+  assign count_retry_bad   = log_in_run & log_retry_q & (count_retries_q == count_retry_bound);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_retries_q <= '0;
+    end else if (log_run_start) begin
+      count_retries_q <= '0;
+    end else if (log_retry_q && count_retries_q != count_retry_bound) begin
+      count_retries_q <= count_retries_q + 1'b1;
     end
   end
 
@@ -226,6 +260,16 @@ module uvl_guard_count
 
   // Count checks
   assign count_window_error = count_checking & count_capture_start_q & count_shift_bad;
+
+  // A window, interval or run that goes on past its length is caught at the
+  // first shift, capture or wrap too many. The checks at the capture, commit
+  // and flush would never come if the sequencer's counters stopped short of
+  // their last value, and every shift keeps the progress watchdog quiet.
+  assign count_overrun_error = count_checking
+                             & ((count_shift_pulse_q & (count_shifts_q == count_shift_len_q))
+                                | (count_bist_q & count_capture_start_q
+                                   & (count_captures_q == count_patterns_q))
+                                | (count_mfg_wrap & (count_commits_q == count_intervals_q)));
   assign count_commit_error  = count_checking & count_load_commit_q & !count_skip_commit_q
                              & count_capture_bad;
   // A manufacturing run has no records and no compares. Its flush must come
@@ -235,6 +279,7 @@ module uvl_guard_count
                              & (count_shift_bad
                                 | (count_bist_q ? count_capture_bad : count_mfg_pattern_bad));
   assign count_compare_error = log_in_run & count_bist_q & compare_valid_q1
+                             & !count_retry_wait_q & !count_retry_pending_q
                              & ({1'b0, compare_interval_q1} != count_compares_q);
   assign count_end_error     = log_run_end & !log_exit_run_q & !log_stop_q
                              & (!count_flush_seen_q | count_retry_wait_q
@@ -245,14 +290,21 @@ module uvl_guard_count
   assign count_index_bad = log_in_run & count_load_commit_q & !count_retry_wait_q
                          & ({1'b0, count_record_index_q} != count_commits_q);
 
+  assign count_any_error = count_window_error | count_commit_error | count_flush_error
+                         | count_compare_error | count_end_error | count_retry_bad
+                         | count_overrun_error;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_error_q       <= 1'b0;
-      count_index_error_q <= 1'b0;
+      count_error_q           <= 1'b0;
+      count_index_error_q     <= 1'b0;
+      count_error_inv_q       <= 1'b1;
+      count_index_error_inv_q <= 1'b1;
     end else begin
-      count_error_q       <= count_window_error | count_commit_error | count_flush_error
-                           | count_compare_error | count_end_error;
-      count_index_error_q <= count_index_bad;
+      count_error_q           <= count_any_error;
+      count_index_error_q     <= count_index_bad;
+      count_error_inv_q       <= !count_any_error;
+      count_index_error_inv_q <= !count_index_bad;
     end
   end
 
