@@ -335,10 +335,11 @@ which the specification leaves open.
 Cover points
 ------------
 
-Each cover point is a cover property in one of the bound cover checkers
-(``rtl/check/uvl_cover_*.sv``), named below as module and label, and is
-reached by the tests named with it. ``make coverage`` fails on any cover
-property that no test of ``make test`` hits.
+A cover point is recorded by a cover property in one of the bound cover
+checkers (``rtl/check/uvl_cover_*.sv``), named below as module and label, or,
+where the column says none, only by the checks of its test. ``make coverage``
+fails on any cover property that no test of ``make test`` hits, and lists the
+tests that hit each property in ``build/coverage/covers.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +358,8 @@ property that no test of ``make test`` hits.
    * - Reseed that coincides with a droop pause
      - ``uvl_cover_seq.c_droop_reseed`` (the pause holds the slot boundary
        that would reseed)
-     - ``stress_random_*`` (four seeds), unit test ``seq``. ``droop_reseed``
-       raises the warning after this boundary and does not hit it
+     - ``droop_reseed``, ``droop_entry``, ``droop_retry``,
+       ``stress_random_*`` (four seeds), unit test ``seq``
    * - APB and TAP requesting a run in the same cycle
      - ``uvl_cover_access.c_same_cycle_start``
      - ``tap_same_cycle_start``, unit test ``access``
@@ -388,9 +389,9 @@ property that no test of ``make test`` hits.
        ``c_abort_drain``, ``c_abort_halt``, ``c_abort_exit``,
        ``c_abort_cancel``
      - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
-       ``abort_retry_gap`` (record and drain), ``abort_shift``,
-       ``abort_capture``, ``abort_random_s54`` (halt), ``abort_exit``.
-       No test reaches ``c_abort_cancel``
+       ``abort_record_wait``, ``abort_shift``, ``abort_capture``,
+       ``abort_retry_gap`` (drain), ``abort_bist_fault`` (halt),
+       ``abort_exit``, ``abort_cancel``
    * - Abort in a sync slot, in the warm-up and in a shift slot in
        manufacturing mode
      - ``uvl_cover_seq.c_abort_mfg_sync``, ``c_abort_mfg_warmup``,
@@ -399,9 +400,9 @@ property that no test of ``make test`` hits.
    * - Droop pause in every window state
      - ``uvl_cover_seq.c_droop_settle``, ``c_droop_record``,
        ``c_droop_shift``, ``c_droop_capture``, ``c_droop_drain``
-     - ``droop_shift``, ``droop_limit`` (capture), ``droop_random_s33``
-       (drain), ``stress_random_*`` (record), unit test ``seq``. No test
-       reaches ``c_droop_settle``
+     - ``droop_entry`` (settle), ``droop_retry`` (record), ``droop_shift``,
+       ``droop_launch_capture``, ``droop_random_s33`` (drain), unit test
+       ``seq``
    * - Droop warning in a sync slot, in the warm-up and in a shift slot in
        manufacturing mode
      - ``uvl_cover_seq.c_droop_mfg_sync``, ``c_droop_mfg_warmup``,
@@ -423,8 +424,9 @@ property that no test of ``make test`` hits.
    * - Every cause bit of the sticky log
      - ``uvl_cover_guard.c_cause_*``, one per cause (19 properties)
      - the abort, Q-channel, droop, OTP, reset, watchdog and injection
-       tests. The count, record index and progress timeout causes are hit
-       only by unit test ``guard``
+       tests (``inject_count_shifts``, ``record_index`` and
+       ``progress_timeout`` for the count, record index and progress
+       causes), unit test ``guard``
    * - Record not staged, window waiting for OTP
      - ``uvl_cover_seq.c_wait_record``
      - ``otp_slow``
@@ -484,37 +486,50 @@ property that no test of ``make test`` hits.
      - ``inject_*``
    * - Every legal capture setting (1 to 4 pulses per domain, both orders,
        stagger 0 to 6) in both modes
+     - ``uvl_cover_occ.c_capture_*`` (the 16 corners)
      - ``capture_sweep``, ``mfg_capture_sweep``
    * - ``ABORT`` during a quiesce cancel
+     - ``uvl_cover_seq.c_abort_cancel``
      - ``abort_cancel``
    * - Abort in every phase of a BIST run: quiesce, clamp up before the first
        shift, record wait, override wait, shift, between launch and capture,
        capture train, flush window, retry, re-run, droop pause, exit
+     - ``uvl_cover_seq.c_abort_*``, ``uvl_cover_occ.c_stop_between_pulses``,
+       ``uvl_cover_guard.c_rerun_abort``
      - ``abort_quiesce``, ``abort_takeover``, ``abort_record_wait``,
        ``xmask_abort_override_wait``, ``abort_shift``, ``abort_launch_capture``, ``abort_capture``,
        ``abort_flush``, ``abort_retry_gap``, ``diag_abort_rerun``,
        ``abort_droop_pause``, ``abort_exit``
    * - Abort before, inside and after the last window of a re-run at L = 1
+     - none
      - ``diag_abort_rerun_l1``
    * - Droop warning in a shift, at a reseed, in a capture train, between
        launch and capture, in the flush window, in a re-run, up from the
        entry into the first window, and ignored before and after the windows
+     - ``uvl_cover_seq.c_droop_*``, ``uvl_cover_guard.c_rerun_droop``
      - ``droop_shift``, ``droop_reseed``, ``droop_capture``,
        ``droop_launch_capture``, ``droop_flush``, ``diag_droop``,
        ``droop_entry``, ``droop_outside_windows``
    * - Signature mismatch found during a droop pause
+     - none
      - ``droop_retry``
    * - ``ABORT`` and a BIST fault in the same cycle
+     - none
      - ``abort_bist_fault``
    * - Retry that fails on every attempt
+     - ``uvl_cover_guard.c_retry_fail``
      - ``retry_fail``
    * - Override at the first and the last pattern of an interval
+     - ``uvl_cover_xmask.c_override_first``, ``c_override_last``
      - ``xmask_ovr_first_last``
    * - Each side taking the block while it is unowned
+     - ``uvl_cover_access.c_claim_apb``, ``c_claim_tap``
      - ``apb_refusal`` (APB), ``tap_refusal`` (TAP after an APB ``RELEASE``)
    * - APB access phase meeting ``rst_n``
+     - none
      - ``reset_apb_meets_rst_n``
    * - Each result class and each cause bit
+     - ``uvl_cover_guard.c_result_*``, ``c_cause_*``
      - see `Result classes and causes`_
 
 Result classes and causes
@@ -719,7 +734,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test``
-(``SEED=1``, 14 unit tests and 147 top-level tests, 260 count files).
+(``SEED=1``, 14 unit tests and 171 top-level tests, 1005 count files).
 
 .. list-table::
    :header-rows: 1
@@ -815,17 +830,23 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (1 of 1)
      - 100.0% (2 of 2)
    * - ``rtl/uvl_guard_compare.sv``
-     - 100.0% (15 of 15)
-     - 100.0% (16 of 16)
+     - 100.0% (18 of 18)
+     - 100.0% (20 of 20)
    * - ``rtl/uvl_guard_count.sv``
-     - 100.0% (29 of 29)
-     - 100.0% (22 of 22)
+     - 100.0% (32 of 32)
+     - 100.0% (24 of 24)
    * - ``rtl/uvl_guard_health.sv``
-     - 100.0% (3 of 3)
      - 100.0% (4 of 4)
+     - 100.0% (6 of 6)
+   * - ``rtl/uvl_guard_clear.sv``
+     - 100.0% (10 of 10)
+     - 100.0% (8 of 8)
    * - ``rtl/uvl_guard_rail.sv``
      - 100.0% (8 of 8)
      - 100.0% (8 of 8)
+   * - ``rtl/uvl_guard_shadow.sv``
+     - 100.0% (8 of 8)
+     - 100.0% (6 of 6)
    * - ``rtl/uvl_guard_log.sv``
      - 100.0% (54 of 54)
      - 100.0% (24 of 24)
@@ -833,14 +854,14 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (9 of 9)
      - 100.0% (12 of 12)
    * - ``rtl/uvl_guard.sv``
-     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
      - none
    * - ``rtl/uvl_diag.sv``
      - 100.0% (16 of 16)
      - 100.0% (20 of 20)
    * - Total
-     - 99.3% (611 of 615)
-     - 99.7% (610 of 612)
+     - 99.4% (637 of 641)
+     - 99.7% (632 of 634)
 
 The package files and ``uvl_top.sv`` hold no points. Six points are missed:
 
@@ -856,11 +877,7 @@ The package files and ``uvl_top.sv`` hold no points. Six points are missed:
   sequencer's retry decision and the restart strobe, which no test aims at.
   The two share a line with reachable code, so they are not excluded.
 
-Of the 109 cover properties, 107 are hit. ``uvl_cover_seq.c_abort_cancel``
-(an abort while the sequencer cancels the quiesce) and
-``uvl_cover_seq.c_droop_settle`` (a droop pause already active when the
-windows begin) are reached by no test, so ``make coverage`` fails until a
-test reaches them.
+Every one of the 109 cover properties is hit, so ``make coverage`` passes.
 
 Cost
 ~~~~
@@ -869,7 +886,8 @@ The coverage counters slow both the builds and the runs. The figures below
 are CPU seconds (user time) of the same build or test with and without
 ``VL_COVERAGE_FLAGS``, measured one after the other on the shared 8-core
 machine, whose load average was about 28 at the time, so wall times were
-longer.
+longer. They were taken before ``scope.vlt`` left the testbenches and
+checkers out of the instrumentation.
 
 .. list-table::
    :header-rows: 1
@@ -900,13 +918,32 @@ longer.
      - 34.5 s
 
 Builds take about 1.4 to 1.5 times as long and the long tests 1.4 to 2 times
-as long. Note that the unit builds, not the tests, set the length of ``make
-test``: in the run above (``make -j2 VL_JOBS=2 test``, 40.5 minutes) the unit
-builds took 59 minutes of the wall time added up, the build of the ``tap``
-testbench alone 26 minutes, and the 147 top-level tests 7.3 minutes.
+as long. The unit builds, not the tests, set the length of ``make test``.
 Verilator's ``--build`` passes its ``-j`` to a make that joins the jobserver
-of ``make -j2``, so one unit build takes both job slots and the unit builds run
-one after the other. ``make coverage`` itself takes about 5 seconds.
+of ``make -j2``, so one unit build takes both job slots and the unit builds
+run one after the other. The wall times of two runs of ``make -j2 VL_JOBS=2
+test`` with coverage, at the same machine load, were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - ``make test``
+     - Unit builds added up
+     - ``tap`` unit build
+   * - 147 top-level tests, testbenches instrumented
+     - 40.5 min
+     - 58 min
+     - 26 min
+   * - 171 top-level tests, with ``scope.vlt``
+     - 35.9 min
+     - 44 min
+     - 15.7 min
+
+The ``tap`` unit build alone took 10.4 minutes without coverage (572 s of
+CPU) at that load. The 147 top-level tests of the first run took 7.3 minutes
+added up. ``make coverage`` itself takes about 15 seconds for the 1005 count
+files.
 
 What is not run
 ---------------
