@@ -561,8 +561,6 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - Abort before, inside and after the last window of a re-run at L = 1
      - none
      - ``diag_abort_rerun_l1``
-   * - ``ABORT`` and a BIST fault in the same cycle
-     - ``abort_bist_fault``
    * - Droop warning in a shift, at a reseed, in a capture train, between
        launch and capture, in the flush window, in a re-run, up from the
        entry into the first window, and ignored before and after the windows
@@ -576,12 +574,6 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - ``ABORT`` and a BIST fault in the same cycle
      - none
      - ``abort_bist_fault``
-   * - Retry that fails on every attempt
-     - ``uvl_cover_guard.c_retry_fail``
-     - ``retry_fail``
-   * - Override at the first and the last pattern of an interval
-     - ``uvl_cover_xmask.c_override_first``, ``c_override_last``
-     - ``xmask_ovr_first_last``
    * - Each side taking the block while it is unowned
      - ``uvl_cover_access.c_claim_apb``, ``c_claim_tap``
      - ``apb_refusal`` (APB), ``tap_refusal`` (TAP after an APB ``RELEASE``)
