@@ -7,7 +7,11 @@ reported the faults they could show. A second reading of the plan later added
 four cases (S1 to S4). The extension of the specification with per-pattern
 overrides, low-toggle shift, manufacturing framing, diagnostics and the TAP
 was read the same way by a reviewer who took no part in it, which added nine
-cases (N1 to N9). Each row gives the failing case, its severity, the fix now in the
+cases (N1 to N9). A code review of the datapath found the two table faults
+T1 and T2, and the changes that followed (the generated tables, the guard's
+second cause path, the retry and re-run rules at ``L = 1`` and the answer
+blanking of the isolation unit) were read again by a reviewer who took no part
+in them, which added F1 and F2. Each row gives the failing case, its severity, the fix now in the
 specification or the design, and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
 a top-level test.
@@ -226,3 +230,30 @@ a top-level test.
      - low
      - The sentences are corrected. The 47-cycle OTP figure still holds.
      - none, text only
+   * - T1
+     - Chain ``r + 1`` of a phase-shifter group tapped the ring bits of chain
+       ``r`` moved up by one, so it carried the same sequence one shift
+       later. 5,508 pairs of chains repeated each other within 2,000 ring
+       steps, the coverage depended on how the chains were stitched, and in
+       manufacturing mode some cubes could not be encoded (chain 286 repeated
+       chain 285 whatever the tester sent).
+     - medium
+     - The taps come from a generated table whose generator proves that no
+       two chains carry the same sequence within 256 x 200 ring steps. The
+       galois check proves it again by discrete logarithms.
+     - ``model/galois_check``, ``model/model_selftest``,
+       ``top/mfg_compressed_l200``, ``make table-figures`` (0 repeating pairs,
+       every random cube of 20, 40 and 60 care bits encoded)
+   * - T2
+     - The compactor column of chain ``r + 1`` was ``x`` times the column of
+       chain ``r`` wherever no tap sat on bit 63, so an error on chain ``r``
+       at unload shift ``t`` and one on chain ``r + 1`` at shift ``t + 1``
+       cancelled in the MISR. 488 neighbouring pairs cancelled one shift
+       apart, which is a wrong pass.
+     - high
+     - The compactor columns come from the same generated table, proved free
+       of any pair of chains and offset up to 200 shifts whose errors cancel,
+       and with every chain reaching three tester outputs.
+     - ``top/alias_neighbour_chains`` (failed on the earlier table),
+       ``model/galois_check``, ``unit/compact``
+
