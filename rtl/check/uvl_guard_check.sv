@@ -101,6 +101,32 @@ module uvl_guard_check
       access_unit_cmd.log_clear && clear_run_q >= 3'(GUARD_CLEAR_RUN_MAX)
       |-> ##2 guard_access_log.cause[CAUSE_RAILS] && safe_err_p && !safe_err_n);
 
+  // The run ends for the log at most GUARD_RELEASE_CYCLES after the isolation
+  // unit went idle, whatever run_active does
+  logic       busy_seen_q;
+  logic [5:0] idle_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_seen_q   <= 1'b0;
+      idle_active_q <= '0;
+    end else if (access_unit_cmd.start) begin
+      busy_seen_q   <= 1'b0;
+      idle_active_q <= '0;
+    end else begin
+      busy_seen_q <= busy_seen_q | (log_in_run & isol_guard_status.busy);
+      if (log_in_run && busy_seen_q && !isol_guard_status.busy) begin
+        idle_active_q <= idle_active_q + 1'b1;
+      end else begin
+        idle_active_q <= '0;
+      end
+    end
+  end
+
+  a_run_ends_after_isolation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_active_q <= 6'(GUARD_RELEASE_CYCLES + 3));
+
   // Retry orders of one run, at most 2^RETRY_W per interval
   localparam int unsigned RETRY_ORDERS_MAX = NUM_INTERVALS_MAX << RETRY_W;
 
