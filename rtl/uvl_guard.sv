@@ -248,6 +248,7 @@ module uvl_guard
       .access_unit_cmd       (access_unit_cmd),
       .seq_guard_events      (seq_guard_events),
       .isol_guard_status     (isol_guard_status),
+      .isol_guard_state      (isol_guard_state),
       .check_cause           (check_cause),
       .check_cause_inv       (check_cause_inv),
       .compare_valid_q2      (compare_valid_q2),

@@ -25,6 +25,7 @@ module uvl_guard_log
     input seq_guard_t  seq_guard_events,
     input isol_guard_t isol_guard_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input isol_state_e isol_guard_state,
 
     // Causes found by the other checks, and their complemented copies
     input logic [CAUSE_W-1:0] check_cause,
@@ -87,6 +88,7 @@ module uvl_guard_log
   logic                                         log_isol_busy_seen_q;
   logic    [        RELEASE_W-1:0]              log_release_count_q;
   logic                                         log_run_stale;
+  logic                                         log_isol_finished;
 
   // Local causes
   logic                                         log_abort_taken;
@@ -167,9 +169,13 @@ module uvl_guard_log
 
   // Run left active after the isolation unit has finished
   // A healthy sequencer drops run_active within a few cycles of the isolation
-  // unit going idle. One whose state is broken can keep it high for ever,
-  // after a handoff that has already released the partition, so the run ends
-  // for the log GUARD_RELEASE_CYCLES later, with cause 14.
+  // unit reaching its exit-done or cancel-done state. One whose state is
+  // broken can keep it high for ever, after a handoff that has already
+  // released the partition, and the isolation unit then waits in the done
+  // state. The run ends for the log GUARD_RELEASE_CYCLES later, with cause 14.
+  assign log_isol_finished = !isol_guard_status.busy
+                           | (isol_guard_state == ISOL_EXIT_DONE)
+                           | (isol_guard_state == ISOL_CANCEL_DONE);
   assign log_run_stale = log_in_run & (log_release_count_q == RELEASE_LAST);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,7 +189,7 @@ module uvl_guard_log
       if (log_in_run && isol_guard_status.busy) begin
         log_isol_busy_seen_q <= 1'b1;
       end
-      if (!(log_in_run && log_isol_busy_seen_q && !isol_guard_status.busy && log_run_active_q)) begin
+      if (!(log_in_run && log_isol_busy_seen_q && log_isol_finished && log_run_active_q)) begin
         log_release_count_q <= '0;
       end else if (log_release_count_q != RELEASE_LAST) begin
         log_release_count_q <= log_release_count_q + 1'b1;

@@ -233,11 +233,13 @@ A run is tracked from an accepted ``START`` until ``run_active`` is seen low
 after having been high. ``RESULT`` reads running during that time and for one
 more cycle, which lets the end-of-run count check reach the cause register
 first. A sequencer with a broken state can keep ``run_active`` high after the
-isolation unit has finished the handoff and gone idle. Once the isolation
-unit has been busy in the run, we therefore also end the run when it has been
-idle for ``GUARD_RELEASE_CYCLES`` (16) cycles with ``run_active`` still high,
-and log cause 14. A healthy sequencer drops ``run_active`` one or two cycles
-after the isolation unit reports the end of the exit.
+isolation unit has finished the handoff. The isolation unit then waits in its
+exit-done state for the entry request to fall. Once the isolation unit has
+been busy in the run, we therefore also end the run when it has been idle, or
+in its exit-done or cancel-done state, for ``GUARD_RELEASE_CYCLES`` (16)
+cycles with ``run_active`` still high, and log cause 14. A healthy sequencer
+drops ``run_active`` one or two cycles after the isolation unit reports the
+end of the exit.
 
 On a mismatch of interval ``i``, if the retries used by ``i`` are below
 ``RETRY_LIMIT`` and no exit or stop is in force, the guard pulses

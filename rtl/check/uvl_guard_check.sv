@@ -102,7 +102,7 @@ module uvl_guard_check
       |-> ##2 guard_access_log.cause[CAUSE_RAILS] && safe_err_p && !safe_err_n);
 
   // The run ends for the log at most GUARD_RELEASE_CYCLES after the isolation
-  // unit went idle, whatever run_active does
+  // unit has finished, whatever run_active does
   logic       busy_seen_q;
   logic [5:0] idle_active_q;
 
@@ -115,7 +115,9 @@ module uvl_guard_check
       idle_active_q <= '0;
     end else begin
       busy_seen_q <= busy_seen_q | (log_in_run & isol_guard_status.busy);
-      if (log_in_run && busy_seen_q && !isol_guard_status.busy) begin
+      if (log_in_run && busy_seen_q
+          && (!isol_guard_status.busy || isol_guard_state == ISOL_EXIT_DONE
+              || isol_guard_state == ISOL_CANCEL_DONE)) begin
         idle_active_q <= idle_active_q + 1'b1;
       end else begin
         idle_active_q <= '0;

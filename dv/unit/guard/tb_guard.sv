@@ -395,9 +395,9 @@ module tb_guard;
       end
       if (stuck == STUCK_SEQ_ACTIVE) begin
         // The handoff is done and the partition released, but the sequencer
-        // keeps run_active high
-        isol_status.busy = 1'b0;
-        isol_state       = ISOL_IDLE;
+        // keeps run_active and its entry request high, so uvl_isol waits in
+        // its exit-done state
+        isol_state = ISOL_EXIT_DONE;
         steps(GUARD_RELEASE_CYCLES + 4);
         stale_run_ended = guard_log.result != RESULT_RUNNING;
         steps(int'(HandoffBound));
