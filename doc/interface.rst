@@ -1302,9 +1302,11 @@ no error, ``(1, 0)`` means error, and equal values mean the block itself is
 broken. The error is set as soon as any class other than pass or complete is
 recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``RESULT`` never
 reads pass or complete while the error is set: a run that ends with the error
-set and no cause, fail or intermittent interval to explain it, or with cause 0
-and neither a fail nor an intermittent interval, is a BIST fault with cause
-16.
+set and no cause, fail or intermittent interval to explain it, or with cause 0,
+neither a fail nor an intermittent interval and no other cause, is a BIST
+fault with cause 16. A run that a retry leaves unclassified because an abort
+or a BIST fault came during the replay keeps its causes (0 and 1, or 0 and
+the BIST fault's) and gets no cause 16.
 
 The register file issues ``LOG_CLEAR`` for one cycle per accepted write, so
 the guard sees it in at most three consecutive cycles (an APB write, a TAP
@@ -1365,6 +1367,12 @@ Requests that meet
      - exit at the next pulse boundary, aborted, cause 1
    * - ``ABORT`` during the exit
      - ignored, the run keeps the class it had
+   * - ``ABORT`` at the end of a diagnostic re-run (``DIAG_RUN``,
+       ``DIAG_CLEAN``)
+     - An ``ABORT`` whose access phase is at or before the shift edge of the
+       re-run's last unload leaves both bits clear. One after the next shift
+       edge, or after ``scan_en`` has fallen for the exit, leaves them as the
+       re-run set them. Between those, either outcome is allowed.
    * - ``ABORT`` during a quiesce cancel that a deny or a BIST fault started
      - ignored, the run keeps the class and causes it had (cause 18 is not
        added)
