@@ -1231,7 +1231,8 @@ Errors and classification
      - BIST fault
      - exit
    * - 13
-     - MISR parity
+     - MISR parity (the MISR, its snapshot, or a compacted word against the
+       parity of its chains)
      - BIST fault
      - exit
    * - 14

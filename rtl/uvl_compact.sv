@@ -2,7 +2,8 @@
 //
 // Stage 0 registers chain_so and its window tag on the sequencer's sample.
 // Stage 1 masks the 512 responses, folds them into 64 MISR inputs through the
-// weight-3 columns and into the 32 diagnostic group parities. Stage 2 folds the
+// weight-3 columns and into the 32 diagnostic group parities, whose XOR goes
+// with the word as its parity. Stage 2 folds the
 // 64 inputs into the 8 tester values, which in manufacturing mode travel down
 // a delay line to the tester_so register and are shown there for one slot,
 // two slots after their sample. The sync words of the warm-up slots go into
@@ -107,8 +108,11 @@ module uvl_compact
     end
   end
 
+  // The word's parity comes from the group parity tree, not from the word,
+  // so the MISR's parity prediction also covers the column XOR trees.
   assign compact_misr_data.valid    = compact_valid_s1_q;
   assign compact_misr_data.data     = compact_space_s1_q;
+  assign compact_misr_data.parity   = ^compact_parity_s1_q;
   assign compact_misr_data.tag      = compact_tag_s1_q;
 
   assign compact_diag_parity.valid  = compact_valid_s1_q;

@@ -5,9 +5,11 @@
 // into zero, and so does the first shift of every pattern of a diagnostic
 // re-run. The last shift of every pattern takes a snapshot that goes to the
 // guard and the diagnostics with its tag. A predicted parity follows the MISR
-// from its own next-state equations, and any difference from the real parity
-// is latched as a parity error until reset. In manufacturing mode the MISR
-// stays idle and hands over no signature.
+// from its own next-state equations and the compactor's independent parity of
+// each word, and the snapshot carries the predicted parity with it. Any
+// difference from the real parity of either register is latched as a parity
+// error until reset. In manufacturing mode the MISR stays idle and hands over
+// no signature.
 module uvl_misr
   import uvl_pkg::*;
 (
@@ -33,6 +35,8 @@ module uvl_misr
   logic                  misr_parity_error_q;
   logic                  misr_snapshot_valid_q;
   logic     [MISR_W-1:0] misr_snapshot_q;
+  logic                  misr_snapshot_parity_q;
+  logic                  misr_snapshot_parity_actual;
   win_tag_t              misr_snapshot_tag_q;
 
   assign misr_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid
@@ -55,11 +59,13 @@ module uvl_misr
 
   // Parity prediction
   // The step changes the parity by bit 63 times (1 XOR polynomial parity),
-  // and the fold adds the parity of the input word.
+  // and the fold adds the parity of the input word. That parity is taken from
+  // the compactor's group parity tree rather than from the word, so a fault
+  // in the column XOR trees also separates the pair.
   assign misr_parity_base = misr_fold_start
                           ? 1'b0
                           : misr_parity_q ^ (misr_signature_q[MISR_W-1] & ~MISR_POLY_PARITY);
-  assign misr_parity_d = misr_parity_base ^ (^compact_misr_data.data);
+  assign misr_parity_d = misr_parity_base ^ compact_misr_data.parity;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,12 +76,17 @@ module uvl_misr
   end
 
   // Parity check, sticky until reset
-  assign misr_parity_actual = ^misr_signature_q;
+  // The snapshot is read in the cycle after its load, so its own check is
+  // what catches a fault in its hold path.
+  assign misr_parity_actual          = ^misr_signature_q;
+  assign misr_snapshot_parity_actual = ^misr_snapshot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       misr_parity_error_q <= 1'b0;
     end else if (misr_parity_actual != misr_parity_q) begin
+      misr_parity_error_q <= 1'b1;
+    end else if (misr_snapshot_parity_actual != misr_snapshot_parity_q) begin
       misr_parity_error_q <= 1'b1;
     end
   end
@@ -91,11 +102,13 @@ module uvl_misr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      misr_snapshot_q     <= '0;
-      misr_snapshot_tag_q <= '0;
+      misr_snapshot_q        <= '0;
+      misr_snapshot_parity_q <= 1'b0;
+      misr_snapshot_tag_q    <= '0;
     end else if (misr_fold && misr_fold_last) begin
-      misr_snapshot_q     <= misr_signature_d;
-      misr_snapshot_tag_q <= compact_misr_data.tag;
+      misr_snapshot_q        <= misr_signature_d;
+      misr_snapshot_parity_q <= misr_parity_d;
+      misr_snapshot_tag_q    <= compact_misr_data.tag;
     end
   end
 

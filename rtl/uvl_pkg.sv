@@ -320,9 +320,12 @@ package uvl_pkg;
   } seq_xmask_t;
 
   // uvl_compact -> uvl_misr
+  // parity is the XOR of the diagnostic group parities of the same sample,
+  // which equals the parity of data because every column has three inputs.
   typedef struct packed {
     logic              valid;
     logic [MISR_W-1:0] data;
+    logic              parity;
     win_tag_t          tag;
   } compact_misr_t;
 

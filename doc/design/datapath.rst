@@ -148,12 +148,25 @@ uvl_compact
 
 Stage 0 registers ``chain_so`` (512 flops with ``sample`` as enable) and the
 tag. Stage 1 masks the responses and folds them into 64 bits through the
-``cp_tap`` columns of the compactor table, and into 32 group parities (the XOR of the 16 masked bits
-of chains ``16k`` to ``16k+15``). Every chain has three distinct MISR inputs
-and every MISR input collects 24 chains. ``compact_misr_t`` and
-``compact_diag_t`` carry word, parities and tag from the same sample two
-edges after it, with the same valid bit. The response and word registers are
-not reset, because nothing reads them without the valid bit.
+``cp_tap`` columns of the compactor table, and into 32 group parities (the
+XOR of the 16 masked bits of chains ``16k`` to ``16k+15``). Every chain has
+three distinct MISR inputs and every MISR input collects 24 chains.
+``compact_misr_t`` and ``compact_diag_t`` carry word, parities and tag from
+the same sample two edges after it, with the same valid bit. The response and
+word registers are not reset, because nothing reads them without the valid
+bit.
+
+``compact_misr_t.parity`` is the XOR of the 32 registered group parities.
+Because every column has three inputs, a fault-free word has exactly this
+parity, but the two come through separate XOR trees and separate registers.
+The MISR uses it as the word's parity in its own prediction, so a stuck node
+in a column tree or in the group parity tree shows up as a MISR parity error
+(cause 13) instead of only as a signature mismatch, and the group parities
+are checked in a BIST run that does no diagnosis. Faults in front of the
+split (the stage 0 register and the mask gates) reach both trees alike and
+are left to the signature. The stage 0 hold path is not covered either, and
+it needs no check, because stage 1 reads the register only in the cycle after
+its load.
 
 Stage 2 folds the 64 bits into the 8 tester values through ``tester_tap``. In
 manufacturing mode a value whose tag has ``unload_valid`` enters an 8-stage
@@ -241,11 +254,18 @@ and compares it when ``pattern_last`` is set.
 
 The parity duplicate follows the same rule as in the ring generator: the
 predicted flop takes its own value XORed with ``M[63]`` and the parity of the
-input word at every fold, and 0 XOR the word's parity at a restart. The
-actual parity is compared with it in every cycle, and a difference sets
-``parity_error`` on the next edge. ``parity_error`` then stays set until
-``rst_n``, so a restart that brings the pair back into agreement does not
-hide the fault.
+input word at every fold, and 0 XOR the word's parity at a restart. The word's
+parity is ``compact_misr_t.parity`` from the compactor, not the XOR of the
+word itself. The actual parity is compared with it in every cycle, and a
+difference sets ``parity_error`` on the next edge. ``parity_error`` then
+stays set until ``rst_n``, so a restart that brings the pair back into
+agreement does not hide the fault.
+
+The snapshot carries a parity flop of its own, loaded with the predicted
+parity of the new value whenever the snapshot loads. Its mismatch with the
+XOR of the snapshot sets ``parity_error`` as well. The guard and the
+diagnostics read the snapshot in the cycle after its load, so a fault in the
+snapshot's hold path never changes a result and would otherwise stay latent.
 
 Verification
 ^^^^^^^^^^^^
@@ -282,13 +302,15 @@ first cycle after reset.
        runs with register entries that meet on one pattern and group
    * - ``compact``
      - a single-chain error on each of the 512 chains reaching exactly its
-       column, masked chains with random values, word, group parities and tag
-       of random traffic at the stated latency, ``tester_so`` 0 in BIST mode,
-       and manufacturing runs where every edge of ``tester_so`` is checked
-       against the sync words and the tester values of the slot grid
+       column, masked chains with random values, word, word parity, group
+       parities and tag of random traffic at the stated latency, ``tester_so``
+       0 in BIST mode, and manufacturing runs where every edge of
+       ``tester_so`` is checked against the sync words and the tester values
+       of the slot grid
    * - ``misr``
      - folds and snapshots, restart at interval start, invalid words
        ignored, two chain errors in one unload leaving a nonzero signature
        (every neighbouring pair one shift apart in both orders, and 300
-       random pairs at offsets up to 199), and a forced MISR flop reported on
+       random pairs at offsets up to 199), a word whose compactor parity is
+       wrong, a forced snapshot flop and a forced MISR flop, each reported on
        the next edge and kept until reset

@@ -66,6 +66,10 @@ module uvl_compact_check
   assert property (@(posedge clk) disable iff (!rst_n)
       compact_diag_parity.valid |-> (^compact_diag_parity.parity) == (^compact_misr_data.data));
 
+  a_word_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compact_misr_data.valid |-> compact_misr_data.parity == (^compact_misr_data.data));
+
   // Tester framing
   a_sync_only_mfg :
   assert property (@(posedge clk) disable iff (!rst_n) seq_tester_frame.sync |-> mode_mfg);

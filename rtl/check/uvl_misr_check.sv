@@ -10,7 +10,9 @@ module uvl_misr_check
     input compact_misr_t              compact_misr_data,
     input misr_guard_t                misr_guard_sig,
     input logic          [MISR_W-1:0] misr_signature_q,
-    input logic                       misr_parity_q
+    input logic                       misr_parity_q,
+    input logic          [MISR_W-1:0] misr_snapshot_q,
+    input logic                       misr_snapshot_parity_q
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -25,6 +27,13 @@ module uvl_misr_check
   // Parity duplicate
   a_parity_agrees :
   assert property (@(posedge clk) disable iff (!rst_n) misr_parity_q == ^misr_signature_q);
+
+  a_snapshot_parity_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) misr_snapshot_parity_q == ^misr_snapshot_q);
+
+  a_word_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misr_check_fold |-> compact_misr_data.parity == ^compact_misr_data.data);
 
   a_parity_error_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)

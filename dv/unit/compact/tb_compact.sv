@@ -171,6 +171,9 @@ module tb_compact;
           report_error($sformatf(
                        "word %h, expected %h", compact_misr_data.data, expect_queue[0].word));
         end
+        if (compact_misr_data.parity !== ^expect_queue[0].word) begin
+          report_error("word parity differs from the parity of the expected word");
+        end
         if (compact_misr_data.tag !== expect_queue[0].tag) begin
           report_error("tag did not travel with its word");
         end

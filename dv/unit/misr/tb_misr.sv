@@ -9,8 +9,9 @@
 // at every pattern and expect a snapshot after each one. In manufacturing
 // mode the model folds nothing and expects no snapshot. A directed phase
 // folds two chain errors through their compactor columns from the table and
-// expects a nonzero signature. The last phase forces one MISR flop and
-// expects the parity duplicate to report it in the next cycle.
+// expects a nonzero signature. The last phases plant a word whose compactor
+// parity is wrong, and force one snapshot or MISR flop, and expect the parity
+// duplicate to report each in the next cycle.
 module tb_misr;
   import uvl_pkg::*;
 
@@ -35,7 +36,9 @@ module tb_misr;
   int unsigned   cycle_count;
 
   mode_e         access_misr_mode;
+  compact_misr_t compact_misr_stim;
   compact_misr_t compact_misr_data;
+  logic          parity_flip;
   misr_guard_t   misr_guard_sig;
 
   initial begin
@@ -141,16 +144,23 @@ module tb_misr;
   end
 
   // Stimulus
+  // The word's parity is the one a fault-free compactor sends, unless
+  // parity_flip plants a fault in one of its column XOR trees.
+  always_comb begin
+    compact_misr_data        = compact_misr_stim;
+    compact_misr_data.parity = (^compact_misr_stim.data) ^ parity_flip;
+  end
+
   task automatic drive_idle();
-    compact_misr_data.valid = 1'b0;
-    compact_misr_data.data  = 64'($urandom) << 32 | 64'($urandom);
-    compact_misr_data.tag   = win_tag_t'($urandom);
+    compact_misr_stim.valid = 1'b0;
+    compact_misr_stim.data  = 64'($urandom) << 32 | 64'($urandom);
+    compact_misr_stim.tag   = win_tag_t'($urandom);
   endtask
 
   task automatic drive_word(input win_tag_t tag, input logic valid);
-    compact_misr_data.valid = valid;
-    compact_misr_data.data  = {$urandom, $urandom};
-    compact_misr_data.tag   = tag;
+    compact_misr_stim.valid = valid;
+    compact_misr_stim.data  = {$urandom, $urandom};
+    compact_misr_stim.tag   = tag;
   endtask
 
   // One pattern's unload: shift_len valid words with random gaps
@@ -205,14 +215,14 @@ module tb_misr;
     tag.diag                = 1'b1;
     tag.pattern             = 8'd3;
     tag.slot_first          = 1'b1;
-    compact_misr_data.valid = 1'b1;
-    compact_misr_data.data  = 64'h8000_0000_0000_0000;
-    compact_misr_data.tag   = tag;
+    compact_misr_stim.valid = 1'b1;
+    compact_misr_stim.data  = 64'h8000_0000_0000_0000;
+    compact_misr_stim.tag   = tag;
     @(negedge clk);
     tag.slot_first         = 1'b0;
     tag.slot_last          = 1'b1;
-    compact_misr_data.data = 64'h0000_0000_0000_0001;
-    compact_misr_data.tag  = tag;
+    compact_misr_stim.data = 64'h0000_0000_0000_0001;
+    compact_misr_stim.tag  = tag;
     @(negedge clk);
     drive_idle();
     if (misr_guard_sig.sig_valid !== 1'b1
@@ -231,9 +241,9 @@ module tb_misr;
       tag.pattern             = PATTERN_W'(pattern);
       tag.slot_first          = 1'b1;
       tag.slot_last           = 1'b1;
-      compact_misr_data.valid = 1'b1;
-      compact_misr_data.data  = 64'(pattern) * 64'h0101_0101_0101_0101;
-      compact_misr_data.tag   = tag;
+      compact_misr_stim.valid = 1'b1;
+      compact_misr_stim.data  = 64'(pattern) * 64'h0101_0101_0101_0101;
+      compact_misr_stim.tag   = tag;
       @(negedge clk);
       if (misr_guard_sig.sig_valid !== 1'b1
           || misr_guard_sig.signature !== 64'(pattern) * 64'h0101_0101_0101_0101) begin
@@ -255,15 +265,15 @@ module tb_misr;
     tag.unload_valid        = 1'b1;
     tag.pattern_first       = 1'b1;
     tag.slot_first          = 1'b1;
-    compact_misr_data.valid = 1'b1;
-    compact_misr_data.data  = 64'h8000_0000_0000_0000;
-    compact_misr_data.tag   = tag;
+    compact_misr_stim.valid = 1'b1;
+    compact_misr_stim.data  = 64'h8000_0000_0000_0000;
+    compact_misr_stim.tag   = tag;
     @(negedge clk);
     // x * x^63 = x^64 = x^4 + x^3 + x + 1, then add 1
     tag.slot_first         = 1'b0;
     tag.slot_last          = 1'b1;
-    compact_misr_data.data = 64'h0000_0000_0000_0001;
-    compact_misr_data.tag  = tag;
+    compact_misr_stim.data = 64'h0000_0000_0000_0001;
+    compact_misr_stim.tag  = tag;
     @(negedge clk);
     drive_idle();
     if (misr_guard_sig.signature !== 64'h0000_0000_0000_001A) begin
@@ -291,11 +301,11 @@ module tb_misr;
       tag.pattern_first       = 1'b1;
       tag.slot_first          = shift == 0;
       tag.slot_last           = shift == offset;
-      compact_misr_data.valid = 1'b1;
-      compact_misr_data.data  = '0;
-      compact_misr_data.tag   = tag;
-      if (shift == 0) compact_misr_data.data ^= column(first);
-      if (shift == offset) compact_misr_data.data ^= column(second);
+      compact_misr_stim.valid = 1'b1;
+      compact_misr_stim.data  = '0;
+      compact_misr_stim.tag   = tag;
+      if (shift == 0) compact_misr_stim.data ^= column(first);
+      if (shift == offset) compact_misr_stim.data ^= column(second);
       @(negedge clk);
     end
     drive_idle();
@@ -365,6 +375,64 @@ module tb_misr;
     check_signature    = 1'b1;
   endtask
 
+  // A word whose compactor parity disagrees with the word, as a stuck node in
+  // a column XOR tree gives, must be reported on the edge after its fold
+  task automatic check_compactor_fault();
+    win_tag_t tag;
+    check_parity_error = 1'b0;
+    check_signature    = 1'b0;
+    $assertoff;
+    tag               = '0;
+    tag.unload_valid  = 1'b1;
+    tag.pattern_first = 1'b1;
+    tag.slot_first    = 1'b1;
+    drive_word(tag, 1'b1);
+    @(negedge clk);
+    tag.slot_first = 1'b0;
+    drive_word(tag, 1'b1);
+    parity_flip = 1'b1;
+    @(negedge clk);
+    parity_flip = 1'b0;
+    drive_idle();
+    @(posedge clk);
+    #1;
+    if (misr_guard_sig.parity_error !== 1'b1) begin
+      report_error("compactor parity fault not caught on the edge after its fold");
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    $asserton;
+    check_parity_error = 1'b1;
+    check_signature    = 1'b1;
+  endtask
+
+  // A flipped snapshot flop while the snapshot holds must be reported on the
+  // next edge, although the MISR itself is intact
+  logic [63:0] forced_snapshot;
+
+  task automatic check_snapshot_fault(input int unsigned bit_index);
+    check_parity_error = 1'b0;
+    check_signature    = 1'b0;
+    $assertoff;
+    forced_snapshot = dut.misr_snapshot_q ^ (64'd1 << bit_index);
+    force dut.misr_snapshot_q = forced_snapshot;
+    @(posedge clk);
+    #1;
+    if (dut.misr_guard_sig.parity_error !== 1'b1) begin
+      report_error($sformatf("forced snapshot bit %0d not caught in one cycle", bit_index));
+    end
+    release dut.misr_snapshot_q;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    $asserton;
+    check_parity_error = 1'b1;
+    check_signature    = 1'b1;
+  endtask
+
   initial begin
     int unsigned shift_len;
     seed               = 1;
@@ -372,6 +440,7 @@ module tb_misr;
     snapshot_count     = 0;
     check_parity_error = 1'b1;
     check_signature    = 1'b1;
+    parity_flip        = 1'b0;
     rst_n              = 1'b0;
     access_misr_mode   = MODE_BIST;
     void'($value$plusargs("seed=%d", seed));
@@ -431,6 +500,15 @@ module tb_misr;
           end
         end
       join
+    end
+
+    // Compactor parity and snapshot faults
+    for (int unsigned trial = 0; trial < 4; trial++) begin
+      run_pattern(4'd5, 8'd0, 1'b1, 1'b0, $urandom_range(1, 12), 1'b1, 1);
+      check_compactor_fault();
+      run_interval(4'd5, 2, $urandom_range(1, 12), 1);
+      repeat ($urandom_range(1, 5)) @(negedge clk);
+      check_snapshot_fault($urandom_range(0, 63));
     end
 
     // Parity duplicate against forced flops, in mid-interval

@@ -1,4 +1,5 @@
 `verilator_config
 
-// The testbench forces the MISR register to plant a flop error
+// The testbench forces the MISR and snapshot registers to plant flop errors
 lint_off -rule MULTIDRIVEN -file "*rtl/uvl_misr.sv" -match "*misr_signature_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/uvl_misr.sv" -match "*misr_snapshot_q*"
