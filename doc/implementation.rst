@@ -217,3 +217,36 @@ with its clock skew.
 
 The ``tck`` crossings are declared from the structure of the handshake
 wrapper. No CDC tool has checked them.
+
+Netlist checks
+--------------
+
+Both checks run on ``uvl_top`` synthesized whole by the flow (Yosys with the
+slang frontend, mapped to ASAP7 RVT cells), the netlist that ``make synth``
+times.
+
+``make netlist-test`` builds the top-level harness of ``dv/top`` unchanged
+against the netlist instead of the RTL and runs ``bist_short`` with its seed
+from the test list. The test is a short BIST run whose signature, result
+registers and partition-side events are predicted by the reference model.
+The netlist is simulated with the platform's combinational cell models and
+``empty.v``. Its four sequential cell types (``DFFASRHQNx1``, ``DFFHQx4``,
+``DFFLQx4`` and the clock gate ``ICGx1``) are simulated with our own models
+in ``dv/netlist/asap7_seq_models.sv``, written from the Liberty functions
+with nonblocking updates. Verilator 5.052 builds the platform's sequential
+models, whose flops are UDP tables, but their outputs change within the same
+evaluation as the clock edge, so data passes through a chain of flops on one
+edge. Two flops in series showed it (the second followed the input in the
+same cycle), and ``bist_short`` on the platform models failed with
+``CLKB_PHASE`` and ``ONEHOT`` raised in ``CAUSE`` early in the run. The
+platform's own ``dff.v`` takes the same approach for its three plain flops,
+which this netlist does not use.
+
+``make netlist-x`` simulates the same netlist in Icarus Verilog with every
+platform model (``*RVT*.v`` and ``empty.v``), where the UDP flops behave.
+Every flop and latch starts at X and the three resets are X for the first
+half cycle, then held low for eight ``clk`` cycles with the other inputs
+idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
+``safe_err_p``, ``safe_err_n``, ``part_clk_a``, ``part_clk_b``,
+``tap_tdo_en`` and ``apb_pready`` are sampled a quarter period after every
+``clk`` edge for 400 cycles and must be 0 or 1.
