@@ -2,9 +2,9 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 51,901 cells and 8,884 flops
-(``make synth``), which is past the size that the flow routes in the time we
-have, so we lay it out unit by unit. Every unit instantiated in ``uvl_top`` is
+PDK (RVT cells). Synthesized whole, the block has 52,787 cells and 8,886
+flops (the synthesis step of ``make netlist-test``), which is past the size
+that the flow routes in the time we have, so we lay it out unit by unit. Every unit instantiated in ``uvl_top`` is
 its own top, taken from the same sources, one flow configuration
 (``syn/config.mk``) and one SDC (``syn/uvl_top.sdc``). The routed units are
 then read back together as ``uvl_top`` and timed as one design.
@@ -218,6 +218,90 @@ with its clock skew.
 The ``tck`` crossings are declared from the structure of the handshake
 wrapper. No CDC tool has checked them.
 
+Layout results
+--------------
+
+No unit has finished the flow yet, so ``make pnr`` has no pass to report and
+the joined timing has not run. The layouts were started largest first, two
+at a time with two cores each, on a machine shared with other work. The table
+gives what the flow reached. Cells, flops and area are from the synthesis
+step of ``make pnr``, and the slack columns are the flow's own figures after
+global routing (``5_1_grt``, worst over both corners, estimated parasitics),
+which are not the sign-off figures that ``syn/pnr_report.tcl`` takes from the
+routed and extracted database.
+
+.. list-table:: Layout progress (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Reached
+     - Setup WS (ps)
+     - Hold WS (ps)
+   * - ``uvl_access``
+     - 9,440
+     - 1,612
+     - 1,361.7
+     - detailed routing, 4,006 violations after the first pass
+     - 667.1
+     - 7.1
+   * - ``uvl_store``
+     - 9,525
+     - 2,040
+     - 1,418.0
+     - detailed routing, first pass
+     - 578.6
+     - 13.1
+   * - ``uvl_xmask``
+     - 15,117
+     - 1,569
+     - 1,823.4
+     - queued again after the SDC change
+     -
+     -
+   * - ``uvl_compact``
+     - 7,325
+     - 737
+     - 1,067.4
+     - floorplan, queued
+     -
+     -
+   * - ``uvl_guard``
+     - 3,513
+     - 818
+     - 568.3
+     - floorplan, queued
+     -
+     -
+   * - ``uvl_diag``
+     - 5,344
+     - 990
+     - 745.0
+     - floorplan, queued
+     -
+     -
+   * - ``uvl_prpg``, ``uvl_seq``, ``uvl_isol``, ``uvl_occ``, ``uvl_misr``,
+       ``uvl_decomp``, ``uvl_reset_sync``
+     -
+     -
+     -
+     - queued
+     -
+     -
+
+``uvl_access`` and ``uvl_store`` were placed and routed with the SDC before
+the hold exception on ports from a sibling unit was added, so their hold
+repair also buffered those ports against a zero minimum, which is stricter.
+The first ``uvl_xmask`` run under that SDC stopped in clock tree synthesis:
+the hold repair found 1,969 endpoints failing by up to 163 ps, inserted 3,661
+buffers and hit the flow's buffer limit. That run led to the exception.
+
+All layout figures come from the sources of commit 07829a2. The later merge
+of main changed only ``uvl_isol`` among the RTL files, and no ``uvl_isol``
+layout has started.
+
 Netlist checks
 --------------
 
@@ -250,3 +334,28 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``safe_err_p``, ``safe_err_n``, ``part_clk_a``, ``part_clk_b``,
 ``tap_tdo_en`` and ``apb_pready`` are sampled a quarter period after every
 ``clk`` edge for 400 cycles and must be 0 or 1.
+
+The netlist checks were run on the sources of commit 817a21d (the merge
+of main with ``uvl_isol`` at 17147e0), and the failing run with the
+platform's sequential models on commit bd29ec5, whose netlist had 51,901
+cells and 8,884 flops.
+
+.. list-table:: Netlist check results
+   :header-rows: 1
+
+   * - Check
+     - Netlist
+     - Result
+     - Make target
+   * - ``bist_short`` (seed 2) on the netlist
+     - 52,787 cells, 8,886 flops, 7,559 um2
+     - pass
+     - ``make netlist-test``
+   * - control outputs known after reset from X
+     - same netlist
+     - pass, 799 samples, none unknown
+     - ``make netlist-x``
+   * - ``bist_short`` with the platform's sequential models
+     - 51,901 cells, 8,884 flops
+     - fails with 12 errors, as described above
+     - ``make netlist-test`` before the model change
