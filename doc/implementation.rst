@@ -4,9 +4,10 @@ Implementation
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
 PDK (RVT cells). Synthesized whole, the block has 52,787 cells and 8,886
 flops (the synthesis step of ``make netlist-test``), which is past the size
-that the flow routes in the time we have, so we lay it out unit by unit. Every unit instantiated in ``uvl_top`` is
-its own top, taken from the same sources, one flow configuration
-(``syn/config.mk``) and one SDC (``syn/uvl_top.sdc``). The routed units are
+that the flow routes in the time we have, so we lay it out unit by unit.
+Every unit instantiated in ``uvl_top`` is its own top, taken from the same
+sources, one flow configuration (``syn/config.mk``) and one SDC
+(``syn/uvl_top.sdc``). The routed units are
 then read back together as ``uvl_top`` and timed as one design.
 
 Running the layout
@@ -38,8 +39,10 @@ count and fails on any miss.
 A unit passes when every net is routed, the detailed router ends with no DRC
 violation, no endpoint is unconstrained, and the worst setup and hold slack
 (recovery and removal included) are zero or more at the slow (``WC``, SS
-corner libraries) and the fast (``BC``, FF) corner. The joined timing passes
-on the same slack and endpoint rules.
+corner libraries) and the fast (``BC``, FF) corner. Two kinds of endpoint
+carry no timing by design and are counted apart: the partition clock outputs
+and the first stage of each synchronizer on an asynchronous input. The joined
+timing passes on the same slack and endpoint rules.
 
 Units and what stays untimed
 ----------------------------
@@ -52,8 +55,8 @@ reset synchronizer (``uvl_reset_sync``). None is above 40,000 cells.
 A unit alone cannot see the other end of a port to a sibling unit, so the SDC
 gives each such port half of the ``clk`` period on the outside, and leaves
 hold on paths from a sibling and paths straight through a unit (input to
-output with no flop) to the joined timing. The joined timing sees every path between
-units whole, with each unit's own clock tree and parasitics. What it does not
+output with no flop) to the joined timing. The joined timing sees every path
+between units whole, with each unit's own clock tree and parasitics. What it does not
 see:
 
 * the wires between units, which are ideal because the units are not placed
