@@ -31,15 +31,22 @@ $(PNR_BUILD)/%.done: pnr-flow-home FORCE
 
 # Joined timing
 # uvl_top is read as its unit layouts wired together, each with its own
-# parasitics, so paths between units are timed whole.
-PNR_GLUE_V = $(PNR_BUILD)/uvl_top_glue.v
+# parasitics, so paths between units are timed whole. OpenSTA runs on its own
+# here because it keeps the units as hierarchy, and the flow supplies the
+# library lists.
+STA ?= sta
+PNR_JOINED = $(PNR_BUILD)/joined
+PNR_GLUE_V = $(PNR_JOINED)/uvl_top_glue.v
 
 pnr-joined: pnr-flow-home
-	@mkdir -p $(PNR_BUILD)/logs/asap7/uvl/uvl_top $(PNR_BUILD)/results/asap7/uvl/uvl_top
+	@mkdir -p $(PNR_JOINED)
 	TOP_F=$(TOP_F) GLUE_V=$(PNR_GLUE_V) PNR_UNITS="$(PNR_UNITS)" $(YOSYS) -q -c syn/pnr_glue.tcl
-	GLUE_V=$(PNR_GLUE_V) PNR_UNITS="$(PNR_UNITS)" $(PNR_FLOW) UNIT=uvl_top run \
-	  RUN_SCRIPT=$(ABS_ROOT)/syn/pnr_joined.tcl RUN_LOG_NAME_STEM=pnr_joined > /dev/null 2>&1 || \
-	  { echo "pnr: joined timing failed (log in $(PNR_BUILD)/logs/asap7/uvl/uvl_top/pnr_joined.log)"; exit 1; }
+	@libs() { $(PNR_FLOW) UNIT=uvl_top print-$$1 | sed -n "s/^$$1: //p"; }; \
+	CORNERS="WC BC" WC_LIB_FILES="$$(libs WC_LIB_FILES)" BC_LIB_FILES="$$(libs BC_LIB_FILES)" \
+	UNITS_DIR=$(PNR_BUILD)/results/asap7/uvl RESULTS_DIR=$(PNR_JOINED) GLUE_V=$(PNR_GLUE_V) \
+	PNR_UNITS="$(PNR_UNITS)" SDC_FILE=$(ABS_ROOT)/syn/uvl_top.sdc \
+	  $(STA) -no_splash -exit $(ABS_ROOT)/syn/pnr_joined.tcl > $(PNR_JOINED)/pnr_joined.log 2>&1 || \
+	  { echo "pnr: joined timing failed (log in $(PNR_JOINED)/pnr_joined.log)"; exit 1; }
 
 pnr-check:
 	$(PYTHON) syn/pnr_check.py $(PNR_BUILD) $(PNR_UNITS)

@@ -7,6 +7,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+# OpenSTA reports a slack of about 1e42 when nothing is timed
+NO_PATH = 1e20
 ROUTE_VIOLATIONS = re.compile(r"Number of violations\s*=\s*(\d+)")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", re.M)
 
@@ -68,6 +70,8 @@ def check_unit(build, unit):
             slack = number(f"{check}_ws_{corner}")
             if slack is not None and slack < 0:
                 misses.append(f"{check} slack {slack} ps at {corner}")
+            elif slack is not None and slack > NO_PATH:
+                misses.append(f"no timed {check} path at {corner}")
     for key in ("cells", "sequential", "design_area_um2"):
         number(key)
 
@@ -79,7 +83,7 @@ def check_unit(build, unit):
 
 
 def check_joined(build):
-    report_log = build / "logs" / "asap7" / "uvl" / "uvl_top" / "pnr_joined.log"
+    report_log = build / "joined" / "pnr_joined.log"
     if not report_log.is_file():
         return [f"{report_log} is missing"], {}
     values = read_report(report_log)
@@ -91,6 +95,8 @@ def check_joined(build):
             misses.append(f"{key} missing from {report_log}")
         elif float(values[key]) < 0:
             misses.append(f"{key} is {values[key]} ps")
+        elif float(values[key]) > NO_PATH:
+            misses.append(f"{key}: no timed path")
     if values.get("unconstrained_endpoints", "missing") != "0":
         misses.append(f"unconstrained endpoints: {values.get('unconstrained_endpoints', 'missing')}")
     return misses, values

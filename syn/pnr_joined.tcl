@@ -5,11 +5,14 @@
 
 source [file join [file dirname [info script]] pnr_util.tcl]
 
-source $::env(SCRIPTS_DIR)/read_liberty.tcl
-read_lef $::env(TECH_LEF)
-read_lef $::env(SC_LEF)
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib_file $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib_file
+  }
+}
 
-set units_dir [file dirname $::env(RESULTS_DIR)]
+set units_dir $::env(UNITS_DIR)
 foreach unit $::env(PNR_UNITS) {
   read_verilog [file join $units_dir $unit 6_final.v]
 }
