@@ -29,12 +29,12 @@ is not run again, only reported.
 After each unit, ``syn/pnr_report.tcl`` loads the routed database with its
 extracted parasitics and writes the cell and flop counts, the area, the worst
 setup and hold slack at each corner and the count of unrouted nets and
-unconstrained endpoints. ``syn/pnr_joined.tcl`` then reads every routed unit
-netlist with its own parasitics under a ``uvl_top`` that only wires them
-together (made from the RTL by ``syn/pnr_glue.tcl``, which refuses any logic
-outside the units), applies the same SDC and reports the slack of the whole
-block. ``syn/pnr_check.py`` reads these reports and the router's violation
-count and fails on any miss.
+unconstrained endpoints. ``syn/pnr_joined.tcl`` then has OpenSTA read every
+routed unit netlist with its own parasitics under a ``uvl_top`` that only
+wires them together (made from the RTL by ``syn/pnr_glue.tcl``, which refuses
+any logic outside the units), applies the same SDC and reports the slack of
+the whole block. ``syn/pnr_check.py`` reads these reports and the router's
+violation count and fails on any miss.
 
 A unit passes when every net is routed, the detailed router ends with no DRC
 violation, no endpoint is unconstrained, and the worst setup and hold slack
