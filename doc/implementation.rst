@@ -224,75 +224,83 @@ wrapper. No CDC tool has checked them.
 Layout results
 --------------
 
-No unit has finished the flow yet, so ``make pnr`` has no pass to report and
-the joined timing has not run. The layouts were started largest first, two
-at a time with two cores each, on a machine shared with other work. The table
-gives what the flow reached. Cells, flops and area are from the synthesis
-step of ``make pnr``, and the slack columns are the flow's own figures after
-global routing (``5_1_grt``, worst over both corners, estimated parasitics),
-which are not the sign-off figures that ``syn/pnr_report.tcl`` takes from the
-routed and extracted database.
+One unit has finished the flow. ``uvl_store`` passes every rule, and the
+table gives its figures from ``syn/pnr_report.tcl`` on the routed and
+extracted database. The other units had not finished when these figures were
+taken, so ``make pnr`` as a whole does not pass yet and the joined timing
+has not run. The layouts were started largest first, two at a time with two
+cores each, on a machine shared with other work. For the unfinished units the
+table gives what the flow reached, with cells, flops and area from the
+synthesis step of ``make pnr``. The ``uvl_access`` slack is the flow's own
+figure after global routing (``5_1_grt``, worst over both corners, estimated
+parasitics), which is not a sign-off figure.
 
-.. list-table:: Layout progress (``make pnr``)
+.. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
 
    * - Unit
      - Cells
      - Flops
      - Area (um2)
+     - Setup WS slow / fast (ps)
+     - Hold WS slow / fast (ps)
+     - Router DRC
+     - Unrouted nets
+     - Flow time (min)
+   * - ``uvl_store``
+     - 10,591
+     - 2,040
+     - 1,577.8
+     - 625.1 / 1,043.7
+     - 26.9 / 25.0
+     - 0
+     - 0
+     - 98
+
+Cells are the logic cells after layout, without tie, tap and filler cells.
+Area is the cell area. The flow time adds up the elapsed time of the flow's
+steps.
+
+.. list-table:: Units not finished (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis)
+     - Flops
+     - Area (um2)
      - Reached
-     - Setup WS (ps)
-     - Hold WS (ps)
    * - ``uvl_access``
      - 9,440
      - 1,612
      - 1,361.7
-     - detailed routing, 4,006 violations after the first pass
-     - 667.1
-     - 7.1
-   * - ``uvl_store``
-     - 9,525
-     - 2,040
-     - 1,418.0
-     - detailed routing, first pass
-     - 578.6
-     - 13.1
+     - detailed routing, 696 violations after the second pass, global-route
+       slack 667.1 ps setup and 7.1 ps hold
    * - ``uvl_xmask``
      - 15,117
      - 1,569
      - 1,823.4
      - queued again after the SDC change
-     -
-     -
    * - ``uvl_compact``
      - 7,325
      - 737
      - 1,067.4
-     - floorplan, queued
-     -
-     -
+     - running
    * - ``uvl_guard``
      - 3,513
      - 818
      - 568.3
-     - floorplan, queued
-     -
-     -
+     - queued
    * - ``uvl_diag``
      - 5,344
      - 990
      - 745.0
-     - floorplan, queued
-     -
-     -
+     - queued
    * - ``uvl_prpg``, ``uvl_seq``, ``uvl_isol``, ``uvl_occ``, ``uvl_misr``,
        ``uvl_decomp``, ``uvl_reset_sync``
      -
      -
      -
      - queued
-     -
-     -
 
 ``uvl_access`` and ``uvl_store`` were placed and routed with the SDC before
 the hold exception on ports from a sibling unit was added, so their hold
