@@ -8,8 +8,9 @@ X-masked, compacted from 512 to 64 bits and folded into a 64-bit MISR. A run
 is up to 16 intervals of up to 256 patterns, each with its own seed, mask and
 expected signature from OTP. The block quiesces and clamps the partition
 before the first shift and hands it to the reset controller at the end, and
-its self-checks turn every internal fault into a reported BIST fault rather
-than a pass.
+its self-checks are built to turn an internal fault into a reported BIST fault
+or a failing signature rather than a pass. This is release 1.0, and the
+`VERSION` register reads 1.0.
 
 ```
  APB ──────────────┐                                ┌── safe_err_p/n
@@ -37,15 +38,22 @@ than a pass.
 - BIST runs of 1 to 16 intervals of 1 to 256 patterns, shift length 1 to 200,
   with load and unload overlapped and a flush window at the end.
 - 64-bit ring generator (x^64 + x^63 + x^61 + x^60 + 1) with per-interval
-  reseed and a three-tap phase shifter to 512 chains.
+  reseed and a three-tap phase shifter to 512 chains. The taps come from a
+  generated table whose generator proves that no two chains carry the same
+  sequence within 256 x 200 ring steps.
 - Per-interval X-mask switched by the unload window tag, and per-pattern
   overrides of up to eight 64-chain groups from the record's OTP table,
   staged ahead and applied to exactly the unload of their pattern.
 - Low-toggle shift: a per-pattern selection of held 64-chain groups from an
   8-bit selector seeded with the interval.
 - 512-to-64 odd-fanout compactor and 64-to-8 tester output level, pipelined.
+  Its columns come from the same generated table, proved free of two
+  single-bit errors that cancel within one 200-shift unload, and every chain
+  reaches three tester outputs.
 - 64-bit MISR (x^64 + x^4 + x^3 + x + 1) with an intermediate signature after
-  every pattern and a parity-predicted duplicate.
+  every pattern and a parity-predicted duplicate. The prediction takes the
+  word's parity from the compactor's group parities, and the snapshot carries
+  a parity of its own.
 - Manufacturing mode: eight sync slots for tester alignment, eight warm-up
   slots, continuous-flow injection of the 8 tester channels into the ring
   generator, tester outputs at a fixed two-slot latency on a gap-free slot
@@ -54,15 +62,21 @@ than a pass.
   6 edges, glitch-free clock gating and the functional and test clock
   handover.
 - Q-channel quiesce on every bus port with the quiesce cancel, clamp,
-  pipelined scan enable, four-phase reset handoff and droop pause.
+  pipelined scan enable, four-phase reset handoff and droop pause. Every wait
+  ignores the synchronized answers for two cycles after its own request
+  edge, so a late answer to the last request never passes for the next one.
 - OTP reader with SECDED (72,64) correction and counting, header and record
   checks, two-record staging with prefetch, override-table and
   diagnostic-word reads.
 - Guard: dual compare trees and two error rails with their own cause flops
-  kept apart through synthesis, the complemented configuration copy, its own
-  counts of shifts, patterns and intervals, the record index check, four
-  watchdogs, retry with the intermittent class, the sticky log, one-hot state
-  decoding in every control unit and its own path to the reset handoff.
+  kept apart through synthesis, a complemented second copy of the cause path
+  (check flops, compare valid, mode and sticky causes) that feeds rail B and
+  is cross-checked every cycle, a filter that refuses a stuck `LOG_CLEAR`, the
+  complemented configuration copy, its own counts of shifts, patterns and
+  intervals with over-length checks, the record index check, four watchdogs
+  and a pulse-gap timer, retry with the intermittent class and a bound on
+  retry orders, the sticky log, one-hot state decoding in every control unit
+  and its own path to the reset handoff.
 - Diagnostics: a failing interval re-run with a per-pattern signature and 32
   group parities compared with the OTP table, and a 16-entry fail FIFO with a
   drop count.
@@ -72,7 +86,8 @@ than a pass.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 microarchitecture in [doc/design.rst](doc/design.rst), the test plan in
-[doc/verification.rst](doc/verification.rst) and the review findings in
+[doc/verification.rst](doc/verification.rst), the layout in
+[doc/implementation.rst](doc/implementation.rst) and the review findings in
 [doc/design_review.rst](doc/design_review.rst). Software sees the block
 through [sw/uvl_regs.h](sw/uvl_regs.h).
 
@@ -80,46 +95,66 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | the RTL, `uvl_top.f` (shipped build) and `uvl_check.f` (bound checkers) |
+| `rtl/` | the RTL, `uvl_top.f` (shipped build) and `uvl_check.f` (bound checkers and cover checkers) |
 | `rtl/wrap/` | clock gate, synchronizer, reset synchronizer, handshake and FIFO wrappers |
-| `rtl/check/` | checker modules with the concurrent assertions, and their binds |
+| `rtl/check/` | checker modules with the concurrent assertions, cover checkers with the cover properties, and their binds |
 | `dv/unit/` | one self-checking testbench per unit |
 | `dv/top/` | the C++ Verilator harness, partition and environment models, top-level tests |
 | `dv/model/` | the C++ reference model, SECDED and OTP image builder, compressed-pattern solver, galois check |
 | `dv/tests/cases/` | the OpenOCD configuration and script of the TAP test |
 | `dv/refpart/` | the reference partition for the fault-coverage targets |
 | `dv/fault/` | the kyupy fault-simulation flow, its pattern dumper and self-test |
-| `dv/mutants/` | the mutant table (deliberate test bugs) and the operator list |
-| `syn/` | the Yosys elaboration check, the SDC, and the OpenROAD flow configuration and timing script for `make synth` |
-| `doc/` | specification, design, verification plan, design review |
+| `dv/selffault/` | the self-fault campaign on the block's own gate netlists |
+| `dv/coverage/` | the coverage report, its exclusions with their reasons |
+| `dv/formal/` | the SymbiYosys proofs and their wrappers |
+| `dv/netlist/` | the netlist checks (top-level test on the synthesized netlist, start from X in Icarus) |
+| `dv/mutants/` | the mutant table (deliberate test bugs), the operator list and the equivalence proofs |
+| `syn/` | the Yosys elaboration check, the SDC, the OpenROAD flow configuration, and the layout report and pass check |
+| `scripts/` | the table generator and the mutant draw and run scripts |
+| `doc/` | specification, design, implementation, verification plan, design review |
 | `sw/` | the C register header |
 
 ## Build and test
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
-Verible, g++, OpenOCD (Debian package) and Python 3.11 with `galois` 0.4.11
-and `kyupy` 0.0.5 from PyPI. CI runs `.ci/run`,
-which installs what is missing and then runs the test command:
+SymbiYosys and eqy, Verible, Icarus Verilog 13, g++, ccache and OpenOCD
+(Debian packages), the OpenROAD flow scripts for layout, and Python 3.11 with
+`galois` 0.4.11 and `kyupy` 0.0.5 from PyPI. The test command is `.ci/run`,
+which installs what is missing and then runs, with each target's time printed:
 
 ```
-make format-check lint elab test mutants
+make format-check
+make lint
+make elab
+make formal      # beside make test
+make test
+make coverage    # merges the counts that make test left
+make mutants
 ```
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build with the checkers; waivers with their reasons are in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on any latch other than the clock gate's, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every unit test, every top-level test, the model self-test and the galois check; prints `N passed, N failed` |
-| `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its unit test, or runs its `eqy` equivalence proof |
+| `make test` | every unit test, every top-level test, the model self-test, the galois check of the tables, the fault flow's self-test and the self-fault flow's known outcomes; prints `N passed, N failed` |
+| `make coverage` | line, branch and cover-property coverage of the shipped RTL over the counts of `make test`; fails below 90% or on an unhit cover property |
+| `make formal` | the SymbiYosys proofs; fails on a failed, undecided or timed-out proof |
+| `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its test, or runs its `eqy` equivalence proof |
+| `make tables` | regenerates the phase-shifter and compactor tables with their proofs (`make tables-check` compares them with the committed files) |
+| `make table-figures` | separation counts and the share of random cubes that encode in manufacturing mode |
 | `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
-| `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
+| `make fault-coverage` | the coverage targets on the reference partition (outside CI, about ten minutes) |
+| `make self-fault` | the self-fault campaign (outside CI) |
+| `make synth` | synthesis of the full-size design to ASAP7 and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | layout unit by unit on the OpenROAD flow, joined timing and the pass check (outside CI, needs `FLOW_HOME`) |
+| `make netlist-test`, `make netlist-x` | the synthesized netlist in one top-level test, and started from X in Icarus (outside CI) |
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
 
-`make fault-coverage` (outside CI, about ten minutes) measures the coverage
-targets on the reference partition of [doc/refpart.rst](doc/refpart.rst) with
-kyupy 0.0.5, and `make test` also runs the flow's self-test. The requirements
-name kyupy 0.0.6, which PyPI does not serve here, so `.ci/run` installs 0.0.5,
-the nearest version it does serve, next to galois.
+Unit testbenches compile at `-O0` through ccache, which also serves the
+files that a mutant leaves unchanged. The reference partition of
+[doc/refpart.rst](doc/refpart.rst) is measured with kyupy 0.0.5. The
+requirements name kyupy 0.0.6, which PyPI does not serve here, so `.ci/run`
+installs 0.0.5, the nearest version it does serve, next to galois.
 
 Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
 known to fail, each with its reason; they run and are reported but do not fail
