@@ -966,6 +966,175 @@ Verilator's ``--build`` passes its ``-j`` to a make that joins the jobserver
 of ``make -j2``, so one unit build takes both job slots and the unit builds run
 one after the other. ``make coverage`` itself takes about 5 seconds.
 
+Self-fault campaign
+-------------------
+
+The requirements ask that, on a 64-pattern run, at least 90% of the stuck-at
+faults in the BIST's own sequencer, PRPG, compactor and MISR netlists either
+raise a self-check error or cause a signature mismatch. We measure this at the
+top level, with one unit at a time replaced by its gate netlist carrying one
+fault, and every other unit left as RTL.
+
+Netlists and fault list
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys synthesizes each unit on its own from ``rtl/uvl_top.f``
+(``dv/selffault/synth.tcl``). ``uvl_seq`` is flattened with its window,
+capture, toggle and slot submodules. The gate set is the one of the reference
+partition flow: two-input AND, NAND, OR, NOR, XOR, XNOR, ANDNOT and ORNOT,
+inverters, multiplexers, and flops with or without an asynchronous reset.
+Flop enables become multiplexers on D.
+
+``dv/selffault/instrument.py`` reads the netlist and places a fault site on
+every gate output, flop output and unit input that something reads (a stem),
+and on every reader of a net with fanout (a branch). Clock pins carry no
+site, and reset pins do. Input bits that no gate reads have no site. Faults
+are collapsed by equivalence with the same gate rules as the reference
+partition flow (an AND input stuck-at-0 is the AND output stuck-at-0, an
+inverter input stuck-at-1 is its output stuck-at-0, and so on), which we apply
+ourselves on the Yosys netlist instead of through kyupy. Every class is
+counted once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Stems
+     - Branches
+     - Collapsed faults
+   * - ``uvl_seq``
+     - 1,286
+     - 218
+     - 1,922
+     - 1,888
+     - 5,838
+   * - ``uvl_prpg``
+     - 2,650
+     - 577
+     - 2,791
+     - 4,594
+     - 13,844
+   * - ``uvl_compact``
+     - 3,977
+     - 737
+     - 5,024
+     - 4,380
+     - 17,600
+   * - ``uvl_misr``
+     - 563
+     - 149
+     - 648
+     - 990
+     - 3,130
+   * - ``uvl_guard``
+     - 3,709
+     - 792
+     - 4,045
+     - 5,062
+     - 13,534
+
+The same script writes a testbench copy of the netlist with the unit's own
+module name and ports. Every site passes through a force point, and the copy
+asks the testbench once, when the model is built, which site to force and to
+which value (the DPI-C functions ``uvl_selffault_site`` and
+``uvl_selffault_value``). One Verilator build per unit therefore serves every
+fault of that unit. The build is the top-level harness with the unit's RTL
+files, its checker and its bind line taken out of the file lists, and the
+netlist copy put in. The copies and the builds stay in ``build/``, because
+netlists are never committed.
+
+The run
+~~~~~~~
+
+Every fault gets one run of the top-level test ``selffault``
+(``dv/top/tests_selffault.cpp``), which builds a fresh model per fault so that
+several faults share one process:
+
+* a fault-free partition of 512 chains at L = 200, 4 intervals of 16 patterns
+  (64 patterns), seed 1;
+* the OTP image and the expected signatures from the reference model, with
+  ``RETRY_LIMIT`` 1 and ``STOP_ON_FAIL`` set;
+* power-on reset, configuration over APB, ``START``, then ``RESULT`` and
+  ``STATUS`` polled until the run has ended, with a cycle watchdog of 200,000
+  cycles from ``START`` (the fault-free run takes 52,770).
+
+The fault is present from power-on. Every process first runs the fault-free
+netlist, which must end as a pass with no harness error, or none of its
+faults count. The partition-side protocol checks of the harness become notes
+once the fault is present, because a faulty sequencer is expected to break
+the slot timing. The safety invariants (clamp and quiesce from the first
+shift to the handoff, the error pair complementary) stay errors and are
+logged with the fault.
+
+Each fault ends in one class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Counts as
+   * - self-check error
+     - ``RESULT`` is BIST fault or aborted, or the error pair is set with
+       ``RESULT`` pass; ``CAUSE`` is logged
+     - detected
+   * - signature mismatch
+     - ``RESULT`` is fail or intermittent
+     - detected
+   * - passed
+     - ``RESULT`` is pass and the error pair is clear
+     - undetected
+   * - did not end
+     - the run has not ended within the watchdog, or it ended without the
+       reset handoff, or with ``clamp_en`` or ``scan_en`` still high
+     - undetected, and a safety fault of the block
+
+A run that did not end is a fault of the block that the RTL must fix, so
+each one is listed with the command that reproduces it.
+
+Sampling
+~~~~~~~~
+
+The four units hold 40,412 collapsed faults, and a run of a fault that passes
+costs the full 52,770 cycles, so the campaign simulates a uniform sample. The
+sample is drawn per unit in proportion to its collapsed list (4,000 faults
+over the four units, seed 1), and it runs in random order, so that the faults
+finished by a deadline are still a uniform sample of each unit. Each unit's
+share is given with its Wilson 95% interval. The overall figure weights each
+unit by its collapsed list, with the normal 95% interval of the stratified
+estimate. The target counts as met only when that interval's lower bound
+reaches 90% over a sample of at least 4,000 faults.
+
+The guard
+~~~~~~~~~
+
+``uvl_guard`` goes through the same flow with one stuck chain flop in the
+partition model, picked so that the model predicts a fail. Its netlist is
+flattened like the others, so logic that the product's synthesis keeps in
+separate hierarchies (two rails of a check, for example) can be shared in
+the campaign's netlist, and a fault there can look like a single point that
+the product does not have. A guard fault
+that ends with ``RESULT`` pass or complete and the error pair clear is a
+wrong pass. The guard's figure is the share of its faults that end with the
+fail, or a self-check error, reported. It has no target of its own.
+
+Running it
+~~~~~~~~~~
+
+``make self-fault`` builds the five harnesses and runs the campaign outside CI
+(``SELFFAULT_SAMPLE``, ``SELFFAULT_GUARD_SAMPLE``, ``SELFFAULT_JOBS`` and
+``SELFFAULT_MINUTES`` set its size). It prints the figure per unit and
+overall, the undetected faults by net, the safety faults and the guard's wrong
+passes. Results are kept per netlist in ``build/selffault``, so a run that is
+stopped continues where it was. A single fault is reproduced with::
+
+   build/selffault/uvl_seq/obj/Vuvl_top +test=selffault +seed=1 +selffault_fault=SITE:VALUE
+
+``make test`` runs ``selffault/known``, a few faults of known outcome
+(``dv/selffault/known.tsv``, one per class) through the same builds.
+
 What is not run
 ---------------
 

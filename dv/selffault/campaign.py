@@ -105,6 +105,39 @@ def read_results(path):
     return done
 
 
+def recover(build, unit, guard, digest):
+    """Adds the outcomes of finished batch logs that a stopped campaign did not
+    write to the result file."""
+    kind = 'guard' if guard else 'bist'
+    path = result_path(build, unit, guard, digest)
+    done = read_results(path)
+    folder = os.path.join(build, unit, 'runs')
+    expected = 'fail-reported' if guard else 'passed'
+    added = 0
+    if not os.path.isdir(folder):
+        return 0
+    with open(path, 'a') as results:
+        for name in sorted(os.listdir(folder)):
+            if not (name.startswith(kind + '-') and name.endswith('.log')):
+                continue
+            clean, notes = None, []
+            for line in open(os.path.join(folder, name)):
+                if line.startswith('ERROR'):
+                    notes.append(line.strip())
+                if not line.startswith('selffault '):
+                    continue
+                fields = line.split()
+                index = int(fields[1])
+                if index < 0:
+                    clean = fields[4]
+                elif clean == expected and index not in done:
+                    done[index] = (fields[4], ' '.join(fields[5:]), ' | '.join(notes[:2]))
+                    results.write(f'{index}\t' + '\t'.join(done[index]) + '\n')
+                    added += 1
+                notes = []
+    return added
+
+
 def running_elsewhere(build):
     """Faults of batches that another campaign is running now."""
     busy = set()
@@ -234,6 +267,10 @@ def campaign(args):
         chosen = sorted(rng.sample(faults, count))
         print(f'{args.guard}: {len(chosen)} of {len(faults)} collapsed faults sampled', flush=True)
 
+    for unit in units:
+        recover(args.build, unit, False, digests[unit])
+    if args.guard:
+        recover(args.build, args.guard, True, everything[args.guard][1])
     results = {}
     if not args.report:
         plan = {unit: (sampled[unit], digests[unit]) for unit in units if not args.only or unit in args.only}

@@ -44,12 +44,18 @@ $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv: $(SELFFAULT_BUILD)/$(1)/netlist.json $(AB
 	$(PYTHON) $(ABS_ROOT)/dv/selffault/instrument.py --json $$< --unit $(1) --clock clk \
 	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv $(SELFFAULT_PARAMS_$(1))
 
-$(SELFFAULT_BUILD)/$(1)/files.f: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv $(ABS_ROOT)/$(TOP_F) $(ABS_ROOT)/$(CHECK_F)
+# Every bind whose target is the unit or one of its submodules is left out,
+# because it reads names that the netlist does not have
+$(SELFFAULT_BUILD)/$(1)/files.f: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv $(ABS_ROOT)/$(TOP_F) $(ABS_ROOT)/$(CHECK_F) \
+    $(wildcard $(ABS_ROOT)/rtl/check/*.sv)
 	cd $(ABS_ROOT) && grep -v -E '^rtl/$(1)(_[a-z_]+)?\.sv$$$$' $(TOP_F) > $$@.tmp
 	echo $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv >> $$@.tmp
-	cd $(ABS_ROOT) && grep -v -e 'rtl/check/$(1)_check\.sv' -e 'rtl/check/uvl_binds\.sv' $(CHECK_F) >> $$@.tmp
-	cd $(ABS_ROOT) && grep -v -E '^bind $(1) ' rtl/check/uvl_binds.sv > $(SELFFAULT_BUILD)/$(1)/binds.sv
-	echo $(SELFFAULT_BUILD)/$(1)/binds.sv >> $$@.tmp
+	cd $(ABS_ROOT) && for file in $$$$(cat $(CHECK_F)); do \
+	  if grep -q -E '^[[:space:]]*bind ' $$$$file; then \
+	    grep -v -E '^[[:space:]]*bind $(1)(_[a-z_]+)? ' $$$$file > $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file); \
+	    echo $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file) >> $$@.tmp; \
+	  else echo $$$$file >> $$@.tmp; fi; \
+	done
 	mv $$@.tmp $$@
 
 $(SELFFAULT_BUILD)/$(1)/obj/Vuvl_top: $(SELFFAULT_BUILD)/$(1)/files.f $(TOP_CPP) \
