@@ -45,14 +45,17 @@ $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv: $(SELFFAULT_BUILD)/$(1)/netlist.json $(AB
 	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv $(SELFFAULT_PARAMS_$(1))
 
 # Every bind whose target is the unit or one of its submodules is left out,
-# because it reads names that the netlist does not have
+# because it reads names that the netlist does not have. So is a bind into
+# uvl_top when a checker reaches into the unit by a hierarchical name.
 $(SELFFAULT_BUILD)/$(1)/files.f: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv $(ABS_ROOT)/$(TOP_F) $(ABS_ROOT)/$(CHECK_F) \
     $(wildcard $(ABS_ROOT)/rtl/check/*.sv)
 	cd $(ABS_ROOT) && grep -v -E '^rtl/$(1)(_[a-z_]+)?\.sv$$$$' $(TOP_F) > $$@.tmp
 	echo $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv >> $$@.tmp
-	cd $(ABS_ROOT) && for file in $$$$(cat $(CHECK_F)); do \
+	cd $(ABS_ROOT) && targets='$(1)(_[a-z_]+)?'; \
+	if grep -q -E '\bu_$(1:uvl_%=%)\.' $$$$(cat $(CHECK_F)); then targets="($$$$targets|uvl_top)"; fi; \
+	for file in $$$$(cat $(CHECK_F)); do \
 	  if grep -q -E '^[[:space:]]*bind ' $$$$file; then \
-	    grep -v -E '^[[:space:]]*bind $(1)(_[a-z_]+)? ' $$$$file > $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file); \
+	    grep -v -E "^[[:space:]]*bind $$$$targets " $$$$file > $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file); \
 	    echo $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file) >> $$@.tmp; \
 	  else echo $$$$file >> $$@.tmp; fi; \
 	done
