@@ -1133,7 +1133,109 @@ stopped continues where it was. A single fault is reproduced with::
    build/selffault/uvl_seq/obj/Vuvl_top +test=selffault +seed=1 +selffault_fault=SITE:VALUE
 
 ``make test`` runs ``selffault/known``, a few faults of known outcome
-(``dv/selffault/known.tsv``, one per class) through the same builds.
+(``dv/selffault/known.tsv``, one per class) through the same builds of
+``uvl_seq`` and ``uvl_misr``. The did-not-end case there is the fault-free
+netlist with a reset controller that never acknowledges, because no fault of
+a correct block should end that way. ``selffault/safety``
+(``dv/selffault/safety.tsv``) runs the safety faults the campaign has found
+and expects each to end in a self-check error, as the specification asks.
+
+Results
+~~~~~~~
+
+The figures below come from the netlists of the design before the new
+constant tables and the guard's hardening were merged. The machine was
+shared and heavily loaded during the campaign, so a fault run took several
+minutes of wall time, and the runs were stopped after 511 of the 4,000
+sampled faults. The sample is therefore well short of the 4,000 that the
+target needs, but its upper bound is already below 90%, so the target is
+missed on this design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Collapsed
+     - Run
+     - Self-check
+     - Mismatch
+     - Passed
+     - Did not end
+     - Detected (95% interval)
+   * - ``uvl_seq``
+     - 5,838
+     - 89
+     - 19
+     - 20
+     - 47
+     - 3
+     - 43.8% (34.0% to 54.2%)
+   * - ``uvl_prpg``
+     - 13,844
+     - 92
+     - 12
+     - 72
+     - 8
+     - 0
+     - 91.3% (83.8% to 95.5%)
+   * - ``uvl_compact``
+     - 17,600
+     - 167
+     - 1
+     - 110
+     - 56
+     - 0
+     - 66.5% (59.0% to 73.2%)
+   * - ``uvl_misr``
+     - 3,130
+     - 163
+     - 85
+     - 50
+     - 28
+     - 0
+     - 82.8% (76.3% to 87.8%)
+   * - overall, weighted
+     - 40,412
+     - 511
+     - 117
+     - 252
+     - 139
+     - 3
+     - 73.0% (69.0% to 77.0%)
+
+The target is at least 90%, so it is missed. The guard, with a partition
+fault present, ended every one of its 60 sampled faults with the fail or a
+self-check error reported (100%, 95% interval 94.0% to 100%), with no wrong
+pass and no run that did not end. All figures are from ``make self-fault``
+(its script, ``dv/selffault/campaign.py``, on the five builds of that
+design).
+
+The undetected faults cluster as follows:
+
+* ``uvl_seq``: the X-mask base bits (``seq_xmask_base``) stuck-at-0 on chains
+  that no interval masks, the capture-train pipeline
+  (``u_capture.scan_en_rise_q``), the low-toggle selection (``u_toggle``),
+  which this run does not turn on, the retry path, which a fault-free run
+  never takes, and the events to the guard (``seq_guard_events``);
+* ``uvl_compact``: the diagnostic group parities (``compact_diag_parity``),
+  which only ``uvl_diag`` reads, the hold path of the first pipeline stage
+  (``compact_chain_so_s0_q``), and the manufacturing output stage;
+* ``uvl_misr``: the hold path of the signature snapshot and its valid select
+  (``misr_snapshot_valid_q``), and reset pins of signature flops;
+* ``uvl_prpg``: the manufacturing injection input and a reset pin.
+
+Three sequencer faults did not end. Two of them (sites 2762 and 1332 of the
+``uvl_seq`` list, both in the next-state logic of
+``u_window.shift_count_q[3]``) held ``scan_en`` high with no shift pulse and
+no cause for 200,000 cycles, so the run never reached the handoff. The
+third (``seq_guard_state[4]`` into ``seq_guard_events[5]``, stuck-at-1)
+logged a progress timeout and completed the handoff, but ``RESULT`` stayed at
+running. The guard now times out a run whose partition sees no shift or
+capture pulse for 1,024 cycles, logs cause 14 for a shift past ``L`` in a
+window, and ends a run for the log once the isolation unit is idle. The
+compactor now feeds a parity of its group parities to the MISR's parity
+prediction, and the MISR snapshot carries its own parity. The rerun of the
+campaign on those changes is described below.
 
 What is not run
 ---------------

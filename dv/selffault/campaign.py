@@ -15,6 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 BATCH = 8
 RUN_ARGS = ['+test=selffault', '+seed=1', '+verilator+seed+1', '+verilator+rand+reset+2']
 DETECTED = ('self-check', 'mismatch')
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 
 def wilson(detected, total, z=1.96):
@@ -35,10 +36,12 @@ def read_faults(build, unit):
                 continue
             name, index, site, value, size, net = line.rstrip('\n').split('\t')
             faults.append((int(index), int(site), int(value), int(size), net))
-    # Results belong to the instrumented netlist, not to the labels of the list
-    netlist = os.path.join(build, unit, f'{unit}_fault.sv')
-    digest = hashlib.sha1(open(netlist, 'rb').read()).hexdigest()[:8]
-    return faults, digest
+    # Results belong to the design the harness was built from (the netlist,
+    # every other unit and the checkers), not to the labels of the list
+    digest = hashlib.sha1()
+    for name in open(os.path.join(build, unit, 'files.f')).read().split():
+        digest.update(open(name if os.path.isabs(name) else os.path.join(ROOT, name), 'rb').read())
+    return faults, digest.hexdigest()[:8]
 
 
 def run_batch(build, unit, batch, guard, tag):
