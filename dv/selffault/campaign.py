@@ -241,6 +241,9 @@ def summarize(units, sampled, results, listing):
 
     # The faults run by a deadline need not keep the proportional allocation,
     # so the overall figure weights each unit by its collapsed list
+    if any(not results[unit] for unit in units):
+        print(f'{"overall":<12} not available: a unit has no fault run')
+        return 0.0, sum(totals.values())
     low, high = share - 1.96 * math.sqrt(variance), share + 1.96 * math.sqrt(variance)
     print(f'{"overall":<12} weighted by collapsed faults per unit: {100 * share:.1f}%, '
           f'95% interval {100 * low:.1f}% to {100 * high:.1f}%')
