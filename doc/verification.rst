@@ -993,7 +993,8 @@ are collapsed by equivalence with the same gate rules as the reference
 partition flow (an AND input stuck-at-0 is the AND output stuck-at-0, an
 inverter input stuck-at-1 is its output stuck-at-0, and so on), which we apply
 ourselves on the Yosys netlist instead of through kyupy. Every class is
-counted once.
+counted once. The table gives the netlists of the design with the new
+constant tables and the guard's hardening merged.
 
 .. list-table::
    :header-rows: 1
@@ -1011,29 +1012,29 @@ counted once.
      - 1,888
      - 5,838
    * - ``uvl_prpg``
-     - 2,650
+     - 2,705
      - 577
-     - 2,791
-     - 4,594
-     - 13,844
+     - 2,846
+     - 4,653
+     - 14,072
    * - ``uvl_compact``
-     - 3,977
+     - 3,973
      - 737
-     - 5,024
-     - 4,380
-     - 17,600
+     - 5,020
+     - 4,351
+     - 17,572
    * - ``uvl_misr``
-     - 563
-     - 149
-     - 648
-     - 990
-     - 3,130
+     - 567
+     - 150
+     - 653
+     - 932
+     - 3,022
    * - ``uvl_guard``
-     - 3,709
-     - 792
-     - 4,045
-     - 5,062
-     - 13,534
+     - 4,086
+     - 875
+     - 4,423
+     - 5,610
+     - 14,964
 
 The same script writes a testbench copy of the netlist with the unit's own
 module name and ports. Every site passes through a force point, and the copy
@@ -1097,7 +1098,7 @@ each one is listed with the command that reproduces it.
 Sampling
 ~~~~~~~~
 
-The four units hold 40,412 collapsed faults, and a run of a fault that passes
+The four units hold about 40,500 collapsed faults, and a run of a fault that passes
 costs the full 52,770 cycles, so the campaign simulates a uniform sample. The
 sample is drawn per unit in proportion to its collapsed list (4,000 faults
 over the four units, seed 1), and it runs in random order, so that the faults
@@ -1143,13 +1144,14 @@ and expects each to end in a self-check error, as the specification asks.
 Results
 ~~~~~~~
 
-The figures below come from the netlists of the design before the new
-constant tables and the guard's hardening were merged. The machine was
-shared and heavily loaded during the campaign, so a fault run took several
-minutes of wall time, and the runs were stopped after 511 of the 4,000
-sampled faults. The sample is therefore well short of the 4,000 that the
-target needs, but its upper bound is already below 90%, so the target is
-missed on this design.
+The campaign ran twice. The first run used the design before the new
+constant tables and the guard's hardening were merged. The second run used
+the design with both merged (the commit that adds this paragraph's figures
+to the branch). The machine was shared and heavily loaded, so a fault run
+took minutes of wall time, and both runs were stopped well short of the
+4,000 sampled faults: 511 in the first and 732 in the second. Both upper
+bounds are below 90%, so the target is missed whatever the rest of the
+sample gives.
 
 .. list-table::
    :header-rows: 1
@@ -1164,78 +1166,103 @@ missed on this design.
      - Detected (95% interval)
    * - ``uvl_seq``
      - 5,838
-     - 89
-     - 19
-     - 20
-     - 47
-     - 3
-     - 43.8% (34.0% to 54.2%)
-   * - ``uvl_prpg``
-     - 13,844
-     - 92
-     - 12
-     - 72
-     - 8
-     - 0
-     - 91.3% (83.8% to 95.5%)
-   * - ``uvl_compact``
-     - 17,600
-     - 167
-     - 1
-     - 110
-     - 56
-     - 0
-     - 66.5% (59.0% to 73.2%)
-   * - ``uvl_misr``
-     - 3,130
-     - 163
+     - 329
      - 85
-     - 50
-     - 28
-     - 0
-     - 82.8% (76.3% to 87.8%)
-   * - overall, weighted
-     - 40,412
-     - 511
-     - 117
-     - 252
-     - 139
+     - 77
+     - 164
      - 3
-     - 73.0% (69.0% to 77.0%)
+     - 49.2% (43.9% to 54.6%)
+   * - ``uvl_prpg``
+     - 14,072
+     - 104
+     - 8
+     - 82
+     - 14
+     - 0
+     - 86.5% (78.7% to 91.8%)
+   * - ``uvl_compact``
+     - 17,572
+     - 104
+     - 57
+     - 33
+     - 14
+     - 0
+     - 86.5% (78.7% to 91.8%)
+   * - ``uvl_misr``
+     - 3,022
+     - 195
+     - 170
+     - 11
+     - 14
+     - 0
+     - 92.8% (88.3% to 95.7%)
+   * - overall, weighted
+     - 40,504
+     - 732
+     - 320
+     - 203
+     - 206
+     - 3
+     - 81.6% (77.9% to 85.4%)
 
-The target is at least 90%, so it is missed. The guard, with a partition
-fault present, ended every one of its 60 sampled faults with the fail or a
-self-check error reported (100%, 95% interval 94.0% to 100%), with no wrong
-pass and no run that did not end. All figures are from ``make self-fault``
-(its script, ``dv/selffault/campaign.py``, on the five builds of that
-design).
+In the first run the same figures were 43.8% for the sequencer, 91.3% for
+the PRPG, 66.5% for the compactor and 82.8% for the MISR, and 73.0% (69.0% to
+77.0%) overall. The compactor and the MISR gained from the compactor's group
+parity feeding the MISR's parity prediction and from the snapshot's own
+parity, which turn most of their misses into self-check errors. The target is
+at least 90%, so it is missed. All figures are from ``make self-fault`` (its
+script, ``dv/selffault/campaign.py``, on the five builds of each design).
 
-The undetected faults cluster as follows:
+The guard, with a partition fault present, ended 51 of its 52 sampled faults
+of the second run with the fail or a self-check error reported (98.1%, 95%
+interval 89.9% to 99.7%), and all 60 of the first run. No guard fault ended
+as a wrong pass. One (``guard_access_log[65]`` into a NAND of its own cone,
+stuck-at-0) set the error pair but left the partition clamped with ``RESULT``
+at running.
 
-* ``uvl_seq``: the X-mask base bits (``seq_xmask_base``) stuck-at-0 on chains
-  that no interval masks, the capture-train pipeline
-  (``u_capture.scan_en_rise_q``), the low-toggle selection (``u_toggle``),
-  which this run does not turn on, the retry path, which a fault-free run
-  never takes, and the events to the guard (``seq_guard_events``);
-* ``uvl_compact``: the diagnostic group parities (``compact_diag_parity``),
-  which only ``uvl_diag`` reads, the hold path of the first pipeline stage
-  (``compact_chain_so_s0_q``), and the manufacturing output stage;
-* ``uvl_misr``: the hold path of the signature snapshot and its valid select
-  (``misr_snapshot_valid_q``), and reset pins of signature flops;
-* ``uvl_prpg``: the manufacturing injection input and a reset pin.
+Most of the sequencer's misses are faults that a fault-free 64-pattern run
+does not excite:
 
-Three sequencer faults did not end. Two of them (sites 2762 and 1332 of the
-``uvl_seq`` list, both in the next-state logic of
-``u_window.shift_count_q[3]``) held ``scan_en`` high with no shift pulse and
-no cause for 200,000 cycles, so the run never reached the handoff. The
-third (``seq_guard_state[4]`` into ``seq_guard_events[5]``, stuck-at-1)
-logged a progress timeout and completed the handoff, but ``RESULT`` stayed at
-running. The guard now times out a run whose partition sees no shift or
-capture pulse for 1,024 cycles, logs cause 14 for a shift past ``L`` in a
-window, and ends a run for the log once the isolation unit is idle. The
-compactor now feeds a parity of its group parities to the MISR's parity
-prediction, and the MISR snapshot carries its own parity. The rerun of the
-campaign on those changes is described below.
+* the X-mask base bits (``seq_xmask_base``) stuck-at-0 on chains that no
+  interval masks;
+* the low-toggle selection (``u_toggle``), which this run does not turn on;
+* the retry path, which a fault-free run never takes;
+* the capture-train pipeline (``u_capture.scan_en_rise_q``), where an early
+  scan-enable rise is redundant;
+* reset pins stuck-at-1 of flops whose power-up value is overwritten.
+
+The compactor's remaining misses are the hold path of its first pipeline
+stage, which stage 1 reads only in the cycle after the load, and the
+manufacturing output stage. The PRPG's are the manufacturing injection input
+and reset pins.
+
+Faults that did not end, over both runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net, stuck value
+     - First run
+     - Second run
+   * - ``u_window.shift_count_q[3]`` next-state logic (sites 2762 and 1332)
+     - ``scan_en`` held high with no shift pulse and no cause, no handoff
+     - self-check error (cause 14), handoff completed
+   * - ``seq_guard_state[4]`` or ``[5]`` into ``seq_guard_events[5]``, 1
+     - progress timeout, handoff completed, ``RESULT`` stays at running
+     - the same
+   * - ``cone of state_d[6]`` in ``uvl_seq`` (site 1500), 0
+     - not in the sample
+     - configuration writes refused, BIST fault logged, partition left clamped
+       without the handoff
+   * - ``guard_access_log[65]`` in ``uvl_guard`` (site 2162), 0
+     - not in the sample
+     - error pair set, partition left clamped, ``RESULT`` at running
+
+``selffault/safety`` holds the first two rows and fails on the second, which
+is listed in ``dv/known_failures.txt``. The last two rows were found at the
+end of the second run and are not yet in that list, because the sequencer's
+net name is not unique in the fault list and the guard's case needs the
+partition fault.
 
 What is not run
 ---------------

@@ -111,6 +111,7 @@ make format-check lint elab test mutants
 | `make elab` | Yosys reads the whole design and fails on any latch other than the clock gate's, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every unit test, every top-level test, the model self-test and the galois check; prints `N passed, N failed` |
 | `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its unit test, or runs its `eqy` equivalence proof |
+| `make self-fault` | the self-fault campaign: each BIST unit as a gate netlist with one stuck-at fault at a time, at the top level (outside CI; `make test` runs a few faults of known outcome) |
 | `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
 | `make synth` | synthesis of the full-size design to ASAP7 on the OpenROAD flow and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
@@ -139,10 +140,21 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Mutants (one-line RTL faults) | 52 rows: 49 killed by tests, 2 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
 | Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.21% | at least 92% | `make fault-coverage` |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% (42.65% counting only launches from the loaded state) | at least 80% | `make fault-coverage` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 732 of 40,504 collapsed faults | 81.6% (95% interval 77.9% to 85.4%); sequencer 49.2%, PRPG 86.5%, compactor 86.5%, MISR 92.8% | at least 90% | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 52 | 98.1% (89.9% to 99.7%), no wrong pass | none | `make self-fault` |
 | Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,564 ps on data paths, +97.9 ps with the recovery checks of the unbuffered reset net (51,901 cells, 8,884 flops) | 0 or more | `make synth` |
 
 ## Known issues
 
+- The self-fault target is missed: 81.6% (77.9% to 85.4%) against 90%, the
+  better of two attempts, on a sample of 732 faults instead of 4,000 because
+  the shared machine was heavily loaded. The sequencer's misses are mostly
+  logic that a fault-free 64-pattern run does not excite (X-mask base bits,
+  low-toggle selection, the retry path). Two faults still leave the partition
+  clamped without the handoff (one in the sequencer's next-state logic, one
+  in the guard's log), and two sequencer faults leave `RESULT` at running
+  after a completed handoff (verification plan, section Self-fault
+  campaign).
 - The stuck-at coverage target is missed: 86.21% against 92% on the
   reference partition, the best of two attempts. The undetected faults sit in
   random-pattern-resistant logic of the partition (protection-region
