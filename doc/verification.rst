@@ -1144,10 +1144,10 @@ and expects each to end in a self-check error, as the specification asks.
 Results
 ~~~~~~~
 
-The campaign ran twice. The first run used the design before the new
-constant tables and the guard's hardening were merged. The second run used
-the design with both merged (the commit that adds this paragraph's figures
-to the branch). The machine was shared and heavily loaded, so a fault run
+The campaign ran twice. The first run used the design of commit f14b494,
+before the new constant tables and the guard's hardening were merged. The
+second run used the design of commit 6eef268, with both merged, whose RTL is
+the RTL of the commit that records these figures. The machine was shared and heavily loaded, so a fault run
 took minutes of wall time, and both runs were stopped well short of the
 4,000 sampled faults: 511 in the first and 732 in the second. Both upper
 bounds are below 90%, so the target is missed whatever the rest of the
