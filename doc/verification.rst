@@ -1069,6 +1069,20 @@ the slot timing. The safety invariants (clamp and quiesce from the first
 shift to the handoff, the error pair complementary) stay errors and are
 logged with the fault.
 
+A fault that never changes the unit's outputs cannot change the rest of the
+design, so its run is the fault-free run and it passes. Such faults are the
+costly ones, because each takes the full run, so the campaign screens them
+out first. The fault-free top-level run records the unit's inputs and
+outputs at every rising ``clk`` edge, where the rest of the design samples
+them (``clk_b`` edges fall on ``clk`` edges). A build of the netlist alone
+(``dv/selffault/replay.cpp``) then replays the recorded inputs with the fault
+forced and compares the outputs edge by edge. A fault whose outputs never
+differ is counted as passed, and every other fault runs at the top level. The
+fault-free netlist must replay its own recording exactly, or the unit skips
+the screen. One in fifty of the screened faults (at least five per unit)
+still runs at the top level, and the campaign fails if any of them does not
+pass there.
+
 Each fault ends in one class.
 
 .. list-table::

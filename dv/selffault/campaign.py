@@ -13,6 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 BATCH = 8
+SETTLE_LIMIT = 4
 RUN_ARGS = ['+test=selffault', '+seed=1', '+verilator+seed+1', '+verilator+rand+reset+2']
 DETECTED = ('self-check', 'mismatch')
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -141,6 +142,60 @@ def recover(build, unit, guard, digest):
     return added
 
 
+def screen(build, unit, faults, digest, jobs):
+    """Faults whose unit outputs equal the fault-free run's at every clock
+    edge. The rest of the design then sees the fault-free run, so these
+    faults pass without a top-level run."""
+    folder = os.path.join(build, unit, 'runs')
+    os.makedirs(folder, exist_ok=True)
+    replay = os.path.join(build, unit, 'replay', 'Vuvl_selffault_replay')
+    if not os.path.exists(replay):
+        print(f'{unit}: no replay build, every fault runs at the top level', flush=True)
+        return set()
+
+    # The fault-free run records the unit's inputs and outputs
+    trace = os.path.join(build, unit, f'fault-free-{digest}.trace')
+    if not os.path.exists(trace):
+        command = [os.path.join(build, unit, 'obj', 'Vuvl_top')] + RUN_ARGS + [
+            '+selffault_fault=-2:0', f'+selffault_record={trace}.tmp']
+        run = subprocess.run(command, cwd=folder, capture_output=True, text=True)
+        if ' -2 0 passed ' not in run.stdout:
+            print(f'{unit}: the recording run did not pass, every fault runs at the top level', flush=True)
+            return set()
+        os.replace(trace + '.tmp', trace)
+
+    def replay_batch(batch):
+        listing = os.path.join(folder, f'replay-{batch[0][0]}.list')
+        with open(listing, 'w') as out:
+            for fault in batch:
+                out.write(f'{fault[0]} {fault[1]} {fault[2]}\n')
+        run = subprocess.run([replay, trace, listing], capture_output=True, text=True)
+        answer = {}
+        for line in run.stdout.splitlines():
+            fields = line.split()
+            if fields[:2] == ['replay', 'settle']:
+                answer['settle'] = int(fields[2])
+            elif fields[:1] == ['replay']:
+                answer[int(fields[1])] = fields[2]
+        return answer
+
+    # The fault-free netlist must replay its own recording exactly once the
+    # top-level run's random power-up state is gone, which is within the
+    # first edges of the reset
+    check = replay_batch([(-1, -1, 0)])
+    if check.get(-1) != 'same' or check.get('settle', SETTLE_LIMIT + 1) > SETTLE_LIMIT:
+        print(f'{unit}: the fault-free replay differs from its recording after edge {SETTLE_LIMIT}, '
+              f'every fault runs at the top level', flush=True)
+        return set()
+    chunks = [faults[start:start + 64] for start in range(0, len(faults), 64)]
+    same = set()
+    with ThreadPoolExecutor(jobs) as pool:
+        for answer in pool.map(replay_batch, chunks):
+            same |= {index for index, verdict in answer.items() if verdict == 'same' and index != 'settle'}
+    print(f'{unit}: {len(same)} of {len(faults)} faults leave the unit outputs unchanged', flush=True)
+    return same
+
+
 def running_elsewhere(build):
     """Faults of batches that another campaign is running now."""
     busy = set()
@@ -163,6 +218,20 @@ def run_faults(build, plan, guard, jobs, deadline, rng):
     for unit, (faults, digest) in plan.items():
         done = read_results(result_path(build, unit, guard, digest))
         todo = [fault for fault in faults if fault[0] not in done and (unit, fault[0]) not in busy]
+        if not guard and todo:
+            same = screen(build, unit, todo, digest, jobs)
+
+            # A share of the screened faults still runs at the top level, to
+            # check that the screen agrees with the full run
+            checked = set(rng.sample(sorted(same), min(len(same), max(5, len(same) // 50))))
+            with open(os.path.join(build, unit, f'replay-check-{digest}.txt'), 'a') as out:
+                out.writelines(f'{index}\n' for index in sorted(checked))
+            same -= checked
+            with open(result_path(build, unit, guard, digest), 'a') as results:
+                for fault in todo:
+                    if fault[0] in same:
+                        results.write(f'{fault[0]}\tpassed\treplay: unit outputs as in the fault-free run\t\n')
+            todo = [fault for fault in todo if fault[0] not in same]
         rng.shuffle(todo)
         work += [(unit, todo[start:start + BATCH]) for start in range(0, len(todo), BATCH)]
     rng.shuffle(work)
@@ -285,6 +354,19 @@ def campaign(args):
     for unit in units:
         done = read_results(result_path(args.build, unit, False, digests[unit]))
         results[unit] = {fault[0]: done[fault[0]] for fault in sampled[unit] if fault[0] in done}
+
+    # Screened faults that also ran at the top level must have passed there
+    for unit in units:
+        path = os.path.join(args.build, unit, f'replay-check-{digests[unit]}.txt')
+        if not os.path.exists(path):
+            continue
+        checked = {int(line) for line in open(path) if line.strip()}
+        ran = [index for index in checked if index in results[unit]]
+        wrong = [index for index in ran if results[unit][index][0] != 'passed']
+        print(f'{unit}: {len(ran)} screened faults also run at the top level, {len(wrong)} did not pass there')
+        for index in wrong:
+            problems.append(f'{unit} fault {index}: the replay saw no change, the top-level run ended as '
+                            f'{results[unit][index][0]}')
 
     low, run = summarize(units, sampled, results, listing)
     print(f'target: at least 90% detected, lower bound of the 95% interval {100 * low:.1f}% over {run} faults: '

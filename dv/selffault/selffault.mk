@@ -42,7 +42,17 @@ $(SELFFAULT_BUILD)/$(1)/netlist.json: $(ABS_ROOT)/dv/selffault/synth.tcl $(ABS_R
 
 $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv: $(SELFFAULT_BUILD)/$(1)/netlist.json $(ABS_ROOT)/dv/selffault/instrument.py
 	$(PYTHON) $(ABS_ROOT)/dv/selffault/instrument.py --json $$< --unit $(1) --clock clk \
-	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv $(SELFFAULT_PARAMS_$(1))
+	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv --replay $(SELFFAULT_BUILD)/$(1)/replay.sv \
+	  $(SELFFAULT_PARAMS_$(1))
+
+# The unit alone, driven by the inputs recorded in a fault-free run
+$(SELFFAULT_BUILD)/$(1)/replay/Vuvl_selffault_replay: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv \
+    $(ABS_ROOT)/dv/selffault/replay.cpp
+	cd $(ABS_ROOT) && $(VERILATOR) --cc --exe --build --top-module uvl_selffault_replay -O2 \
+	  --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O2 -std=c++17" \
+	  --Mdir $(SELFFAULT_BUILD)/$(1)/replay -o $$@ $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv \
+	  $(SELFFAULT_BUILD)/$(1)/replay.sv $(ABS_ROOT)/dv/selffault/replay.cpp \
+	  > $(SELFFAULT_BUILD)/$(1)/replay.log 2>&1 || { tail -n 20 $(SELFFAULT_BUILD)/$(1)/replay.log; exit 1; }
 
 # Every bind whose target is the unit or one of its submodules is left out,
 # because it reads names that the netlist does not have. So is a bind into
@@ -69,7 +79,8 @@ $(SELFFAULT_BUILD)/$(1)/obj/Vuvl_top: $(SELFFAULT_BUILD)/$(1)/files.f $(TOP_CPP)
 endef
 $(foreach unit,$(SELFFAULT_UNITS),$(eval $(call selffault_unit_rules,$(unit))))
 
-SELFFAULT_BINS := $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/obj/Vuvl_top)
+SELFFAULT_BINS := $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/obj/Vuvl_top) \
+  $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/replay/Vuvl_selffault_replay)
 
 self-fault-netlists: $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
 
