@@ -1303,6 +1303,318 @@ raise a request that fast (its Update-DR follows Capture-DR and Exit1-DR), so
 the proof models that spacing, and ``uvl_tap_check`` asserts it
 (``a_req_spacing``).
 
+Self-fault campaign
+-------------------
+
+The requirements ask that, on a 64-pattern run, at least 90% of the stuck-at
+faults in the BIST's own sequencer, PRPG, compactor and MISR netlists either
+raise a self-check error or cause a signature mismatch. We measure this at the
+top level, with one unit at a time replaced by its gate netlist carrying one
+fault, and every other unit left as RTL.
+
+Netlists and fault list
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys synthesizes each unit on its own from ``rtl/uvl_top.f``
+(``dv/selffault/synth.tcl``). ``uvl_seq`` is flattened with its window,
+capture, toggle and slot submodules. The gate set is the one of the reference
+partition flow: two-input AND, NAND, OR, NOR, XOR, XNOR, ANDNOT and ORNOT,
+inverters, multiplexers, and flops with or without an asynchronous reset.
+Flop enables become multiplexers on D.
+
+``dv/selffault/instrument.py`` reads the netlist and places a fault site on
+every gate output, flop output and unit input that something reads (a stem),
+and on every reader of a net with fanout (a branch). Clock pins carry no
+site, and reset pins do. Input bits that no gate reads have no site. Faults
+are collapsed by equivalence with the same gate rules as the reference
+partition flow (an AND input stuck-at-0 is the AND output stuck-at-0, an
+inverter input stuck-at-1 is its output stuck-at-0, and so on), which we apply
+ourselves on the Yosys netlist instead of through kyupy. Every class is
+counted once. The table gives the netlists of the design with the new
+constant tables and the guard's hardening merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Stems
+     - Branches
+     - Collapsed faults
+   * - ``uvl_seq``
+     - 1,286
+     - 218
+     - 1,922
+     - 1,888
+     - 5,838
+   * - ``uvl_prpg``
+     - 2,705
+     - 577
+     - 2,846
+     - 4,653
+     - 14,072
+   * - ``uvl_compact``
+     - 3,973
+     - 737
+     - 5,020
+     - 4,351
+     - 17,572
+   * - ``uvl_misr``
+     - 567
+     - 150
+     - 653
+     - 932
+     - 3,022
+   * - ``uvl_guard``
+     - 4,086
+     - 875
+     - 4,423
+     - 5,610
+     - 14,964
+
+The same script writes a testbench copy of the netlist with the unit's own
+module name and ports. Every site passes through a force point, and the copy
+asks the testbench once, when the model is built, which site to force and to
+which value (the DPI-C functions ``uvl_selffault_site`` and
+``uvl_selffault_value``). One Verilator build per unit therefore serves every
+fault of that unit. The build is the top-level harness with the unit's RTL
+files, its checker and its bind line taken out of the file lists, and the
+netlist copy put in. The copies and the builds stay in ``build/``, because
+netlists are never committed.
+
+The run
+~~~~~~~
+
+Every fault gets one run of the top-level test ``selffault``
+(``dv/top/tests_selffault.cpp``), which builds a fresh model per fault so that
+several faults share one process:
+
+* a fault-free partition of 512 chains at L = 200, 4 intervals of 16 patterns
+  (64 patterns), seed 1;
+* the OTP image and the expected signatures from the reference model, with
+  ``RETRY_LIMIT`` 1 and ``STOP_ON_FAIL`` set;
+* power-on reset, configuration over APB, ``START``, then ``RESULT`` and
+  ``STATUS`` polled until the run has ended, with a cycle watchdog of 200,000
+  cycles from ``START`` (the fault-free run takes 52,770).
+
+The fault is present from power-on. Every process first runs the fault-free
+netlist, which must end as a pass with no harness error, or none of its
+faults count. The partition-side protocol checks of the harness become notes
+once the fault is present, because a faulty sequencer is expected to break
+the slot timing. The safety invariants (clamp and quiesce from the first
+shift to the handoff, the error pair complementary) stay errors and are
+logged with the fault.
+
+A fault that never changes the unit's outputs cannot change the rest of the
+design, so its run is the fault-free run and it passes. Such faults are the
+costly ones, because each takes the full run, so the campaign screens them
+out first. The fault-free top-level run records the unit's inputs and
+outputs at every rising ``clk`` edge, where the rest of the design samples
+them (``clk_b`` edges fall on ``clk`` edges). A build of the netlist alone
+(``dv/selffault/replay.cpp``) then replays the recorded inputs with the fault
+forced and compares the outputs edge by edge. A fault whose outputs never
+differ is counted as passed, and every other fault runs at the top level. The
+fault-free netlist must replay its own recording exactly, or the unit skips
+the screen. One in fifty of the screened faults (at least five per unit)
+still runs at the top level, and the campaign fails if any of them does not
+pass there.
+
+Each fault ends in one class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Counts as
+   * - self-check error
+     - ``RESULT`` is BIST fault or aborted, or the error pair is set with
+       ``RESULT`` pass; ``CAUSE`` is logged
+     - detected
+   * - signature mismatch
+     - ``RESULT`` is fail or intermittent
+     - detected
+   * - passed
+     - ``RESULT`` is pass and the error pair is clear
+     - undetected
+   * - did not end
+     - the run has not ended within the watchdog, or it ended without the
+       reset handoff, or with ``clamp_en`` or ``scan_en`` still high
+     - undetected, and a safety fault of the block
+
+A run that did not end is a fault of the block that the RTL must fix, so
+each one is listed with the command that reproduces it.
+
+Sampling
+~~~~~~~~
+
+The four units hold about 40,500 collapsed faults, and a run of a fault that passes
+costs the full 52,770 cycles, so the campaign simulates a uniform sample. The
+sample is drawn per unit in proportion to its collapsed list (4,000 faults
+over the four units, seed 1), and it runs in random order, so that the faults
+finished by a deadline are still a uniform sample of each unit. Each unit's
+share is given with its Wilson 95% interval. The overall figure weights each
+unit by its collapsed list, with the normal 95% interval of the stratified
+estimate. The target counts as met only when that interval's lower bound
+reaches 90% over a sample of at least 4,000 faults.
+
+The guard
+~~~~~~~~~
+
+``uvl_guard`` goes through the same flow with one stuck chain flop in the
+partition model, picked so that the model predicts a fail. Its netlist is
+flattened like the others, so logic that the product's synthesis keeps in
+separate hierarchies (two rails of a check, for example) can be shared in
+the campaign's netlist, and a fault there can look like a single point that
+the product does not have. A guard fault
+that ends with ``RESULT`` pass or complete and the error pair clear is a
+wrong pass. The guard's figure is the share of its faults that end with the
+fail, or a self-check error, reported. It has no target of its own.
+
+Running it
+~~~~~~~~~~
+
+``make self-fault`` builds the five harnesses and runs the campaign outside CI
+(``SELFFAULT_SAMPLE``, ``SELFFAULT_GUARD_SAMPLE``, ``SELFFAULT_JOBS`` and
+``SELFFAULT_MINUTES`` set its size). It prints the figure per unit and
+overall, the undetected faults by net, the safety faults and the guard's wrong
+passes. Results are kept per netlist in ``build/selffault``, so a run that is
+stopped continues where it was. A single fault is reproduced with::
+
+   build/selffault/uvl_seq/obj/Vuvl_top +test=selffault +seed=1 +selffault_fault=SITE:VALUE
+
+``make test`` runs ``selffault/known``, a few faults of known outcome
+(``dv/selffault/known.tsv``, one per class) through the same builds of
+``uvl_seq`` and ``uvl_misr``. The did-not-end case there is the fault-free
+netlist with a reset controller that never acknowledges, because no fault of
+a correct block should end that way. ``selffault/safety``
+(``dv/selffault/safety.tsv``) runs the safety faults the campaign has found
+and expects each to end in a self-check error, as the specification asks.
+
+Results
+~~~~~~~
+
+The campaign ran twice. The first run used the design of commit f14b494,
+before the new constant tables and the guard's hardening were merged. The
+second run used the design of commit 6eef268, with both merged, whose RTL is
+the RTL of the commit that records these figures. The machine was shared and heavily loaded, so a fault run
+took minutes of wall time, and both runs were stopped well short of the
+4,000 sampled faults: 511 in the first and 732 in the second. Both upper
+bounds are below 90%, so the target is missed whatever the rest of the
+sample gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Collapsed
+     - Run
+     - Self-check
+     - Mismatch
+     - Passed
+     - Did not end
+     - Detected (95% interval)
+   * - ``uvl_seq``
+     - 5,838
+     - 329
+     - 85
+     - 77
+     - 164
+     - 3
+     - 49.2% (43.9% to 54.6%)
+   * - ``uvl_prpg``
+     - 14,072
+     - 104
+     - 8
+     - 82
+     - 14
+     - 0
+     - 86.5% (78.7% to 91.8%)
+   * - ``uvl_compact``
+     - 17,572
+     - 104
+     - 57
+     - 33
+     - 14
+     - 0
+     - 86.5% (78.7% to 91.8%)
+   * - ``uvl_misr``
+     - 3,022
+     - 195
+     - 170
+     - 11
+     - 14
+     - 0
+     - 92.8% (88.3% to 95.7%)
+   * - overall, weighted
+     - 40,504
+     - 732
+     - 320
+     - 203
+     - 206
+     - 3
+     - 81.6% (77.9% to 85.4%)
+
+In the first run the same figures were 43.8% for the sequencer, 91.3% for
+the PRPG, 66.5% for the compactor and 82.8% for the MISR, and 73.0% (69.0% to
+77.0%) overall. The compactor and the MISR gained from the compactor's group
+parity feeding the MISR's parity prediction and from the snapshot's own
+parity, which turn most of their misses into self-check errors. The target is
+at least 90%, so it is missed. All figures are from ``make self-fault`` (its
+script, ``dv/selffault/campaign.py``, on the five builds of each design).
+
+The guard, with a partition fault present, ended 51 of its 52 sampled faults
+of the second run with the fail or a self-check error reported (98.1%, 95%
+interval 89.9% to 99.7%), and all 60 of the first run. No guard fault ended
+as a wrong pass. One (``guard_access_log[65]`` into a NAND of its own cone,
+stuck-at-0) set the error pair but left the partition clamped with ``RESULT``
+at running.
+
+Most of the sequencer's misses are faults that a fault-free 64-pattern run
+does not excite:
+
+* the X-mask base bits (``seq_xmask_base``) stuck-at-0 on chains that no
+  interval masks;
+* the low-toggle selection (``u_toggle``), which this run does not turn on;
+* the retry path, which a fault-free run never takes;
+* the capture-train pipeline (``u_capture.scan_en_rise_q``), where an early
+  scan-enable rise is redundant;
+* reset pins stuck-at-1 of flops whose power-up value is overwritten.
+
+The compactor's remaining misses are the hold path of its first pipeline
+stage, which stage 1 reads only in the cycle after the load, and the
+manufacturing output stage. The PRPG's are the manufacturing injection input
+and reset pins.
+
+Faults that did not end, over both runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net, stuck value
+     - First run
+     - Second run
+   * - ``u_window.shift_count_q[3]`` next-state logic (sites 2762 and 1332)
+     - ``scan_en`` held high with no shift pulse and no cause, no handoff
+     - self-check error (cause 14), handoff completed
+   * - ``seq_guard_state[4]`` or ``[5]`` into ``seq_guard_events[5]``, 1
+     - progress timeout, handoff completed, ``RESULT`` stays at running
+     - the same
+   * - ``cone of state_d[6]`` in ``uvl_seq`` (site 1500), 0
+     - not in the sample
+     - configuration writes refused, BIST fault logged, partition left clamped
+       without the handoff
+   * - ``guard_access_log[65]`` in ``uvl_guard`` (site 2162), 0
+     - not in the sample
+     - error pair set, partition left clamped, ``RESULT`` at running
+
+``selffault/safety`` holds the first two rows and fails on the second, which
+is listed in ``dv/known_failures.txt``. The last two rows were found at the
+end of the second run and are not yet in that list, because the sequencer's
+net name is not unique in the fault list and the guard's case needs the
+partition fault.
+
 What is not run
 ---------------
 

@@ -13,8 +13,10 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 BATCH = 8
+SETTLE_LIMIT = 4
 RUN_ARGS = ['+test=selffault', '+seed=1', '+verilator+seed+1', '+verilator+rand+reset+2']
 DETECTED = ('self-check', 'mismatch')
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 
 def wilson(detected, total, z=1.96):
@@ -35,10 +37,12 @@ def read_faults(build, unit):
                 continue
             name, index, site, value, size, net = line.rstrip('\n').split('\t')
             faults.append((int(index), int(site), int(value), int(size), net))
-    # Results belong to the instrumented netlist, not to the labels of the list
-    netlist = os.path.join(build, unit, f'{unit}_fault.sv')
-    digest = hashlib.sha1(open(netlist, 'rb').read()).hexdigest()[:8]
-    return faults, digest
+    # Results belong to the design the harness was built from (the netlist,
+    # every other unit and the checkers), not to the labels of the list
+    digest = hashlib.sha1()
+    for name in open(os.path.join(build, unit, 'files.f')).read().split():
+        digest.update(open(name if os.path.isabs(name) else os.path.join(ROOT, name), 'rb').read())
+    return faults, digest.hexdigest()[:8]
 
 
 def run_batch(build, unit, batch, guard, tag):
@@ -105,6 +109,93 @@ def read_results(path):
     return done
 
 
+def recover(build, unit, guard, digest):
+    """Adds the outcomes of finished batch logs that a stopped campaign did not
+    write to the result file."""
+    kind = 'guard' if guard else 'bist'
+    path = result_path(build, unit, guard, digest)
+    done = read_results(path)
+    folder = os.path.join(build, unit, 'runs')
+    expected = 'fail-reported' if guard else 'passed'
+    added = 0
+    if not os.path.isdir(folder):
+        return 0
+    with open(path, 'a') as results:
+        for name in sorted(os.listdir(folder)):
+            if not (name.startswith(kind + '-') and name.endswith('.log')):
+                continue
+            clean, notes = None, []
+            for line in open(os.path.join(folder, name)):
+                if line.startswith('ERROR'):
+                    notes.append(line.strip())
+                if not line.startswith('selffault '):
+                    continue
+                fields = line.split()
+                index = int(fields[1])
+                if index < 0:
+                    clean = fields[4]
+                elif clean == expected and index not in done:
+                    done[index] = (fields[4], ' '.join(fields[5:]), ' | '.join(notes[:2]))
+                    results.write(f'{index}\t' + '\t'.join(done[index]) + '\n')
+                    added += 1
+                notes = []
+    return added
+
+
+def screen(build, unit, faults, digest, jobs):
+    """Faults whose unit outputs equal the fault-free run's at every clock
+    edge. The rest of the design then sees the fault-free run, so these
+    faults pass without a top-level run."""
+    folder = os.path.join(build, unit, 'runs')
+    os.makedirs(folder, exist_ok=True)
+    replay = os.path.join(build, unit, 'replay', 'Vuvl_selffault_replay')
+    if not os.path.exists(replay):
+        print(f'{unit}: no replay build, every fault runs at the top level', flush=True)
+        return set()
+
+    # The fault-free run records the unit's inputs and outputs
+    trace = os.path.join(build, unit, f'fault-free-{digest}.trace')
+    if not os.path.exists(trace):
+        command = [os.path.join(build, unit, 'obj', 'Vuvl_top')] + RUN_ARGS + [
+            '+selffault_fault=-2:0', f'+selffault_record={trace}.tmp']
+        run = subprocess.run(command, cwd=folder, capture_output=True, text=True)
+        if ' -2 0 passed ' not in run.stdout:
+            print(f'{unit}: the recording run did not pass, every fault runs at the top level', flush=True)
+            return set()
+        os.replace(trace + '.tmp', trace)
+
+    def replay_batch(batch):
+        listing = os.path.join(folder, f'replay-{batch[0][0]}.list')
+        with open(listing, 'w') as out:
+            for fault in batch:
+                out.write(f'{fault[0]} {fault[1]} {fault[2]}\n')
+        run = subprocess.run([replay, trace, listing], capture_output=True, text=True)
+        answer = {}
+        for line in run.stdout.splitlines():
+            fields = line.split()
+            if fields[:2] == ['replay', 'settle']:
+                answer['settle'] = int(fields[2])
+            elif fields[:1] == ['replay']:
+                answer[int(fields[1])] = fields[2]
+        return answer
+
+    # The fault-free netlist must replay its own recording exactly once the
+    # top-level run's random power-up state is gone, which is within the
+    # first edges of the reset
+    check = replay_batch([(-1, -1, 0)])
+    if check.get(-1) != 'same' or check.get('settle', SETTLE_LIMIT + 1) > SETTLE_LIMIT:
+        print(f'{unit}: the fault-free replay differs from its recording after edge {SETTLE_LIMIT}, '
+              f'every fault runs at the top level', flush=True)
+        return set()
+    chunks = [faults[start:start + 64] for start in range(0, len(faults), 64)]
+    same = set()
+    with ThreadPoolExecutor(jobs) as pool:
+        for answer in pool.map(replay_batch, chunks):
+            same |= {index for index, verdict in answer.items() if verdict == 'same' and index != 'settle'}
+    print(f'{unit}: {len(same)} of {len(faults)} faults leave the unit outputs unchanged', flush=True)
+    return same
+
+
 def running_elsewhere(build):
     """Faults of batches that another campaign is running now."""
     busy = set()
@@ -127,6 +218,20 @@ def run_faults(build, plan, guard, jobs, deadline, rng):
     for unit, (faults, digest) in plan.items():
         done = read_results(result_path(build, unit, guard, digest))
         todo = [fault for fault in faults if fault[0] not in done and (unit, fault[0]) not in busy]
+        if not guard and todo:
+            same = screen(build, unit, todo, digest, jobs)
+
+            # A share of the screened faults still runs at the top level, to
+            # check that the screen agrees with the full run
+            checked = set(rng.sample(sorted(same), min(len(same), max(5, len(same) // 50))))
+            with open(os.path.join(build, unit, f'replay-check-{digest}.txt'), 'a') as out:
+                out.writelines(f'{index}\n' for index in sorted(checked))
+            same -= checked
+            with open(result_path(build, unit, guard, digest), 'a') as results:
+                for fault in todo:
+                    if fault[0] in same:
+                        results.write(f'{fault[0]}\tpassed\treplay: unit outputs as in the fault-free run\t\n')
+            todo = [fault for fault in todo if fault[0] not in same]
         rng.shuffle(todo)
         work += [(unit, todo[start:start + BATCH]) for start in range(0, len(todo), BATCH)]
     rng.shuffle(work)
@@ -205,6 +310,9 @@ def summarize(units, sampled, results, listing):
 
     # The faults run by a deadline need not keep the proportional allocation,
     # so the overall figure weights each unit by its collapsed list
+    if any(not results[unit] for unit in units):
+        print(f'{"overall":<12} not available: a unit has no fault run')
+        return 0.0, sum(totals.values())
     low, high = share - 1.96 * math.sqrt(variance), share + 1.96 * math.sqrt(variance)
     print(f'{"overall":<12} weighted by collapsed faults per unit: {100 * share:.1f}%, '
           f'95% interval {100 * low:.1f}% to {100 * high:.1f}%')
@@ -234,6 +342,10 @@ def campaign(args):
         chosen = sorted(rng.sample(faults, count))
         print(f'{args.guard}: {len(chosen)} of {len(faults)} collapsed faults sampled', flush=True)
 
+    for unit in units:
+        recover(args.build, unit, False, digests[unit])
+    if args.guard:
+        recover(args.build, args.guard, True, everything[args.guard][1])
     results = {}
     if not args.report:
         plan = {unit: (sampled[unit], digests[unit]) for unit in units if not args.only or unit in args.only}
@@ -242,6 +354,19 @@ def campaign(args):
     for unit in units:
         done = read_results(result_path(args.build, unit, False, digests[unit]))
         results[unit] = {fault[0]: done[fault[0]] for fault in sampled[unit] if fault[0] in done}
+
+    # Screened faults that also ran at the top level must have passed there
+    for unit in units:
+        path = os.path.join(args.build, unit, f'replay-check-{digests[unit]}.txt')
+        if not os.path.exists(path):
+            continue
+        checked = {int(line) for line in open(path) if line.strip()}
+        ran = [index for index in checked if index in results[unit]]
+        wrong = [index for index in ran if results[unit][index][0] != 'passed']
+        print(f'{unit}: {len(ran)} screened faults also run at the top level, {len(wrong)} did not pass there')
+        for index in wrong:
+            problems.append(f'{unit} fault {index}: the replay saw no change, the top-level run ended as '
+                            f'{results[unit][index][0]}')
 
     low, run = summarize(units, sampled, results, listing)
     print(f'target: at least 90% detected, lower bound of the 95% interval {100 * low:.1f}% over {run} faults: '

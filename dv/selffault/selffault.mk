@@ -42,14 +42,33 @@ $(SELFFAULT_BUILD)/$(1)/netlist.json: $(ABS_ROOT)/dv/selffault/synth.tcl $(ABS_R
 
 $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv: $(SELFFAULT_BUILD)/$(1)/netlist.json $(ABS_ROOT)/dv/selffault/instrument.py
 	$(PYTHON) $(ABS_ROOT)/dv/selffault/instrument.py --json $$< --unit $(1) --clock clk \
-	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv $(SELFFAULT_PARAMS_$(1))
+	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv --replay $(SELFFAULT_BUILD)/$(1)/replay.sv \
+	  $(SELFFAULT_PARAMS_$(1))
 
-$(SELFFAULT_BUILD)/$(1)/files.f: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv $(ABS_ROOT)/$(TOP_F) $(ABS_ROOT)/$(CHECK_F)
+# The unit alone, driven by the inputs recorded in a fault-free run
+$(SELFFAULT_BUILD)/$(1)/replay/Vuvl_selffault_replay: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv \
+    $(ABS_ROOT)/dv/selffault/replay.cpp
+	cd $(ABS_ROOT) && $(VERILATOR) --cc --exe --build --top-module uvl_selffault_replay -O2 \
+	  --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O2 -std=c++17" \
+	  --Mdir $(SELFFAULT_BUILD)/$(1)/replay -o $$@ $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv \
+	  $(SELFFAULT_BUILD)/$(1)/replay.sv $(ABS_ROOT)/dv/selffault/replay.cpp \
+	  > $(SELFFAULT_BUILD)/$(1)/replay.log 2>&1 || { tail -n 20 $(SELFFAULT_BUILD)/$(1)/replay.log; exit 1; }
+
+# Every bind whose target is the unit or one of its submodules is left out,
+# because it reads names that the netlist does not have. So is a bind into
+# uvl_top when a checker reaches into the unit by a hierarchical name.
+$(SELFFAULT_BUILD)/$(1)/files.f: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv $(ABS_ROOT)/$(TOP_F) $(ABS_ROOT)/$(CHECK_F) \
+    $(wildcard $(ABS_ROOT)/rtl/check/*.sv)
 	cd $(ABS_ROOT) && grep -v -E '^rtl/$(1)(_[a-z_]+)?\.sv$$$$' $(TOP_F) > $$@.tmp
 	echo $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv >> $$@.tmp
-	cd $(ABS_ROOT) && grep -v -e 'rtl/check/$(1)_check\.sv' -e 'rtl/check/uvl_binds\.sv' $(CHECK_F) >> $$@.tmp
-	cd $(ABS_ROOT) && grep -v -E '^bind $(1) ' rtl/check/uvl_binds.sv > $(SELFFAULT_BUILD)/$(1)/binds.sv
-	echo $(SELFFAULT_BUILD)/$(1)/binds.sv >> $$@.tmp
+	cd $(ABS_ROOT) && targets='$(1)(_[a-z_]+)?'; \
+	if grep -q -E '\bu_$(1:uvl_%=%)\.' $$$$(cat $(CHECK_F)); then targets="($$$$targets|uvl_top)"; fi; \
+	for file in $$$$(cat $(CHECK_F)); do \
+	  if grep -q -E '^[[:space:]]*bind ' $$$$file; then \
+	    grep -v -E "^[[:space:]]*bind $$$$targets " $$$$file > $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file); \
+	    echo $(SELFFAULT_BUILD)/$(1)/$$$$(basename $$$$file) >> $$@.tmp; \
+	  else echo $$$$file >> $$@.tmp; fi; \
+	done
 	mv $$@.tmp $$@
 
 $(SELFFAULT_BUILD)/$(1)/obj/Vuvl_top: $(SELFFAULT_BUILD)/$(1)/files.f $(TOP_CPP) \
@@ -60,7 +79,8 @@ $(SELFFAULT_BUILD)/$(1)/obj/Vuvl_top: $(SELFFAULT_BUILD)/$(1)/files.f $(TOP_CPP)
 endef
 $(foreach unit,$(SELFFAULT_UNITS),$(eval $(call selffault_unit_rules,$(unit))))
 
-SELFFAULT_BINS := $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/obj/Vuvl_top)
+SELFFAULT_BINS := $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/obj/Vuvl_top) \
+  $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/replay/Vuvl_selffault_replay)
 
 self-fault-netlists: $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
 
