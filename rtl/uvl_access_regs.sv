@@ -90,10 +90,13 @@ module uvl_access_regs
 
   // Run lock
   // The guard settles the result a few cycles after the sequencer ends the
-  // run, so the lock holds until the result leaves running.
+  // run, so the lock holds until the result leaves running. A result that has
+  // left running is final, and the guard gives one only after the isolation
+  // unit has finished, so a sequencer that still reports its run active then
+  // is broken and no longer holds the lock.
   function automatic logic run_locked(input logic run_pending, input logic seq_run_active,
                                       input result_e result);
-    return run_pending || seq_run_active || (result == RESULT_RUNNING);
+    return run_pending || (result == RESULT_RUNNING) || (seq_run_active && (result == RESULT_NONE));
   endfunction
 
   // Byte address bits [1:0] are ignored

@@ -136,7 +136,8 @@ module uvl_access_check
   assign served_addr = apb_regs_valid ? apb_paddr : handshake_regs_req.addr;
   assign served_wdata = apb_regs_valid ? apb_pwdata : handshake_regs_req.wdata;
   assign served_error = apb_regs_valid ? apb_regs_error : regs_handshake_rsp.error;
-  assign run_locked   = access_unit_cmd.start || seq_access_status.run_active
+  assign run_locked   = access_unit_cmd.start
+      || (seq_access_status.run_active && guard_access_log.result == RESULT_NONE)
       || guard_access_log.result == RESULT_RUNNING;
 
   assign config_word = served_addr[APB_ADDR_W-1:2] inside {
