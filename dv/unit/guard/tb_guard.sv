@@ -1526,6 +1526,45 @@ module tb_guard;
     $asserton;
   endtask
 
+  // Latent stuck nodes of the second copy alone
+  // Outside a run and with no fault, one copy of the sticky causes or of the
+  // compare valid is forced. The rails see nothing, so only the cross-check
+  // of the two copies can report it, as cause 16. The CAUSE register reads
+  // the OR of both cause vectors, so an invented cause reads as well.
+  typedef enum int {
+    SPLIT_CAUSE_COPY,
+    SPLIT_VALID_COPY
+  } split_copy_e;
+
+  task automatic split_copy_case(input split_copy_e node);
+    string               name;
+    bit    [CAUSE_W-1:0] expected;
+    name = $sformatf("%s active, no fault", node.name());
+    clear_monitor();
+    $assertoff;
+    steps(2);
+    if (node == SPLIT_CAUSE_COPY) begin
+      force u_guard.u_shadow.shadow_cause_inv_q[CAUSE_PRPG_PARITY] = 1'b0;
+      expected = (CAUSE_W'(1) << CAUSE_RAILS) | (CAUSE_W'(1) << CAUSE_PRPG_PARITY);
+    end else begin
+      force u_guard.u_shadow.shadow_valid_n_q1 = 1'b0;
+      expected = CAUSE_W'(1) << CAUSE_RAILS;
+    end
+    steps(8);
+    expect_true(guard_log.cause == expected, $sformatf(
+                "%s: cause 0x%08h, expected 0x%08h", name, guard_log.cause, expected));
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d", name, guard_log.result));
+    expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf(
+                "%s: pair (%0b, %0b)", name, safe_err_p, safe_err_n));
+    expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    // The copies stay split until the log is rebuilt, so reset instead of a clear
+    release u_guard.u_shadow.shadow_cause_inv_q;
+    release u_guard.u_shadow.shadow_valid_n_q1;
+    apply_reset(3);
+    $asserton;
+  endtask
+
   task automatic expect_not_pass(input string name, input bit pair_set);
     expect_true(
         guard_log.result != RESULT_PASS && guard_log.result != RESULT_COMPLETE
@@ -1557,6 +1596,8 @@ module tb_guard;
     foreach (nodes[node]) begin
       foreach (causes[index]) copy_node_case(nodes[node], causes[index]);
     end
+    split_copy_case(SPLIT_CAUSE_COPY);
+    split_copy_case(SPLIT_VALID_COPY);
 
     // Run mode flop of the log stuck at manufacturing in a failing BIST run
     plan             = clean_plan(3, 2, 3);
