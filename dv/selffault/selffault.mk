@@ -99,13 +99,18 @@ self-fault: $(SELFFAULT_BINS)
 # campaign found, each with the class the specification asks for
 EXTRA_RESULTS += $(RESULTS)/selffault/known $(RESULTS)/selffault/safety
 
-$(RESULTS)/selffault/%: FORCE
+# Both lists share the two builds, so they are built once, before either runs
+$(RESULTS)/selffault-build: FORCE
+	@mkdir -p $(@D) $(SELFFAULT_BUILD)
+	@if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
+	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
+	    > $(SELFFAULT_BUILD)/build.log 2>&1; then echo pass > $@; else echo no-build > $@; fi
+
+$(RESULTS)/selffault/%: $(RESULTS)/selffault-build FORCE
 	@mkdir -p $(@D) $(SELFFAULT_BUILD)
 	@rm -f $@
 	@log=$(SELFFAULT_BUILD)/$*.log; \
-	if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
-	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
-	    > $(SELFFAULT_BUILD)/$*.build.log 2>&1; then \
+	if [ "$$(cat $<)" != pass ]; then \
 	  echo no-build > $@; \
 	else \
 	  rc=0; (cd $(ABS_ROOT) && timeout $(TEST_TIMEOUT) $(PYTHON) dv/selffault/campaign.py \
