@@ -597,6 +597,13 @@ module tb_isol_env
       if (isol_guard.handoff_request !== rh_req) begin
         report_error("handoff_request differs from rh_req");
       end
+      if (isol_guard.all_accepted && run_open) begin
+        for (int p = 0; p < NUM_QPORTS; p++) begin
+          if (!accepted[p]) begin
+            report_error($sformatf("all_accepted before port %0d accepted", p));
+          end
+        end
+      end
 
       // scan_en follows the sequencer by one cycle while the entry is done
       if (scan_en !== (isol_seq.entry_done && seq_scan_en_prev && !force_prev)) begin
