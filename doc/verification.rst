@@ -1618,7 +1618,8 @@ partition fault.
 What is not run
 ---------------
 
-Layout is not part of this release. The model
+The layout (``make pnr``) has finished for one unit only, as the
+implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
 test-model``. Every top-level test of the list passes, and

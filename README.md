@@ -164,76 +164,92 @@ known to fail, each with its reason; they run and are reported but do not fail
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Capture overhead per pattern, worst of all 224 legal settings | 16 cycles | at most 16 | `make test` (`top/capture_sweep`, `top/mfg_capture_sweep`) |
-| Abort to `rh_req`, worst seen | 8 cycles | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
-| BIST fault to `rh_req`, uncorrectable OTP word | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`) |
-| BIST fault to `rh_req`, an upset bit of any state register of the sequencer, OCC, isolation unit or OTP reader, worst of 38 | 7 cycles | at most 256 | `make test` (`top/inject_onehot_sweep`) |
-| Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
+| Capture overhead per pattern, worst of all 224 legal settings | @CAPTURE@ | at most 16 | `make test` (`top/capture_sweep`, `top/mfg_capture_sweep`) |
+| Abort to `rh_req`, worst seen | @ABORT@ | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
+| BIST fault to `rh_req`, worst seen (uncorrectable OTP word, upset state bits, injected faults) | @FAULT@ | at most 256 | `make test` (`top/otp_double_bit`, `top/inject_*`) |
+| Abort or BIST fault to `rh_req`, proved for the sequencer, isolation unit and guard together at reduced sizes | at most 130 cycles through the backstop alone | at most 256 | `make formal` (`abort`) |
+| Full 16 x 256 run at L = 200, first to last shift including the flush window | @FULL@ | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
-| Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
-| Mutants (one-line RTL faults) | 52 rows: 49 killed by tests, 2 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
-| Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.21% | at least 92% | `make fault-coverage` |
-| Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% (42.65% counting only launches from the loaded state) | at least 80% | `make fault-coverage` |
+| Diagnostic re-run of one interval, L = 200, P = 16 | @DIAG@ | none stated | `make test` (`top/diag_cost`) |
+| Tests | @TESTS@ | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | @COVERAGE@ | at least 90% each | `make coverage` |
+| Cover properties of the test plan | @COVERS@ | every one hit | `make coverage` |
+| Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 3 minutes serially | every one proved | `make formal` |
+| Mutants (one-line RTL faults, deliberate test bugs) | @MUTANTS@ | every row killed or proved, at most 2 waived | `make mutants` |
+| Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
+| Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
+| Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
+| Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.10% with interleaved chains, 86.35% in name order (independent random loads 86.37%) | at least 92% | `make fault-coverage` (name order with `FAULT_ARGS="--chain-order sequential"`) |
+| Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.10% with interleaved chains, 47.24% in name order (independent random loads 48.16%) | at least 80% | `make fault-coverage` |
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 732 of 40,504 collapsed faults | 81.6% (95% interval 77.9% to 85.4%); sequencer 49.2%, PRPG 86.5%, compactor 86.5%, MISR 92.8% | at least 90% | `make self-fault` |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 52 | 98.1% (89.9% to 99.7%), no wrong pass | none | `make self-fault` |
-| Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,564 ps on data paths, +97.9 ps with the recovery checks of the unbuffered reset net (51,901 cells, 8,884 flops) | 0 or more | `make synth` |
+| Layout, unit by unit | `uvl_store` routed with no DRC violation, +625.1 ps and +1,043.7 ps setup, +26.9 ps and +25.0 ps hold (slow and fast corner), 10,591 cells, 2,040 flops, 1,577.8 um2; the other units not finished | every unit and the joined timing pass | `make pnr` |
+| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus | both pass (52,787 cells, 8,886 flops) | both pass | `make netlist-test`, `make netlist-x` |
+| CI time on 8 cores | @CI@ | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
-- The self-fault target is missed: 81.6% (77.9% to 85.4%) against 90%, the
-  better of two attempts, on a sample of 732 faults instead of 4,000 because
-  the shared machine was heavily loaded. The sequencer's misses are mostly
-  logic that a fault-free 64-pattern run does not excite (X-mask base bits,
-  low-toggle selection, the retry path). Two faults still leave the partition
-  clamped without the handoff (one in the sequencer's next-state logic, one
-  in the guard's log), and two sequencer faults leave `RESULT` at running
-  after a completed handoff (verification plan, section Self-fault
-  campaign).
-- The stuck-at coverage target is missed: 86.21% against 92% on the
-  reference partition, the best of two attempts. The undetected faults sit in
-  random-pattern-resistant logic of the partition (protection-region
-  comparators, 12-bit CSR address decode, branch-target tag compare, 64-bit
-  counters), which test points, later work, would address. With the chains
-  interleaved over the phase-shifter groups the block's patterns do as well
-  as independent random loads (see [doc/refpart.rst](doc/refpart.rst)).
-- The transition coverage target is missed: 48.12% against 80%, the best of
-  two attempts. Launch-on-capture launches nothing from registers that hold
-  their value, which is most of the partition's storage, and the same
-  random-pattern-resistant logic limits propagation.
-- The phase shifter is weak between neighbouring chains of a group. Their
-  taps are the same ring bits shifted by one, so neighbouring chains carry one
-  sequence one shift apart (with name-ordered chains this cost 3.95 points of
-  stuck-at and 2.76 points of transition coverage). A chain whose three taps
-  avoid the injected and feedback ring bits repeats its neighbour one shift
-  later (chain 286 repeats chain 285), so in manufacturing mode some test
-  cubes cannot be encoded by any channel stream. Better taps change the
-  specified constant table and every signature, and are not in this release.
-- Coverage, formal proofs and layout (`make pnr`) have not been run. The
-  `make synth` slack is taken after floorplan, before placement, clock tree
-  and routing, so it is not a sign-off figure, and hold was not checked.
-- The synthesized block has 8,884 flops and 51,901 cells (`make synth`),
-  over the plan's budget of about 5,000 flops and under 40,000 cells. The
-  manufacturing mask and override registers, the override stage of the
-  X-mask, the fail FIFO and the TAP account for most of the growth, so a
-  layout of the whole block is past the size that `make pnr` takes whole.
-- Parts of the guard's cause path are still single: each cause's check flop,
-  the log's cause vector, the compare valid (a stuck valid ends as cause 14)
-  and the `LOG_CLEAR` command.
-- With `L = 1` a diagnostic re-run window can finish before an abort reaches
-  the sequencer, and its last unload is then compared and sets `DIAG_RUN`,
-  which the specification reserves for a re-run that ran to its end. This
-  case is not tested.
+- `make pnr` does not pass yet. The block is laid out unit by unit, because
+  at 52,787 cells it is past the size that the flow routes whole in the time
+  available. Only `uvl_store` has finished, and it passes every rule.
+  `uvl_access` was still in detailed routing (696 violations after the second
+  pass), the other units had not started, and the joined timing of the routed
+  units has not run. Laid out unit by unit, the wires between units are ideal,
+  the clock trees of different units are not balanced against each other, and
+  hold on paths from a sibling unit is left to the joined timing (see
+  [doc/implementation.rst](doc/implementation.rst)). `make synth` was not
+  rerun on this release's RTL and SDC.
+- The netlist top-level test runs the platform's combinational cell models
+  with our own models of the four flop and clock-gate cells, because Verilator
+  5.052 updates the platform's flop models within the clock edge. The
+  start-from-X check in Icarus uses the platform models throughout.
+- The self-fault target is missed: @SELFMISS@ of the stuck-at faults in the
+  sequencer, PRPG, compactor and MISR netlists raise a self-check error or a
+  signature mismatch, against at least 90%, the best of two campaigns with the
+  self-checks strengthened between them. Most undetected faults are in the
+  sequencer and are not excited by a fault-free 64-pattern run: X-mask base
+  bits on chains that no interval masks, the low-toggle selection, the retry
+  path, the capture-train pipeline and reset pins. The compactor's stage-0
+  hold path and the manufacturing paths carry no check.
+- The campaign's guard netlist is flattened, so logic that the product keeps
+  in separate hierarchies can be shared there. One guard fault of the sample
+  (`guard_access_log[65]` into a NAND of its own cone, stuck-at-0) set the
+  error pair but left the partition clamped with `RESULT` at running.
+- Single points left in the guard: the logic in front of each check flop
+  (it hides only its own check), the log's local causes (abort, deny, droop,
+  classes missing, rails fault), the cross-checks themselves (a fault there
+  stays latent until a second fault), and the run-tracking flags (a stuck one
+  leaves `RESULT` at running or none, never pass).
+- The stuck-at coverage target is missed: 86.35% at best against 92% on the
+  reference partition, after two attempts and with the new tables. Independent
+  random loads reach 86.37%, so the miss is the partition's
+  random-pattern-resistant logic (protection-region comparators, 12-bit CSR
+  address decode, branch-target tag compare, 64-bit counters), which test
+  points, later work, would address.
+- The transition coverage target is missed: 48.10% at best against 80%, with
+  random loads at 48.16%. Launch-on-capture launches nothing from registers
+  that hold their value, which is most of the partition's storage. With the
+  chains stitched in name order the figure is 0.92 points below random loads,
+  outside the half point asked for. Part of the gap is the interval seeds (a
+  second seed set narrows it to 0.44 points in a sampled run).
+  Stagger 6, domain A first, mixed capture settings per run and a run
+  without X sources were each tried once and none helped.
+- Three or more errors can still cancel in the MISR, as in any MISR (about
+  2^-64 for random errors).
 - Each OTP read of a waiting window leaves one cycle that the progress
   watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
-  above `n` (at most about 28 reads, against a reset value of 4096).
+  above `n` (at most about 30 reads, against a reset value of 4096).
 - The OTP port carries no read tag. An OTP that is not reset with `rst_n` and
   answers a read from before the reset after a new start would have that
   answer taken as the header, so the specification requires the OTP to drop
   a read in flight on `rst_n`.
+- The abort-bound proof cuts the guard's fault detectors, compare outputs,
+  count flags and second copy into free inputs and holds through the backstop
+  alone. The `tck` crossings are declared from the handshake wrapper's
+  structure, and no CDC tool has checked them.
+- Verilator places the line point of a `return` case item after the
+  `return`, so four such items in the register file count as missed although
+  every access runs them.
 - The full 16 x 256 run takes about six minutes in simulation, so CI runs
   shortened runs and `make top-full` is run by hand.
-- CI takes far longer than the ten minutes it aims at: `.ci/run` took 44
-  minutes on the 8-core machine here. Format check, lint, elaboration and
-  `make test` (164 tests) took about 12 minutes, and `make mutants` builds a
-  unit testbench for each of its 52 rows, where the TAP and access
-  testbenches take several minutes each to compile.
+@CIISSUE@
