@@ -224,16 +224,15 @@ wrapper. No CDC tool has checked them.
 Layout results
 --------------
 
-One unit has finished the flow. ``uvl_store`` passes every rule, and the
-table gives its figures from ``syn/pnr_report.tcl`` on the routed and
-extracted database. The other units had not finished when these figures were
+Two units have finished the flow. ``uvl_access`` (with the TAP) and
+``uvl_store`` pass every rule of ``syn/pnr_check.py``, and the table gives
+their figures from ``syn/pnr_report.tcl`` on the routed and extracted
+database. The other units had not finished when these figures were
 taken, so ``make pnr`` as a whole does not pass yet and the joined timing
 has not run. The layouts were started largest first, two at a time with two
 cores each, on a machine shared with other work. For the unfinished units the
 table gives what the flow reached, with cells, flops and area from the
-synthesis step of ``make pnr``. The ``uvl_access`` slack is the flow's own
-figure after global routing (``5_1_grt``, worst over both corners, estimated
-parasitics), which is not a sign-off figure.
+synthesis step of ``make pnr``.
 
 .. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
@@ -247,6 +246,15 @@ parasitics), which is not a sign-off figure.
      - Router DRC
      - Unrouted nets
      - Flow time (min)
+   * - ``uvl_access``
+     - 11,087
+     - 1,612
+     - 1,612.5
+     - 666.1 / 1,168.5
+     - 24.8 / 14.0
+     - 0
+     - 0
+     - 143
    * - ``uvl_store``
      - 10,591
      - 2,040
@@ -269,12 +277,6 @@ steps.
      - Flops
      - Area (um2)
      - Reached
-   * - ``uvl_access``
-     - 9,440
-     - 1,612
-     - 1,361.7
-     - detailed routing, 696 violations after the second pass, global-route
-       slack 667.1 ps setup and 7.1 ps hold
    * - ``uvl_xmask``
      - 15,117
      - 1,569
