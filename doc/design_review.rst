@@ -256,4 +256,22 @@ a top-level test.
        and with every chain reaching three tester outputs.
      - ``top/alias_neighbour_chains`` (failed on the earlier table),
        ``model/galois_check``, ``unit/compact``
+   * - F1
+     - A retry is ordered after a mismatch, and an ``ABORT`` or an
+       uncorrectable record word ends the run during the replay. Read
+       literally, the cause 16 rule (cause 0 with no fail and no intermittent
+       interval) added cause 16 to ``CAUSE``, which the design does only when
+       no other cause is logged.
+     - medium
+     - The specification adds "and no other cause" to the rule, as the design
+       already does.
+     - ``top/retry_replay_abort``, ``top/retry_replay_uncorrectable``
+   * - F2
+     - An ``ABORT`` swept across the last re-run unload at ``L = 1``: the
+       specification gave the ``DIAG_RUN`` and ``DIAG_CLEAN`` outcome only in
+       internal terms, so a model could not predict it from the ports.
+     - low
+     - The requests-that-meet table states the outcome in port terms, with
+       the span in which either outcome is allowed.
+     - ``top/diag_abort_rerun_l1``
 
