@@ -2,11 +2,12 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 51,901 cells and 8,884 flops
-(``make synth``), which is past the size that the flow routes in the time we
-have, so we lay it out unit by unit. Every unit instantiated in ``uvl_top`` is
-its own top, taken from the same sources, one flow configuration
-(``syn/config.mk``) and one SDC (``syn/uvl_top.sdc``). The routed units are
+PDK (RVT cells). Synthesized whole, the block has 52,787 cells and 8,886
+flops (the synthesis step of ``make netlist-test``), which is past the size
+that the flow routes in the time we have, so we lay it out unit by unit.
+Every unit instantiated in ``uvl_top`` is its own top, taken from the same
+sources, one flow configuration (``syn/config.mk``) and one SDC
+(``syn/uvl_top.sdc``). The routed units are
 then read back together as ``uvl_top`` and timed as one design.
 
 Running the layout
@@ -28,18 +29,20 @@ is not run again, only reported.
 After each unit, ``syn/pnr_report.tcl`` loads the routed database with its
 extracted parasitics and writes the cell and flop counts, the area, the worst
 setup and hold slack at each corner and the count of unrouted nets and
-unconstrained endpoints. ``syn/pnr_joined.tcl`` then reads every routed unit
-netlist with its own parasitics under a ``uvl_top`` that only wires them
-together (made from the RTL by ``syn/pnr_glue.tcl``, which refuses any logic
-outside the units), applies the same SDC and reports the slack of the whole
-block. ``syn/pnr_check.py`` reads these reports and the router's violation
-count and fails on any miss.
+unconstrained endpoints. ``syn/pnr_joined.tcl`` then has OpenSTA read every
+routed unit netlist with its own parasitics under a ``uvl_top`` that only
+wires them together (made from the RTL by ``syn/pnr_glue.tcl``, which refuses
+any logic outside the units), applies the same SDC and reports the slack of
+the whole block. ``syn/pnr_check.py`` reads these reports and the router's
+violation count and fails on any miss.
 
 A unit passes when every net is routed, the detailed router ends with no DRC
 violation, no endpoint is unconstrained, and the worst setup and hold slack
 (recovery and removal included) are zero or more at the slow (``WC``, SS
-corner libraries) and the fast (``BC``, FF) corner. The joined timing passes
-on the same slack and endpoint rules.
+corner libraries) and the fast (``BC``, FF) corner. Two kinds of endpoint
+carry no timing by design and are counted apart: the partition clock outputs
+and the first stage of each synchronizer on an asynchronous input. The joined
+timing passes on the same slack and endpoint rules.
 
 Units and what stays untimed
 ----------------------------
@@ -52,8 +55,8 @@ reset synchronizer (``uvl_reset_sync``). None is above 40,000 cells.
 A unit alone cannot see the other end of a port to a sibling unit, so the SDC
 gives each such port half of the ``clk`` period on the outside, and leaves
 hold on paths from a sibling and paths straight through a unit (input to
-output with no flop) to the joined timing. The joined timing sees every path between
-units whole, with each unit's own clock tree and parasitics. What it does not
+output with no flop) to the joined timing. The joined timing sees every path
+between units whole, with each unit's own clock tree and parasitics. What it does not
 see:
 
 * the wires between units, which are ideal because the units are not placed
@@ -217,3 +220,153 @@ with its clock skew.
 
 The ``tck`` crossings are declared from the structure of the handshake
 wrapper. No CDC tool has checked them.
+
+Layout results
+--------------
+
+One unit has finished the flow. ``uvl_store`` passes every rule, and the
+table gives its figures from ``syn/pnr_report.tcl`` on the routed and
+extracted database. The other units had not finished when these figures were
+taken, so ``make pnr`` as a whole does not pass yet and the joined timing
+has not run. The layouts were started largest first, two at a time with two
+cores each, on a machine shared with other work. For the unfinished units the
+table gives what the flow reached, with cells, flops and area from the
+synthesis step of ``make pnr``. The ``uvl_access`` slack is the flow's own
+figure after global routing (``5_1_grt``, worst over both corners, estimated
+parasitics), which is not a sign-off figure.
+
+.. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Setup WS slow / fast (ps)
+     - Hold WS slow / fast (ps)
+     - Router DRC
+     - Unrouted nets
+     - Flow time (min)
+   * - ``uvl_store``
+     - 10,591
+     - 2,040
+     - 1,577.8
+     - 625.1 / 1,043.7
+     - 26.9 / 25.0
+     - 0
+     - 0
+     - 98
+
+Cells are the logic cells after layout, without tie, tap and filler cells.
+Area is the cell area. The flow time adds up the elapsed time of the flow's
+steps.
+
+.. list-table:: Units not finished (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis)
+     - Flops
+     - Area (um2)
+     - Reached
+   * - ``uvl_access``
+     - 9,440
+     - 1,612
+     - 1,361.7
+     - detailed routing, 696 violations after the second pass, global-route
+       slack 667.1 ps setup and 7.1 ps hold
+   * - ``uvl_xmask``
+     - 15,117
+     - 1,569
+     - 1,823.4
+     - queued again after the SDC change
+   * - ``uvl_compact``
+     - 7,325
+     - 737
+     - 1,067.4
+     - running
+   * - ``uvl_guard``
+     - 3,513
+     - 818
+     - 568.3
+     - queued
+   * - ``uvl_diag``
+     - 5,344
+     - 990
+     - 745.0
+     - queued
+   * - ``uvl_prpg``, ``uvl_seq``, ``uvl_isol``, ``uvl_occ``, ``uvl_misr``,
+       ``uvl_decomp``, ``uvl_reset_sync``
+     -
+     -
+     -
+     - queued
+
+``uvl_access`` and ``uvl_store`` were placed and routed with the SDC before
+the hold exception on ports from a sibling unit was added, so their hold
+repair also buffered those ports against a zero minimum, which is stricter.
+The first ``uvl_xmask`` run under that SDC stopped in clock tree synthesis:
+the hold repair found 1,969 endpoints failing by up to 163 ps, inserted 3,661
+buffers and hit the flow's buffer limit. That run led to the exception.
+
+All layout figures come from the sources of commit 07829a2. The later merge
+of main changed only ``uvl_isol`` among the RTL files, and no ``uvl_isol``
+layout has started.
+
+Netlist checks
+--------------
+
+Both checks run on ``uvl_top`` synthesized whole by the flow (Yosys with the
+slang frontend, mapped to ASAP7 RVT cells), the netlist that ``make synth``
+times.
+
+``make netlist-test`` builds the top-level harness of ``dv/top`` unchanged
+against the netlist instead of the RTL and runs ``bist_short`` with its seed
+from the test list. The test is a short BIST run whose signature, result
+registers and partition-side events are predicted by the reference model.
+The netlist is simulated with the platform's combinational cell models and
+``empty.v``. Its four sequential cell types (``DFFASRHQNx1``, ``DFFHQx4``,
+``DFFLQx4`` and the clock gate ``ICGx1``) are simulated with our own models
+in ``dv/netlist/asap7_seq_models.sv``, written from the Liberty functions
+with nonblocking updates. Verilator 5.052 builds the platform's sequential
+models, whose flops are UDP tables, but their outputs change within the same
+evaluation as the clock edge, so data passes through a chain of flops on one
+edge. Two flops in series showed it (the second followed the input in the
+same cycle), and ``bist_short`` on the platform models failed with
+``CLKB_PHASE`` and ``ONEHOT`` raised in ``CAUSE`` early in the run. The
+platform's own ``dff.v`` takes the same approach for its three plain flops,
+which this netlist does not use.
+
+``make netlist-x`` simulates the same netlist in Icarus Verilog with every
+platform model (``*RVT*.v`` and ``empty.v``), where the UDP flops behave.
+Every flop and latch starts at X and the three resets are X for the first
+half cycle, then held low for eight ``clk`` cycles with the other inputs
+idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
+``safe_err_p``, ``safe_err_n``, ``part_clk_a``, ``part_clk_b``,
+``tap_tdo_en`` and ``apb_pready`` are sampled a quarter period after every
+``clk`` edge for 400 cycles and must be 0 or 1.
+
+The netlist checks were run on the sources of commit 817a21d (the merge
+of main with ``uvl_isol`` at 17147e0), and the failing run with the
+platform's sequential models on commit bd29ec5, whose netlist had 51,901
+cells and 8,884 flops.
+
+.. list-table:: Netlist check results
+   :header-rows: 1
+
+   * - Check
+     - Netlist
+     - Result
+     - Make target
+   * - ``bist_short`` (seed 2) on the netlist
+     - 52,787 cells, 8,886 flops, 7,559 um2
+     - pass
+     - ``make netlist-test``
+   * - control outputs known after reset from X
+     - same netlist
+     - pass, 799 samples, none unknown
+     - ``make netlist-x``
+   * - ``bist_short`` with the platform's sequential models
+     - 51,901 cells, 8,884 flops
+     - fails with 12 errors, as described above
+     - ``make netlist-test`` before the model change
