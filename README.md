@@ -144,7 +144,7 @@ make mutants
 | `make table-figures` | separation counts and the share of random cubes that encode in manufacturing mode |
 | `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
 | `make fault-coverage` | the coverage targets on the reference partition (outside CI, about ten minutes) |
-| `make self-fault` | the self-fault campaign: each BIST unit as a gate netlist with one stuck-at fault at a time, at the top level (outside CI) |
+| `make self-fault` | the self-fault campaign: each BIST unit as a gate netlist with one stuck-at fault at a time, at the top level (outside CI; `make test` runs a few faults of known outcome) |
 | `make synth` | synthesis of the full-size design to ASAP7 and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | layout unit by unit on the OpenROAD flow, joined timing and the pass check (outside CI, needs `FLOW_HOME`) |
 | `make netlist-test`, `make netlist-x` | the synthesized netlist in one top-level test, and started from X in Icarus (outside CI) |
