@@ -210,7 +210,7 @@ def running_elsewhere(build):
     return busy
 
 
-def run_faults(build, plan, guard, jobs, deadline, rng):
+def run_faults(build, plan, guard, jobs, deadline, rng, use_screen=True):
     """Runs the planned faults that have no result yet, in random order, so
     that the faults run by the deadline are still a uniform sample."""
     work = []
@@ -218,7 +218,7 @@ def run_faults(build, plan, guard, jobs, deadline, rng):
     for unit, (faults, digest) in plan.items():
         done = read_results(result_path(build, unit, guard, digest))
         todo = [fault for fault in faults if fault[0] not in done and (unit, fault[0]) not in busy]
-        if not guard and todo:
+        if not guard and todo and use_screen:
             same = screen(build, unit, todo, digest, jobs)
 
             # A share of the screened faults still runs at the top level, to
@@ -350,7 +350,7 @@ def campaign(args):
     if not args.report:
         plan = {unit: (sampled[unit], digests[unit]) for unit in units if not args.only or unit in args.only}
         if plan:
-            _, problems = run_faults(args.build, plan, False, args.jobs, deadline, rng)
+            _, problems = run_faults(args.build, plan, False, args.jobs, deadline, rng, not args.no_screen)
     for unit in units:
         done = read_results(result_path(args.build, unit, False, digests[unit]))
         results[unit] = {fault[0]: done[fault[0]] for fault in sampled[unit] if fault[0] in done}
@@ -478,6 +478,7 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--known', help='run the listed faults of known outcome instead')
     parser.add_argument('--only', nargs='*', help='run only these units, then report on all')
+    parser.add_argument('--no-screen', action='store_true', help='run every fault at the top level')
     parser.add_argument('--report', action='store_true', help='report on the results so far, run nothing')
     parser.add_argument('--minutes', type=float, default=0, help='start no batch after this many minutes')
     args = parser.parse_args()

@@ -22,6 +22,7 @@ SELFFAULT_SAMPLE ?= 4000
 SELFFAULT_GUARD_SAMPLE ?= 600
 SELFFAULT_SEED ?= 1
 SELFFAULT_MINUTES ?= 0
+SELFFAULT_SCREEN ?= 1
 SELFFAULT_OPT ?= -O2
 SELFFAULT_PARAMS_uvl_seq := --parameter SCAN_EN_PART_STAGES=1
 
@@ -92,20 +93,26 @@ self-fault: $(SELFFAULT_BINS)
 	cd $(ABS_ROOT) && $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
 	  --units uvl_seq uvl_prpg uvl_compact uvl_misr --guard uvl_guard --jobs $(SELFFAULT_JOBS) \
 	  --sample $(SELFFAULT_SAMPLE) --guard-sample $(SELFFAULT_GUARD_SAMPLE) --seed $(SELFFAULT_SEED) \
-	  --minutes $(SELFFAULT_MINUTES) \
+	  --minutes $(SELFFAULT_MINUTES) $(if $(filter 0,$(SELFFAULT_SCREEN)),--no-screen) \
 	  2>&1 | tee $(SELFFAULT_BUILD)/campaign.log
 
 # Faults of known outcome through the same flow, and the safety faults the
 # campaign found, each with the class the specification asks for
 EXTRA_RESULTS += $(RESULTS)/selffault/known $(RESULTS)/selffault/safety
 
-$(RESULTS)/selffault/%: FORCE
+# One build for both results, so that parallel jobs do not build the same
+# harness twice at once
+$(RESULTS)/selffault-build: FORCE
+	@mkdir -p $(@D) $(SELFFAULT_BUILD)
+	@if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
+	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
+	    > $(SELFFAULT_BUILD)/build.log 2>&1; then echo pass > $@; else echo no-build > $@; fi
+
+$(RESULTS)/selffault/%: $(RESULTS)/selffault-build FORCE
 	@mkdir -p $(@D) $(SELFFAULT_BUILD)
 	@rm -f $@
 	@log=$(SELFFAULT_BUILD)/$*.log; \
-	if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
-	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
-	    > $(SELFFAULT_BUILD)/$*.build.log 2>&1; then \
+	if [ "$$(cat $<)" != pass ]; then \
 	  echo no-build > $@; \
 	else \
 	  rc=0; (cd $(ABS_ROOT) && timeout $(TEST_TIMEOUT) $(PYTHON) dv/selffault/campaign.py \
