@@ -422,7 +422,8 @@ NO_FAULT = 10 ** 7
 
 def known(args):
     """Faults of known outcome, one line each: unit, stuck value, expected
-    class, net, and optionally no_ack. The net "none" runs without a fault."""
+    class, net (or "site N"), and optionally no_ack. The net "none" runs
+    without a fault."""
     cases = []
     for line in open(args.known):
         if line.strip() and not line.startswith('#'):
@@ -436,7 +437,12 @@ def known(args):
         if net == 'none':
             fault = (NO_FAULT + len(batches.get(unit, [])), -1, 0, 1, 'no fault')
         else:
-            matches = [fault for fault in read_faults(args.build, unit)[0] if fault[4] == net and fault[2] == value]
+            # A net whose label is not unique is named by its site, "site N"
+            faults = read_faults(args.build, unit)[0]
+            if net.startswith('site '):
+                matches = [fault for fault in faults if fault[1] == int(net[5:]) and fault[2] == value]
+            else:
+                matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
             if len(matches) != 1:
                 print(f'{unit} {net} stuck-at-{value}: {len(matches)} faults in the list match')
                 failures += 1
