@@ -1477,7 +1477,8 @@ Running it
 
 ``make self-fault`` builds the five harnesses and runs the campaign outside CI
 (``SELFFAULT_SAMPLE``, ``SELFFAULT_GUARD_SAMPLE``, ``SELFFAULT_JOBS`` and
-``SELFFAULT_MINUTES`` set its size). It prints the figure per unit and
+``SELFFAULT_MINUTES`` set its size, and ``SELFFAULT_SCREEN=0`` turns the
+replay screen off). It prints the figure per unit and
 overall, the undetected faults by net, the safety faults and the guard's wrong
 passes. Results are kept per netlist in ``build/selffault``, so a run that is
 stopped continues where it was. A single fault is reproduced with::
@@ -1587,33 +1588,40 @@ stage, which stage 1 reads only in the cycle after the load, and the
 manufacturing output stage. The PRPG's are the manufacturing injection input
 and reset pins.
 
-Faults that did not end, over both runs:
+Faults that did not end, over the three runs:
 
 .. list-table::
    :header-rows: 1
 
    * - Net, stuck value
-     - First run
-     - Second run
-   * - ``u_window.shift_count_q[3]`` next-state logic (sites 2762 and 1332)
+     - f14b494
+     - 6eef268
+     - 432219b
+   * - ``u_window.shift_count_q[3]`` next-state logic in ``uvl_seq`` (sites
+       2762 and 1332)
      - ``scan_en`` held high with no shift pulse and no cause, no handoff
      - self-check error (cause 14), handoff completed
+     - the same
    * - ``seq_guard_state[4]`` or ``[5]`` into ``seq_guard_events[5]``, 1
      - progress timeout, handoff completed, ``RESULT`` stays at running
      - the same
+     - self-check error (cause 14), ``RESULT`` BIST fault
    * - ``cone of state_d[6]`` in ``uvl_seq`` (site 1500), 0
      - not in the sample
      - configuration writes refused, BIST fault logged, partition left clamped
        without the handoff
-   * - ``guard_access_log[65]`` in ``uvl_guard`` (site 2162), 0
+     - ``START`` refused and a BIST fault logged, but ``clamp_en`` high with
+       no run and no handoff
+   * - ``guard_access_log[65]`` into a NAND of its own cone in ``uvl_guard``,
+       0
      - not in the sample
      - error pair set, partition left clamped, ``RESULT`` at running
+     - the same (both NAND gates with that input, sites 2235 and 2236)
 
-``selffault/safety`` holds the first two rows and fails on the second, which
-is listed in ``dv/known_failures.txt``. The last two rows were found at the
-end of the second run and are not yet in that list, because the sequencer's
-net name is not unique in the fault list and the guard's case needs the
-partition fault.
+``selffault/safety`` (``dv/selffault/safety.tsv``) holds the sequencer rows
+and expects each to end in a self-check error. It fails on the third row,
+which is listed in ``dv/known_failures.txt``. The guard row is not in it,
+because that list runs without the partition fault.
 
 What is not run
 ---------------
