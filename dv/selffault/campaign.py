@@ -120,9 +120,14 @@ def recover(build, unit, guard, digest):
     added = 0
     if not os.path.isdir(folder):
         return 0
+
+    # Only logs written by the present build belong to its design
+    built = os.path.getmtime(os.path.join(build, unit, 'obj', 'Vuvl_top'))
     with open(path, 'a') as results:
         for name in sorted(os.listdir(folder)):
             if not (name.startswith(kind + '-') and name.endswith('.log')):
+                continue
+            if os.path.getmtime(os.path.join(folder, name)) < built:
                 continue
             clean, notes = None, []
             for line in open(os.path.join(folder, name)):
