@@ -1330,8 +1330,7 @@ are collapsed by equivalence with the same gate rules as the reference
 partition flow (an AND input stuck-at-0 is the AND output stuck-at-0, an
 inverter input stuck-at-1 is its output stuck-at-0, and so on), which we apply
 ourselves on the Yosys netlist instead of through kyupy. Every class is
-counted once. The table gives the netlists of the design with the new
-constant tables and the guard's hardening merged.
+counted once. The table gives the netlists of main at commit 432219b.
 
 .. list-table::
    :header-rows: 1
@@ -1367,11 +1366,11 @@ constant tables and the guard's hardening merged.
      - 932
      - 3,022
    * - ``uvl_guard``
-     - 4,086
+     - 4,167
      - 875
-     - 4,423
-     - 5,610
-     - 14,964
+     - 4,504
+     - 5,752
+     - 15,214
 
 The same script writes a testbench copy of the netlist with the unit's own
 module name and ports. Every site passes through a force point, and the copy
