@@ -120,9 +120,14 @@ def recover(build, unit, guard, digest):
     added = 0
     if not os.path.isdir(folder):
         return 0
+
+    # Only logs written by the present build belong to its design
+    built = os.path.getmtime(os.path.join(build, unit, 'obj', 'Vuvl_top'))
     with open(path, 'a') as results:
         for name in sorted(os.listdir(folder)):
             if not (name.startswith(kind + '-') and name.endswith('.log')):
+                continue
+            if os.path.getmtime(os.path.join(folder, name)) < built:
                 continue
             clean, notes = None, []
             for line in open(os.path.join(folder, name)):
@@ -210,7 +215,7 @@ def running_elsewhere(build):
     return busy
 
 
-def run_faults(build, plan, guard, jobs, deadline, rng):
+def run_faults(build, plan, guard, jobs, deadline, rng, use_screen=True):
     """Runs the planned faults that have no result yet, in random order, so
     that the faults run by the deadline are still a uniform sample."""
     work = []
@@ -218,7 +223,7 @@ def run_faults(build, plan, guard, jobs, deadline, rng):
     for unit, (faults, digest) in plan.items():
         done = read_results(result_path(build, unit, guard, digest))
         todo = [fault for fault in faults if fault[0] not in done and (unit, fault[0]) not in busy]
-        if not guard and todo:
+        if not guard and todo and use_screen:
             same = screen(build, unit, todo, digest, jobs)
 
             # A share of the screened faults still runs at the top level, to
@@ -350,7 +355,7 @@ def campaign(args):
     if not args.report:
         plan = {unit: (sampled[unit], digests[unit]) for unit in units if not args.only or unit in args.only}
         if plan:
-            _, problems = run_faults(args.build, plan, False, args.jobs, deadline, rng)
+            _, problems = run_faults(args.build, plan, False, args.jobs, deadline, rng, not args.no_screen)
     for unit in units:
         done = read_results(result_path(args.build, unit, False, digests[unit]))
         results[unit] = {fault[0]: done[fault[0]] for fault in sampled[unit] if fault[0] in done}
@@ -422,7 +427,8 @@ NO_FAULT = 10 ** 7
 
 def known(args):
     """Faults of known outcome, one line each: unit, stuck value, expected
-    class, net, and optionally no_ack. The net "none" runs without a fault."""
+    class, net (or "site N"), and optionally no_ack. The net "none" runs
+    without a fault."""
     cases = []
     for line in open(args.known):
         if line.strip() and not line.startswith('#'):
@@ -436,7 +442,12 @@ def known(args):
         if net == 'none':
             fault = (NO_FAULT + len(batches.get(unit, [])), -1, 0, 1, 'no fault')
         else:
-            matches = [fault for fault in read_faults(args.build, unit)[0] if fault[4] == net and fault[2] == value]
+            # A net whose label is not unique is named by its site, "site N"
+            faults = read_faults(args.build, unit)[0]
+            if net.startswith('site '):
+                matches = [fault for fault in faults if fault[1] == int(net[5:]) and fault[2] == value]
+            else:
+                matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
             if len(matches) != 1:
                 print(f'{unit} {net} stuck-at-{value}: {len(matches)} faults in the list match')
                 failures += 1
@@ -478,6 +489,7 @@ def main():
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--known', help='run the listed faults of known outcome instead')
     parser.add_argument('--only', nargs='*', help='run only these units, then report on all')
+    parser.add_argument('--no-screen', action='store_true', help='run every fault at the top level')
     parser.add_argument('--report', action='store_true', help='report on the results so far, run nothing')
     parser.add_argument('--minutes', type=float, default=0, help='start no batch after this many minutes')
     args = parser.parse_args()
