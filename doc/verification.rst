@@ -1135,10 +1135,11 @@ with ``make -j2 formal`` took just under 2 minutes.
      - proved
      - 60 s
    * - ``abort``
-     - prove, k-induction with ``smtbmc yices``, depth 4, with four lemmas
+     - prove, k-induction with ``smtbmc yices``, depth 4, with five lemmas
        (the backstop count stays below 128, its handoff flag equals ours,
-       while we wait it is armed and has counted at least as far as we have,
-       and its safe state raises ``rh_req`` one cycle later)
+       while we wait it has seen every port accept, is armed and has counted
+       at least as far as we have, and its safe state raises ``rh_req`` one
+       cycle later)
      - proved
      - 7 s
    * - ``access``

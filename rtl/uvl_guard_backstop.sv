@@ -69,10 +69,13 @@ module uvl_guard_backstop
 
   // The arm condition is a level, so a port that accepts after the exit was
   // ordered still arms the timer. A run that was clamped and has ended with no
-  // handoff request arms it too, whatever the sequencer and uvl_isol report.
+  // handoff request arms it too, whatever the sequencer and uvl_isol report,
+  // and so does a partition clamped while the log sees no run at all, which
+  // only a broken sequencer can cause.
   assign backstop_armed = !backstop_handoff_seen_q && !isol_guard_status.handoff_request
                         && ((backstop_accepted_seen_q
                              && (log_exit_run_q || backstop_exit_seen_q || !log_in_run))
+                            || (isol_guard_status.all_accepted && !log_in_run)
                             || log_qch_timeout_q || backstop_qch_seen_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

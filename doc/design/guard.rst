@@ -315,7 +315,8 @@ intermittent, then complete for a manufacturing run and pass otherwise.
      - ignored
    * - any BIST fault cause
      - logged, exit
-     - logged, result BIST fault, error set, no exit and no backstop
+     - logged, result BIST fault, error set, no exit, and the backstop only
+       if the partition is clamped
 
 ``exit_run`` rises in the cycle after the cause is detected and stays high
 until the run ends. ``qch_timeout`` is held with it after a Q-channel
@@ -480,7 +481,11 @@ that accepts after the exit was ordered still arms it. The exit order and the
 end of the run are remembered until the next ``START``, because a sequencer
 whose state is broken can drop ``run_active`` without ever starting the exit,
 which ends the run for the log and clears ``exit_run`` while the partition is
-still clamped with ``scan_en`` high. If ``handoff_request`` has not risen after
+still clamped with ``scan_en`` high. It also arms while ``uvl_isol`` reports
+every port accepted and the log sees no run at all. Only a broken sequencer
+leads there, for example one whose next-state logic raises the entry without
+a ``START``, which the log records as a BIST fault outside a run while the
+partition is clamped. If ``handoff_request`` has not risen after
 ``GUARD_BACKSTOP_CYCLES`` (128) armed cycles, ``force_safe`` and
 ``hold_quiesce`` are set and kept until ``rst_n``, not even ``LOG_CLEAR``
 clears them. An ``ABORT`` sampled at edge ``t`` sets ``force_safe`` at edge

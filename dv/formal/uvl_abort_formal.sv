@@ -235,6 +235,7 @@ module uvl_abort_formal
     if (rst_n) begin
       assert (waited_q < Bound);
       assert (rh_req_seen_q == u_guard.u_backstop.backstop_handoff_seen_q);
+      assert (!waiting_q || u_guard.u_backstop.backstop_accepted_seen_q);
       assert (backstop_count < $bits(backstop_count)'(GUARD_BACKSTOP_CYCLES));
       assert (!waiting_q || rh_req || backstop_force || (backstop_armed
               && BoundW'(backstop_count) + BoundW'(1) >= waited_q));

@@ -1106,6 +1106,28 @@ module tb_guard;
                 "%s: rst_n releases the safe state", name));
   endtask
 
+  // A partition clamped while the log sees no run, which only a broken
+  // sequencer can leave, reaches the safe state through the backstop
+  task automatic clamped_without_run_case();
+    int unsigned waited;
+    apply_reset(3);
+    step();
+    isol_status.busy         = 1'b1;
+    isol_status.all_accepted = 1'b1;
+    isol_state               = ISOL_ACTIVE;
+    waited                   = 0;
+    while (!guard_force.force_safe && waited < GUARD_BACKSTOP_CYCLES + 8) begin
+      step();
+      waited++;
+    end
+    expect_true(guard_force.force_safe, "clamped without a run: safe state forced");
+    expect_true(waited >= GUARD_BACKSTOP_CYCLES, $sformatf(
+                "clamped without a run: forced after only %0d cycles", waited));
+    apply_reset(3);
+    step();
+    expect_true(!guard_force.force_safe, "clamped without a run: rst_n releases the safe state");
+  endtask
+
   // Manufacturing run: no records, no compares, complete without error
   // The run has I*P + 1 windows of L shifts after its sync and warm-up slots,
   // which carry progress but no shift. Signatures with pattern_last are driven
@@ -1869,6 +1891,7 @@ module tb_guard;
     backstop_case("backstop, isol stuck", STUCK_ISOL, FAULT_ABORT_WINDOWS);
     backstop_case("backstop, seq stuck", STUCK_SEQ, FAULT_PHASE);
     backstop_case("backstop, seq ends the run without the exit", STUCK_SEQ_IDLE, FAULT_PHASE);
+    clamped_without_run_case();
 
     // Reset in mid-run, then a start in the first cycle after it
     plan = clean_plan(4, 2, 3);
