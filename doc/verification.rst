@@ -1495,14 +1495,14 @@ and expects each to end in a self-check error, as the specification asks.
 Results
 ~~~~~~~
 
-The campaign ran twice. The first run used the design of commit f14b494,
-before the new constant tables and the guard's hardening were merged. The
-second run used the design of commit 6eef268, with both merged, whose RTL is
-the RTL of the commit that records these figures. The machine was shared and heavily loaded, so a fault run
-took minutes of wall time, and both runs were stopped well short of the
-4,000 sampled faults: 511 in the first and 732 in the second. Both upper
-bounds are below 90%, so the target is missed whatever the rest of the
-sample gives.
+The final figures come from the design of main at commit 432219b, with the
+new constant tables, the guard's hardening and the fixes that the first two
+runs led to (commit 7cbf89b of this branch has the same RTL). The machine
+was shared and loaded, so a fault run took from seconds to minutes of wall
+time on the four cores the campaign had. The runs were stopped at a
+deadline after 624 of the 4,000 sampled faults, so the sample is
+well short of the 4,000 that the target needs. Its upper bound is below 90%
+all the same, so the target is missed.
 
 .. list-table::
    :header-rows: 1
@@ -1517,59 +1517,61 @@ sample gives.
      - Detected (95% interval)
    * - ``uvl_seq``
      - 5,838
-     - 329
-     - 85
-     - 77
-     - 164
-     - 3
-     - 49.2% (43.9% to 54.6%)
+     - 128
+     - 33
+     - 33
+     - 62
+     - 0
+     - 51.6% (43.0% to 60.0%)
    * - ``uvl_prpg``
      - 14,072
-     - 104
-     - 8
-     - 82
-     - 14
+     - 176
+     - 34
+     - 121
+     - 21
      - 0
-     - 86.5% (78.7% to 91.8%)
+     - 88.1% (82.4% to 92.1%)
    * - ``uvl_compact``
      - 17,572
-     - 104
-     - 57
-     - 33
-     - 14
+     - 256
+     - 124
+     - 89
+     - 43
      - 0
-     - 86.5% (78.7% to 91.8%)
+     - 83.2% (78.1% to 87.3%)
    * - ``uvl_misr``
      - 3,022
-     - 195
-     - 170
-     - 11
-     - 14
+     - 64
+     - 53
+     - 5
+     - 6
      - 0
-     - 92.8% (88.3% to 95.7%)
+     - 90.6% (81.0% to 95.6%)
    * - overall, weighted
      - 40,504
-     - 732
-     - 320
-     - 203
-     - 206
-     - 3
-     - 81.6% (77.9% to 85.4%)
+     - 624
+     - 244
+     - 248
+     - 132
+     - 0
+     - 80.9% (78.0% to 83.8%)
 
-In the first run the same figures were 43.8% for the sequencer, 91.3% for
-the PRPG, 66.5% for the compactor and 82.8% for the MISR, and 73.0% (69.0% to
-77.0%) overall. The compactor and the MISR gained from the compactor's group
-parity feeding the MISR's parity prediction and from the snapshot's own
-parity, which turn most of their misses into self-check errors. The target is
-at least 90%, so it is missed. All figures are from ``make self-fault`` (its
-script, ``dv/selffault/campaign.py``, on the five builds of each design).
 
-The guard, with a partition fault present, ended 51 of its 52 sampled faults
-of the second run with the fail or a self-check error reported (98.1%, 95%
-interval 89.9% to 99.7%), and all 60 of the first run. No guard fault ended
-as a wrong pass. One (``guard_access_log[65]`` into a NAND of its own cone,
-stuck-at-0) set the error pair but left the partition clamped with ``RESULT``
-at running.
+Two earlier runs, stopped the same way, gave 73.0% (69.0% to 77.0%, 511
+faults) on commit f14b494, before the tables and the guard's hardening, and
+81.6% (77.9% to 85.4%, 732 faults) on commit 6eef268, with both merged. The
+compactor and the MISR gained from the compactor's group parity feeding the
+MISR's parity prediction and from the snapshot's own parity, which turn most
+of their misses into self-check errors. All figures are from ``make
+self-fault`` (its script, ``dv/selffault/campaign.py``, on the five builds
+of each design). The final run had the replay screen turned off
+(``SELFFAULT_SCREEN=0``), because on the loaded machine a replay of the
+sequencer cost nearly as much as its top-level run.
+
+The guard, with a partition fault present, ended 136 of its 136
+sampled faults of the final run with the fail or a self-check error reported
+(100.0%, 95% interval 97.3% to 100.0%). No guard fault ended as a wrong
+pass in any run.
 
 Most of the sequencer's misses are faults that a fault-free 64-pattern run
 does not excite:

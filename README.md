@@ -174,21 +174,20 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Mutants (one-line RTL faults) | 52 rows: 49 killed by tests, 2 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
 | Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.21% | at least 92% | `make fault-coverage` |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.12% (42.65% counting only launches from the loaded state) | at least 80% | `make fault-coverage` |
-| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 732 of 40,504 collapsed faults | 81.6% (95% interval 77.9% to 85.4%); sequencer 49.2%, PRPG 86.5%, compactor 86.5%, MISR 92.8% | at least 90% | `make self-fault` |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 52 | 98.1% (89.9% to 99.7%), no wrong pass | none | `make self-fault` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (main at 432219b) | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214 | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
 | Worst setup slack at 320 MHz, ASAP7 slow corner, after floorplan with ideal clocks and no wire load | +1,564 ps on data paths, +97.9 ps with the recovery checks of the unbuffered reset net (51,901 cells, 8,884 flops) | 0 or more | `make synth` |
 
 ## Known issues
 
-- The self-fault target is missed: 81.6% (77.9% to 85.4%) against 90%, the
-  better of two attempts, on a sample of 732 faults instead of 4,000 because
-  the shared machine was heavily loaded. The sequencer's misses are mostly
-  logic that a fault-free 64-pattern run does not excite (X-mask base bits,
-  low-toggle selection, the retry path). Two faults still leave the partition
-  clamped without the handoff (one in the sequencer's next-state logic, one
-  in the guard's log), and two sequencer faults leave `RESULT` at running
-  after a completed handoff (verification plan, section Self-fault
-  campaign).
+- The self-fault target is missed: 80.9% (78.0% to 83.8%) against 90% on
+  main at 432219b, after two earlier attempts (73.0% and 81.6%), on a sample
+  of 624 faults instead of 4,000 because the shared machine was loaded. The
+  sequencer's misses are mostly logic that a fault-free 64-pattern run does
+  not excite (X-mask base bits, low-toggle selection, the retry path). One
+  sequencer fault (state bit 6 next-state logic) leaves the partition clamped
+  with no run, and two gates of the guard's log leave it clamped without the
+  handoff (verification plan, section Self-fault campaign).
 - The stuck-at coverage target is missed: 86.21% against 92% on the
   reference partition, the best of two attempts. The undetected faults sit in
   random-pattern-resistant logic of the partition (protection-region
