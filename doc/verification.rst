@@ -1621,14 +1621,19 @@ Faults that did not end, over the three runs:
      - the same (both NAND gates with that input, sites 2235 and 2236)
 
 ``selffault/safety`` (``dv/selffault/safety.tsv``) holds the sequencer rows
-and expects each to end in a self-check error. It fails on the third row,
-which is listed in ``dv/known_failures.txt``. The guard row is not in it,
-because that list runs without the partition fault.
+and expects each to end in a self-check error. It fails on the site 1500
+row, which is listed in ``dv/known_failures.txt``. Since the backstop also
+arms while the partition is clamped and the log sees no run, that fault ends
+in the safe state (BIST fault, error pair set, ``rh_req`` raised about 130
+cycles after the clamp and acknowledged, clamp held until ``rst_n``), which
+the list's harness still counts as did-not-end because it waits for an exit.
+The guard row is not in the list, because that list runs without the
+partition fault.
 
 What is not run
 ---------------
 
-The layout (``make pnr``) has finished for one unit only, as the
+The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make

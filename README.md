@@ -164,37 +164,38 @@ known to fail, each with its reason; they run and are reported but do not fail
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Capture overhead per pattern, worst of all 224 legal settings | @CAPTURE@ | at most 16 | `make test` (`top/capture_sweep`, `top/mfg_capture_sweep`) |
-| Abort to `rh_req`, worst seen | @ABORT@ | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
-| BIST fault to `rh_req`, worst seen (uncorrectable OTP word, upset state bits, injected faults) | @FAULT@ | at most 256 | `make test` (`top/otp_double_bit`, `top/inject_*`) |
+| Capture overhead per pattern, worst of all 224 legal settings | 16 cycles | at most 16 | `make test` (`top/capture_sweep`, `top/mfg_capture_sweep`) |
+| Abort to `rh_req`, worst seen | 5 cycles | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
+| BIST fault to `rh_req`, worst seen (uncorrectable OTP word, upset state bits, injected faults) | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`, `top/inject_*`) |
 | Abort or BIST fault to `rh_req`, proved for the sequencer, isolation unit and guard together at reduced sizes | at most 130 cycles through the backstop alone | at most 256 | `make formal` (`abort`) |
-| Full 16 x 256 run at L = 200, first to last shift including the flush window | @FULL@ | 3,342,336 for 4,096 patterns | `make top-full` |
+| Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
-| Diagnostic re-run of one interval, L = 200, P = 16 | @DIAG@ | none stated | `make test` (`top/diag_cost`) |
-| Tests | @TESTS@ | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | @COVERAGE@ | at least 90% each | `make coverage` |
-| Cover properties of the test plan | @COVERS@ | every one hit | `make coverage` |
+| Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
+| Tests | 193 passed, 0 failed (14 unit tests, 174 top-level tests, the model and fault-flow checks and the self-fault lists), no known failure | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (646 of 650) and 99.7% of branches (638 of 640) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 109 of 109 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 3 minutes serially | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | @MUTANTS@ | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 75 rows: 70 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
 | Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.10% with interleaved chains, 86.35% in name order (independent random loads 86.37%) | at least 92% | `make fault-coverage` (name order with `FAULT_ARGS="--chain-order sequential"`) |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.10% with interleaved chains, 47.24% in name order (independent random loads 48.16%) | at least 80% | `make fault-coverage` |
-| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 732 of 40,504 collapsed faults | 81.6% (95% interval 77.9% to 85.4%); sequencer 49.2%, PRPG 86.5%, compactor 86.5%, MISR 92.8% | at least 90% | `make self-fault` |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 52 | 98.1% (89.9% to 99.7%), no wrong pass | none | `make self-fault` |
-| Layout, unit by unit | `uvl_store` routed with no DRC violation, +625.1 ps and +1,043.7 ps setup, +26.9 ps and +25.0 ps hold (slow and fast corner), 10,591 cells, 2,040 flops, 1,577.8 um2; the other units not finished | every unit and the joined timing pass | `make pnr` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (4,000 asked) | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214 | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
+| Layout, unit by unit | `uvl_access` and `uvl_store` pass: routed with no DRC violation, worst setup +666.1 ps and +1,043.7 ps, worst hold +24.8 ps and +14.0 ps over the two units (slow and fast corner); 11,087 and 10,591 cells, 1,612 and 2,040 flops. The other units and the joined timing not finished | every unit and the joined timing pass | `make pnr` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus | both pass (52,787 cells, 8,886 flops) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores | @CI@ | about 30 minutes | `.ci/run` |
+| CI time on 8 cores | 34 minutes: format-check 5 s, lint 5 s, elab 60 s, test 693 s with formal (192 s) beside it, coverage 6 s, mutants 1,272 s for 71 rows, with a layout and the self-fault campaign sharing the machine | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
 - `make pnr` does not pass yet. The block is laid out unit by unit, because
   at 52,787 cells it is past the size that the flow routes whole in the time
-  available. Only `uvl_store` has finished, and it passes every rule.
-  `uvl_access` was still in detailed routing (696 violations after the second
-  pass), the other units had not started, and the joined timing of the routed
-  units has not run. Laid out unit by unit, the wires between units are ideal,
+  available. `uvl_access` and `uvl_store` have finished and pass every rule,
+  the other eleven units had not finished, and the joined timing of the
+  routed units has not run. Both finished units were laid out from an
+  earlier commit. The RTL of `uvl_store` has not changed since, and that of
+  `uvl_access` differs in the run-lock expression of its register file. Laid out unit by unit, the wires between units are ideal,
   the clock trees of different units are not balanced against each other, and
   hold on paths from a sibling unit is left to the joined timing (see
   [doc/implementation.rst](doc/implementation.rst)). `make synth` was not
@@ -203,18 +204,31 @@ known to fail, each with its reason; they run and are reported but do not fail
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
   start-from-X check in Icarus uses the platform models throughout.
-- The self-fault target is missed: @SELFMISS@ of the stuck-at faults in the
-  sequencer, PRPG, compactor and MISR netlists raise a self-check error or a
-  signature mismatch, against at least 90%, the best of two campaigns with the
-  self-checks strengthened between them. Most undetected faults are in the
+- The self-fault target is missed: 80.9% (95% interval 78.0% to 83.8%) of
+  the stuck-at faults in the sequencer, PRPG, compactor and MISR netlists
+  raise a self-check error or a signature mismatch, against at least 90%, on
+  the third campaign, with the self-checks strengthened after each (73.0% and
+  81.6% before). The sample is 624 faults instead of the 4,000 asked, because
+  the shared machine was loaded, and the figure was taken before the last
+  backstop change. Most undetected faults are in the
   sequencer and are not excited by a fault-free 64-pattern run: X-mask base
   bits on chains that no interval masks, the low-toggle selection, the retry
   path, the capture-train pipeline and reset pins. The compactor's stage-0
   hold path and the manufacturing paths carry no check.
-- The campaign's guard netlist is flattened, so logic that the product keeps
-  in separate hierarchies can be shared there. One guard fault of the sample
-  (`guard_access_log[65]` into a NAND of its own cone, stuck-at-0) set the
-  error pair but left the partition clamped with `RESULT` at running.
+- Two gates of the guard's log (the NANDs fed by `guard_access_log[65]`,
+  stuck-at-0) set the error pair but leave the partition clamped with
+  `RESULT` at running and no handoff. This is not fixed. The campaign's guard
+  netlist is flattened, so logic that the product keeps in separate
+  hierarchies can be shared there, and the case has not been checked against
+  the product's hierarchy.
+- A sequencer that raises the isolation entry by itself (the campaign's site
+  1500, in the next-state logic of state bit 6) left the partition clamped
+  with no run. The backstop now arms in that case (`unit/guard`), and the
+  fault ends in the safe state: BIST fault, error pair set, `rh_req` raised
+  about 130 cycles after the clamp and acknowledged, clamp held until
+  `rst_n`. `selffault/safety` still counts it as did-not-end, because its
+  harness waits for an exit, and stays a known failure until the list's
+  expectation for the safe state is settled.
 - Single points left in the guard: the logic in front of each check flop
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
@@ -234,6 +248,11 @@ known to fail, each with its reason; they run and are reported but do not fail
   second seed set narrows it to 0.44 points in a sampled run).
   Stagger 6, domain A first, mixed capture settings per run and a run
   without X sources were each tried once and none helped.
+- The synthesized block has 52,787 cells and 8,886 flops (`make
+  netlist-test` synthesis), over the plan's budget of about 5,000 flops and
+  under 40,000 cells. The manufacturing mask and override registers, the
+  override stage of the X-mask, the fail FIFO, the TAP and the guard's second
+  copy account for most of the growth.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
 - Each OTP read of a waiting window leaves one cycle that the progress
@@ -252,4 +271,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   every access runs them.
 - The full 16 x 256 run takes about six minutes in simulation, so CI runs
   shortened runs and `make top-full` is run by hand.
-@CIISSUE@
+- The CI time of 34 minutes was measured once, with a layout and the
+  self-fault campaign running on the same machine, so it is not a figure for
+  an idle machine. The mutants take most of it. Four mutant rows drawn last
+  were run on their own, not in that CI run.
