@@ -171,7 +171,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 193 passed, 0 failed (14 unit tests, 174 top-level tests, the model and fault-flow checks and the self-fault lists), no known failure | all pass | `make test` |
+| Tests | 192 passed, 0 failed, and `selffault/safety` a known failure (14 unit tests, 174 top-level tests, the model and fault-flow checks and the two self-fault lists) | all pass | `make test` |
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (646 of 650) and 99.7% of branches (638 of 640) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 109 of 109 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 3 minutes serially | every one proved | `make formal` |
