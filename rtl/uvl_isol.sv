@@ -57,12 +57,12 @@ module uvl_isol
   // Our own wait bound runs this many cycles past the guard's watchdog, so the
   // guard always sees the timeout and logs it before we move on.
   localparam int unsigned WaitCountW = WDOG_W + 1;
+  localparam logic [WaitCountW-1:0] WaitMargin = WaitCountW'(16);
 
   // Synchronizer depth of the port answers
   localparam int unsigned AnswerStages = 2;
   localparam int unsigned AgeW = $clog2(AnswerStages + 1);
   localparam logic [AgeW-1:0] AgeFresh = AgeW'(AnswerStages);
-  localparam logic [WaitCountW-1:0] WaitMargin = WaitCountW'(16);
 
   localparam int unsigned ResumeW = $bits(access_unit_cfg.droop_resume);
   localparam int unsigned LimitW = $bits(access_unit_cfg.droop_limit);
