@@ -763,8 +763,12 @@ void Harness::check_invariants() {
   // Entry order
   if (top_->clamp_en && !prev_clamp_) {
     ++clamp_rise_count;
+    // A Q-channel timeout clamps every port, also one that has denied
+    bool silent_port = qch_timeout_clamp;
+    for (const QPortModel& q : qport) silent_port = silent_port || q.mode == QMode::NO_ANSWER;
     for (int port = 0; port < kNumQPorts; ++port) {
-      bool timeout_case = qport[port].mode == QMode::NO_ANSWER;
+      bool timeout_case = qport[port].mode == QMode::NO_ANSWER || qch_timeout_clamp ||
+                          (silent_port && qport[port].deny);
       if (!timeout_case && (qport[port].acceptn || qport[port].deny))
         error("clamp_en rose before port " + std::to_string(port) + " accepted");
     }

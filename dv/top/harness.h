@@ -198,6 +198,7 @@ class Harness {
   std::vector<CaptureCfg> allowed_captures;
   bool check_b_clock = true;
   uint64_t reset_release_limit = 0;  // WDOG_RESET when a test holds rh_ack high
+  bool qch_timeout_clamp = false;  // a test whose ports may answer after WDOG_QCH
   uint64_t cycle_limit = 6000000;
   bool trace = false;
 
