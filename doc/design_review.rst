@@ -11,7 +11,8 @@ cases (N1 to N9). A code review of the datapath found the two table faults
 T1 and T2, and the changes that followed (the generated tables, the guard's
 second cause path, the retry and re-run rules at ``L = 1`` and the answer
 blanking of the isolation unit) were read again by a reviewer who took no part
-in them, which added F1 and F2. Each row gives the failing case, its severity, the fix now in the
+in them, which added F1 and F2. A later review of the isolation unit and the
+guard's backstop in the RTL added I1 and I2. Each row gives the failing case, its severity, the fix now in the
 specification or the design, and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
 a top-level test.
@@ -274,4 +275,36 @@ a top-level test.
      - The requests-that-meet table states the outcome in port terms, with
        the span in which either outcome is allowed.
      - ``top/diag_abort_rerun_l1``
-
+   * - I1
+     - Port 0 accepts and never wakes, port 1 denies, ``WDOG_QCH`` is 200.
+       The cancel raises ``q_reqn``, the wake-up times out (cause 4) and the
+       run ends as a cancel. The guard's backstop kept the Q-channel timeout
+       past the run end and, 128 cycles later, clamped the partition, raised
+       ``rh_req`` and dropped ``q_reqn`` on a port that had denied, until
+       ``rst_n``. A last accept that came within the isolation unit's margin
+       after the guard's timeout also ended in a cancel, with the same result.
+     - high
+     - The backstop counts a Q-channel timeout only while the entry's answer
+       wait is in force, up to the first fall of ``qch_wait`` in the run.
+       ``uvl_isol`` takes no answer in ``CANCEL_WAIT`` once the answer wait
+       has lasted ``WDOG_QCH`` cycles, so a timeout of the answer wait always
+       ends in the exit and a later one belongs to a wake-up.
+     - ``top/cancel_wake_timeout``, ``top/deny_answer_at_bound`` (both failed
+       before the fix), ``unit/isol``, ``formal/isol``
+   * - I2
+     - Port 0 never answers, port 1 denies 150 cycles after ``q_reqn`` fell,
+       ``WDOG_QCH`` is 200, or an ``ABORT`` comes more than about 110 cycles
+       into such a quiesce. The guard timed out at about 200 cycles, but the
+       isolation unit had restarted its own bound at the deny, so the
+       backstop forced the safe state first. The sequencer never saw the end
+       of the cancel, and ``RESULT`` read running and ``START`` was refused
+       until ``rst_n``.
+     - high
+     - The answer wait of one ``q_reqn`` edge has one bound in
+       ``uvl_isol``, also across ``QUIESCE`` to ``CANCEL_WAIT``, so its own
+       Q-channel timeout exit raises ``rh_req`` 19 cycles after the
+       ``WDOG_QCH`` bound (``top/deny_late_silent_port``), well before the
+       backstop's 128. The specification states that the bound counts from
+       the ``q_reqn`` fall.
+     - ``top/deny_late_silent_port``, ``top/abort_late_silent_port`` (both
+       failed before the fix), ``unit/isol``, ``formal/isol``

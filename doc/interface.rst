@@ -731,12 +731,19 @@ in this phase cancels the quiesce: the block waits until every port has
 answered (bounded by the Q-channel timeout), raises ``q_reqn`` on every port,
 waits until every port has returned ``q_acceptn`` high and ``q_deny`` low, and
 ends the run as aborted (deny or abort) or BIST fault, without clamp, clock
-takeover or reset handoff.
+takeover or reset handoff. A port that does not return to run within
+``WDOG_QCH`` cycles of the ``q_reqn`` rise is logged as a Q-channel timeout,
+and the cancel still ends without clamp or handoff.
 
 A port that does not answer within ``WDOG_QCH`` cycles is a Q-channel
 timeout, a BIST fault. The block then asserts ``clamp_en`` and takes the exit
 below, with ``q_reqn`` held low on every port until the reset controller has
-acknowledged the partition reset.
+acknowledged the partition reset. The ``WDOG_QCH`` cycles count from the fall
+of ``q_reqn``, also when a deny or an abort has started the cancel in the
+meantime, and an answer that comes later is treated as no answer. For
+example, with ``WDOG_QCH`` at 200, one port silent and another denying 150
+cycles after ``q_reqn`` fell, the timeout comes 200 cycles after the fall, not
+200 cycles after the deny, and the exit follows it.
 
 Exit
 ~~~~

@@ -6,7 +6,9 @@
 // state into the isolation and clock-gate output flops and keep it until
 // rst_n. The exit order is remembered past the end of the run, and the run end
 // counts as well, because a sequencer with a broken state can drop its run
-// flag without ever ordering the exit.
+// flag without ever ordering the exit. A Q-channel timeout counts only while
+// the entry's answer wait is in force, because the one of a cancel's wake wait
+// ends the run without clamp or handoff.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -34,9 +36,27 @@ module uvl_guard_backstop
   logic                  backstop_handoff_seen_q;
   logic                  backstop_exit_seen_q;
   logic                  backstop_qch_seen_q;
+  logic                  backstop_qch_wait_q;
+  logic                  backstop_answered_q;
+  logic                  backstop_qch_answer;
   logic                  backstop_armed;
   logic [BACKSTOP_W-1:0] backstop_count_q;
   logic                  backstop_force_q;
+
+  // Q-channel answer wait
+  // The answer wait ends at the first fall of qch_wait in a run. uvl_isol
+  // takes no answer once the guard's watchdog can have expired, so the timeout
+  // of an answer wait is logged before qch_wait falls, and any later one
+  // belongs to a wake wait.
+  assign backstop_qch_answer = log_qch_timeout_q && !backstop_answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backstop_qch_wait_q <= 1'b0;
+    end else begin
+      backstop_qch_wait_q <= isol_guard_status.qch_wait;
+    end
+  end
 
   // Run history
   always_ff @(posedge clk or negedge rst_n) begin
@@ -45,18 +65,23 @@ module uvl_guard_backstop
       backstop_handoff_seen_q  <= 1'b0;
       backstop_exit_seen_q     <= 1'b0;
       backstop_qch_seen_q      <= 1'b0;
+      backstop_answered_q      <= 1'b0;
     end else if (log_run_start) begin
       backstop_accepted_seen_q <= 1'b0;
       backstop_handoff_seen_q  <= 1'b0;
       backstop_exit_seen_q     <= 1'b0;
       backstop_qch_seen_q      <= 1'b0;
+      backstop_answered_q      <= 1'b0;
     end else begin
       // A run that ends without the handoff counts as an exit order
       if (log_exit_run_q || log_run_end) begin
         backstop_exit_seen_q <= 1'b1;
       end
-      if (log_qch_timeout_q) begin
+      if (backstop_qch_answer) begin
         backstop_qch_seen_q <= 1'b1;
+      end
+      if (backstop_qch_wait_q && !isol_guard_status.qch_wait) begin
+        backstop_answered_q <= 1'b1;
       end
       if (log_in_run && isol_guard_status.all_accepted) begin
         backstop_accepted_seen_q <= 1'b1;
@@ -76,7 +101,7 @@ module uvl_guard_backstop
                         && ((backstop_accepted_seen_q
                              && (log_exit_run_q || backstop_exit_seen_q || !log_in_run))
                             || (isol_guard_status.all_accepted && !log_in_run)
-                            || log_qch_timeout_q || backstop_qch_seen_q);
+                            || backstop_qch_answer || backstop_qch_seen_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -150,6 +150,7 @@ module uvl_isol
   logic                                  state_change;
   logic                                  busy_q;
   logic                                  wait_expired_q;
+  logic                                  answer_in_time;
   logic                                  took_over_q;
   logic                                  accepted_q;
   logic                                  denied_q;
@@ -188,7 +189,7 @@ module uvl_isol
       state_decode[CancelWaitBit]: begin
         if (seq_isol_ctrl.exit || wait_expired_q) begin
           state_d = ISOL_SE_OFF;
-        end else if (port_answer_all) begin
+        end else if (port_answer_all && answer_in_time) begin
           state_d = ISOL_CANCEL_RUN;
         end
       end
@@ -320,24 +321,38 @@ module uvl_isol
   end
 
   // Wait bound
+  // The answer wait keeps the bound of its q_reqn edge when a deny or a cancel
+  // moves it from QUIESCE to CANCEL_WAIT, as the guard's Q-channel watchdog
+  // does. Restarting it there would let the guard's backstop act first.
   logic                  wait_bounded;
+  logic                  wait_restart;
   logic [WaitCountW-1:0] wait_count_q;
+  logic [WaitCountW-1:0] wait_limit_answer_q;
   logic [WaitCountW-1:0] wait_limit_qch_q;
   logic [WaitCountW-1:0] wait_limit_reset_q;
   logic [WaitCountW-1:0] wait_limit;
 
   assign wait_bounded = state_decode[QuiesceBit] | state_decode[CancelWaitBit] | state_decode[CancelRunBit] |
       state_decode[ReleaseBit] | state_decode[WakeBit];
+  assign wait_restart = state_change & ~(state_decode[QuiesceBit] & state_d[CancelWaitBit]);
   assign wait_limit = state_decode[ReleaseBit] ? wait_limit_reset_q : wait_limit_qch_q;
+
+  // The guard's watchdog expires when the answer wait has lasted WDOG_QCH
+  // cycles as wait_count_q counts them. From then on CANCEL_WAIT takes no
+  // answer and leaves through the exit, so a logged Q-channel timeout of the
+  // entry never ends in a cancel that the guard would then force safe.
+  assign answer_in_time = (wait_count_q < wait_limit_answer_q);
 
   // Configuration is locked during a run, so the limits are loaded while idle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_limit_qch_q   <= '0;
-      wait_limit_reset_q <= '0;
+      wait_limit_answer_q <= '0;
+      wait_limit_qch_q    <= '0;
+      wait_limit_reset_q  <= '0;
     end else if (state_decode[IdleBit]) begin
-      wait_limit_qch_q   <= WaitCountW'(access_unit_cfg.wdog_qch) + WaitMargin;
-      wait_limit_reset_q <= WaitCountW'(access_unit_cfg.wdog_reset) + WaitMargin;
+      wait_limit_answer_q <= WaitCountW'(access_unit_cfg.wdog_qch);
+      wait_limit_qch_q    <= WaitCountW'(access_unit_cfg.wdog_qch) + WaitMargin;
+      wait_limit_reset_q  <= WaitCountW'(access_unit_cfg.wdog_reset) + WaitMargin;
     end
   end
 
@@ -345,7 +360,7 @@ module uvl_isol
     if (!rst_n) begin
       wait_count_q   <= '0;
       wait_expired_q <= 1'b0;
-    end else if (state_change || !wait_bounded) begin
+    end else if (wait_restart || !wait_bounded) begin
       wait_count_q   <= '0;
       wait_expired_q <= 1'b0;
     end else begin

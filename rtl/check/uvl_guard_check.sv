@@ -180,11 +180,13 @@ module uvl_guard_check
       !states_onehot |-> ##3 guard_access_log.cause[CAUSE_ONEHOT]);
 
   // Exit bound
-  // Once every port has accepted, or after a Q-channel timeout, an exit
-  // request reaches the reset handoff, by the isolation unit or by the
-  // backstop, also when the run ends without its exit. exit_run follows its
-  // cause within 4 cycles and rh_req follows force_safe by one, so 250 cycles
-  // here keeps the 256 of the specification.
+  // Once every port has accepted, or after a Q-channel timeout of the entry's
+  // answer wait, an exit request reaches the reset handoff, by the isolation
+  // unit or by the backstop, also when the run ends without its exit. The
+  // answer wait ends at the first fall of qch_wait, and a later timeout is a
+  // wake-up's, which a cancel only logs. exit_run follows its cause within 4
+  // cycles and rh_req follows force_safe by one, so 250 cycles here keeps the
+  // 256 of the specification.
   localparam int unsigned EXIT_BOUND = 250;
 
   logic       in_run_q;
@@ -192,7 +194,12 @@ module uvl_guard_check
   logic       handoff_seen_q;
   logic       exit_seen_q;
   logic       qch_seen_q;
+  logic       qch_wait_q;
+  logic       answered_q;
+  logic       qch_answer;
   logic [8:0] exit_wait_q;
+
+  assign qch_answer = guard_seq_ctrl.qch_timeout && !answered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,6 +208,8 @@ module uvl_guard_check
       handoff_seen_q  <= 1'b0;
       exit_seen_q     <= 1'b0;
       qch_seen_q      <= 1'b0;
+      qch_wait_q      <= 1'b0;
+      answered_q      <= 1'b0;
       exit_wait_q     <= '0;
     end else if (access_unit_cmd.start) begin
       in_run_q        <= 1'b0;
@@ -208,16 +217,20 @@ module uvl_guard_check
       handoff_seen_q  <= 1'b0;
       exit_seen_q     <= 1'b0;
       qch_seen_q      <= 1'b0;
+      qch_wait_q      <= isol_guard_status.qch_wait;
+      answered_q      <= 1'b0;
       exit_wait_q     <= '0;
     end else begin
+      qch_wait_q <= isol_guard_status.qch_wait;
+      answered_q <= answered_q | (qch_wait_q & !isol_guard_status.qch_wait);
       in_run_q <= log_in_run;
       accepted_seen_q <= accepted_seen_q | (log_in_run & isol_guard_status.all_accepted);
       handoff_seen_q  <= handoff_seen_q | isol_guard_status.handoff_request
                        | guard_isol_force.force_safe;
       exit_seen_q <= exit_seen_q | guard_seq_ctrl.exit_run | (in_run_q & !log_in_run);
-      qch_seen_q <= qch_seen_q | guard_seq_ctrl.qch_timeout;
+      qch_seen_q <= qch_seen_q | qch_answer;
       if ((((exit_seen_q || guard_seq_ctrl.exit_run) && accepted_seen_q) || qch_seen_q
-           || guard_seq_ctrl.qch_timeout) && !handoff_seen_q && (exit_wait_q != '1)) begin
+           || qch_answer) && !handoff_seen_q && (exit_wait_q != '1)) begin
         exit_wait_q <= exit_wait_q + 1'b1;
       end
     end

@@ -6,6 +6,10 @@ module uvl_isol_check
 ) (
     input logic                         clk,
     input logic                         rst_n,
+    // Only the Q-channel watchdog is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                         access_unit_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input guard_isol_t                  guard_isol_force,
     input logic        [NUM_QPORTS-1:0] q_reqn,
     input logic                         clamp_en,
@@ -86,6 +90,48 @@ module uvl_isol_check
       state_q == ISOL_CANCEL_RUN
   ) |-> $past(
       (~port_acceptn_sync | port_deny_sync) == '1
+  ));
+
+  // Answer wait
+  // One bound from the q_reqn fall, also across QUIESCE -> CANCEL_WAIT. The
+  // guard's watchdog expires once the wait has lasted WDOG_QCH cycles, and from
+  // then on the wait must not end in a cancel.
+  localparam int unsigned AnswerCountW = WDOG_W + 2;
+  localparam logic [AnswerCountW-1:0] AnswerMargin = AnswerCountW'(17);
+
+  logic                    answer_wait;
+  logic [AnswerCountW-1:0] answer_cycles_q;
+  logic [AnswerCountW-1:0] answer_limit_q;
+
+  assign answer_wait = state_q inside {ISOL_QUIESCE, ISOL_CANCEL_WAIT};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_cycles_q <= '0;
+    end else if (!answer_wait) begin
+      answer_cycles_q <= '0;
+    end else if (answer_cycles_q != '1) begin
+      answer_cycles_q <= answer_cycles_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_limit_q <= '0;
+    end else if (state_q == ISOL_IDLE) begin
+      answer_limit_q <= AnswerCountW'(access_unit_cfg.wdog_qch);
+    end
+  end
+
+  a_answer_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_wait |-> answer_cycles_q <= answer_limit_q + AnswerMargin);
+
+  a_cancel_before_qch_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      state_q == ISOL_CANCEL_RUN
+  ) |-> $past(
+      answer_cycles_q < answer_limit_q
   ));
 
   // Guard overrides
