@@ -209,10 +209,39 @@ module uvl_isol_formal
     end
   end
 
+  // Answer wait: one bound from the q_reqn fall, and no cancel once it has
+  // lasted WDOG_QCH cycles, when the guard's watchdog expires
+  localparam int unsigned AnswerCountW = 5;
+  localparam logic [AnswerCountW-1:0] AnswerMargin = AnswerCountW'(17);
+
+  logic                           answer_wait;
+  logic                           cancel_run_entered;
+  logic        [AnswerCountW-1:0] answer_cycles_q;
+  logic        [AnswerCountW-1:0] answer_cycles_past_q;
+  logic        [AnswerCountW-1:0] answer_limit;
+  isol_state_e                    state_past_q;
+
+  assign answer_wait = isol_guard_state inside {ISOL_QUIESCE, ISOL_CANCEL_WAIT};
+  assign answer_limit = AnswerCountW'(cfg_q.wdog_qch);
+  assign cancel_run_entered = isol_guard_state == ISOL_CANCEL_RUN
+      && state_past_q == ISOL_CANCEL_WAIT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !answer_wait) begin
+      answer_cycles_q <= '0;
+    end else if (answer_cycles_q != '1) begin
+      answer_cycles_q <= answer_cycles_q + 1'b1;
+    end
+    answer_cycles_past_q <= answer_cycles_q;
+    state_past_q         <= isol_guard_state;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (!isolated_needed || (clamp_en && q_reqn == '0 && accepted_q == '1));
       assert (!(hold_q && !handoff_done) || (clamp_en && q_reqn == '0));
+      assert (!answer_wait || answer_cycles_q <= answer_limit + AnswerMargin);
+      assert (!cancel_run_entered || answer_cycles_past_q < answer_limit);
     end
   end
 

@@ -21,6 +21,7 @@ module tb_isol_env
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned RandomRuns = 600;
   localparam int ExitToRequestMax = 8;
+  localparam int AnswerBoundMax = 20;
   localparam int Never = -1;
 
   // Clock, reset and bookkeeping
@@ -114,6 +115,7 @@ module tb_isol_env
 
   port_answer_e port_answer                                                            [NUM_QPORTS];
   bit           port_wake_stuck                                                        [NUM_QPORTS];
+  int           port_latency_fixed                                                     [NUM_QPORTS];
   int           port_latency_max = 6;
   int           ack_latency_max = 6;
   bit           ack_never_rise = 0;
@@ -153,11 +155,12 @@ module tb_isol_env
     q_deny    = '0;
     q_active  = '0;
     for (int p = 0; p < NUM_QPORTS; p++) begin
-      port_state[p]      = Q_RUN;
-      port_answer[p]     = PORT_ACCEPT;
-      port_wake_stuck[p] = 1'b0;
-      port_count[p]      = 0;
-      port_reset[p]      = 1'b0;
+      port_state[p]         = Q_RUN;
+      port_answer[p]        = PORT_ACCEPT;
+      port_wake_stuck[p]    = 1'b0;
+      port_latency_fixed[p] = -1;
+      port_count[p]         = 0;
+      port_reset[p]         = 1'b0;
     end
   end
 
@@ -183,7 +186,8 @@ module tb_isol_env
           Q_RUN: begin
             if (!q_reqn[p]) begin
               port_reset[p] = 1'b0;
-              port_count[p] = $urandom_range(0, port_latency_max);
+              port_count[p] = port_latency_fixed[p] >= 0 ? port_latency_fixed[p] :
+                  $urandom_range(0, port_latency_max);
               port_state[p] = (port_answer[p] == PORT_SILENT) ? Q_SILENT : Q_REQUESTED;
             end
           end
@@ -443,6 +447,8 @@ module tb_isol_env
   int c_handback, c_functional, c_done, c_ports_run, c_scan_last, c_force, c_hold;
   int c_end_request;
   bit done_exit, done_cancel, req_bounced, run_open;
+  int answer_wait_cycles;
+  bit answer_wait_over;
   int count_exit, count_cancel, count_timeout_exit, count_pause, count_droop_abort;
 
   logic [NUM_QPORTS-1:0] q_reqn_prev;
@@ -463,10 +469,12 @@ module tb_isol_env
     {c_hold, c_end_request} = {2{Never}};
     // verilog_format: on
 
-    done_exit   = 1'b0;
-    done_cancel = 1'b0;
-    req_bounced = 1'b0;
-    run_open    = 1'b1;
+    done_exit          = 1'b0;
+    done_cancel        = 1'b0;
+    req_bounced        = 1'b0;
+    run_open           = 1'b1;
+    answer_wait_cycles = 0;
+    answer_wait_over   = 1'b0;
     for (int p = 0; p < NUM_QPORTS; p++) begin
       answer_at[p] = Never;
       accepted[p]  = 1'b0;
@@ -656,6 +664,14 @@ module tb_isol_env
           c_scan_last = cycle;
         end
         count_pause += int'(isol_seq.pause);
+
+        // The guard's watchdog expires when qch_wait has been high for
+        // WDOG_QCH + 1 cycles in a row, counted from the flop that it registers
+        if (isol_guard.qch_wait && !answer_wait_over) begin
+          answer_wait_cycles++;
+        end else if (answer_wait_cycles > 0) begin
+          answer_wait_over = 1'b1;
+        end
         first(c_ports_run, c_req_rise != Never && q_acceptn == '1 && q_deny == '0);
         if (isol_seq.exit_done || isol_seq.cancelled) begin
           if (c_done == Never) begin
@@ -715,6 +731,7 @@ module tb_isol_env
     int last_answer = c_req_fall;
     int last_accept = c_req_fall;
     bit stuck_answered = 1'b0;
+    bit answer_expired = answer_wait_cycles > int'(cfg.wdog_qch);
     for (int p = 0; p < NUM_QPORTS; p++) begin
       all_accepted &= accepted[p];
       any_deny |= denied[p];
@@ -755,6 +772,9 @@ module tb_isol_env
       if (any_silent) begin
         report_error("cancel completed with a port that never answered");
       end
+      if (answer_expired) begin
+        report_error("cancel completed after the guard's Q-channel timeout");
+      end
       expect_before(last_answer, c_req_rise, "every answer before QREQn high");
       if (!stuck_answered) begin
         expect_before(c_ports_run, c_done, "ports back in run before cancelled");
@@ -769,8 +789,12 @@ module tb_isol_env
         report_error("clamped run did not end with exit_done");
       end
       if (timeout_exit) begin
-        if (!any_silent && c_exit == Never) begin
+        if (!answer_expired && c_exit == Never) begin
           report_error("clamp without every port accepted and without a timeout");
+        end
+        if (c_clamp_rise - c_req_fall > int'(cfg.wdog_qch) + AnswerBoundMax) begin
+          report_error($sformatf(
+                       "timeout exit %0d cycles after QREQn low", c_clamp_rise - c_req_fall));
         end
         if (c_exit != Never) begin
           expect_before(c_exit, c_clamp_rise, "timeout exit before clamp");
@@ -864,8 +888,9 @@ module tb_isol_env
 
   task automatic default_knobs();
     for (int p = 0; p < NUM_QPORTS; p++) begin
-      port_answer[p]     = PORT_ACCEPT;
-      port_wake_stuck[p] = 1'b0;
+      port_answer[p]        = PORT_ACCEPT;
+      port_wake_stuck[p]    = 1'b0;
+      port_latency_fixed[p] = -1;
     end
     port_latency_max   = $urandom_range(0, 12);
     ack_latency_max    = $urandom_range(1, 12);
@@ -1023,6 +1048,43 @@ module tb_isol_env
       port_answer[NUM_QPORTS-1] = PORT_SILENT;
       guard_timeout_on          = 1'b0;
       run_one(3000);
+    end
+
+    // A deny or an abort late in the answer wait with a silent port keeps the
+    // bound of the QREQn fall
+    scenario = "late deny and silent";
+    if (NUM_QPORTS > 1) begin
+      for (int i = 0; i < 2; i++) begin
+        default_knobs();
+        guard_timeout_on          = 1'b0;
+        port_answer[NUM_QPORTS-1] = PORT_SILENT;
+        if (i == 0) begin
+          port_answer[0]        = PORT_DENY;
+          port_latency_fixed[0] = int'(cfg.wdog_qch) - 10;
+        end else begin
+          abort_at = int'(cfg.wdog_qch) - 10;
+        end
+        run_one(3000);
+      end
+    end
+
+    // The last accept around the Q-channel timeout after a deny ends in the
+    // cancel while in time and in the exit after it
+    scenario = "answer at the bound";
+    if (NUM_QPORTS > 1) begin
+      int cancels_before = count_cancel;
+      int exits_before = count_exit;
+      for (int i = -8; i <= 4; i++) begin
+        default_knobs();
+        guard_timeout_on                 = 1'b0;
+        port_answer[0]                   = PORT_DENY;
+        port_latency_fixed[0]            = 0;
+        port_latency_fixed[NUM_QPORTS-1] = int'(cfg.wdog_qch) + i;
+        run_one(3000);
+      end
+      if (count_cancel == cancels_before || count_exit == exits_before) begin
+        report_error("answers around the bound did not give both a cancel and an exit");
+      end
     end
 
     // A takeover that never completes, ended by an abort
