@@ -214,6 +214,31 @@ module uvl_abort_formal
     end
   end
 
+  // A Q-channel timeout logged while the entry's answer wait is in force
+  // reaches rh_req within the same bound, by the exit or by the backstop
+  logic              qch_trigger;
+  logic              answer_wait;
+  logic              qch_waiting_q;
+  logic [BoundW-1:0] qch_waited_q;
+
+  assign answer_wait = isol_guard_state == ISOL_QUIESCE || isol_guard_state == ISOL_CANCEL_WAIT;
+  assign qch_trigger = u_guard.u_log.log_in_run && answer_wait && !rh_req_seen_q
+      && u_guard.u_log.log_cause_new[CAUSE_TIMEOUT_QCH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cmd_q.start) begin
+      qch_waiting_q <= 1'b0;
+      qch_waited_q  <= '0;
+    end else begin
+      qch_waiting_q <= (qch_waiting_q || qch_trigger) && !rh_req;
+      if ((qch_waiting_q || qch_trigger) && !rh_req) begin
+        qch_waited_q <= qch_waited_q + 1'b1;
+      end else begin
+        qch_waited_q <= '0;
+      end
+    end
+  end
+
   // Lemmas for the induction: from the cycle after the trigger the guard's
   // backstop is armed and counts at least as far as we do, and its safe state
   // raises rh_req one cycle later
@@ -241,6 +266,12 @@ module uvl_abort_formal
               && BoundW'(backstop_count) + BoundW'(1) >= waited_q));
       assert (!(waiting_q && backstop_force) || waited_q <= BoundW'(GUARD_BACKSTOP_CYCLES + 2));
       assert (!backstop_force_past_q || rh_req);
+      assert (qch_waited_q < Bound);
+      assert (!(u_guard.u_log.log_in_run && answer_wait) || !u_guard.u_backstop.backstop_answered_q);
+      assert (!qch_waiting_q || u_guard.u_backstop.backstop_qch_seen_q
+              || u_guard.u_backstop.backstop_qch_answer);
+      assert (!qch_waiting_q || rh_req || backstop_force || (backstop_armed
+              && BoundW'(backstop_count) + BoundW'(1) >= qch_waited_q));
     end
   end
 
