@@ -41,7 +41,7 @@ A ``clk`` rising edge that coincides with a ``clk_b`` rising edge is called a
 B edge below. Every other ``clk`` edge is a B edge.
 
 Each clock has its own active-low asynchronous reset: ``rst_n`` (controller),
-``rst_b_n`` (the ``clk_b`` toggle and gate) and ``trst_n`` (TAP). Resets are
+``rst_b_n`` (the ``clk_b`` phase toggle) and ``trst_n`` (TAP). Resets are
 asserted asynchronously and released through a two-stage reset synchronizer,
 so the controller runs from the second ``clk`` edge after ``rst_n`` rises.
 What a reset of one domain alone does is given in `Reset of one domain`_.
@@ -49,11 +49,24 @@ What a reset of one domain alone does is given in `Reset of one domain`_.
 Top-level ports
 ---------------
 
-``NUM_QPORTS`` is the number of Q-channel bus ports (2 in the shipped build).
-``SCAN_EN_PART_STAGES`` is the number of scan-enable pipeline stages on the
-partition side (1 in the shipped build, at most 2). All outputs are driven
-from flops, except ``part_clk_a`` and ``part_clk_b`` (clock-gate outputs) and
-``tap_tdo``.
+``uvl_top`` has two parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped build
+     - Meaning
+   * - ``NUM_QPORTS``
+     - 2
+     - Q-channel bus ports of the partition
+   * - ``SCAN_EN_PART_STAGES``
+     - 1
+     - scan-enable pipeline stages on the partition side, at most 2
+
+All outputs are driven from flops, except ``part_clk_a`` and ``part_clk_b``,
+which are clock-gate outputs. ``tap_tdo`` and ``tap_tdo_en`` come from flops
+on the falling edge of ``tck``.
 
 .. list-table::
    :header-rows: 1
@@ -795,9 +808,9 @@ not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
 no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted. Records are
 prefetched an interval ahead, so any latency up to the timeout keeps a run
 without overrides or diagnostics at full speed. A pattern needs at most 16
-override words and one diagnostic word within its window of at least 804
-cycles, so the OTP must
-return a word every 47 cycles or faster to keep those windows from waiting.
+override words and one diagnostic word within its window, which is at least
+804 cycles long at ``L = 200``, so the OTP must return a word every 47 cycles
+or faster to keep those windows from waiting.
 The record read of the next interval (11 words) comes on top, so a short
 interval with many overrides can wait at its boundary even then. Reads are
 issued in the cycle after the previous response, in the order the words are
@@ -894,7 +907,8 @@ Registers
 The registers are 32 bits wide at word addresses. APB has no wait states:
 ``apb_pready`` is high in every access phase once the controller is out of
 reset. ``apb_pslverr`` is high in the access phase of a refused access, and a
-refused access changes nothing. Read data of write-only fields is 0.
+refused access changes nothing and returns read data 0. Read data of
+write-only fields is 0.
 
 .. list-table::
    :header-rows: 1
@@ -925,7 +939,7 @@ refused access changes nothing. Read data of write-only fields is 0.
      - 0
      - [1:0] ``OWNER`` (0 none, 1 APB, 2 TAP), [2] ``RUN_ACTIVE``, [3]
        ``ISOLATED``, [7:4] ``INTERVAL``, [15:8] ``PATTERN``, [16] ``ERROR``,
-       [17] ``START_BLOCKED``
+       [17] ``START_BLOCKED`` (``RESULT`` is not 0)
    * - 0x010
      - ``MODE``
      - RW
@@ -1088,13 +1102,15 @@ therefore never mix the two sides' settings.
    * - Request
      - Accepted when
      - Otherwise
-   * - read of any register
+   * - read of a mapped register other than ``FIFO_POP``
      - always
      -
+   * - read of ``FIFO_POP``
+     - requester is the owner or the block is unowned
+     - refused, nothing is popped
    * - configuration write
-     - requester is the owner or the block is unowned, no run is active, the
-       value is legal, and for APB ``apb_pprot[0]`` is 1 and ``apb_pstrb`` is
-       4'b1111
+     - requester is the owner or the block is unowned, no run is active, and
+       the value is legal
      - refused
    * - ``START``
      - requester is the owner or the block is unowned, no run is active, and
@@ -1115,6 +1131,9 @@ therefore never mix the two sides' settings.
        unmapped address, read of an unmapped address
      - never
      - refused
+
+Every APB write, ``CTRL`` included, is refused unless ``apb_pprot[0]`` is 1
+and ``apb_pstrb`` is 4'b1111.
 
 A run is active from an accepted ``START`` until the isolation sequence has
 ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). ``START`` is refused while the log holds any
