@@ -112,13 +112,13 @@ on the falling edge of ``tck``.
      - 4
      - clk
      -
-     - write strobes, only 4'b1111 is accepted
+     - write strobes
    * - ``apb_pprot``
      - in
      - 3
      - clk
      -
-     - protection, writes need ``apb_pprot[0]`` (privileged)
+     - protection type, ``apb_pprot[0]`` set for a privileged write
    * - ``apb_prdata``
      - out
      - 32
