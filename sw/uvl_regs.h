@@ -81,9 +81,12 @@
 
 /* CAPTURE */
 #define UVL_CAPTURE_PULSES_A_M1_SHIFT 0
+#define UVL_CAPTURE_PULSES_A_M1_MASK  (0x3u << UVL_CAPTURE_PULSES_A_M1_SHIFT)
 #define UVL_CAPTURE_PULSES_B_M1_SHIFT 2
+#define UVL_CAPTURE_PULSES_B_M1_MASK  (0x3u << UVL_CAPTURE_PULSES_B_M1_SHIFT)
 #define UVL_CAPTURE_B_FIRST           (1u << 4)
 #define UVL_CAPTURE_STAGGER_SHIFT     5
+#define UVL_CAPTURE_STAGGER_MASK      (0x7u << UVL_CAPTURE_STAGGER_SHIFT)
 #define UVL_CAPTURE_STAGGER_MAX       6u
 
 /* DROOP */
@@ -91,6 +94,14 @@
 #define UVL_DROOP_RESUME_MASK     (0xFFFu << UVL_DROOP_RESUME_SHIFT)
 #define UVL_DROOP_LIMIT_SHIFT     16
 #define UVL_DROOP_LIMIT_MASK      (0xFFFFu << UVL_DROOP_LIMIT_SHIFT)
+#define UVL_DROOP_RESET_VALUE     0x10000040u
+
+/* WDOG_QCH, WDOG_OTP, WDOG_RESET, WDOG_PROGRESS */
+#define UVL_WDOG_MASK                 0xFFFFu
+#define UVL_WDOG_QCH_RESET_VALUE      4096u
+#define UVL_WDOG_OTP_RESET_VALUE      1024u
+#define UVL_WDOG_RESET_RESET_VALUE    65535u
+#define UVL_WDOG_PROGRESS_RESET_VALUE 4096u
 
 /* RESULT and per-interval class codes */
 #define UVL_RESULT_CODE_MASK      0x7u
@@ -146,7 +157,7 @@
 #define UVL_FIFO_DROPPED_SHIFT    16
 #define UVL_FIFO_DROPPED_MASK     (0xFFFFu << UVL_FIFO_DROPPED_SHIFT)
 
-/* FIFO_HEAD; FIFO_POP returns the head's group map and removes the head */
+/* FIFO_HEAD, and FIFO_POP returns the head's group map and removes the head */
 #define UVL_FIFO_HEAD_VALID           (1u << 0)
 #define UVL_FIFO_HEAD_INTERVAL_SHIFT  8
 #define UVL_FIFO_HEAD_INTERVAL_MASK   (0xFu << UVL_FIFO_HEAD_INTERVAL_SHIFT)
@@ -156,6 +167,7 @@
 /* Manufacturing-mode masks and overrides */
 #define UVL_MFG_MASK_WORDS            16u
 #define UVL_MFG_OVERRIDES             8u
+#define UVL_MFG_OVR_COUNT_MASK        0xFu
 #define UVL_MFG_OVR_SEL_PATTERN_SHIFT 0
 #define UVL_MFG_OVR_SEL_PATTERN_MASK  (0xFFFu << UVL_MFG_OVR_SEL_PATTERN_SHIFT)
 #define UVL_MFG_OVR_SEL_GROUP_SHIFT   12
