@@ -84,12 +84,13 @@ or a failing signature rather than a pass. This is release 1.0, and the
   `REG_ACCESS` data register) on one register file, with ownership, run lock
   and the refusal rules.
 
-The interface is specified in [doc/interface.rst](doc/interface.rst), the
-microarchitecture in [doc/design.rst](doc/design.rst), the test plan in
-[doc/verification.rst](doc/verification.rst), the layout in
-[doc/implementation.rst](doc/implementation.rst) and the review findings in
-[doc/design_review.rst](doc/design_review.rst). Software sees the block
-through [sw/uvl_regs.h](sw/uvl_regs.h).
+What is seen at the ports and registers is given in the
+[interface specification](doc/interface.rst). The
+[design](doc/design.rst) describes the units, the
+[verification plan](doc/verification.rst) the tests, the
+[implementation](doc/implementation.rst) document the layout, and the
+[design review](doc/design_review.rst) its findings. Software sees the block
+through the register header [sw/uvl_regs.h](sw/uvl_regs.h).
 
 ## Layout
 
@@ -111,7 +112,7 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 | `dv/mutants/` | the mutant table (deliberate test bugs), the operator list and the equivalence proofs |
 | `syn/` | the Yosys elaboration check, the SDC, the OpenROAD flow configuration, and the layout report and pass check |
 | `scripts/` | the table generator and the mutant draw and run scripts |
-| `doc/` | specification, design, implementation, verification plan, design review |
+| `doc/` | specification, design (units in `doc/design/`), implementation, verification plan, design review, reference partition |
 | `sw/` | the C register header |
 
 ## Build and test
@@ -119,8 +120,10 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys and eqy, Verible, Icarus Verilog 13, g++, ccache and OpenOCD
 (Debian packages), the OpenROAD flow scripts for layout, and Python 3.11 with
-`galois` 0.4.11 and `kyupy` 0.0.5 from PyPI. The test command is `.ci/run`,
-which installs what is missing and then runs, with each target's time printed:
+`galois` 0.4.11 and `kyupy` 0.0.5 from PyPI. The test command is `.ci/run`.
+It installs the missing Debian packages and the two Python packages (the EDA
+tools must already be on `PATH`) and then runs, with each target's time
+printed:
 
 ```
 make format-check
@@ -151,10 +154,11 @@ make mutants
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
 
 Unit testbenches compile at `-O0` through ccache, which also serves the
-files that a mutant leaves unchanged. The reference partition of
-[doc/refpart.rst](doc/refpart.rst) is measured with kyupy 0.0.5. The
-requirements name kyupy 0.0.6, which PyPI does not serve here, so `.ci/run`
-installs 0.0.5, the nearest version it does serve, next to galois.
+files that a mutant leaves unchanged. The
+[reference partition](doc/refpart.rst) is measured with kyupy 0.0.5. The
+latest kyupy, 0.0.6, needs Python 3.12 or later, and `.ci/run` builds its
+virtual environment with the `python3` on `PATH`, which is 3.11 here, so it
+installs 0.0.5, the newest release for that Python.
 
 Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
 known to fail, each with its reason; they run and are reported but do not fail
@@ -244,8 +248,9 @@ known to fail, each with its reason; they run and are reported but do not fail
   random loads at 48.16%. Launch-on-capture launches nothing from registers
   that hold their value, which is most of the partition's storage. With the
   chains stitched in name order the figure is 0.92 points below random loads,
-  outside the half point asked for. Part of the gap is the interval seeds (a
-  second seed set narrows it to 0.44 points in a sampled run).
+  where every other run comes within half a point. Part of the gap is the
+  interval seeds (a second seed set narrows it to 0.44 points in a sampled
+  run).
   Stagger 6, domain A first, mixed capture settings per run and a run
   without X sources were each tried once and none helped.
 - The synthesized block has 52,787 cells and 8,886 flops (`make
@@ -269,8 +274,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Verilator places the line point of a `return` case item after the
   `return`, so four such items in the register file count as missed although
   every access runs them.
-- The full 16 x 256 run takes about six minutes in simulation, so CI runs
-  shortened runs and `make top-full` is run by hand.
+- CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
+  which is run by hand.
 - The CI time of 34 minutes was measured once, with a layout and the
   self-fault campaign running on the same machine, so it is not a figure for
   an idle machine. The mutants take most of it. Four mutant rows drawn last
