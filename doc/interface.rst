@@ -436,11 +436,6 @@ files are written by the table generator (``make tables``) and are never
 edited by hand. The generator draws the rows from a fixed seed, so it writes
 the same files on every run.
 
-The tables replace the offset formulas of earlier versions, in which chain
-``r`` of a group used ring bits ``r``, ``r+3+2g`` and ``r+23+5g`` and MISR
-inputs ``r``, ``r+1+g`` and ``r+9+7g``. Every signature and every expected
-tester output changes with them.
-
 Write ``L_j(R)`` for the phase-shifter output of chain ``j`` on ring state
 ``R``, and ``c_j(x)`` for the column of chain ``j`` as a polynomial with
 coefficient 1 at ``x^i`` for each MISR input ``i``. The tables have these
@@ -1117,11 +1112,12 @@ therefore never mix the two sides' settings.
        ``RESULT`` is 0 (the log is clear)
      - refused
    * - ``ABORT``
-     - from APB always, from the TAP if it is the owner; with no run active it
-       does nothing
+     - from APB always, or from the TAP if it is the owner. With no run
+       active it does nothing.
      - refused
    * - ``RELEASE``
-     - from the owner or APB while no run is active; the block becomes unowned
+     - from the owner or APB while no run is active. The block becomes
+       unowned.
      - refused
    * - ``LOG_CLEAR``
      - from the owner, from APB, or from either side while unowned, while no
@@ -1380,9 +1376,9 @@ Requests that meet
        (for example both ``START`` while unowned: APB owns and starts, the TAP
        is refused)
    * - ``ABORT`` during quiesce, before every port accepted
-     - quiesce cancel, aborted, cause 18; an ``ABORT`` within the synchronizer
-       delay of the last accept ends either way, with the cause of the way
-       taken
+     - quiesce cancel, aborted, cause 18. An ``ABORT`` within the
+       synchronizer delay of the last accept ends either way, with the cause
+       of the way taken.
    * - ``ABORT`` during the windows or the capture window
      - exit at the next pulse boundary, aborted, cause 1
    * - ``ABORT`` during the exit
