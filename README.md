@@ -208,10 +208,10 @@ known to fail, each with its reason; they run and are reported but do not fail
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
   start-from-X check in Icarus uses the platform models throughout.
-- The self-fault target is missed: 80.9% (95% interval 78.0% to 83.8%) of
-  the stuck-at faults in the sequencer, PRPG, compactor and MISR netlists
-  raise a self-check error or a signature mismatch, against at least 90%, on
-  the third campaign, with the self-checks strengthened after each (73.0% and
+- The self-fault target is missed (`make self-fault`): 80.9% (95% interval
+  78.0% to 83.8%) of the stuck-at faults in the sequencer, PRPG, compactor
+  and MISR netlists raise a self-check error or a signature mismatch, against
+  at least 90%, on the third campaign, with the self-checks strengthened after each (73.0% and
   81.6% before). The sample is 624 faults instead of the 4,000 asked, because
   the shared machine was loaded, and the figure was taken before the last
   backstop change. Most undetected faults are in the
@@ -238,19 +238,21 @@ known to fail, each with its reason; they run and are reported but do not fail
   classes missing, rails fault), the cross-checks themselves (a fault there
   stays latent until a second fault), and the run-tracking flags (a stuck one
   leaves `RESULT` at running or none, never pass).
-- The stuck-at coverage target is missed: 86.35% at best against 92% on the
-  reference partition, after two attempts and with the new tables. Independent
+- The stuck-at coverage target is missed (`make fault-coverage`): 86.35% at
+  best against 92% on the reference partition, after two attempts and with the new tables. Independent
   random loads reach 86.37%, so the miss is the partition's
   random-pattern-resistant logic (protection-region comparators, 12-bit CSR
   address decode, branch-target tag compare, 64-bit counters), which test
   points, later work, would address.
-- The transition coverage target is missed: 48.10% at best against 80%, with
-  random loads at 48.16%. Launch-on-capture launches nothing from registers
+- The transition coverage target is missed (`make fault-coverage`): 48.10%
+  at best against 80%, with random loads at 48.16%. Launch-on-capture launches nothing from registers
   that hold their value, which is most of the partition's storage. With the
   chains stitched in name order the figure is 0.92 points below random loads,
   where every other run comes within half a point. Part of the gap is the
-  interval seeds (a second seed set narrows it to 0.44 points in a sampled
-  run).
+  interval seeds. Sampled runs of `make fault-coverage` with a second seed
+  set (`FAULT_SAMPLE=30000`, `--seed-base 0x1234567` in `FAULT_ARGS`) bring
+  name order within 0.44 points of the interleaved order, against 1.15
+  points with the default seeds.
   Stagger 6, domain A first, mixed capture settings per run and a run
   without X sources were each tried once and none helped.
 - The synthesized block has 52,787 cells and 8,886 flops (`make
