@@ -1079,8 +1079,17 @@ value (``SHIFT_LEN`` of 0 or above 200, ``STAGGER`` of 7, a zero ``LIMIT`` or
 watchdog, an ``MFG_OVR_COUNT`` above 8) is refused. Address ``0x18C + 16e``
 is unmapped. Reserved bits are written as 0 and read as 0. The log registers
 (``RESULT`` to ``SIG_HI``, ``DIAG_RUN`` to ``FIFO_POP`` and the FIFO itself)
-and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``. ``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared
-by every ``START``.
+and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
+``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared by every
+``START``.
+
+``STATUS.ISOLATED`` is 1 while the isolation sequence of a run is in
+progress, from its request after an accepted ``START`` until the exit or the
+quiesce cancel has ended. That is longer than the partition is clamped, which
+``clamp_en`` shows.
+``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
+shifted in, counted from 0. They are for progress display, and their values
+during a retry or re-run and after a run are not specified.
 
 Ownership and the run lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1123,6 +1132,9 @@ therefore never mix the two sides' settings.
      - from the owner, from APB, or from either side while unowned, while no
        run is active
      - refused
+   * - ``CTRL`` write with no command bit set (0, or a single reserved bit)
+     - always, and it does nothing
+     -
    * - ``CTRL`` write with more than one bit set, write to a read-only or
        unmapped address, read of an unmapped address
      - never
@@ -1288,9 +1300,10 @@ during a droop pause (``DROOP.LIMIT``). A count that reaches
 until the flush window has ended, or an exit or stop was ordered, a run in
 which no shift or capture pulse reaches the partition for 1024 cycles, not
 counting the same waits, is a progress timeout as well, whatever state
-changes happen. A window that waits for override
-entries or a diagnostic word therefore never times out on progress while the
-OTP keeps answering within ``WDOG_OTP``.
+changes happen. A window that waits for override entries or a diagnostic
+word counts one cycle between the answer of each read and the next read, so
+it needs ``WDOG_PROGRESS`` above the number of reads it waits on. The reset
+value of 4096 is far above any window.
 
 Bits 19 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
