@@ -495,7 +495,7 @@ module uvl_seq
           | state_d[CaptureBit] | state_d[DrainBit];
       occ_stop_q <= state_d[HaltBit];
       occ_capture_q <= capture_strobe_due && state_d[CaptureBit];
-      store_start_q <= state_decode[IdleBit] && state_d[EntryBit] && !mode_mfg;
+      store_start_q <= state_decode[IdleBit] && state_d[EntryBit];
       store_restart_q <= decide_retry;
       store_stop_q <= leaving_windows && !mode_mfg;
       store_release_q <= capture_release && !exit_now && !mode_mfg;

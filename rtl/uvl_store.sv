@@ -495,7 +495,8 @@ module uvl_store
       index_error_q     <= 1'b0;
       corrected_count_q <= '0;
     end else begin
-      if (cmd_start) begin
+      // Every START clears it, a manufacturing one too, which reads no header
+      if (seq_store_ctrl.start) begin
         header_ok_q <= 1'b0;
       end else if (rsp_header && rsp_header_good) begin
         header_ok_q <= 1'b1;

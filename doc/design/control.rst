@@ -135,7 +135,7 @@ The states are one-hot (``seq_state_e``).
      - no run
      - accepted ``START``
    * - ``SEQ_ENTRY``
-     - ``seq_isol_t.entry`` and, in BIST mode, ``seq_store_t.start`` issued
+     - ``seq_isol_t.entry`` and ``seq_store_t.start`` issued
      - ``entry_done``, ``cancelled``, ``exit_done`` or ``exit_run``
    * - ``SEQ_SETTLE``
      - scan enable intent high, waiting for a B edge
@@ -212,7 +212,9 @@ A manufacturing run has no compare, so a ``retry`` there is dropped.
 Manufacturing mode
 ^^^^^^^^^^^^^^^^^^
 
-A manufacturing run never starts ``uvl_store`` and never waits for a record.
+A manufacturing run never waits for a record. ``seq_store_t.start`` is still
+pulsed, so ``uvl_store`` clears ``HEADER_OK``, but the store reads nothing in
+this mode.
 We pulse ``seq_prpg_t.clear`` in the first settle cycle, and the first slot
 boundary then decides slot 0, whose first edge ``E_0`` is the B edge four
 cycles later. The run opens with ``SYNC_SLOTS`` (8) sync slots and then

@@ -238,7 +238,7 @@ module uvl_seq_check
 
   a_mfg_no_reseed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode_mfg |-> !seq_prpg_ctrl.reseed && !seq_store_ctrl.start && !seq_store_ctrl.restart);
+      mode_mfg |-> !seq_prpg_ctrl.reseed && !seq_store_ctrl.restart);
 
   // Low-toggle hold
   a_hold_bist_only :

@@ -577,8 +577,7 @@ module seq_env
         if (!run_mfg && to_xmask.mask != mask_of(int'(store.head.index)))
           fail("shadow mask is not the head's");
       end
-      if (run_mfg && (to_store.start || to_store.restart || to_store.release_stage
-          || to_guard.load_commit))
+      if (run_mfg && (to_store.restart || to_store.release_stage || to_guard.load_commit))
         fail("store or record event in manufacturing mode");
       if (to_store.release_stage) begin
         releases++;
