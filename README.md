@@ -274,9 +274,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   safe state first, and `RESULT` stays at running with the partition clamped
   until `rst_n`. The specification does not say what `RESULT` shows in the
   safe state.
-- `OTP_STATUS.HEADER_OK` is not cleared by a manufacturing `START`, so after
-  a BIST run it still reads 1 during and after a manufacturing run, which
-  reads no header.
 - Each OTP read of a waiting window leaves one cycle that the progress
   watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
   above `n` (at most about 30 reads, against a reset value of 4096).
