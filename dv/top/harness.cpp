@@ -575,6 +575,14 @@ void Harness::tick() {
     }
     otp.busy = false;
   }
+  if (!top_->otp_rvalid && !otp.busy && !otp_req_pre && !top_->otp_req &&
+      otp.stray_at.count(cycle_)) {
+    top_->otp_rvalid = 1;
+    top_->otp_rdata = otp.stray_data;
+    top_->otp_rcheck = otp.stray_check;
+    top_->otp_rerror = otp.stray_error;
+    ++otp.strays_driven;
+  }
   if (!top_->otp_rvalid) {
     top_->otp_rdata = rng();
     top_->otp_rcheck = uint8_t(rng());

@@ -86,6 +86,14 @@ struct OtpModel {
   bool busy = false;
   uint32_t pending_addr = 0;
   int countdown = 0;
+
+  // Unsolicited answers, driven after the listed clk edges only while no
+  // read is in flight or being issued
+  std::set<uint64_t> stray_at;
+  uint64_t stray_data = 0;
+  uint8_t stray_check = 0;
+  bool stray_error = false;
+  int strays_driven = 0;
 };
 
 enum class QMode { ACCEPT, DENY, NO_ANSWER, NO_WAKE };

@@ -1,11 +1,13 @@
 // Top-level tests of manufacturing mode
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
 #include <string>
 
+#include "Vuvl_top.h"
 #include "harness.h"
 #include "tester.h"
 #include "tests.h"
@@ -158,7 +160,8 @@ struct MfgRun {
   int care_bits_wrong = 0;
 };
 
-MfgRun run_manufacturing(Harness& h, const MfgSpec& spec, bool power_on = true) {
+MfgRun run_manufacturing(Harness& h, const MfgSpec& spec, bool power_on = true,
+                         const std::function<void()>& each_edge = nullptr) {
   MfgRun run;
   run.prediction = predict_manufacturing(spec.cfg, spec.mfg, spec.faulty(), spec.solution.tester_si);
   run.tester = std::make_unique<Tester>(run.prediction, spec.solution.tester_si);
@@ -180,6 +183,7 @@ MfgRun run_manufacturing(Harness& h, const MfgSpec& spec, bool power_on = true) 
   while (h.cycle() < deadline && !(h.rh_req_rise_count && h.handoff_done &&
                                    (tester->finished() || h.cycle() > h.rh_req_rise_cycle + 2000))) {
     h.tick();
+    if (each_edge) each_edge();
     // The last shift of window w has just happened, its capture is at least three edges away
     if (checked_windows < total && h.shifts_this_run == (checked_windows + 1) * uint64_t(length)) {
       for (const CareBit& bit : spec.solution.encoded[checked_windows].bits) {
@@ -531,6 +535,115 @@ int test_mfg_capture_sweep(const TestContext& t) {
   return h.errors();
 }
 
+// Resets of one domain in the middle of a manufacturing run
+
+bool chain_si_zero(Harness& h) {
+  for (int n = 0; n < 2 * kChainWords; ++n)
+    if (h.pins().chain_si[n]) return false;
+  return true;
+}
+
+// Slots strobed before the given edge matched the model
+void expect_strobes_before(Harness& h, const Tester& tester, uint64_t edge) {
+  for (const auto& mismatch : tester.mismatches())
+    if (tester.slot_edge(mismatch.slot) + 4 < edge) {
+      h.error("tester_so mismatch before the reset\n" + tester.report());
+      return;
+    }
+  if (!tester.aligned()) h.error("tester never saw the sync sequence");
+}
+
+enum class MfgReset { RST_N, RST_B_N };
+
+// rst_n drops the run: tester_so and chain_si go to 0 at once and stay there,
+// and the next run from the first cycle after the release reproduces the
+// model's tester outputs. rst_b_n loses the clk_b phase: a BIST fault with
+// cause 17 through the normal exit.
+int run_mfg_reset(const TestContext& t, MfgReset which) {
+  std::mt19937_64 rng(t.seed);
+  MfgSpec spec = basic_spec(20, 1, 8, t.seed);
+  spec.cfg.mfg_capture = CaptureCfg{2, 3, false, 2};
+  make_streams(spec, rng, 8);
+  Harness h(t.argc, t.argv, t.seed, spec.faulty());
+  auto prediction = predict_manufacturing(spec.cfg, spec.mfg, spec.part, spec.solution.tester_si);
+  Tester tester(prediction, spec.solution.tester_si);
+  h.tester = [&tester](uint64_t cycle, uint8_t so) { return tester.edge(cycle, so); };
+  h.power_on_reset();
+  configure(h, spec);
+  h.begin_run();
+  if (!h.write(kRegCtrl, kCtrlStart)) h.error("START refused");
+  if (!h.wait_for([&] { return h.shifts_this_run == 70; }, 20000, "mid-window shift")) return h.errors();
+  const uint64_t reset_edge = h.cycle() + 1;
+
+  if (which == MfgReset::RST_B_N) {
+    h.set_rst_b_n(false);
+    h.ticks(6);
+    h.set_rst_b_n(true);
+    if (h.wait_for([&] { return h.rh_req_rise_count > 0; }, 1000, "rh_req after a lost clk_b phase")) {
+      const long long cycles = (long long)(h.rh_req_rise_cycle - reset_edge);
+      std::printf("rst_b_n to rh_req %lld cycles\n", cycles);
+      if (cycles > 256) h.error("lost clk_b phase to rh_req over 256 cycles");
+    }
+    h.wait_run_end(100000);
+    h.ticks(16);
+    h.tester = nullptr;
+    StopExpect stop{kResultBistFault, kCauseClkBLost, kCauseClkBLost};
+    expect_stopped_run(h, stop);
+    expect_strobes_before(h, tester, reset_edge);
+    return h.errors();
+  }
+
+  h.set_rst_n(false);
+  int wrong = 0;
+  for (int edge = 1; edge <= 16 && wrong < 3; ++edge) {
+    h.tick();
+    if (h.pins().tester_so != 0 || !chain_si_zero(h) || h.scan_en() || h.clamp_en()) {
+      h.error("tester_so, chain_si, scan_en or clamp_en not at reset value at edge " +
+              std::to_string(edge) + " of rst_n");
+      ++wrong;
+    }
+  }
+  h.set_rst_n(true);
+  h.tester = nullptr;
+  h.resetctl = ResetControllerModel{};
+  expect_strobes_before(h, tester, reset_edge);
+
+  // A fresh run, configured from the first cycle after the release
+  MfgRun run = run_manufacturing(h, spec, false);
+  expect_complete_log(h, read_mfg_log(h));
+  expect_idle_outputs(h);
+  expect_capture_windows(h, spec, size_t(spec.patterns()));
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  return h.errors();
+}
+
+int test_mfg_reset_rst_n(const TestContext& t) { return run_mfg_reset(t, MfgReset::RST_N); }
+int test_mfg_reset_rst_b_n(const TestContext& t) { return run_mfg_reset(t, MfgReset::RST_B_N); }
+
+// trst_n alone in mid-run changes no tester output, and the run is complete
+int test_mfg_reset_trst_n(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  MfgSpec spec = basic_spec(20, 1, 8, t.seed);
+  spec.cfg.mfg_capture = CaptureCfg{3, 2, true, 5};
+  make_streams(spec, rng, 8);
+  Harness h(t.argc, t.argv, t.seed, spec.faulty());
+  uint64_t assert_edge = 0;
+  MfgRun run = run_manufacturing(h, spec, true, [&] {
+    if (!assert_edge && h.shifts_this_run == 70) {
+      h.set_trst_n(false);
+      assert_edge = h.cycle();
+    } else if (assert_edge && h.cycle() == assert_edge + 40) {
+      h.set_trst_n(true);
+    }
+  });
+  if (!assert_edge) h.error("trst_n was never asserted in the run");
+  expect_complete_log(h, read_mfg_log(h));
+  expect_idle_outputs(h);
+  expect_capture_windows(h, spec, size_t(spec.patterns()));
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  return h.errors();
+}
+
 using TestFunction = int (*)(const TestContext&);
 
 const std::map<std::string, TestFunction>& registry() {
@@ -549,6 +662,9 @@ const std::map<std::string, TestFunction>& registry() {
       {"mfg_abort_shift", test_mfg_abort_shift},
       {"mfg_abort_launch_capture", test_mfg_abort_launch_capture},
       {"mfg_capture_sweep", test_mfg_capture_sweep},
+      {"mfg_reset_rst_n", test_mfg_reset_rst_n},
+      {"mfg_reset_rst_b_n", test_mfg_reset_rst_b_n},
+      {"mfg_reset_trst_n", test_mfg_reset_trst_n},
   };
   return tests;
 }

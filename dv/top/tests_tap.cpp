@@ -1516,6 +1516,70 @@ int test_tap_openocd(const TestContext& t) {
   return h.errors();
 }
 
+// IR scan to REG_ACCESS and one DR scan of a command, from Test-Logic-Reset
+// back to Run-Test/Idle, as raw tck cycles
+void queue_scans_from_reset(Jtag& jtag, uint64_t command) {
+  for (bool tms : {false, true, true, false, false}) jtag.clock(tms, false);
+  for (int n = 0; n < kIrLength; ++n) jtag.clock(n == kIrLength - 1, (kIrRegAccess >> n) & 1);
+  for (bool tms : {true, false, true, false, false}) jtag.clock(tms, false);
+  for (int n = 0; n < kRegAccessLength; ++n)
+    jtag.clock(n == kRegAccessLength - 1, (command >> n) & 1);
+  jtag.clock(true, false);
+  jtag.clock(false, false);
+  jtag.clock(false, false);
+}
+
+// Whole scans clocked while trst_n is held reach nothing: at rest they
+// neither take ownership nor start a run, and in a run the TAP started an
+// ABORT scanned under trst_n leaves the run to finish as the model says
+int test_tap_trst_n_scans(const TestContext& t) {
+  TapSpec spec = make_spec(32, 3, 4, t.seed);
+  Harness h(t.argc, t.argv, t.seed, spec.part);
+  load_image(h, spec);
+  Jtag jtag(h);
+
+  h.power_on_reset();
+  jtag.idle(1);
+  jtag.trst(true);
+  queue_scans_from_reset(jtag, reg_access_command(true, kRegMode, 0x04));
+  queue_scans_from_reset(jtag, reg_access_command(true, kRegCtrl, kCtrlStart));
+  queue_scans_from_reset(jtag, reg_access_command(false, kRegId, 0));
+  h.begin_run();
+  jtag.run();
+  expect_no_run(h, 400, "scans under trst_n");
+  expect_eq(h, "OWNER after scans under trst_n", apb_owner(h), 0);
+  expect_eq(h, "MODE after scans under trst_n", h.read(kRegMode), 0);
+  jtag.trst(false);
+  jtag.idle(1);
+  jtag.select_reg_access();
+  TapCapture cleared = jtag.scan_command(kNoopCommand);
+  expect_eq(h, "first capture after trst_n, RDATA", cleared.rdata, 0);
+  expect_eq(h, "first capture after trst_n, ERROR BUSY OVERRUN",
+            cleared.error | cleared.busy << 1 | cleared.overrun << 2, 0);
+  TapCapture first = collect_answer(h, jtag);
+  expect_eq(h, "first access after trst_n reads ID", first.rdata, kIdValue);
+  expect_eq(h, "first access after trst_n, ERROR", first.error, 0);
+  expect_no_run(h, 200, "after trst_n");
+
+  // A run owned by the TAP keeps going through scans under trst_n
+  tap_configure(h, jtag, spec);
+  h.begin_run();
+  if (jtag.access(true, kRegCtrl, kCtrlStart).error) h.error("TAP START refused");
+  h.wait_for([&] { return h.shifts_this_run >= 40; }, 20000, "shifts of the TAP's run");
+  jtag.trst(true);
+  queue_scans_from_reset(jtag, reg_access_command(true, kRegCtrl, kCtrlAbort));
+  jtag.run();
+  if (h.rh_req_rise_count) h.error("the run stopped during scans under trst_n");
+  jtag.trst(false);
+  jtag.idle(1);
+  tap_wait_run_end(h, jtag, 400000);
+  expect_eq(h, "OWNER after the run", jtag.read(kRegStatus) & 3, 2);
+  expect_prediction(h, tap_read_log(jtag), predict(spec.cfg, spec.records, spec.part));
+  expect_idle_outputs(h);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  return h.errors();
+}
+
 using TestFunction = int (*)(const TestContext&);
 
 const std::map<std::string, TestFunction>& registry() {
@@ -1533,6 +1597,7 @@ const std::map<std::string, TestFunction>& registry() {
       {"tap_ownership_random", test_tap_ownership_random},
       {"tap_mfg_run", test_tap_mfg_run},
       {"tap_openocd", test_tap_openocd},
+      {"tap_trst_n_scans", test_tap_trst_n_scans},
   };
   return tests;
 }
