@@ -650,6 +650,49 @@ int test_diag_cost(const TestContext& t) {
   return errors;
 }
 
+// Diagnostic table words answered 150 cycles late: each re-run window waits
+// before its first shift, never between shifts, and the FIFO and DIAG_*
+// registers are the model's
+int test_diag_table_late(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = diag_spec(12, 2, 6, t.seed, rng);
+  finish_records(spec, rng);
+  if (!pick_fault(spec, rng, {Fault::STUCK0, Fault::STUCK1}, kNumChains, 2, 16))
+    return setup_error("no stuck-at fault found that fails");
+  print_faults(spec);
+  long long span[2] = {0, 0};
+  int errors = 0;
+  for (int late = 0; late < 2; ++late) {
+    Harness run(t.argc, t.argv, t.seed, faulty(spec));
+    run.record_shift_windows = true;
+    for (const auto& record : spec.records)
+      for (size_t word = 0; late && word < record.diag_table.size(); ++word)
+        run.otp.latency_of[record.diag_addr + uint32_t(word)] = 150;
+    RunPrediction p = run_diag(run, spec);
+    expect_eq(run, "model result", p.result, kResultFail);
+    if (!p.diag_run) run.error("test setup: the model re-runs no interval");
+    // A window cut at a slot boundary for a re-run runs on into the re-run's
+    // first window without a capture, so one pause per re-run is allowed
+    int paused = 0;
+    for (const ShiftWindow& window : run.shift_windows)
+      if (window.last_shift_cycle - window.first_shift_cycle != 4ull * uint64_t(window.shifts - 1))
+        ++paused;
+    std::printf("%d windows with a pause between shifts, %zu re-runs\n", paused,
+                p.diag_rerun_windows.size());
+    if (paused > int(p.diag_rerun_windows.size()))
+      run.error("a window paused between its shifts other than at a re-run's stop");
+    span[late] = (long long)(run.last_shift_cycle - run.first_shift_cycle);
+    errors += run.errors();
+  }
+  std::printf("first to last shift %lld cycles with the table on time, %lld late\n", span[0],
+              span[1]);
+  if (span[1] <= span[0]) {
+    std::printf("ERROR no window waited for its late diagnostic word\n");
+    ++errors;
+  }
+  return errors;
+}
+
 const bool registered = register_tests({
     {"diag_stuck", test_diag_stuck},
     {"diag_two_faults", test_diag_two_faults},
@@ -666,6 +709,7 @@ const bool registered = register_tests({
     {"diag_stop_on_fail", test_diag_stop_on_fail},
     {"diag_result_same", test_diag_result_same},
     {"diag_cost", test_diag_cost},
+    {"diag_table_late", test_diag_table_late},
 });
 
 }  // namespace
