@@ -78,9 +78,64 @@ int test_otp_prefetch_error(const TestContext& t) {
   return h.errors();
 }
 
+// A fault-free run with WDOG_PROGRESS at 24 cycles. The longest stretch
+// without a shift pulse, a capture pulse or a step of the entry or exit that
+// the specification orders is the capture distance of at most 20 cycles, so
+// the run must pass.
+int test_progress_fault_free(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 2, 3, t.seed);
+  spec.wdog_progress = 24;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  RunPrediction p = run_and_check(h, spec);
+  expect_eq(h, "model result", p.result, kResultPass);
+  std::printf("last shift at cycle %llu, rh_req at %llu\n", (unsigned long long)h.last_shift_cycle,
+              (unsigned long long)h.rh_req_rise_cycle);
+  return h.errors();
+}
+
+// The boundary window into interval 1 waits for record 1 and for the eight
+// override entries of interval 0's last pattern, every word 60 cycles late,
+// with WDOG_PROGRESS at 40 cycles, which a run without waits passes. The OTP
+// answers each word well within WDOG_OTP, so the run must not time out.
+int test_progress_table_wait(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 2;
+  RunSpec spec = basic_spec(4, 2, patterns, t.seed);
+  spec.wdog_progress = 40;
+  make_records(spec, rng);
+  for (int group = 0; group < kChainGroups; ++group)
+    spec.records[0].overrides.push_back(OverrideEntry{
+        patterns - 1, group, spec.records[0].mask[size_t(group)] | uint64_t(1) << group, 0});
+  place_tables(spec.records);
+  good_signatures(spec.cfg, spec.records, spec.part);
+  int errors = 0;
+  for (int late = 0; late < 2; ++late) {
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.strict_timing = false;
+    const IntervalRecord& record = spec.records[0];
+    for (int word = 0; late && word < 2 * record.override_count; ++word)
+      h.otp.latency_of[record.override_addr + uint32_t(word)] = 60;
+    for (uint32_t word = 0; late && word < kRecordWords; ++word)
+      h.otp.latency_of[kRecordBase + kRecordStride + word] = 60;
+    std::printf("--- table and record 1 %s\n", late ? "60 cycles late" : "on time");
+    RunPrediction p = run_and_check(h, spec);
+    expect_eq(h, "model result", p.result, kResultPass);
+    std::printf("first to last shift %llu cycles\n",
+                (unsigned long long)(h.last_shift_cycle - h.first_shift_cycle));
+    if (h.errors()) std::printf("failing case: words %s\n", late ? "late" : "on time");
+    errors += h.errors();
+  }
+  return errors;
+}
+
 const bool registered = register_tests({
     {"abort_cancel_bist_fault", test_abort_cancel_bist_fault},
     {"otp_prefetch_error", test_otp_prefetch_error},
+    {"progress_fault_free", test_progress_fault_free},
+    {"progress_table_wait", test_progress_table_wait},
 });
 
 }  // namespace
