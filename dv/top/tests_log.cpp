@@ -1,4 +1,4 @@
-// The sticky log, the error pair and SIG_* while and after a run
+// Status and log registers during and after a run
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -341,12 +341,65 @@ int test_otp_header_ok_start(const TestContext& t) {
   return h.errors();
 }
 
+// STATUS read while a run goes on: ISOLATED clear outside the run and set
+// while it shifts, INTERVAL and PATTERN within the configured counts, the
+// interval never going back in a run without retries, and every interval shown
+int test_status_during_run(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int intervals = 4, patterns = 3;
+  RunSpec spec = basic_spec(24, intervals, patterns, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  expect_eq(h, "STATUS.ISOLATED before START", (h.read(kRegStatus) >> 3) & 1, 0);
+  start(h);
+
+  int last_interval = 0, reads = 0;
+  uint32_t intervals_seen = 0;
+  bool isolated_seen = false;
+  while (!h.rh_req_rise_count && h.cycle() < 200000) {
+    bool shifting_before = h.scan_en();
+    uint32_t status = h.read(kRegStatus);
+    ++reads;
+    int interval = int(status >> 4) & 0xF, pattern = int(status >> 8) & 0xFF;
+    if (interval >= intervals || pattern >= patterns) {
+      h.error("STATUS shows interval " + std::to_string(interval) + " pattern " +
+              std::to_string(pattern) + " outside the configured run");
+      break;
+    }
+    if (interval < last_interval) {
+      h.error("STATUS.INTERVAL went back from " + std::to_string(last_interval) + " to " +
+              std::to_string(interval));
+      break;
+    }
+    last_interval = interval;
+    if (shifting_before && h.scan_en()) {
+      intervals_seen |= 1u << interval;
+      isolated_seen = isolated_seen || ((status >> 3) & 1);
+      if (!((status >> 3) & 1)) h.error("STATUS.ISOLATED clear while the partition shifts");
+    }
+    expect_eq(h, "STATUS.RUN_ACTIVE during the run", (status >> 2) & 1, 1);
+  }
+  h.wait_run_end(50000);
+  h.ticks(16);
+  std::printf("%d STATUS reads, intervals seen 0x%x\n", reads, intervals_seen);
+  expect_eq(h, "intervals shown while shifting", intervals_seen, (1u << intervals) - 1);
+  if (!isolated_seen) h.error("STATUS.ISOLATED never set while shifting");
+  expect_eq(h, "STATUS.ISOLATED after the run", (h.read(kRegStatus) >> 3) & 1, 0);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, read_log(h), p);
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"error_first_fail", test_error_first_fail},
     {"sig_each_interval", test_sig_each_interval},
     {"otp_stray_answer", test_otp_stray_answer},
     {"log_sticky", test_log_sticky},
     {"otp_header_ok_start", test_otp_header_ok_start},
+    {"status_during_run", test_status_during_run},
 });
 
 }  // namespace

@@ -1,4 +1,4 @@
-// Stops that meet a BIST fault found in the OTP
+// Stops, watchdogs and OTP words around the run's waits
 #include <cstdio>
 #include <string>
 
@@ -131,11 +131,89 @@ int test_progress_table_wait(const TestContext& t) {
   return errors;
 }
 
+// SECDED corner words: a flipped overall check bit (syndrome 0) in record 0
+// is corrected and counted, and three data bits whose syndrome lands above
+// 71 in the prefetch of record 1 are uncorrectable
+int test_otp_secded_corners(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(40, 2, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+
+  // Data bits at code positions 71, 3 and 12 give syndrome 72
+  uint64_t flips = 0;
+  for (int bit = 0; bit < 64; ++bit) {
+    int position = secded_data_position(bit);
+    if (position == 71 || position == 3 || position == 12) flips |= uint64_t(1) << bit;
+  }
+  const uint32_t bad_word = kRecordBase + kRecordStride + 2;
+  const uint64_t data = build_image(spec.records, 2).word(bad_word);
+  DecodeResult decoded = secded_decode(data ^ flips, secded_encode(data));
+  if (__builtin_popcountll(flips) != 3 || !decoded.uncorrectable)
+    h.error("test setup: the model does not call the three-bit word uncorrectable");
+  DecodeResult overall = secded_decode(data, secded_encode(data) ^ 0x80);
+  if (!overall.corrected || overall.uncorrectable)
+    h.error("test setup: the model does not correct check bit 7");
+
+  load_image(h, spec);
+  const uint32_t corrected_word = kRecordBase + 1;
+  h.otp.check_flip[corrected_word] = 0x80;
+  h.otp.data_flip[bad_word] = flips;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.rh_req(); }, 20000, "rh_req after the three-bit word"))
+    return h.errors();
+  long long cycles = (long long)(h.rh_req_rise_cycle - h.otp.bad_response_cycle);
+  std::printf("first injected answer at cycle %llu, rh_req %lld cycles later\n",
+              (unsigned long long)h.otp.bad_response_cycle, cycles);
+  if (cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
+  StopExpect stop{kResultBistFault, kCauseOtpUncorrectable};
+  stop.shifted = h.shifts_this_run > 0;
+  Log log = expect_stopped_run(h, stop);
+  expect_eq(h, "OTP_STATUS", log.otp_status, 1u << 16 | uint32_t(h.otp.reads_of[corrected_word]));
+  expect_eq(h, "reads of the corrected word", h.otp.reads_of[corrected_word], 1);
+  return h.errors();
+}
+
+// A port slow to wake at the end of a run: the run stays active, RESULT
+// reads running and START is refused until every q_acceptn is high again
+int test_qch_wake_slow(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 3, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.clamp_en(); }, 2000, "clamp_en")) return h.errors();
+  h.qport[1].latency = 400;
+  if (!h.wait_for([&] { return h.q_reqn() != 0; }, 20000, "q_reqn rising at the end"))
+    return h.errors();
+  h.ticks(100);
+  if (h.qport[1].acceptn) h.error("test setup: port 1 woke early");
+  expect_eq(h, "STATUS.RUN_ACTIVE while port 1 wakes", (h.read(kRegStatus) >> 2) & 1, 1);
+  expect_eq(h, "RESULT while port 1 wakes", h.read(kRegResult) & 7, kResultRunning);
+  if (h.write(kRegCtrl, kCtrlStart)) h.error("START accepted while port 1 wakes");
+  if (h.write(kRegMode, 0)) h.error("MODE write accepted while port 1 wakes");
+  if (!h.wait_for([&] { return h.qport[1].acceptn; }, 1000, "port 1 awake")) return h.errors();
+  h.wait_run_end(2000);
+  h.ticks(16);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, read_log(h), p);
+  expect_eq(h, "model result", p.result, kResultPass);
+  expect_idle_outputs(h);
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"abort_cancel_bist_fault", test_abort_cancel_bist_fault},
     {"otp_prefetch_error", test_otp_prefetch_error},
     {"progress_fault_free", test_progress_fault_free},
     {"progress_table_wait", test_progress_table_wait},
+    {"otp_secded_corners", test_otp_secded_corners},
+    {"qch_wake_slow", test_qch_wake_slow},
 });
 
 }  // namespace
