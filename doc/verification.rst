@@ -188,23 +188,175 @@ X are skipped and counted. A change of ``tester_so`` anywhere but at
 ``E_n + 2``, or a ``tester_so`` other than 0 before the first sync slot, is an
 error.
 
-Invariants
-----------
+Requirements and their tests
+----------------------------
+
+Every requirement that can be seen at the ports is listed below with the
+section of the interface specification that defines it and the top-level
+tests whose code checks it. A name ending in ``*`` stands for the family of
+seeds or variants in the list. Besides the named tests, the harness checks
+the shift and capture timing, the clock handover gaps, the exit order, the
+OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
+every cycle of every test. The tests marked as known failures fail on this
+release and are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Invariant
-     - Where it is checked
-   * - A fault-free run matches the model's signature in every interval
-     - every top-level run test compares ``SIG_LO``/``SIG_HI``, ``RESULT``,
-       ``CLASS_LO``/``CLASS_HI`` and the error pair with the model
+   * - Requirement
+     - Specification section
+     - Tests
+   * - ``uvl_seq``: interval, pattern and shift counts, launch-on-capture
+       with 1 to 4 pulses per domain, the record's settings taking effect at
+       the interval boundary
+     - Normal operation, Capture window, Windows, intervals and the tag
+     - ``bist_l200``, ``bist_random*``, ``capture_sweep``,
+       ``transition_fault``, ``multi_interval_xmask``, ``status_during_run``
+   * - ``uvl_occ``: glitch-free shift and capture pulses, stagger across
+       domains, handover between functional and test clocks
+     - Shift timing, Capture window, Entry, Exit
+     - ``capture_sweep``, ``mfg_capture_sweep``, ``abort_launch_capture``,
+       ``droop_launch_capture``, ``reset_rst_n_inputs``
+   * - ``uvl_prpg``: ring generator and phase shifter, reseed per interval,
+       low-toggle shift
+     - Datapath, Windows, intervals and the tag, Low-toggle shift
+     - ``low_toggle*``, ``droop_retry``, ``sig_each_interval``, every BIST run
+       test through its signatures
+   * - ``uvl_decomp``: tester channels injected into the ring
+     - Manufacturing mode
+     - ``mfg_compressed_l200``, ``mfg_compressed_short*``, ``tap_mfg_run``
+   * - ``uvl_xmask``: per-interval masks, per-pattern overrides, masks
+       switched with the unload
+     - X-masking, Windows, intervals and the tag
+     - ``multi_interval_xmask``, ``xmask_ovr_*``, ``xmask_table_*``,
+       ``mfg_override``, ``mfg_x_unmasked``
+   * - ``uvl_compact``: 512 to 64 into the MISR, 512 to 8 to the tester
+     - Datapath, Manufacturing mode
+     - ``partition_fault``, ``alias_neighbour_chains``, ``mfg_fault*``,
+       ``mfg_compressed_*``
+   * - ``uvl_misr``: signature per interval, per-pattern signature of a
+       re-run, parity-predicted duplicate
+     - Datapath, Diagnostics, Errors and classification
+     - ``sig_each_interval``, ``diag_stuck``, ``diag_two_faults``,
+       ``inject_misr_bit``
+   * - ``uvl_store``: OTP reads, SECDED, uncorrectable words reported
+     - Read port, SECDED code, Image format
+     - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
+       ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_bad_header``,
+       ``record_index``, ``record_stagger7``, ``otp_slow``,
+       ``otp_stray_answer``, ``otp_header_ok_start`` (known failure)
+   * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, retry,
+       classification, sticky log
+     - Errors and classification, Retry
+     - ``progress_timeout``, ``progress_fault_free`` (known failure),
+       ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
+       ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
+       ``error_first_fail``, ``log_sticky``
+   * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
+       pause
+     - Isolation (Entry, Quiesce cancel, Exit, Droop)
+     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
+       ``abort_cancel``, ``abort_cancel_bist_fault``, ``rh_ack_never``,
+       ``rh_ack_stuck``, ``droop_*``
+   * - ``uvl_access``: APB and TAP views, run lock, ownership
+     - Registers, Ownership and the run lock, TAP
+     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+       ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``
+   * - ``uvl_diag``: re-run of a failing interval, fail FIFO
+     - Diagnostics
+     - ``diag_*``
+   * - APB4 slave
+     - Registers, Reset of one domain
+     - ``registers``, ``apb_refusal``, ``reset_apb_meets_rst_n``,
+       ``reset_apb_traffic``
+   * - IEEE 1149.1 TAP with ``REG_ACCESS``
+     - TAP
+     - ``tap_idcode_bypass``, ``tap_tck_40mhz``, ``tap_tck_slow``,
+       ``tap_tck_stop``, ``tap_openocd``, ``tap_mfg_run``
+   * - Tester channels
+     - Manufacturing mode
+     - ``mfg_*``
+   * - Chain inputs and outputs, pipelined scan enable
+     - Shift timing, Capture window
+     - harness checks, ``capture_sweep``, ``low_toggle*``
+   * - Q-channel quiesce and clamp enable
+     - Entry, Quiesce cancel, Exit
+     - ``qdeny``, ``qch_*``, ``abort_quiesce``, ``abort_cancel*``
+   * - Reset handoff
+     - Exit
+     - ``rh_ack_never``, ``rh_ack_stuck``, harness exit order in every run
+   * - Droop warning
+     - Droop, Manufacturing mode
+     - ``droop_*``, ``mfg_droop*``, ``diag_droop``
+   * - OTP read port
+     - Read port
+     - ``otp_*``, ``reset_rst_n_otp``, ``reset_rst_n_inputs``
+   * - Dual-rail error output
+     - Errors and classification
+     - every run test (``expect_error_pair``), ``error_first_fail``,
+       ``log_sticky``; unequal rails in unit test ``guard``
+   * - A fault-free run matches the model's signature in every mode and
+       interval
+     - Datapath, Manufacturing mode
+     - every run test (``SIG_*``, ``CLASS_*``, ``RESULT``),
+       ``sig_each_interval`` (every interval's value), ``mfg_compressed_*``
+       (every strobed tester output)
    * - No X reaches the MISR while the masks cover the X map
-     - the model tracks X-derived bits and the harness drives random values
-       on X sources, so a leak changes the signature
-   * - The partition stays quiesced and clamped from the first shift until
-       the handoff completes
-     - the harness, every cycle of every test, and the ``uvl_isol`` checker
+     - X-masking
+     - ``multi_interval_xmask``, ``xmask_ovr_*``, ``stress_random*``, with
+       random values on the X sources
+   * - Quiesced and clamped from the first shift until the handoff completes
+     - Exit
+     - harness, every cycle of every test
+   * - Abort between the launch and capture pulses
+     - Requests that meet
+     - ``abort_launch_capture``, ``mfg_abort_launch_capture``
+   * - X source in a chain whose mask belongs to the previous interval
+     - Windows, intervals and the tag
+     - ``multi_interval_xmask``, ``xmask_ovr_boundary``
+   * - Reseed that coincides with a droop pause
+     - Droop, Requests that meet
+     - ``droop_reseed``
+   * - APB and TAP requesting a run in the same cycle
+     - Requests that meet
+     - ``tap_same_cycle_start``
+   * - Mismatch that passes on retry, reported as intermittent
+     - Retry
+     - ``retry_intermittent*``
+   * - Fault coverage on the reference partition (92% stuck-at, 80%
+       transition)
+     - none, a requirement on the patterns
+     - ``make fault-coverage`` (missed)
+   * - Self-check or mismatch for 90% of the stuck-at faults of the
+       sequencer, PRPG, compactor and MISR
+     - none, a requirement on the self-checks
+     - ``make self-fault`` (missed)
+   * - At most 16 cycles of capture overhead per pattern
+     - Capture window
+     - ``capture_sweep``, ``mfg_capture_sweep``
+   * - Abort or BIST fault to ``rh_req`` within 256 cycles
+     - Exit
+     - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
+       ``otp_prefetch_error``; ``make formal`` (``abort``)
+   * - ``rst_n`` alone, in mid-traffic, and an access right after it
+     - Reset of one domain
+     - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
+       ``reset_rst_n_otp``, ``reset_rst_n_inputs``, ``reset_apb_meets_rst_n``,
+       ``tap_rst_n_mid_access``, ``tap_rst_n_held``, ``tap_first_after_reset``,
+       ``mfg_reset_rst_n``
+   * - ``rst_b_n`` alone, in mid-traffic, and an access right after it
+     - Reset of one domain
+     - ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
+       ``reset_apb_traffic``, ``tap_first_after_reset``,
+       ``mfg_reset_rst_b_n``
+   * - ``trst_n`` alone, in mid-traffic, and an access right after it
+     - Reset of one domain
+     - ``reset_trst_n``, ``reset_apb_traffic``, ``tap_trst_mid_access``,
+       ``tap_trst_n_scans``, ``tap_first_after_reset``, ``mfg_reset_trst_n``
+
+The specification gives ``STATUS.INTERVAL``, ``STATUS.PATTERN`` and
+``STATUS.ISOLATED`` by name only, so ``status_during_run`` checks no more
+than their ranges, order and the isolation while the partition shifts.
 
 Test plan
 ---------
@@ -1637,8 +1789,11 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Every top-level test of the list passes, and
-``dv/known_failures.txt`` lists no top-level test.
+test-model``. Two top-level tests fail and are listed in
+``dv/known_failures.txt``: ``otp_header_ok_start``, because a manufacturing
+``START`` leaves ``OTP_STATUS.HEADER_OK`` set from an earlier BIST run, and
+``progress_fault_free``, because a fault-free run with ``WDOG_PROGRESS`` below
+30 cycles ends with a progress timeout after its last shift.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
