@@ -381,7 +381,10 @@ Test plan
        ``retry_intermittent_p1`` (one pattern per interval, shortest capture
        window), ``retry_fail``, ``abort_retry_gap`` (an abort swept around the
        retry of the last interval), ``retry_intermittent_p1_l1`` (one shift
-       per window, the retry in each of the first three intervals)
+       per window, the retry in each of the first three intervals),
+       ``retry_replay_abort`` and ``retry_replay_uncorrectable`` (an
+       ``ABORT`` or an uncorrectable record word during the replay leaves the
+       interval unclassified, with cause 0 and the stop's cause)
    * - Aborts and the 256-cycle bound
      - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
        quiesce cancel wakes the ports is ignored), ``abort_takeover`` (clamp up, before
@@ -391,9 +394,13 @@ Test plan
        ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
        ``abort_bist_fault`` (an ``ABORT`` swept across an uncorrectable
        record word, logging the abort alone, both causes, or the fault alone
-       when the ``ABORT`` meets the exit)
+       when the ``ABORT`` meets the exit), ``abort_cancel_bist_fault`` (an
+       ``ABORT`` before the ports answer and while they wake, in a quiesce
+       cancel that a bad header started, is ignored)
    * - Q-channel
-     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
+     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``
+       (the run stays active and refuses ``START`` until a slow port has
+       woken)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the
@@ -413,9 +420,18 @@ Test plan
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
        ``otp_no_answer``, ``otp_slow``, ``otp_bad_header`` (magic, version
        and record count, each cancelling the quiesce), ``record_stagger7``,
-       ``record_index`` (a bad prefetched record)
+       ``record_index`` (a bad prefetched record), ``otp_prefetch_error`` (an
+       uncorrectable word of record 1 taken in interval 0, when it is read),
+       ``otp_secded_corners`` (check bit 7 flipped and corrected, three data
+       bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
+       with no read outstanding ignored), ``otp_header_ok_start``
+       (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
+       with a bad header, a known failure)
    * - Progress watchdog
-     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles)
+     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles),
+       ``progress_fault_free`` (a fault-free run passes with 24 cycles, a
+       known failure), ``progress_table_wait`` (the boundary window waits
+       for record 1 and eight late override entries with 40 cycles)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Resets of one domain, and an access in the first cycle after
@@ -425,7 +441,19 @@ Test plan
        with an OTP read outstanding), ``reset_rst_b_n``,
        ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``, ``reset_trst_n``,
        ``reset_apb_traffic`` (APB without wait states under ``trst_n`` and
-       ``rst_b_n`` and in the first cycle after each)
+       ``rst_b_n`` and in the first cycle after each), ``reset_rst_n_inputs``
+       (``rst_n`` held in mid-run while the Q-channel, ``rh_ack``, droop,
+       tester and OTP inputs move: safe outputs at every edge, nothing taken,
+       a fresh run passes), ``mfg_reset_rst_n``, ``mfg_reset_rst_b_n`` and
+       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run)
+   * - Log, error pair and status during and after a run
+     - ``error_first_fail`` (the error pair set as soon as interval 0 is
+       classed a fail, ``RESULT`` at running while the run goes on),
+       ``sig_each_interval`` (``SIG_HI:SIG_LO`` shows every interval's
+       signature in turn), ``log_sticky`` (the log and FIFO kept through
+       ``RELEASE``, ownership, a refused ``START``, ``trst_n`` and idle
+       inputs, emptied by ``LOG_CLEAR`` but for ``OTP_STATUS``),
+       ``status_during_run``
    * - Registers and ownership
      - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
        ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
@@ -465,7 +493,8 @@ Test plan
        ``tap_first_after_reset`` (the two rising edges that keep the TAP in
        Test-Logic-Reset after ``trst_n`` and an access right after them, and
        an access in the first ``clk`` cycle after ``rst_n`` and ``rst_b_n``),
-       ``tap_tck_stop``
+       ``tap_tck_stop``, ``tap_trst_n_scans`` (whole scans clocked under
+       ``trst_n`` reach nothing, at rest and in a run)
    * - OpenOCD
      - ``tap_openocd``: IR and DR scans, IDCODE from OpenOCD's own chain
        examination after Test-Logic-Reset and after ``trst_n``, BYPASS, and a
@@ -501,7 +530,8 @@ Test plan
        one-pattern intervals at L = 1 to 16), ``diag_droop``, ``diag_clean``,
        ``diag_stop_on_fail``, ``diag_result_same`` (the result registers
        with and without ``DIAG_EN``), ``diag_cost`` (cycles of one re-run at
-       L = 200 and P = 16)
+       L = 200 and P = 16), ``diag_table_late`` (table words 150 cycles late,
+       the re-run windows wait before their first shift)
    * - Self-check injection in the running block
      - A non-one-hot state in ``uvl_seq``, ``uvl_occ``, ``uvl_isol`` and
        ``uvl_store`` (``inject_onehot_*``, and ``inject_onehot_sweep``,
