@@ -260,14 +260,14 @@ release and are listed in ``dv/known_failures.txt``.
        ``rh_ack_stuck``, ``droop_*``
    * - ``uvl_access``: APB and TAP views, run lock, ownership
      - Registers, Ownership and the run lock, TAP
-     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+     - ``registers``, ``registers_mfg``, ``apb_refusal``, ``log_clear_end_race``,
        ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``
    * - ``uvl_diag``: re-run of a failing interval, fail FIFO
      - Diagnostics
      - ``diag_*``
    * - APB4 slave
      - Registers, Reset of one domain
-     - ``registers``, ``apb_refusal``, ``reset_apb_meets_rst_n``,
+     - ``registers``, ``registers_mfg``, ``apb_refusal``, ``reset_apb_meets_rst_n``,
        ``reset_apb_traffic``
    * - IEEE 1149.1 TAP with ``REG_ACCESS``
      - TAP
@@ -455,7 +455,10 @@ Test plan
        inputs, emptied by ``LOG_CLEAR`` but for ``OTP_STATUS``),
        ``status_during_run``
    * - Registers and ownership
-     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+     - ``registers``, ``registers_mfg`` (reset values and read-back of the
+       ``MFG_*`` registers, ``MFG_OVR_COUNT`` above 8 and the holes at
+       ``0x18C + 16e`` refused, run lock, reset on a new owner),
+       ``apb_refusal``, ``log_clear_end_race``,
        ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
        (APB and TAP requests interleaved at random against the ownership and
        run-lock rules); same-cycle APB and TAP requests also in unit test

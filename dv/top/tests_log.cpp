@@ -1,6 +1,8 @@
-// Status and log registers during and after a run
+// Registers, status and log during and after a run
 #include <cstdio>
+#include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tests.h"
@@ -393,6 +395,78 @@ int test_status_during_run(const TestContext& t) {
   return h.errors();
 }
 
+// The manufacturing registers: reset values, read-back, the refused
+// MFG_OVR_COUNT values and unmapped holes, the run lock, and the return to
+// reset values when a side takes ownership
+int test_registers_mfg(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
+  load_image(h, RunSpec{});
+  h.power_on_reset();
+  std::vector<std::pair<uint32_t, uint32_t>> fields;
+  for (uint32_t n = 0; n < 16; ++n) fields.push_back({kRegMfgMask + 4 * n, 0xFFFFFFFFu});
+  fields.push_back({kRegMfgOvrCount, 0xFu});
+  for (uint32_t e = 0; e < 8; ++e) {
+    fields.push_back({kRegMfgOvrSel + 16 * e, 0x7FFFu});
+    fields.push_back({kRegMfgOvrLo + 16 * e, 0xFFFFFFFFu});
+    fields.push_back({kRegMfgOvrHi + 16 * e, 0xFFFFFFFFu});
+  }
+  for (auto& [addr, mask] : fields)
+    expect_eq(h, ("reset value at " + std::to_string(addr)).c_str(), h.read(addr), 0);
+
+  // Read-back of legal values
+  std::map<uint32_t, uint32_t> written;
+  for (auto& [addr, mask] : fields) {
+    uint32_t value = uint32_t(rng()) & mask;
+    if (addr == kRegMfgOvrCount) value = uint32_t(rng() % 9);
+    if (!h.write(addr, value)) h.error("write of " + std::to_string(addr) + " refused");
+    written[addr] = value;
+  }
+  for (auto& [addr, value] : written)
+    expect_eq(h, ("read-back at " + std::to_string(addr)).c_str(), h.read(addr), value);
+
+  // MFG_OVR_COUNT above 8 and the holes after each entry
+  for (uint32_t count = 9; count < 16; ++count)
+    if (!h.apb(true, kRegMfgOvrCount, count).slverr)
+      h.error("MFG_OVR_COUNT " + std::to_string(count) + " accepted");
+  expect_eq(h, "MFG_OVR_COUNT after refused writes", h.read(kRegMfgOvrCount),
+            written[kRegMfgOvrCount]);
+  for (uint32_t e = 0; e < 8; ++e) {
+    uint32_t hole = 0x18C + 16 * e;
+    if (!h.apb(true, hole, 1).slverr) h.error("write to " + std::to_string(hole) + " accepted");
+    if (!h.apb(false, hole, 0).slverr) h.error("read of " + std::to_string(hole) + " accepted");
+  }
+
+  // Run lock: a long BIST run from the reset RUN, aborted
+  RunSpec spec;
+  spec.records.resize(kMaxIntervals);
+  for (int i = 0; i < kMaxIntervals; ++i) {
+    spec.records[size_t(i)].index = i;
+    spec.records[size_t(i)].seed = rng() | 1;
+  }
+  load_image(h, spec);
+  if (!h.write(kRegMode, 0)) h.error("MODE write refused");
+  start(h);
+  h.ticks(200);
+  const uint32_t locked[] = {kRegMfgMask + 8, kRegMfgOvrCount, kRegMfgOvrLo + 32};
+  for (uint32_t addr : locked)
+    if (!h.apb(true, addr, 1).slverr)
+      h.error("write to " + std::to_string(addr) + " in a run accepted");
+  if (!h.write(kRegCtrl, kCtrlAbort)) h.error("ABORT refused");
+  h.wait_run_end(50000);
+  for (auto& [addr, value] : written)
+    expect_eq(h, ("value after the run at " + std::to_string(addr)).c_str(), h.read(addr), value);
+
+  // Taking ownership again resets every configuration register
+  if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+  if (!h.write(kRegCtrl, kCtrlRelease)) h.error("RELEASE refused");
+  if (!h.write(kRegDroop, 0x10000040)) h.error("DROOP write refused");
+  for (auto& [addr, mask] : fields)
+    expect_eq(h, ("value after ownership is taken at " + std::to_string(addr)).c_str(),
+              h.read(addr), 0);
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"error_first_fail", test_error_first_fail},
     {"sig_each_interval", test_sig_each_interval},
@@ -400,6 +474,7 @@ const bool registered = register_tests({
     {"log_sticky", test_log_sticky},
     {"otp_header_ok_start", test_otp_header_ok_start},
     {"status_during_run", test_status_during_run},
+    {"registers_mfg", test_registers_mfg},
 });
 
 }  // namespace
