@@ -412,7 +412,10 @@ Test plan
        ``droop_flush``, ``droop_retry`` (a mismatch found during a pause, the
        retry starting after the resume), ``droop_outside_windows`` (a warning
        longer than ``LIMIT`` in the quiesce and in the exit is ignored),
-       ``droop_limit``, ``droop_random_*``
+       ``droop_limit``, ``droop_random_*``, ``droop_flicker`` (a warning that
+       drops for less than ``RESUME`` keeps the pause, which resumes
+       ``RESUME`` cycles after the last fall or aborts once it lasts
+       ``LIMIT`` cycles)
    * - Capture overhead
      - ``capture_sweep`` (every legal pulse, order and stagger setting, each
        overhead at most 16 cycles)

@@ -207,6 +207,66 @@ int test_qch_wake_slow(const TestContext& t) {
   return h.errors();
 }
 
+// A droop warning that drops for less than DROOP.RESUME and comes back keeps
+// the pause going. Shifting resumes only RESUME cycles after the last fall,
+// and a flickering warning whose pause outlasts DROOP.LIMIT aborts the run.
+int test_droop_flicker(const TestContext& t) {
+  int errors = 0;
+  for (int over_limit = 0; over_limit < 2; ++over_limit) {
+    std::mt19937_64 rng(t.seed);
+    RunSpec spec = basic_spec(16, 1, 6, t.seed);
+    spec.droop = (over_limit ? 600u : 4000u) << 16 | 64;
+    make_records(spec, rng);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.strict_timing = false;
+    load_image(h, spec);
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    std::printf("--- flicker %s DROOP.LIMIT\n", over_limit ? "over" : "under");
+    if (!h.wait_for([&] { return h.shifts_this_run == 30; }, 20000, "mid-window shift"))
+      return errors + h.errors();
+    uint64_t droop_cycle = h.cycle();
+    uint64_t paused = 0;
+    for (int flicker = 0; flicker < (over_limit ? 12 : 8) && !h.rh_req_rise_count; ++flicker) {
+      h.droop_warn = true;
+      h.ticks(50);
+      if (flicker == 0) paused = h.shifts_this_run;
+      h.droop_warn = false;
+      h.ticks(40);
+      if (h.shifts_this_run != paused) {
+        h.error("shifting resumed after 40 cycles of a low warning, under DROOP.RESUME");
+        break;
+      }
+    }
+    if (over_limit) {
+      if (h.wait_for([&] { return h.rh_req_rise_count > 0; }, 2000, "rh_req of the droop abort")) {
+        long long cycles = (long long)(h.rh_req_rise_cycle - droop_cycle);
+        std::printf("pause start to rh_req %lld cycles (LIMIT 600)\n", cycles);
+        if (cycles < 600) h.error("run aborted before DROOP.LIMIT cycles of pause");
+      }
+      StopExpect stop{kResultAborted, kCauseDroop};
+      stop.max_cycles = 20000;
+      expect_stopped_run(h, stop);
+    } else {
+      uint64_t fall = h.cycle() - 40;
+      h.wait_for([&] { return h.shifts_this_run > paused; }, 1000, "shifting after the flicker");
+      uint64_t resume = h.last_shift_cycle - fall;
+      std::printf("first shift %llu cycles after the last fall\n", (unsigned long long)resume);
+      if (resume < 64) h.error("shifting resumed before DROOP.RESUME cycles after the last fall");
+      h.wait_run_end(100000);
+      h.ticks(16);
+      RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+      expect_prediction(h, read_log(h), p);
+      expect_eq(h, "model result", p.result, kResultPass);
+      expect_idle_outputs(h);
+    }
+    if (h.errors()) std::printf("failing case: flicker %s the limit\n", over_limit ? "over" : "under");
+    errors += h.errors();
+  }
+  return errors;
+}
+
 const bool registered = register_tests({
     {"abort_cancel_bist_fault", test_abort_cancel_bist_fault},
     {"otp_prefetch_error", test_otp_prefetch_error},
@@ -214,6 +274,7 @@ const bool registered = register_tests({
     {"progress_table_wait", test_progress_table_wait},
     {"otp_secded_corners", test_otp_secded_corners},
     {"qch_wake_slow", test_qch_wake_slow},
+    {"droop_flicker", test_droop_flicker},
 });
 
 }  // namespace
