@@ -242,7 +242,8 @@ release and are listed in ``dv/known_failures.txt``.
    * - ``uvl_store``: OTP reads, SECDED, uncorrectable words reported
      - Read port, SECDED code, Image format
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
-       ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_bad_header``,
+       ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_table_no_answer``,
+       ``otp_bad_header``,
        ``record_index``, ``record_stagger7``, ``otp_slow``,
        ``otp_stray_answer``, ``otp_header_ok_start`` (known failure)
    * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, retry,
@@ -255,8 +256,9 @@ release and are listed in ``dv/known_failures.txt``.
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
-     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
-       ``abort_cancel``, ``abort_cancel_bist_fault``, ``rh_ack_never``,
+     - ``qdeny``, ``qdeny_no_answer``, ``qch_timeout``, ``qch_wake_timeout``,
+       ``qch_wake_slow``, ``abort_cancel``, ``abort_cancel_bist_fault``,
+       ``rh_ack_never``,
        ``rh_ack_stuck``, ``droop_*``
    * - ``uvl_access``: APB and TAP views, run lock, ownership
      - Registers, Ownership and the run lock, TAP
@@ -400,7 +402,9 @@ Test plan
    * - Q-channel
      - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``
        (the run stays active and refuses ``START`` until a slow port has
-       woken)
+       woken), ``qdeny_no_answer`` (one port denies and the other never
+       answers, so the cancel runs into the Q-channel timeout, which clamps
+       and takes the exit, aborted with causes 2 and 4)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the
@@ -423,7 +427,9 @@ Test plan
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
        ``otp_no_answer``, ``otp_slow``, ``otp_bad_header`` (magic, version
        and record count, each cancelling the quiesce), ``record_stagger7``,
-       ``record_index`` (a bad prefetched record), ``otp_prefetch_error`` (an
+       ``record_index`` (a bad prefetched record), ``otp_table_no_answer``
+       (an override word never answered while its window waits, an OTP
+       timeout and the exit), ``otp_prefetch_error`` (an
        uncorrectable word of record 1 taken in interval 0, when it is read),
        ``otp_secded_corners`` (check bit 7 flipped and corrected, three data
        bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers

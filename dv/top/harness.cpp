@@ -772,7 +772,8 @@ void Harness::check_invariants() {
   if (top_->clamp_en && !prev_clamp_) {
     ++clamp_rise_count;
     for (int port = 0; port < kNumQPorts; ++port) {
-      bool timeout_case = qport[port].mode == QMode::NO_ANSWER;
+      bool timeout_case = qport[port].mode == QMode::NO_ANSWER ||
+                          (clamp_on_timeout_with_deny && qport[port].mode == QMode::DENY);
       if (!timeout_case && (qport[port].acceptn || qport[port].deny))
         error("clamp_en rose before port " + std::to_string(port) + " accepted");
     }

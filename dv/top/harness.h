@@ -205,6 +205,8 @@ class Harness {
   bool strict_timing = true;  // exact slot spacing, no stalls expected
   std::vector<CaptureCfg> allowed_captures;
   bool check_b_clock = true;
+  // A Q-channel timeout clamps the partition even with a port that denied
+  bool clamp_on_timeout_with_deny = false;
   uint64_t reset_release_limit = 0;  // WDOG_RESET when a test holds rh_ack high
   uint64_t cycle_limit = 6000000;
   bool trace = false;

@@ -267,6 +267,68 @@ int test_droop_flicker(const TestContext& t) {
   return errors;
 }
 
+// An override entry that the OTP never answers while a window waits for
+// it: an OTP timeout within WDOG_OTP, then the normal exit
+int test_otp_table_no_answer(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(12, 2, 4, t.seed);
+  spec.wdog_otp = 100;
+  make_records(spec, rng);
+  for (int group = 0; group < 3; ++group)
+    spec.records[1].overrides.push_back(
+        OverrideEntry{2, group, spec.records[1].mask[size_t(group)], 0});
+  place_tables(spec.records);
+  good_signatures(spec.cfg, spec.records, spec.part);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  load_image(h, spec);
+  const uint32_t silent_word = spec.records[1].override_addr + 3;
+  h.otp.silent.insert(silent_word);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.otp.reads_of[silent_word] > 0; }, 20000, "read of the silent word"))
+    return h.errors();
+  uint64_t read_cycle = h.cycle();
+  if (!h.wait_for([&] { return h.rh_req(); }, 1000, "rh_req after the OTP timeout"))
+    return h.errors();
+  long long cycles = (long long)(h.rh_req_rise_cycle - read_cycle);
+  std::printf("silent word read at cycle %llu, rh_req %lld cycles later, after %llu shifts\n",
+              (unsigned long long)read_cycle, cycles, (unsigned long long)h.shifts_this_run);
+  if (cycles < 100) h.error("OTP timeout before WDOG_OTP cycles");
+  if (cycles > 100 + 256) h.error("OTP timeout to rh_req over 256 cycles");
+  StopExpect stop{kResultBistFault, kCauseOtpTimeout};
+  stop.shifted = h.shifts_this_run > 0;
+  expect_stopped_run(h, stop);
+  return h.errors();
+}
+
+// One port denies while the other never answers. The quiesce cancel waits
+// for the silent port until WDOG_QCH runs out, and that timeout clamps the
+// partition and takes the exit: aborted, with the deny and the timeout logged
+int test_qdeny_no_answer(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  spec.wdog_qch = 200;
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  h.qport[0].mode = QMode::NO_ANSWER;
+  h.qport[1].mode = QMode::DENY;
+  h.qport[1].latency = 7;
+  h.clamp_on_timeout_with_deny = true;
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  StopExpect stop{kResultAborted, kCauseDeny | kCauseQchTimeout};
+  stop.shifted = false;
+  stop.rh_req_rises = 1;
+  expect_stopped_run(h, stop);
+  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 1);
+  expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"abort_cancel_bist_fault", test_abort_cancel_bist_fault},
     {"otp_prefetch_error", test_otp_prefetch_error},
@@ -275,6 +337,8 @@ const bool registered = register_tests({
     {"otp_secded_corners", test_otp_secded_corners},
     {"qch_wake_slow", test_qch_wake_slow},
     {"droop_flicker", test_droop_flicker},
+    {"otp_table_no_answer", test_otp_table_no_answer},
+    {"qdeny_no_answer", test_qdeny_no_answer},
 });
 
 }  // namespace
