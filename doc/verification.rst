@@ -256,9 +256,10 @@ release and are listed in ``dv/known_failures.txt``.
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
-     - ``qdeny``, ``qdeny_no_answer``, ``qch_timeout``, ``qch_wake_timeout``,
-       ``qch_wake_slow``, ``abort_cancel``, ``abort_cancel_bist_fault``,
-       ``rh_ack_never``,
+     - ``qdeny``, ``qdeny_no_answer`` (known failure),
+       ``abort_quiesce_no_answer`` (known failure), ``qdeny_no_wake`` (known
+       failure), ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
+       ``abort_cancel``, ``abort_cancel_bist_fault``, ``rh_ack_never``,
        ``rh_ack_stuck``, ``droop_*``
    * - ``uvl_access``: APB and TAP views, run lock, ownership
      - Registers, Ownership and the run lock, TAP
@@ -402,9 +403,14 @@ Test plan
    * - Q-channel
      - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``
        (the run stays active and refuses ``START`` until a slow port has
-       woken), ``qdeny_no_answer`` (one port denies and the other never
-       answers, so the cancel runs into the Q-channel timeout, which clamps
-       and takes the exit, aborted with causes 2 and 4)
+       woken), ``qdeny_no_answer`` (one port denies 7 to 190 cycles into the
+       wait and the other never answers, so the cancel runs into the
+       Q-channel timeout, which clamps and takes the exit, aborted with
+       causes 2 and 4, a known failure), ``abort_quiesce_no_answer`` (the
+       same with an ``ABORT`` in place of the deny, causes 1 and 4, a known
+       failure), ``qdeny_no_wake`` (a deny's cancel whose other port never
+       wakes ends aborted without clamp, nothing clamps afterwards and the
+       next run passes, a known failure)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the
@@ -1831,11 +1837,20 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Two top-level tests fail and are listed in
-``dv/known_failures.txt``: ``otp_header_ok_start``, because a manufacturing
-``START`` leaves ``OTP_STATUS.HEADER_OK`` set from an earlier BIST run, and
-``progress_fault_free``, because a fault-free run with ``WDOG_PROGRESS`` below
-30 cycles ends with a progress timeout after its last shift.
+test-model``. Five top-level tests fail and are listed in
+``dv/known_failures.txt``:
+
+* ``qdeny_no_answer`` and ``abort_quiesce_no_answer``: a deny or an
+  ``ABORT`` more than about 110 cycles into a quiesce that one port never
+  answers leaves ``RESULT`` at running, and the partition clamped with
+  ``rh_req`` high, until ``rst_n``;
+* ``qdeny_no_wake``: after a deny's quiesce cancel whose other port never
+  wakes, the partition is clamped 128 cycles after the run has ended and
+  stays so until ``rst_n``, and the next run never ends;
+* ``otp_header_ok_start``: a manufacturing ``START`` leaves
+  ``OTP_STATUS.HEADER_OK`` set from an earlier BIST run;
+* ``progress_fault_free``: a fault-free run with ``WDOG_PROGRESS`` below 30
+  cycles ends with a progress timeout after its last shift.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16

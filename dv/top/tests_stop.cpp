@@ -303,29 +303,111 @@ int test_otp_table_no_answer(const TestContext& t) {
   return h.errors();
 }
 
-// One port denies while the other never answers. The quiesce cancel waits
-// for the silent port until WDOG_QCH runs out, and that timeout clamps the
-// partition and takes the exit: aborted, with the deny and the timeout logged
+// One port denies while the other never answers, the deny coming early or
+// late in the wait. The quiesce cancel waits for the silent port until
+// WDOG_QCH runs out, and that timeout clamps the partition and takes the
+// exit: aborted, with the deny and the timeout logged, and the run ends.
 int test_qdeny_no_answer(const TestContext& t) {
+  int errors = 0;
+  for (int deny_latency : {7, 100, 150, 190}) {
+    std::mt19937_64 rng(t.seed);
+    RunSpec spec = basic_spec(8, 1, 2, t.seed);
+    spec.wdog_qch = 200;
+    make_records(spec, rng);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    load_image(h, spec);
+    h.qport[0].mode = QMode::NO_ANSWER;
+    h.qport[1].mode = QMode::DENY;
+    h.qport[1].latency = deny_latency;
+    h.clamp_on_timeout_with_deny = true;
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    std::printf("--- deny %d cycles after q_reqn fell\n", deny_latency);
+    StopExpect stop{kResultAborted, kCauseDeny | kCauseQchTimeout};
+    stop.shifted = false;
+    stop.max_cycles = 20000;
+    expect_stopped_run(h, stop);
+    expect_eq(h, "clamp_en rises", h.clamp_rise_count, 1);
+    expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+    if (h.errors()) std::printf("failing case: deny after %d cycles\n", deny_latency);
+    errors += h.errors();
+  }
+  return errors;
+}
+
+// ABORT early or late in a quiesce that one port never answers. The abort
+// cancels the quiesce, the cancel runs into the Q-channel timeout, and that
+// timeout clamps and takes the exit. An ABORT is logged by the way the run
+// ends, so the result is aborted with causes 1 and 4.
+int test_abort_quiesce_no_answer(const TestContext& t) {
+  int errors = 0;
+  for (int delay : {20, 100, 150}) {
+    std::mt19937_64 rng(t.seed);
+    RunSpec spec = basic_spec(8, 1, 2, t.seed);
+    spec.wdog_qch = 200;
+    make_records(spec, rng);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    load_image(h, spec);
+    h.qport[0].mode = QMode::NO_ANSWER;
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    std::printf("--- ABORT %d cycles after START\n", delay);
+    h.ticks(delay);
+    if (h.clamp_en()) h.error("test setup: clamp_en up before the ABORT");
+    if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+    StopExpect stop{kResultAborted, kCauseAbort | kCauseQchTimeout};
+    stop.shifted = false;
+    stop.max_cycles = 20000;
+    expect_stopped_run(h, stop);
+    expect_eq(h, "clamp_en rises", h.clamp_rise_count, 1);
+    if (h.errors()) std::printf("failing case: ABORT after %d cycles\n", delay);
+    errors += h.errors();
+  }
+  return errors;
+}
+
+// A deny cancels the quiesce and the other port, which had accepted, never
+// wakes. The wake-up wait runs out and is logged, the run ends as aborted
+// without clamp or handoff, the partition stays unclamped afterwards, and
+// after LOG_CLEAR the next run passes.
+int test_qdeny_no_wake(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = basic_spec(8, 1, 2, t.seed);
   spec.wdog_qch = 200;
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   load_image(h, spec);
-  h.qport[0].mode = QMode::NO_ANSWER;
+  h.qport[0].mode = QMode::NO_WAKE;
   h.qport[1].mode = QMode::DENY;
   h.qport[1].latency = 7;
-  h.clamp_on_timeout_with_deny = true;
   h.power_on_reset();
   configure(h, spec);
   start(h);
-  StopExpect stop{kResultAborted, kCauseDeny | kCauseQchTimeout};
-  stop.shifted = false;
-  stop.rh_req_rises = 1;
-  expect_stopped_run(h, stop);
-  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 1);
-  expect_eq(h, "shift pulses", h.shifts_this_run, 0);
+  h.wait_run_end(20000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "CAUSE", log.cause, kCauseDeny | kCauseQchTimeout);
+  expect_error_pair(h, true);
+
+  // Nothing may clamp the partition after the run has ended
+  for (int n = 0; n < 2000; ++n) {
+    h.tick();
+    if (h.clamp_en() || h.rh_req() || h.q_reqn() != (1u << kNumQPorts) - 1) {
+      h.error("clamp_en, rh_req or q_reqn moved after the run ended");
+      break;
+    }
+  }
+  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+  expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
+
+  h.qport[0] = QPortModel{};
+  h.qport[1] = QPortModel{};
+  if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+  RunPrediction p = run_and_check(h, spec, false, 50000);
+  expect_eq(h, "model result", p.result, kResultPass);
   return h.errors();
 }
 
@@ -339,6 +421,8 @@ const bool registered = register_tests({
     {"droop_flicker", test_droop_flicker},
     {"otp_table_no_answer", test_otp_table_no_answer},
     {"qdeny_no_answer", test_qdeny_no_answer},
+    {"abort_quiesce_no_answer", test_abort_quiesce_no_answer},
+    {"qdeny_no_wake", test_qdeny_no_wake},
 });
 
 }  // namespace
