@@ -284,7 +284,9 @@ release and are listed in ``dv/known_failures.txt``.
      - harness checks, ``capture_sweep``, ``low_toggle*``
    * - Q-channel quiesce and clamp enable
      - Entry, Quiesce cancel, Exit
-     - ``qdeny``, ``qch_*``, ``abort_quiesce``, ``abort_cancel*``
+     - ``qdeny``, ``qch_*``, ``abort_quiesce``, ``abort_cancel*``,
+       ``qdeny_no_answer``, ``qdeny_no_wake`` and ``abort_quiesce_no_answer``
+       (known failures)
    * - Reset handoff
      - Exit
      - ``rh_ack_never``, ``rh_ack_stuck``, harness exit order in every run
