@@ -86,6 +86,14 @@ struct OtpModel {
   bool busy = false;
   uint32_t pending_addr = 0;
   int countdown = 0;
+
+  // Unsolicited answers, driven after the listed clk edges only while no
+  // read is in flight or being issued
+  std::set<uint64_t> stray_at;
+  uint64_t stray_data = 0;
+  uint8_t stray_check = 0;
+  bool stray_error = false;
+  int strays_driven = 0;
 };
 
 enum class QMode { ACCEPT, DENY, NO_ANSWER, NO_WAKE };
@@ -197,6 +205,8 @@ class Harness {
   bool strict_timing = true;  // exact slot spacing, no stalls expected
   std::vector<CaptureCfg> allowed_captures;
   bool check_b_clock = true;
+  // A Q-channel timeout clamps the partition even with a port that denied
+  bool clamp_on_timeout_with_deny = false;
   uint64_t reset_release_limit = 0;  // WDOG_RESET when a test holds rh_ack high
   uint64_t cycle_limit = 6000000;
   bool trace = false;
