@@ -18,8 +18,15 @@ set sta_recovery_removal_checks_enabled 0
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
+# Hold at both corners
+# The clocks are still ideal, so these figures are for reference only. The
+# clock tree and the layout's hold repair decide hold.
+foreach hold_corner {WC BC} {
+  puts [format "worst hold slack %s %.1f" $hold_corner [worst_slack -min -corner $hold_corner]]
+}
+
 # Worst paths
-puts "slack_ps depth startpoint endpoint"
+puts "slack_ps depth launch_clock capture_clock startpoint endpoint"
 set path_ends [find_timing_paths -path_delay max -corner $corner \
   -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
 foreach path_end [lrange $path_ends 0 [expr {$path_count - 1}]] {
@@ -34,7 +41,9 @@ foreach path_end [lrange $path_ends 0 [expr {$path_count - 1}]] {
   if {![get_property [get_property $path_end startpoint] is_port]} {
     incr depth -1
   }
-  puts [format "%.1f %d %s %s" [get_property $path_end slack] $depth \
+  puts [format "%.1f %d %s %s %s %s" [get_property $path_end slack] $depth \
+    [get_full_name [get_property $path_end startpoint_clock]] \
+    [get_full_name [get_property $path_end endpoint_clock]] \
     [get_full_name [get_property $path_end startpoint]] \
     [get_full_name [get_property $path_end endpoint]]]
 }
