@@ -49,6 +49,35 @@ foreach path_end [lrange $path_ends 0 [expr {$path_count - 1}]] {
 }
 report_checks -path_delay max -corner $corner -fields {fanout slew cap}
 
+# Paths between units
+# The unit layouts time each unit alone against a half-cycle budget at its
+# ports, so we list the worst register-to-register path of every pair of
+# units for comparison with the joined timing of the routed units.
+set unit_registers {}
+foreach register [all_registers -cells] {
+  if {[regexp {^(u_[^.]+)[.]} [get_full_name $register] -> unit]} {
+    dict lappend unit_registers $unit $register
+  }
+}
+set unit_paths {}
+foreach from_unit [dict keys $unit_registers] {
+  foreach to_unit [dict keys $unit_registers] {
+    if {$from_unit eq $to_unit} {
+      continue
+    }
+    foreach path_end [find_timing_paths -path_delay max -corner $corner \
+        -from [dict get $unit_registers $from_unit] -to [dict get $unit_registers $to_unit]] {
+      lappend unit_paths [list [get_property $path_end slack] $from_unit $to_unit \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+}
+puts "slack_ps from_unit to_unit startpoint endpoint"
+foreach unit_path [lsort -real -index 0 $unit_paths] {
+  puts [format "%.1f %s %s %s %s" {*}$unit_path]
+}
+
 # Size
 report_cell_usage
 puts "flops: [llength [all_registers -edge_triggered]]"
