@@ -23,6 +23,15 @@ report_tns -digits 1
 # clock tree and the layout's hold repair decide hold.
 foreach hold_corner {WC BC} {
   puts [format "worst hold slack %s %.1f" $hold_corner [worst_slack -min -corner $hold_corner]]
+  set hold_ends [find_timing_paths -path_delay min -corner $hold_corner \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+  set hold_ports 0
+  foreach path_end $hold_ends {
+    if {[get_property [get_property $path_end endpoint] is_port]} {
+      incr hold_ports
+    }
+  }
+  puts "hold endpoints below zero $hold_corner [llength $hold_ends], ports $hold_ports"
 }
 
 # Worst paths
