@@ -2,8 +2,8 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 52,787 cells and 8,886
-flops (the synthesis step of ``make netlist-test``), which is past the size
+PDK (RVT cells). Synthesized whole, the block has 52,944 cells and 8,985
+flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
 sources, one flow configuration (``syn/config.mk``) and one SDC
@@ -221,6 +221,122 @@ with its clock skew.
 The ``tck`` crossings are declared from the structure of the handshake
 wrapper. No CDC tool has checked them.
 
+Synthesis and timing of the whole block
+---------------------------------------
+
+``make synth`` runs the flow's synthesis and floorplan on ``uvl_top`` whole
+and then times the floorplan netlist at the slow corner with
+``syn/sta.tcl``. The clocks are ideal and the cells are not yet placed, so
+the slack is logic delay against the clocks of the SDC with no wire delay.
+The reset net is not buffered before placement, so recovery checks are
+reported once and then set aside for the data-path figures. The target fails
+on negative setup slack.
+
+.. code-block:: sh
+
+   make synth SYNTH_CORES=2
+
+Besides the worst slack, the script lists the ten worst endpoints with their
+logic depth and clocks, and the worst register-to-register path of every
+pair of units. The second list is the one to hold against the joined timing
+of the routed units, since each unit layout sees its sibling units only
+through a half-cycle budget.
+
+The figures below come from the RTL and SDC of commit c008f56. The
+synthesized netlist was the same as the one of ``make netlist-test`` (they
+differed only in the source-file attributes).
+
+.. list-table:: Whole-block synthesis (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Cells after synthesis (Yosys statistics)
+     - 52,944
+   * - Flops after synthesis
+     - 8,985 (5,151 with asynchronous reset or set, 3,791 without, 43 on
+       the falling edge)
+   * - Cell area after synthesis
+     - 7,627.5 um2
+   * - Instances after floorplan
+     - 58,207, of which 5,287 tie cells and 8,982 flops, 7,856.7 um2
+   * - Worst setup slack, data paths, slow corner
+     - +1,063.1 ps (total negative slack 0)
+   * - Worst setup slack with recovery checks, slow corner
+     - +26.6 ps
+   * - Worst hold slack, slow and fast corner
+     - +30.3 ps and -11.5 ps
+
+The floorplan ties every constant input to its own tie cell, and it removes
+three flops whose outputs have no load (a bit of the requester field of the
+command, and the ``slot_first`` and ``slot_last`` tag bits of the bundle from
+``uvl_misr`` to the guard).
+
+Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
+``tck``, so no RTL was changed for timing. The ten worst endpoints are all
+on ``clk`` and start at ``apb_pprot[0]``. The worst one ends in the drop
+count of ``uvl_diag`` (``diag_dropped_q``) with a slack of +1,063.1 ps
+over 17 logic levels. An APB access to the pop register of the fail FIFO
+is decoded in ``uvl_access``, and in the same cycle its pop decides
+whether a full FIFO drops the entry being pushed. The other nine end in
+``access_unit_cfg`` of the register file, 19 logic levels at +1,066.5 ps
+to +1,066.9 ps. A path from a block input through one unit into another
+has no flop in the first unit, so the unit layouts leave it to the joined
+timing.
+
+.. list-table:: Least slack between units, register to register (``make synth``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+     - Endpoint
+   * - ``uvl_access``
+     - ``uvl_diag``
+     - 2,242.4
+     - ``diag_dropped_q``
+   * - ``uvl_access``
+     - ``uvl_seq``
+     - 2,245.3
+     - ``u_window.window_load_pattern``
+   * - ``uvl_access``
+     - ``uvl_store``
+     - 2,273.8
+     - ``u_table.diag_next_q``
+   * - ``uvl_access``
+     - ``uvl_xmask``
+     - 2,277.6
+     - ``xmask_run_pattern_q``
+   * - ``uvl_occ``
+     - ``uvl_isol``
+     - 2,307.5
+     - ``wait_count_q``
+   * - ``uvl_access``
+     - ``uvl_guard``
+     - 2,311.0
+     - ``u_watchdog.u_timer_ack.timer_count_q``
+   * - ``uvl_seq``
+     - ``uvl_xmask``
+     - 2,318.6
+     - ``xmask_run_pattern_q``
+   * - ``uvl_store``
+     - ``uvl_seq``
+     - 2,354.5
+     - ``u_capture.scan_en_rise_q``
+
+The other 34 pairs of units that have a path between them have more than
+2,400 ps of slack.
+
+The negative hold slack at the fast corner is found on 576 endpoints, and
+every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
+``otp_addr`` and ``tester_so`` among them). Each leaves a flop with little
+logic after it, as little as 38 ps at the fast corner, while the -50 ps
+output minimum asks for 50 ps. With ideal clocks the launch flop sees no
+clock latency, so we take this figure as a reference only. The clock tree
+adds its latency to each of these paths, and the hold repair of the layout
+buffers what is left (``uvl_access`` has +14.0 ps at the fast corner after
+layout, in the table below).
+
 Layout results
 --------------
 
@@ -348,8 +464,8 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``tap_tdo_en`` and ``apb_pready`` are sampled a quarter period after every
 ``clk`` edge for 400 cycles and must be 0 or 1.
 
-The netlist checks were run on the sources of commit 817a21d (the merge
-of main with ``uvl_isol`` at 17147e0), and the failing run with the
+The netlist checks were run on the sources of commit c008f56, and the
+failing run with the
 platform's sequential models on commit bd29ec5, whose netlist had 51,901
 cells and 8,884 flops.
 
@@ -361,7 +477,7 @@ cells and 8,884 flops.
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 52,787 cells, 8,886 flops, 7,559 um2
+     - 52,944 cells, 8,985 flops, 7,627.5 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X
