@@ -465,9 +465,8 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``clk`` edge for 400 cycles and must be 0 or 1.
 
 The netlist checks were run on the sources of commit c008f56, and the
-failing run with the
-platform's sequential models on commit bd29ec5, whose netlist had 51,901
-cells and 8,884 flops.
+failing run with the platform's sequential models on commit bd29ec5, whose
+netlist had 51,901 cells and 8,884 flops.
 
 .. list-table:: Netlist check results
    :header-rows: 1
