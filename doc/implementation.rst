@@ -254,8 +254,8 @@ differed only in the source-file attributes).
    * - Cells after synthesis (Yosys statistics)
      - 52,944
    * - Flops after synthesis
-     - 8,985 (5,151 with asynchronous reset or set, 3,791 without, 43 on
-       the falling edge)
+     - 8,985 (5,151 with an asynchronous reset to 0 or 1, and 3,834
+       without one)
    * - Cell area after synthesis
      - 7,627.5 um2
    * - Instances after floorplan
