@@ -236,7 +236,10 @@ FORCE:
 
 # Synthesis and slow-corner timing on the OpenROAD flow, outside CI
 SYNTH_CORES ?= 4
-FLOW_MAKE = $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
+# The flow's own makefile is not safe under -j or -k, so it gets none of our
+# make flags.
+FLOW_MAKE = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $(ABS_BUILD)/synth \
+  -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ABS_ROOT)/syn/config.mk NUM_CORES=$(SYNTH_CORES)
 
 .PHONY: synth
