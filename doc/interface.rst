@@ -41,7 +41,7 @@ A ``clk`` rising edge that coincides with a ``clk_b`` rising edge is called a
 B edge below. Every other ``clk`` edge is a B edge.
 
 Each clock has its own active-low asynchronous reset: ``rst_n`` (controller),
-``rst_b_n`` (the ``clk_b`` toggle and gate) and ``trst_n`` (TAP). Resets are
+``rst_b_n`` (the ``clk_b`` phase toggle) and ``trst_n`` (TAP). Resets are
 asserted asynchronously and released through a two-stage reset synchronizer,
 so the controller runs from the second ``clk`` edge after ``rst_n`` rises.
 What a reset of one domain alone does is given in `Reset of one domain`_.
@@ -49,11 +49,24 @@ What a reset of one domain alone does is given in `Reset of one domain`_.
 Top-level ports
 ---------------
 
-``NUM_QPORTS`` is the number of Q-channel bus ports (2 in the shipped build).
-``SCAN_EN_PART_STAGES`` is the number of scan-enable pipeline stages on the
-partition side (1 in the shipped build, at most 2). All outputs are driven
-from flops, except ``part_clk_a`` and ``part_clk_b`` (clock-gate outputs) and
-``tap_tdo``.
+``uvl_top`` has two parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped build
+     - Meaning
+   * - ``NUM_QPORTS``
+     - 2
+     - Q-channel bus ports of the partition
+   * - ``SCAN_EN_PART_STAGES``
+     - 1
+     - scan-enable pipeline stages on the partition side, at most 2
+
+All outputs are driven from flops, except ``part_clk_a`` and ``part_clk_b``,
+which are clock-gate outputs. ``tap_tdo`` and ``tap_tdo_en`` come from flops
+on the falling edge of ``tck``.
 
 .. list-table::
    :header-rows: 1
@@ -99,13 +112,13 @@ from flops, except ``part_clk_a`` and ``part_clk_b`` (clock-gate outputs) and
      - 4
      - clk
      -
-     - write strobes, only 4'b1111 is accepted
+     - write strobes
    * - ``apb_pprot``
      - in
      - 3
      - clk
      -
-     - protection, writes need ``apb_pprot[0]`` (privileged)
+     - protection type, ``apb_pprot[0]`` set for a privileged write
    * - ``apb_prdata``
      - out
      - 32
@@ -422,11 +435,6 @@ header ``uvl_tables.h`` (``kPhaseShifterTaps`` and ``kCompactorTaps``). Both
 files are written by the table generator (``make tables``) and are never
 edited by hand. The generator draws the rows from a fixed seed, so it writes
 the same files on every run.
-
-The tables replace the offset formulas of earlier versions, in which chain
-``r`` of a group used ring bits ``r``, ``r+3+2g`` and ``r+23+5g`` and MISR
-inputs ``r``, ``r+1+g`` and ``r+9+7g``. Every signature and every expected
-tester output changes with them.
 
 Write ``L_j(R)`` for the phase-shifter output of chain ``j`` on ring state
 ``R``, and ``c_j(x)`` for the column of chain ``j`` as a polynomial with
@@ -802,9 +810,9 @@ not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
 no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted. Records are
 prefetched an interval ahead, so any latency up to the timeout keeps a run
 without overrides or diagnostics at full speed. A pattern needs at most 16
-override words and one diagnostic word within its window of at least 804
-cycles, so the OTP must
-return a word every 47 cycles or faster to keep those windows from waiting.
+override words and one diagnostic word within its window, which is at least
+804 cycles long at ``L = 200``, so the OTP must return a word every 47 cycles
+or faster to keep those windows from waiting.
 The record read of the next interval (11 words) comes on top, so a short
 interval with many overrides can wait at its boundary even then. Reads are
 issued in the cycle after the previous response, in the order the words are
@@ -901,7 +909,8 @@ Registers
 The registers are 32 bits wide at word addresses. APB has no wait states:
 ``apb_pready`` is high in every access phase once the controller is out of
 reset. ``apb_pslverr`` is high in the access phase of a refused access, and a
-refused access changes nothing. Read data of write-only fields is 0.
+refused access changes nothing and returns read data 0. Read data of
+write-only fields is 0.
 
 .. list-table::
    :header-rows: 1
@@ -932,7 +941,7 @@ refused access changes nothing. Read data of write-only fields is 0.
      - 0
      - [1:0] ``OWNER`` (0 none, 1 APB, 2 TAP), [2] ``RUN_ACTIVE``, [3]
        ``ISOLATED``, [7:4] ``INTERVAL``, [15:8] ``PATTERN``, [16] ``ERROR``,
-       [17] ``START_BLOCKED``
+       [17] ``START_BLOCKED`` (``RESULT`` is not 0)
    * - 0x010
      - ``MODE``
      - RW
@@ -1077,8 +1086,17 @@ value (``SHIFT_LEN`` of 0 or above 200, ``STAGGER`` of 7, a zero ``LIMIT`` or
 watchdog, an ``MFG_OVR_COUNT`` above 8) is refused. Address ``0x18C + 16e``
 is unmapped. Reserved bits are written as 0 and read as 0. The log registers
 (``RESULT`` to ``SIG_HI``, ``DIAG_RUN`` to ``FIFO_POP`` and the FIFO itself)
-and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``. ``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared
-by every ``START``.
+and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
+``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared by every
+``START``.
+
+``STATUS.ISOLATED`` is 1 while the isolation sequence of a run is in
+progress, from its request after an accepted ``START`` until the exit or the
+quiesce cancel has ended. That is longer than the partition is clamped, which
+``clamp_en`` shows.
+``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
+shifted in, counted from 0. They are for progress display, and their values
+during a retry or re-run and after a run are not specified.
 
 Ownership and the run lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1095,33 +1113,42 @@ therefore never mix the two sides' settings.
    * - Request
      - Accepted when
      - Otherwise
-   * - read of any register
+   * - read of a mapped register other than ``FIFO_POP``
      - always
      -
+   * - read of ``FIFO_POP``
+     - requester is the owner or the block is unowned
+     - refused, nothing is popped
    * - configuration write
-     - requester is the owner or the block is unowned, no run is active, the
-       value is legal, and for APB ``apb_pprot[0]`` is 1 and ``apb_pstrb`` is
-       4'b1111
+     - requester is the owner or the block is unowned, no run is active, and
+       the value is legal
      - refused
    * - ``START``
      - requester is the owner or the block is unowned, no run is active, and
        ``RESULT`` is 0 (the log is clear)
      - refused
    * - ``ABORT``
-     - from APB always, from the TAP if it is the owner; with no run active it
-       does nothing
+     - from APB always, or from the TAP if it is the owner. With no run
+       active it does nothing.
      - refused
    * - ``RELEASE``
-     - from the owner or APB while no run is active; the block becomes unowned
+     - from the owner or APB while no run is active. The block becomes
+       unowned.
      - refused
    * - ``LOG_CLEAR``
      - from the owner, from APB, or from either side while unowned, while no
        run is active
      - refused
+   * - ``CTRL`` write with no command bit set (0, or a single reserved bit)
+     - always, and it does nothing
+     -
    * - ``CTRL`` write with more than one bit set, write to a read-only or
        unmapped address, read of an unmapped address
      - never
      - refused
+
+Every APB write, ``CTRL`` included, is refused unless ``apb_pprot[0]`` is 1
+and ``apb_pstrb`` is 4'b1111.
 
 A run is active from an accepted ``START`` until the isolation sequence has
 ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). ``START`` is refused while the log holds any
@@ -1280,9 +1307,10 @@ during a droop pause (``DROOP.LIMIT``). A count that reaches
 until the flush window has ended, or an exit or stop was ordered, a run in
 which no shift or capture pulse reaches the partition for 1024 cycles, not
 counting the same waits, is a progress timeout as well, whatever state
-changes happen. A window that waits for override
-entries or a diagnostic word therefore never times out on progress while the
-OTP keeps answering within ``WDOG_OTP``.
+changes happen. A window that waits for override entries or a diagnostic
+word counts one cycle between the answer of each read and the next read, so
+it needs ``WDOG_PROGRESS`` above the number of reads it waits on. The reset
+value of 4096 is far above any window.
 
 Bits 19 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
@@ -1368,9 +1396,9 @@ Requests that meet
        (for example both ``START`` while unowned: APB owns and starts, the TAP
        is refused)
    * - ``ABORT`` during quiesce, before every port accepted
-     - quiesce cancel, aborted, cause 18; an ``ABORT`` within the synchronizer
-       delay of the last accept ends either way, with the cause of the way
-       taken
+     - quiesce cancel, aborted, cause 18. An ``ABORT`` within the
+       synchronizer delay of the last accept ends either way, with the cause
+       of the way taken.
    * - ``ABORT`` during the windows or the capture window
      - exit at the next pulse boundary, aborted, cause 1
    * - ``ABORT`` during the exit

@@ -84,12 +84,13 @@ or a failing signature rather than a pass. This is release 1.0, and the
   `REG_ACCESS` data register) on one register file, with ownership, run lock
   and the refusal rules.
 
-The interface is specified in [doc/interface.rst](doc/interface.rst), the
-microarchitecture in [doc/design.rst](doc/design.rst), the test plan in
-[doc/verification.rst](doc/verification.rst), the layout in
-[doc/implementation.rst](doc/implementation.rst) and the review findings in
-[doc/design_review.rst](doc/design_review.rst). Software sees the block
-through [sw/uvl_regs.h](sw/uvl_regs.h).
+What is seen at the ports and registers is given in the
+[interface specification](doc/interface.rst). The
+[design](doc/design.rst) describes the units, the
+[verification plan](doc/verification.rst) the tests, the
+[implementation](doc/implementation.rst) document the layout, and the
+[design review](doc/design_review.rst) its findings. Software sees the block
+through the register header [sw/uvl_regs.h](sw/uvl_regs.h).
 
 ## Layout
 
@@ -111,7 +112,7 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 | `dv/mutants/` | the mutant table (deliberate test bugs), the operator list and the equivalence proofs |
 | `syn/` | the Yosys elaboration check, the SDC, the OpenROAD flow configuration, and the layout report and pass check |
 | `scripts/` | the table generator and the mutant draw and run scripts |
-| `doc/` | specification, design, implementation, verification plan, design review |
+| `doc/` | specification, design (units in `doc/design/`), implementation, verification plan, design review, reference partition |
 | `sw/` | the C register header |
 
 ## Build and test
@@ -119,8 +120,10 @@ through [sw/uvl_regs.h](sw/uvl_regs.h).
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`,
 SymbiYosys and eqy, Verible, Icarus Verilog 13, g++, ccache and OpenOCD
 (Debian packages), the OpenROAD flow scripts for layout, and Python 3.11 with
-`galois` 0.4.11 and `kyupy` 0.0.5 from PyPI. The test command is `.ci/run`,
-which installs what is missing and then runs, with each target's time printed:
+`galois` 0.4.11 and `kyupy` 0.0.5 from PyPI. The test command is `.ci/run`.
+It installs the missing Debian packages and the two Python packages (the EDA
+tools must already be on `PATH`) and then runs, with each target's time
+printed:
 
 ```
 make format-check
@@ -151,10 +154,11 @@ make mutants
 | `make format` | Verible formatting of every SystemVerilog file; `make format-check` fails on any file it would change |
 
 Unit testbenches compile at `-O0` through ccache, which also serves the
-files that a mutant leaves unchanged. The reference partition of
-[doc/refpart.rst](doc/refpart.rst) is measured with kyupy 0.0.5. The
-requirements name kyupy 0.0.6, which PyPI does not serve here, so `.ci/run`
-installs 0.0.5, the nearest version it does serve, next to galois.
+files that a mutant leaves unchanged. The
+[reference partition](doc/refpart.rst) is measured with kyupy 0.0.5. The
+latest kyupy, 0.0.6, needs Python 3.12 or later, and `.ci/run` builds its
+virtual environment with the `python3` on `PATH`, which is 3.11 here, so it
+installs 0.0.5, the newest release for that Python.
 
 Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
 known to fail, each with its reason; they run and are reported but do not fail
@@ -204,10 +208,10 @@ known to fail, each with its reason; they run and are reported but do not fail
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
   start-from-X check in Icarus uses the platform models throughout.
-- The self-fault target is missed: 80.9% (95% interval 78.0% to 83.8%) of
-  the stuck-at faults in the sequencer, PRPG, compactor and MISR netlists
-  raise a self-check error or a signature mismatch, against at least 90%, on
-  the third campaign, with the self-checks strengthened after each (73.0% and
+- The self-fault target is missed (`make self-fault`): 80.9% (95% interval
+  78.0% to 83.8%) of the stuck-at faults in the sequencer, PRPG, compactor
+  and MISR netlists raise a self-check error or a signature mismatch, against
+  at least 90%, on the third campaign, with the self-checks strengthened after each (73.0% and
   81.6% before). The sample is 624 faults instead of the 4,000 asked, because
   the shared machine was loaded, and the figure was taken before the last
   backstop change. Most undetected faults are in the
@@ -234,18 +238,21 @@ known to fail, each with its reason; they run and are reported but do not fail
   classes missing, rails fault), the cross-checks themselves (a fault there
   stays latent until a second fault), and the run-tracking flags (a stuck one
   leaves `RESULT` at running or none, never pass).
-- The stuck-at coverage target is missed: 86.35% at best against 92% on the
-  reference partition, after two attempts and with the new tables. Independent
+- The stuck-at coverage target is missed (`make fault-coverage`): 86.35% at
+  best against 92% on the reference partition, after two attempts and with the new tables. Independent
   random loads reach 86.37%, so the miss is the partition's
   random-pattern-resistant logic (protection-region comparators, 12-bit CSR
   address decode, branch-target tag compare, 64-bit counters), which test
   points, later work, would address.
-- The transition coverage target is missed: 48.10% at best against 80%, with
-  random loads at 48.16%. Launch-on-capture launches nothing from registers
+- The transition coverage target is missed (`make fault-coverage`): 48.10%
+  at best against 80%, with random loads at 48.16%. Launch-on-capture launches nothing from registers
   that hold their value, which is most of the partition's storage. With the
   chains stitched in name order the figure is 0.92 points below random loads,
-  outside the half point asked for. Part of the gap is the interval seeds (a
-  second seed set narrows it to 0.44 points in a sampled run).
+  where every other run comes within half a point. Part of the gap is the
+  interval seeds. Sampled runs of `make fault-coverage` with a second seed
+  set (`FAULT_SAMPLE=30000`, `--seed-base 0x1234567` in `FAULT_ARGS`) bring
+  name order within 0.44 points of the interleaved order, against 1.15
+  points with the default seeds.
   Stagger 6, domain A first, mixed capture settings per run and a run
   without X sources were each tried once and none helped.
 - The synthesized block has 52,787 cells and 8,886 flops (`make
@@ -255,6 +262,18 @@ known to fail, each with its reason; they run and are reported but do not fail
   copy account for most of the growth.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
+- Two Q-channel cases with a port that misbehaves end outside the
+  specification, as seen in simulation probes that are not part of `make
+  test`. When a deny cancels the quiesce and another
+  port never raises `q_acceptn` again, the guard logs the Q-channel timeout,
+  the run ends aborted, and 128 cycles later the backstop clamps the
+  partition, drops every `q_reqn` and raises `rh_req` until `rst_n`, although
+  a cancel must end without clamp or handoff. When a port never answers and
+  another denies (or an `ABORT` comes) late in the quiesce, the isolation
+  unit restarts its own wait bound at the cancel, the backstop takes the
+  safe state first, and `RESULT` stays at running with the partition clamped
+  until `rst_n`. The specification does not say what `RESULT` shows in the
+  safe state.
 - Each OTP read of a waiting window leaves one cycle that the progress
   watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
   above `n` (at most about 30 reads, against a reset value of 4096).
@@ -269,8 +288,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Verilator places the line point of a `return` case item after the
   `return`, so four such items in the register file count as missed although
   every access runs them.
-- The full 16 x 256 run takes about six minutes in simulation, so CI runs
-  shortened runs and `make top-full` is run by hand.
+- CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
+  which is run by hand.
 - The CI time of 34 minutes was measured once, with a layout and the
   self-fault campaign running on the same machine, so it is not a figure for
   an idle machine. The mutants take most of it. Four mutant rows drawn last
