@@ -256,9 +256,10 @@ release and are listed in ``dv/known_failures.txt``.
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
-     - ``qdeny``, ``qdeny_no_answer`` (known failure),
-       ``abort_quiesce_no_answer`` (known failure), ``qdeny_no_wake`` (known
-       failure), ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
+     - ``qdeny``, ``qdeny_no_answer``, ``abort_quiesce_no_answer``,
+       ``qdeny_no_wake``, ``cancel_wake_timeout``, ``deny_late_silent_port``,
+       ``abort_late_silent_port``, ``deny_answer_at_bound``,
+       ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
        ``abort_cancel``, ``abort_cancel_bist_fault``, ``rh_ack_never``,
        ``rh_ack_stuck``, ``droop_*``
    * - ``uvl_access``: APB and TAP views, run lock, ownership
@@ -285,8 +286,9 @@ release and are listed in ``dv/known_failures.txt``.
    * - Q-channel quiesce and clamp enable
      - Entry, Quiesce cancel, Exit
      - ``qdeny``, ``qch_*``, ``abort_quiesce``, ``abort_cancel*``,
-       ``qdeny_no_answer``, ``qdeny_no_wake`` and ``abort_quiesce_no_answer``
-       (known failures)
+       ``qdeny_no_answer``, ``qdeny_no_wake``, ``abort_quiesce_no_answer``,
+       ``cancel_wake_timeout``, ``deny_late_silent_port``,
+       ``abort_late_silent_port``, ``deny_answer_at_bound``
    * - Reset handoff
      - Exit
      - ``rh_ack_never``, ``rh_ack_stuck``, harness exit order in every run
@@ -408,11 +410,21 @@ Test plan
        woken), ``qdeny_no_answer`` (one port denies 7 to 190 cycles into the
        wait and the other never answers, so the cancel runs into the
        Q-channel timeout, which clamps and takes the exit, aborted with
-       causes 2 and 4, a known failure), ``abort_quiesce_no_answer`` (the
-       same with an ``ABORT`` in place of the deny, causes 1 and 4, a known
-       failure), ``qdeny_no_wake`` (a deny's cancel whose other port never
-       wakes ends aborted without clamp, nothing clamps afterwards and the
-       next run passes, a known failure)
+       causes 2 and 4), ``abort_quiesce_no_answer`` (the same with an
+       ``ABORT`` in place of the deny, causes 1 and 4), ``qdeny_no_wake`` (a
+       deny's cancel whose other port never wakes ends aborted without clamp,
+       nothing clamps afterwards and the next run passes),
+       ``cancel_wake_timeout`` (the same case, checked for four times the
+       safe-state delay after the run), ``deny_late_silent_port`` and
+       ``abort_late_silent_port`` (a deny 150 cycles or an ``ABORT`` 130
+       cycles into a quiesce that the other port never answers, ``WDOG_QCH``
+       200, end in the exit with ``rh_req`` at most 256 cycles after the
+       timeout, and the next run after ``LOG_CLEAR`` passes),
+       ``deny_answer_at_bound`` (after a deny, the other port accepts 192 to
+       224 cycles after the ``q_reqn`` fall with ``WDOG_QCH`` 200. Every
+       run ends either as a cancel with cause 2 alone or in the timeout exit
+       with causes 2 and 4, never in the safe state, and a later accept never
+       gives a cancel)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the
@@ -1259,7 +1271,9 @@ Properties
        every ``q_reqn`` low, through aborts, droop and the guard's safe state.
        The handoff completes when ``rh_req`` has fallen and ``rh_ack`` is low,
        or when the wait for the ``rh_ack`` fall has run out (a logged BIST
-       fault).
+       fault). The answer wait (``QUIESCE`` and ``CANCEL_WAIT``) lasts at
+       most ``WDOG_QCH`` + 17 cycles from its start, and it moves to
+       ``CANCEL_RUN`` only before it has lasted ``WDOG_QCH`` cycles.
      - ``uvl_isol`` and ``uvl_occ``, two ports. ``WDOG_QCH``, ``WDOG_RESET``,
        ``DROOP.LIMIT`` and ``DROOP.RESUME`` at most 3.
      - Sequencer requests free in any order, ``force_safe`` free and then held
@@ -1269,7 +1283,8 @@ Properties
    * - ``abort``
      - An abort that the guard takes, or a BIST fault that it finds, while
        every port has accepted and before the run has raised ``rh_req``,
-       reaches ``rh_req`` within 256 ``clk`` cycles.
+       reaches ``rh_req`` within 256 ``clk`` cycles. So does a Q-channel
+       timeout that the guard logs while ``uvl_isol`` is in its answer wait.
      - ``uvl_seq``, ``uvl_isol`` and ``uvl_guard`` together, one port, at
        reduced counter widths: ``L`` at most 2, ``P`` and ``I`` at most 2, the
        wait limits at most 3. The guard's fault detectors (``check_cause``),
@@ -1341,7 +1356,10 @@ with ``make -j2 formal`` took just under 2 minutes.
        (the backstop count stays below 128, its handoff flag equals ours,
        while we wait it has seen every port accept, is armed and has counted
        at least as far as we have, and its safe state raises ``rh_req`` one
-       cycle later)
+       cycle later), and three more for the Q-channel timeout (the backstop's
+       answer-wait flag is clear while ``uvl_isol`` waits for answers, and
+       while we wait it has counted the timeout, is armed and has counted at
+       least as far as we have)
      - proved
      - 7 s
    * - ``access``

@@ -475,7 +475,8 @@ Backstop
 ^^^^^^^^
 
 The backstop arms when a run in which every port accepted has ``exit_run``
-raised or has ended, or after a Q-channel timeout, as long as
+raised or has ended, or after a Q-channel timeout of the entry's answer wait
+(one logged before the first fall of ``qch_wait`` in the run), as long as
 ``handoff_request`` has not been seen in this run. It is a level, so a port
 that accepts after the exit was ordered still arms it. The exit order and the
 end of the run are remembered until the next ``START``, because a sequencer
@@ -493,7 +494,8 @@ clears them. An ``ABORT`` sampled at edge ``t`` sets ``force_safe`` at edge
 found by the health checks adds their two register stages, which is still far
 inside the specification's 256 cycles. A quiesce cancel never arms it, because
 nothing was clamped, and neither does a cause after the handoff, such as a
-wake-up timeout.
+wake-up timeout. A wake-up timeout of a quiesce cancel does not arm it
+either, because that run ends without clamp or handoff.
 
 Choices where the specification is silent
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

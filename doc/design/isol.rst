@@ -60,7 +60,7 @@ State machine
      - ``exit`` or wait bound / deny or ``cancel`` / every port accepted
      - ``SE_OFF`` / ``CANCEL_WAIT`` / ``CLAMP``
    * - ``CANCEL_WAIT``
-     - ``exit`` or wait bound / every port answered
+     - ``exit`` or wait bound / every port answered within ``WDOG_QCH``
      - ``SE_OFF`` / ``CANCEL_RUN``
    * - ``CANCEL_RUN``
      - every port back in run, or wait bound
@@ -166,7 +166,20 @@ that never answers. We therefore keep one 17-bit counter that bounds the
 waits in ``QUIESCE``, ``CANCEL_WAIT``, ``CANCEL_RUN``, ``WAKE`` (``WDOG_QCH``)
 and ``RELEASE`` (``WDOG_RESET``). The bound is 16 cycles longer than the
 watchdog, so the guard always sees its timeout first and the unit only moves
-on afterwards. The counter restarts at every state change. ``HANDOFF`` and
+on afterwards. The counter restarts at every state change except ``QUIESCE``
+to ``CANCEL_WAIT``, because the guard's watchdog runs on across that step and
+the answer wait of one ``q_reqn`` edge must have one bound. Had we restarted
+it there, a deny 150 cycles into a 200-cycle wait with a silent port would
+have left the exit to the guard's backstop.
+
+Between the guard's timeout and our own bound the two disagree for 16 cycles.
+``CANCEL_WAIT`` therefore takes no answer once the counter has reached
+``WDOG_QCH``, which is exactly the cycle from which the guard's watchdog can
+have expired (it registers ``qch_wait`` once and counts ``WDOG_QCH`` cycles).
+A logged timeout of the answer wait then always ends in the exit, and the
+backstop, which counts only a timeout seen before the first fall of
+``qch_wait``, never meets a cancel that it would force safe.
+``top/deny_answer_at_bound`` sweeps the last accept across that cycle. ``HANDOFF`` and
 ``HANDBACK`` have no bound: a missing ``rh_ack`` rise leaves the partition
 quiesced, clamped and with ``rh_req`` high, which is the safe state, and
 releasing it without functional clocks would leave it in test mode.
@@ -228,11 +241,14 @@ against the order of the interface specification (sections Isolation and
 Droop). The pause and the droop abort are compared every cycle with a model of
 the synchronizer and the two delays. Directed cases cover an entry in the
 first cycle after reset, deny on one port, aborts in and around the quiesce,
-both kinds of Q-channel timeout, ``rh_ack`` that never rises or falls,
+both kinds of Q-channel timeout, a deny or abort late in the answer wait
+with a silent port, a last accept swept across ``WDOG_QCH`` after a deny,
+``rh_ack`` that never rises or falls,
 ``hold_quiesce``, ``force_safe`` entered from every state, ``force_safe`` with
 the next-state logic forced stuck, droop in both modes, and ``rst_n`` in mid
 sequence. 600 random runs per copy follow. ``uvl_isol_check`` is bound to the
 unit and checks the isolation order (``scan_en`` only while clamped and
 quiesced, ``clamp_en`` only while quiesced unless ``force_safe``, ``rh_req``
 only after ``clamp_en`` and after ``scan_en`` has fallen), one-hot state, the
-cancel rule and the guard overrides.
+cancel rule, the answer-wait bound from the ``q_reqn`` fall, no cancel after
+``WDOG_QCH`` cycles of answer wait, and the guard overrides.

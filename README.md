@@ -262,18 +262,8 @@ known to fail, each with its reason; they run and are reported but do not fail
   copy account for most of the growth.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
-- Two Q-channel cases with a port that misbehaves end outside the
-  specification, as seen in simulation probes that are not part of `make
-  test`. When a deny cancels the quiesce and another
-  port never raises `q_acceptn` again, the guard logs the Q-channel timeout,
-  the run ends aborted, and 128 cycles later the backstop clamps the
-  partition, drops every `q_reqn` and raises `rh_req` until `rst_n`, although
-  a cancel must end without clamp or handoff. When a port never answers and
-  another denies (or an `ABORT` comes) late in the quiesce, the isolation
-  unit restarts its own wait bound at the cancel, the backstop takes the
-  safe state first, and `RESULT` stays at running with the partition clamped
-  until `rst_n`. The specification does not say what `RESULT` shows in the
-  safe state.
+- The specification does not say what `RESULT` shows in the backstop's safe
+  state (with `rh_ack` never rising it stays at running until `rst_n`).
 - Each OTP read of a waiting window leaves one cycle that the progress
   watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
   above `n` (at most about 30 reads, against a reset value of 4096).
