@@ -264,6 +264,11 @@ known to fail, each with its reason; they run and are reported but do not fail
   2^-64 for random errors).
 - The specification does not say what `RESULT` shows in the backstop's safe
   state (with `rh_ack` never rising it stays at running until `rst_n`).
+- The backstop counts a Q-channel timeout only until the first fall of
+  `qch_wait` in a run. An upset that drops `qch_wait` for one cycle during the
+  answer wait, followed by an isolation unit that also fails to take its own
+  timeout exit, would leave a silent port's quiesce without the backstop.
+  Either fault alone is still covered.
 - Each OTP read of a waiting window leaves one cycle that the progress
   watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
   above `n` (at most about 30 reads, against a reset value of 4096).
