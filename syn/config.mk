@@ -27,6 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Units with wide struct ports need the core edge for their pins, so small
 # units get a lower utilization.
 CORE_UTILIZATION ?= 40
+# uvl_seq has 1,536 port bits around a small core, which at 40 % leaves pin
+# positions for only about 1,000 of them.
+ifeq ($(UNIT),uvl_seq)
+CORE_UTILIZATION = 15
+endif
 export CORE_UTILIZATION
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 2 2
