@@ -11,8 +11,10 @@ cases (N1 to N9). A code review of the datapath found the two table faults
 T1 and T2, and the changes that followed (the generated tables, the guard's
 second cause path, the retry and re-run rules at ``L = 1`` and the answer
 blanking of the isolation unit) were read again by a reviewer who took no part
-in them, which added F1 and F2. Each row gives the failing case, its severity, the fix now in the
-specification or the design, and the test or run that covers it. A test named
+in them, which added F1 and F2. A stuck-at fault that the self-fault
+campaign found in the guard's gate netlist added G1. Each row gives the
+failing case, its severity, the fix now in the specification or the design,
+and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
 a top-level test.
 
@@ -274,4 +276,17 @@ a top-level test.
      - The requests-that-meet table states the outcome in port terms, with
        the span in which either outcome is allowed.
      - ``top/diag_abort_rerun_l1``
-
+   * - G1
+     - Interval 0 fails on every attempt with ``RETRY_LIMIT`` at 1, and bit 0
+       of interval 0's retry count in the log is stuck at 0, in its flop or
+       in the read of the retry policy. The policy allows another attempt
+       every time, and only the run bound of ``4 * I`` orders ends the loop
+       (17 orders at ``I = 4``, 65 at ``I = 16``). The self-fault run ended
+       with the error pair set, ``RESULT`` at running, ``clamp_en`` high and
+       no ``rh_req`` after 200,000 cycles.
+     - high
+     - The guard counts the orders of the interval being retried apart from
+       the log. An order past ``RETRY_LIMIT`` retries and the ``DIAG_EN``
+       re-run is a count fault (cause 14), and the exit follows.
+     - ``unit/guard`` (the retry count cases, which failed on the earlier
+       design)

@@ -757,8 +757,10 @@ accepted, the block leaves in this order:
    ``q_acceptn`` high.
 
 The partition is therefore quiesced and clamped from before the first shift
-until the handoff completes. From an abort or BIST fault to ``rh_req`` high
-takes at most 256 ``clk`` cycles. A self-check inside the block asserts
+until the handoff completes. A retry is not an exit. The partition stays
+clamped through the ``RETRY_LIMIT`` retries of an interval and its re-run,
+and a further order is a BIST fault. From an abort or BIST fault to
+``rh_req`` high takes at most 256 ``clk`` cycles. A self-check inside the block asserts
 ``clamp_en``, drops ``scan_en``, stops the pulses and raises ``rh_req`` by
 itself if the normal exit has not raised ``rh_req`` within 128 cycles, and
 then holds this safe state until ``rst_n``.
@@ -1241,8 +1243,9 @@ Errors and classification
      - BIST fault
      - exit
    * - 14
-     - shift, pattern or interval count mismatch, or a run that stays active
-       after its isolation sequence has ended
+     - shift, pattern or interval count mismatch, a retry or re-run order
+       beyond the retry rules, or a run that stays active after its isolation
+       sequence has ended
      - BIST fault
      - exit
    * - 15
@@ -1313,9 +1316,12 @@ The register file issues ``LOG_CLEAR`` for one cycle per accepted write, so
 the guard sees it in at most three consecutive cycles (an APB write, a TAP
 write served in the next cycle, and another APB write). A command that lasts
 a fourth cycle is a fault of the block: it is refused, every later
-``LOG_CLEAR`` is refused until ``rst_n``, and cause 16 is logged. A run that
-orders more than four retries and re-runs per configured interval (which the
-retry rules never do) is a BIST fault with cause 14.
+``LOG_CLEAR`` is refused until ``rst_n``, and cause 16 is logged. A retry or
+re-run order for an interval that has already had ``RETRY_LIMIT`` retries and,
+with ``DIAG_EN``, its re-run is a BIST fault with cause 14, and so is a run
+that orders more than four retries and re-runs per configured interval. The
+retry rules never do either, so the block takes the exit instead of keeping
+the partition clamped through further attempts.
 
 Reset of one domain
 -------------------

@@ -687,7 +687,8 @@ Unit tests
        requests, an access in the first cycle after reset
    * - ``guard``
      - compare trees and class paths under forced faults, the configuration
-       copy, counts, the stuck-index case, watchdogs, retry policy,
+       copy, counts, the stuck-index case, watchdogs, retry policy, retry
+       counts of the log stuck at 0 (bounded per interval and per run),
        classification, backstop with a stuck sequencer or isolation unit
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset

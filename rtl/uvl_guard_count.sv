@@ -258,6 +258,40 @@ module uvl_guard_count
     end
   end
 
+  // Retry orders of one interval
+  // A lost retry count in the log lets one interval be retried until the run
+  // bound above, which at full size is 64 attempts with the partition clamped.
+  // We count the orders of the interval here on our own and allow RETRY_LIMIT
+  // plus the re-run of DIAG_EN. Its orders always come back to back, because
+  // no retry goes back to an earlier interval.
+  localparam int unsigned ORDER_COUNT_W = RETRY_W + 1;
+
+  logic [   INTERVAL_W-1:0] count_order_interval_q;
+  logic [ORDER_COUNT_W-1:0] count_interval_orders_q;
+  logic [ORDER_COUNT_W-1:0] count_interval_orders;
+  logic [ORDER_COUNT_W-1:0] count_order_limit;
+  logic                     count_interval_retry_bad;
+
+  assign count_interval_orders = (log_retry_interval_q == count_order_interval_q)
+                               ? count_interval_orders_q : '0;
+  assign count_order_limit = ORDER_COUNT_W'(access_unit_cfg.retry_limit)
+                           + ORDER_COUNT_W'(access_unit_cfg.diag_enable);
+  assign count_interval_retry_bad = log_in_run & log_retry_q
+                                  & (count_interval_orders == count_order_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_order_interval_q  <= '0;
+      count_interval_orders_q <= '0;
+    end else if (log_run_start) begin
+      count_order_interval_q  <= '0;
+      count_interval_orders_q <= '0;
+    end else if (log_retry_q && count_interval_orders != '1) begin
+      count_order_interval_q  <= log_retry_interval_q;
+      count_interval_orders_q <= count_interval_orders + 1'b1;
+    end
+  end
+
   // Count checks
   assign count_window_error = count_checking & count_capture_start_q & count_shift_bad;
 
@@ -292,7 +326,7 @@ module uvl_guard_count
 
   assign count_any_error = count_window_error | count_commit_error | count_flush_error
                          | count_compare_error | count_end_error | count_retry_bad
-                         | count_overrun_error;
+                         | count_interval_retry_bad | count_overrun_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

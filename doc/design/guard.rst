@@ -119,6 +119,10 @@ is only compared with it, every cycle, whether a run is active or not
      - run start
      - every order
      - at most ``4 * I``
+   * - retry and re-run orders of one interval
+     - run start, an order of another interval
+     - every order
+     - at most ``RETRY_LIMIT``, plus 1 with ``DIAG_EN``
 
 A run that ends without a ``flush_done`` and without an exit or stop is a
 count fault too. So is a window, interval or manufacturing run that goes on
@@ -136,11 +140,23 @@ so the shift count is dropped at the retry's first commit. All count faults
 are cause 14 except the index.
 
 An interval can take at most ``RETRY_LIMIT`` (3 or less) retries and one
-diagnostic re-run, so a run never orders more than ``4 * I`` of them. The
-bound catches a retry count in the log that has lost a bit. With
+diagnostic re-run, so a run never orders more than ``4 * I`` of them. These
+bounds catch a retry count in the log that has lost a bit. With
 ``RETRY_LIMIT`` at 2 and bit 1 of interval 0's count stuck at 0, a
 permanently failing interval would otherwise be retried forever with the
 partition clamped, and the progress watchdog would never fire.
+
+The run bound alone is too loose for that case. With ``RETRY_LIMIT`` at 1, a
+stuck partition flop in interval 0 and bit 0 of interval 0's count stuck at 0
+(in its flop or in the read of the retry policy), a 16-interval run of 256
+patterns would retry interval 0 65 times, about 13 million cycles with the
+partition clamped and no handoff, before the run bound fires. So we also
+count the orders of the interval being retried, apart from the log's counts.
+The orders of one interval always come back to back, because a retry never
+goes back to an earlier interval, so the count restarts at an order for
+another interval. The order after the ``RETRY_LIMIT`` retries and the re-run
+that ``DIAG_EN`` allows is a count fault, and the exit follows two cycles
+later. In the example above that is the second order.
 
 The record index closes the stuck-address case. If bit 3 of the sequencer's
 record index is stuck at 0 in a 16-interval run, interval 8 commits record 0,

@@ -6,6 +6,7 @@ module uvl_guard_check
     input logic                       rst_n,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                       access_unit_cfg,
     input cmd_t                       access_unit_cmd,
     input seq_unload_t                seq_unload_tag,
     input seq_guard_t                 seq_guard_events,
@@ -173,6 +174,32 @@ module uvl_guard_check
 
   a_retry_orders_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) retry_orders_q <= 8'(RETRY_ORDERS_MAX));
+
+  // Retry and re-run orders of one interval, at most RETRY_LIMIT plus DIAG_EN
+  logic [INTERVAL_W-1:0] order_interval_q;
+  logic [           3:0] interval_orders_q;
+  logic [           3:0] interval_orders;
+  logic [           3:0] interval_orders_max;
+
+  assign interval_orders = guard_seq_ctrl.retry_interval == order_interval_q ? interval_orders_q : '0;
+  assign interval_orders_max = 4'(access_unit_cfg.retry_limit) + 4'(access_unit_cfg.diag_enable);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_interval_q  <= '0;
+      interval_orders_q <= '0;
+    end else if (access_unit_cmd.start) begin
+      order_interval_q  <= '0;
+      interval_orders_q <= '0;
+    end else if (guard_seq_ctrl.retry && interval_orders != '1) begin
+      order_interval_q  <= guard_seq_ctrl.retry_interval;
+      interval_orders_q <= interval_orders + 1'b1;
+    end
+  end
+
+  a_interval_orders_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_seq_ctrl.retry |-> interval_orders < interval_orders_max);
 
   // One-hot states reach the log
   a_onehot_logged :

@@ -122,12 +122,14 @@ module tb_guard;
   bit              [15:0] no_table_seen;
   longint unsigned        stop_cycle;
   longint unsigned        rerun_compare_cycle;
+  longint unsigned        last_order_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (guard_seq.retry) begin
         retry_seen          <= 1'b1;
         retry_interval_seen <= int'(guard_seq.retry_interval);
+        last_order_cycle    <= cycle + 1;
         if (guard_seq.retry_diag) begin
           rerun_ordered <= 1'b1;
           rerun_strobes <= rerun_strobes + 1;
@@ -1601,6 +1603,54 @@ module tb_guard;
     end
   endtask
 
+  // Retry counts of the log lost in a run whose interval never matches
+  // The retry policy then keeps allowing another attempt. The guard must end
+  // the run with a count fault at the first order past RETRY_LIMIT plus the
+  // re-run, and take the exit within the usual latency.
+  typedef enum int {
+    RETRIES_ALL_ZERO,
+    RETRIES_FLOP_BIT,
+    RETRIES_FLOP_HIGH,
+    RETRIES_READ_BIT,
+    RETRIES_AND_ORDERS
+  } retries_stuck_e;
+
+  task automatic retry_loop_case(input string name, input plan_t plan, input retries_stuck_e node,
+                                 input int unsigned orders_expected);
+    int unsigned orders;
+    $assertoff;
+    case (node)
+      RETRIES_ALL_ZERO:  force u_guard.u_log.log_retries_q = '0;
+      RETRIES_FLOP_BIT:  force u_guard.u_log.log_retries_q[0][0] = 1'b0;
+      RETRIES_FLOP_HIGH: force u_guard.u_log.log_retries_q[0][1] = 1'b0;
+      RETRIES_READ_BIT:  force u_guard.u_log.log_retries_used[0] = 1'b0;
+      default: begin
+        force u_guard.u_log.log_retries_q = '0;
+        force u_guard.u_count.count_interval_orders_q = '0;
+      end
+    endcase
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    release u_guard.u_log.log_retries_q;
+    release u_guard.u_log.log_retries_q[0][0];
+    release u_guard.u_log.log_retries_q[0][1];
+    release u_guard.u_log.log_retries_used[0];
+    release u_guard.u_count.count_interval_orders_q;
+    orders = retry_strobes + rerun_strobes;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT]
+                && guard_log.cause[CAUSE_MISMATCH],
+        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(safe_err_p && !safe_err_n, $sformatf("%s: error pair set", name));
+    expect_true(orders == orders_expected, $sformatf(
+                "%s: %0d retry and re-run orders, expected %0d", name, orders, orders_expected));
+    expect_true(exit_seen && exit_cycle - last_order_cycle <= ExitLatencyMax, $sformatf(
+                "%s: exit_run %0d cycles after the last order", name, exit_cycle - last_order_cycle
+                ));
+    expect_true(!force_seen, $sformatf("%s: normal exit, no forced safe state", name));
+    apply_reset(3);
+    $asserton;
+  endtask
+
   task automatic stuck_node_cases();
     plan_t plan;
     stuck_copy_e nodes[4] = '{
@@ -1651,21 +1701,37 @@ module tb_guard;
     apply_reset(3);
     $asserton;
 
-    // Retry counts stuck at 0 with a permanent mismatch: the retry orders
-    // are bounded by the run's own count, not by the log's
+    // Retry counts of the log lost with a permanent mismatch: the orders of
+    // the interval are bounded by the guard's own count of them
     plan             = clean_plan(2, 2, 3);
     plan.retry_limit = 2;
     plan.mismatch[0] = 4'b1111;
-    $assertoff;
-    force u_guard.u_log.log_retries_q = '0;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    release u_guard.u_log.log_retries_q;
-    expect_not_pass("retry counts stuck at 0", 1'b1);
-    expect_true(
-        guard_log.cause[CAUSE_COUNT] && exit_seen && retry_strobes == (2 << RETRY_W) + 1, $sformatf(
-        "retry counts stuck at 0: %0d retries, cause 0x%08h", retry_strobes, guard_log.cause));
-    apply_reset(3);
-    $asserton;
+    retry_loop_case("retry counts stuck at 0", plan, RETRIES_ALL_ZERO, 3);
+    plan.diag_enable = 1'b1;
+    retry_loop_case("retry counts stuck at 0 with DIAG_EN", plan, RETRIES_ALL_ZERO, 4);
+
+    // Bit 0 of interval 0's count stuck at 0 in the flop or in the read of
+    // the retry policy, with the self-fault campaign's limit and stop
+    plan              = clean_plan(4, 2, 3);
+    plan.retry_limit  = 1;
+    plan.stop_on_fail = 1'b1;
+    plan.mismatch[0]  = 4'b1111;
+    retry_loop_case("interval 0 retry count bit 0 stuck at 0", plan, RETRIES_FLOP_BIT, 2);
+    retry_loop_case("interval 0 retry count read bit 0 stuck at 0", plan, RETRIES_READ_BIT, 2);
+    plan.retry_limit = 3;
+    retry_loop_case("interval 0 retry count bit 1 stuck at 0, limit 3", plan, RETRIES_FLOP_HIGH, 4);
+    plan.retry_limit = 2;
+    plan.mismatch[0] = 4'b0000;
+    plan.mismatch[2] = 4'b1111;
+    retry_loop_case("interval 2 retry count read bit 0 stuck at 0", plan, RETRIES_READ_BIT, 3);
+
+    // With the interval count lost as well, the run's own bound still ends
+    // the loop
+    plan             = clean_plan(2, 2, 3);
+    plan.retry_limit = 2;
+    plan.mismatch[0] = 4'b1111;
+    retry_loop_case("retry counts and interval order count stuck at 0", plan, RETRIES_AND_ORDERS,
+                    (2 << RETRY_W) + 1);
 
     // LOG_CLEAR stuck at 1 from reset, then a failing run
     $assertoff;
