@@ -188,23 +188,182 @@ X are skipped and counted. A change of ``tester_so`` anywhere but at
 ``E_n + 2``, or a ``tester_so`` other than 0 before the first sync slot, is an
 error.
 
-Invariants
-----------
+Requirements and their tests
+----------------------------
+
+Every requirement that can be seen at the ports is listed below with the
+section of the interface specification that defines it and the top-level
+tests whose code checks it. A name ending in ``*`` stands for the family of
+seeds or variants in the list. Besides the named tests, the harness checks
+the shift and capture timing, the clock handover gaps, the exit order, the
+OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
+every cycle of every test. The tests marked as known failures fail on this
+release and are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Invariant
-     - Where it is checked
-   * - A fault-free run matches the model's signature in every interval
-     - every top-level run test compares ``SIG_LO``/``SIG_HI``, ``RESULT``,
-       ``CLASS_LO``/``CLASS_HI`` and the error pair with the model
+   * - Requirement
+     - Specification section
+     - Tests
+   * - ``uvl_seq``: interval, pattern and shift counts, launch-on-capture
+       with 1 to 4 pulses per domain, the record's settings taking effect at
+       the interval boundary
+     - Normal operation, Capture window, Windows, intervals and the tag
+     - ``bist_l200``, ``bist_random*``, ``capture_sweep``,
+       ``transition_fault``, ``multi_interval_xmask``, ``status_during_run``
+   * - ``uvl_occ``: glitch-free shift and capture pulses, stagger across
+       domains, handover between functional and test clocks
+     - Shift timing, Capture window, Entry, Exit
+     - ``capture_sweep``, ``mfg_capture_sweep``, ``abort_launch_capture``,
+       ``droop_launch_capture``, ``reset_rst_n_inputs``
+   * - ``uvl_prpg``: ring generator and phase shifter, reseed per interval,
+       low-toggle shift
+     - Datapath, Windows, intervals and the tag, Low-toggle shift
+     - ``low_toggle*``, ``droop_retry``, ``sig_each_interval``, every BIST run
+       test through its signatures
+   * - ``uvl_decomp``: tester channels injected into the ring
+     - Manufacturing mode
+     - ``mfg_compressed_l200``, ``mfg_compressed_short*``, ``tap_mfg_run``
+   * - ``uvl_xmask``: per-interval masks, per-pattern overrides, masks
+       switched with the unload
+     - X-masking, Windows, intervals and the tag
+     - ``multi_interval_xmask``, ``xmask_ovr_*``, ``xmask_table_*``,
+       ``mfg_override``, ``mfg_x_unmasked``
+   * - ``uvl_compact``: 512 to 64 into the MISR, 512 to 8 to the tester
+     - Datapath, Manufacturing mode
+     - ``partition_fault``, ``alias_neighbour_chains``, ``mfg_fault*``,
+       ``mfg_compressed_*``
+   * - ``uvl_misr``: signature per interval, per-pattern signature of a
+       re-run, parity-predicted duplicate
+     - Datapath, Diagnostics, Errors and classification
+     - ``sig_each_interval``, ``diag_stuck``, ``diag_two_faults``,
+       ``inject_misr_bit``
+   * - ``uvl_store``: OTP reads, SECDED, uncorrectable words reported
+     - Read port, SECDED code, Image format
+     - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
+       ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_table_no_answer``,
+       ``otp_bad_header``,
+       ``record_index``, ``record_stagger7``, ``otp_slow``,
+       ``otp_stray_answer``, ``otp_header_ok_start`` (known failure)
+   * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, retry,
+       classification, sticky log
+     - Errors and classification, Retry
+     - ``progress_timeout``, ``progress_fault_free`` (known failure),
+       ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
+       ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
+       ``error_first_fail``, ``log_sticky``
+   * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
+       pause
+     - Isolation (Entry, Quiesce cancel, Exit, Droop)
+     - ``qdeny``, ``qdeny_no_answer``, ``abort_quiesce_no_answer``,
+       ``qdeny_no_wake``, ``cancel_wake_timeout``, ``deny_late_silent_port``,
+       ``abort_late_silent_port``, ``deny_answer_at_bound``,
+       ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
+       ``abort_cancel``, ``abort_cancel_bist_fault``, ``rh_ack_never``,
+       ``rh_ack_stuck``, ``droop_*``
+   * - ``uvl_access``: APB and TAP views, run lock, ownership
+     - Registers, Ownership and the run lock, TAP
+     - ``registers``, ``registers_mfg``, ``apb_refusal``, ``log_clear_end_race``,
+       ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``
+   * - ``uvl_diag``: re-run of a failing interval, fail FIFO
+     - Diagnostics
+     - ``diag_*``
+   * - APB4 slave
+     - Registers, Reset of one domain
+     - ``registers``, ``registers_mfg``, ``apb_refusal``, ``reset_apb_meets_rst_n``,
+       ``reset_apb_traffic``
+   * - IEEE 1149.1 TAP with ``REG_ACCESS``
+     - TAP
+     - ``tap_idcode_bypass``, ``tap_tck_40mhz``, ``tap_tck_slow``,
+       ``tap_tck_stop``, ``tap_openocd``, ``tap_mfg_run``
+   * - Tester channels
+     - Manufacturing mode
+     - ``mfg_*``
+   * - Chain inputs and outputs, pipelined scan enable
+     - Shift timing, Capture window
+     - harness checks, ``capture_sweep``, ``low_toggle*``
+   * - Q-channel quiesce and clamp enable
+     - Entry, Quiesce cancel, Exit
+     - ``qdeny``, ``qch_*``, ``abort_quiesce``, ``abort_cancel*``,
+       ``qdeny_no_answer``, ``qdeny_no_wake``, ``abort_quiesce_no_answer``,
+       ``cancel_wake_timeout``, ``deny_late_silent_port``,
+       ``abort_late_silent_port``, ``deny_answer_at_bound``
+   * - Reset handoff
+     - Exit
+     - ``rh_ack_never``, ``rh_ack_stuck``, harness exit order in every run
+   * - Droop warning
+     - Droop, Manufacturing mode
+     - ``droop_*``, ``mfg_droop*``, ``diag_droop``
+   * - OTP read port
+     - Read port
+     - ``otp_*``, ``reset_rst_n_otp``, ``reset_rst_n_inputs``
+   * - Dual-rail error output
+     - Errors and classification
+     - every run test (``expect_error_pair``), ``error_first_fail``,
+       ``log_sticky``; unequal rails in unit test ``guard``
+   * - A fault-free run matches the model's signature in every mode and
+       interval
+     - Datapath, Manufacturing mode
+     - every run test (``SIG_*``, ``CLASS_*``, ``RESULT``),
+       ``sig_each_interval`` (every interval's value), ``mfg_compressed_*``
+       (every strobed tester output)
    * - No X reaches the MISR while the masks cover the X map
-     - the model tracks X-derived bits and the harness drives random values
-       on X sources, so a leak changes the signature
-   * - The partition stays quiesced and clamped from the first shift until
-       the handoff completes
-     - the harness, every cycle of every test, and the ``uvl_isol`` checker
+     - X-masking
+     - ``multi_interval_xmask``, ``xmask_ovr_*``, ``stress_random*``, with
+       random values on the X sources
+   * - Quiesced and clamped from the first shift until the handoff completes
+     - Exit
+     - harness, every cycle of every test
+   * - Abort between the launch and capture pulses
+     - Requests that meet
+     - ``abort_launch_capture``, ``mfg_abort_launch_capture``
+   * - X source in a chain whose mask belongs to the previous interval
+     - Windows, intervals and the tag
+     - ``multi_interval_xmask``, ``xmask_ovr_boundary``
+   * - Reseed that coincides with a droop pause
+     - Droop, Requests that meet
+     - ``droop_reseed``
+   * - APB and TAP requesting a run in the same cycle
+     - Requests that meet
+     - ``tap_same_cycle_start``
+   * - Mismatch that passes on retry, reported as intermittent
+     - Retry
+     - ``retry_intermittent*``
+   * - Fault coverage on the reference partition (92% stuck-at, 80%
+       transition)
+     - none, a requirement on the patterns
+     - ``make fault-coverage`` (missed)
+   * - Self-check or mismatch for 90% of the stuck-at faults of the
+       sequencer, PRPG, compactor and MISR
+     - none, a requirement on the self-checks
+     - ``make self-fault`` (missed)
+   * - At most 16 cycles of capture overhead per pattern
+     - Capture window
+     - ``capture_sweep``, ``mfg_capture_sweep``
+   * - Abort or BIST fault to ``rh_req`` within 256 cycles
+     - Exit
+     - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
+       ``otp_prefetch_error``; ``make formal`` (``abort``)
+   * - ``rst_n`` alone, in mid-traffic, and an access right after it
+     - Reset of one domain
+     - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
+       ``reset_rst_n_otp``, ``reset_rst_n_inputs``, ``reset_apb_meets_rst_n``,
+       ``tap_rst_n_mid_access``, ``tap_rst_n_held``, ``tap_first_after_reset``,
+       ``mfg_reset_rst_n``
+   * - ``rst_b_n`` alone, in mid-traffic, and an access right after it
+     - Reset of one domain
+     - ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
+       ``reset_apb_traffic``, ``tap_first_after_reset``,
+       ``mfg_reset_rst_b_n``
+   * - ``trst_n`` alone, in mid-traffic, and an access right after it
+     - Reset of one domain
+     - ``reset_trst_n``, ``reset_apb_traffic``, ``tap_trst_mid_access``,
+       ``tap_trst_n_scans``, ``tap_first_after_reset``, ``mfg_reset_trst_n``
+
+The specification gives ``STATUS.INTERVAL``, ``STATUS.PATTERN`` and
+``STATUS.ISOLATED`` by name only, so ``status_during_run`` checks no more
+than their ranges, order and the isolation while the partition shifts.
 
 Test plan
 ---------
@@ -229,7 +388,10 @@ Test plan
        ``retry_intermittent_p1`` (one pattern per interval, shortest capture
        window), ``retry_fail``, ``abort_retry_gap`` (an abort swept around the
        retry of the last interval), ``retry_intermittent_p1_l1`` (one shift
-       per window, the retry in each of the first three intervals)
+       per window, the retry in each of the first three intervals),
+       ``retry_replay_abort`` and ``retry_replay_uncorrectable`` (an
+       ``ABORT`` or an uncorrectable record word during the replay leaves the
+       interval unclassified, with cause 0 and the stop's cause)
    * - Aborts and the 256-cycle bound
      - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
        quiesce cancel wakes the ports is ignored), ``abort_takeover`` (clamp up, before
@@ -239,9 +401,30 @@ Test plan
        ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
        ``abort_bist_fault`` (an ``ABORT`` swept across an uncorrectable
        record word, logging the abort alone, both causes, or the fault alone
-       when the ``ABORT`` meets the exit)
+       when the ``ABORT`` meets the exit), ``abort_cancel_bist_fault`` (an
+       ``ABORT`` before the ports answer and while they wake, in a quiesce
+       cancel that a bad header started, is ignored)
    * - Q-channel
-     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``
+     - ``qdeny``, ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``
+       (the run stays active and refuses ``START`` until a slow port has
+       woken), ``qdeny_no_answer`` (one port denies 7 to 190 cycles into the
+       wait and the other never answers, so the cancel runs into the
+       Q-channel timeout, which clamps and takes the exit, aborted with
+       causes 2 and 4), ``abort_quiesce_no_answer`` (the same with an
+       ``ABORT`` in place of the deny, causes 1 and 4), ``qdeny_no_wake`` (a
+       deny's cancel whose other port never wakes ends aborted without clamp,
+       nothing clamps afterwards and the next run passes),
+       ``cancel_wake_timeout`` (the same case, checked for four times the
+       safe-state delay after the run), ``deny_late_silent_port`` and
+       ``abort_late_silent_port`` (a deny 150 cycles or an ``ABORT`` 130
+       cycles into a quiesce that the other port never answers, ``WDOG_QCH``
+       200, end in the exit with ``rh_req`` at most 256 cycles after the
+       timeout, and the next run after ``LOG_CLEAR`` passes),
+       ``deny_answer_at_bound`` (after a deny, the other port accepts 192 to
+       224 cycles after the ``q_reqn`` fall with ``WDOG_QCH`` 200. Every
+       run ends either as a cancel with cause 2 alone or in the timeout exit
+       with causes 2 and 4, never in the safe state, and a later accept never
+       gives a cancel)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the
@@ -253,7 +436,10 @@ Test plan
        ``droop_flush``, ``droop_retry`` (a mismatch found during a pause, the
        retry starting after the resume), ``droop_outside_windows`` (a warning
        longer than ``LIMIT`` in the quiesce and in the exit is ignored),
-       ``droop_limit``, ``droop_random_*``
+       ``droop_limit``, ``droop_random_*``, ``droop_flicker`` (a warning that
+       drops for less than ``RESUME`` keeps the pause, which resumes
+       ``RESUME`` cycles after the last fall or aborts once it lasts
+       ``LIMIT`` cycles)
    * - Capture overhead
      - ``capture_sweep`` (every legal pulse, order and stagger setting, each
        overhead at most 16 cycles)
@@ -261,9 +447,20 @@ Test plan
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
        ``otp_no_answer``, ``otp_slow``, ``otp_bad_header`` (magic, version
        and record count, each cancelling the quiesce), ``record_stagger7``,
-       ``record_index`` (a bad prefetched record)
+       ``record_index`` (a bad prefetched record), ``otp_table_no_answer``
+       (an override word never answered while its window waits, an OTP
+       timeout and the exit), ``otp_prefetch_error`` (an
+       uncorrectable word of record 1 taken in interval 0, when it is read),
+       ``otp_secded_corners`` (check bit 7 flipped and corrected, three data
+       bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
+       with no read outstanding ignored), ``otp_header_ok_start``
+       (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
+       with a bad header, a known failure)
    * - Progress watchdog
-     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles)
+     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles),
+       ``progress_fault_free`` (a fault-free run passes with 24 cycles, a
+       known failure), ``progress_table_wait`` (the boundary window waits
+       for record 1 and eight late override entries with 40 cycles)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Resets of one domain, and an access in the first cycle after
@@ -273,9 +470,24 @@ Test plan
        with an OTP read outstanding), ``reset_rst_b_n``,
        ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``, ``reset_trst_n``,
        ``reset_apb_traffic`` (APB without wait states under ``trst_n`` and
-       ``rst_b_n`` and in the first cycle after each)
+       ``rst_b_n`` and in the first cycle after each), ``reset_rst_n_inputs``
+       (``rst_n`` held in mid-run while the Q-channel, ``rh_ack``, droop,
+       tester and OTP inputs move: safe outputs at every edge, nothing taken,
+       a fresh run passes), ``mfg_reset_rst_n``, ``mfg_reset_rst_b_n`` and
+       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run)
+   * - Log, error pair and status during and after a run
+     - ``error_first_fail`` (the error pair set as soon as interval 0 is
+       classed a fail, ``RESULT`` at running while the run goes on),
+       ``sig_each_interval`` (``SIG_HI:SIG_LO`` shows every interval's
+       signature in turn), ``log_sticky`` (the log and FIFO kept through
+       ``RELEASE``, ownership, a refused ``START``, ``trst_n`` and idle
+       inputs, emptied by ``LOG_CLEAR`` but for ``OTP_STATUS``),
+       ``status_during_run``
    * - Registers and ownership
-     - ``registers``, ``apb_refusal``, ``log_clear_end_race``,
+     - ``registers``, ``registers_mfg`` (reset values and read-back of the
+       ``MFG_*`` registers, ``MFG_OVR_COUNT`` above 8 and the holes at
+       ``0x18C + 16e`` refused, run lock, reset on a new owner),
+       ``apb_refusal``, ``log_clear_end_race``,
        ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
        (APB and TAP requests interleaved at random against the ownership and
        run-lock rules); same-cycle APB and TAP requests also in unit test
@@ -313,7 +525,8 @@ Test plan
        ``tap_first_after_reset`` (the two rising edges that keep the TAP in
        Test-Logic-Reset after ``trst_n`` and an access right after them, and
        an access in the first ``clk`` cycle after ``rst_n`` and ``rst_b_n``),
-       ``tap_tck_stop``
+       ``tap_tck_stop``, ``tap_trst_n_scans`` (whole scans clocked under
+       ``trst_n`` reach nothing, at rest and in a run)
    * - OpenOCD
      - ``tap_openocd``: IR and DR scans, IDCODE from OpenOCD's own chain
        examination after Test-Logic-Reset and after ``trst_n``, BYPASS, and a
@@ -349,7 +562,8 @@ Test plan
        one-pattern intervals at L = 1 to 16), ``diag_droop``, ``diag_clean``,
        ``diag_stop_on_fail``, ``diag_result_same`` (the result registers
        with and without ``DIAG_EN``), ``diag_cost`` (cycles of one re-run at
-       L = 200 and P = 16)
+       L = 200 and P = 16), ``diag_table_late`` (table words 150 cycles late,
+       the re-run windows wait before their first shift)
    * - Self-check injection in the running block
      - A non-one-hot state in ``uvl_seq``, ``uvl_occ``, ``uvl_isol`` and
        ``uvl_store`` (``inject_onehot_*``, and ``inject_onehot_sweep``,
@@ -1058,7 +1272,9 @@ Properties
        every ``q_reqn`` low, through aborts, droop and the guard's safe state.
        The handoff completes when ``rh_req`` has fallen and ``rh_ack`` is low,
        or when the wait for the ``rh_ack`` fall has run out (a logged BIST
-       fault).
+       fault). The answer wait (``QUIESCE`` and ``CANCEL_WAIT``) lasts at
+       most ``WDOG_QCH`` + 17 cycles from its start, and it moves to
+       ``CANCEL_RUN`` only before it has lasted ``WDOG_QCH`` cycles.
      - ``uvl_isol`` and ``uvl_occ``, two ports. ``WDOG_QCH``, ``WDOG_RESET``,
        ``DROOP.LIMIT`` and ``DROOP.RESUME`` at most 3.
      - Sequencer requests free in any order, ``force_safe`` free and then held
@@ -1068,7 +1284,8 @@ Properties
    * - ``abort``
      - An abort that the guard takes, or a BIST fault that it finds, while
        every port has accepted and before the run has raised ``rh_req``,
-       reaches ``rh_req`` within 256 ``clk`` cycles.
+       reaches ``rh_req`` within 256 ``clk`` cycles. So does a Q-channel
+       timeout that the guard logs while ``uvl_isol`` is in its answer wait.
      - ``uvl_seq``, ``uvl_isol`` and ``uvl_guard`` together, one port, at
        reduced counter widths: ``L`` at most 2, ``P`` and ``I`` at most 2, the
        wait limits at most 3. The guard's fault detectors (``check_cause``),
@@ -1140,7 +1357,10 @@ with ``make -j2 formal`` took just under 2 minutes.
        (the backstop count stays below 128, its handoff flag equals ours,
        while we wait it has seen every port accept, is armed and has counted
        at least as far as we have, and its safe state raises ``rh_req`` one
-       cycle later)
+       cycle later), and three more for the Q-channel timeout (the backstop's
+       answer-wait flag is clear while ``uvl_isol`` waits for answers, and
+       while we wait it has counted the timeout, is armed and has counted at
+       least as far as we have)
      - proved
      - 7 s
    * - ``access``
@@ -1638,8 +1858,20 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Every top-level test of the list passes, and
-``dv/known_failures.txt`` lists no top-level test.
+test-model``. Five top-level tests fail and are listed in
+``dv/known_failures.txt``:
+
+* ``qdeny_no_answer`` and ``abort_quiesce_no_answer``: a deny or an
+  ``ABORT`` more than about 110 cycles into a quiesce that one port never
+  answers leaves ``RESULT`` at running, and the partition clamped with
+  ``rh_req`` high, until ``rst_n``;
+* ``qdeny_no_wake``: after a deny's quiesce cancel whose other port never
+  wakes, the partition is clamped 128 cycles after the run has ended and
+  stays so until ``rst_n``, and the next run never ends;
+* ``otp_header_ok_start``: a manufacturing ``START`` leaves
+  ``OTP_STATUS.HEADER_OK`` set from an earlier BIST run;
+* ``progress_fault_free``: a fault-free run with ``WDOG_PROGRESS`` below 30
+  cycles ends with a progress timeout after its last shift.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
