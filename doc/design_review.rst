@@ -12,7 +12,7 @@ T1 and T2, and the changes that followed (the generated tables, the guard's
 second cause path, the retry and re-run rules at ``L = 1`` and the answer
 blanking of the isolation unit) were read again by a reviewer who took no part
 in them, which added F1 and F2. A later review of the isolation unit and the
-guard's backstop in the RTL added I1 and I2, and a stuck-at fault that the
+guard's backstop in the RTL added I1 to I3, and a stuck-at fault that the
 self-fault campaign found in the guard's gate netlist added G1. Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -324,3 +324,17 @@ a top-level test.
        re-run is a count fault (cause 14), and the exit follows.
      - ``unit/guard`` (the retry count cases, which failed on the earlier
        design)
+   * - I3
+     - The backstop has forced the safe state (the sequencer stuck after an
+       exit order, say). ``LOG_CLEAR`` cleared ``RESULT``, ``CAUSE`` and the
+       error pair to "no error" while ``clamp_en`` and ``rh_req`` stayed high,
+       and a ``START`` was then accepted and left ``RESULT`` at running until
+       ``rst_n``. Before any clear, ``RESULT`` could also read running for
+       ever.
+     - high
+     - The guard holds the safe state as cause 14 in both check copies, ends
+       the run for the log and refuses ``LOG_CLEAR`` in the log, both rails
+       and the second copy until ``rst_n``. ``RESULT`` then reads BIST fault
+       (or aborted) and ``START`` is refused because the log holds a result.
+     - ``unit/guard`` (backstop cases and the partition clamped without a
+       run, which failed on the earlier design)

@@ -775,10 +775,17 @@ The partition is therefore quiesced and clamped from before the first shift
 until the handoff completes. A retry is not an exit. The partition stays
 clamped through the ``RETRY_LIMIT`` retries of an interval and its re-run,
 and a further order is a BIST fault. From an abort or BIST fault to
-``rh_req`` high takes at most 256 ``clk`` cycles. A self-check inside the block asserts
-``clamp_en``, drops ``scan_en``, stops the pulses and raises ``rh_req`` by
-itself if the normal exit has not raised ``rh_req`` within 128 cycles, and
-then holds this safe state until ``rst_n``.
+``rh_req`` high takes at most 256 ``clk`` cycles. A self-check inside the
+block asserts ``clamp_en``, drops ``scan_en``, stops the pulses and raises
+``rh_req`` by itself if the normal exit has not raised ``rh_req`` within 128
+cycles, and then holds this safe state until ``rst_n``.
+
+The safe state ends the run with cause 14 added, and the error is set.
+``RESULT`` reads BIST fault within two cycles of it, or aborted when an
+``ABORT`` started the exit. ``LOG_CLEAR`` is still accepted by the register
+file, but until ``rst_n`` it empties only the fail FIFO and ``DROPPED``.
+``RESULT``, ``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error
+pair keep their values, so ``START`` stays refused.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
 ``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in
@@ -1278,8 +1285,9 @@ Errors and classification
      - exit
    * - 14
      - shift, pattern or interval count mismatch, a retry or re-run order
-       beyond the retry rules, or a run that stays active after its isolation
-       sequence has ended
+       beyond the retry rules, a run that stays active after its isolation
+       sequence has ended, or the safe state forced by the self-check of
+       `Exit`_
      - BIST fault
      - exit
    * - 15

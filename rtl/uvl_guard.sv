@@ -240,17 +240,35 @@ module uvl_guard
     check_cause_inv[CAUSE_CLKB_PHASE] = health_phase_error_inv_q;
   end
 
+  // Safe state
+  // Once the backstop has forced the safe state, we hold it as a count fault
+  // (cause 14) in both check copies, end the run for the log and refuse
+  // LOG_CLEAR, so RESULT, CAUSE and the error pair keep explaining the clamped
+  // partition until rst_n and START stays refused.
+  logic [CAUSE_W-1:0] check_safe_cause;
+  logic [CAUSE_W-1:0] check_safe_cause_inv;
+  cmd_t               access_log_cmd;
+
+  assign check_safe_cause = check_cause | (CAUSE_W'(guard_isol_force.force_safe) << CAUSE_COUNT);
+  assign check_safe_cause_inv = check_cause_inv
+                              & ~(CAUSE_W'(guard_isol_force.force_safe) << CAUSE_COUNT);
+
+  always_comb begin
+    access_log_cmd           = access_unit_cmd;
+    access_log_cmd.log_clear = access_unit_cmd.log_clear & !guard_isol_force.force_safe;
+  end
+
   uvl_guard_log u_log (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .access_unit_cfg       (access_unit_cfg),
       .access_guard_cfg_inv  (access_guard_cfg_inv),
-      .access_unit_cmd       (access_unit_cmd),
+      .access_unit_cmd       (access_log_cmd),
       .seq_guard_events      (seq_guard_events),
       .isol_guard_status     (isol_guard_status),
       .isol_guard_state      (isol_guard_state),
-      .check_cause           (check_cause),
-      .check_cause_inv       (check_cause_inv),
+      .check_cause           (check_safe_cause),
+      .check_cause_inv       (check_safe_cause_inv),
       .compare_valid_q2      (compare_valid_q2),
       .compare_interval_q2   (compare_interval_q2),
       .compare_rail_a_pass_q2(compare_rail_a_pass_q2),
@@ -264,6 +282,7 @@ module uvl_guard
       .shadow_compare_fail   (shadow_compare_fail),
       .shadow_cause_inv_q    (shadow_cause_inv_q),
       .shadow_split_q        (shadow_split_q),
+      .backstop_log_safe     (guard_isol_force.force_safe),
       .log_run_start         (log_run_start),
       .log_in_run            (log_in_run),
       .log_run_end           (log_run_end),
@@ -286,11 +305,11 @@ module uvl_guard
       .clk                   (clk),
       .rst_n                 (rst_n),
       .access_guard_cfg_inv  (access_guard_cfg_inv),
-      .access_unit_cmd       (access_unit_cmd),
+      .access_unit_cmd       (access_log_cmd),
       .misr_guard_sig        (misr_guard_sig),
       .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
-      .check_cause_inv       (check_cause_inv),
-      .check_cause           (check_cause),
+      .check_cause_inv       (check_safe_cause_inv),
+      .check_cause           (check_safe_cause),
       .compare_valid_q1      (compare_valid_q1),
       .compare_valid_q2      (compare_valid_q2),
       .log_cause_new         (log_cause_new),

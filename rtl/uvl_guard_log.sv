@@ -7,10 +7,8 @@
 // compare whose paths disagree, error flops that stop being complementary, or
 // a split between the two copies is a rails fault, so a stuck node on one path
 // turns a mismatch or a BIST fault into a BIST fault rather than a pass.
-// Every cause detected while a run is active raises exit_run for the rest of
-// the run, while a BIST fault outside a run is only logged. A final fail with
-// DIAG_EN is re-run once through the retry order, and the compares of that
-// re-run are ignored.
+// A cause in a run raises exit_run for the rest of the run. A final fail with
+// DIAG_EN is re-run once through the retry order, and its compares are ignored.
 module uvl_guard_log
   import uvl_pkg::*;
 (
@@ -47,6 +45,7 @@ module uvl_guard_log
     input logic               shadow_compare_fail,
     input logic [CAUSE_W-1:0] shadow_cause_inv_q,
     input logic               shadow_split_q,
+    input logic               backstop_log_safe,
 
     // Run state for the counts and the backstop
     output logic                  log_run_start,
@@ -162,10 +161,11 @@ module uvl_guard_log
   assign log_run_start = access_unit_cmd.start;
   assign log_in_run = log_running_q & !log_ending_q;
   // A sequencer that never reports its run active ends the run at the progress
-  // timeout, so RESULT and the run lock cannot stay at running until rst_n.
+  // timeout, and the backstop's safe state ends it as well, so RESULT and the
+  // run lock cannot stay at running until rst_n.
   assign log_run_end   = log_in_run & ((log_run_seen_q & !log_run_active_q)
                                      | (!log_run_seen_q & check_cause[CAUSE_TIMEOUT_PROGRESS])
-                                     | log_run_stale);
+                                     | log_run_stale | backstop_log_safe);
 
   // Run left active after the isolation unit has finished
   // A healthy sequencer drops run_active within a few cycles of the isolation

@@ -513,6 +513,16 @@ nothing was clamped, and neither does a cause after the handoff, such as a
 wake-up timeout. A wake-up timeout of a quiesce cancel does not arm it
 either, because that run ends without clamp or handoff.
 
+The log must explain the clamped partition for as long as it stays clamped.
+While ``force_safe`` is set, ``uvl_guard`` ORs cause 14 into the check causes
+and clears it in their complemented copy, ends the run for the log, and masks
+``LOG_CLEAR`` to the log, both rails and the second copy. ``RESULT`` leaves
+running two cycles later, and the register file then refuses ``START``
+because the log holds a result. The mask is one gate ahead of all four clear
+filters, like the command input they already share. A stuck 1 there is
+refused as a stuck clear and a stuck 0 only keeps the error set. Only the
+fail FIFO in ``uvl_diag`` still empties on ``LOG_CLEAR``.
+
 Choices where the specification is silent
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

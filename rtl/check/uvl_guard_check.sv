@@ -100,7 +100,15 @@ module uvl_guard_check
   a_stuck_clear_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_unit_cmd.log_clear && clear_run_q >= 3'(GUARD_CLEAR_RUN_MAX)
+      && !guard_isol_force.force_safe
       |-> ##2 guard_access_log.cause[CAUSE_RAILS] && safe_err_p && !safe_err_n);
+
+  // The safe state keeps a final result, cause 14 and the error until rst_n
+  a_safe_state_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_isol_force.force_safe
+      |-> ##2 (guard_access_log.result inside {RESULT_BIST_FAULT, RESULT_ABORTED})
+          && guard_access_log.cause[CAUSE_COUNT] && safe_err_p && !safe_err_n);
 
   // The run ends for the log at most GUARD_RELEASE_CYCLES after the isolation
   // unit has finished, whatever run_active does

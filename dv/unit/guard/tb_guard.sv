@@ -1082,6 +1082,33 @@ module tb_guard;
     clear_log();
   endtask
 
+  // The safe state reads as a final result with cause 14 and the error set,
+  // and LOG_CLEAR changes none of it until rst_n
+  task automatic expect_safe_log(input string name);
+    result_e               result;
+    bit      [CAUSE_W-1:0] cause;
+    result = guard_log.result;
+    cause  = guard_log.cause;
+    expect_true(result == RESULT_BIST_FAULT || result == RESULT_ABORTED, $sformatf(
+                "%s: result %0d in the safe state", name, result));
+    expect_true(cause[CAUSE_COUNT], $sformatf("%s: cause 0x%08h in the safe state", name, cause));
+    expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf(
+                "%s: error set in the safe state", name));
+    step();
+    cmd.log_clear = 1'b1;
+    for (int unsigned wait_cycle = 0; wait_cycle < 3; wait_cycle++) begin
+      step();
+      expect_true(safe_err_p && !safe_err_n, $sformatf(
+                  "%s: error pair (%0b, %0b) after a log clear", name, safe_err_p, safe_err_n));
+    end
+    expect_true(guard_force.force_safe, $sformatf("%s: log clear keeps the safe state", name));
+    expect_true(
+        guard_log.result == result && guard_log.cause == cause, $sformatf(
+        "%s: log clear changed result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(safe_err_p && !safe_err_n && guard_log.error && !pair_bad_seen, $sformatf(
+                "%s: log clear changed the error pair", name));
+  endtask
+
   // Backstop with isolation or sequencer stuck
   task automatic backstop_case(input string name, input stuck_e stuck, input fault_e fault);
     plan_t plan;
@@ -1098,10 +1125,7 @@ module tb_guard;
     steps(50);
     expect_true(guard_force.force_safe && guard_force.hold_quiesce, $sformatf(
                 "%s: safe state held", name));
-    step();
-    cmd.log_clear = 1'b1;
-    steps(3);
-    expect_true(guard_force.force_safe, $sformatf("%s: log clear keeps the safe state", name));
+    expect_safe_log(name);
     apply_reset(3);
     step();
     expect_true(!guard_force.force_safe && !guard_force.hold_quiesce, $sformatf(
@@ -1125,6 +1149,10 @@ module tb_guard;
     expect_true(guard_force.force_safe, "clamped without a run: safe state forced");
     expect_true(waited >= GUARD_BACKSTOP_CYCLES, $sformatf(
                 "clamped without a run: forced after only %0d cycles", waited));
+    steps(4);
+    expect_safe_log("clamped without a run");
+    expect_true(guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT), $sformatf(
+                "clamped without a run: cause 0x%08h", guard_log.cause));
     apply_reset(3);
     step();
     expect_true(!guard_force.force_safe, "clamped without a run: rst_n releases the safe state");
