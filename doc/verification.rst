@@ -904,6 +904,7 @@ Unit tests
        copy, counts, the stuck-index case, watchdogs, retry policy, retry
        counts of the log stuck at 0 (bounded per interval and per run),
        classification, backstop with a stuck sequencer or isolation unit
+       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused)
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset
    * - ``tap``
