@@ -783,9 +783,10 @@ cycles, and then holds this safe state until ``rst_n``.
 The safe state ends the run with cause 14 added, and the error is set.
 ``RESULT`` reads BIST fault within two cycles of it, or aborted when an
 ``ABORT`` started the exit. ``LOG_CLEAR`` is still accepted by the register
-file, but until ``rst_n`` it empties only the fail FIFO and ``DROPPED``.
-``RESULT``, ``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error
-pair keep their values, so ``START`` stays refused.
+file, but until ``rst_n`` it clears only the diagnostic part of the log (the
+fail FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN``). ``RESULT``,
+``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error pair keep
+their values, so ``START`` stays refused.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
 ``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in

@@ -520,8 +520,8 @@ and clears it in their complemented copy, ends the run for the log, and masks
 running two cycles later, and the register file then refuses ``START``
 because the log holds a result. The mask is one gate ahead of all four clear
 filters, like the command input they already share. A stuck 1 there is
-refused as a stuck clear and a stuck 0 only keeps the error set. Only the
-fail FIFO in ``uvl_diag`` still empties on ``LOG_CLEAR``.
+refused as a stuck clear and a stuck 0 only keeps the error set. The
+diagnostic part of the log in ``uvl_diag`` still clears on ``LOG_CLEAR``.
 
 Choices where the specification is silent
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
