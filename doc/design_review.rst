@@ -12,8 +12,10 @@ T1 and T2, and the changes that followed (the generated tables, the guard's
 second cause path, the retry and re-run rules at ``L = 1`` and the answer
 blanking of the isolation unit) were read again by a reviewer who took no part
 in them, which added F1 and F2. A later review of the isolation unit and the
-guard's backstop in the RTL added I1 and I2. Each row gives the failing case, its severity, the fix now in the
-specification or the design, and the test or run that covers it. A test named
+guard's backstop in the RTL added I1 to I3, and a stuck-at fault that the
+self-fault campaign found in the guard's gate netlist added G1. Each row gives
+the failing case, its severity, the fix now in the specification or the
+design, and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
 a top-level test.
 
@@ -308,3 +310,31 @@ a top-level test.
        the ``q_reqn`` fall.
      - ``top/deny_late_silent_port``, ``top/abort_late_silent_port`` (both
        failed before the fix), ``unit/isol``, ``formal/isol``
+   * - G1
+     - Interval 0 fails on every attempt with ``RETRY_LIMIT`` at 1, and bit 0
+       of interval 0's retry count in the log is stuck at 0, in its flop or
+       in the read of the retry policy. The policy allows another attempt
+       every time, and only the run bound of ``4 * I`` orders ends the loop
+       (17 orders at ``I = 4``, 65 at ``I = 16``). The self-fault run ended
+       with the error pair set, ``RESULT`` at running, ``clamp_en`` high and
+       no ``rh_req`` after 200,000 cycles.
+     - high
+     - The guard counts the orders of the interval being retried apart from
+       the log. An order past ``RETRY_LIMIT`` retries and the ``DIAG_EN``
+       re-run is a count fault (cause 14), and the exit follows.
+     - ``unit/guard`` (the retry count cases, which failed on the earlier
+       design)
+   * - I3
+     - The backstop has forced the safe state (the sequencer stuck after an
+       exit order, say). ``LOG_CLEAR`` cleared ``RESULT``, ``CAUSE`` and the
+       error pair to "no error" while ``clamp_en`` and ``rh_req`` stayed high,
+       and a ``START`` was then accepted and left ``RESULT`` at running until
+       ``rst_n``. Before any clear, ``RESULT`` could also read running for
+       ever.
+     - high
+     - The guard holds the safe state as cause 14 in both check copies, ends
+       the run for the log and refuses ``LOG_CLEAR`` in the log, both rails
+       and the second copy until ``rst_n``. ``RESULT`` then reads BIST fault
+       (or aborted) and ``START`` is refused because the log holds a result.
+     - ``unit/guard`` (backstop cases and the partition clamped without a
+       run, which failed on the earlier design)
