@@ -32,6 +32,14 @@ CORE_UTILIZATION ?= 40
 ifeq ($(UNIT),uvl_seq)
 CORE_UTILIZATION = 15
 endif
+# The reset synchronizer is two flops, too few for a floorplan sized by
+# utilization to hold a row with its tap cells, so it gets the fixed area of
+# the platform's smallest example design.
+ifeq ($(UNIT),uvl_reset_sync)
+CORE_UTILIZATION =
+export DIE_AREA = 0 0 16.2 16.2
+export CORE_AREA = 1.08 1.08 15.12 15.12
+endif
 export CORE_UTILIZATION
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 2 2
