@@ -425,55 +425,75 @@ def campaign(args):
 NO_FAULT = 10 ** 7
 
 
+def detail(fields, name):
+    words = fields.split()
+    return words[words.index(name) + 1] if name in words[:-1] else '?'
+
+
 def known(args):
     """Faults of known outcome, one line each: unit, stuck value, expected
-    class, net (or "site N"), and optionally no_ack. The net "none" runs
-    without a fault."""
+    class (or several, joined by |), net (or "site N"), and optionally a
+    comma-separated list of no_ack and guard. The net "none" runs without a
+    fault, and a net that names several faults runs each of them. A guard row
+    runs with the partition fault of the guard campaign."""
     cases = []
     for line in open(args.known):
         if line.strip() and not line.startswith('#'):
             fields = line.rstrip('\n').split('\t')
             unit, value, expected, net = fields[:4]
-            option = fields[4] if len(fields) > 4 else ''
-            cases.append((unit, int(value), expected, net, option))
+            options = set(fields[4].split(',')) if len(fields) > 4 and fields[4] else set()
+            cases.append((unit, int(value), expected.split('|'), net, options))
     failures = 0
     batches = {}
-    for unit, value, expected, net, option in cases:
+    for unit, value, expected, net, options in cases:
+        guard = 'guard' in options
+        option = 'no_ack' if 'no_ack' in options else ''
+        if options - {'guard', 'no_ack'}:
+            print(f'{unit} {net} stuck-at-{value}: unknown option {",".join(sorted(options))}')
+            failures += 1
+            continue
         if net == 'none':
-            fault = (NO_FAULT + len(batches.get(unit, [])), -1, 0, 1, 'no fault')
+            matches = [(NO_FAULT + len(batches.get((unit, guard), [])), -1, 0, 1, 'no fault')]
         else:
-            # A net whose label is not unique is named by its site, "site N"
             faults = read_faults(args.build, unit)[0]
             if net.startswith('site '):
                 matches = [fault for fault in faults if fault[1] == int(net[5:]) and fault[2] == value]
             else:
                 matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
-            if len(matches) != 1:
-                print(f'{unit} {net} stuck-at-{value}: {len(matches)} faults in the list match')
+            if not matches:
+                print(f'{unit} {net} stuck-at-{value}: no fault in the list matches')
                 failures += 1
                 continue
-            fault = matches[0]
-        batches.setdefault(unit, []).append((fault + (option,) if option else fault, expected))
+        for fault in matches:
+            batches.setdefault((unit, guard), []).append((fault + (option,) if option else fault, expected))
 
-    def run(unit):
-        return run_batch(args.build, unit, [fault for fault, _ in batches[unit]], False, 'known')
+    name = os.path.splitext(os.path.basename(args.known))[0]
+
+    def run(key):
+        unit, guard = key
+        tag = f'{name}-guard' if guard else name
+        return run_batch(args.build, unit, [fault for fault, _ in batches[key]], guard, tag)
 
     with ThreadPoolExecutor(args.jobs) as pool:
         answers = dict(zip(batches, pool.map(run, batches)))
-    for unit, (outcomes, problem) in answers.items():
+    for (unit, guard), (outcomes, problem) in answers.items():
         if problem:
             print(problem)
             failures += 1
             continue
-        for fault, expected in batches[unit]:
+        for fault, expected in batches[(unit, guard)]:
             outcome = outcomes.get(fault[0], ('no-result', '', ''))
             seen = classify(outcome[0])
-            failures += seen != expected
-            what = f'{fault[4]} stuck-at-{fault[2]}' if fault[1] >= 0 else 'no fault'
+            wrong = seen not in expected
+            failures += wrong
+            what = f'{fault[4]} (site {fault[1]}) stuck-at-{fault[2]}' if fault[1] >= 0 else 'no fault'
             if len(fault) > 5:
                 what += f', {fault[5]}'
-            print(f'{unit} {what}: expected {expected}, seen {outcome[0]} ({outcome[1]}) '
-                  f'{"ok" if seen == expected else "MISMATCH"}')
+            if guard:
+                what += ', partition fault'
+            print(f'{unit} {what}: expected {"|".join(expected)}, seen {outcome[0]}, '
+                  f'ending {detail(outcome[1], "ending")}, cycles {detail(outcome[1], "cycles")} '
+                  f'({outcome[1]}) {"MISMATCH" if wrong else "ok"}')
     print('FAIL' if failures else 'PASS')
     return 1 if failures else 0
 

@@ -106,6 +106,7 @@ $(RESULTS)/selffault-build: FORCE
 	@mkdir -p $(@D) $(SELFFAULT_BUILD)
 	@if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
 	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
+	    $(SELFFAULT_BUILD)/uvl_guard/obj/Vuvl_top \
 	    > $(SELFFAULT_BUILD)/build.log 2>&1; then echo pass > $@; else echo no-build > $@; fi
 
 $(RESULTS)/selffault/%: $(RESULTS)/selffault-build FORCE

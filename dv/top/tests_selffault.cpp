@@ -96,12 +96,96 @@ RunSpec campaign_spec(bool partition_fault) {
 // Outcome of one run, as the block reports it
 struct Outcome {
   const char* kind;
+  const char* ending = "none";
   Log log;
   uint64_t cycles;
   int errors;
   bool clamp = false;
   bool handoff = false;
+  uint64_t hold = 0;
+  long long rh_req_at = -1;
+  std::string missing;
 };
+
+// The safe state must outlast every wait of the exit. WDOG_RESET and
+// WDOG_QCH count at most 65,535 cycles, so a state held longer than that is
+// no exit that is still waiting.
+constexpr uint64_t kSafeHoldCycles = 65536;
+constexpr int kResetCycles = 16;
+constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
+constexpr uint32_t kBistFaultCauses = ((kCauseClkBLost << 1) - 1) & ~((kCauseQchTimeout) - 1);
+constexpr uint32_t kKnownCauses = (kCauseAbortQuiesce << 1) - 1;
+
+void need(std::string& missing, bool condition, const char* name) {
+  if (condition) return;
+  if (!missing.empty()) missing += ',';
+  missing += name;
+}
+
+std::string join(const std::string& first, const std::string& second) {
+  return first.empty() || second.empty() ? first + second : first + ',' + second;
+}
+
+std::string safe_state_ports(Harness& h) {
+  std::string missing;
+  need(missing, h.clamp_en(), "clamp_en");
+  need(missing, h.q_reqn() == 0, "q_reqn");
+  need(missing, !h.scan_en(), "scan_en");
+  need(missing, h.rh_req(), "rh_req");
+  need(missing, h.safe_err_p() && !h.safe_err_n(), "error_pair");
+  return missing;
+}
+
+std::string safe_state_pulses(Harness& h, uint64_t pulse_a, uint64_t pulse_b) {
+  std::string missing;
+  need(missing, h.last_pulse_a_cycle == pulse_a, "part_clk_a");
+  need(missing, h.last_pulse_b_cycle == pulse_b, "part_clk_b");
+  return missing;
+}
+
+// Error set, a BIST fault logged and no abort. A started run stays at
+// running, because its exit never ends, and a fault logged with no run
+// shows its class.
+std::string safe_state_log(const Log& log, bool started) {
+  std::string missing;
+  uint32_t result = log.result & 7;
+  need(missing, (log.result >> 4) & 1, "RESULT.ERROR");
+  need(missing, (log.status >> 16) & 1, "STATUS.ERROR");
+  need(missing, result == (started ? kResultRunning : kResultBistFault), "RESULT");
+  need(missing, log.cause & kBistFaultCauses, "CAUSE.bist_fault");
+  need(missing, !(log.cause & (kAbortCauses | ~kKnownCauses)), "CAUSE.other");
+  return missing;
+}
+
+// rst_n with the partition reset beside it, every control output at its
+// reset value and both partition clocks running in every cycle of it
+std::string reset_from_safe_state(Harness& h) {
+  std::string missing;
+  const uint8_t awake = (1u << kNumQPorts) - 1;
+  h.set_rst_n(false);
+  for (int n = 0; n < kResetCycles; ++n) {
+    h.tick();
+    std::string now;
+    need(now, !h.clamp_en(), "reset.clamp_en");
+    need(now, h.q_reqn() == awake, "reset.q_reqn");
+    need(now, !h.scan_en(), "reset.scan_en");
+    need(now, !h.rh_req(), "reset.rh_req");
+    need(now, !h.otp_req(), "reset.otp_req");
+    need(now, !h.apb_pready(), "reset.apb_pready");
+    need(now, !h.safe_err_p() && h.safe_err_n(), "reset.error_pair");
+    need(now, h.last_pulse_a_cycle == h.cycle(), "reset.part_clk_a");
+    need(now, h.cycle() - h.last_pulse_b_cycle <= 1, "reset.part_clk_b");
+    if (missing.empty()) missing = now;
+  }
+
+  // The reset controller and the ports follow rh_req and q_reqn
+  need(missing, !h.resetctl.ack && !h.resetctl.partition_reset, "reset.rh_ack");
+  bool ports_awake = true;
+  for (const QPortModel& port : h.qport) ports_awake = ports_awake && port.acceptn && !port.deny;
+  need(missing, ports_awake, "reset.q_acceptn");
+  h.set_rst_n(true);
+  return missing;
+}
 
 Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, bool no_ack) {
   Harness h(t.argc, t.argv, kRunSeed, faulty(spec));
@@ -113,24 +197,64 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   // Partition-side protocol checks become notes, the safety invariants stay
   h.mark_upset();
   configure(h, spec);
-  start(h);
+  h.begin_run();
+  bool started = h.write(kRegCtrl, kCtrlStart);
+  if (!started) h.error("START refused");
   uint64_t start_cycle = h.cycle();
+
+  // Poll for either ending
   bool ended = false;
-  while (!ended && h.cycle() - start_cycle < kWatchdogCycles) {
+  bool exited = false;
+  bool safe = false;
+  uint64_t entry_cycle = 0;
+  std::string missing;
+  while (!exited && !safe && h.cycle() - start_cycle < kWatchdogCycles) {
     h.ticks(64);
     uint32_t status = h.read(kRegStatus);
     ended = !(status & 4) && (h.read(kRegResult) & 7) != kResultRunning;
+
+    // The exit ends when the reset controller drops rh_ack
+    if (ended)
+      exited = h.wait_for([&] { return !h.rh_req() && !h.clamp_en(); }, 4096, "exit");
+    if (exited) break;
+
+    missing = safe_state_ports(h);
+    if (missing.empty()) {
+      entry_cycle = h.cycle();
+      uint64_t pulse_a = h.last_pulse_a_cycle, pulse_b = h.last_pulse_b_cycle;
+      while (missing.empty() && h.cycle() - entry_cycle < kSafeHoldCycles) {
+        h.tick();
+        missing = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
+      }
+      safe = missing.empty();
+
+      // The log is read in the safe state, which must still hold afterwards
+      if (safe) {
+        Log log = read_log(h);
+        missing = safe_state_log(log, started);
+        std::string after = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
+        if (missing.empty()) missing = after;
+        if (missing.empty()) missing = reset_from_safe_state(h);
+        Outcome outcome{missing.empty() ? "self-check" : "did-not-end-held", "safe-state", log,
+                        entry_cycle - start_cycle, h.errors(), true, h.handoff_done};
+        if (!missing.empty()) outcome.ending = "none";
+        outcome.hold = kSafeHoldCycles;
+        outcome.missing = missing;
+        if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
+        return outcome;
+      }
+    }
+    if (ended) break;
   }
 
-  // The exit ends when the reset controller drops rh_ack
-  if (ended) h.wait_for([&] { return !h.rh_req() && !h.clamp_en(); }, 4096, "exit");
   h.ticks(16);
-  Outcome outcome{"", read_log(h), h.cycle() - start_cycle, 0, false, false};
+  Outcome outcome{"", "none", read_log(h), h.cycle() - start_cycle, 0, false, false};
   uint32_t result = outcome.log.result & 7;
   bool error_pair = h.safe_err_p() && !h.safe_err_n();
   bool shifted = h.shifts_this_run > 0;
   outcome.clamp = h.clamp_en();
   outcome.handoff = h.handoff_done;
+  if (exited && (!shifted || h.handoff_done)) outcome.ending = "exit";
   if (!ended && h.handoff_done && !h.clamp_en()) {
     // Released after the handoff, but the log never leaves running
     outcome.kind = "did-not-end-released";
@@ -140,6 +264,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
     outcome.kind = "did-not-end-no-handoff";
   } else if (h.clamp_en() || h.scan_en()) {
     outcome.kind = "did-not-end-clamped";
+    outcome.ending = "none";
   } else if (result == kResultBistFault || result == kResultAborted) {
     outcome.kind = "self-check";
   } else if (result == kResultFail || result == kResultIntermittent) {
@@ -153,18 +278,21 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   } else {
     outcome.kind = "other";
   }
+  if (!std::strncmp(outcome.kind, "did-not-end", 11)) outcome.missing = missing;
+  if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
   outcome.errors = h.errors();
   return outcome;
 }
 
 void print_outcome(const SiteFault& fault, const Outcome& outcome) {
   std::printf(
-      "selffault %ld %d %d %s result %u cause 0x%05x error %u class 0x%08x%08x cycles %llu "
-      "clamp %d handoff %d harness_errors %d\n",
-      fault.index, fault.site, fault.value, outcome.kind, outcome.log.result & 7,
+      "selffault %ld %d %d %s ending %s result %u cause 0x%05x error %u class 0x%08x%08x "
+      "cycles %llu hold %llu rh_req_at %lld clamp %d handoff %d harness_errors %d missing %s\n",
+      fault.index, fault.site, fault.value, outcome.kind, outcome.ending, outcome.log.result & 7,
       outcome.log.cause, (outcome.log.status >> 16) & 1, outcome.log.class_hi,
-      outcome.log.class_lo, (unsigned long long)outcome.cycles, int(outcome.clamp),
-      int(outcome.handoff), outcome.errors);
+      outcome.log.class_lo, (unsigned long long)outcome.cycles, (unsigned long long)outcome.hold,
+      outcome.rh_req_at, int(outcome.clamp), int(outcome.handoff), outcome.errors,
+      outcome.missing.empty() ? "-" : outcome.missing.c_str());
   std::fflush(stdout);
 }
 
