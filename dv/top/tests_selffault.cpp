@@ -157,33 +157,44 @@ std::string safe_state_log(const Log& log, bool started) {
   return missing;
 }
 
-// rst_n with the partition reset beside it, every control output at its
-// reset value and both partition clocks running in every cycle of it
-std::string reset_from_safe_state(Harness& h) {
+std::string reset_outputs(Harness& h) {
   std::string missing;
-  const uint8_t awake = (1u << kNumQPorts) - 1;
+  need(missing, !h.clamp_en(), "reset.clamp_en");
+  need(missing, h.q_reqn() == (1u << kNumQPorts) - 1, "reset.q_reqn");
+  need(missing, !h.scan_en(), "reset.scan_en");
+  need(missing, !h.rh_req(), "reset.rh_req");
+  need(missing, !h.otp_req(), "reset.otp_req");
+  need(missing, !h.apb_pready(), "reset.apb_pready");
+  need(missing, !h.safe_err_p() && h.safe_err_n(), "reset.error_pair");
+  return missing;
+}
+
+std::string reset_clocks(Harness& h) {
+  std::string missing;
+  need(missing, h.last_pulse_a_cycle == h.cycle(), "reset.part_clk_a");
+  need(missing, h.cycle() - h.last_pulse_b_cycle <= 1, "reset.part_clk_b");
+  return missing;
+}
+
+// rst_n with the partition reset beside it. The outputs are checked as the
+// reset asserts, at every edge of it and at the first edge after it, before
+// the synchronizer lets the controller run.
+std::string reset_from_safe_state(Harness& h) {
   h.set_rst_n(false);
-  for (int n = 0; n < kResetCycles; ++n) {
+  std::string missing = reset_outputs(h);
+  for (int n = 0; n < kResetCycles && missing.empty(); ++n) {
     h.tick();
-    std::string now;
-    need(now, !h.clamp_en(), "reset.clamp_en");
-    need(now, h.q_reqn() == awake, "reset.q_reqn");
-    need(now, !h.scan_en(), "reset.scan_en");
-    need(now, !h.rh_req(), "reset.rh_req");
-    need(now, !h.otp_req(), "reset.otp_req");
-    need(now, !h.apb_pready(), "reset.apb_pready");
-    need(now, !h.safe_err_p() && h.safe_err_n(), "reset.error_pair");
-    need(now, h.last_pulse_a_cycle == h.cycle(), "reset.part_clk_a");
-    need(now, h.cycle() - h.last_pulse_b_cycle <= 1, "reset.part_clk_b");
-    if (missing.empty()) missing = now;
+    missing = join(reset_outputs(h), reset_clocks(h));
   }
 
   // The reset controller and the ports follow rh_req and q_reqn
   need(missing, !h.resetctl.ack && !h.resetctl.partition_reset, "reset.rh_ack");
-  bool ports_awake = true;
-  for (const QPortModel& port : h.qport) ports_awake = ports_awake && port.acceptn && !port.deny;
-  need(missing, ports_awake, "reset.q_acceptn");
+  bool awake = true;
+  for (const QPortModel& port : h.qport) awake = awake && port.acceptn && !port.deny;
+  need(missing, awake, "reset.q_acceptn");
   h.set_rst_n(true);
+  h.tick();
+  if (missing.empty()) missing = join(reset_outputs(h), reset_clocks(h));
   return missing;
 }
 
