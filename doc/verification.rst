@@ -1394,9 +1394,10 @@ several faults share one process:
   (64 patterns), seed 1;
 * the OTP image and the expected signatures from the reference model, with
   ``RETRY_LIMIT`` 1 and ``STOP_ON_FAIL`` set;
-* power-on reset, configuration over APB, ``START``, then ``RESULT`` and
-  ``STATUS`` polled until the run has ended, with a cycle watchdog of 200,000
-  cycles from ``START`` (the fault-free run takes 52,770).
+* power-on reset, configuration over APB, ``START``, then the ports,
+  ``RESULT`` and ``STATUS`` polled until the run has reached one of its two
+  endings, with a cycle watchdog of 200,000 cycles from ``START`` (the
+  fault-free run takes 52,770).
 
 The fault is present from power-on. Every process first runs the fault-free
 netlist, which must end as a pass with no harness error, or none of its
@@ -1420,7 +1421,47 @@ the screen. One in fifty of the screened faults (at least five per unit)
 still runs at the top level, and the campaign fails if any of them does not
 pass there.
 
-Each fault ends in one class.
+The interface specification allows a run two endings (Isolation, Exit). The
+normal one is the exit sequence, which ends with the handoff complete, the
+clamp released, every port awake and ``RESULT`` showing the class. The other
+is the safe state, which the block's own self-check takes when the exit has
+not raised ``rh_req`` in time, and which a missing ``rh_ack`` rise also
+leaves. It is held until ``rst_n``, so we accept it only when every property
+that the specification gives it holds in every cycle of a window of 65,536
+cycles. That is longer than any wait of the exit (``WDOG_RESET`` and
+``WDOG_QCH`` count at most 65,535 cycles), so a state that lasts it is no
+exit that is still waiting. The properties are:
+
+* ``clamp_en`` high, ``q_reqn`` low on every port and ``scan_en`` low;
+* no pulse on ``part_clk_a`` or ``part_clk_b``;
+* ``rh_req`` high;
+* the error pair at ``(1, 0)``, and ``ERROR`` set in ``RESULT`` and
+  ``STATUS``;
+* a cause of the BIST fault class in ``CAUSE`` (bits 4 to 17) and no abort
+  cause, because these runs issue no ``ABORT`` and see no deny or droop;
+* ``RESULT`` at running if ``START`` was accepted, because the exit never
+  ends, and at BIST fault if it was refused, because the fault was then
+  logged with no run active.
+
+The log is read at the end of the window, and the ports must still hold
+afterwards. Then ``rst_n`` is asserted for 16 cycles with the partition reset
+beside it, as the specification requires of the integrator (Reset of one
+domain). As it asserts, at every edge of it and at the first edge after it,
+every control output must be at its reset value (``clamp_en``, ``scan_en``,
+``rh_req`` and ``otp_req`` low, every ``q_reqn`` high, ``apb_pready`` low, the
+error pair at ``(0, 1)``), ``part_clk_a`` must pulse on every ``clk`` edge and
+``part_clk_b`` on every B edge. By the end of the reset the reset controller
+must have released the partition reset and every port must be awake. A safe
+state that misses any of these is no ending. For example, the sequencer fault
+at site 1500 raises the isolation entry before ``START``, which is then
+refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
+by itself and holds, so it ends in the safe state with ``RESULT`` at BIST
+fault.
+
+Each fault ends in one class. Each run also prints its ending (``exit``,
+``safe-state`` or ``none``), the cycles from ``START`` to the exit's end or to
+the first cycle in which the safe state was seen, and for a run that did not
+end, the properties it missed.
 
 .. list-table::
    :header-rows: 1
@@ -1429,8 +1470,8 @@ Each fault ends in one class.
      - Condition
      - Counts as
    * - self-check error
-     - ``RESULT`` is BIST fault or aborted, or the error pair is set with
-       ``RESULT`` pass; ``CAUSE`` is logged
+     - the exit with ``RESULT`` BIST fault or aborted, or with the error pair
+       set and ``RESULT`` pass, or the safe state with every property above
      - detected
    * - signature mismatch
      - ``RESULT`` is fail or intermittent
@@ -1439,8 +1480,9 @@ Each fault ends in one class.
      - ``RESULT`` is pass and the error pair is clear
      - undetected
    * - did not end
-     - the run has not ended within the watchdog, or it ended without the
-       reset handoff, or with ``clamp_en`` or ``scan_en`` still high
+     - neither ending within the watchdog, an exit without the reset handoff
+       or with ``clamp_en`` or ``scan_en`` still high, or a safe state that
+       misses a property
      - undetected, and a safety fault of the block
 
 A run that did not end is a fault of the block that the RTL must fix, so
@@ -1486,12 +1528,17 @@ stopped continues where it was. A single fault is reproduced with::
    build/selffault/uvl_seq/obj/Vuvl_top +test=selffault +seed=1 +selffault_fault=SITE:VALUE
 
 ``make test`` runs ``selffault/known``, a few faults of known outcome
-(``dv/selffault/known.tsv``, one per class) through the same builds of
-``uvl_seq`` and ``uvl_misr``. The did-not-end case there is the fault-free
-netlist with a reset controller that never acknowledges, because no fault of
-a correct block should end that way. ``selffault/safety``
-(``dv/selffault/safety.tsv``) runs the safety faults the campaign has found
-and expects each to end in a self-check error, as the specification asks.
+(``dv/selffault/known.tsv``) through the same builds of ``uvl_seq`` and
+``uvl_misr``. One of them is the fault-free netlist with a reset controller
+that never acknowledges, which must end in the safe state with cause 6 and
+``RESULT`` at running. No row of that list shows the did-not-end class,
+because no fault of a correct block is known to end that way.
+``selffault/safety`` (``dv/selffault/safety.tsv``) runs the safety faults
+the campaign has found and expects each to end in a self-check error, in
+either ending. Its guard row runs on the ``uvl_guard`` build with the
+partition fault of the guard campaign and expects the fail or a self-check
+error. A row that names a net label shared by several faults runs each of
+them.
 
 Results
 ~~~~~~~
@@ -1620,15 +1667,62 @@ Faults that did not end, over the three runs:
      - error pair set, partition left clamped, ``RESULT`` at running
      - the same (both NAND gates with that input, sites 2235 and 2236)
 
-``selffault/safety`` (``dv/selffault/safety.tsv``) holds the sequencer rows
-and expects each to end in a self-check error. It fails on the site 1500
-row, which is listed in ``dv/known_failures.txt``. Since the backstop also
-arms while the partition is clamped and the log sees no run, that fault ends
-in the safe state (BIST fault, error pair set, ``rh_req`` raised about 130
-cycles after the clamp and acknowledged, clamp held until ``rst_n``), which
-the list's harness still counts as did-not-end because it waits for an exit.
-The guard row is not in the list, because that list runs without the
-partition fault.
+The lists of ``make test`` give these endings on the RTL of main at commit
+cd1de46 (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
+count from ``START`` to the end of the exit, or to the first cycle in which
+the safe state was seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List, unit, fault
+     - Ending
+     - Cycles
+     - Result
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2762),
+       0
+     - exit, BIST fault (cause 14)
+     - 976
+     - pass
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 1332), 1
+     - exit, BIST fault (cause 14)
+     - 960
+     - pass
+   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 1214), 1
+     - exit, BIST fault (cause 14)
+     - 960
+     - pass
+   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 1221), 1
+     - exit, BIST fault (cause 14)
+     - 52,770
+     - pass
+   * - safety, ``uvl_seq``, ``cone of state_d[6]`` (site 1500), 0
+     - safe state, BIST fault (causes 7 and 11), ``START`` refused
+     - 4,164
+     - pass
+   * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND of its
+       cone (sites 2179 and 2180), 0, with the partition fault
+     - none. The error pair is set and ``RESULT`` stays at running with cause
+       0 only, while ``clamp_en`` and ``scan_en`` stay high and ``rh_req``
+       never rises.
+     - 200,080 (watchdog)
+     - fail, known
+   * - known, ``uvl_misr``, no fault, reset controller that never
+       acknowledges
+     - safe state, ``RESULT`` running (cause 6)
+     - 118,272
+     - pass
+   * - known, the other four rows
+     - exit
+     - 960 to 52,770
+     - pass
+
+For the site 1500 row the harness first waits 4,096 cycles for an exit,
+because ``RESULT`` has left running, so its cycle count holds that wait.
+``rh_req`` rose 120 cycles after the refused ``START``. ``selffault/safety``
+stays in ``dv/known_failures.txt`` for the guard row. The two lists took
+143 s together on the shared machine, the guard row most of it, and the
+``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
 What is not run
 ---------------
