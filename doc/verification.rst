@@ -1522,8 +1522,9 @@ Running it
 ``SELFFAULT_MINUTES`` set its size, and ``SELFFAULT_SCREEN=0`` turns the
 replay screen off). It prints the figure per unit and
 overall, the undetected faults by net, the safety faults and the guard's wrong
-passes. Results are kept per netlist in ``build/selffault``, so a run that is
-stopped continues where it was. A single fault is reproduced with::
+passes. Results are kept per netlist and per version of the ``selffault``
+test in ``build/selffault``, so a run that is stopped continues where it
+was. A single fault is reproduced with::
 
    build/selffault/uvl_seq/obj/Vuvl_top +test=selffault +seed=1 +selffault_fault=SITE:VALUE
 

@@ -38,9 +38,11 @@ def read_faults(build, unit):
             name, index, site, value, size, net = line.rstrip('\n').split('\t')
             faults.append((int(index), int(site), int(value), int(size), net))
     # Results belong to the design the harness was built from (the netlist,
-    # every other unit and the checkers), not to the labels of the list
+    # every other unit and the checkers) and to the test that classifies
+    # them, not to the labels of the list
     digest = hashlib.sha1()
-    for name in open(os.path.join(build, unit, 'files.f')).read().split():
+    names = open(os.path.join(build, unit, 'files.f')).read().split() + ['dv/top/tests_selffault.cpp']
+    for name in names:
         digest.update(open(name if os.path.isabs(name) else os.path.join(ROOT, name), 'rb').read())
     return faults, digest.hexdigest()[:8]
 
