@@ -575,6 +575,14 @@ void Harness::tick() {
     }
     otp.busy = false;
   }
+  if (!top_->otp_rvalid && !otp.busy && !otp_req_pre && !top_->otp_req &&
+      otp.stray_at.count(cycle_)) {
+    top_->otp_rvalid = 1;
+    top_->otp_rdata = otp.stray_data;
+    top_->otp_rcheck = otp.stray_check;
+    top_->otp_rerror = otp.stray_error;
+    ++otp.strays_driven;
+  }
   if (!top_->otp_rvalid) {
     top_->otp_rdata = rng();
     top_->otp_rcheck = uint8_t(rng());
@@ -764,7 +772,8 @@ void Harness::check_invariants() {
   if (top_->clamp_en && !prev_clamp_) {
     ++clamp_rise_count;
     for (int port = 0; port < kNumQPorts; ++port) {
-      bool timeout_case = qport[port].mode == QMode::NO_ANSWER;
+      bool timeout_case = qport[port].mode == QMode::NO_ANSWER ||
+                          (clamp_on_timeout_with_deny && qport[port].mode == QMode::DENY);
       if (!timeout_case && (qport[port].acceptn || qport[port].deny))
         error("clamp_en rose before port " + std::to_string(port) + " accepted");
     }
