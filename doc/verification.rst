@@ -1655,8 +1655,8 @@ error pair at ``(0, 1)``), ``part_clk_a`` must pulse on every ``clk`` edge and
 ``part_clk_b`` on every B edge. By the end of the reset the reset controller
 must have released the partition reset and every port must be awake. A safe
 state that misses any of these is no ending. For example, the sequencer fault
-at site 1500 raises the isolation entry before ``START``, which is then
-refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
+of the safety list at site 1490 raises the isolation entry before ``START``,
+which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
 by itself and holds, so it ends in the safe state with ``RESULT`` at BIST
 fault.
 
@@ -1871,7 +1871,7 @@ Faults that did not end, over the three runs:
      - the same (both NAND gates with that input, sites 2235 and 2236)
 
 The lists of ``make test`` give these endings on the RTL of main at commit
-cd1de46 (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
+d72953c (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
 count from ``START`` to the end of the exit, or to the first cycle in which
 the safe state was seen.
 
@@ -1882,24 +1882,24 @@ the safe state was seen.
      - Ending
      - Cycles
      - Result
-   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2762),
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2813),
        0
      - exit, BIST fault (cause 14)
      - 976
      - pass
-   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 1332), 1
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 1328), 1
      - exit, BIST fault (cause 14)
      - 960
      - pass
-   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 1214), 1
+   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 1212), 1
      - exit, BIST fault (cause 14)
      - 960
      - pass
-   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 1221), 1
+   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 1219), 1
      - exit, BIST fault (cause 14)
      - 52,770
      - pass
-   * - safety, ``uvl_seq``, ``cone of state_d[6]`` (site 1500), 0
+   * - safety, ``uvl_seq``, site 1490 (site 1500 in the table above), 0
      - safe state, BIST fault (causes 7 and 11), ``START`` refused
      - 4,164
      - pass
@@ -1920,11 +1920,17 @@ the safe state was seen.
      - 960 to 52,770
      - pass
 
-For the site 1500 row the harness first waits 4,096 cycles for an exit,
+For the site 1490 row the harness first waits 4,096 cycles for an exit,
 because ``RESULT`` has left running, so its cycle count holds that wait.
-``rh_req`` rose 120 cycles after the refused ``START``. ``selffault/safety``
+``rh_req`` rose 120 cycles after the refused ``START``. The store-start
+change of ``uvl_seq`` moved this fault from site 1500 (the cone of
+``state_d[6]``) to site 1490, which the netlist now names after the cone of
+``u_capture.scan_en_rise_q[22]``. Both are a NAND of the OR of
+``seq_guard_state[3]``, ``[4]`` and ``[6]`` with a term of ``exit_q`` and
+``cancel_q`` that also feeds the ``decide_retry`` cone, and both runs end
+with the same causes in the same cycles. ``selffault/safety``
 stays in ``dv/known_failures.txt`` for the guard row. The two lists took
-143 s together on the shared machine, the guard row most of it, and the
+137 s together on the shared machine, the guard row most of it, and the
 ``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
 What is not run
