@@ -1641,9 +1641,10 @@ exit that is still waiting. The properties are:
   ``STATUS``;
 * a cause of the BIST fault class in ``CAUSE`` (bits 4 to 17) and no abort
   cause, because these runs issue no ``ABORT`` and see no deny or droop;
-* ``RESULT`` at running if ``START`` was accepted, because the exit never
-  ends, and at BIST fault if it was refused, because the fault was then
-  logged with no run active.
+* ``RESULT`` at running with ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED``
+  set if ``START`` was accepted, because the exit never ends, and ``RESULT``
+  at BIST fault with ``STATUS.RUN_ACTIVE`` clear if ``START`` was refused,
+  because the fault was then logged with no run active.
 
 The log is read at the end of the window, and the ports must still hold
 afterwards. Then ``rst_n`` is asserted for 16 cycles with the partition reset

@@ -143,15 +143,17 @@ std::string safe_state_pulses(Harness& h, uint64_t pulse_a, uint64_t pulse_b) {
   return missing;
 }
 
-// Error set, a BIST fault logged and no abort. A started run stays at
-// running, because its exit never ends, and a fault logged with no run
-// shows its class.
+// Error set, a BIST fault logged and no abort. A started run stays active
+// and isolated at running, because its exit never ends, and a fault logged
+// with no run shows its class.
 std::string safe_state_log(const Log& log, bool started) {
   std::string missing;
   uint32_t result = log.result & 7;
   need(missing, (log.result >> 4) & 1, "RESULT.ERROR");
   need(missing, (log.status >> 16) & 1, "STATUS.ERROR");
   need(missing, result == (started ? kResultRunning : kResultBistFault), "RESULT");
+  need(missing, bool(log.status & 4) == started, "STATUS.RUN_ACTIVE");
+  if (started) need(missing, log.status & 8, "STATUS.ISOLATED");
   need(missing, log.cause & kBistFaultCauses, "CAUSE.bist_fault");
   need(missing, !(log.cause & (kAbortCauses | ~kKnownCauses)), "CAUSE.other");
   return missing;
@@ -298,11 +300,13 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
 void print_outcome(const SiteFault& fault, const Outcome& outcome) {
   std::printf(
       "selffault %ld %d %d %s ending %s result %u cause 0x%05x error %u class 0x%08x%08x "
-      "cycles %llu hold %llu rh_req_at %lld clamp %d handoff %d harness_errors %d missing %s\n",
+      "status 0x%05x cycles %llu hold %llu rh_req_at %lld clamp %d handoff %d harness_errors %d "
+      "missing %s\n",
       fault.index, fault.site, fault.value, outcome.kind, outcome.ending, outcome.log.result & 7,
       outcome.log.cause, (outcome.log.status >> 16) & 1, outcome.log.class_hi,
-      outcome.log.class_lo, (unsigned long long)outcome.cycles, (unsigned long long)outcome.hold,
-      outcome.rh_req_at, int(outcome.clamp), int(outcome.handoff), outcome.errors,
+      outcome.log.class_lo, outcome.log.status & 0x3FFFF, (unsigned long long)outcome.cycles,
+      (unsigned long long)outcome.hold, outcome.rh_req_at, int(outcome.clamp),
+      int(outcome.handoff), outcome.errors,
       outcome.missing.empty() ? "-" : outcome.missing.c_str());
   std::fflush(stdout);
 }
