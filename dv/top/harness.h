@@ -208,6 +208,7 @@ class Harness {
   // A Q-channel timeout clamps the partition even with a port that denied
   bool clamp_on_timeout_with_deny = false;
   uint64_t reset_release_limit = 0;  // WDOG_RESET when a test holds rh_ack high
+  bool qch_timeout_clamp = false;  // a test whose ports may answer after WDOG_QCH
   uint64_t cycle_limit = 6000000;
   bool trace = false;
 
