@@ -1890,7 +1890,7 @@ Faults that did not end, over the three runs:
      - the same (both NAND gates with that input, sites 2235 and 2236)
 
 The lists of ``make test`` give these endings on the RTL of main at commit
-d72953c (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
+f195a6c (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
 count from ``START`` to the end of the exit, or to the first cycle in which
 the safe state was seen.
 
@@ -1922,8 +1922,9 @@ the safe state was seen.
      - safe state, BIST fault (causes 7 and 11), ``START`` refused
      - 4,164
      - pass
-   * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND of its
-       cone (sites 2179 and 2180), 0, with the partition fault
+   * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
+       feeds in the log (sites 2177 and 2176, two rows), 0, with the
+       partition fault
      - none. The error pair is set and ``RESULT`` stays at running with cause
        0 only, while ``clamp_en`` and ``scan_en`` stay high and ``rh_req``
        never rises.
@@ -1948,8 +1949,10 @@ change of ``uvl_seq`` moved this fault from site 1500 (the cone of
 ``seq_guard_state[3]``, ``[4]`` and ``[6]`` with a term of ``exit_q`` and
 ``cancel_q`` that also feeds the ``decide_retry`` cone, and both runs end
 with the same causes in the same cycles. ``selffault/safety``
-stays in ``dv/known_failures.txt`` for the guard row. The two lists took
-137 s together on the shared machine, the guard row most of it, and the
+stays in ``dv/known_failures.txt`` for the guard rows. The netlist names the
+second NAND after the cone of ``guard_access_log[89]`` since the backstop's
+Q-channel change, so each gate has a row of its own. The two lists took
+113 s together on the shared machine, the guard rows most of it, and the
 ``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
 What is not run
