@@ -1760,7 +1760,8 @@ the campaign has found and expects each to end in a self-check error, in
 either ending. Its guard row runs on the ``uvl_guard`` build with the
 partition fault of the guard campaign and expects the fail or a self-check
 error. A row that names a net label shared by several faults runs each of
-them.
+them, and so does a net that ends in ``*``, which stands for every label
+with that beginning.
 
 Results
 ~~~~~~~
@@ -1923,8 +1924,7 @@ the safe state was seen.
      - 4,164
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2177 and 2176, two rows), 0, with the
-       partition fault
+       feeds in the log (sites 2176 and 2177), 0, with the partition fault
      - none. The error pair is set and ``RESULT`` stays at running with cause
        0 only, while ``clamp_en`` and ``scan_en`` stay high and ``rh_req``
        never rises.
@@ -1949,10 +1949,12 @@ change of ``uvl_seq`` moved this fault from site 1500 (the cone of
 ``seq_guard_state[3]``, ``[4]`` and ``[6]`` with a term of ``exit_q`` and
 ``cancel_q`` that also feeds the ``decide_retry`` cone, and both runs end
 with the same causes in the same cycles. ``selffault/safety``
-stays in ``dv/known_failures.txt`` for the guard rows. The netlist names the
-second NAND after the cone of ``guard_access_log[89]`` since the backstop's
-Q-channel change, so each gate has a row of its own. The two lists took
-113 s together on the shared machine, the guard rows most of it, and the
+stays in ``dv/known_failures.txt`` for the guard row. The netlist names the
+second NAND after a different cone with every guard change
+(``guard_access_log[89]`` on this commit), so the row gives its net as the
+label's beginning followed by ``*``, which takes every NAND that
+``guard_access_log[65]`` feeds. The two lists took 113 s together on the
+shared machine, the guard row most of it, and the
 ``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
 What is not run

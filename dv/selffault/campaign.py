@@ -436,8 +436,9 @@ def known(args):
     """Faults of known outcome, one line each: unit, stuck value, expected
     class (or several, joined by |), net (or "site N"), and optionally a
     comma-separated list of no_ack and guard. The net "none" runs without a
-    fault, and a net that names several faults runs each of them. A guard row
-    runs with the partition fault of the guard campaign."""
+    fault, a net ending in * stands for every label it begins, and a net that
+    names several faults runs each of them. A guard row runs with the
+    partition fault of the guard campaign."""
     cases = []
     for line in open(args.known):
         if line.strip() and not line.startswith('#'):
@@ -460,6 +461,8 @@ def known(args):
             faults = read_faults(args.build, unit)[0]
             if net.startswith('site '):
                 matches = [fault for fault in faults if fault[1] == int(net[5:]) and fault[2] == value]
+            elif net.endswith('*'):
+                matches = [fault for fault in faults if fault[4].startswith(net[:-1]) and fault[2] == value]
             else:
                 matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
             if not matches:
