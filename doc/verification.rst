@@ -1659,12 +1659,15 @@ exit that is still waiting. The properties are:
 * ``rh_req`` high;
 * the error pair at ``(1, 0)``, and ``ERROR`` set in ``RESULT`` and
   ``STATUS``;
-* a cause of the BIST fault class in ``CAUSE`` (bits 4 to 17) and no abort
-  cause, because these runs issue no ``ABORT`` and see no deny or droop;
-* ``RESULT`` at running with ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED``
-  set if ``START`` was accepted, because the exit never ends, and ``RESULT``
-  at BIST fault with ``STATUS.RUN_ACTIVE`` clear if ``START`` was refused,
-  because the fault was then logged with no run active.
+* cause 14 in ``CAUSE`` and ``RESULT`` at BIST fault, which the
+  self-check's safe state ends the run with, or, when the reset controller
+  never acknowledges, cause 6 and ``RESULT`` at running, because the exit
+  that stops there never ends;
+* no abort cause, because these runs issue no ``ABORT`` and see no deny or
+  droop;
+* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set if ``START`` was
+  accepted, because the isolation sequence never ends, and
+  ``STATUS.RUN_ACTIVE`` clear if ``START`` was refused.
 
 The log is read at the end of the window, and the ports must still hold
 afterwards. Then ``rst_n`` is asserted for 16 cycles with the partition reset
@@ -1678,8 +1681,8 @@ must have released the partition reset and every port must be awake. A safe
 state that misses any of these is no ending. For example, the sequencer fault
 of the safety list at site 1490 raises the isolation entry before ``START``,
 which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
-by itself and holds, so it ends in the safe state with ``RESULT`` at BIST
-fault.
+by itself, adds cause 14 and holds, so it ends in the safe state with
+``RESULT`` at BIST fault.
 
 Each fault ends in one class. Each run also prints its ending (``exit``,
 ``safe-state`` or ``none``), the cycles from ``START`` to the exit's end or to
@@ -1893,7 +1896,7 @@ Faults that did not end, over the three runs:
      - the same (both NAND gates with that input, sites 2235 and 2236)
 
 The lists of ``make test`` give these endings on the RTL of main at commit
-f195a6c (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
+9b16528 (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
 count from ``START`` to the end of the exit, or to the first cycle in which
 the safe state was seen.
 
@@ -1922,16 +1925,14 @@ the safe state was seen.
      - 52,770
      - pass
    * - safety, ``uvl_seq``, site 1490 (site 1500 in the table above), 0
-     - safe state, BIST fault (causes 7 and 11), ``START`` refused
+     - safe state, BIST fault (causes 7, 11 and 14), ``START`` refused
      - 4,164
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2176 and 2177), 0, with the partition fault
-     - none. The error pair is set and ``RESULT`` stays at running with cause
-       0 only, while ``clamp_en`` and ``scan_en`` stay high and ``rh_req``
-       never rises.
-     - 200,080 (watchdog)
-     - fail, known
+       feeds in the log (sites 2220 and 2221), 0, with the partition fault
+     - exit, BIST fault (causes 0 and 14)
+     - 27,822
+     - pass
    * - known, ``uvl_misr``, no fault, reset controller that never
        acknowledges
      - safe state, ``RESULT`` running (cause 6)
@@ -1949,14 +1950,16 @@ change of ``uvl_seq`` moved this fault from site 1500 (the cone of
 ``state_d[6]``) to site 1490, which the netlist now names after the cone of
 ``u_capture.scan_en_rise_q[22]``. Both are a NAND of the OR of
 ``seq_guard_state[3]``, ``[4]`` and ``[6]`` with a term of ``exit_q`` and
-``cancel_q`` that also feeds the ``decide_retry`` cone, and both runs end
-with the same causes in the same cycles. ``selffault/safety``
-stays in ``dv/known_failures.txt`` for the guard row. The netlist names the
-second NAND after a different cone with every guard change
-(``guard_access_log[89]`` on this commit), so the row gives its net as the
-label's beginning followed by ``*``, which takes every NAND that
-``guard_access_log[65]`` feeds. The two lists took 113 s together on the
-shared machine, the guard row most of it, and the
+``cancel_q`` that also feeds the ``decide_retry`` cone, and on the same RTL
+both runs ended with the same causes in the same cycles.
+``selffault/safety`` passes since the guard counts the retry orders of each interval. Before that
+change the two guard gates left the error pair set, ``RESULT`` at running,
+``clamp_en`` and ``scan_en`` high and no ``rh_req`` until the 200,000-cycle
+watchdog. The netlist names the second NAND after a different cone with
+every guard change (``guard_access_log[83]`` on this commit), so the row
+gives its net as the label's beginning followed by ``*``, which takes every
+NAND that ``guard_access_log[65]`` feeds. The two lists took 43 s together
+on the shared machine, and the
 ``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
 What is not run

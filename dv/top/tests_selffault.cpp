@@ -113,7 +113,6 @@ struct Outcome {
 constexpr uint64_t kSafeHoldCycles = 65536;
 constexpr int kResetCycles = 16;
 constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
-constexpr uint32_t kBistFaultCauses = ((kCauseClkBLost << 1) - 1) & ~((kCauseQchTimeout) - 1);
 constexpr uint32_t kKnownCauses = (kCauseAbortQuiesce << 1) - 1;
 
 void need(std::string& missing, bool condition, const char* name) {
@@ -143,19 +142,22 @@ std::string safe_state_pulses(Harness& h, uint64_t pulse_a, uint64_t pulse_b) {
   return missing;
 }
 
-// Error set, a BIST fault logged and no abort. A started run stays active
-// and isolated at running, because its exit never ends, and a fault logged
-// with no run shows its class.
-std::string safe_state_log(const Log& log, bool started) {
+// Error set, a BIST fault logged and no abort. The self-check's safe state
+// ends the run with cause 14 and RESULT at BIST fault. Without an rh_ack
+// rise the exit may also stop in the safe state with cause 6 and, since it
+// never ends, RESULT at running.
+std::string safe_state_log(const Log& log, bool started, bool acknowledged) {
   std::string missing;
   uint32_t result = log.result & 7;
+  bool forced = (log.cause & kCauseCountMismatch) && result == kResultBistFault;
+  bool stalled = started && !acknowledged && (log.cause & kCauseResetTimeout) &&
+                 result == kResultRunning;
   need(missing, (log.result >> 4) & 1, "RESULT.ERROR");
   need(missing, (log.status >> 16) & 1, "STATUS.ERROR");
-  need(missing, result == (started ? kResultRunning : kResultBistFault), "RESULT");
+  need(missing, forced || stalled, "RESULT_CAUSE");
+  need(missing, !(log.cause & (kAbortCauses | ~kKnownCauses)), "CAUSE.other");
   need(missing, bool(log.status & 4) == started, "STATUS.RUN_ACTIVE");
   if (started) need(missing, log.status & 8, "STATUS.ISOLATED");
-  need(missing, log.cause & kBistFaultCauses, "CAUSE.bist_fault");
-  need(missing, !(log.cause & (kAbortCauses | ~kKnownCauses)), "CAUSE.other");
   return missing;
 }
 
@@ -244,7 +246,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
       // The log is read in the safe state, which must still hold afterwards
       if (safe) {
         Log log = read_log(h);
-        missing = safe_state_log(log, started);
+        missing = safe_state_log(log, started, !no_ack);
         std::string after = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
         if (missing.empty()) missing = after;
         if (missing.empty()) missing = reset_from_safe_state(h);
