@@ -1669,8 +1669,9 @@ exit that is still waiting. The properties are:
   accepted, because the isolation sequence never ends, and
   ``STATUS.RUN_ACTIVE`` clear if ``START`` was refused.
 
-The log is read at the end of the window, and the ports must still hold
-afterwards. Then ``rst_n`` is asserted for 16 cycles with the partition reset
+The log is read at the end of the window. A ``LOG_CLEAR`` is then written,
+and ``RESULT``, ``CAUSE`` and ``STATUS.ERROR`` must keep their values, and
+the ports must still hold afterwards. Then ``rst_n`` is asserted for 16 cycles with the partition reset
 beside it, as the specification requires of the integrator (Reset of one
 domain). As it asserts, at every edge of it and at the first edge after it,
 every control output must be at its reset value (``clamp_en``, ``scan_en``,

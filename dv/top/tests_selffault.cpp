@@ -247,6 +247,12 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
       if (safe) {
         Log log = read_log(h);
         missing = safe_state_log(log, started, !no_ack);
+
+        // LOG_CLEAR leaves the result, causes and error in place until rst_n
+        h.write(kRegCtrl, kCtrlLogClear);
+        need(missing, h.read(kRegResult) == log.result, "LOG_CLEAR.RESULT");
+        need(missing, h.read(kRegCause) == log.cause, "LOG_CLEAR.CAUSE");
+        need(missing, (h.read(kRegStatus) >> 16) & 1, "LOG_CLEAR.STATUS.ERROR");
         std::string after = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
         if (missing.empty()) missing = after;
         if (missing.empty()) missing = reset_from_safe_state(h);
