@@ -790,7 +790,9 @@ their values, so ``START`` stays refused.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
 ``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in
-the safe state (quiesced, clamped, ``rh_req`` high) with the error set. A
+the safe state (quiesced, clamped, ``rh_req`` high) with the error set and
+cause 6 logged. That run has not ended, so ``RESULT`` stays at running and
+``START`` is refused until ``rst_n``. A
 missing ``rh_ack`` fall or wake-up is logged as a BIST fault and the sequence
 goes on to its end.
 

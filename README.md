@@ -262,8 +262,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   copy account for most of the growth.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
-- The specification does not say what `RESULT` shows in the backstop's safe
-  state (with `rh_ack` never rising it stays at running until `rst_n`).
 - The backstop counts a Q-channel timeout only until the first fall of
   `qch_wait` in a run. An upset that drops `qch_wait` for one cycle during the
   answer wait, followed by an isolation unit that also fails to take its own
