@@ -13,7 +13,8 @@ second cause path, the retry and re-run rules at ``L = 1`` and the answer
 blanking of the isolation unit) were read again by a reviewer who took no part
 in them, which added F1 and F2. A later review of the isolation unit and the
 guard's backstop in the RTL added I1 to I3, and a stuck-at fault that the
-self-fault campaign found in the guard's gate netlist added G1. Each row gives
+self-fault campaign found in the guard's gate netlist added G1. A test
+written from the specification added P1, which is still open. Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
@@ -291,8 +292,9 @@ a top-level test.
        ``uvl_isol`` takes no answer in ``CANCEL_WAIT`` once the answer wait
        has lasted ``WDOG_QCH`` cycles, so a timeout of the answer wait always
        ends in the exit and a later one belongs to a wake-up.
-     - ``top/cancel_wake_timeout``, ``top/deny_answer_at_bound`` (both failed
-       before the fix), ``unit/isol``, ``formal/isol``
+     - ``top/cancel_wake_timeout``, ``top/deny_answer_at_bound``,
+       ``top/qdeny_no_wake`` (all three failed before the fix),
+       ``unit/isol``, ``formal/isol``
    * - I2
      - Port 0 never answers, port 1 denies 150 cycles after ``q_reqn`` fell,
        ``WDOG_QCH`` is 200, or an ``ABORT`` comes more than about 110 cycles
@@ -308,7 +310,8 @@ a top-level test.
        ``WDOG_QCH`` bound (``top/deny_late_silent_port``), well before the
        backstop's 128. The specification states that the bound counts from
        the ``q_reqn`` fall.
-     - ``top/deny_late_silent_port``, ``top/abort_late_silent_port`` (both
+     - ``top/deny_late_silent_port``, ``top/abort_late_silent_port``,
+       ``top/qdeny_no_answer``, ``top/abort_quiesce_no_answer`` (all four
        failed before the fix), ``unit/isol``, ``formal/isol``
    * - G1
      - Interval 0 fails on every attempt with ``RETRY_LIMIT`` at 1, and bit 0
@@ -337,4 +340,17 @@ a top-level test.
        and the second copy until ``rst_n``. ``RESULT`` then reads BIST fault
        (or aborted) and ``START`` is refused because the log holds a result.
      - ``unit/guard`` (backstop cases and the partition clamped without a
-       run, which failed on the earlier design)
+       run, which failed on the earlier design), ``selffault/safety`` (the
+       sequencer fault that ends in the safe state, where a ``LOG_CLEAR``
+       must leave the log unchanged)
+   * - P1
+     - A fault-free run with ``WDOG_PROGRESS`` at 24. The sequencer holds the
+       exit for 36 cycles after the flush window with no pulse and no state
+       change, so the run ends as a BIST fault with a progress timeout. Values
+       of 28 and less fail, 30 and more pass.
+     - low (a wrong fail, never a wrong pass)
+     - None yet. Counting the drain as progress would leave a stuck drain
+       with no bound, because the backstop does not arm there, so the fix
+       needs a change of the backstop's arming and of its proof. Listed as a
+       known issue.
+     - ``top/progress_fault_free`` (a known failure)

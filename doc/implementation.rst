@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 52,944 cells and 8,985
+PDK (RVT cells). Synthesized whole, the block has 53,349 cells and 9,005
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -242,9 +242,8 @@ pair of units. The second list is the one to hold against the joined timing
 of the routed units, since each unit layout sees its sibling units only
 through a half-cycle budget.
 
-The figures below come from the RTL and SDC of commit c008f56. The
-synthesized netlist was the same as the one of ``make netlist-test`` (they
-differed only in the source-file attributes).
+The figures below come from the release's RTL and SDC. The synthesized
+netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
 
 .. list-table:: Whole-block synthesis (``make synth``)
    :header-rows: 1
@@ -252,18 +251,18 @@ differed only in the source-file attributes).
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 52,944
+     - 53,349
    * - Flops after synthesis
-     - 8,985 (5,151 with an asynchronous reset to 0 or 1, and 3,834
-       without one)
+     - 9,005 (5,171 with an asynchronous reset to 0 or 1, and 3,834
+       without one), and 2 clock gates
    * - Cell area after synthesis
-     - 7,627.5 um2
+     - 7,694.0 um2
    * - Instances after floorplan
-     - 58,207, of which 5,287 tie cells and 8,982 flops, 7,856.7 um2
+     - 58,631, of which 5,307 tie cells and 9,002 flops, 7,924.1 um2
    * - Worst setup slack, data paths, slow corner
-     - +1,063.1 ps (total negative slack 0)
+     - +1,082.5 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +26.6 ps
+     - +15.0 ps
    * - Worst hold slack, slow and fast corner
      - +30.3 ps and -11.5 ps
 
@@ -274,15 +273,13 @@ command, and the ``slot_first`` and ``slot_last`` tag bits of the bundle from
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``, so no RTL was changed for timing. The ten worst endpoints are all
-on ``clk`` and start at ``apb_pprot[0]``. The worst one ends in the drop
-count of ``uvl_diag`` (``diag_dropped_q``) with a slack of +1,063.1 ps
-over 17 logic levels. An APB access to the pop register of the fail FIFO
-is decoded in ``uvl_access``, and in the same cycle its pop decides
-whether a full FIFO drops the entry being pushed. The other nine end in
-``access_unit_cfg`` of the register file, 19 logic levels at +1,066.5 ps
-to +1,066.9 ps. A path from a block input through one unit into another
-has no flop in the first unit, so the unit layouts leave it to the joined
-timing.
+on ``clk``, start at ``apb_pprot[0]`` and end in the manufacturing mask
+registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
++1,082.5 ps. A path from a block input through one unit into another has no
+flop in the first unit, so the unit layouts leave it to the joined timing.
+The worst of these, an APB access to the pop register of the fail FIFO that
+is decoded in ``uvl_access`` and decides in the same cycle whether
+``uvl_diag`` drops an entry, is the worst path of the joined timing below.
 
 .. list-table:: Least slack between units, register to register (``make synth``)
    :header-rows: 1
@@ -292,65 +289,63 @@ timing.
      - Slack (ps)
      - Endpoint
    * - ``uvl_access``
-     - ``uvl_diag``
-     - 2,242.4
-     - ``diag_dropped_q``
-   * - ``uvl_access``
-     - ``uvl_seq``
-     - 2,245.3
-     - ``u_window.window_load_pattern``
-   * - ``uvl_access``
-     - ``uvl_store``
-     - 2,273.8
-     - ``u_table.diag_next_q``
-   * - ``uvl_access``
      - ``uvl_xmask``
-     - 2,277.6
+     - 2,257.7
      - ``xmask_run_pattern_q``
-   * - ``uvl_occ``
-     - ``uvl_isol``
-     - 2,307.5
-     - ``wait_count_q``
-   * - ``uvl_access``
-     - ``uvl_guard``
-     - 2,311.0
-     - ``u_watchdog.u_timer_ack.timer_count_q``
    * - ``uvl_seq``
      - ``uvl_xmask``
-     - 2,318.6
+     - 2,269.7
      - ``xmask_run_pattern_q``
+   * - ``uvl_access``
+     - ``uvl_seq``
+     - 2,284.2
+     - ``u_capture.scan_en_rise_q``
    * - ``uvl_store``
      - ``uvl_seq``
-     - 2,354.5
+     - 2,285.5
      - ``u_capture.scan_en_rise_q``
+   * - ``uvl_access``
+     - ``uvl_store``
+     - 2,286.3
+     - ``u_table.diag_next_q``
+   * - ``uvl_access``
+     - ``uvl_diag``
+     - 2,287.2
+     - ``u_fifo.fifo_entry_q``
+   * - ``uvl_access``
+     - ``uvl_guard``
+     - 2,303.9
+     - ``u_watchdog.u_timer_qch.timer_count_q``
+   * - ``uvl_occ``
+     - ``uvl_isol``
+     - 2,311.1
+     - ``wait_count_q``
 
 The other 34 pairs of units that have a path between them have more than
-2,400 ps of slack.
+2,350 ps of slack.
 
-The negative hold slack at the fast corner is found on 576 endpoints, and
+The negative hold slack at the fast corner is found on 577 endpoints, and
 every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
 ``otp_addr`` and ``tester_so`` among them). Each leaves a flop with little
-logic after it, as little as 38 ps at the fast corner, while the -50 ps
-output minimum asks for 50 ps. With ideal clocks the launch flop sees no
-clock latency, so we take this figure as a reference only. The clock tree
-adds its latency to each of these paths, and the hold repair of the layout
-buffers what is left (``uvl_access`` has +14.0 ps at the fast corner after
-layout, in the table below).
+logic after it, while the -50 ps output minimum asks for 50 ps. With ideal
+clocks the launch flop sees no clock latency, so we take this figure as a
+reference only. The clock tree adds its latency to each of these paths, and
+the hold repair of the layout buffers what is left, so every unit and the
+joined timing have positive hold slack after layout (below).
 
 Layout results
 --------------
 
-Two units have finished the flow. ``uvl_access`` (with the TAP) and
-``uvl_store`` pass every rule of ``syn/pnr_check.py``, and the table gives
-their figures from ``syn/pnr_report.tcl`` on the routed and extracted
-database. The other units had not finished when these figures were
-taken, so ``make pnr`` as a whole does not pass yet and the joined timing
-has not run. The layouts were started largest first, two at a time with two
-cores each, on a machine shared with other work. For the unfinished units the
-table gives what the flow reached, with cells, flops and area from the
-synthesis step of ``make pnr``.
+Every unit passes every rule of ``syn/pnr_check.py``, and so does the joined
+timing, so ``make pnr`` passes. The table gives the figures of
+``syn/pnr_report.tcl`` on each routed and extracted database. The units were
+laid out two to four at a time with two cores each, on a machine shared with
+other work, and a unit whose RTL changed was laid out again. Every unit's
+layout comes from sources identical to the release's for that unit and its
+packages, with the release's SDC and flow configuration. ``make pnr-joined``
+and ``make pnr-check`` ran on the release tree.
 
-.. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
+.. list-table:: Routed units and joined timing (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
 
    * - Unit
@@ -363,73 +358,146 @@ synthesis step of ``make pnr``.
      - Unrouted nets
      - Flow time (min)
    * - ``uvl_access``
-     - 11,087
+     - 10,840
      - 1,612
-     - 1,612.5
-     - 666.1 / 1,168.5
-     - 24.8 / 14.0
+     - 1,538.6
+     - 575.9 / 1,080.1
+     - 25.8 / 20.9
      - 0
      - 0
-     - 143
+     - 112
+   * - ``uvl_xmask``
+     - 16,485
+     - 1,569
+     - 2,041.4
+     - 679.7 / 1,162.4
+     - 94.4 / 41.4
+     - 0
+     - 0
+     - 121
    * - ``uvl_store``
-     - 10,591
+     - 10,325
      - 2,040
-     - 1,577.8
-     - 625.1 / 1,043.7
-     - 26.9 / 25.0
+     - 1,562.1
+     - 626.9 / 1,120.8
+     - 30.3 / 25.3
      - 0
      - 0
-     - 98
+     - 50
+   * - ``uvl_compact``
+     - 9,714
+     - 737
+     - 1,282.9
+     - 998.8 / 1,285.3
+     - 19.1 / 20.0
+     - 0
+     - 0
+     - 58
+   * - ``uvl_guard``
+     - 4,544
+     - 921
+     - 761.0
+     - 723.5 / 1,176.9
+     - 58.9 / 23.3
+     - 0
+     - 0
+     - 20
+   * - ``uvl_diag``
+     - 5,384
+     - 990
+     - 792.5
+     - 558.3 / 1,077.2
+     - 81.4 / 36.9
+     - 0
+     - 0
+     - 22
+   * - ``uvl_prpg``
+     - 4,489
+     - 577
+     - 670.0
+     - 864.9 / 1,260.7
+     - 101.7 / 46.5
+     - 0
+     - 0
+     - 20
+   * - ``uvl_seq``
+     - 1,459
+     - 218
+     - 223.2
+     - 947.3 / 1,284.4
+     - 70.8 / 32.4
+     - 0
+     - 0
+     - 12
+   * - ``uvl_isol``
+     - 1,064
+     - 137
+     - 151.7
+     - 1,008.4 / 1,310.8
+     - 61.0 / 27.8
+     - 0
+     - 0
+     - 7
+   * - ``uvl_occ``
+     - 451
+     - 61
+     - 64.1
+     - 1,084.7 / 1,341.5
+     - 44.1 / 20.0
+     - 0
+     - 0
+     - 5
+   * - ``uvl_misr``
+     - 1,015
+     - 150
+     - 157.5
+     - 1,160.3 / 1,377.2
+     - 91.6 / 41.8
+     - 0
+     - 0
+     - 6
+   * - ``uvl_decomp``
+     - 66
+     - 9
+     - 11.1
+     - 1,342.3 / 1,462.9
+     - 20.2 / 33.5
+     - 0
+     - 0
+     - 3
+   * - ``uvl_reset_sync``
+     - 9
+     - 2
+     - 4.5
+     - 1,363.5 / 1,469.0
+     - 74.5 / 34.3
+     - 0
+     - 0
+     - 3
+   * - ``uvl_top`` joined
+     - 
+     - 
+     - 
+     - 586.1 / 1,266.8
+     - 20.3 / 20.3
+     - 
+     - 
+     - 1
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps.
+steps, about 7.3 hours for all units. The joined timing has no unconstrained
+endpoint apart from the two partition clock outputs and the first stages of
+the six synchronizers on asynchronous inputs. Its worst setup path is the
+APB path into the fail FIFO named above (``apb_pwrite`` to
+``u_diag/u_fifo.fifo_entry_q``), at +586.1 ps with each unit's clock tree and
+parasitics and ideal wires between units.
 
-.. list-table:: Units not finished (``make pnr``)
-   :header-rows: 1
-
-   * - Unit
-     - Cells (synthesis)
-     - Flops
-     - Area (um2)
-     - Reached
-   * - ``uvl_xmask``
-     - 15,117
-     - 1,569
-     - 1,823.4
-     - queued again after the SDC change
-   * - ``uvl_compact``
-     - 7,325
-     - 737
-     - 1,067.4
-     - running
-   * - ``uvl_guard``
-     - 3,513
-     - 818
-     - 568.3
-     - queued
-   * - ``uvl_diag``
-     - 5,344
-     - 990
-     - 745.0
-     - queued
-   * - ``uvl_prpg``, ``uvl_seq``, ``uvl_isol``, ``uvl_occ``, ``uvl_misr``,
-       ``uvl_decomp``, ``uvl_reset_sync``
-     -
-     -
-     -
-     - queued
-
-``uvl_access`` and ``uvl_store`` were placed and routed with the SDC before
-the hold exception on ports from a sibling unit was added, so their hold
-repair also buffered those ports against a zero minimum, which is stricter.
-The first ``uvl_xmask`` run under that SDC stopped in clock tree synthesis:
-the hold repair found 1,969 endpoints failing by up to 163 ps, inserted 3,661
-buffers and hit the flow's buffer limit. That run led to the exception.
-
-All layout figures come from the sources of commit 07829a2. The later merge
-of main changed only ``uvl_isol`` among the RTL files, and no ``uvl_isol``
-layout has started.
+Two units need their own floorplan settings. ``uvl_seq`` has 1,536 port bits
+on a small core, so it is placed at 15 % utilization to have room for its
+pins on the core edge. ``uvl_reset_sync`` has two flops, and a floorplan
+sized by utilization has no room for a row with its tap cells, so it takes
+a fixed 16.2 um square die.
 
 Netlist checks
 --------------
@@ -464,9 +532,9 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``tap_tdo_en`` and ``apb_pready`` are sampled a quarter period after every
 ``clk`` edge for 400 cycles and must be 0 or 1.
 
-The netlist checks were run on the sources of commit c008f56, and the
-failing run with the platform's sequential models on commit bd29ec5, whose
-netlist had 51,901 cells and 8,884 flops.
+The netlist checks ran on the release's sources. The failing run with the
+platform's sequential models was on an earlier netlist of 51,901 cells and
+8,884 flops.
 
 .. list-table:: Netlist check results
    :header-rows: 1
@@ -476,7 +544,7 @@ netlist had 51,901 cells and 8,884 flops.
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 52,944 cells, 8,985 flops, 7,627.5 um2
+     - 53,349 cells, 9,005 flops, 7,694.0 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X

@@ -1002,7 +1002,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test``
-(``SEED=1``, 14 unit tests and 171 top-level tests, 1005 count files).
+(``SEED=1``, 14 unit tests and 202 top-level tests, 402 count files).
 
 .. list-table::
    :header-rows: 1
@@ -1071,7 +1071,7 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (23 of 23)
      - 100.0% (20 of 20)
    * - ``rtl/uvl_misr.sv``
-     - 100.0% (9 of 9)
+     - 100.0% (10 of 10)
      - 100.0% (14 of 14)
    * - ``rtl/uvl_store_secded.sv``
      - 100.0% (6 of 6)
@@ -1084,13 +1084,13 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (46 of 46)
    * - ``rtl/uvl_store.sv``
      - 100.0% (34 of 34)
-     - 96.6% (56 of 58)
+     - 98.3% (57 of 58)
    * - ``rtl/uvl_occ.sv``
      - 100.0% (36 of 36)
      - 100.0% (34 of 34)
    * - ``rtl/uvl_isol.sv``
-     - 100.0% (53 of 53)
-     - 100.0% (54 of 54)
+     - 100.0% (56 of 56)
+     - 100.0% (56 of 56)
    * - ``rtl/uvl_guard_timer.sv``
      - 100.0% (4 of 4)
      - 100.0% (4 of 4)
@@ -1101,8 +1101,8 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (18 of 18)
      - 100.0% (20 of 20)
    * - ``rtl/uvl_guard_count.sv``
-     - 100.0% (32 of 32)
-     - 100.0% (24 of 24)
+     - 100.0% (35 of 35)
+     - 100.0% (28 of 28)
    * - ``rtl/uvl_guard_health.sv``
      - 100.0% (4 of 4)
      - 100.0% (6 of 6)
@@ -1116,34 +1116,33 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (8 of 8)
      - 100.0% (6 of 6)
    * - ``rtl/uvl_guard_log.sv``
-     - 100.0% (54 of 54)
-     - 100.0% (24 of 24)
+     - 100.0% (59 of 59)
+     - 100.0% (28 of 28)
    * - ``rtl/uvl_guard_backstop.sv``
-     - 100.0% (9 of 9)
-     - 100.0% (12 of 12)
+     - 100.0% (10 of 10)
+     - 100.0% (16 of 16)
    * - ``rtl/uvl_guard.sv``
-     - 100.0% (2 of 2)
+     - 100.0% (3 of 3)
      - none
    * - ``rtl/uvl_diag.sv``
      - 100.0% (16 of 16)
      - 100.0% (20 of 20)
    * - Total
-     - 99.4% (637 of 641)
-     - 99.7% (632 of 634)
+     - 99.4% (651 of 655)
+     - 99.8% (647 of 648)
 
-The package files and ``uvl_top.sv`` hold no points. Six points are missed:
+The package files and ``uvl_top.sv`` hold no points. Five points are missed:
 
 * four case items of ``is_mapped`` and ``is_config`` in
   ``uvl_access_regs.sv``, whose body is a ``return``. Every register access
   runs them, but Verilator 5.052 places the counter after the ``return``, so
   they never count (a small example shows the same). They are left in the
   figures;
-* the restart branch at the header read in ``uvl_store.sv``, which is
-  unreachable by design because a retry needs a compare, and its unwritten
-  ``else``, a restart that finds the store idle or in its error state. The
-  ``else`` can only be reached by an OTP error in the cycle between the
-  sequencer's retry decision and the restart strobe, which no test aims at.
-  The two share a line with reachable code, so they are not excluded.
+* the unwritten ``else`` of the restart branch in ``uvl_store.sv``, a
+  restart that finds the store idle or in its error state. It can only be
+  reached by an OTP error in the cycle between the sequencer's retry decision
+  and the restart strobe, which no test aims at. It shares a line with
+  reachable code, so it is not excluded.
 
 Every one of the 109 cover properties is hit, so ``make coverage`` passes.
 
@@ -1334,9 +1333,9 @@ Properties
      - Pops, clears and ``LOG_CLEAR`` free.
 
 Every proof starts from reset with all other state free. The results and
-times below are from one ``make formal`` run, one proof after the other as CI
-runs it, on a shared machine. It took 3 minutes 1 second in all, and a run
-with ``make -j2 formal`` took just under 2 minutes.
+times below are from the ``make formal`` run of ``.ci/run`` on the release,
+one proof after the other, beside ``make test`` on a machine shared with a
+layout. It took 164 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -1348,11 +1347,11 @@ with ``make -j2 formal`` took just under 2 minutes.
    * - ``occ``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 39 s
+     - 37 s
    * - ``isol``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 60 s
+     - 93 s
    * - ``abort``
      - prove, k-induction with ``smtbmc yices``, depth 4, with five lemmas
        (the backstop count stays below 128, its handoff flag equals ours,
@@ -1363,24 +1362,24 @@ with ``make -j2 formal`` took just under 2 minutes.
        while we wait it has counted the timeout, is armed and has counted at
        least as far as we have)
      - proved
-     - 7 s
+     - 3 s
    * - ``access``
      - prove, k-induction with ``smtbmc yices``, depth 4
      - proved
-     - 24 s
+     - 7 s
    * - ``handshake``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 39 s
+     - 18 s
    * - ``fifo``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 11 s
+     - 6 s
 
 The abort proof shows that ``rh_req`` rises at most 130 cycles after the
 trigger through the guard's backstop alone (128 cycles of count, one cycle to
 the safe state, one to ``rh_req``), whatever the sequencer, the OCC and the
-fault detectors do. The normal exit is much faster (8 cycles, the worst that
+fault detectors do. The normal exit is much faster (5 cycles, the worst that
 ``make test`` sees in ``top/abort_*``). An ``ABORT`` that arrives during the exit is ignored by
 the specification and is outside the trigger.
 
@@ -1970,20 +1969,14 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. Five top-level tests fail and are listed in
-``dv/known_failures.txt``:
-
-* ``qdeny_no_answer`` and ``abort_quiesce_no_answer``: a deny or an
-  ``ABORT`` more than about 110 cycles into a quiesce that one port never
-  answers leaves ``RESULT`` at running, and the partition clamped with
-  ``rh_req`` high, until ``rst_n``;
-* ``qdeny_no_wake``: after a deny's quiesce cancel whose other port never
-  wakes, the partition is clamped 128 cycles after the run has ended and
-  stays so until ``rst_n``, and the next run never ends;
-* ``otp_header_ok_start``: a manufacturing ``START`` leaves
-  ``OTP_STATUS.HEADER_OK`` set from an earlier BIST run;
-* ``progress_fault_free``: a fault-free run with ``WDOG_PROGRESS`` below 30
-  cycles ends with a progress timeout after its last shift.
+test-model``. One top-level test fails and is listed in
+``dv/known_failures.txt``. In ``progress_fault_free`` a fault-free run with
+``WDOG_PROGRESS`` below 30 cycles ends with a progress timeout after its last
+shift, because the sequencer holds the exit for 36 cycles after the flush
+window. Four others failed when they were written and pass since the fixes of
+rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
+``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
+(``otp_header_ok_start``).
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16

@@ -175,10 +175,10 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 192 passed, 0 failed, and `selffault/safety` a known failure (14 unit tests, 174 top-level tests, the model and fault-flow checks and the two self-fault lists) | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (646 of 650) and 99.7% of branches (638 of 640) | at least 90% each | `make coverage` |
+| Tests | 220 passed, 0 failed, and `top/progress_fault_free` a known failure (14 unit tests, 202 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (651 of 655) and 99.8% of branches (647 of 648) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 109 of 109 hit | every one hit | `make coverage` |
-| Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 3 minutes serially | every one proved | `make formal` |
+| Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 164 s beside `make test` | every one proved | `make formal` |
 | Mutants (one-line RTL faults, deliberate test bugs) | 75 rows: 70 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
@@ -187,23 +187,24 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.10% with interleaved chains, 47.24% in name order (independent random loads 48.16%) | at least 80% | `make fault-coverage` |
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (4,000 asked) | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214 | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
-| Layout, unit by unit | `uvl_access` and `uvl_store` pass: routed with no DRC violation, worst setup +666.1 ps and +1,043.7 ps, worst hold +24.8 ps and +14.0 ps over the two units (slow and fast corner); 11,087 and 10,591 cells, 1,612 and 2,040 flops. The other units and the joined timing not finished | every unit and the joined timing pass | `make pnr` |
-| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus | both pass (52,787 cells, 8,886 flops) | both pass | `make netlist-test`, `make netlist-x` |
+| Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow and +1,077.2 ps fast, worst hold +19.1 ps and +20.0 ps; 65,845 cells and 9,023 flops after layout (logic cells without tie, tap and filler cells), 9,260.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 53,349 cells, 9,005 flops, 7,694.0 um2; worst setup +1,082.5 ps | no negative setup slack | `make synth` |
+| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus | both pass (53,349 cells, 9,005 flops) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 34 minutes: format-check 5 s, lint 5 s, elab 60 s, test 693 s with formal (192 s) beside it, coverage 6 s, mutants 1,272 s for 71 rows, with a layout and the self-fault campaign sharing the machine | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
-- `make pnr` does not pass yet. The block is laid out unit by unit, because
-  at 52,787 cells it is past the size that the flow routes whole in the time
-  available. `uvl_access` and `uvl_store` have finished and pass every rule,
-  the other eleven units had not finished, and the joined timing of the
-  routed units has not run. Both finished units were laid out from an
-  earlier commit. The RTL of `uvl_store` has not changed since, and that of
-  `uvl_access` differs in the run-lock expression of its register file. Laid out unit by unit, the wires between units are ideal,
-  the clock trees of different units are not balanced against each other, and
-  hold on paths from a sibling unit is left to the joined timing (see
-  [doc/implementation.rst](doc/implementation.rst)). `make synth` was not
-  rerun on this release's RTL and SDC.
+- The block is laid out unit by unit (`make pnr`), because at 53,349 cells
+  it is past the 40,000 cells up to which the flow takes it whole. Every unit
+  and the joined timing pass. The joined timing reads every routed unit with
+  its own clock tree and parasitics, so paths between units are timed whole,
+  but the wires between units are ideal, the clock trees of different units
+  are not balanced against each other, and each unit places its own pins
+  (see [the implementation](doc/implementation.rst)). The unit layouts ran in
+  several invocations as units settled, each from sources identical to the
+  release's for that unit, and `make pnr-joined` and `make pnr-check` ran on
+  the release tree.
 - The netlist top-level test runs the platform's combinational cell models
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
@@ -214,25 +215,30 @@ known to fail, each with its reason; they run and are reported but do not fail
   at least 90%, on the third campaign, with the self-checks strengthened after each (73.0% and
   81.6% before). The sample is 624 faults instead of the 4,000 asked, because
   the shared machine was loaded, and the figure was taken before the last
-  backstop change. Most undetected faults are in the
+  backstop, guard-log and isolation changes and before the safe state
+  counted as an ending (that sample had no run that did not end). Most
+  undetected faults are in the
   sequencer and are not excited by a fault-free 64-pattern run: X-mask base
   bits on chains that no interval masks, the low-toggle selection, the retry
   path, the capture-train pipeline and reset pins. The compactor's stage-0
   hold path and the manufacturing paths carry no check.
-- Two gates of the guard's log (the NANDs fed by `guard_access_log[65]`,
-  stuck-at-0) set the error pair but leave the partition clamped with
-  `RESULT` at running and no handoff. This is not fixed. The campaign's guard
-  netlist is flattened, so logic that the product keeps in separate
-  hierarchies can be shared there, and the case has not been checked against
-  the product's hierarchy.
-- A sequencer that raises the isolation entry by itself (the campaign's site
-  1500, in the next-state logic of state bit 6) left the partition clamped
-  with no run. The backstop now arms in that case (`unit/guard`), and the
-  fault ends in the safe state: BIST fault, error pair set, `rh_req` raised
-  about 130 cycles after the clamp and acknowledged, clamp held until
-  `rst_n`. `selffault/safety` still counts it as did-not-end, because its
-  harness waits for an exit, and stays a known failure until the list's
-  expectation for the safe state is settled.
+- A fault that leaves the block in the safe state (clamped and quiesced,
+  `rh_req` high, error set, held until `rst_n`) counts as a self-check error
+  in the self-fault lists only when every property of the safe state holds
+  for 65,536 cycles and `rst_n` then returns every control output to its
+  reset value. The sequencer fault that raises the isolation entry with no
+  `START` (site 1490 of the list) ends this way. Site numbers and cone labels
+  of the self-fault lists move with every netlist change, so rows that name
+  them need checking after RTL changes. The self-fault runs do not check the
+  256-cycle bound to `rh_req`.
+- `top/progress_fault_free` fails (known failure). A fault-free run with
+  `WDOG_PROGRESS` at 28 or less ends as a BIST fault with a progress timeout,
+  because the sequencer holds the exit for 36 cycles after the flush window
+  with no pulse and no state change, while the specification orders no pause
+  longer than the capture distance. This is a wrong fail, never a wrong pass,
+  and the reset value of 4096 is far from it. Counting the drain as progress
+  would leave a stuck drain unbounded, because the backstop does not arm
+  there, so the fix needs a change to the backstop's arming and its proof.
 - Single points left in the guard: the logic in front of each check flop
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
@@ -255,11 +261,11 @@ known to fail, each with its reason; they run and are reported but do not fail
   points with the default seeds.
   Stagger 6, domain A first, mixed capture settings per run and a run
   without X sources were each tried once and none helped.
-- The synthesized block has 52,787 cells and 8,886 flops (`make
-  netlist-test` synthesis), over the plan's budget of about 5,000 flops and
-  under 40,000 cells. The manufacturing mask and override registers, the
-  override stage of the X-mask, the fail FIFO, the TAP and the guard's second
-  copy account for most of the growth.
+- The synthesized block has 53,349 cells and 9,005 flops (`make synth`),
+  over the plan's budget of about 5,000 flops and under 40,000 cells. The
+  manufacturing mask and override registers, the override stage of the
+  X-mask, the fail FIFO, the TAP and the guard's second copy account for most
+  of the growth.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
 - The backstop counts a Q-channel timeout only until the first fall of
@@ -283,7 +289,12 @@ known to fail, each with its reason; they run and are reported but do not fail
   every access runs them.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
-- The CI time of 34 minutes was measured once, with a layout and the
-  self-fault campaign running on the same machine, so it is not a figure for
-  an idle machine. The mutants take most of it. Four mutant rows drawn last
-  were run on their own, not in that CI run.
+- Findings of the RTL review left open: no bound checker asserts that the
+  backstop forces the safe state only on a partition that its run had
+  quiesced (the clamp invariant's assertion is off while the backstop
+  holds); the `tck` side takes the stale flag, which `rst_n` sets
+  asynchronously, through one flop, half a `tck` period before it is used;
+  the register file's `serve` and `read_view` functions take several ports
+  per line and place register fields by literal bit ranges; three file
+  headers run past four sentences, and a few comments are over 100
+  characters.
