@@ -934,15 +934,19 @@ first run.
 A row whose status names an ``eqy`` script is proved equivalent instead of
 tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
 on the original and the mutated copy, and an undecided or failed proof counts
-as a survivor. Two rows are proved this way: a domain-B train end moved by
-one edge of the wrong parity in ``uvl_occ``, and the reset value of a compare
-rail that the guard reads only with its valid bit. One row is waived: the
+as a survivor. Four rows are proved this way: a domain-B train end moved by
+one edge of the wrong parity in ``uvl_occ``, the reset value of a compare
+rail that the guard reads only with its valid bit, the reset value of the
+backstop's exit flag, which is read only together with a flag that a run must
+set first, and the reset value of the watchdog's registered Q-channel wait,
+whose one extra count after reset cannot reach a legal ``WDOG_QCH``. One row
+is waived: the
 reset value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles
 after ``rst_n``, while the warning is read only during the windows of a run,
 which cannot start that early. Later draws added rows for the new units and
 lines, and rows whose line moved follow it with their text unchanged. The
-table holds 52 rows, and the last full run gave 49 killed by tests, 2 proved
-equivalent and 1 waived (``make mutants``).
+table holds 75 rows, and the ``make mutants`` run of ``.ci/run`` on the
+release gave 70 killed by tests, 4 proved equivalent and 1 waived.
 
 Coverage
 --------
