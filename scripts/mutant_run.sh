@@ -65,6 +65,8 @@ run_mutant() {
       esac
     fi
   fi
+  # A copy's build takes about 200 MB, so it goes once its result is known
+  rm -rf "$root/build"
   printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
   echo "$id: $result"
 }
