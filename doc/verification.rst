@@ -1338,8 +1338,7 @@ Properties
 
 Every proof starts from reset with all other state free. The results and
 times below are from the ``make formal`` run of ``.ci/run`` on the release,
-one proof after the other, beside ``make test`` on a machine shared with a
-layout. It took 164 s in all.
+one proof after the other, beside ``make test``. It took 177 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -1351,11 +1350,11 @@ layout. It took 164 s in all.
    * - ``occ``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 37 s
+     - 34 s
    * - ``isol``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 93 s
+     - 103 s
    * - ``abort``
      - prove, k-induction with ``smtbmc yices``, depth 4, with five lemmas
        (the backstop count stays below 128, its handoff flag equals ours,
@@ -1370,7 +1369,7 @@ layout. It took 164 s in all.
    * - ``access``
      - prove, k-induction with ``smtbmc yices``, depth 4
      - proved
-     - 7 s
+     - 12 s
    * - ``handshake``
      - prove, ``abc pdr`` (unbounded)
      - proved

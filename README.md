@@ -178,8 +178,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Tests | 220 passed, 0 failed, and `top/progress_fault_free` a known failure (14 unit tests, 202 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (651 of 655) and 99.8% of branches (647 of 648) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 109 of 109 hit | every one hit | `make coverage` |
-| Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 164 s beside `make test` | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 75 rows: 70 killed by tests, 4 proved equivalent, 1 waived | every row killed or proved, at most 2 waived | `make mutants` |
+| Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 177 s beside `make test` | every one proved | `make formal` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 75 rows: 70 killed by tests, 4 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
@@ -191,7 +191,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 53,349 cells, 9,005 flops, 7,694.0 um2; worst setup +1,082.5 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus | both pass (53,349 cells, 9,005 flops) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores | 34 minutes: format-check 5 s, lint 5 s, elab 60 s, test 693 s with formal (192 s) beside it, coverage 6 s, mutants 1,272 s for 71 rows, with a layout and the self-fault campaign sharing the machine | about 30 minutes | `.ci/run` |
+| CI time on 8 cores | 17 min 49 s: format-check 3 s, lint 3 s, elab 28 s, test 495 s with formal (177 s) beside it, coverage 6 s, mutants 507 s for 75 rows | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
