@@ -80,6 +80,12 @@ void start(Harness& h) {
   if (!h.write(kRegCtrl, kCtrlStart)) h.error("START refused");
 }
 
+void begin(Harness& h, const RunSpec& spec) {
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+}
 
 Log read_log(Harness& h) {
   Log log;
@@ -1805,13 +1811,6 @@ int test_log_clear_end_race(const TestContext& t) {
 }
 
 // Stops and droop warnings at further points of a run
-
-void begin(Harness& h, const RunSpec& spec) {
-  load_image(h, spec);
-  h.power_on_reset();
-  configure(h, spec);
-  start(h);
-}
 
 // ABORT now and check that rh_req follows within 256 cycles
 void abort_now(Harness& h) {

@@ -49,6 +49,7 @@ PartitionConfig faulty(const RunSpec& spec);
 void configure(Harness& h, const RunSpec& spec);
 void load_image(Harness& h, const RunSpec& spec);
 void start(Harness& h);
+void begin(Harness& h, const RunSpec& spec);
 Log read_log(Harness& h);
 void expect_eq(Harness& h, const char* what, uint64_t seen, uint64_t expected);
 void expect_error_pair(Harness& h, bool error);

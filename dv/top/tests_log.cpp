@@ -43,10 +43,7 @@ int test_error_first_fail(const TestContext& t) {
     return h.errors();
   }
   RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
-  load_image(h, spec);
-  h.power_on_reset();
-  configure(h, spec);
-  start(h);
+  begin(h, spec);
 
   // Clear until interval 0's last pattern has been unloaded
   const uint64_t compare_shifts = uint64_t((patterns + 1) * length);
@@ -105,10 +102,7 @@ int test_sig_each_interval(const TestContext& t) {
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
-  load_image(h, spec);
-  h.power_on_reset();
-  configure(h, spec);
-  start(h);
+  begin(h, spec);
 
   // A compare may land between the two halves, so a value counts only when
   // SIG_LO reads the same on both sides of SIG_HI

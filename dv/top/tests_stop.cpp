@@ -183,10 +183,7 @@ int test_qch_wake_slow(const TestContext& t) {
   RunSpec spec = basic_spec(8, 1, 3, t.seed);
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
-  load_image(h, spec);
-  h.power_on_reset();
-  configure(h, spec);
-  start(h);
+  begin(h, spec);
   if (!h.wait_for([&] { return h.clamp_en(); }, 2000, "clamp_en")) return h.errors();
   h.qport[1].latency = 400;
   if (!h.wait_for([&] { return h.q_reqn() != 0; }, 20000, "q_reqn rising at the end"))
@@ -219,10 +216,7 @@ int test_droop_flicker(const TestContext& t) {
     make_records(spec, rng);
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
-    load_image(h, spec);
-    h.power_on_reset();
-    configure(h, spec);
-    start(h);
+    begin(h, spec);
     std::printf("--- flicker %s DROOP.LIMIT\n", over_limit ? "over" : "under");
     if (!h.wait_for([&] { return h.shifts_this_run == 30; }, 20000, "mid-window shift"))
       return errors + h.errors();
