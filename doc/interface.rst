@@ -191,6 +191,19 @@ on the falling edge of ``tck``.
      - clk_b
      - runs
      - partition clock, domain B (gated ``clk_b``)
+   * - ``tp_en``
+     - out
+     - 16
+     - clk
+     - 0
+     - test-point group enables (see `Test points`_)
+   * - ``tp_mode``
+     - out
+     - 1
+     - clk
+     - 0
+     - partition clocks under test control, the second enable of every test
+       point
    * - ``q_reqn``
      - out
      - NUM_QPORTS
@@ -597,6 +610,55 @@ has ``S_2 = 0x36`` and holds groups 6 and 7. A retry or a diagnostic re-run
 repeats the selection of the first attempt. No group is held in
 manufacturing mode or in the flush window.
 
+Test points
+-----------
+
+The partition can carry test points in 16 groups. The block drives one enable
+per group on ``tp_en`` and a common ``tp_mode``, and a test point acts only
+while its group's ``tp_en`` bit and ``tp_mode`` are both high.
+
+The partition must follow this integration rule:
+
+* Test points add no scan flop, so every chain stays at 200 flops.
+* A control point is one gate on an existing net that forces it to 0 or 1 or
+  inverts it. It acts while its group's bit and ``tp_mode`` are high and,
+  where it reads one, while an existing scan flop of the partition holds 1.
+* An observe point XORs a net into the capture input of an existing scan flop
+  of its own clock domain, under the same two enables.
+* With ``tp_en`` at zero, or ``tp_mode`` low, the partition captures exactly
+  as it would without test points.
+
+In BIST mode the word of interval ``i`` comes from word 11 of its record (see
+`Image format`_), and in manufacturing mode from ``TP_ENABLE``, the same word
+for the whole run. The block commits the word at the start of the
+interval's first window (the first shift edge of the window that loads
+pattern 0), together with the seed and the mask base, so the word is in
+force for every capture of the interval. A retry or a diagnostic re-run of
+interval ``i`` commits word ``i`` again at its first window. ``tp_en`` changes
+only in cycles in which the ``scan_en`` port is high, never during a capture
+train, so a test point costs no cycle of the pattern budget. The word of the
+flush window is the last interval's.
+
+``tp_en`` is zero from ``rst_n``, between runs, during a quiesce and its
+cancel, and from the first step of the exit (after a capture train that has
+started has stopped at a pulse boundary) until the next run's first window.
+An ``ABORT`` or a BIST fault between the launch and the capture pulse leaves
+``tp_en`` unchanged until the train has stopped. In the safe state of `Exit`_
+``tp_en`` is zero, whatever the sequence had reached. ``TP_APPLIED`` reads
+the word on ``tp_en``.
+
+``tp_mode`` rises only after the clock takeover of the entry, when the
+partition clocks pass only test pulses, and falls when the clock handback of
+the exit starts, while the partition reset is still asserted. It is low while
+either partition clock runs functionally, in the safe state, and from
+``rst_n``. A partition that is out of reset, or whose clocks run
+functionally, therefore never sees a test point act, even with a ``tp_en``
+bit stuck at 1.
+
+The block keeps its own check of the word. A ``tp_en`` that differs from the
+committed word in any cycle, or that is not zero outside the run's windows
+and exit step, is a BIST fault with cause 19.
+
 Manufacturing mode
 ------------------
 
@@ -825,7 +887,7 @@ without overrides or diagnostics at full speed. A pattern needs at most 16
 override words and one diagnostic word within its window, which is at least
 804 cycles long at ``L = 200``, so the OTP must return a word every 47 cycles
 or faster to keep those windows from waiting.
-The record read of the next interval (11 words) comes on top, so a short
+The record read of the next interval (12 words) comes on top, so a short
 interval with many overrides can wait at its boundary even then. Reads are
 issued in the cycle after the previous response, in the order the words are
 needed.
@@ -871,7 +933,7 @@ Image format
      - header: [63:32] magic 0x5556_4C42, [31:24] version 0x01, [20:16]
        record count (1 to 16), other bits 0
    * - 0x0010 + 16*i
-     - interval record ``i``, 11 words
+     - interval record ``i``, 12 words
    * - anywhere
      - override and diagnostic tables, addressed from the records
 
@@ -905,6 +967,9 @@ Image format
    * - 3 to 10
      - [63:0]
      - mask base, word ``3+n`` bit ``b`` masks chain ``64n+b``
+   * - 11
+     - [15:0]
+     - ``TP``, the test-point word, bit ``g`` enables group ``g``
 
 Bits not listed are 0. The header is read and checked at every run start: a
 wrong magic or version, or a record count below the run's interval count, is a
@@ -941,7 +1006,7 @@ write-only fields is 0.
      - ``VERSION``
      - RO
      - 0x0001_0000
-     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.0)
+     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.1)
    * - 0x008
      - ``CTRL``
      - WO
@@ -981,22 +1046,27 @@ write-only fields is 0.
      - ``WDOG_QCH``
      - RW
      - 4096
-     - [15:0] cycles, not 0
+     - [15:0] cycles, at least 16
    * - 0x024
      - ``WDOG_OTP``
      - RW
      - 1024
-     - [15:0] cycles, not 0
+     - [15:0] cycles, at least 16
    * - 0x028
      - ``WDOG_RESET``
      - RW
      - 65535
-     - [15:0] cycles, not 0
+     - [15:0] cycles, at least 16
    * - 0x02C
      - ``WDOG_PROGRESS``
      - RW
      - 4096
-     - [15:0] cycles, not 0
+     - [15:0] cycles, at least 64
+   * - 0x030
+     - ``TP_ENABLE``
+     - RW
+     - 0
+     - [15:0] test-point word of a manufacturing run
    * - 0x040
      - ``RESULT``
      - RO
@@ -1066,6 +1136,11 @@ write-only fields is 0.
      - RO, read pops
      - 0
      - ``GROUPS`` of the oldest entry, which the read removes
+   * - 0x074
+     - ``TP_APPLIED``
+     - RO
+     - 0
+     - [15:0] the word on ``tp_en`` now
    * - 0x100 + 4n, n = 0 to 15
      - ``MFG_MASK_n``
      - RW
@@ -1093,9 +1168,21 @@ write-only fields is 0.
      - mask word bits [63:32] of entry ``e``
 
 The configuration registers are ``MODE``, ``RUN``, ``CAPTURE``, ``DROOP``, the
-four ``WDOG`` registers and the ``MFG_*`` registers. A write with an illegal
-value (``SHIFT_LEN`` of 0 or above 200, ``STAGGER`` of 7, a zero ``LIMIT`` or
-watchdog, an ``MFG_OVR_COUNT`` above 8) is refused. Address ``0x18C + 16e``
+four ``WDOG`` registers, ``TP_ENABLE`` and the ``MFG_*`` registers. A write
+with an illegal value (``SHIFT_LEN`` of 0 or above 200, ``STAGGER`` of 7, a
+zero ``LIMIT``, a watchdog below its minimum, an ``MFG_OVR_COUNT`` above 8) is
+refused, on APB with ``apb_pslverr`` and on the TAP with ``ERROR``, and the
+register keeps its value.
+
+The watchdog minimums keep every configuration that software can write free
+of a wrong fail. ``WDOG_QCH``, ``WDOG_OTP`` and ``WDOG_RESET`` bound waits for
+an answer from outside, and 16 cycles cover the block's own part of each
+wait (request flop, input synchronizer and answer age), so a port, OTP or
+reset controller that answers within the programmed value minus 16 cycles
+never times out. ``WDOG_PROGRESS`` must stay above the longest stretch of a
+fault-free run with no progress, which is the 36-cycle hold between the
+flush window and the exit, the capture distance and the one cycle per read
+of a waiting window (at most 30 reads), so its minimum is 64. Address ``0x18C + 16e``
 is unmapped. Reserved bits are written as 0 and read as 0. The log registers
 (``RESULT`` to ``SIG_HI``, ``DIAG_RUN`` to ``FIFO_POP`` and the FIFO itself)
 and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
@@ -1311,6 +1398,11 @@ Errors and classification
      - ``ABORT`` that ends in a quiesce cancel
      - aborted
      - cancel the quiesce
+   * - 19
+     - ``tp_en`` differs from the committed test-point word, or is not zero
+       outside the run's windows
+     - BIST fault
+     - exit
 
 The progress watchdog counts ``clk`` cycles of a run in which no shift pulse,
 capture pulse or state change of the run happens. It does not count while an
@@ -1323,10 +1415,9 @@ which no shift or capture pulse reaches the partition for 1024 cycles, not
 counting the same waits, is a progress timeout as well, whatever state
 changes happen. A window that waits for override entries or a diagnostic
 word counts one cycle between the answer of each read and the next read, so
-it needs ``WDOG_PROGRESS`` above the number of reads it waits on. The reset
-value of 4096 is far above any window.
+a window waits on at most 30 reads, well below the minimum of 64.
 
-Bits 19 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
+Bits 20 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
 either a quiesce cancel or the exit. An OTP single-bit error is corrected and
 counted and has no class. Every answered read counts, including one whose word
@@ -1375,8 +1466,8 @@ Reset of one domain
 ``rst_n`` alone resets the controller. While it is asserted and until the
 synchronizer releases it, the outputs take safe values: both partition clocks
 run functionally, ``scan_en``, ``clamp_en``, ``rh_req`` and ``otp_req`` are
-low, every ``q_reqn`` is high, ``apb_pready`` is low, and the error pair is
-``(0, 1)``. The log and configuration return to their reset values. The
+low, every ``q_reqn`` is high, ``tp_en`` is zero and ``tp_mode`` low,
+``apb_pready`` is low, and the error pair is ``(0, 1)``. The log and configuration return to their reset values. The
 integrator must reset the partition together with ``rst_n``, because a run in
 progress is dropped without its exit sequence. An APB transfer whose access
 phase meets the reset waits (``apb_pready`` low) and completes once the

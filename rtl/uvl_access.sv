@@ -39,12 +39,16 @@ module uvl_access
     input diag_access_t diag_access_status,
 
     // Configuration and commands
-    output cfg_t          access_unit_cfg,
-    output cfg_len_t      access_guard_cfg_inv,
-    output cmd_t          access_unit_cmd,
-    output access_xmask_t access_xmask_mfg,
-    output access_diag_t  access_diag_pop
+    output cfg_t                          access_unit_cfg,
+    output cfg_len_t                      access_guard_cfg_inv,
+    output cmd_t                          access_unit_cmd,
+    output logic          [TP_GROUPS-1:0] access_unit_tp,
+    output access_xmask_t                 access_xmask_mfg,
+    output access_diag_t                  access_diag_pop
 );
+
+  // Placeholder until the TP_ENABLE register is in
+  assign access_unit_tp = '0;
 
   localparam logic [3:0] StrobeAll = 4'b1111;
   localparam int unsigned ProtPrivilegedBit = 0;

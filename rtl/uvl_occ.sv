@@ -22,6 +22,7 @@ module uvl_occ
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        part_clk_a,
     output logic        part_clk_b,
+    output logic        tp_mode,
     output occ_seq_t    occ_seq_status,
     output occ_isol_t   occ_isol_status,
     output occ_guard_t  occ_guard_events,
@@ -337,6 +338,22 @@ module uvl_occ
       .test_enable(1'b0),
       .gated_clk  (part_clk_b)
   );
+
+  // Test-point mode
+  // High only in the test states, so it rises after the takeover's off time
+  // and falls with the first handback cycle, before any functional edge.
+  logic tp_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_mode_q <= 1'b0;
+    end else begin
+      tp_mode_q <= !guard_isol_force.force_safe
+          && ((state_d == OCC_TEST) || (state_d == OCC_CAPTURE));
+    end
+  end
+
+  assign tp_mode = tp_mode_q;
 
   // Events and status
   logic shift_pulse_q;

@@ -25,6 +25,9 @@ package uvl_pkg;
   localparam int unsigned RUN_PATTERN_W = INTERVAL_W + PATTERN_W;
   localparam int unsigned GROUP_W = $clog2(NUM_CHAIN_GROUPS);
 
+  // Test-point groups of the partition, one tp_en bit each
+  localparam int unsigned TP_GROUPS = 16;
+
   // Bus widths
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -76,15 +79,16 @@ package uvl_pkg;
   localparam logic [OTP_ADDR_W-1:0] OTP_HEADER_ADDR = 16'h0000;
   localparam logic [OTP_ADDR_W-1:0] OTP_RECORD_BASE = 16'h0010;
   localparam int unsigned OTP_RECORD_STRIDE_LOG2 = 4;
-  localparam int unsigned OTP_RECORD_WORDS = 11;
+  localparam int unsigned OTP_RECORD_WORDS = 12;
   localparam int unsigned REC_WORD_CONTROL = 0;
   localparam int unsigned REC_WORD_SEED = 1;
   localparam int unsigned REC_WORD_SIGNATURE = 2;
   localparam int unsigned REC_WORD_MASK = 3;
+  localparam int unsigned REC_WORD_TP = 11;
 
   // Identification
   localparam logic [31:0] UVL_ID = 32'h5556_4C42;
-  localparam logic [31:0] UVL_VERSION = 32'h0001_0000;
+  localparam logic [31:0] UVL_VERSION = 32'h0001_0001;
   localparam logic [31:0] TAP_IDCODE = 32'h1554_2001;
 
   // Register map, byte addresses
@@ -100,6 +104,7 @@ package uvl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_WDOG_OTP = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_WDOG_RESET = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_WDOG_PROGRESS = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_TP_ENABLE = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_CAUSE = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_CLASS_LO = 12'h048;
@@ -113,6 +118,7 @@ package uvl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FIFO_STATUS = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_FIFO_HEAD = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] REG_FIFO_POP = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_TP_APPLIED = 12'h074;
   localparam logic [APB_ADDR_W-1:0] REG_MFG_MASK_BASE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_MFG_OVR_COUNT = 12'h140;
   localparam logic [APB_ADDR_W-1:0] REG_MFG_OVR_BASE = 12'h180;
@@ -129,6 +135,15 @@ package uvl_pkg;
   localparam logic [WDOG_W-1:0] WDOG_OTP_RESET = 16'd1024;
   localparam logic [WDOG_W-1:0] WDOG_RESET_RESET = 16'd65535;
   localparam logic [WDOG_W-1:0] WDOG_PROGRESS_RESET = 16'd4096;
+
+  // Smallest accepted watchdog values. The three waits on an outside answer
+  // need room for the request flop, the answer synchronizer and the answer
+  // age; the progress watchdog must stay above the longest pause of a
+  // fault-free run (the drain before the exit, the reads of a waiting window).
+  localparam logic [WDOG_W-1:0] WDOG_QCH_MIN = 16'd16;
+  localparam logic [WDOG_W-1:0] WDOG_OTP_MIN = 16'd16;
+  localparam logic [WDOG_W-1:0] WDOG_RESET_MIN = 16'd16;
+  localparam logic [WDOG_W-1:0] WDOG_PROGRESS_MIN = 16'd64;
   localparam logic [11:0] DROOP_RESUME_RESET = 12'd64;
   localparam logic [15:0] DROOP_LIMIT_RESET = 16'd4096;
   localparam int unsigned GUARD_BACKSTOP_CYCLES = 128;
@@ -185,6 +200,7 @@ package uvl_pkg;
   localparam int unsigned CAUSE_RAILS = 16;
   localparam int unsigned CAUSE_CLKB_PHASE = 17;
   localparam int unsigned CAUSE_ABORT_EARLY = 18;
+  localparam int unsigned CAUSE_TEST_POINT = 19;
 
   // Configuration
   typedef struct packed {
@@ -222,7 +238,7 @@ package uvl_pkg;
     requester_e requester;
   } cmd_t;
 
-  // Interval record as staged from OTP
+  // Interval record fields that the sequencer and the guard read
   typedef struct packed {
     logic [INTERVAL_W-1:0] index;
     cap_cfg_t              capture;
@@ -230,8 +246,15 @@ package uvl_pkg;
     logic [7:0]            override_count;
     logic [OTP_ADDR_W-1:0] override_addr;
     logic [OTP_ADDR_W-1:0] diag_addr;
-    logic [RING_W-1:0]     seed;
+    logic [TP_GROUPS-1:0]  tp_word;
     logic [MISR_W-1:0]     signature;
+  } record_head_t;
+
+  // Interval record as staged from OTP. The seed goes to uvl_prpg and the
+  // mask base to uvl_xmask straight from the store.
+  typedef struct packed {
+    record_head_t          fields;
+    logic [RING_W-1:0]     seed;
     logic [NUM_CHAINS-1:0] mask;
   } record_t;
 
@@ -272,9 +295,9 @@ package uvl_pkg;
   // needs from OTP (its override entries, and its diagnostic word in a
   // diagnostic re-run) is staged.
   typedef struct packed {
-    logic    head_valid;
-    record_t head;
-    logic    unload_ready;
+    logic         head_valid;
+    record_head_t head;
+    logic         unload_ready;
   } store_seq_t;
 
   // uvl_store -> uvl_guard
@@ -294,7 +317,6 @@ package uvl_pkg;
     logic                        clear;
     logic                        reseed;
     logic                        step;
-    logic [RING_W-1:0]           seed;
     logic [NUM_CHAIN_GROUPS-1:0] hold_groups;
   } seq_prpg_t;
 
@@ -316,11 +338,8 @@ package uvl_pkg;
     win_tag_t     tag;
   } seq_unload_t;
 
-  // uvl_seq -> uvl_xmask, load-side commit of the mask base
-  typedef struct packed {
-    logic                  commit;
-    logic [NUM_CHAINS-1:0] mask;
-  } seq_xmask_t;
+  // uvl_seq -> uvl_xmask, load-side commit of the store's mask base
+  typedef struct packed {logic commit;} seq_xmask_t;
 
   // uvl_compact -> uvl_misr
   // parity is the XOR of the diagnostic group parities of the same sample,
@@ -445,6 +464,8 @@ package uvl_pkg;
     logic                  record_wait;
     logic                  flush_done;
     logic [INTERVAL_W-1:0] interval;
+    // High in the first cycle in which tp_en shows a newly committed word
+    logic                  tp_commit;
   } seq_guard_t;
 
   // BIST-mode mask override entry from an interval record's table
@@ -548,6 +569,7 @@ package uvl_pkg;
     logic                  isol_busy;
     logic [INTERVAL_W-1:0] interval;
     logic [PATTERN_W-1:0]  pattern;
+    logic [TP_GROUPS-1:0]  tp_applied;
   } status_t;
 
   // One-hot state encodings

@@ -13,6 +13,7 @@ module uvl_prpg
     input  logic                          clk,
     input  logic                          rst_n,
     input  seq_prpg_t                     seq_prpg_ctrl,
+    input  logic         [    RING_W-1:0] store_prpg_seed,
     input  decomp_prpg_t                  decomp_prpg_inject,
     output logic         [NUM_CHAINS-1:0] chain_si,
     output prpg_guard_t                   prpg_guard_parity
@@ -45,7 +46,7 @@ module uvl_prpg
     if (seq_prpg_ctrl.clear) begin
       prpg_ring_d = '0;
     end else if (seq_prpg_ctrl.reseed) begin
-      prpg_ring_d = seq_prpg_ctrl.seed;
+      prpg_ring_d = store_prpg_seed;
     end
   end
 
@@ -73,7 +74,7 @@ module uvl_prpg
     if (seq_prpg_ctrl.clear) begin
       prpg_parity_d = 1'b0;
     end else if (seq_prpg_ctrl.reseed) begin
-      prpg_parity_d = ^seq_prpg_ctrl.seed;
+      prpg_parity_d = ^store_prpg_seed;
     end
   end
 

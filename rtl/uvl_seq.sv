@@ -13,28 +13,31 @@ module uvl_seq
 #(
     parameter int unsigned SCAN_EN_PART_STAGES = 1
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Bundles that carry fields for other units or for status only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t        access_unit_cfg,
-    input  cmd_t        access_unit_cmd,
-    input  store_seq_t  store_seq_record,
-    input  occ_seq_t    occ_seq_status,
-    input  isol_seq_t   isol_seq_status,
-    input  guard_seq_t  guard_seq_ctrl,
+    input  cfg_t                        access_unit_cfg,
+    input  cmd_t                        access_unit_cmd,
+    input  logic        [TP_GROUPS-1:0] access_unit_tp,
+    input  store_seq_t                  store_seq_record,
+    input  occ_seq_t                    occ_seq_status,
+    input  isol_seq_t                   isol_seq_status,
+    input  guard_seq_t                  guard_seq_ctrl,
+    input  guard_isol_t                 guard_isol_force,
     /* verilator lint_on UNUSEDSIGNAL */
-    output seq_store_t  seq_store_ctrl,
-    output seq_prpg_t   seq_prpg_ctrl,
-    output logic        seq_decomp_sample,
-    output seq_tester_t seq_compact_tester,
-    output seq_unload_t seq_unload_tag,
-    output seq_xmask_t  seq_xmask_base,
-    output seq_occ_t    seq_occ_ctrl,
-    output seq_isol_t   seq_isol_ctrl,
-    output seq_guard_t  seq_guard_events,
-    output seq_state_e  seq_guard_state,
-    output status_t     seq_access_status
+    output seq_store_t                  seq_store_ctrl,
+    output seq_prpg_t                   seq_prpg_ctrl,
+    output logic                        seq_decomp_sample,
+    output seq_tester_t                 seq_compact_tester,
+    output seq_unload_t                 seq_unload_tag,
+    output seq_xmask_t                  seq_xmask_base,
+    output seq_occ_t                    seq_occ_ctrl,
+    output seq_isol_t                   seq_isol_ctrl,
+    output seq_guard_t                  seq_guard_events,
+    output seq_state_e                  seq_guard_state,
+    output status_t                     seq_access_status,
+    output logic        [TP_GROUPS-1:0] tp_en
 );
 
   // Scan enable reaches the partition flops K edges after our own flop
@@ -509,6 +512,53 @@ module uvl_seq
     end
   end
 
+  // Test-point word
+  // The word is taken with the interval's first slot decision and applied at
+  // that slot's shift strobe, where scan enable is high and no train runs. It
+  // is held through the halt, so a train that an exit stops keeps its word,
+  // and cleared in every other state and by the guard's safe state.
+  logic [TP_GROUPS-1:0] tp_next_q;
+  logic [TP_GROUPS-1:0] tp_en_q;
+  logic                 tp_pending_q;
+  logic                 tp_commit_q;
+  logic                 tp_hold;
+  logic                 tp_apply;
+
+  assign tp_hold = state_d[SettleBit] | state_d[RecordBit] | state_d[ShiftBit]
+      | state_d[CaptureBit] | state_d[DrainBit] | state_d[HaltBit];
+  assign tp_apply = tp_pending_q && slot_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_next_q    <= '0;
+      tp_pending_q <= 1'b0;
+    end else if (!tp_hold || guard_isol_force.force_safe) begin
+      tp_pending_q <= 1'b0;
+    end else if (decide_interval) begin
+      tp_next_q    <= mode_mfg ? access_unit_tp : store_seq_record.head.tp_word;
+      tp_pending_q <= 1'b1;
+    end else if (tp_apply) begin
+      tp_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_en_q     <= '0;
+      tp_commit_q <= 1'b0;
+    end else if (!tp_hold || guard_isol_force.force_safe) begin
+      tp_en_q     <= '0;
+      tp_commit_q <= 1'b0;
+    end else begin
+      tp_commit_q <= tp_apply;
+      if (tp_apply) begin
+        tp_en_q <= tp_next_q;
+      end
+    end
+  end
+
+  assign tp_en = tp_en_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_first_q <= '0;
@@ -535,7 +585,6 @@ module uvl_seq
     seq_prpg_ctrl.clear           = slot_ring_clear;
     seq_prpg_ctrl.reseed          = slot_reseed;
     seq_prpg_ctrl.step            = slot_step;
-    seq_prpg_ctrl.seed            = store_seq_record.head.seed;
     seq_prpg_ctrl.hold_groups     = slot_hold_groups;
 
     seq_decomp_sample             = slot_decomp_sample;
@@ -547,7 +596,6 @@ module uvl_seq
 
     seq_xmask_base                = '0;
     seq_xmask_base.commit         = xmask_commit_q;
-    seq_xmask_base.mask           = store_seq_record.head.mask;
 
     seq_occ_ctrl                  = '0;
     seq_occ_ctrl.run              = occ_run_q;
@@ -573,12 +621,14 @@ module uvl_seq
     seq_guard_events.record_wait  = state_decode[RecordBit];
     seq_guard_events.flush_done   = flush_done_q;
     seq_guard_events.interval     = load_interval;
+    seq_guard_events.tp_commit    = tp_commit_q;
 
     seq_access_status             = '0;
     seq_access_status.run_active  = run_active_q;
     seq_access_status.isol_busy   = entry_q;
     seq_access_status.interval    = load_interval;
     seq_access_status.pattern     = load_pattern;
+    seq_access_status.tp_applied  = tp_en_q;
   end
 
   assign seq_guard_state = state_q;

@@ -28,11 +28,13 @@ module uvl_store
     input  logic [OTP_CHECK_W-1:0] otp_rcheck,
     input  logic                   otp_rerror,
 
-    output store_seq_t   store_seq_record,
-    output store_guard_t store_guard_status,
-    output store_state_e store_guard_state,
-    output store_xmask_t store_xmask_stage,
-    output store_diag_t  store_diag_word
+    output store_seq_t                    store_seq_record,
+    output logic         [    RING_W-1:0] store_prpg_seed,
+    output logic         [NUM_CHAINS-1:0] store_xmask_base,
+    output store_guard_t                  store_guard_status,
+    output store_state_e                  store_guard_state,
+    output store_xmask_t                  store_xmask_stage,
+    output store_diag_t                   store_diag_word
 );
 
   localparam int unsigned NumStages = 2;
@@ -206,15 +208,15 @@ module uvl_store
   // The record of the table being read is whichever stage holds its index
   always_comb begin
     table_desc_valid     = 1'b0;
-    table_desc_count     = stage_record_q[0].override_count;
-    table_desc_addr      = stage_record_q[0].override_addr;
-    table_desc_diag_addr = stage_record_q[0].diag_addr;
+    table_desc_count     = stage_record_q[0].fields.override_count;
+    table_desc_addr      = stage_record_q[0].fields.override_addr;
+    table_desc_diag_addr = stage_record_q[0].fields.diag_addr;
     for (int unsigned s = 0; s < NumStages; s++) begin
-      if (stage_valid_q[s] && (stage_record_q[s].index == table_interval)) begin
+      if (stage_valid_q[s] && (stage_record_q[s].fields.index == table_interval)) begin
         table_desc_valid     = 1'b1;
-        table_desc_count     = stage_record_q[s].override_count;
-        table_desc_addr      = stage_record_q[s].override_addr;
-        table_desc_diag_addr = stage_record_q[s].diag_addr;
+        table_desc_count     = stage_record_q[s].fields.override_count;
+        table_desc_addr      = stage_record_q[s].fields.override_addr;
+        table_desc_diag_addr = stage_record_q[s].fields.diag_addr;
       end
     end
   end
@@ -430,21 +432,24 @@ module uvl_store
     for (int unsigned s = 0; s < NumStages; s++) begin
       if (rsp_record && (read_rsp_tag.stage == s[0])) begin
         if (read_rsp_tag.word == WordW'(REC_WORD_CONTROL)) begin
-          stage_record_q[s].index <= read_rsp_data[ControlIndexLsb+:INTERVAL_W];
-          stage_record_q[s].capture.pulses_a_m1 <= read_rsp_data[ControlPulsesALsb+:2];
-          stage_record_q[s].capture.pulses_b_m1 <= read_rsp_data[ControlPulsesBLsb+:2];
-          stage_record_q[s].capture.b_first <= read_rsp_data[ControlBFirstBit];
-          stage_record_q[s].capture.stagger <= read_rsp_data[ControlStaggerLsb+:3];
-          stage_record_q[s].low_toggle <= read_rsp_data[ControlLowToggleLsb+:3];
-          stage_record_q[s].override_count <= read_rsp_data[ControlOverrideCountLsb+:8];
-          stage_record_q[s].override_addr <= read_rsp_data[ControlOverrideAddrLsb+:OTP_ADDR_W];
-          stage_record_q[s].diag_addr <= read_rsp_data[ControlDiagAddrLsb+:OTP_ADDR_W];
+          stage_record_q[s].fields.index <= read_rsp_data[ControlIndexLsb+:INTERVAL_W];
+          stage_record_q[s].fields.capture.pulses_a_m1 <= read_rsp_data[ControlPulsesALsb+:2];
+          stage_record_q[s].fields.capture.pulses_b_m1 <= read_rsp_data[ControlPulsesBLsb+:2];
+          stage_record_q[s].fields.capture.b_first <= read_rsp_data[ControlBFirstBit];
+          stage_record_q[s].fields.capture.stagger <= read_rsp_data[ControlStaggerLsb+:3];
+          stage_record_q[s].fields.low_toggle <= read_rsp_data[ControlLowToggleLsb+:3];
+          stage_record_q[s].fields.override_count <= read_rsp_data[ControlOverrideCountLsb+:8];
+          stage_record_q[s].fields.override_addr <= read_rsp_data[ControlOverrideAddrLsb+:OTP_ADDR_W];
+          stage_record_q[s].fields.diag_addr <= read_rsp_data[ControlDiagAddrLsb+:OTP_ADDR_W];
         end
         if (read_rsp_tag.word == WordW'(REC_WORD_SEED)) begin
           stage_record_q[s].seed <= read_rsp_data;
         end
         if (read_rsp_tag.word == WordW'(REC_WORD_SIGNATURE)) begin
-          stage_record_q[s].signature <= read_rsp_data;
+          stage_record_q[s].fields.signature <= read_rsp_data;
+        end
+        if (read_rsp_tag.word == WordW'(REC_WORD_TP)) begin
+          stage_record_q[s].fields.tp_word <= read_rsp_data[TP_GROUPS-1:0];
         end
         for (int unsigned n = 0; n < NUM_CHAIN_GROUPS; n++) begin
           if (read_rsp_tag.word == WordW'(REC_WORD_MASK + n)) begin
@@ -456,7 +461,10 @@ module uvl_store
   end
 
   assign store_seq_record.head_valid = stage_valid_q[head_stage_q];
-  assign store_seq_record.head       = stage_record_q[head_stage_q];
+  assign store_seq_record.head       = stage_record_q[head_stage_q].fields;
+  assign store_prpg_seed             = stage_record_q[head_stage_q].seed;
+  assign store_xmask_base            = stage_record_q[head_stage_q].mask;
+
   // Unload ready, registered toward the sequencer
   // Nothing is staged before the header is checked or after an error. With no
   // run of ours, as in manufacturing mode, nothing needs staging.

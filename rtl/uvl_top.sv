@@ -42,6 +42,10 @@ module uvl_top
     output logic                  part_clk_a,
     output logic                  part_clk_b,
 
+    // Test-point enables of the partition
+    output logic [TP_GROUPS-1:0] tp_en,
+    output logic                 tp_mode,
+
     // Q-channel and clamp
     output logic [NUM_QPORTS-1:0] q_reqn,
     input  logic [NUM_QPORTS-1:0] q_acceptn,
@@ -74,6 +78,7 @@ module uvl_top
   cfg_t                           access_unit_cfg;
   cfg_len_t                       access_guard_cfg_inv;
   cmd_t                           access_unit_cmd;
+  logic          [ TP_GROUPS-1:0] access_unit_tp;
   access_xmask_t                  access_xmask_mfg;
   access_diag_t                   access_diag_pop;
   diag_access_t                   diag_access_status;
@@ -101,6 +106,8 @@ module uvl_top
 
   // Store bundles
   store_seq_t                     store_seq_record;
+  logic          [    RING_W-1:0] store_prpg_seed;
+  logic          [NUM_CHAINS-1:0] store_xmask_base;
   store_guard_t                   store_guard_status;
   store_state_e                   store_guard_state;
   store_xmask_t                   store_xmask_stage;
@@ -155,6 +162,7 @@ module uvl_top
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),
+      .access_unit_tp      (access_unit_tp),
       .access_xmask_mfg    (access_xmask_mfg),
       .access_diag_pop     (access_diag_pop)
   );
@@ -166,10 +174,12 @@ module uvl_top
       .rst_n             (rst_sync_n),
       .access_unit_cfg   (access_unit_cfg),
       .access_unit_cmd   (access_unit_cmd),
+      .access_unit_tp    (access_unit_tp),
       .store_seq_record  (store_seq_record),
       .occ_seq_status    (occ_seq_status),
       .isol_seq_status   (isol_seq_status),
       .guard_seq_ctrl    (guard_seq_ctrl),
+      .guard_isol_force  (guard_isol_force),
       .seq_store_ctrl    (seq_store_ctrl),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
       .seq_decomp_sample (seq_decomp_sample),
@@ -180,7 +190,8 @@ module uvl_top
       .seq_isol_ctrl     (seq_isol_ctrl),
       .seq_guard_events  (seq_guard_events),
       .seq_guard_state   (seq_guard_state),
-      .seq_access_status (seq_access_status)
+      .seq_access_status (seq_access_status),
+      .tp_en             (tp_en)
   );
 
   uvl_decomp u_decomp (
@@ -195,6 +206,7 @@ module uvl_top
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
+      .store_prpg_seed   (store_prpg_seed),
       .decomp_prpg_inject(decomp_prpg_inject),
       .chain_si          (chain_si),
       .prpg_guard_parity (prpg_guard_parity)
@@ -206,6 +218,7 @@ module uvl_top
       .access_xmask_len  (access_unit_cfg.len),
       .access_xmask_mfg  (access_xmask_mfg),
       .seq_xmask_base    (seq_xmask_base),
+      .store_xmask_base  (store_xmask_base),
       .seq_unload_tag    (seq_unload_tag),
       .store_xmask_stage (store_xmask_stage),
       .xmask_compact_mask(xmask_compact_mask)
@@ -245,6 +258,8 @@ module uvl_top
       .otp_rcheck        (otp_rcheck),
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
+      .store_prpg_seed   (store_prpg_seed),
+      .store_xmask_base  (store_xmask_base),
       .store_guard_status(store_guard_status),
       .store_guard_state (store_guard_state),
       .store_xmask_stage (store_xmask_stage),
@@ -261,6 +276,7 @@ module uvl_top
       .guard_isol_force(guard_isol_force),
       .part_clk_a      (part_clk_a),
       .part_clk_b      (part_clk_b),
+      .tp_mode         (tp_mode),
       .occ_seq_status  (occ_seq_status),
       .occ_isol_status (occ_isol_status),
       .occ_guard_events(occ_guard_events),
@@ -297,6 +313,7 @@ module uvl_top
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),
+      .access_unit_tp      (access_unit_tp),
       .seq_guard_events    (seq_guard_events),
       .seq_guard_state     (seq_guard_state),
       .seq_unload_tag      (seq_unload_tag),
@@ -309,6 +326,7 @@ module uvl_top
       .occ_guard_state     (occ_guard_state),
       .isol_guard_status   (isol_guard_status),
       .isol_guard_state    (isol_guard_state),
+      .tp_en               (tp_en),
       .guard_seq_ctrl      (guard_seq_ctrl),
       .guard_diag_ctrl     (guard_diag_ctrl),
       .guard_isol_force    (guard_isol_force),

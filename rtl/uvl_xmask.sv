@@ -1,7 +1,7 @@
 // Per-chain X-mask with shadow, override stage and active register
 //
-// In BIST mode the sequencer commits an interval's mask base into the shadow,
-// and uvl_store fills the override stage with the entries of one pattern
+// In BIST mode the sequencer's strobe commits the store's mask base of an
+// interval into the shadow, and uvl_store fills the override stage with the entries of one pattern
 // ahead of its unload. At every pattern start (the sample that carries the
 // first shift of a valid unload) the active mask reloads from the shadow, with
 // the stage's group words in place when the stage belongs to that pattern, and
@@ -18,6 +18,7 @@ module uvl_xmask
     /* verilator lint_on UNUSEDSIGNAL */
     input  access_xmask_t                  access_xmask_mfg,
     input  seq_xmask_t                     seq_xmask_base,
+    input  logic          [NUM_CHAINS-1:0] store_xmask_base,
     input  seq_unload_t                    seq_unload_tag,
     input  store_xmask_t                   store_xmask_stage,
     output logic          [NUM_CHAINS-1:0] xmask_compact_mask
@@ -44,7 +45,7 @@ module uvl_xmask
     if (!rst_n) begin
       xmask_shadow_q <= '0;
     end else if (seq_xmask_base.commit) begin
-      xmask_shadow_q <= seq_xmask_base.mask;
+      xmask_shadow_q <= store_xmask_base;
     end
   end
 

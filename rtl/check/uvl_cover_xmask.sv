@@ -9,6 +9,7 @@ module uvl_cover_xmask
     input cfg_len_t                             access_xmask_len,
     input seq_unload_t                          seq_unload_tag,
     input seq_xmask_t                           seq_xmask_base,
+    input logic          [      NUM_CHAINS-1:0] store_xmask_base,
     input access_xmask_t                        access_xmask_mfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                 mode_mfg,
@@ -40,7 +41,7 @@ module uvl_cover_xmask
   // Interval mask changes at an interval boundary
   c_mask_change :
   cover property (@(posedge clk) disable iff (!rst_n)
-      seq_xmask_base.commit && (seq_xmask_base.mask != xmask_shadow_q) && (xmask_shadow_q != '0));
+      seq_xmask_base.commit && (store_xmask_base != xmask_shadow_q) && (xmask_shadow_q != '0));
 
   // Manufacturing overrides from the registers
   c_mfg_override :

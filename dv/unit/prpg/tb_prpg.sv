@@ -35,6 +35,7 @@ module tb_prpg;
   int unsigned                   jump_check_count;
 
   seq_prpg_t                     seq_prpg_ctrl;
+  logic         [    RING_W-1:0] store_prpg_seed;
   decomp_prpg_t                  decomp_prpg_inject;
   logic         [NUM_CHAINS-1:0] chain_si;
   prpg_guard_t                   prpg_guard_parity;
@@ -58,6 +59,7 @@ module tb_prpg;
       .clk               (clk),
       .rst_n             (rst_n),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
+      .store_prpg_seed   (store_prpg_seed),
       .decomp_prpg_inject(decomp_prpg_inject),
       .chain_si          (chain_si),
       .prpg_guard_parity (prpg_guard_parity)
@@ -128,8 +130,8 @@ module tb_prpg;
       model_segment_steps <= 0;
       model_segment_clean <= 1'b1;
     end else if (seq_prpg_ctrl.reseed) begin
-      model_ring          <= seq_prpg_ctrl.seed;
-      model_segment_seed  <= seq_prpg_ctrl.seed;
+      model_ring          <= store_prpg_seed;
+      model_segment_seed  <= store_prpg_seed;
       model_segment_steps <= 0;
       model_segment_clean <= 1'b1;
     end else if (seq_prpg_ctrl.step) begin
@@ -191,7 +193,7 @@ module tb_prpg;
     seq_prpg_ctrl.clear       = 1'b0;
     seq_prpg_ctrl.reseed      = 1'b0;
     seq_prpg_ctrl.step        = 1'b0;
-    seq_prpg_ctrl.seed        = {$urandom, $urandom};
+    store_prpg_seed           = {$urandom, $urandom};
     seq_prpg_ctrl.hold_groups = '0;
     decomp_prpg_inject.valid  = 1'b0;
     decomp_prpg_inject.inject = {$urandom, $urandom};
@@ -204,7 +206,7 @@ module tb_prpg;
 
   task automatic do_reseed(input logic [63:0] value);
     seq_prpg_ctrl.reseed = 1'b1;
-    seq_prpg_ctrl.seed   = value;
+    store_prpg_seed      = value;
     cycle();
   endtask
 

@@ -40,6 +40,7 @@ module tb_xmask;
   cfg_len_t                       access_xmask_len;
   access_xmask_t                  access_xmask_mfg;
   seq_xmask_t                     seq_xmask_base;
+  logic          [NUM_CHAINS-1:0] store_xmask_base;
   seq_unload_t                    seq_unload_tag;
   store_xmask_t                   store_xmask_stage;
   logic          [NUM_CHAINS-1:0] xmask_compact_mask;
@@ -65,6 +66,7 @@ module tb_xmask;
       .access_xmask_len  (access_xmask_len),
       .access_xmask_mfg  (access_xmask_mfg),
       .seq_xmask_base    (seq_xmask_base),
+      .store_xmask_base  (store_xmask_base),
       .seq_unload_tag    (seq_unload_tag),
       .store_xmask_stage (store_xmask_stage),
       .xmask_compact_mask(xmask_compact_mask)
@@ -135,7 +137,7 @@ module tb_xmask;
   // Stimulus
   task automatic drive_quiet();
     seq_xmask_base.commit   = 1'b0;
-    seq_xmask_base.mask     = {16{$urandom}};
+    store_xmask_base        = {16{$urandom}};
     seq_unload_tag.sample   = 1'b0;
     store_xmask_stage.clear = 1'b0;
     store_xmask_stage.push  = 1'b0;
@@ -176,7 +178,7 @@ module tb_xmask;
 
   task automatic commit(input int unsigned interval);
     seq_xmask_base.commit = 1'b1;
-    seq_xmask_base.mask   = interval_mask[interval%NUM_INTERVALS_MAX];
+    store_xmask_base      = interval_mask[interval%NUM_INTERVALS_MAX];
   endtask
 
   // BIST table with several entries on some patterns, runs of consecutive
