@@ -598,6 +598,7 @@ void Harness::tick() {
   drive_inputs();
   apb_step_post_edge();
   check_invariants();
+  tp_monitor.step(*this);
   if (trace)
     std::printf("%llu: a%d b%d se%d clamp%d rh_req%d rh_ack%d q_reqn%x acc%d%d deny%d%d otp_req%d "
                 "rvalid%d\n",

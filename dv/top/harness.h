@@ -14,6 +14,7 @@
 
 #include "../model/uvl_model.h"
 #include "partition.h"
+#include "tp_monitor.h"
 
 class Vuvl_top;
 class VerilatedContext;
@@ -250,6 +251,7 @@ class Harness {
   uint64_t wake_cycle = 0;
   uint64_t quiesce_count = 0;
 
+  TpMonitor tp_monitor;
   std::mt19937_64 rng;
 
  private:
