@@ -78,22 +78,160 @@ int test_otp_prefetch_error(const TestContext& t) {
   return h.errors();
 }
 
-// A fault-free run with WDOG_PROGRESS at 24 cycles. The longest stretch
-// without a shift pulse, a capture pulse or a step of the entry or exit that
-// the specification orders is the capture distance of at most 20 cycles, so
-// the run must pass.
-int test_progress_fault_free(const TestContext& t) {
-  std::mt19937_64 rng(t.seed);
-  RunSpec spec = basic_spec(12, 2, 3, t.seed);
-  spec.wdog_progress = 24;
-  make_records(spec, rng);
+// Watchdog minimums of the specification
+constexpr uint32_t kWdogAnswerMin = 16;
+constexpr uint32_t kWdogProgressMin = 64;
+
+void minimum_watchdogs(RunSpec& spec) {
+  spec.wdog_qch = kWdogAnswerMin;
+  spec.wdog_otp = kWdogAnswerMin;
+  spec.wdog_reset = kWdogAnswerMin;
+  spec.wdog_progress = kWdogProgressMin;
+}
+
+// Ports, OTP and reset controller answer in the cycle they see a request
+void prompt_environment(Harness& h) {
+  for (auto& q : h.qport) q.latency = 1;
+  h.resetctl.latency = 1;
+  h.otp.latency = 1;
+}
+
+// Override tables with every group on interval 0's last pattern, random
+// tables elsewhere and diagnostic tables, so windows wait on the most reads
+void add_tables(RunSpec& spec, std::mt19937_64& rng) {
+  const int patterns = spec.cfg.pattern_last + 1;
+  for (size_t i = 0; i < spec.records.size(); ++i) {
+    IntervalRecord& record = spec.records[i];
+    if (i == 0) {
+      record.overrides = random_override_table(2 * patterns, patterns - 2, rng);
+      for (int group = 0; group < kChainGroups; ++group)
+        record.overrides.push_back(OverrideEntry{
+            patterns - 1, group, record.mask[size_t(group)] | uint64_t(1) << (group + 3), 0});
+    } else {
+      record.overrides = random_override_table(3 * patterns, patterns - 1, rng);
+    }
+  }
+  good_diag_table(spec.cfg, spec.records, spec.part);
+  place_tables(spec.records);
+  good_signatures(spec.cfg, spec.records, spec.part);
+}
+
+uint32_t capture_register(const CaptureCfg& cap) {
+  return uint32_t(cap.pulses_a - 1) | uint32_t(cap.pulses_b - 1) << 2 |
+         uint32_t(cap.b_first) << 4 | uint32_t(cap.stagger) << 5;
+}
+
+int run_minimum_bist(const TestContext& t, const char* name, RunSpec& spec, int expected) {
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  std::printf("--- %s\n", name);
   h.strict_timing = false;
+  prompt_environment(h);
   RunPrediction p = run_and_check(h, spec);
-  expect_eq(h, "model result", p.result, kResultPass);
+  expect_eq(h, "model result", p.result, uint32_t(expected));
+  expect_eq(h, "model causes other than a mismatch", p.cause & ~kCauseMismatch, 0);
   std::printf("last shift at cycle %llu, rh_req at %llu\n", (unsigned long long)h.last_shift_cycle,
               (unsigned long long)h.rh_req_rise_cycle);
+  if (h.errors()) std::printf("failing case: %s\n", name);
   return h.errors();
+}
+
+int run_minimum_mfg(const TestContext& t, const char* name, int length, int patterns,
+                    const CaptureCfg& cap) {
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{length});
+  std::printf("--- %s\n", name);
+  prompt_environment(h);
+  h.power_on_reset();
+  RunConfig cfg;
+  cfg.mode = 1;
+  cfg.shift_len = length;
+  cfg.pattern_last = patterns - 1;
+  const std::pair<uint32_t, uint32_t> writes[] = {
+      {kRegMode, mode_register(cfg)},   {kRegRun, run_register(cfg)},
+      {kRegCapture, capture_register(cap)}, {kRegWdogQch, kWdogAnswerMin},
+      {kRegWdogOtp, kWdogAnswerMin},    {kRegWdogReset, kWdogAnswerMin},
+      {kRegWdogProgress, kWdogProgressMin}};
+  for (const auto& write : writes)
+    if (!h.write(write.first, write.second))
+      h.error("write of " + std::to_string(write.first) + " refused");
+  start(h);
+  h.wait_run_end(400000);
+  h.ticks(16);
+  Log log = read_log(h);
+  expect_eq(h, "RESULT", log.result, kResultComplete);
+  expect_eq(h, "CAUSE", log.cause, 0);
+  expect_error_pair(h, false);
+  expect_idle_outputs(h);
+  if (!h.handoff_done) h.error("reset handoff did not complete");
+  if (h.errors()) std::printf("failing case: %s\n", name);
+  return h.errors();
+}
+
+// Fault-free runs with every watchdog at its minimum and an environment that
+// answers at once, so only the block's own part of each wait counts. BIST
+// runs with override and diagnostic tables at L = 1 and L = 200, a
+// diagnostic re-run that reads a word per pattern, a retry that passes and
+// manufacturing runs must end as the model predicts, never as a BIST fault.
+int test_progress_fault_free(const TestContext& t) {
+  int errors = 0;
+  {
+    std::mt19937_64 rng(t.seed);
+    RunSpec spec = basic_spec(1, 2, 4, t.seed);
+    spec.cfg.diag_en = true;
+    minimum_watchdogs(spec);
+    make_records(spec, rng);
+    add_tables(spec, rng);
+    errors += run_minimum_bist(t, "BIST, L = 1, tables", spec, kResultPass);
+  }
+  {
+    std::mt19937_64 rng(t.seed + 1);
+    RunSpec spec = basic_spec(200, 2, 2, t.seed);
+    spec.cfg.diag_en = true;
+    minimum_watchdogs(spec);
+    make_records(spec, rng);
+    add_tables(spec, rng);
+    errors += run_minimum_bist(t, "BIST, L = 200, tables", spec, kResultPass);
+  }
+  {
+    // A stuck flop in every capture fails both intervals, and each re-run
+    // waits for a diagnostic word in every window
+    std::mt19937_64 rng(t.seed + 2);
+    RunSpec spec = basic_spec(3, 2, 4, t.seed);
+    spec.cfg.diag_en = true;
+    minimum_watchdogs(spec);
+    make_records(spec, rng);
+    add_tables(spec, rng);
+    bool found = false;
+    for (int attempt = 0; attempt < 200 && !found; ++attempt) {
+      Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 3), 0, 1 << 30};
+      spec.faults = {fault};
+      RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+      found = p.result == kResultFail && p.diag_run == 3 && !p.x_reached_diag;
+    }
+    if (!found) {
+      std::printf("ERROR test setup: no fault re-runs both intervals\n");
+      ++errors;
+    }
+    errors += run_minimum_bist(t, "BIST, L = 3, diagnostic re-runs", spec, kResultFail);
+  }
+  {
+    std::mt19937_64 rng(t.seed + 3);
+    const int patterns = 4;
+    RunSpec spec = basic_spec(8, 3, patterns, t.seed);
+    spec.cfg.retry_limit = 2;
+    minimum_watchdogs(spec);
+    make_records(spec, rng);
+    for (int attempt = 0; attempt < 64; ++attempt) {
+      Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 8), patterns,
+                  2 * patterns - 1};
+      if (bit_of(spec.records[1].mask, fault.chain)) continue;
+      spec.faults = {fault};
+      if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
+    }
+    errors += run_minimum_bist(t, "BIST, L = 8, a retry that passes", spec, kResultIntermittent);
+  }
+  errors += run_minimum_mfg(t, "manufacturing, L = 4", 4, 3, CaptureCfg{4, 4, false, 6});
+  errors += run_minimum_mfg(t, "manufacturing, L = 200", 200, 2, CaptureCfg{1, 1, false, 0});
+  return errors;
 }
 
 // The boundary window into interval 1 waits for record 1 and for the eight
