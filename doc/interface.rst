@@ -620,44 +620,68 @@ while its group's ``tp_en`` bit and ``tp_mode`` are both high.
 The partition must follow this integration rule:
 
 * Test points add no scan flop, so every chain stays at 200 flops.
-* A control point is one gate on an existing net that forces it to 0 or 1 or
+* A test point sits on a combinational net between scan flops. It never
+  touches a clock, a clock-gate enable, a set or reset, the scan enable, the
+  scan path or a test-control net, so an enabled point leaves every shift
+  unchanged.
+* A control point is one gate on such a net that forces it to 0 or 1 or
   inverts it. It acts while its group's bit and ``tp_mode`` are high and,
   where it reads one, while an existing scan flop of the partition holds 1.
-* An observe point XORs a net into the capture input of an existing scan flop
-  of its own clock domain, under the same two enables.
+* An observe point XORs such a net into the functional data input of an
+  existing scan flop of its own clock domain, ahead of the scan multiplexer,
+  under the same two enables.
+* The net of a point and the flop it reads are free of X in test, so an
+  enabled point never carries an X source into a chain that the masks leave
+  open.
 * With ``tp_en`` at zero, or ``tp_mode`` low, the partition captures exactly
   as it would without test points.
 
+The test-point words of an image must leave every group at 0 in at least one
+interval of a run. A defect that holds a point's enable on then shows up as
+a mismatch in that interval, where a run that enabled the group everywhere
+would pass with it. A manufacturing test program does the same across its
+runs. The partition's fault list includes the enable logic of its points.
+
 In BIST mode the word of interval ``i`` comes from word 11 of its record (see
 `Image format`_), and in manufacturing mode from ``TP_ENABLE``, the same word
-for the whole run. The block commits the word at the start of the
-interval's first window (the first shift edge of the window that loads
-pattern 0), together with the seed and the mask base, so the word is in
-force for every capture of the interval. A retry or a diagnostic re-run of
-interval ``i`` commits word ``i`` again at its first window. ``tp_en`` changes
-only in cycles in which the ``scan_en`` port is high, never during a capture
-train, so a test point costs no cycle of the pattern budget. The word of the
-flush window is the last interval's.
+for the whole run. The block commits the word with the seed and the capture
+setting of the interval, at the start of the interval's first window: ``tp_en``
+takes the new word one ``clk`` edge before the first shift edge of the window
+that loads pattern 0, while ``scan_en`` is high, so the word is in force for
+every capture of the interval and a test point costs no cycle of the pattern
+budget. A retry or a diagnostic re-run of interval ``i`` commits word ``i``
+again at its first window. From the run's first commit until the exit,
+``tp_en`` equals the committed word, also through record and override waits,
+droop pauses, the stop before a retry, the flush window (which keeps the
+last interval's word) and the hold before the exit.
 
-``tp_en`` is zero from ``rst_n``, between runs, during a quiesce and its
-cancel, and from the first step of the exit (after a capture train that has
-started has stopped at a pulse boundary) until the next run's first window.
-An ``ABORT`` or a BIST fault between the launch and the capture pulse leaves
-``tp_en`` unchanged until the train has stopped. In the safe state of `Exit`_
-``tp_en`` is zero, whatever the sequence had reached. ``TP_APPLIED`` reads
-the word on ``tp_en``.
+The exit clears ``tp_en`` in its first step, in the cycle after a capture
+train that has started has stopped at a pulse boundary, and no capture pulse
+follows until the next run's first window. An ``ABORT`` or a BIST fault
+between the launch and the capture pulse therefore leaves ``tp_en`` unchanged
+until the train has stopped. ``tp_en`` is zero from ``rst_n``, between runs,
+during a quiesce and its cancel, and in the safe state of `Exit`_, whatever
+the sequence had reached. ``TP_APPLIED`` reads the word on ``tp_en`` in the
+cycle in which the access is served. Bits [63:16] of word 11 are ignored.
+When an ``ABORT`` or a retry order meets a commit edge, the order of the two
+is free.
 
-``tp_mode`` rises only after the clock takeover of the entry, when the
-partition clocks pass only test pulses, and falls when the clock handback of
-the exit starts, while the partition reset is still asserted. It is low while
-either partition clock runs functionally, in the safe state, and from
-``rst_n``. A partition that is out of reset, or whose clocks run
-functionally, therefore never sees a test point act, even with a ``tp_en``
-bit stuck at 1.
+``tp_mode`` rises in the cycle after the clock takeover of the entry ends,
+when the partition clocks pass only test pulses, and falls in the first cycle
+of the clock handback of the exit, while the partition reset is still
+asserted and before either clock runs functionally. It is low from ``rst_n``,
+while either partition clock runs functionally, and in the safe state. A
+partition that is out of reset, or whose clocks run functionally, therefore
+never sees a test point act, even with a ``tp_en`` bit stuck at 1.
 
-The block keeps its own check of the word. A ``tp_en`` that differs from the
-committed word in any cycle, or that is not zero outside the run's windows
-and exit step, is a BIST fault with cause 19.
+The block checks both outputs in every cycle, in a run and outside it. The
+guard keeps its own copy of the committed word, taken from word 11 of the
+record in use or from ``TP_ENABLE``. A ``tp_en`` that differs from that copy,
+a ``tp_en`` that is not zero outside the span from the first commit to the
+exit's first step, or a ``tp_mode`` that differs from the clock controller's
+state (high exactly while the partition clocks are under test control) is a
+BIST fault with cause 19. Outside a run this is logged and blocks ``START``
+like any BIST fault seen without a run.
 
 Manufacturing mode
 ------------------
@@ -726,8 +750,8 @@ A re-run of interval ``i`` reads record ``i`` again and runs exactly as a
 retry does: one unload-invalid window, the windows of patterns 0 to ``P-1``,
 and the boundary window, which loads pattern 0 of interval ``i+1`` again from
 a fresh read of record ``i+1``, or the flush window after the last interval.
-It uses the same masks, overrides, capture setting and low-toggle selection
-as the first attempt. During the re-run, for every pattern ``p``:
+It uses the same masks, overrides, capture setting, low-toggle selection and
+test-point word as the first attempt. During the re-run, for every pattern ``p``:
 
 * the MISR is set to 0 before the pattern's first unloaded shift, and the
   folded signature ``F = M[31:0] XOR M[63:32]`` after its last unloaded shift
@@ -881,16 +905,20 @@ is outstanding. The OTP answers with ``otp_rvalid`` high for one cycle, at
 least one cycle after the request, with ``otp_rdata``, ``otp_rcheck`` and
 ``otp_rerror``. A response with no read outstanding is ignored. A read that is
 not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
-no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted. Records are
-prefetched an interval ahead, so any latency up to the timeout keeps a run
-without overrides or diagnostics at full speed. A pattern needs at most 16
-override words and one diagnostic word within its window, which is at least
-804 cycles long at ``L = 200``, so the OTP must return a word every 47 cycles
-or faster to keep those windows from waiting.
-The record read of the next interval (12 words) comes on top, so a short
-interval with many overrides can wait at its boundary even then. Reads are
-issued in the cycle after the previous response, in the order the words are
-needed.
+no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted.
+
+Records are prefetched into two stages. The stage of record ``i`` is freed
+in the first window of interval ``i``, and record ``i+2`` is read into it and
+needed at window ``(i+2)P``, so a run without overrides or diagnostics runs
+at full speed when a record's 12 reads, each taking the OTP latency plus one
+cycle, fit within ``2P-1`` windows. Otherwise the first window of an interval
+waits. A pattern needs at most 16 override words and one diagnostic word
+within its window, which is at least 804 cycles long at ``L = 200``, so the
+OTP must return a word every 47 cycles or faster to keep those windows from
+waiting. The record reads come on top, so at that rate the first windows of
+an interval with fewer than seven patterns, and the windows of a diagnostic
+re-run, can still wait. Reads are issued in the cycle after the previous
+response, in the order the words are needed.
 
 SECDED code
 ~~~~~~~~~~~
@@ -1174,16 +1202,17 @@ zero ``LIMIT``, a watchdog below its minimum, an ``MFG_OVR_COUNT`` above 8) is
 refused, on APB with ``apb_pslverr`` and on the TAP with ``ERROR``, and the
 register keeps its value.
 
-The watchdog minimums keep every configuration that software can write free
-of a wrong fail. ``WDOG_QCH``, ``WDOG_OTP`` and ``WDOG_RESET`` bound waits for
-an answer from outside, and 16 cycles cover the block's own part of each
-wait (request flop, input synchronizer and answer age), so a port, OTP or
-reset controller that answers within the programmed value minus 16 cycles
-never times out. ``WDOG_PROGRESS`` must stay above the longest stretch of a
-fault-free run with no progress, which is the 36-cycle hold between the
-flush window and the exit, the capture distance and the one cycle per read
-of a waiting window (at most 30 reads), so its minimum is 64. Address ``0x18C + 16e``
-is unmapped. Reserved bits are written as 0 and read as 0. The log registers
+The watchdog minimums keep the block's own pauses from ever timing out.
+``WDOG_QCH``, ``WDOG_OTP`` and ``WDOG_RESET`` bound waits for an answer from
+outside, and 16 cycles cover the block's own part of each wait (request flop,
+input synchronizer and answer age). A port, OTP or reset controller that
+answers within the programmed value minus 16 cycles therefore never times
+out, and one that answers later may or may not, so software programs each of
+the three at least 16 cycles above the worst latency of its responder.
+``WDOG_PROGRESS`` counts only the block's own pauses (see `Errors and
+classification`_), and its minimum of 64 is above the longest of them, so no
+value that software can write makes a fault-free run end in a progress
+timeout. Address ``0x18C + 16e`` is unmapped. Reserved bits are written as 0 and read as 0. The log registers
 (``RESULT`` to ``SIG_HI``, ``DIAG_RUN`` to ``FIFO_POP`` and the FIFO itself)
 and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
 ``OTP_STATUS`` counts from ``rst_n``, and ``HEADER_OK`` is cleared by every
@@ -1399,13 +1428,17 @@ Errors and classification
      - aborted
      - cancel the quiesce
    * - 19
-     - ``tp_en`` differs from the committed test-point word, or is not zero
-       outside the run's windows
+     - ``tp_en`` differs from the committed test-point word or is not zero
+       outside the span from the first commit to the exit, or ``tp_mode``
+       differs from the clock controller's state (see `Test points`_)
      - BIST fault
      - exit
 
-The progress watchdog counts ``clk`` cycles of a run in which no shift pulse,
-capture pulse or state change of the run happens. It does not count while an
+The progress watchdog counts ``clk`` cycles of a run without a progress
+event. The progress events are a shift slot, a manufacturing sync slot, a
+capture train, and every step of the run from one phase to the next (entry,
+settle, record wait, shifting, capture, the hold before the exit, the exit
+itself). It does not count while an
 OTP read is outstanding (that read has ``WDOG_OTP``), while the block waits
 for a Q-channel answer or for ``rh_ack`` (``WDOG_QCH``, ``WDOG_RESET``), or
 during a droop pause (``DROOP.LIMIT``). A count that reaches
@@ -1414,8 +1447,12 @@ until the flush window has ended, or an exit or stop was ordered, a run in
 which no shift or capture pulse reaches the partition for 1024 cycles, not
 counting the same waits, is a progress timeout as well, whatever state
 changes happen. A window that waits for override entries or a diagnostic
-word counts one cycle between the answer of each read and the next read, so
-a window waits on at most 30 reads, well below the minimum of 64.
+word counts one cycle between the answer of each read and the next read, and
+a window waits on at most 29 reads (16 override words, a diagnostic word and
+a record). The longest stretch without a progress event in a fault-free run
+is the 36-cycle hold after the flush window, which lets the last compare and
+a retry order reach the sequencer before the exit. Both are below the
+minimum ``WDOG_PROGRESS`` of 64.
 
 Bits 20 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
