@@ -2,6 +2,7 @@
 #pragma once
 
 #include <array>
+#include <cstddef>
 #include <cstdint>
 #include <vector>
 
@@ -31,12 +32,45 @@ struct XSource {
   int last_capture;
 };
 
+// A fault with net set sits on the output of that partition net instead of
+// a flop, and takes the stuck and invert kinds only
 struct Fault {
   enum Kind { STUCK0, STUCK1, SLOW_RISE, SLOW_FALL, INVERT } kind;
   int chain;
   int flop;
   int first_capture;
   int last_capture;
+  int net = -1;
+};
+
+struct ChainPosition {
+  int chain = -1;
+  int flop = 0;
+};
+
+// A net that random patterns rarely set: the AND of its inputs. Its value is
+// XORed into the capture of target, or reaches no scan flop for chain -1.
+struct PartitionNet {
+  std::vector<ChainPosition> inputs;
+  ChainPosition target;
+};
+
+// While a control point acts, the first forced inputs of its net read 1. It
+// acts while tp_en[group] and tp_mode are high and, for a data position with
+// chain 0 or above, while that flop holds 1.
+struct ControlPoint {
+  int group = 0;
+  int net = 0;
+  int forced = 0;
+  ChainPosition data;
+};
+
+// An observe point XORs its net into the capture of target under tp_en[group]
+// and tp_mode
+struct ObservePoint {
+  int group = 0;
+  int net = 0;
+  ChainPosition target;
 };
 
 struct PartitionConfig {
@@ -45,6 +79,9 @@ struct PartitionConfig {
   int domain_b_first_chain = 256;
   std::vector<XSource> xs;
   std::vector<Fault> faults;
+  std::vector<PartitionNet> nets;
+  std::vector<ControlPoint> control_points;
+  std::vector<ObservePoint> observe_points;
 };
 
 // Each flop's next state is op(a, b, c) of three flops picked anywhere in the
@@ -59,6 +96,8 @@ class Partition {
   void reset();
   void set_x_seed(uint64_t seed);
   void shift(const Bits512& si);
+  // Test-point enables seen by the following capture edges
+  void set_test_points(uint32_t enables, bool mode);
   void capture_edge(bool pulse_a, bool pulse_b);
   void end_capture();
 
@@ -79,9 +118,20 @@ class Partition {
     uint8_t op;
   };
 
+  // A net or observe point's share of one flop's D value at this edge
+  struct Fold {
+    uint32_t flop_id;
+    bool value;
+    bool is_x;
+  };
+
   int slot(int index) const { return (head_ + index) % config_.length; }
   bool domain_b(int chain) const { return chain >= config_.domain_b_first_chain; }
   bool evaluate(uint32_t flop_id, bool& is_x) const;
+  bool position_value(const ChainPosition& position, bool& is_x) const;
+  bool net_value(std::size_t net, bool& is_x) const;
+  std::vector<Fold> folds() const;
+  bool d_value(uint32_t flop_id, const std::vector<Fold>& folds, bool& is_x) const;
   bool value(uint32_t flop_id) const;
   bool value_x(uint32_t flop_id) const;
   uint64_t next_random();
@@ -94,6 +144,8 @@ class Partition {
   int capture_count_ = 0;
   uint64_t x_random_ = 1;
   std::vector<int> fault_last_d_;
+  uint32_t tp_enables_ = 0;
+  bool tp_mode_ = false;
 };
 
 }  // namespace uvl
