@@ -378,12 +378,28 @@ void check_image() {
   check(image.word(0x0010 + 16 * 5 + 1) == record.seed && image.word(0x0010 + 16 * 5 + 2) == record.signature &&
             image.word(0x0010 + 16 * 5 + 3) == 0x1 && image.word(0x0010 + 16 * 5 + 10) == 0x8000000000000000ull,
         "image record 5 at 0x0060");
-  check(image.word(0x0010 + 16 * 5 + 11) == 0 && image.data.count(0x0010 + 16 * 5 + 11) == 0,
+  check(image.word(0x0010 + 16 * 5 + 12) == 0 && image.data.count(0x0010 + 16 * 5 + 12) == 0 &&
+            image.data.count(0x0010 + 16 * 5 + 15) == 0,
         "record gap words left blank");
+  check(image.data.count(0x0010 + 16 * 5 + 11) == 1 && image.word(0x0010 + 16 * 5 + 11) == 0,
+        "record word 11 written when the test-point word is 0");
 
   bool checks = true;
   for (const auto& entry : image.data) checks &= image.check_bits(entry.first) == uvl::secded_encode(entry.second);
-  check(checks && image.data.size() == 1 + 6 * 11, "image check bits on every word");
+  check(checks && image.data.size() == 1 + 6 * 12, "image check bits on every word");
+
+  // Test-point word in word 11 [15:0], with its own check bits
+  records[3].tp_word = 0xA5C3;
+  const uvl::OtpImage tp_image = uvl::build_image(records, 6);
+  check(tp_image.word(0x0010 + 16 * 3 + 11) == 0xA5C3 &&
+            tp_image.check_bits(0x0010 + 16 * 3 + 11) == uvl::secded_encode(0xA5C3) &&
+            tp_image.check.count(0x0010 + 16 * 3 + 11) == 1,
+        "record word 11 holds the test-point word and its check bits");
+  std::array<uint64_t, uvl::kRecordWords> tp_words{};
+  for (int n = 0; n < uvl::kRecordWords; n++) tp_words[n] = tp_image.word(0x0010 + 16 * 3 + n);
+  check(uvl::record_from_words(tp_words).tp_word == 0xA5C3, "test-point word decodes back");
+  tp_words[uvl::kRecordWordTp] |= 0xFFFF0000ull;
+  check(uvl::record_from_words(tp_words).tp_word == 0xA5C3, "word 11 bits above 15 are not part of the word");
 
   std::array<uint64_t, uvl::kRecordWords> words{};
   for (int n = 0; n < uvl::kRecordWords; n++) words[n] = image.word(0x0010 + 16 * 5 + n);
@@ -445,7 +461,10 @@ std::vector<uint64_t> trace_signatures(const uvl::RunConfig& cfg, const std::vec
     }
 
     if (unloads && window % patterns == 0) signatures[unload_interval] = misr;
-    if (loads) apply_capture(partition, records[load_interval].cap, k);
+    if (loads) {
+      partition.set_test_points(records[load_interval].tp_word, true);
+      apply_capture(partition, records[load_interval].cap, k);
+    }
   }
   return signatures;
 }
@@ -571,6 +590,278 @@ void check_retry() {
   check(stopped.result == uvl::kResultFail && stopped.class_lo == 0x003 && stopped.windows == 3 &&
             stopped.last_signature == stopped.signature[0],
         "stop on fail ends the run after interval 0");
+}
+
+// Test points
+
+// Shifts in a full load so that flop (chain, index) holds value(chain, index)
+template <typename Value>
+void load_state(uvl::Partition& partition, int first_index, Value value) {
+  const int length = partition.length();
+  for (int index = length - 1; index >= first_index; index--) {
+    uvl::Bits512 si{};
+    for (int chain = 0; chain < uvl::kNumChains; chain++) uvl::set_bit(si, chain, value(chain, index - first_index));
+    partition.shift(si);
+  }
+}
+
+// D value of a flop from the partition's gate alone, worked out from the seed
+bool gate_value(const uvl::Partition& partition, int chain, int index) {
+  const uvl::FlopFanin fanin = uvl::partition_fanin(partition.config(), chain, index);
+  bool inputs[3];
+  for (int n = 0; n < 3; n++) inputs[n] = partition.flop(fanin.chain[n], fanin.flop[n]);
+  return uvl::partition_gate(fanin.op, inputs[0], inputs[1], inputs[2]);
+}
+
+void check_test_point_gates() {
+  // Net 0 is the AND of six flops, four of them forced by a control point of
+  // group 3 that reads flop (50, 5). Net 1 reaches no flop and is observed in
+  // (60, 4) by group 5.
+  uvl::PartitionConfig part;
+  part.length = 6;
+  part.logic_seed = 3;
+  const std::vector<uvl::ChainPosition> and_inputs = {{10, 0}, {20, 1}, {30, 2}, {300, 3}, {310, 4}, {320, 0}};
+  part.nets.push_back({and_inputs, {40, 2}});
+  part.nets.push_back({{{70, 1}, {71, 1}}, {-1, 0}});
+  part.control_points.push_back({3, 0, 4, {50, 5}});
+  part.observe_points.push_back({5, 1, {60, 4}});
+
+  // Forced inputs 0, the others 1, so the net reads 1 exactly while the point acts
+  auto state = [&](bool data) {
+    return [&and_inputs, data](int chain, int index) {
+      for (size_t n = 0; n < and_inputs.size(); n++) {
+        if (and_inputs[n].chain == chain && and_inputs[n].flop == index) return n >= 4;
+      }
+      if (chain == 50 && index == 5) return data;
+      if (chain == 70 || chain == 71) return index == 1;
+      return ((chain * 7 + index * 3) % 5) < 2;
+    };
+  };
+
+  struct Case {
+    const char* name;
+    uint32_t enables;
+    bool mode;
+    bool data;
+    bool control_acts;
+    bool observe_acts;
+  };
+  const Case cases[] = {
+      {"no group enabled", 0, true, true, false, false},
+      {"group 3 without tp_mode", 1u << 3, false, true, false, false},
+      {"group 3 with tp_mode and data 1", 1u << 3, true, true, true, false},
+      {"group 3 with tp_mode and data 0", 1u << 3, true, false, false, false},
+      {"other groups only", 0xFFFFu & ~(1u << 3) & ~(1u << 5), true, true, false, false},
+      {"group 5 without tp_mode", 1u << 5, false, true, false, false},
+      {"group 5 with tp_mode", 1u << 5, true, true, false, true},
+      {"groups 3 and 5 with tp_mode", (1u << 3) | (1u << 5), true, true, true, true},
+  };
+  for (const Case& c : cases) {
+    uvl::Partition partition(part);
+    load_state(partition, 0, state(c.data));
+    const bool target = gate_value(partition, 40, 2);
+    const bool observed = gate_value(partition, 60, 4);
+    const bool other = gate_value(partition, 41, 2);
+    partition.set_test_points(c.enables, c.mode);
+    partition.capture_edge(true, true);
+    check(partition.flop(40, 2) == (target ^ c.control_acts) && partition.flop(60, 4) == (observed ^ c.observe_acts) &&
+              partition.flop(41, 2) == other && !partition.any_x(),
+          std::string("test-point capture, ") + c.name);
+  }
+
+  // A domain that does not pulse captures nothing, test point or not
+  {
+    uvl::Partition partition(part);
+    load_state(partition, 0, state(true));
+    partition.set_test_points(1u << 3, true);
+    partition.capture_edge(false, true);
+    check(partition.flop(40, 2) == state(true)(40, 2), "net folds only into a flop whose domain pulses");
+  }
+
+  // Stuck-at 0 on the net's output hides the forced value, stuck-at 1 shows without a point
+  for (const uvl::Fault::Kind kind : {uvl::Fault::STUCK0, uvl::Fault::STUCK1}) {
+    uvl::PartitionConfig broken = part;
+    broken.faults.push_back({kind, 0, 0, 0, 1 << 30, 0});
+    uvl::Partition partition(broken);
+    load_state(partition, 0, state(true));
+    const bool target = gate_value(partition, 40, 2);
+    partition.set_test_points(1u << 3, true);
+    partition.capture_edge(true, true);
+    check(partition.flop(40, 2) == (target ^ (kind == uvl::Fault::STUCK1)),
+          std::string("net output stuck at ") + (kind == uvl::Fault::STUCK1 ? "1" : "0") + " under an acting point");
+  }
+
+  // An X in the data flop makes the forced net X, and only while the point is enabled
+  for (const bool enabled : {false, true}) {
+    uvl::PartitionConfig with_x = part;
+    with_x.xs.push_back({50, 0, 0, 0});
+    uvl::Partition partition(with_x);
+    load_state(partition, 0, state(true));
+    partition.capture_edge(true, true);
+    partition.end_capture();
+    load_state(partition, 1, state(true));
+    check(partition.flop_x(50, 5), "X shifted into the data flop");
+    partition.set_test_points(enabled ? 1u << 3 : 0, true);
+    partition.capture_edge(true, true);
+    check(partition.flop_x(40, 2) == enabled,
+          std::string("X in the data flop reaches the target ") + (enabled ? "with" : "without") + " the group");
+  }
+}
+
+// Chain positions of a net spread over the partition
+std::vector<uvl::ChainPosition> spread_inputs(int count, int first_chain, int length) {
+  std::vector<uvl::ChainPosition> inputs;
+  for (int n = 0; n < count; n++) inputs.push_back({(first_chain + 41 * n) % uvl::kNumChains, (3 * n + 1) % length});
+  return inputs;
+}
+
+// Net 0 is a 12-input AND into flop (200, L/2) with a control point of group 2
+// forcing `forced` inputs while flop (7, 0) holds 1. Net 1 is an 8-input AND
+// that reaches no flop, observed in (90, 1) by group 9.
+uvl::PartitionConfig test_point_partition(int length, uint64_t seed, int forced) {
+  uvl::PartitionConfig part;
+  part.length = length;
+  part.logic_seed = seed;
+  part.nets.push_back({spread_inputs(12, 3, length), {200, length / 2}});
+  part.nets.push_back({spread_inputs(8, 5, length), {-1, 0}});
+  part.control_points.push_back({2, 0, forced, {7, 0}});
+  part.observe_points.push_back({9, 1, {90, 1}});
+  return part;
+}
+
+uvl::PartitionConfig without_points(uvl::PartitionConfig part) {
+  part.control_points.clear();
+  part.observe_points.clear();
+  return part;
+}
+
+void check_test_point_runs() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  cfg.pattern_last = 3;
+  cfg.shift_len = 9;
+
+  // Signatures of the released model for this run, no test points anywhere
+  const std::vector<uint64_t> released = {0x0a5579b83667f7adull, 0x55c7dc0e46186998ull, 0x64b6936d01f60e5eull};
+  uvl::PartitionConfig plain;
+  plain.length = 9;
+  plain.logic_seed = 21;
+  auto plain_records = make_records(3);
+  check(uvl::good_signatures(cfg, plain_records, plain) == released,
+        "signatures without test points equal the released model's");
+
+  // Points declared and every word zero
+  const uvl::PartitionConfig part = test_point_partition(9, 21, 12);
+  auto zero_records = make_records(3);
+  const auto zero = uvl::good_signatures(cfg, zero_records, part);
+  auto bare_records = make_records(3);
+  check(zero == uvl::good_signatures(cfg, bare_records, without_points(part)),
+        "every word zero gives the signatures of the partition without points");
+
+  // The word of interval 1 reaches interval 1's signature only
+  auto records = make_records(3);
+  records[1].tp_word = 1u << 2;
+  const auto one = uvl::good_signatures(cfg, records, part);
+  check(one[0] == zero[0] && one[1] != zero[1] && one[2] == zero[2], "test-point word of interval 1 changes interval 1 only");
+  records[1].tp_word = 0xFFFFu & ~(1u << 2) & ~(1u << 9);
+  check(uvl::good_signatures(cfg, records, part) == zero, "groups without points change nothing");
+  records[1].tp_word = 1u << 9;
+  check(uvl::good_signatures(cfg, records, part) == zero, "an observe point on a fault-free net that stays 0 changes nothing");
+
+  // Against the flat walk, with a different word in each interval
+  records[0].tp_word = 1u << 2;
+  records[1].tp_word = 0;
+  records[2].tp_word = (1u << 2) | (1u << 9);
+  check(uvl::good_signatures(cfg, records, part) == trace_signatures(cfg, records, part),
+        "signatures with per-interval words equal a flat window walk");
+
+  // A stuck-at 0 behind a 12-input AND, 10 inputs forced: pass without the
+  // word, fail in the interval that enables it
+  uvl::RunConfig two = cfg;
+  two.interval_last = 1;
+  two.pattern_last = 7;
+  const uvl::PartitionConfig resistant = test_point_partition(9, 21, 10);
+  uvl::PartitionConfig stuck = resistant;
+  stuck.faults.push_back({uvl::Fault::STUCK0, 0, 0, 0, 1 << 30, 0});
+  auto resistant_records = make_records(2);
+  uvl::good_signatures(two, resistant_records, resistant);
+  const uvl::RunPrediction hidden = uvl::predict(two, resistant_records, stuck);
+  check(hidden.result == uvl::kResultPass, "stuck-at 0 behind the AND passes with every word zero");
+  resistant_records[1].tp_word = 1u << 2;
+  uvl::good_signatures(two, resistant_records, resistant);
+  const uvl::RunPrediction found = uvl::predict(two, resistant_records, stuck);
+  check(found.result == uvl::kResultFail && found.class_lo == 0x31 && found.cause == uvl::kCauseMismatch,
+        "stuck-at 0 behind the AND fails in the interval whose word enables the point");
+
+  // Stuck-at 1 on the net that reaches no flop, seen through the observe point only
+  uvl::PartitionConfig hidden_net = resistant;
+  hidden_net.faults.push_back({uvl::Fault::STUCK1, 0, 0, 0, 1 << 30, 1});
+  auto observe_records = make_records(2);
+  uvl::good_signatures(two, observe_records, resistant);
+  check(uvl::predict(two, observe_records, hidden_net).result == uvl::kResultPass,
+        "fault on an unobserved net passes with the observe group off");
+  observe_records[0].tp_word = 1u << 9;
+  uvl::good_signatures(two, observe_records, resistant);
+  const uvl::RunPrediction observed = uvl::predict(two, observe_records, hidden_net);
+  check(observed.result == uvl::kResultFail && observed.class_lo == 0x13,
+        "fault on an unobserved net fails with the observe group on");
+
+  // Retry of interval 1: the boundary capture of interval 2's pattern 0 uses
+  // word 2, the retry word 1 again
+  uvl::RunConfig retry = cfg;
+  retry.pattern_last = 1;
+  retry.shift_len = 6;
+  retry.retry_limit = 1;
+  auto retry_records = make_records(3);
+  retry_records[0].tp_word = 0x0001;
+  retry_records[1].tp_word = 0x0002;
+  retry_records[2].tp_word = 0x0004;
+  uvl::good_signatures(retry, retry_records, faulty_partition(2, -1));
+  const uvl::RunPrediction retried = uvl::predict(retry, retry_records, faulty_partition(2, 3));
+  check(retried.result == uvl::kResultIntermittent &&
+            retried.capture_words == std::vector<uint16_t>{1, 1, 2, 2, 4, 2, 2, 4, 4},
+        "capture words of a retry of interval 1");
+
+  // A diagnostic re-run applies its interval's word, and the tables follow the words
+  uvl::RunConfig diag = two;
+  diag.diag_en = true;
+  auto diag_records = make_records(2);
+  diag_records[1].tp_word = 1u << 2;
+  uvl::good_signatures(diag, diag_records, resistant);
+  uvl::good_diag_table(diag, diag_records, resistant);
+  uvl::place_tables(diag_records);
+  auto zero_diag = make_records(2);
+  check(uvl::good_diag_words(diag, diag_records, resistant) != uvl::good_diag_words(diag, zero_diag, resistant),
+        "diagnostic words follow the test-point word");
+  const uvl::RunPrediction rerun = uvl::predict(diag, diag_records, stuck);
+  bool rerun_words = rerun.captures == static_cast<int>(rerun.capture_words.size()) && rerun.captures == 24;
+  for (int n = 16; n < 24 && rerun_words; n++) rerun_words = rerun.capture_words[n] == (1u << 2);
+  check(rerun.result == uvl::kResultFail && rerun.diag_run == 0x2 && rerun_words && !rerun.fifo.empty(),
+        "diagnostic re-run of interval 1 applies word 1 to every capture");
+
+  // Manufacturing mode: TP_ENABLE 0 predicts the released outputs, a group on changes them
+  uvl::RunConfig mfg = cfg;
+  mfg.mode = 1;
+  std::vector<uint8_t> tester_si(2000);
+  uint64_t random = 7;
+  for (auto& bits : tester_si) {
+    random = random * 6364136223846793005ull + 1442695040888963407ull;
+    bits = static_cast<uint8_t>(random >> 56);
+  }
+  auto fold = [](const std::vector<uint8_t>& outputs) {
+    uint64_t value = 0;
+    for (uint8_t bits : outputs) value = (value ^ bits) * 0x100000001B3ull;
+    return value;
+  };
+  const auto mfg_plain = uvl::predict_manufacturing(mfg, uvl::MfgConfig{}, plain, tester_si);
+  check(fold(mfg_plain.tester_so) == 0xa7a68a08745c3ee0ull && mfg_plain.tester_so.size() == 147,
+        "tester outputs without test points equal the released model's");
+  const auto mfg_zero = uvl::predict_manufacturing(mfg, uvl::MfgConfig{}, part, tester_si);
+  const auto mfg_bare = uvl::predict_manufacturing(mfg, uvl::MfgConfig{}, without_points(part), tester_si);
+  check(mfg_zero.tester_so == mfg_bare.tester_so, "TP_ENABLE 0 gives the outputs of the partition without points");
+  mfg.tp_enable = 1u << 2;
+  const auto mfg_on = uvl::predict_manufacturing(mfg, uvl::MfgConfig{}, part, tester_si);
+  check(mfg_on.tester_so != mfg_zero.tester_so, "TP_ENABLE with a control group changes the tester outputs");
 }
 
 // X tracking
@@ -1384,6 +1675,8 @@ int main() {
   check_image();
   check_run_structure();
   check_retry();
+  check_test_point_gates();
+  check_test_point_runs();
   check_x();
   check_scan();
   check_manufacturing();

@@ -305,6 +305,7 @@ IntervalRecord record_from_words(const std::array<uint64_t, kRecordWords>& words
   record.seed = words[1];
   record.signature = words[2];
   for (int n = 0; n < kChainGroups; n++) record.mask[n] = words[3 + n];
+  record.tp_word = static_cast<uint16_t>(words[kRecordWordTp] & 0xFFFF);
   return record;
 }
 
@@ -318,6 +319,7 @@ OtpImage build_image(const std::vector<IntervalRecord>& records, int record_coun
     image.put(base + 1, record.seed);
     image.put(base + 2, record.signature);
     for (int n = 0; n < kChainGroups; n++) image.put(base + 3 + n, record.mask[n]);
+    image.put(base + kRecordWordTp, record.tp_word);
 
     for (size_t e = 0; e < record.overrides.size(); e++) {
       const uint32_t address = record.override_addr + 2 * static_cast<uint32_t>(e);

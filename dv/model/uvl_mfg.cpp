@@ -161,6 +161,7 @@ ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgCon
 
       // The capture follows the window's last shift
       if (frame.shift[slot] == cfg.shift_len - 1 && window < total) {
+        partition.set_test_points(cfg.tp_enable, true);
         for (const CapturePulse& pulse : schedule) partition.capture_edge(pulse.pulse_a, pulse.pulse_b);
         partition.end_capture();
       }

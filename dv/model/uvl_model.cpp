@@ -193,8 +193,13 @@ void BistRun::push_fail(int interval, int pattern, uint32_t groups) {
   }
 }
 
+// The capture of a window uses the word of the interval whose pattern it
+// loaded, also in a retry, a re-run and the boundary window before them
 void BistRun::capture(int load) {
-  const CaptureCfg& cap = records_[load / patterns_].cap;
+  const IntervalRecord& record = records_[load / patterns_];
+  const CaptureCfg& cap = record.cap;
+  partition_.set_test_points(record.tp_word, true);
+  prediction_.capture_words.push_back(record.tp_word);
   for (const CapturePulse& pulse : capture_schedule(cap, k_)) partition_.capture_edge(pulse.pulse_a, pulse.pulse_b);
   partition_.end_capture();
   prediction_.captures++;

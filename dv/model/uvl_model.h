@@ -16,7 +16,9 @@ namespace uvl {
 constexpr int kChainGroups = 8;
 constexpr int kMaxShiftLen = 200;
 constexpr int kMaxIntervals = 16;
-constexpr int kRecordWords = 11;
+constexpr int kRecordWords = 12;
+constexpr int kRecordWordTp = 11;
+constexpr int kTpGroups = 16;
 constexpr uint32_t kRecordBase = 0x0010;
 constexpr uint32_t kRecordStride = 16;
 constexpr uint32_t kHeaderMagic = 0x55564C42u;
@@ -147,6 +149,7 @@ struct IntervalRecord {
   uint32_t diag_addr = 0;
   std::vector<OverrideEntry> overrides;
   std::vector<uint64_t> diag_table;  // word p at diag_addr + p
+  uint16_t tp_word = 0;              // word 11, in force for every capture of the interval
 };
 
 struct OtpImage {
@@ -203,6 +206,8 @@ struct RunConfig {
   // The retry of interval i starts after the capture of the boundary window
   // that unloads i's last pattern (true) or before it (false).
   bool retry_after_boundary_capture = true;
+  // TP_ENABLE, the test-point word of every capture of a manufacturing run
+  uint16_t tp_enable = 0;
 };
 
 // One fail FIFO entry
@@ -231,6 +236,7 @@ struct RunPrediction {
   uint32_t class_lo = 0, class_hi = 0, retries_reg = 0;
   int windows = 0;   // windows run, retries included
   int captures = 0;  // capture windows run, retries included
+  std::vector<uint16_t> capture_words;  // test-point word of each of those captures
   // Diagnostic word of each pattern of the run, from its last unload:
   // [31:0] M[31:0] ^ M[63:32] of the pattern alone, [63:32] the parities of
   // the masked response bits of each 16-chain group over the pattern
