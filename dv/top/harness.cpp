@@ -110,6 +110,8 @@ bool Harness::safe_err_p() const { return top_->safe_err_p; }
 bool Harness::safe_err_n() const { return top_->safe_err_n; }
 bool Harness::otp_req() const { return top_->otp_req; }
 bool Harness::apb_pready() const { return top_->apb_pready; }
+uint16_t Harness::tp_en() const { return top_->tp_en; }
+bool Harness::tp_mode() const { return top_->tp_mode; }
 
 // Outputs the specification drives from flops, folded into one word
 uint64_t Harness::output_signature() const {
@@ -421,6 +423,8 @@ void Harness::tick() {
   uint8_t q_reqn_pre = top_->q_reqn;
   bool rh_req_pre = top_->rh_req;
   bool clamp_pre = top_->clamp_en;
+  tp_en_edge_ = top_->tp_en;
+  tp_mode_edge_ = top_->tp_mode;
   apb_step_pre_edge();
 
   // tck runs in the first half of the cycle when due
@@ -720,9 +724,14 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
     capture_open = true;
     CaptureWindow window;
     window.last_shift_cycle = last_shift_cycle;
+    window.tp_word = tp_en_edge_;
+    window.tp_mode = tp_mode_edge_;
     windows.push_back(window);
   }
-  windows.back().pulses.push_back(CapturePulse{int(cycle_ - last_shift_cycle), pulse_a, pulse_b});
+  CaptureWindow& window = windows.back();
+  window.pulses.push_back(CapturePulse{int(cycle_ - last_shift_cycle), pulse_a, pulse_b});
+  if (window.tp_word != tp_en_edge_ || window.tp_mode != tp_mode_edge_) window.tp_steady = false;
+  part.set_test_points(tp_en_edge_, tp_mode_edge_);
   part.capture_edge(pulse_a, pulse_b);
   so_pending_ = true;
   drive_chain_so(Bits512{rng(), rng(), rng(), rng(), rng(), rng(), rng(), rng()});

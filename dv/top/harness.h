@@ -139,6 +139,11 @@ struct CaptureWindow {
   uint64_t last_shift_cycle = 0;
   std::vector<CapturePulse> pulses;  // offsets from the last shift edge
   int next_shift_offset = -1;        // -1 when the window ended without a shift
+  // tp_en and tp_mode seen by the first pulse, and whether every later pulse
+  // saw the same
+  uint16_t tp_word = 0;
+  bool tp_mode = false;
+  bool tp_steady = true;
 };
 
 class Harness {
@@ -221,6 +226,8 @@ class Harness {
   bool safe_err_n() const;
   bool otp_req() const;
   bool apb_pready() const;
+  uint16_t tp_en() const;
+  bool tp_mode() const;
 
   // TAP driver hook: when set it runs once per clk cycle, before the rising
   // edge, in place of the free-running tck, and may drive the TAP pins
@@ -273,6 +280,11 @@ class Harness {
   double tck_phase_ps_ = 0;
   bool clk_b_level_ = false;
   int errors_ = 0;
+
+  // Test-point enables before the current rising edge, as the partition's
+  // capture sees them
+  uint16_t tp_en_edge_ = 0;
+  bool tp_mode_edge_ = false;
 
   // Partition-side scan-enable stage
   bool scan_en_stage_ = false;
