@@ -14,7 +14,6 @@ namespace {
 constexpr uint32_t kTpEnableAddr = 0x030;
 constexpr uint32_t kTpAppliedAddr = 0x074;
 constexpr uint32_t kCauseTestPoint = 1u << 19;
-constexpr uint32_t kTpRecordWord = 11;
 constexpr uint16_t kAllGroups = 0xFFFF;
 const char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
 const char kSeqState[] = "top.uvl_top.u_seq.state_q";
@@ -30,14 +29,13 @@ std::vector<uint16_t> random_words(int count, std::mt19937_64& rng) {
   return words;
 }
 
-void put_words(Harness& h, const std::vector<uint16_t>& words) {
-  for (size_t i = 0; i < words.size(); ++i)
-    h.otp.image.put(kRecordBase + kRecordStride * uint32_t(i) + kTpRecordWord, words[i]);
+void set_words(RunSpec& spec, const std::vector<uint16_t>& words) {
+  for (size_t i = 0; i < words.size(); ++i) spec.records[i].tp_word = words[i];
 }
 
-void begin_with_words(Harness& h, const RunSpec& spec, const std::vector<uint16_t>& words) {
+void begin_with_words(Harness& h, RunSpec& spec, const std::vector<uint16_t>& words) {
+  set_words(spec, words);
   load_image(h, spec);
-  put_words(h, words);
   h.power_on_reset();
   configure(h, spec);
   h.tp_monitor.changes.clear();
@@ -153,8 +151,8 @@ int test_tp_abort_launch_capture(const TestContext& t) {
   std::printf("ABORT at cycle %llu, train stopped at %llu, tp_en cleared at %llu, rh_req at %llu\n",
               (unsigned long long)abort_cycle, (unsigned long long)last_capture_pulse(h),
               (unsigned long long)last_clear_cycle(h), (unsigned long long)h.rh_req_rise_cycle);
-  if (last_clear_cycle(h) <= last_capture_pulse(h))
-    h.error("tp_en cleared before the capture train had stopped");
+  expect_eq(h, "cycle of the clear, the one after the train's last pulse", last_clear_cycle(h),
+            last_capture_pulse(h) + 1);
   StopExpect stop;
   stop.cause = kCauseAbort;
   expect_stopped_run(h, stop);
@@ -172,9 +170,9 @@ int test_tp_otp_double_bit(const TestContext& t) {
   make_records(spec, rng);
   std::vector<uint16_t> words = random_words(3, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  set_words(spec, words);
   load_image(h, spec);
-  put_words(h, words);
-  const uint32_t bad_word = kRecordBase + 2 * kRecordStride + kTpRecordWord;
+  const uint32_t bad_word = kRecordBase + 2 * kRecordStride + kRecordWordTp;
   h.otp.data_flip[bad_word] = 0x0000010000000008ull;
   h.power_on_reset();
   configure(h, spec);
@@ -235,7 +233,8 @@ int test_tp_droop_reseed(const TestContext& t) {
     std::printf("droop released at %llu, interval 1 first shift at %llu, word changed at %llu\n",
                 (unsigned long long)release_cycle, (unsigned long long)first_shift,
                 (unsigned long long)change);
-    expect_eq(h, "cycle of interval 1's word", change, first_shift);
+    expect_eq(h, "cycle of interval 1's word, one edge before its first shift", change,
+              first_shift - 1);
     if (change < release_cycle) h.error("interval 1's word applied during the droop pause");
   }
   expect_quiet_enables(h, "after the run");
@@ -257,6 +256,7 @@ int test_tp_retry(const TestContext& t) {
     if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
   }
   std::vector<uint16_t> words = random_words(3, rng);
+  set_words(spec, words);
   RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
@@ -521,8 +521,8 @@ int test_tp_stuck_all_ones(const TestContext& t) {
       h.error(std::string(kSeqTpFlop) + " not found in the design");
       return errors + h.errors();
     }
+    set_words(spec, words);
     load_image(h, spec);
-    put_words(h, words);
     if (moment == 1)
       for (auto& q : h.qport) q.latency = 60;
     h.power_on_reset();
@@ -699,8 +699,8 @@ int test_tp_bist_ignores_register(const TestContext& t) {
   make_records(spec, rng);
   std::vector<uint16_t> words = random_words(3, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  set_words(spec, words);
   load_image(h, spec);
-  put_words(h, words);
   h.power_on_reset();
   configure(h, spec);
   if (!h.write(kTpEnableAddr, kAllGroups)) h.error("TP_ENABLE write refused");
@@ -719,8 +719,8 @@ const bool registered = register_tests({
     {"tp_abort_launch_capture", test_tp_abort_launch_capture},
     {"tp_otp_double_bit", test_tp_otp_double_bit},
     {"tp_droop_reseed", test_tp_droop_reseed},
-    {"tp_retry", test_tp_retry},
-    {"tp_diag_rerun", test_tp_diag_rerun},
+    {"tp_retry_order", test_tp_retry},
+    {"tp_rerun_order", test_tp_diag_rerun},
     {"tp_rst_n_mid_run", test_tp_rst_n_mid_run},
     {"tp_qdeny", test_tp_qdeny},
     {"tp_rh_ack_never", test_tp_rh_ack_never},

@@ -62,6 +62,8 @@ void TpMonitor::step(Harness& h) {
     quiet_a_ = quiet_b_ = 0;
     run_a_ = 0;
     rst_n_prev_ = false;
+    commit_pending_ = false;
+    stray_word_ = false;
     tp_en_prev_ = tp_en;
     tp_mode_history_ = uint8_t(tp_mode_history_ << 1 | tp_mode);
     scan_en_prev2_ = scan_en_prev_;
@@ -103,16 +105,30 @@ void TpMonitor::step(Harness& h) {
   if (!scan_en && scan_en_prev_) scan_en_fall_cycle_ = cycle;
   if (!rh_req && rh_req_prev_ && rh_req_risen_) handoff_done_ = true;
 
-  // Changes of the word
-  if (tp_en != tp_en_prev_ && rst_n_prev_ && !tp_en_forced) {
-    changes.push_back(TpChange{cycle, tp_en, shift});
+  // A commit lands one edge before a shift edge. A word that no shift
+  // followed, as when an ABORT or a retry order meets the commit, must meet
+  // no pulse before the next change.
+  const bool changed = tp_en != tp_en_prev_ && rst_n_prev_ && !tp_en_forced;
+  if (commit_pending_) {
+    commit_pending_ = false;
+    if (!shift) stray_word_ = true;
+  }
+  if (stray_word_ && (pulse_a || pulse_b)) {
+    std::snprintf(text, sizeof text,
+                  "tp_en took 0x%04x at cycle %llu, not one clk edge before a shift edge, and a "
+                  "partition clock pulsed under it",
+                  unsigned(tp_en_prev_), (unsigned long long)stray_cycle_);
+    fail(h, text);
+    stray_word_ = false;
+  }
+  if (changed) {
+    stray_word_ = false;
+    changes.push_back(TpChange{cycle, tp_en});
     if (!tp_en) clear_cycle_ = cycle;
     if (scan_en && scan_en_prev_) {
-      if (!shift) {
-        std::snprintf(text, sizeof text, "tp_en changed from 0x%04x to 0x%04x off a shift edge",
-                      unsigned(tp_en_prev_), unsigned(tp_en));
-        fail(h, text);
-      }
+      commit_pending_ = true;
+      stray_cycle_ = cycle;
+      if (clamp && test_clocks_ && !rh_req_risen_) windows_open_ = true;
     } else if (tp_en) {
       std::snprintf(text, sizeof text,
                     "tp_en changed from 0x%04x to 0x%04x in a cycle with scan_en low",

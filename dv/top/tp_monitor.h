@@ -12,7 +12,6 @@ class Harness;
 struct TpChange {
   uint64_t cycle = 0;
   uint16_t word = 0;
-  bool at_shift = false;  // on the edge of a shift pulse
 };
 
 class TpMonitor {
@@ -60,6 +59,10 @@ class TpMonitor {
   uint64_t scan_en_fall_cycle_ = 0;
   uint64_t clear_cycle_ = 0;  // last change of tp_en to zero
   bool word_seen_in_run_ = false;
+
+  bool commit_pending_ = false;
+  bool stray_word_ = false;
+  uint64_t stray_cycle_ = 0;
 
   // A clear with scan_en low is legal only as the exit's first step, which
   // the rise of rh_req shows later
