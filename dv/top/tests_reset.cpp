@@ -119,8 +119,50 @@ int test_reset_rst_n_inputs(const TestContext& t) {
   return h.errors();
 }
 
+// trst_n and rst_b_n alone leave APB running. A write whose access phase
+// meets the assertion and a read set up in the first cycle after the release
+// are served with no wait state, and only rst_b_n logs a fault (the lost
+// clk_b phase).
+int test_reset_apb_other_domains(const TestContext& t) {
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
+  h.power_on_reset();
+  const char* const names[] = {"trst_n", "rst_b_n"};
+  for (int domain = 0; domain < 2; ++domain) {
+    auto set_reset = [&](bool level) {
+      if (domain)
+        h.set_rst_b_n(level);
+      else
+        h.set_trst_n(level);
+    };
+    const std::string name = names[domain];
+    const uint32_t value = domain ? 0x00080203u : 0x00080103u;
+
+    h.start_apb(true, kRegRun, value);
+    h.tick();
+    set_reset(false);
+    h.wait_for([&] { return h.apb_done(); }, 4, "write across the reset");
+    expect_eq(h, ("PSLVERR of the write across " + name).c_str(), h.apb_last().slverr, 0);
+    expect_eq(h, ("wait states of the write across " + name).c_str(), h.apb_last().wait_cycles, 0);
+    h.ticks(kHoldCycles);
+
+    set_reset(true);
+    h.start_apb(false, kRegRun, 0);
+    h.wait_for([&] { return h.apb_done(); }, 4, "read after the release");
+    expect_eq(h, ("RUN read in the first cycle after " + name).c_str(), h.apb_last().rdata, value);
+    expect_eq(h, ("PSLVERR of the first read after " + name).c_str(), h.apb_last().slverr, 0);
+    expect_eq(h, ("wait states of the first read after " + name).c_str(),
+              h.apb_last().wait_cycles, 0);
+    h.ticks(100);
+    expect_eq(h, ("CAUSE after " + name).c_str(), h.read(kRegCause),
+              domain ? kCauseClkBLost : 0);
+  }
+  expect_eq(h, "OWNER", h.read(kRegStatus) & 3, 1);
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"reset_rst_n_inputs", test_reset_rst_n_inputs},
+    {"reset_apb_other_domains", test_reset_apb_other_domains},
 });
 
 }  // namespace
