@@ -633,7 +633,7 @@ int test_tp_seq_upset(const TestContext& t) {
 // TP_ENABLE: owner writes while idle, refusals from the other side and in a
 // run, the reset on an ownership change, and TP_APPLIED
 int test_tp_enable_access(const TestContext& t) {
-  Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
+  Harness h(t.argc, t.argv, t.seed, PartitionConfig{200});
   Jtag jtag(h);
   h.power_on_reset();
   jtag.idle(1);
@@ -661,9 +661,10 @@ int test_tp_enable_access(const TestContext& t) {
   if (!h.apb(true, kTpEnableAddr, 0x0F00).slverr) h.error("APB TP_ENABLE write accepted from the non-owner");
   expect_eq(h, "TP_ENABLE after the refused APB write", h.read(kTpEnableAddr), 0x00F0);
 
-  // A manufacturing run with the TAP's word, locked for the run
+  // A manufacturing run with the TAP's word, locked for the run. It is long
+  // enough at L = 200 for the TAP's accesses to land in its windows.
   const uint16_t word = 0x3C3C;
-  if (!jtag.write(kRegRun, 0x00080100)) h.error("TAP RUN write refused");
+  if (!jtag.write(kRegRun, 0x00C80700)) h.error("TAP RUN write refused");
   if (!jtag.write(kTpEnableAddr, word)) h.error("TAP TP_ENABLE write refused");
   h.begin_run();
   h.tp_monitor.changes.clear();
