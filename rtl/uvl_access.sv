@@ -47,9 +47,6 @@ module uvl_access
     output access_diag_t                  access_diag_pop
 );
 
-  // Placeholder until the TP_ENABLE register is in
-  assign access_unit_tp = '0;
-
   localparam logic [3:0] StrobeAll = 4'b1111;
   localparam int unsigned ProtPrivilegedBit = 0;
   localparam int unsigned TapReqW = $bits(tap_access_req_t);
@@ -159,6 +156,7 @@ module uvl_access
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),
+      .access_unit_tp      (access_unit_tp),
       .access_xmask_mfg    (access_xmask_mfg),
       .access_diag_pop     (access_diag_pop)
   );

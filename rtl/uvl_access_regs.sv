@@ -39,20 +39,18 @@ module uvl_access_regs
     input diag_access_t diag_access_status,
 
     // Configuration and commands
-    output cfg_t          access_unit_cfg,
-    output cfg_len_t      access_guard_cfg_inv,
-    output cmd_t          access_unit_cmd,
-    output access_xmask_t access_xmask_mfg,
-    output access_diag_t  access_diag_pop
+    output cfg_t                          access_unit_cfg,
+    output cfg_len_t                      access_guard_cfg_inv,
+    output cmd_t                          access_unit_cmd,
+    output logic          [TP_GROUPS-1:0] access_unit_tp,
+    output access_xmask_t                 access_xmask_mfg,
+    output access_diag_t                  access_diag_pop
 );
 
   localparam int unsigned WordAddrW = APB_ADDR_W - 2;
-  localparam int unsigned CtrlStartBit = 0;
-  localparam int unsigned CtrlAbortBit = 1;
-  localparam int unsigned CtrlReleaseBit = 2;
-  localparam int unsigned CtrlLogClearBit = 3;
   localparam logic [SHIFT_LEN_W-1:0] ShiftLenMax = SHIFT_LEN_W'(CHAIN_LEN_MAX);
   localparam logic [2:0] StaggerRefused = 3'd7;
+  localparam int unsigned ClassHalf = NUM_INTERVALS_MAX / 2;
   localparam int unsigned MaskWords = NUM_CHAINS / APB_DATA_W;
   localparam int unsigned OverrideWordStride = REG_MFG_OVR_STRIDE / 4;
   localparam int unsigned OverrideWords = MFG_OVERRIDES * OverrideWordStride;
@@ -64,13 +62,67 @@ module uvl_access_regs
   localparam int unsigned HighField = REG_MFG_OVR_HI / 4;
   localparam logic [MFG_OVR_COUNT_W-1:0] OverrideCountMax = MFG_OVR_COUNT_W'(MFG_OVERRIDES);
 
+  // Byte address bits [1:0] are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WordAddrW-1:0] word_of(input logic [APB_ADDR_W-1:0] addr);
+    return addr[APB_ADDR_W-1:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Word addresses
+  localparam logic [WordAddrW-1:0] WordId = word_of(REG_ID);
+  localparam logic [WordAddrW-1:0] WordVersion = word_of(REG_VERSION);
+  localparam logic [WordAddrW-1:0] WordCtrl = word_of(REG_CTRL);
+  localparam logic [WordAddrW-1:0] WordStatus = word_of(REG_STATUS);
+  localparam logic [WordAddrW-1:0] WordMode = word_of(REG_MODE);
+  localparam logic [WordAddrW-1:0] WordRun = word_of(REG_RUN);
+  localparam logic [WordAddrW-1:0] WordCapture = word_of(REG_CAPTURE);
+  localparam logic [WordAddrW-1:0] WordDroop = word_of(REG_DROOP);
+  localparam logic [WordAddrW-1:0] WordWdogQch = word_of(REG_WDOG_QCH);
+  localparam logic [WordAddrW-1:0] WordWdogOtp = word_of(REG_WDOG_OTP);
+  localparam logic [WordAddrW-1:0] WordWdogReset = word_of(REG_WDOG_RESET);
+  localparam logic [WordAddrW-1:0] WordWdogProgress = word_of(REG_WDOG_PROGRESS);
+  localparam logic [WordAddrW-1:0] WordTpEnable = word_of(REG_TP_ENABLE);
+  localparam logic [WordAddrW-1:0] WordResult = word_of(REG_RESULT);
+  localparam logic [WordAddrW-1:0] WordCause = word_of(REG_CAUSE);
+  localparam logic [WordAddrW-1:0] WordClassLo = word_of(REG_CLASS_LO);
+  localparam logic [WordAddrW-1:0] WordClassHi = word_of(REG_CLASS_HI);
+  localparam logic [WordAddrW-1:0] WordRetries = word_of(REG_RETRIES);
+  localparam logic [WordAddrW-1:0] WordSigLo = word_of(REG_SIG_LO);
+  localparam logic [WordAddrW-1:0] WordSigHi = word_of(REG_SIG_HI);
+  localparam logic [WordAddrW-1:0] WordOtpStatus = word_of(REG_OTP_STATUS);
+  localparam logic [WordAddrW-1:0] WordDiagRun = word_of(REG_DIAG_RUN);
+  localparam logic [WordAddrW-1:0] WordDiagClean = word_of(REG_DIAG_CLEAN);
+  localparam logic [WordAddrW-1:0] WordFifoStatus = word_of(REG_FIFO_STATUS);
+  localparam logic [WordAddrW-1:0] WordFifoHead = word_of(REG_FIFO_HEAD);
+  localparam logic [WordAddrW-1:0] WordFifoPop = word_of(REG_FIFO_POP);
+  localparam logic [WordAddrW-1:0] WordTpApplied = word_of(REG_TP_APPLIED);
+  localparam logic [WordAddrW-1:0] WordMfgOvrCount = word_of(REG_MFG_OVR_COUNT);
+  localparam logic [WordAddrW-1:0] MaskWordFirst = word_of(REG_MFG_MASK_BASE);
+  localparam logic [WordAddrW-1:0] OverrideWordFirst = word_of(REG_MFG_OVR_BASE);
+
   // Register state seen by one request
   typedef struct packed {
-    cfg_t     cfg;
-    cfg_len_t cfg_inv;
-    owner_e   owner;
-    logic     run_pending;
+    cfg_t                 cfg;
+    cfg_len_t             cfg_inv;
+    logic [TP_GROUPS-1:0] tp;
+    owner_e               owner;
+    logic                 run_pending;
   } regs_state_t;
+
+  // Values that a configuration write changes
+  typedef struct packed {
+    cfg_t                 cfg;
+    logic [TP_GROUPS-1:0] tp;
+  } settings_t;
+
+  // Read views of the other units
+  typedef struct packed {
+    status_t      status;
+    log_t         log;
+    store_guard_t store;
+    diag_access_t diag;
+  } views_t;
 
   function automatic cfg_t cfg_reset_value();
     cfg_t cfg;
@@ -88,26 +140,20 @@ module uvl_access_regs
     return cfg;
   endfunction
 
+  localparam cfg_t CfgReset = cfg_reset_value();
+
   // Run lock
   // The guard settles the result a few cycles after the sequencer ends the
   // run, so the lock holds until the result leaves running. A result that has
   // left running is final, and the guard gives one only after the isolation
   // unit has finished, so a sequencer that still reports its run active then
   // is broken and no longer holds the lock.
-  function automatic logic run_locked(input logic run_pending, input logic seq_run_active,
-                                      input result_e result);
+  function automatic logic run_locked;
+    input logic run_pending;
+    input logic seq_run_active;
+    input result_e result;
     return run_pending || (result == RESULT_RUNNING) || (seq_run_active && (result == RESULT_NONE));
   endfunction
-
-  // Byte address bits [1:0] are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [WordAddrW-1:0] word_of(input logic [APB_ADDR_W-1:0] addr);
-    return addr[APB_ADDR_W-1:2];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  localparam logic [WordAddrW-1:0] MaskWordFirst = word_of(REG_MFG_MASK_BASE);
-  localparam logic [WordAddrW-1:0] OverrideWordFirst = word_of(REG_MFG_OVR_BASE);
 
   // Manufacturing mask and override words
   function automatic logic is_mfg_mask(input logic [WordAddrW-1:0] word);
@@ -122,16 +168,19 @@ module uvl_access_regs
   endfunction
 
   function automatic logic is_mfg(input logic [WordAddrW-1:0] word);
-    return is_mfg_mask(word) || is_mfg_override(word) || (word == word_of(REG_MFG_OVR_COUNT));
+    return is_mfg_mask(word) || is_mfg_override(word) || (word == WordMfgOvrCount);
   endfunction
 
   // Read view of the manufacturing registers
-  function automatic logic [APB_DATA_W-1:0] read_mfg(input access_xmask_t mfg,
-                                                     input logic [WordAddrW-1:0] word);
-    logic          [   APB_DATA_W-1:0] data;
-    logic          [    MaskWordW-1:0] mask_index;
-    logic          [FieldW+EntryW-1:0] offset;
-    mfg_override_t                     entry;
+  function automatic logic [APB_DATA_W-1:0] read_mfg;
+    input access_xmask_t mfg;
+    input logic [WordAddrW-1:0] word;
+    logic               [   APB_DATA_W-1:0] data;
+    logic               [    MaskWordW-1:0] mask_index;
+    logic               [FieldW+EntryW-1:0] offset;
+    mfg_override_t                          entry;
+    reg_mfg_ovr_sel_t                       select_reg;
+    reg_mfg_ovr_count_t                     count_reg;
     data       = '0;
     mask_index = MaskWordW'(word - MaskWordFirst);
     offset     = (FieldW + EntryW)'(word - OverrideWordFirst);
@@ -140,210 +189,214 @@ module uvl_access_regs
       data = mfg.mask[APB_DATA_W*mask_index+:APB_DATA_W];
     end else if (is_mfg_override(word)) begin
       unique case (int'(offset[FieldW-1:0]))
-        SelectField: data[RUN_PATTERN_W+GROUP_W-1:0] = {entry.group, entry.pattern};
-        LowField:    data = entry.word[APB_DATA_W-1:0];
-        default:     data = entry.word[CHAIN_GROUP_W-1:APB_DATA_W];
+        SelectField: begin
+          select_reg         = '0;
+          select_reg.pattern = entry.pattern;
+          select_reg.group   = entry.group;
+          data               = select_reg;
+        end
+        LowField: data = entry.word[APB_DATA_W-1:0];
+        default:  data = entry.word[CHAIN_GROUP_W-1:APB_DATA_W];
       endcase
-    end else if (word == word_of(REG_MFG_OVR_COUNT)) begin
-      data[MFG_OVR_COUNT_W-1:0] = mfg.override_count;
+    end else if (word == WordMfgOvrCount) begin
+      count_reg       = '0;
+      count_reg.count = mfg.override_count;
+      data            = count_reg;
     end
     return data;
   endfunction
 
   // Manufacturing register write, applied to a base that an ownership take
   // has already returned to its reset value
-  function automatic access_xmask_t write_mfg(input access_xmask_t mfg_in,
-                                              input logic [WordAddrW-1:0] word,
-                                              input logic [APB_DATA_W-1:0] wdata);
-    access_xmask_t                     mfg;
-    logic          [    MaskWordW-1:0] mask_index;
-    logic          [FieldW+EntryW-1:0] offset;
-    logic          [       EntryW-1:0] entry;
+  function automatic access_xmask_t write_mfg;
+    input access_xmask_t mfg_in;
+    input logic [WordAddrW-1:0] word;
+    input logic [APB_DATA_W-1:0] wdata;
+    access_xmask_t                          mfg;
+    logic               [    MaskWordW-1:0] mask_index;
+    logic               [FieldW+EntryW-1:0] offset;
+    logic               [       EntryW-1:0] entry;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg_mfg_ovr_sel_t                       select_reg;
+    reg_mfg_ovr_count_t                     count_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
     mfg        = mfg_in;
     mask_index = MaskWordW'(word - MaskWordFirst);
     offset     = (FieldW + EntryW)'(word - OverrideWordFirst);
     entry      = offset[FieldW+:EntryW];
+    select_reg = wdata;
+    count_reg  = wdata;
     if (is_mfg_mask(word)) begin
       mfg.mask[APB_DATA_W*mask_index+:APB_DATA_W] = wdata;
     end else if (is_mfg_override(word)) begin
       unique case (int'(offset[FieldW-1:0]))
         SelectField: begin
-          mfg.overrides[entry].pattern = wdata[RUN_PATTERN_W-1:0];
-          mfg.overrides[entry].group   = wdata[RUN_PATTERN_W+:GROUP_W];
+          mfg.overrides[entry].pattern = select_reg.pattern;
+          mfg.overrides[entry].group   = select_reg.group;
         end
         LowField: mfg.overrides[entry].word[APB_DATA_W-1:0] = wdata;
         default:  mfg.overrides[entry].word[CHAIN_GROUP_W-1:APB_DATA_W] = wdata;
       endcase
-    end else if (word == word_of(REG_MFG_OVR_COUNT)) begin
-      mfg.override_count = wdata[MFG_OVR_COUNT_W-1:0];
+    end else if (word == WordMfgOvrCount) begin
+      mfg.override_count = count_reg.count;
     end
     return mfg;
   endfunction
 
   // Read view of one register
-  function automatic logic [APB_DATA_W-1:0] read_view(
-      input cfg_t cfg, input access_xmask_t mfg, input owner_e owner, input logic run_pending,
-      input logic [WordAddrW-1:0] word, input status_t status, input log_t log,
-      input logic [15:0] corrected_count, input logic header_ok, input diag_access_t diag);
-    logic [APB_DATA_W-1:0] data;
-    data = '0;
+  // The complemented copy is not shown
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [APB_DATA_W-1:0] read_view;
+    input regs_state_t state;
+    input access_xmask_t mfg;
+    input views_t views;
+    input logic [WordAddrW-1:0] word;
+    logic             [APB_DATA_W-1:0] data;
+    reg_status_t                       status_reg;
+    reg_mode_t                         mode_reg;
+    reg_run_t                          run_reg;
+    reg_capture_t                      capture_reg;
+    reg_droop_t                        droop_reg;
+    reg_wdog_t                         wdog_reg;
+    reg_tp_t                           tp_reg;
+    reg_result_t                       result_reg;
+    reg_class_t                        class_reg;
+    reg_retries_t                      retries_reg;
+    reg_otp_status_t                   otp_status_reg;
+    reg_diag_run_t                     diag_run_reg;
+    reg_diag_clean_t                   diag_clean_reg;
+    reg_fifo_status_t                  fifo_status_reg;
+    reg_fifo_head_t                    fifo_head_reg;
+
+    status_reg = '0;
+    status_reg.owner = state.owner;
+    status_reg.run_active =
+        run_locked(state.run_pending, views.status.run_active, views.log.result);
+    status_reg.isolated = views.status.isol_busy;
+    status_reg.interval = views.status.interval;
+    status_reg.pattern = views.status.pattern;
+    status_reg.error = views.log.error;
+    status_reg.start_blocked = views.log.result != RESULT_NONE;
+
+    mode_reg = '0;
+    mode_reg.mode = state.cfg.len.mode;
+    mode_reg.diag_enable = state.cfg.diag_enable;
+    mode_reg.stop_on_fail = state.cfg.stop_on_fail;
+    mode_reg.retry_limit = state.cfg.retry_limit;
+
+    run_reg = '0;
+    run_reg.interval_last = state.cfg.len.interval_last;
+    run_reg.pattern_last = state.cfg.len.pattern_last;
+    run_reg.shift_len = state.cfg.len.shift_len;
+
+    capture_reg = '0;
+    capture_reg.pulses_a_m1 = state.cfg.capture.pulses_a_m1;
+    capture_reg.pulses_b_m1 = state.cfg.capture.pulses_b_m1;
+    capture_reg.b_first = state.cfg.capture.b_first;
+    capture_reg.stagger = state.cfg.capture.stagger;
+
+    droop_reg = '0;
+    droop_reg.resume = state.cfg.droop_resume;
+    droop_reg.limit = state.cfg.droop_limit;
+
+    result_reg = '0;
+    result_reg.result = views.log.result;
+    result_reg.error = views.log.error;
+
+    class_reg = '0;
+    retries_reg.interval = views.log.interval_retries;
+
+    otp_status_reg = '0;
+    otp_status_reg.corrected = views.store.corrected_count;
+    otp_status_reg.header_ok = views.store.header_ok;
+
+    diag_run_reg.rerun = views.diag.rerun;
+    diag_run_reg.no_table = views.diag.no_table;
+
+    diag_clean_reg = '0;
+    diag_clean_reg.clean = views.diag.clean;
+
+    fifo_status_reg = '0;
+    fifo_status_reg.count = views.diag.count;
+    fifo_status_reg.dropped = views.diag.dropped;
+
+    fifo_head_reg = '0;
+    fifo_head_reg.valid = views.diag.head_valid;
+    if (views.diag.head_valid) begin
+      fifo_head_reg.interval = views.diag.head.interval;
+      fifo_head_reg.pattern  = views.diag.head.pattern;
+    end
+
+    wdog_reg = '0;
+    tp_reg   = '0;
+    data     = '0;
     unique case (word)
-      word_of(REG_ID):            data = UVL_ID;
-      word_of(REG_VERSION):       data = UVL_VERSION;
-      word_of(
-          REG_STATUS
-      ): begin
-        data[1:0]  = owner;
-        data[2]    = run_locked(run_pending, status.run_active, log.result);
-        data[3]    = status.isol_busy;
-        data[7:4]  = status.interval;
-        data[15:8] = status.pattern;
-        data[16]   = log.error;
-        data[17]   = log.result != RESULT_NONE;
+      WordId:         data = UVL_ID;
+      WordVersion:    data = UVL_VERSION;
+      WordStatus:     data = status_reg;
+      WordMode:       data = mode_reg;
+      WordRun:        data = run_reg;
+      WordCapture:    data = capture_reg;
+      WordDroop:      data = droop_reg;
+      WordWdogQch: begin
+        wdog_reg.cycles = state.cfg.wdog_qch;
+        data            = wdog_reg;
       end
-      word_of(
-          REG_MODE
-      ): begin
-        data[0]   = cfg.len.mode;
-        data[1]   = cfg.diag_enable;
-        data[2]   = cfg.stop_on_fail;
-        data[5:4] = cfg.retry_limit;
+      WordWdogOtp: begin
+        wdog_reg.cycles = state.cfg.wdog_otp;
+        data            = wdog_reg;
       end
-      word_of(
-          REG_RUN
-      ): begin
-        data[3:0]   = cfg.len.interval_last;
-        data[15:8]  = cfg.len.pattern_last;
-        data[23:16] = cfg.len.shift_len;
+      WordWdogReset: begin
+        wdog_reg.cycles = state.cfg.wdog_reset;
+        data            = wdog_reg;
       end
-      word_of(
-          REG_CAPTURE
-      ): begin
-        data[1:0] = cfg.capture.pulses_a_m1;
-        data[3:2] = cfg.capture.pulses_b_m1;
-        data[4]   = cfg.capture.b_first;
-        data[7:5] = cfg.capture.stagger;
+      WordWdogProgress: begin
+        wdog_reg.cycles = state.cfg.wdog_progress;
+        data            = wdog_reg;
       end
-      word_of(
-          REG_DROOP
-      ): begin
-        data[11:0]  = cfg.droop_resume;
-        data[31:16] = cfg.droop_limit;
+      WordTpEnable: begin
+        tp_reg.word = state.tp;
+        data        = tp_reg;
       end
-      word_of(REG_WDOG_QCH):      data[WDOG_W-1:0] = cfg.wdog_qch;
-      word_of(REG_WDOG_OTP):      data[WDOG_W-1:0] = cfg.wdog_otp;
-      word_of(REG_WDOG_RESET):    data[WDOG_W-1:0] = cfg.wdog_reset;
-      word_of(REG_WDOG_PROGRESS): data[WDOG_W-1:0] = cfg.wdog_progress;
-      word_of(
-          REG_RESULT
-      ): begin
-        data[2:0] = log.result;
-        data[4]   = log.error;
-      end
-      word_of(REG_CAUSE):         data = log.cause;
-      word_of(
-          REG_CLASS_LO
-      ): begin
-        for (int unsigned n = 0; n < NUM_INTERVALS_MAX / 2; n++) begin
-          data[4*n+:3] = log.interval_class[n];
+      WordResult:     data = result_reg;
+      WordCause:      data = views.log.cause;
+      WordClassLo: begin
+        for (int unsigned n = 0; n < ClassHalf; n++) begin
+          class_reg.interval[n].code = result_e'(views.log.interval_class[n]);
         end
+        data = class_reg;
       end
-      word_of(
-          REG_CLASS_HI
-      ): begin
-        for (int unsigned n = 0; n < NUM_INTERVALS_MAX / 2; n++) begin
-          data[4*n+:3] = log.interval_class[n+NUM_INTERVALS_MAX/2];
+      WordClassHi: begin
+        for (int unsigned n = 0; n < ClassHalf; n++) begin
+          class_reg.interval[n].code = result_e'(views.log.interval_class[n+ClassHalf]);
         end
+        data = class_reg;
       end
-      word_of(
-          REG_RETRIES
-      ): begin
-        for (int unsigned n = 0; n < NUM_INTERVALS_MAX; n++) begin
-          data[RETRY_W*n+:RETRY_W] = log.interval_retries[n];
-        end
+      WordRetries:    data = retries_reg;
+      WordSigLo:      data = views.log.signature[APB_DATA_W-1:0];
+      WordSigHi:      data = views.log.signature[MISR_W-1:APB_DATA_W];
+      WordOtpStatus:  data = otp_status_reg;
+      WordDiagRun:    data = diag_run_reg;
+      WordDiagClean:  data = diag_clean_reg;
+      WordFifoStatus: data = fifo_status_reg;
+      WordFifoHead:   data = fifo_head_reg;
+      WordFifoPop:    data = views.diag.head_valid ? views.diag.head.groups : '0;
+      WordTpApplied: begin
+        tp_reg.word = views.status.tp_applied;
+        data        = tp_reg;
       end
-      word_of(REG_SIG_LO):        data = log.signature[31:0];
-      word_of(REG_SIG_HI):        data = log.signature[63:32];
-      word_of(
-          REG_OTP_STATUS
-      ): begin
-        data[15:0] = corrected_count;
-        data[16]   = header_ok;
-      end
-      word_of(REG_DIAG_RUN):      data = {diag.no_table, diag.rerun};
-      word_of(REG_DIAG_CLEAN):    data[NUM_INTERVALS_MAX-1:0] = diag.clean;
-      word_of(
-          REG_FIFO_STATUS
-      ): begin
-        data[FAIL_COUNT_W-1:0] = diag.count;
-        data[31:16]            = diag.dropped;
-      end
-      word_of(
-          REG_FIFO_HEAD
-      ): begin
-        data[0]     = diag.head_valid;
-        data[11:8]  = diag.head_valid ? diag.head.interval : '0;
-        data[23:16] = diag.head_valid ? diag.head.pattern : '0;
-      end
-      word_of(REG_FIFO_POP):      data = diag.head_valid ? diag.head.groups : '0;
-      default:                    data = read_mfg(mfg, word);
+      default:        data = read_mfg(mfg, word);
     endcase
     return data;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic is_mapped(input logic [WordAddrW-1:0] word);
     unique case (word)
-      word_of(
-          REG_ID
-      ), word_of(
-          REG_VERSION
-      ), word_of(
-          REG_CTRL
-      ), word_of(
-          REG_STATUS
-      ), word_of(
-          REG_MODE
-      ), word_of(
-          REG_RUN
-      ), word_of(
-          REG_CAPTURE
-      ), word_of(
-          REG_DROOP
-      ), word_of(
-          REG_WDOG_QCH
-      ), word_of(
-          REG_WDOG_OTP
-      ), word_of(
-          REG_WDOG_RESET
-      ), word_of(
-          REG_WDOG_PROGRESS
-      ), word_of(
-          REG_RESULT
-      ), word_of(
-          REG_CAUSE
-      ), word_of(
-          REG_CLASS_LO
-      ), word_of(
-          REG_CLASS_HI
-      ), word_of(
-          REG_RETRIES
-      ), word_of(
-          REG_SIG_LO
-      ), word_of(
-          REG_SIG_HI
-      ), word_of(
-          REG_OTP_STATUS
-      ), word_of(
-          REG_DIAG_RUN
-      ), word_of(
-          REG_DIAG_CLEAN
-      ), word_of(
-          REG_FIFO_STATUS
-      ), word_of(
-          REG_FIFO_HEAD
-      ), word_of(
-          REG_FIFO_POP
-      ):
+      WordId, WordVersion, WordCtrl, WordStatus, WordMode, WordRun, WordCapture, WordDroop,
+          WordWdogQch, WordWdogOtp, WordWdogReset, WordWdogProgress, WordTpEnable, WordResult,
+          WordCause, WordClassLo, WordClassHi, WordRetries, WordSigLo, WordSigHi, WordOtpStatus,
+          WordDiagRun, WordDiagClean, WordFifoStatus, WordFifoHead, WordFifoPop, WordTpApplied:
       return 1'b1;
       default: return is_mfg(word);
     endcase
@@ -351,203 +404,92 @@ module uvl_access_regs
 
   function automatic logic is_config(input logic [WordAddrW-1:0] word);
     unique case (word)
-      word_of(
-          REG_MODE
-      ), word_of(
-          REG_RUN
-      ), word_of(
-          REG_CAPTURE
-      ), word_of(
-          REG_DROOP
-      ), word_of(
-          REG_WDOG_QCH
-      ), word_of(
-          REG_WDOG_OTP
-      ), word_of(
-          REG_WDOG_RESET
-      ), word_of(
-          REG_WDOG_PROGRESS
-      ):
+      WordMode, WordRun, WordCapture, WordDroop, WordWdogQch, WordWdogOtp, WordWdogReset,
+          WordWdogProgress, WordTpEnable:
       return 1'b1;
       default: return is_mfg(word);
     endcase
   endfunction
 
-  // Configuration write, with its legality
-  function automatic cfg_t write_config(input cfg_t cfg_in, input logic [WordAddrW-1:0] word,
-                                        input logic [APB_DATA_W-1:0] wdata, output logic legal);
-    cfg_t cfg;
-    cfg   = cfg_in;
-    legal = 1'b1;
+  // Configuration write, with its legality. The manufacturing registers are
+  // written by write_mfg.
+  function automatic settings_t write_config;
+    input settings_t base;
+    input logic [WordAddrW-1:0] word;
+    input logic [APB_DATA_W-1:0] wdata;
+    output logic legal;
+    settings_t          state;
+    // Reserved bits of a written word are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg_mode_t          mode_reg;
+    reg_run_t           run_reg;
+    reg_capture_t       capture_reg;
+    reg_droop_t         droop_reg;
+    reg_wdog_t          wdog_reg;
+    reg_tp_t            tp_reg;
+    reg_mfg_ovr_count_t count_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    state       = base;
+    legal       = 1'b1;
+    mode_reg    = wdata;
+    run_reg     = wdata;
+    capture_reg = wdata;
+    droop_reg   = wdata;
+    wdog_reg    = wdata;
+    tp_reg      = wdata;
+    count_reg   = wdata;
     unique case (word)
-      word_of(
-          REG_MODE
-      ): begin
-        cfg.len.mode     = mode_e'(wdata[0]);
-        cfg.diag_enable  = wdata[1];
-        cfg.stop_on_fail = wdata[2];
-        cfg.retry_limit  = wdata[5:4];
+      WordMode: begin
+        state.cfg.len.mode     = mode_reg.mode;
+        state.cfg.diag_enable  = mode_reg.diag_enable;
+        state.cfg.stop_on_fail = mode_reg.stop_on_fail;
+        state.cfg.retry_limit  = mode_reg.retry_limit;
       end
-      word_of(
-          REG_RUN
-      ): begin
-        cfg.len.interval_last = wdata[3:0];
-        cfg.len.pattern_last  = wdata[15:8];
-        cfg.len.shift_len     = wdata[23:16];
-        legal                 = (wdata[23:16] != '0) && (wdata[23:16] <= ShiftLenMax);
+      WordRun: begin
+        state.cfg.len.interval_last = run_reg.interval_last;
+        state.cfg.len.pattern_last = run_reg.pattern_last;
+        state.cfg.len.shift_len = run_reg.shift_len;
+        legal = (run_reg.shift_len != '0) && (run_reg.shift_len <= ShiftLenMax);
       end
-      word_of(
-          REG_CAPTURE
-      ): begin
-        cfg.capture.pulses_a_m1 = wdata[1:0];
-        cfg.capture.pulses_b_m1 = wdata[3:2];
-        cfg.capture.b_first     = wdata[4];
-        cfg.capture.stagger     = wdata[7:5];
-        legal                   = wdata[7:5] != StaggerRefused;
+      WordCapture: begin
+        state.cfg.capture.pulses_a_m1 = capture_reg.pulses_a_m1;
+        state.cfg.capture.pulses_b_m1 = capture_reg.pulses_b_m1;
+        state.cfg.capture.b_first     = capture_reg.b_first;
+        state.cfg.capture.stagger     = capture_reg.stagger;
+        legal                         = capture_reg.stagger != StaggerRefused;
       end
-      word_of(
-          REG_DROOP
-      ): begin
-        cfg.droop_resume = wdata[11:0];
-        cfg.droop_limit  = wdata[31:16];
-        legal            = wdata[31:16] != '0;
+      WordDroop: begin
+        state.cfg.droop_resume = droop_reg.resume;
+        state.cfg.droop_limit  = droop_reg.limit;
+        legal                  = droop_reg.limit != '0;
       end
-      word_of(
-          REG_WDOG_QCH
-      ): begin
-        cfg.wdog_qch = wdata[WDOG_W-1:0];
-        legal        = wdata[WDOG_W-1:0] != '0;
+      WordWdogQch: begin
+        state.cfg.wdog_qch = wdog_reg.cycles;
+        legal              = wdog_reg.cycles >= WDOG_QCH_MIN;
       end
-      word_of(
-          REG_WDOG_OTP
-      ): begin
-        cfg.wdog_otp = wdata[WDOG_W-1:0];
-        legal        = wdata[WDOG_W-1:0] != '0;
+      WordWdogOtp: begin
+        state.cfg.wdog_otp = wdog_reg.cycles;
+        legal              = wdog_reg.cycles >= WDOG_OTP_MIN;
       end
-      word_of(
-          REG_WDOG_RESET
-      ): begin
-        cfg.wdog_reset = wdata[WDOG_W-1:0];
-        legal          = wdata[WDOG_W-1:0] != '0;
+      WordWdogReset: begin
+        state.cfg.wdog_reset = wdog_reg.cycles;
+        legal                = wdog_reg.cycles >= WDOG_RESET_MIN;
       end
-      word_of(
-          REG_WDOG_PROGRESS
-      ): begin
-        cfg.wdog_progress = wdata[WDOG_W-1:0];
-        legal             = wdata[WDOG_W-1:0] != '0;
+      WordWdogProgress: begin
+        state.cfg.wdog_progress = wdog_reg.cycles;
+        legal                   = wdog_reg.cycles >= WDOG_PROGRESS_MIN;
       end
-      word_of(REG_MFG_OVR_COUNT): legal = wdata[MFG_OVR_COUNT_W-1:0] <= OverrideCountMax;
-      default:                    legal = is_mfg(word);
+      WordTpEnable:    state.tp = tp_reg.word;
+      WordMfgOvrCount: legal = count_reg.count <= OverrideCountMax;
+      default:         legal = is_mfg(word);
     endcase
-    return cfg;
-  endfunction
-
-  localparam cfg_t CfgReset = cfg_reset_value();
-
-  // One request against the registered state, giving the next state and the
-  // command. claim is high when the request takes ownership, which returns
-  // every configuration register to its reset value first.
-  function automatic void serve(
-      input regs_state_t state_in, input requester_e requester, input logic valid,
-      input logic write, input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
-      input status_t status, input log_t log, input logic [15:0] corrected_count,
-      input logic header_ok, input access_xmask_t mfg, input diag_access_t diag,
-      output regs_state_t state_out, output logic error, output logic [APB_DATA_W-1:0] rdata,
-      output cmd_t cmd, output logic cfg_written, output logic claim, output logic pop);
-    logic   [WordAddrW-1:0] word;
-    owner_e                 self;
-    logic                   run_active;
-    logic                   may_own;
-    logic                   legal;
-    cfg_t                   cfg_base;
-    cfg_t                   cfg_new;
-
-    word        = word_of(addr);
-    self        = (requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
-    run_active  = run_locked(state_in.run_pending, status.run_active, log.result);
-    may_own     = (state_in.owner == self) || (state_in.owner == OWNER_NONE);
-    cfg_base    = (state_in.owner == OWNER_NONE) ? CfgReset : state_in.cfg;
-    cfg_new     = write_config(cfg_base, word, wdata, legal);
-
-    state_out   = state_in;
-    error       = 1'b0;
-    rdata       = '0;
-    cmd         = '0;
-    cfg_written = 1'b0;
-    claim       = 1'b0;
-    pop         = 1'b0;
-
-    if (valid && !write && (word == word_of(REG_FIFO_POP)) && !may_own) begin
-      error = 1'b1;
-    end else if (valid && !write) begin
-      error = !is_mapped(word);
-      rdata = read_view(
-          state_in.cfg,
-          mfg,
-          state_in.owner,
-          state_in.run_pending,
-          word,
-          status,
-          log,
-          corrected_count,
-          header_ok,
-          diag
-      );
-      pop = (word == word_of(REG_FIFO_POP)) && diag.head_valid;
-    end else if (valid && is_config(word)) begin
-      if (may_own && !run_active && legal) begin
-        state_out.cfg     = cfg_new;
-        state_out.cfg_inv = ~cfg_new.len;
-        state_out.owner   = self;
-        cfg_written       = 1'b1;
-        claim             = state_in.owner == OWNER_NONE;
-      end else begin
-        error = 1'b1;
-      end
-    end else if (valid && (word == word_of(REG_CTRL))) begin
-      if ((wdata & (wdata - 1'b1)) != '0) begin
-        error = 1'b1;
-      end else if (wdata[CtrlStartBit]) begin
-        if (may_own && !run_active && (log.result == RESULT_NONE)) begin
-          state_out.cfg         = cfg_base;
-          state_out.cfg_inv     = ~cfg_base.len;
-          state_out.owner       = self;
-          state_out.run_pending = 1'b1;
-          cmd.start             = 1'b1;
-          cfg_written           = 1'b1;
-          claim                 = state_in.owner == OWNER_NONE;
-          cmd.requester         = requester;
-        end else begin
-          error = 1'b1;
-        end
-      end else if (wdata[CtrlAbortBit]) begin
-        if ((requester == REQUESTER_APB) || (state_in.owner == OWNER_TAP)) begin
-          cmd.abort     = run_active;
-          cmd.requester = requester;
-        end else begin
-          error = 1'b1;
-        end
-      end else if (wdata[CtrlReleaseBit]) begin
-        if (((requester == REQUESTER_APB) || (state_in.owner == self)) && !run_active) begin
-          state_out.owner = OWNER_NONE;
-        end else begin
-          error = 1'b1;
-        end
-      end else if (wdata[CtrlLogClearBit]) begin
-        if (((requester == REQUESTER_APB) || may_own) && !run_active) begin
-          cmd.log_clear = 1'b1;
-        end else begin
-          error = 1'b1;
-        end
-      end
-    end else if (valid) begin
-      error = 1'b1;
-    end
+    return state;
   endfunction
 
   // State
   cfg_t                           cfg_q;
   cfg_len_t                       cfg_inv_q;
+  logic          [ TP_GROUPS-1:0] tp_q;
   owner_e                         owner_q;
   logic                           run_pending_q;
   access_xmask_t                  mfg_q;
@@ -573,8 +515,22 @@ module uvl_access_regs
   logic                           rsp_error;
   logic          [APB_DATA_W-1:0] rsp_rdata;
 
+  // One pass
+  views_t                         views;
+  logic          [ WordAddrW-1:0] req_word;
+  owner_e                         req_side;
+  logic                           run_active;
+  logic                           may_own;
+  settings_t                      settings_base;
+  settings_t                      settings_written;
+  logic                           config_legal;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_ctrl_t                      ctrl_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign state_q.cfg         = cfg_q;
   assign state_q.cfg_inv     = cfg_inv_q;
+  assign state_q.tp          = tp_q;
   assign state_q.owner       = owner_q;
   assign state_q.run_pending = run_pending_q;
 
@@ -594,16 +550,101 @@ module uvl_access_regs
     end
   end
 
-  // One pass
+  // Request decode
+  assign views.status = seq_access_status;
+  assign views.log    = guard_access_log;
+  assign views.store  = store_access_status;
+  assign views.diag   = diag_access_status;
+  assign req_word     = word_of(req_addr);
+  assign req_side     = (req_requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
+  assign may_own      = (owner_q == req_side) || (owner_q == OWNER_NONE);
+  assign ctrl_reg     = req_wdata;
+
+  // A claim returns every configuration register to its reset value before
+  // the write itself is applied
   always_comb begin
-    serve(state_q, req_requester, req_valid, req_write, req_addr, req_wdata, seq_access_status,
-          guard_access_log, store_access_status.corrected_count, store_access_status.header_ok,
-          mfg_q, diag_access_status, state_served, rsp_error, rsp_rdata, cmd_served, cfg_written,
-          claim, pop);
+    run_active = run_locked(run_pending_q, seq_access_status.run_active, guard_access_log.result);
+    settings_base.cfg = cfg_q;
+    settings_base.tp = tp_q;
+    if (owner_q == OWNER_NONE) begin
+      settings_base.cfg = CfgReset;
+      settings_base.tp  = '0;
+    end
+    settings_written = write_config(settings_base, req_word, req_wdata, config_legal);
+  end
+
+  // One request against the registered state, giving the next state and the
+  // command. claim is high when the request takes ownership.
+  always_comb begin
+    state_served = state_q;
+    rsp_error    = 1'b0;
+    rsp_rdata    = '0;
+    cmd_served   = '0;
+    cfg_written  = 1'b0;
+    claim        = 1'b0;
+    pop          = 1'b0;
+
+    if (req_valid && !req_write && (req_word == WordFifoPop) && !may_own) begin
+      rsp_error = 1'b1;
+    end else if (req_valid && !req_write) begin
+      rsp_error = !is_mapped(req_word);
+      rsp_rdata = read_view(state_q, mfg_q, views, req_word);
+      pop       = (req_word == WordFifoPop) && diag_access_status.head_valid;
+    end else if (req_valid && is_config(req_word)) begin
+      if (may_own && !run_active && config_legal) begin
+        state_served.cfg     = settings_written.cfg;
+        state_served.tp      = settings_written.tp;
+        state_served.cfg_inv = ~settings_written.cfg.len;
+        state_served.owner   = req_side;
+        cfg_written          = 1'b1;
+        claim                = owner_q == OWNER_NONE;
+      end else begin
+        rsp_error = 1'b1;
+      end
+    end else if (req_valid && (req_word == WordCtrl)) begin
+      if ((req_wdata & (req_wdata - 1'b1)) != '0) begin
+        rsp_error = 1'b1;
+      end else if (ctrl_reg.start) begin
+        if (may_own && !run_active && (guard_access_log.result == RESULT_NONE)) begin
+          state_served.cfg         = settings_base.cfg;
+          state_served.tp          = settings_base.tp;
+          state_served.cfg_inv     = ~settings_base.cfg.len;
+          state_served.owner       = req_side;
+          state_served.run_pending = 1'b1;
+          cmd_served.start         = 1'b1;
+          cfg_written              = 1'b1;
+          claim                    = owner_q == OWNER_NONE;
+          cmd_served.requester     = req_requester;
+        end else begin
+          rsp_error = 1'b1;
+        end
+      end else if (ctrl_reg.abort) begin
+        if ((req_requester == REQUESTER_APB) || (owner_q == OWNER_TAP)) begin
+          cmd_served.abort     = run_active;
+          cmd_served.requester = req_requester;
+        end else begin
+          rsp_error = 1'b1;
+        end
+      end else if (ctrl_reg.release_owner) begin
+        if (((req_requester == REQUESTER_APB) || (owner_q == req_side)) && !run_active) begin
+          state_served.owner = OWNER_NONE;
+        end else begin
+          rsp_error = 1'b1;
+        end
+      end else if (ctrl_reg.log_clear) begin
+        if (((req_requester == REQUESTER_APB) || may_own) && !run_active) begin
+          cmd_served.log_clear = 1'b1;
+        end else begin
+          rsp_error = 1'b1;
+        end
+      end
+    end else if (req_valid) begin
+      rsp_error = 1'b1;
+    end
 
     state_d = state_served;
     state_d.run_pending = cmd_served.start ||
-        (state_q.run_pending && !seq_access_status.run_active
+        (run_pending_q && !seq_access_status.run_active
          && (guard_access_log.result != RESULT_RUNNING));
   end
 
@@ -631,15 +672,17 @@ module uvl_access_regs
     if (!rst_n) begin
       cfg_q     <= CfgReset;
       cfg_inv_q <= ~CfgReset.len;
+      tp_q      <= '0;
     end else if (cfg_written) begin
       cfg_q     <= state_d.cfg;
       cfg_inv_q <= state_d.cfg_inv;
+      tp_q      <= state_d.tp;
     end
   end
 
   // Manufacturing registers
-  assign mfg_written = cfg_written && is_mfg(word_of(req_addr)) && req_write;
-  assign mfg_d       = write_mfg(claim ? access_xmask_t'('0) : mfg_q, word_of(req_addr), req_wdata);
+  assign mfg_written = cfg_written && is_mfg(req_word) && req_write;
+  assign mfg_d       = write_mfg(claim ? access_xmask_t'('0) : mfg_q, req_word, req_wdata);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -652,6 +695,7 @@ module uvl_access_regs
   assign access_unit_cfg      = cfg_q;
   assign access_guard_cfg_inv = cfg_inv_q;
   assign access_unit_cmd      = cmd_q;
+  assign access_unit_tp       = tp_q;
   assign access_xmask_mfg     = mfg_q;
   assign access_diag_pop.pop  = pop;
 

@@ -202,6 +202,132 @@ package uvl_pkg;
   localparam int unsigned CAUSE_ABORT_EARLY = 18;
   localparam int unsigned CAUSE_TEST_POINT = 19;
 
+  // Register fields, laid out as the register map gives them. ID and VERSION
+  // are package constants, and CAUSE, SIG_LO, SIG_HI, FIFO_POP, MFG_MASK_n,
+  // MFG_OVR_LO_e and MFG_OVR_HI_e are whole words, so they have no struct.
+
+  // RELEASE is a keyword, so its bit is named release_owner
+  typedef struct packed {
+    logic [31:4] reserved_31_4;
+    logic        log_clear;
+    logic        release_owner;
+    logic        abort;
+    logic        start;
+  } reg_ctrl_t;
+
+  typedef struct packed {
+    logic [31:18]          reserved_31_18;
+    logic                  start_blocked;
+    logic                  error;
+    logic [PATTERN_W-1:0]  pattern;
+    logic [INTERVAL_W-1:0] interval;
+    logic                  isolated;
+    logic                  run_active;
+    owner_e                owner;
+  } reg_status_t;
+
+  typedef struct packed {
+    logic [31:6]        reserved_31_6;
+    logic [RETRY_W-1:0] retry_limit;
+    logic               reserved_3;
+    logic               stop_on_fail;
+    logic               diag_enable;
+    mode_e              mode;
+  } reg_mode_t;
+
+  typedef struct packed {
+    logic [31:24]           reserved_31_24;
+    logic [SHIFT_LEN_W-1:0] shift_len;
+    logic [PATTERN_W-1:0]   pattern_last;
+    logic [7:4]             reserved_7_4;
+    logic [INTERVAL_W-1:0]  interval_last;
+  } reg_run_t;
+
+  typedef struct packed {
+    logic [31:8] reserved_31_8;
+    logic [2:0]  stagger;
+    logic        b_first;
+    logic [1:0]  pulses_b_m1;
+    logic [1:0]  pulses_a_m1;
+  } reg_capture_t;
+
+  typedef struct packed {
+    logic [15:0]  limit;
+    logic [15:12] reserved_15_12;
+    logic [11:0]  resume;
+  } reg_droop_t;
+
+  // WDOG_QCH, WDOG_OTP, WDOG_RESET and WDOG_PROGRESS
+  typedef struct packed {
+    logic [31:16]      reserved_31_16;
+    logic [WDOG_W-1:0] cycles;
+  } reg_wdog_t;
+
+  // TP_ENABLE and TP_APPLIED
+  typedef struct packed {
+    logic [31:16]         reserved_31_16;
+    logic [TP_GROUPS-1:0] word;
+  } reg_tp_t;
+
+  typedef struct packed {
+    logic [31:5] reserved_31_5;
+    logic        error;
+    logic        reserved_3;
+    result_e     result;
+  } reg_result_t;
+
+  // CLASS_LO holds intervals 0 to 7, CLASS_HI intervals 8 to 15
+  typedef struct packed {
+    logic    reserved;
+    result_e code;
+  } reg_class_entry_t;
+
+  typedef struct packed {reg_class_entry_t [NUM_INTERVALS_MAX/2-1:0] interval;} reg_class_t;
+
+  typedef struct packed {logic [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] interval;} reg_retries_t;
+
+  typedef struct packed {
+    logic [31:17] reserved_31_17;
+    logic         header_ok;
+    logic [15:0]  corrected;
+  } reg_otp_status_t;
+
+  typedef struct packed {
+    logic [NUM_INTERVALS_MAX-1:0] no_table;
+    logic [NUM_INTERVALS_MAX-1:0] rerun;
+  } reg_diag_run_t;
+
+  typedef struct packed {
+    logic [31:16]                 reserved_31_16;
+    logic [NUM_INTERVALS_MAX-1:0] clean;
+  } reg_diag_clean_t;
+
+  typedef struct packed {
+    logic [FAIL_DROP_W-1:0]  dropped;
+    logic [15:5]             reserved_15_5;
+    logic [FAIL_COUNT_W-1:0] count;
+  } reg_fifo_status_t;
+
+  typedef struct packed {
+    logic [31:24]          reserved_31_24;
+    logic [PATTERN_W-1:0]  pattern;
+    logic [15:12]          reserved_15_12;
+    logic [INTERVAL_W-1:0] interval;
+    logic [7:1]            reserved_7_1;
+    logic                  valid;
+  } reg_fifo_head_t;
+
+  typedef struct packed {
+    logic [31:4]                reserved_31_4;
+    logic [MFG_OVR_COUNT_W-1:0] count;
+  } reg_mfg_ovr_count_t;
+
+  typedef struct packed {
+    logic [31:15]             reserved_31_15;
+    logic [GROUP_W-1:0]       group;
+    logic [RUN_PATTERN_W-1:0] pattern;
+  } reg_mfg_ovr_sel_t;
+
   // Configuration
   typedef struct packed {
     logic [2:0] stagger;

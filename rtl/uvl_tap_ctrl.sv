@@ -3,8 +3,8 @@
 // The 16-state machine steps on every rising tck edge from tap_tms. trst_n
 // puts it in Test-Logic-Reset asynchronously, and it stays there until the
 // synchronized release, which comes two rising edges after trst_n rises. Five
-// edges with tap_tms high reach the same state from anywhere. The strobes name the current state, so
-// the registers act on the rising edge that leaves it.
+// edges with tap_tms high reach the same state from anywhere. The strobes name
+// the current state, so the registers act on the rising edge that leaves it.
 module uvl_tap_ctrl
   import uvl_tap_pkg::*;
 (

@@ -26,6 +26,8 @@ module uvl_handshake_check #(
     input logic                 clk_tck_req_level_sync,
     input logic                 clk_tck_ack_level_q,
     input logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q,
+    input logic                 clk_tck_rsp_stale_q,
+    input logic                 clk_tck_rsp_stale_sync,
     input logic                 tck_ack_seen
 );
 
@@ -48,6 +50,12 @@ module uvl_handshake_check #(
       tck_clk_req_level_q
   ) |-> !$past(
       clk_tck_ack_level_sync
+  ));
+
+  // The stale flag that the tck side takes is the synchronized one
+  a_stale_from_sync :
+  assert property (@(negedge tck) disable iff (!trst_n) tck_rsp_valid |-> tck_rsp_stale_q == $past(
+      clk_tck_rsp_stale_sync
   ));
 
   a_rsp_single_pulse :
@@ -107,6 +115,16 @@ module uvl_handshake_check #(
   a_ack_follows_req :
   assert property (@(posedge clk) disable iff (!rst_n) clk_tck_ack_level_q |-> $past(
       clk_tck_req_level_sync
+  ));
+
+  // The answer and the stale flag settle a cycle before the acknowledge rises
+  a_answer_settled_before_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      clk_tck_ack_level_q
+  ) |-> $stable(
+      clk_tck_rsp_data_q
+  ) && $stable(
+      clk_tck_rsp_stale_q
   ));
 
   a_rsp_data_stable :

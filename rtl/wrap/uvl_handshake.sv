@@ -1,14 +1,11 @@
 // Four-phase level handshake from tck to clk
 //
-// The tck side runs on the falling edge of tck, so a request offered in a TAP
-// state is launched at the falling edge in that state, as IEEE 1149.1 updates.
-// The clk side executes once on a rising synchronized request, and the
-// acknowledge level rises once the consumer has answered. The answer word is
-// never reset and changes only when an access executes, so it is stable
-// whenever the tck side can sample it. A stale flag, set by rst_n, marks an
-// answer that rst_n has lost and makes the tck side report RSP_STALE instead.
-// A request already high when rst_n is released is acknowledged that way and
-// never executed.
+// The tck side launches a request on the falling edge of tck, as IEEE 1149.1
+// updates, and the clk side executes it once on the rising synchronized level.
+// The answer word and a stale flag that rst_n sets settle one clk cycle before
+// the acknowledge rises, and the flag crosses through its own synchronizer.
+// A request already high when rst_n is released is acknowledged as RSP_STALE
+// and never executed.
 module uvl_handshake #(
     parameter int unsigned                 REQ_WIDTH = 1,
     parameter int unsigned                 RSP_WIDTH = 1,
@@ -39,6 +36,7 @@ module uvl_handshake #(
   logic                 tck_clk_req_level_q;
   logic [REQ_WIDTH-1:0] tck_clk_req_data_q;
   logic                 clk_tck_ack_level_sync;
+  logic                 clk_tck_rsp_stale_sync;
   logic                 tck_req_accept;
   logic                 tck_req_raise;
   logic                 tck_ack_seen;
@@ -53,6 +51,7 @@ module uvl_handshake #(
   logic                 clk_exec_q;
   logic                 clk_exec_d;
   logic                 clk_tck_ack_level_q;
+  logic                 clk_tck_ack_level_d;
   logic                 clk_rsp_load;
   logic [RSP_WIDTH-1:0] clk_tck_rsp_data_q;
   logic                 clk_tck_rsp_stale_q;
@@ -115,6 +114,20 @@ module uvl_handshake #(
       .sync_out(clk_tck_ack_level_sync)
   );
 
+  // rst_n sets the stale flag asynchronously, so it reaches tck through a
+  // synchronizer of its own. It resets to stale, which no answer can take
+  // before the acknowledge synchronizer has filled.
+  uvl_sync #(
+      .WIDTH      (1),
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b1)
+  ) u_stale_sync (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(clk_tck_rsp_stale_q),
+      .sync_out(clk_tck_rsp_stale_sync)
+  );
+
   // tck response, taken on the falling edge with the acknowledge
   always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -124,16 +137,16 @@ module uvl_handshake #(
     end
   end
 
-  // rst_n can set the stale flag just as it is sampled here. Only this one flop
-  // sees that, so the answer is either the whole word or RSP_STALE, and the
-  // word itself does not move.
+  // A synchronized stale flag that still shows 0 after rst_n has set it goes
+  // with a word that rst_n did not touch, so the answer is either the whole
+  // word of the access or RSP_STALE.
   always_ff @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tck_rsp_data_q  <= '0;
       tck_rsp_stale_q <= 1'b0;
     end else if (tck_ack_seen) begin
       tck_rsp_data_q  <= clk_tck_rsp_data_q;
-      tck_rsp_stale_q <= clk_tck_rsp_stale_q;
+      tck_rsp_stale_q <= clk_tck_rsp_stale_sync;
     end
   end
 
@@ -181,12 +194,18 @@ module uvl_handshake #(
     end
   end
 
-  // clk acknowledge, raised once the access has its answer
+  // clk acknowledge
+  // The acknowledge rises one cycle after the answer is loaded, not with it.
+  // Both synchronizers on the tck side then see the stale flag settled before
+  // the acknowledge, whichever way their first stages resolve.
+  assign clk_tck_ack_level_d = clk_tck_req_level_sync & clk_req_seen_d & ~clk_exec_d
+      & ~clk_rsp_load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_tck_ack_level_q <= 1'b0;
     end else begin
-      clk_tck_ack_level_q <= clk_tck_req_level_sync & clk_req_seen_d & ~clk_exec_d;
+      clk_tck_ack_level_q <= clk_tck_ack_level_d;
     end
   end
 
