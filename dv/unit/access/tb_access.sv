@@ -55,6 +55,7 @@ module tb_access;
     logic [31:0]       wdog_otp;
     logic [31:0]       wdog_reset;
     logic [31:0]       wdog_progress;
+    logic [31:0]       tp_enable;
     logic [15:0][31:0] mfg_mask;
     logic [31:0]       mfg_count;
     logic [7:0][31:0]  mfg_sel;
@@ -95,6 +96,7 @@ module tb_access;
     logic [3:0]  head_interval;
     logic [7:0]  head_pattern;
     logic [31:0] head_groups;
+    logic [15:0] tp_applied;
   } env_t;
 
   function automatic model_cfg_t cfg_reset();
@@ -107,6 +109,7 @@ module tb_access;
     cfg.wdog_otp      = 32'd1024;
     cfg.wdog_reset    = 32'd65535;
     cfg.wdog_progress = 32'd4096;
+    cfg.tp_enable     = '0;
     cfg.mfg_mask      = '0;
     cfg.mfg_count     = '0;
     cfg.mfg_sel       = '0;
@@ -149,7 +152,7 @@ module tb_access;
     if (!write) begin
       case (word)
         10'h000: rdata = 32'h5556_4C42;
-        10'h001: rdata = 32'h0001_0000;
+        10'h001: rdata = 32'h0001_0001;
         10'h002: rdata = '0;
         10'h003:
         rdata = {
@@ -171,6 +174,7 @@ module tb_access;
         10'h009: rdata = model.cfg.wdog_otp;
         10'h00A: rdata = model.cfg.wdog_reset;
         10'h00B: rdata = model.cfg.wdog_progress;
+        10'h00C: rdata = model.cfg.tp_enable;
         10'h010: rdata = {27'b0, env.error, 1'b0, env.result};
         10'h011: rdata = env.cause;
         10'h012: begin
@@ -197,6 +201,7 @@ module tb_access;
             error = 1'b1;
           end
         end
+        10'h01D: rdata = {16'b0, env.tp_applied};
         10'h050: rdata = model.cfg.mfg_count;
         default: begin
           if (word >= 10'h040 && word <= 10'h04F) begin
@@ -236,22 +241,24 @@ module tb_access;
         base.droop = wdata & 32'hFFFF_0FFF;
         legal      = wdata[31:16] != 0;
       end
+      // Watchdog minimums: 16 cycles for the three answer waits, 64 for progress
       10'h008: begin
         base.wdog_qch = wdata & 32'h0000_FFFF;
-        legal         = wdata[15:0] != 0;
+        legal         = wdata[15:0] >= 16;
       end
       10'h009: begin
         base.wdog_otp = wdata & 32'h0000_FFFF;
-        legal         = wdata[15:0] != 0;
+        legal         = wdata[15:0] >= 16;
       end
       10'h00A: begin
         base.wdog_reset = wdata & 32'h0000_FFFF;
-        legal           = wdata[15:0] != 0;
+        legal           = wdata[15:0] >= 16;
       end
       10'h00B: begin
         base.wdog_progress = wdata & 32'h0000_FFFF;
-        legal              = wdata[15:0] != 0;
+        legal              = wdata[15:0] >= 64;
       end
+      10'h00C: base.tp_enable = wdata & 32'h0000_FFFF;
       10'h050: begin
         base.mfg_count = wdata & 32'h0000_000F;
         legal          = wdata[3:0] <= 8;
@@ -373,6 +380,7 @@ module tb_access;
     world.env.head_interval = 4'($urandom());
     world.env.head_pattern  = 8'($urandom());
     world.env.head_groups   = $urandom();
+    world.env.tp_applied    = 16'($urandom());
     if (world.starting) begin
       if (world.rise_delay == 0) begin
         world.starting       = 1'b0;
@@ -417,6 +425,7 @@ module tb_access;
     status.isol_busy  = env.isol_busy;
     status.interval   = env.interval;
     status.pattern    = env.pattern;
+    status.tp_applied = env.tp_applied;
     return status;
   endfunction
 
@@ -460,8 +469,13 @@ module tb_access;
 
   // Checks of the configuration outputs against the model
   task automatic check_cfg(input string name, input model_cfg_t cfg, input cfg_t dut_cfg,
-                           input cfg_len_t dut_inv, input access_xmask_t dut_mfg);
+                           input cfg_len_t dut_inv, input access_xmask_t dut_mfg,
+                           input logic [TP_GROUPS-1:0] dut_tp);
     cfg_len_t len;
+    if (dut_tp !== cfg.tp_enable[15:0]) begin
+      report_error($sformatf(
+                   "%s: test-point word %04x, expected %04x", name, dut_tp, cfg.tp_enable[15:0]));
+    end
     if (dut_mfg.mask != NUM_CHAINS'(cfg.mfg_mask) ||
         dut_mfg.override_count != cfg.mfg_count[3:0]) begin
       report_error($sformatf("%s: manufacturing mask or count differs from the model", name));
@@ -544,6 +558,7 @@ module tb_access;
   cfg_t                           a_cfg;
   cfg_len_t                       a_cfg_inv;
   cmd_t                           a_cmd;
+  logic          [ TP_GROUPS-1:0] a_tp;
   diag_access_t                   a_diag;
   access_xmask_t                  a_mfg;
   access_diag_t                   a_pop;
@@ -574,6 +589,7 @@ module tb_access;
       .access_unit_cfg     (a_cfg),
       .access_guard_cfg_inv(a_cfg_inv),
       .access_unit_cmd     (a_cmd),
+      .access_unit_tp      (a_tp),
       .access_xmask_mfg    (a_mfg),
       .access_diag_pop     (a_pop)
   );
@@ -670,7 +686,7 @@ module tb_access;
                      exp_now.rdata
                      ));
       end
-      check_cfg("apb", exp_now.model.cfg, a_cfg, a_cfg_inv, a_mfg);
+      check_cfg("apb", exp_now.model.cfg, a_cfg, a_cfg_inv, a_mfg, a_tp);
       check_cmd("apb", exp_now.model, a_cmd);
     end
     if (in_reset && cycle_count > 2 && (apb_pready !== 1'b0 || a_cmd !== '0)) begin
@@ -802,6 +818,7 @@ module tb_access;
   cfg_t                           r_cfg;
   cfg_len_t                       r_cfg_inv;
   cmd_t                           r_cmd;
+  logic          [ TP_GROUPS-1:0] r_tp;
   access_xmask_t                  r_mfg;
   access_diag_t                   r_pop;
   logic                           r_rst_n = 1'b0;
@@ -829,6 +846,7 @@ module tb_access;
       .access_unit_cfg     (r_cfg),
       .access_guard_cfg_inv(r_cfg_inv),
       .access_unit_cmd     (r_cmd),
+      .access_unit_tp      (r_tp),
       .access_xmask_mfg    (r_mfg),
       .access_diag_pop     (r_pop)
   );
@@ -898,7 +916,7 @@ module tb_access;
       end
     end
     if (dual_check_state_now) begin
-      check_cfg("dual", dual_exp_model_now.cfg, r_cfg, r_cfg_inv, r_mfg);
+      check_cfg("dual", dual_exp_model_now.cfg, r_cfg, r_cfg_inv, r_mfg, r_tp);
       check_cmd("dual", dual_exp_model_now, r_cmd);
     end
     dual_exp_model_now   = dual_exp_model;

@@ -22,7 +22,7 @@ module tb_tap;
   localparam logic [4:0] InstrRegAccess = 5'h10;
   localparam logic [4:0] InstrBypass = 5'h1F;
   localparam logic [31:0] IdValue = 32'h5556_4C42;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrVersion = 12'h004;
   localparam logic [11:0] AddrCtrl = 12'h008;
@@ -492,16 +492,24 @@ module tb_tap;
     idle(idle_cycles);
   endtask
 
+  function automatic int unsigned access_idle_cycles();
+    return (tck_half < TckHalf40MHz) ? 100_000 / (2 * tck_half) : 1;
+  endfunction
+
   // An access and its answer, read by a harmless second scan. At 40 MHz and
-  // below two idle cycles are enough, and at a faster tck we wait 100 ns.
+  // below two idle cycles are enough, and at a faster tck we wait 100 ns. The
+  // second scan starts an access of its own, so it waits as long, and the
+  // first scan of the next access never meets BUSY.
   task automatic tap_expect(input string name, input bit write, input logic [11:0] addr,
                             input logic [31:0] wdata, input bit error_expected,
                             input logic [31:0] rdata_expected);
     access_status_t status;
     int unsigned    idle_cycles;
-    idle_cycles = (tck_half < TckHalf40MHz) ? 100_000 / (2 * tck_half) : 1;
+    idle_cycles = access_idle_cycles();
     tap_scan(write, addr, wdata, idle_cycles, status);
-    tap_scan(1'b0, AddrId, '0, 1, status);
+    check_eq({name, " started without OVERRUN"}, 64'(status.busy), 0);
+    tap_scan(1'b0, AddrId, '0, idle_cycles, status);
+    check_eq({name, " OVERRUN"}, 64'(status.overrun), 0);
     check_eq({name, " BUSY"}, 64'(status.busy), 0);
     check_eq({name, " ERROR"}, 64'(status.error), 64'(error_expected));
     check_eq({name, " RDATA"}, 64'(status.rdata),
@@ -576,7 +584,7 @@ module tb_tap;
 
     // REG_ACCESS after reset captures zeros, then reads
     shift_ir(InstrRegAccess, ir);
-    tap_scan(1'b0, AddrId, '0, 1, status);
+    tap_scan(1'b0, AddrId, '0, access_idle_cycles(), status);
     check_eq("REG_ACCESS first capture", 64'(status), 0);
     tap_expect("ID over the TAP", 1'b0, AddrId, '0, 1'b0, IdValue);
     tap_expect("VERSION over the TAP", 1'b0, AddrVersion, '0, 1'b0, VersionValue);
