@@ -99,12 +99,13 @@ module uvl_access_formal
     assume (result_free != RESULT_RUNNING);
   end
 
-  logic                 apb_rsp_error;
-  logic          [31:0] apb_rsp_rdata;
-  cfg_t                 access_unit_cfg;
-  cfg_len_t             access_guard_cfg_inv;
-  access_xmask_t        access_xmask_mfg;
-  access_diag_t         access_diag_pop;
+  logic                          apb_rsp_error;
+  logic          [         31:0] apb_rsp_rdata;
+  cfg_t                          access_unit_cfg;
+  cfg_len_t                      access_guard_cfg_inv;
+  logic          [TP_GROUPS-1:0] access_unit_tp;
+  access_xmask_t                 access_xmask_mfg;
+  access_diag_t                  access_diag_pop;
 
   uvl_access_regs u_regs (
       .clk                 (clk),
@@ -129,6 +130,7 @@ module uvl_access_formal
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),
+      .access_unit_tp      (access_unit_tp),
       .access_xmask_mfg    (access_xmask_mfg),
       .access_diag_pop     (access_diag_pop)
   );
@@ -161,7 +163,8 @@ module uvl_access_formal
   assign config_word = served_addr[APB_ADDR_W-1:2] inside {
       REG_MODE[APB_ADDR_W-1:2], REG_RUN[APB_ADDR_W-1:2], REG_CAPTURE[APB_ADDR_W-1:2],
       REG_DROOP[APB_ADDR_W-1:2], REG_WDOG_QCH[APB_ADDR_W-1:2], REG_WDOG_OTP[APB_ADDR_W-1:2],
-      REG_WDOG_RESET[APB_ADDR_W-1:2], REG_WDOG_PROGRESS[APB_ADDR_W-1:2]}
+      REG_WDOG_RESET[APB_ADDR_W-1:2], REG_WDOG_PROGRESS[APB_ADDR_W-1:2],
+      REG_TP_ENABLE[APB_ADDR_W-1:2]}
       || (served_addr >= REG_MFG_MASK_BASE && served_addr < REG_MFG_MASK_BASE + 12'h40)
       || served_addr[APB_ADDR_W-1:2] == REG_MFG_OVR_COUNT[APB_ADDR_W-1:2]
       || (served_addr >= REG_MFG_OVR_BASE && served_addr < REG_MFG_OVR_BASE + 12'h80
@@ -169,29 +172,53 @@ module uvl_access_formal
   assign ctrl_word = served_addr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2];
   assign claims = served && served_write && (config_word || (ctrl_word && served_wdata == 32'd1));
 
+  // Watchdog writes below their minimums and TP_ENABLE writes
+  logic wdog_short;
+  logic tp_write;
+
+  assign wdog_short = served && served_write && (
+      (served_addr[APB_ADDR_W-1:2] == REG_WDOG_QCH[APB_ADDR_W-1:2]
+       && served_wdata[15:0] < WDOG_QCH_MIN)
+      || (served_addr[APB_ADDR_W-1:2] == REG_WDOG_OTP[APB_ADDR_W-1:2]
+       && served_wdata[15:0] < WDOG_OTP_MIN)
+      || (served_addr[APB_ADDR_W-1:2] == REG_WDOG_RESET[APB_ADDR_W-1:2]
+       && served_wdata[15:0] < WDOG_RESET_MIN)
+      || (served_addr[APB_ADDR_W-1:2] == REG_WDOG_PROGRESS[APB_ADDR_W-1:2]
+       && served_wdata[15:0] < WDOG_PROGRESS_MIN));
+  assign tp_write = served && served_write
+      && served_addr[APB_ADDR_W-1:2] == REG_TP_ENABLE[APB_ADDR_W-1:2];
+
   // Values of the previous cycle
-  logic          past_valid_q;
-  logic          past_served_q;
-  logic          past_error_q;
-  logic          past_claims_q;
-  logic          past_locked_q;
-  owner_e        past_owner_q;
-  owner_e        past_side_q;
-  cfg_t          past_cfg_q;
-  cfg_len_t      past_cfg_inv_q;
-  access_xmask_t past_mfg_q;
+  logic                          past_valid_q;
+  logic                          past_served_q;
+  logic                          past_error_q;
+  logic                          past_claims_q;
+  logic                          past_locked_q;
+  owner_e                        past_owner_q;
+  owner_e                        past_side_q;
+  cfg_t                          past_cfg_q;
+  cfg_len_t                      past_cfg_inv_q;
+  access_xmask_t                 past_mfg_q;
+  logic          [TP_GROUPS-1:0] past_tp_q;
+  logic                          past_wdog_short_q;
+  logic                          past_tp_write_q;
+  logic          [TP_GROUPS-1:0] past_tp_wdata_q;
 
   always_ff @(posedge clk) begin
-    past_valid_q   <= rst_n;
-    past_served_q  <= served;
-    past_error_q   <= served_error;
-    past_claims_q  <= claims;
-    past_locked_q  <= locked;
-    past_owner_q   <= owner_now;
-    past_side_q    <= served_side;
-    past_cfg_q     <= access_unit_cfg;
-    past_cfg_inv_q <= access_guard_cfg_inv;
-    past_mfg_q     <= access_xmask_mfg;
+    past_valid_q      <= rst_n;
+    past_served_q     <= served;
+    past_error_q      <= served_error;
+    past_claims_q     <= claims;
+    past_locked_q     <= locked;
+    past_owner_q      <= owner_now;
+    past_side_q       <= served_side;
+    past_cfg_q        <= access_unit_cfg;
+    past_cfg_inv_q    <= access_guard_cfg_inv;
+    past_mfg_q        <= access_xmask_mfg;
+    past_tp_q         <= access_unit_tp;
+    past_wdog_short_q <= wdog_short;
+    past_tp_write_q   <= tp_write;
+    past_tp_wdata_q   <= served_wdata[TP_GROUPS-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -206,14 +233,23 @@ module uvl_access_formal
 
         // Configuration held through a run
         assert (!past_locked_q || (access_unit_cfg == past_cfg_q
-                && access_guard_cfg_inv == past_cfg_inv_q && access_xmask_mfg == past_mfg_q));
+                && access_guard_cfg_inv == past_cfg_inv_q && access_xmask_mfg == past_mfg_q
+                && access_unit_tp == past_tp_q));
 
         // A refused request changes nothing
         assert (!(past_served_q && past_error_q) || (access_unit_cfg == past_cfg_q
                 && access_guard_cfg_inv == past_cfg_inv_q && access_xmask_mfg == past_mfg_q
-                && owner_now == past_owner_q && access_unit_cmd == '0));
+                && access_unit_tp == past_tp_q && owner_now == past_owner_q
+                && access_unit_cmd == '0));
+
+        // An accepted TP_ENABLE write shows on access_unit_tp
+        assert (!(past_tp_write_q && !past_error_q) || access_unit_tp == past_tp_wdata_q);
       end
       assert (!(served && served_error) || !access_diag_pop.pop);
+      assert (!wdog_short || served_error);
+      assert (access_unit_cfg.wdog_qch >= WDOG_QCH_MIN && access_unit_cfg.wdog_otp >= WDOG_OTP_MIN
+              && access_unit_cfg.wdog_reset >= WDOG_RESET_MIN
+              && access_unit_cfg.wdog_progress >= WDOG_PROGRESS_MIN);
     end
   end
 

@@ -172,6 +172,27 @@ module uvl_handshake_formal #(
     end
   end
 
+  // The answer word and the stale flag settle a clk cycle before the
+  // acknowledge rises, so the tck synchronizers see them settled first
+  logic                 ack_past_q;
+  logic [RSP_WIDTH-1:0] answer_past_q;
+  logic                 stale_past_q;
+  logic                 settle_valid_q;
+
+  always_ff @(posedge clk) begin
+    ack_past_q     <= u_handshake.clk_tck_ack_level_q;
+    answer_past_q  <= u_handshake.clk_tck_rsp_data_q;
+    stale_past_q   <= u_handshake.clk_tck_rsp_stale_q;
+    settle_valid_q <= rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && settle_valid_q && u_handshake.clk_tck_ack_level_q && !ack_past_q) begin
+      assert (u_handshake.clk_tck_rsp_data_q == answer_past_q);
+      assert (u_handshake.clk_tck_rsp_stale_q == stale_past_q);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // Executed once, and only a request that the TAP made

@@ -18,6 +18,7 @@ module uvl_access_check
     input cfg_t                             access_unit_cfg,
     input cfg_len_t                         access_guard_cfg_inv,
     input cmd_t                             access_unit_cmd,
+    input logic            [ TP_GROUPS-1:0] access_unit_tp,
     input logic            [APB_ADDR_W-1:0] apb_paddr,
     input logic            [APB_DATA_W-1:0] apb_pwdata,
     input diag_access_t                     diag_access_status,
@@ -84,14 +85,20 @@ module uvl_access_check
       (access_unit_cfg.len.shift_len != '0) &&
       (access_unit_cfg.len.shift_len <= SHIFT_LEN_W'(CHAIN_LEN_MAX)) &&
       (access_unit_cfg.capture.stagger != 3'd7) && (access_unit_cfg.droop_limit != '0) &&
-      (access_unit_cfg.wdog_qch != '0) && (access_unit_cfg.wdog_otp != '0) &&
-      (access_unit_cfg.wdog_reset != '0) && (access_unit_cfg.wdog_progress != '0) &&
+      (access_unit_cfg.wdog_qch >= WDOG_QCH_MIN) && (access_unit_cfg.wdog_otp >= WDOG_OTP_MIN) &&
+      (access_unit_cfg.wdog_reset >= WDOG_RESET_MIN) &&
+      (access_unit_cfg.wdog_progress >= WDOG_PROGRESS_MIN) &&
       (access_xmask_mfg.override_count <= MFG_OVR_COUNT_W'(MFG_OVERRIDES)));
 
   // Run lock
   a_cfg_locked_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) seq_access_status.run_active |=> $stable(
       access_unit_cfg
+  ));
+
+  a_tp_locked_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_access_status.run_active |=> $stable(
+      access_unit_tp
   ));
 
   a_mfg_locked_in_run :
@@ -144,7 +151,7 @@ module uvl_access_check
       REG_MODE[APB_ADDR_W-1:2], REG_RUN[APB_ADDR_W-1:2], REG_CAPTURE[APB_ADDR_W-1:2],
       REG_DROOP[APB_ADDR_W-1:2], REG_WDOG_QCH[APB_ADDR_W-1:2], REG_WDOG_OTP[APB_ADDR_W-1:2],
       REG_WDOG_RESET[APB_ADDR_W-1:2], REG_WDOG_PROGRESS[APB_ADDR_W-1:2],
-      REG_MFG_OVR_COUNT[APB_ADDR_W-1:2]}
+      REG_TP_ENABLE[APB_ADDR_W-1:2], REG_MFG_OVR_COUNT[APB_ADDR_W-1:2]}
       || (served_addr >= REG_MFG_MASK_BASE && served_addr < REG_MFG_MASK_BASE + 12'h40)
       || (served_addr >= REG_MFG_OVR_BASE && served_addr < REG_MFG_OVR_BASE + 12'h80
           && served_addr[3:2] != 2'd3);
@@ -179,7 +186,42 @@ module uvl_access_check
       access_guard_cfg_inv
   ) && $stable(
       access_xmask_mfg
+  ) && $stable(
+      access_unit_tp
   ));
+
+  // A watchdog write below its minimum is refused
+  logic served_wdog_short;
+
+  assign served_wdog_short = served && served_write && (
+      (served_addr[APB_ADDR_W-1:2] == REG_WDOG_QCH[APB_ADDR_W-1:2]
+       && served_wdata[WDOG_W-1:0] < WDOG_QCH_MIN)
+      || (served_addr[APB_ADDR_W-1:2] == REG_WDOG_OTP[APB_ADDR_W-1:2]
+       && served_wdata[WDOG_W-1:0] < WDOG_OTP_MIN)
+      || (served_addr[APB_ADDR_W-1:2] == REG_WDOG_RESET[APB_ADDR_W-1:2]
+       && served_wdata[WDOG_W-1:0] < WDOG_RESET_MIN)
+      || (served_addr[APB_ADDR_W-1:2] == REG_WDOG_PROGRESS[APB_ADDR_W-1:2]
+       && served_wdata[WDOG_W-1:0] < WDOG_PROGRESS_MIN));
+
+  a_wdog_below_minimum_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) served_wdog_short |-> served_error);
+
+  // TP_ENABLE follows an accepted write, and an ownership take clears it
+  logic served_tp_write;
+
+  assign served_tp_write = served && served_write
+      && (served_addr[APB_ADDR_W-1:2] == REG_TP_ENABLE[APB_ADDR_W-1:2]);
+
+  a_tp_write_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_tp_write && !served_error |=> access_unit_tp == $past(
+      served_wdata[TP_GROUPS-1:0]
+  ));
+
+  a_tp_cleared_by_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_claims && !served_error && !served_tp_write && owner == OWNER_NONE
+      |=> access_unit_tp == '0);
 
   // A refused request changes nothing
   a_refused_changes_nothing :
@@ -189,6 +231,8 @@ module uvl_access_check
       access_guard_cfg_inv
   ) && $stable(
       access_xmask_mfg
+  ) && $stable(
+      access_unit_tp
   ) && $stable(
       owner
   ) && access_unit_cmd == '0);

@@ -16,8 +16,15 @@ module uvl_cover_access
     input logic                        claim,
     input requester_e                  req_requester,
     input logic                        pop,
-    // Only a few fields of each bundle are read
+    input logic                        req_valid,
+    input logic                        req_write,
+    input logic       [APB_ADDR_W-1:0] req_addr,
+    input logic                        rsp_error,
+    input logic                        run_active,
+    input logic                        may_own,
+    // Only some bits and fields are read
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [APB_DATA_W-1:0] req_wdata,
     input cmd_t                        cmd_served,
     input status_t                     seq_access_status
     /* verilator lint_on UNUSEDSIGNAL */
@@ -48,6 +55,31 @@ module uvl_cover_access
   // APB and TAP start requests meet in one cycle
   c_same_cycle_start :
   cover property (@(posedge clk) disable iff (!rst_n) apb_start && tap_start);
+
+  // Watchdog minimums and TP_ENABLE
+  logic req_config_write;
+  logic req_wdog_short;
+  logic req_tp_write;
+
+  assign req_config_write = req_valid && req_write;
+  assign req_wdog_short = req_config_write && (
+      ((req_addr == REG_WDOG_QCH) && (req_wdata[WDOG_W-1:0] < WDOG_QCH_MIN))
+      || ((req_addr == REG_WDOG_OTP) && (req_wdata[WDOG_W-1:0] < WDOG_OTP_MIN))
+      || ((req_addr == REG_WDOG_RESET) && (req_wdata[WDOG_W-1:0] < WDOG_RESET_MIN))
+      || ((req_addr == REG_WDOG_PROGRESS) && (req_wdata[WDOG_W-1:0] < WDOG_PROGRESS_MIN)));
+  assign req_tp_write = req_config_write && (req_addr == REG_TP_ENABLE);
+
+  c_wdog_below_minimum_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      req_wdog_short && rsp_error && may_own && !run_active);
+  c_tp_write_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) req_tp_write && !rsp_error);
+  c_tp_refused_run_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      req_tp_write && rsp_error && may_own && run_active);
+  c_tp_refused_non_owner :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      req_tp_write && rsp_error && !may_own && !run_active);
 
   // FIFO popped while the run goes on
   c_pop_live :

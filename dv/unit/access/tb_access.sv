@@ -536,6 +536,13 @@ module tb_access;
   int unsigned                    count_pop;
   int unsigned                    count_pop_refused = 0;
   int unsigned                    count_tap_waited;
+  int unsigned                    count_wdog_short;
+  int unsigned                    count_wdog_at_minimum;
+  int unsigned                    count_tp_write;
+  int unsigned                    count_tp_refused_lock;
+  int unsigned                    count_tp_refused_owner;
+  int unsigned                    count_tp_cleared_by_take;
+  int unsigned                    count_tp_applied_read;
 
   //--------------------------------------------------------------------------
   // APB bench
@@ -651,12 +658,13 @@ module tb_access;
   endtask
 
   always @(posedge clk) begin
-    bit          serve;
-    bit          error;
-    logic [31:0] rdata;
-    bit          reset_now;
-    bit          ready_now;
-    bit          pop;
+    bit            serve;
+    bit            error;
+    logic   [31:0] rdata;
+    bit            reset_now;
+    bit            ready_now;
+    bit            pop;
+    model_t        model_before;
 
     // FIFO pop in the cycle that just ended, which served the predicted access
     if (exp_next.check && !in_reset && a_pop.pop !== exp_next.pop) begin
@@ -763,8 +771,11 @@ module tb_access;
     end else begin
       serve = (phase == PHASE_SETUP) || (phase == PHASE_ACCESS && !ready_now);
       if (serve) begin
+        model_before = apb_model;
         model_access(apb_model, 1'b0, current.write, current.addr, current.wdata,
                      (current.strb == 4'hF) && current.prot[0], apb_world.env, error, rdata, pop);
+        tally_new(model_before, apb_model, 1'b0, current.write, current.addr, current.wdata,
+                  (current.strb == 4'hF) && current.prot[0], error, apb_world.env);
         exp_next.pop   = pop;
         exp_next.ready = 1'b1;
         exp_next.error = error;
@@ -792,6 +803,48 @@ module tb_access;
       count_pop++;
     end else if (write && addr[11:2] == 10'h002 && wdata == 32'h1) begin
       count_start++;
+    end
+  endfunction
+
+  // Watchdog minimums and TP_ENABLE, classified on the model state model_before the
+  // access
+  function automatic void tally_new(input model_t model_before, input model_t model_after,
+                                    input bit tap, input bit write, input logic [11:0] addr,
+                                    input logic [31:0] wdata, input bit bus_ok, input bit error,
+                                    input env_t env);
+    int unsigned self;
+    bit          active;
+    bit          may_own;
+    int unsigned minimum;
+    self    = tap ? OwnerTap : OwnerApb;
+    active  = model_before.lock || env.run_active;
+    may_own = (model_before.owner == self) || (model_before.owner == OwnerNone);
+    if (!write && addr[11:2] == 10'h01D) begin
+      count_tp_applied_read++;
+    end
+    if (!write || !bus_ok) begin
+      return;
+    end
+    if (addr[11:2] == 10'h00C) begin
+      if (!error) begin
+        count_tp_write++;
+      end else if (may_own && active) begin
+        count_tp_refused_lock++;
+      end else if (!may_own && !active) begin
+        count_tp_refused_owner++;
+      end
+    end
+    if (addr[11:2] >= 10'h008 && addr[11:2] <= 10'h00B && may_own && !active) begin
+      minimum = (addr[11:2] == 10'h00B) ? 64 : 16;
+      if (wdata[15:0] < minimum) begin
+        count_wdog_short++;
+      end else if (wdata[15:0] == minimum) begin
+        count_wdog_at_minimum++;
+      end
+    end
+    if (!error && model_before.owner == OwnerNone && model_before.cfg.tp_enable != 0 &&
+        model_after.cfg.tp_enable == 0) begin
+      count_tp_cleared_by_take++;
     end
   endfunction
 
@@ -878,10 +931,11 @@ module tb_access;
   transfer_t        dual_tap_held;
 
   always @(posedge clk) begin
-    bit          error;
-    logic [31:0] rdata;
-    bit          pop;
-    bit          tap_present;
+    bit            error;
+    logic   [31:0] rdata;
+    bit            pop;
+    bit            tap_present;
+    model_t        model_before;
 
     // Answers of the cycle that just ended, and the state it left
     if (dual_check_rsp) begin
@@ -960,8 +1014,11 @@ module tb_access;
     dual_exp_pop       = 1'b0;
     if (dual_running) begin
       if (dual_now.apb_valid) begin
+        model_before = dual_model;
         model_access(dual_model, 1'b0, dual_now.apb.write, dual_now.apb.addr, dual_now.apb.wdata,
                      1'b1, dual_world.env, error, rdata, pop);
+        tally_new(model_before, dual_model, 1'b0, dual_now.apb.write, dual_now.apb.addr,
+                  dual_now.apb.wdata, 1'b1, error, dual_world.env);
         dual_exp_apb_error = error;
         dual_exp_apb_rdata = rdata;
         dual_exp_pop       = pop;
@@ -985,8 +1042,11 @@ module tb_access;
             dual_tap_held.addr[11:2] <= 10'h00B && dual_model.owner == OwnerNone) begin
           count_take_reset++;
         end
+        model_before = dual_model;
         model_access(dual_model, 1'b1, dual_tap_held.write, dual_tap_held.addr, dual_tap_held.wdata,
                      1'b1, dual_world.env, error, rdata, pop);
+        tally_new(model_before, dual_model, 1'b1, dual_tap_held.write, dual_tap_held.addr,
+                  dual_tap_held.wdata, 1'b1, error, dual_world.env);
         dual_exp_tap_valid = 1'b1;
         dual_exp_tap_error = error;
         dual_exp_tap_rdata = rdata;
@@ -1026,7 +1086,7 @@ module tb_access;
     logic        [11:0] mfg_addr;
     mfg_addr = ($urandom_range(0, 1) == 1) ? 12'h100 + 12'(4 * $urandom_range(0, 16)) :
         12'h180 + 12'(4 * $urandom_range(0, 31));
-    config_addr = ($urandom_range(0, 2) == 0) ? mfg_addr : 12'h010 + 12'(4 * $urandom_range(0, 7));
+    config_addr = ($urandom_range(0, 2) == 0) ? mfg_addr : 12'h010 + 12'(4 * $urandom_range(0, 8));
     pick = $urandom_range(0, 99);
     if (pick < 30) begin
       t = make(
@@ -1051,6 +1111,10 @@ module tb_access;
         t.wdata[7:5]   = 3'($urandom_range(0, 6));
         t.wdata[31:16] = (config_addr == 12'h01C) ? 16'($urandom_range(1, 65535)) : t.wdata[31:16];
         t.wdata[15:0]  = (config_addr >= 12'h020) ? 16'($urandom_range(1, 65535)) : t.wdata[15:0];
+      end
+      // Watchdog values around the minimums
+      if (config_addr >= 12'h020 && config_addr <= 12'h02C && $urandom_range(0, 3) == 0) begin
+        t.wdata[15:0] = 16'($urandom_range(0, 80));
       end
     end else if (pick < 85) begin
       t = make(1'b1, AddrCtrl, 32'h1 << $urandom_range(0, 3));
@@ -1159,6 +1223,22 @@ module tb_access;
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h3));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h9));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h0));
+
+    // Watchdog minimums, one below and exactly at each
+    for (int unsigned a = 8; a < 12; a++) begin
+      apb_queue.push_back(make(1'b1, 12'(4 * a), (a == 11) ? 32'd63 : 32'd15));
+      apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
+      apb_queue.push_back(make(1'b1, 12'(4 * a), (a == 11) ? 32'd64 : 32'd16));
+      apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
+      apb_queue.push_back(make(1'b1, 12'(4 * a), 32'h0001_0000));
+    end
+
+    // TP_ENABLE keeps only its 16 bits, TP_APPLIED shows the word on tp_en
+    apb_queue.push_back(make(1'b1, 12'h030, 32'hFFFF_A5C3));
+    apb_queue.push_back(make(1'b0, 12'h030, 32'h0));
+    apb_queue.push_back(make(1'b0, 12'h074, 32'h0));
+    apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_0001));
+    apb_queue.push_back(make(1'b0, 12'h030, 32'h0));
     for (int unsigned a = 0; a < 32; a++) begin
       apb_queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
     end
@@ -1174,6 +1254,7 @@ module tb_access;
     apb_queue.push_back(make(1'b0, 12'h018, 32'h0));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
     apb_queue.push_back(make(1'b1, 12'h014, 32'h0010_0203));
+    apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_8001));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
@@ -1185,6 +1266,19 @@ module tb_access;
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h2));
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h2));
+    apb_wait_idle();
+
+    // A take returns TP_ENABLE to 0 model_before its own write
+    repeat (60) @(posedge clk);
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
+    apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_1234));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b1, 12'h010, 32'h0000_0001));
+    apb_queue.push_back(make(1'b0, 12'h030, 32'h0));
+    apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_4321));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_00F0));
+    apb_queue.push_back(make(1'b0, 12'h030, 32'h0));
     apb_wait_idle();
 
     // Access phase that meets reset, and transfers right after reset
@@ -1234,6 +1328,24 @@ module tb_access;
     dual_wait_idle();
     repeat (80) @(posedge clk);
 
+    // TP_ENABLE from the side that does not own the block, and from both
+    // sides in one cycle
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h8), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, 12'h030, 32'h0000_00AA), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h030, 32'h0000_0055)));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b0, 12'h030, 32'h0)));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(
+        dual_pair(1'b1, make(1'b1, 12'h030, 32'h0000_0F0F), 1'b1, make(1'b1, 12'h030, 32'h0000_F0F0)
+        ));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h030, 32'h0000_3C3C)));
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, 12'h030, 32'h0000_C3C3), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, AddrCtrl, 32'h4)));
+    dual_wait_idle();
+    repeat (80) @(posedge clk);
+
     // Manufacturing registers: a claim by either side resets them first
     dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h8), 1'b0, none));
     dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
@@ -1275,10 +1387,18 @@ module tb_access;
              count_same_cycle, count_same_start, count_take_reset, count_reset_meet);
     $display("manufacturing writes %0d, pops %0d, refused pops %0d, TAP waits behind APB twice %0d",
              count_mfg_write, count_pop, count_pop_refused, count_tap_waited);
+    $display("watchdog writes below the minimum %0d, at the minimum %0d", count_wdog_short,
+             count_wdog_at_minimum);
+    $display("TP_ENABLE accepted %0d, refused under the run lock %0d, from the non-owner %0d",
+             count_tp_write, count_tp_refused_lock, count_tp_refused_owner);
+    $display("TP_ENABLE cleared by a take %0d, TP_APPLIED reads %0d", count_tp_cleared_by_take,
+             count_tp_applied_read);
     if (count_start == 0 || count_start_refused_log == 0 || count_same_start == 0 ||
         count_take_reset == 0 || count_reset_meet == 0 || count_accepted_write == 0 ||
         count_mfg_write == 0 || count_pop == 0 || count_pop_refused == 0 ||
-        count_tap_waited == 0) begin
+        count_tap_waited == 0 || count_wdog_short == 0 || count_wdog_at_minimum == 0 ||
+        count_tp_write == 0 || count_tp_refused_lock == 0 || count_tp_refused_owner == 0 ||
+        count_tp_cleared_by_take == 0 || count_tp_applied_read == 0) begin
       report_error("a directed case never happened");
     end
     if (error_count != 0) begin

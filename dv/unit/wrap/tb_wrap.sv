@@ -3,9 +3,9 @@
 // We run the clock gate, the synchronizers and the handshake in one bench. The
 // handshake sees random traffic from a tck clock at a random ratio to clk, with
 // trst_n and rst_n pulsed alone at rest, mid-access, just after an executed
-// request and while its acknowledge crosses to tck, and an access in the first
-// tck cycle after each reset. A scoreboard
-// keyed by a request tag checks that every access runs at most once on the clk
+// request, between the answer and its acknowledge and while the acknowledge
+// crosses to tck, and an access in the first tck cycle after each reset. A
+// scoreboard keyed by a request tag checks that every access runs at most once on the clk
 // side with the data that tck sent, and that tck gets the expected response.
 // The clk-side responder answers zero to two cycles after the execute pulse.
 module tb_wrap;
@@ -377,6 +377,31 @@ module tb_wrap;
     full_access(1'b0);
   endtask
 
+  // rst_n in the clk cycle between the answer load and the acknowledge, swept
+  // in steps of a quarter clk period. The stale flag that rst_n sets there
+  // crosses to tck behind the answer word, so tck takes one or the other.
+  task automatic run_rst_before_ack(input int unsigned step);
+    int unsigned tag;
+    int unsigned executed_before;
+    wait_idle();
+    @(negedge tck);
+    send_request(tag);
+    executed_before = execute_total;
+    @(posedge clk iff u_handshake.clk_rsp_load);
+    #(step * ClkHalfPeriod / 2 + 1);
+    rst_n = 1'b0;
+    #($urandom_range(1, 6) * 2 * ClkHalfPeriod);
+    rst_n = 1'b1;
+    finish_request(tag, 1'b1);
+    if (execute_total != executed_before + 1) begin
+      report_error($sformatf(
+                   "request executed %0d times around rst_n", execute_total - executed_before));
+    end
+    // Access in the first tck cycle after the answer
+    @(negedge tck);
+    full_access(1'b0);
+  endtask
+
   // Clock gate
   logic        gate_enable = 1'b0;
   logic        gate_test_enable = 1'b0;
@@ -532,6 +557,9 @@ module tb_wrap;
       run_rst_after_execute();
       for (int unsigned step = 0; step < 8; step++) begin
         run_rst_in_answer(step);
+      end
+      for (int unsigned step = 0; step < 4; step++) begin
+        run_rst_before_ack(step);
       end
       run_random_traffic(TrafficCount / 20);
     end
