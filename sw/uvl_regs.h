@@ -17,6 +17,7 @@
 #define UVL_WDOG_OTP_OFFSET       0x024u
 #define UVL_WDOG_RESET_OFFSET     0x028u
 #define UVL_WDOG_PROGRESS_OFFSET  0x02Cu
+#define UVL_TP_ENABLE_OFFSET      0x030u
 #define UVL_RESULT_OFFSET         0x040u
 #define UVL_CAUSE_OFFSET          0x044u
 #define UVL_CLASS_LO_OFFSET       0x048u
@@ -30,6 +31,7 @@
 #define UVL_FIFO_STATUS_OFFSET    0x068u
 #define UVL_FIFO_HEAD_OFFSET      0x06Cu
 #define UVL_FIFO_POP_OFFSET       0x070u
+#define UVL_TP_APPLIED_OFFSET     0x074u
 #define UVL_MFG_MASK_OFFSET(n)    (0x100u + 4u * (n))
 #define UVL_MFG_OVR_COUNT_OFFSET  0x140u
 #define UVL_MFG_OVR_SEL_OFFSET(e) (0x180u + 16u * (e))
@@ -38,9 +40,15 @@
 
 /* Fixed values */
 #define UVL_ID_VALUE              0x55564C42u
-#define UVL_VERSION_VALUE         0x00010000u
+#define UVL_VERSION_VALUE         0x00010001u
 #define UVL_VERSION_MAJOR(v)      (((v) >> 16) & 0xFFFFu)
 #define UVL_VERSION_MINOR(v)      ((v) & 0xFFFFu)
+
+/* VERSION */
+#define UVL_VERSION_MINOR_SHIFT   0
+#define UVL_VERSION_MINOR_MASK    (0xFFFFu << UVL_VERSION_MINOR_SHIFT)
+#define UVL_VERSION_MAJOR_SHIFT   16
+#define UVL_VERSION_MAJOR_MASK    (0xFFFFu << UVL_VERSION_MAJOR_SHIFT)
 
 /* CTRL, one bit per write */
 #define UVL_CTRL_START            (1u << 0)
@@ -64,7 +72,8 @@
 #define UVL_STATUS_START_BLOCKED  (1u << 17)
 
 /* MODE */
-#define UVL_MODE_MFG              (1u << 0)
+#define UVL_MODE_MODE             (1u << 0)
+#define UVL_MODE_MFG              UVL_MODE_MODE
 #define UVL_MODE_DIAG_EN          (1u << 1)
 #define UVL_MODE_STOP_ON_FAIL     (1u << 2)
 #define UVL_MODE_RETRY_LIMIT_SHIFT 4
@@ -96,15 +105,28 @@
 #define UVL_DROOP_LIMIT_MASK      (0xFFFFu << UVL_DROOP_LIMIT_SHIFT)
 #define UVL_DROOP_RESET_VALUE     0x10000040u
 
-/* WDOG_QCH, WDOG_OTP, WDOG_RESET, WDOG_PROGRESS */
-#define UVL_WDOG_MASK                 0xFFFFu
+/* WDOG_QCH, WDOG_OTP, WDOG_RESET, WDOG_PROGRESS; a write below the minimum is refused */
+#define UVL_WDOG_CYCLES_SHIFT         0
+#define UVL_WDOG_CYCLES_MASK          (0xFFFFu << UVL_WDOG_CYCLES_SHIFT)
+#define UVL_WDOG_MASK                 UVL_WDOG_CYCLES_MASK
 #define UVL_WDOG_QCH_RESET_VALUE      4096u
 #define UVL_WDOG_OTP_RESET_VALUE      1024u
 #define UVL_WDOG_RESET_RESET_VALUE    65535u
 #define UVL_WDOG_PROGRESS_RESET_VALUE 4096u
+#define UVL_WDOG_QCH_MIN              16u
+#define UVL_WDOG_OTP_MIN              16u
+#define UVL_WDOG_RESET_MIN            16u
+#define UVL_WDOG_PROGRESS_MIN         64u
+
+/* TP_ENABLE (test-point word of a manufacturing run) and TP_APPLIED (word on tp_en) */
+#define UVL_TP_GROUPS                 16u
+#define UVL_TP_WORD_SHIFT             0
+#define UVL_TP_WORD_MASK              (0xFFFFu << UVL_TP_WORD_SHIFT)
+#define UVL_TP_GROUP(g)               (1u << (g))
 
 /* RESULT and per-interval class codes */
-#define UVL_RESULT_CODE_MASK      0x7u
+#define UVL_RESULT_CODE_SHIFT     0
+#define UVL_RESULT_CODE_MASK      (0x7u << UVL_RESULT_CODE_SHIFT)
 #define UVL_RESULT_ERROR          (1u << 4)
 #define UVL_RESULT_NONE           0u
 #define UVL_RESULT_PASS           1u
@@ -135,14 +157,18 @@
 #define UVL_CAUSE_RAILS              (1u << 16)
 #define UVL_CAUSE_CLKB_PHASE         (1u << 17)
 #define UVL_CAUSE_ABORT_EARLY        (1u << 18)
+#define UVL_CAUSE_TEST_POINT         (1u << 19)
 
 /* CLASS_LO/HI: interval n in bits [4(n%8)+2 : 4(n%8)] */
 #define UVL_CLASS_SHIFT(n)        (4u * ((n) & 7u))
+#define UVL_CLASS_MASK(n)         (0x7u << UVL_CLASS_SHIFT(n))
 /* RETRIES: interval n in bits [2n+1 : 2n] */
 #define UVL_RETRIES_SHIFT(n)      (2u * (n))
+#define UVL_RETRIES_MASK(n)       (0x3u << UVL_RETRIES_SHIFT(n))
 
 /* OTP_STATUS */
-#define UVL_OTP_CORRECTED_MASK    0xFFFFu
+#define UVL_OTP_CORRECTED_SHIFT   0
+#define UVL_OTP_CORRECTED_MASK    (0xFFFFu << UVL_OTP_CORRECTED_SHIFT)
 #define UVL_OTP_HEADER_OK         (1u << 16)
 
 /* DIAG_RUN: interval n re-run in bit n, failed without a table in bit 16+n */
@@ -152,7 +178,8 @@
 #define UVL_DIAG_CLEAN(n)         (1u << (n))
 
 /* FIFO_STATUS */
-#define UVL_FIFO_COUNT_MASK       0x1Fu
+#define UVL_FIFO_COUNT_SHIFT      0
+#define UVL_FIFO_COUNT_MASK       (0x1Fu << UVL_FIFO_COUNT_SHIFT)
 #define UVL_FIFO_DEPTH            16u
 #define UVL_FIFO_DROPPED_SHIFT    16
 #define UVL_FIFO_DROPPED_MASK     (0xFFFFu << UVL_FIFO_DROPPED_SHIFT)
@@ -167,7 +194,8 @@
 /* Manufacturing-mode masks and overrides */
 #define UVL_MFG_MASK_WORDS            16u
 #define UVL_MFG_OVERRIDES             8u
-#define UVL_MFG_OVR_COUNT_MASK        0xFu
+#define UVL_MFG_OVR_COUNT_SHIFT       0
+#define UVL_MFG_OVR_COUNT_MASK        (0xFu << UVL_MFG_OVR_COUNT_SHIFT)
 #define UVL_MFG_OVR_SEL_PATTERN_SHIFT 0
 #define UVL_MFG_OVR_SEL_PATTERN_MASK  (0xFFFu << UVL_MFG_OVR_SEL_PATTERN_SHIFT)
 #define UVL_MFG_OVR_SEL_GROUP_SHIFT   12

@@ -262,6 +262,9 @@ cycle, which is the same as the TAP request arriving one cycle later.
    * - complemented copy (``cfg_len_t``)
      - complement of the reset values
      - the same writes, from its own flops
+   * - test-point word (``TP_ENABLE``)
+     - 0
+     - accepted ``TP_ENABLE`` write, 0 on an ownership take
    * - manufacturing registers (``access_xmask_t``)
      - 0
      - accepted ``MFG_*`` write, 0 on an ownership take
@@ -289,7 +292,27 @@ refused. ``ABORT`` with no run active is accepted and sends no pulse.
 than one of its 32 bits set is refused. Reserved bits of a configuration
 write are dropped, and the legality checks look at the fields only, so an
 ``MFG_OVR_COUNT`` write of 0x19 is refused and one of 0x18 sets the count to
-8.
+8. The watchdog checks compare the 16-bit field with the package minimums
+(``WDOG_QCH_MIN``, ``WDOG_OTP_MIN`` and ``WDOG_RESET_MIN`` of 16,
+``WDOG_PROGRESS_MIN`` of 64), so a ``WDOG_PROGRESS`` write of 0x0001_0000
+is refused because its field is 0.
+
+``TP_ENABLE`` is a configuration register like ``MODE``. It takes the low
+16 bits of an accepted write, the run lock holds it, and an ownership take
+clears it before the write is applied. Its flops drive ``access_unit_tp``,
+which the sequencer copies to ``tp_en`` at the first window of a
+manufacturing run. ``TP_APPLIED`` reads ``seq_access_status.tp_applied``,
+the word on ``tp_en`` in that cycle, so software can see which word a BIST
+interval committed.
+
+Every register with fields has a packed struct in ``uvl_pkg``
+(``reg_status_t``, ``reg_run_t``, ``reg_wdog_t``, ``reg_tp_t`` and so on)
+with the field names of the register map and of the C header
+``uvl_regs.h``. The register file builds each read word from its struct and
+decodes each written word through it, and the case items are named word
+addresses (``WordRun``, ``WordTpEnable``). The ``CTRL`` bit ``RELEASE`` is the field
+``release_owner``, because ``release`` is a keyword. Registers that are one
+word (``CAUSE``, ``SIG_LO``, ``FIFO_POP``, the masks) have no struct.
 
 Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
 ``requester`` names the side whose ``START`` or ``ABORT`` was accepted.
@@ -360,8 +383,9 @@ handshake idle.
 
 The handshake raises the request level at the falling edge in Update-DR. On
 the ``clk`` side the rising request passes two synchronizer stages, may wait
-one cycle behind APB, and is answered in the cycle it is served, after which
-the acknowledge rises. That is at most five ``clk`` cycles (about 16 ns). The
+one cycle behind APB, and is answered in the cycle it is served. The
+acknowledge rises one cycle after the answer is loaded. That is at most six
+``clk`` cycles (about 19 ns). The
 acknowledge synchronizer runs on the rising edge of ``tck`` and the answer is
 taken on a falling edge. Counting the rising edge that leaves Update-DR as
 the first, at 40 MHz the acknowledge is in the synchronizer by the second, and
@@ -384,14 +408,26 @@ access executes, that is while the acknowledge is low and the ``tck`` side is
 waiting. It is therefore stable whenever the ``tck`` side can sample it, even
 across ``rst_n``. A reset-to-1 flag (``clk_tck_rsp_stale_q``) marks a word
 that does not belong to the current request. It is set by ``rst_n`` and
-cleared by the next execution, and the ``tck`` side takes it with the word and
-answers ``RSP_STALE`` (``ERROR`` set, ``RDATA`` 0) when it is set. If
-``rst_n`` arrives just as the ``tck`` side samples, only the flag can be
-caught changing. It is a single flop, so the answer is either the complete
-answer of the access, which executed before the reset, or ``ERROR`` with
-``RDATA`` 0, never a mix. The checker's ``a_answer_stable_to_capture``
-asserts that the word does not move between the first synchronizer stage
-seeing the acknowledge and the capture.
+cleared by the next execution, and the ``tck`` side answers ``RSP_STALE``
+(``ERROR`` set, ``RDATA`` 0) when it is set.
+
+Every level that crosses between the two clocks passes a ``uvl_sync``: the
+request, the acknowledge and the stale flag. The flag is the one level that
+changes asynchronously, because ``rst_n`` sets it at any moment, so the
+``tck`` side takes it from its own synchronizer (``u_stale_sync``, reset to
+stale by ``trst_n``) together with the word. Two synchronizers can resolve a
+change of the same edge on different ``tck`` edges, so the acknowledge rises
+one ``clk`` cycle after the answer word and the flag are loaded. By the time
+the acknowledge synchronizer shows a new acknowledge, the flag synchronizer
+shows the flag that went with it. A later ``rst_n`` can still set the flag
+while the acknowledge crosses. The ``tck`` side then takes either the old
+flag with the word, which ``rst_n`` does not touch, or the set flag, so the
+answer is the complete answer of an access that executed before the reset or
+``ERROR`` with ``RDATA`` 0, never a mix. The checker's
+``a_answer_settled_before_ack`` asserts that word and flag are stable in the
+cycle the acknowledge rises, and ``a_answer_stable_to_capture`` that the
+word does not move between the first synchronizer stage seeing the
+acknowledge and the capture.
 
 ``trst_n`` resets the controller, the instruction, the shift registers,
 ``OVERRUN`` and the ``tck`` side of the handshake, which clears ``BUSY``,
@@ -417,7 +453,12 @@ above, and a start in manufacturing mode. ``dv/unit/access``
 drives ``uvl_access`` over APB and a second ``uvl_access_regs`` on both ports,
 and predicts every answer, the configuration, its complement, the
 manufacturing registers, every command and every FIFO pop from a register
-model, with small sequencer and log models answering the commands. Its
+model, with small sequencer and log models answering the commands. Directed
+cases write each watchdog one below and exactly at its minimum, write
+``TP_ENABLE`` with reserved bits set, under the run lock, from the side that
+does not own the block and from both sides in one cycle, and take ownership
+over a nonzero ``TP_ENABLE``, and random traffic reads ``TP_APPLIED`` against
+a random word. Its
 two-port bench sends APB and TAP requests in the same cycle and in
 consecutive cycles, so a TAP request waits behind APB, and its model serves
 the TAP one cycle later. Both start from random state, reset in mid-traffic
@@ -434,6 +475,10 @@ completes between the capture and the update, ``tck`` stopped low in
 Update-DR for a write and for a ``START`` met by ``rst_n``, a request held
 through ``rst_n``, the two edges in Test-Logic-Reset after ``trst_n``,
 ``trst_n`` at rest and in mid-access at random delays, and ``tck`` at 40 MHz,
-250 MHz and 8 MHz. ``dv/unit/wrap`` pulses ``rst_n`` at eight points, a
-quarter ``tck`` period apart, while an acknowledge crosses to ``tck``, and
-accepts only the whole answer or ``RSP_STALE``.
+250 MHz and 8 MHz. At 250 MHz an access takes more than the two idle
+cycles, so each scan that starts an access waits 100 ns, and the bench
+checks that no access scan met ``BUSY``. ``dv/unit/wrap`` pulses ``rst_n`` at
+eight points, a quarter ``tck`` period apart, while an acknowledge crosses to
+``tck``, and at four points, a quarter ``clk`` period apart, in the cycle
+between the answer and the acknowledge, and accepts only the whole answer or
+``RSP_STALE``.
