@@ -25,8 +25,8 @@ module tb_wrap;
   // Clocks and resets
   logic            clk = 1'b0;
   logic            tck = 1'b0;
-  logic            rst_n = 1'b0;
-  logic            trst_n = 1'b0;
+  logic            rst_n = 1'b1;
+  logic            trst_n = 1'b1;
   int unsigned     tck_half_period;
   int unsigned     seed = 1;
   int unsigned     error_count = 0;
@@ -537,6 +537,11 @@ module tb_wrap;
     $display("seed %0d, clk half period %0d ps, tck half period %0d ps", seed, ClkHalfPeriod,
              tck_half_period);
 
+    // The resets start high so that their falling edges reach the flops, which
+    // otherwise keep their random initial state until a clock edge
+    #(1);
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
     #($urandom_range(5000, 20000));
     rst_n = 1'b1;
     #($urandom_range(0, 40000));
