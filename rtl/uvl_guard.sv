@@ -29,10 +29,8 @@ module uvl_guard
     input occ_state_e                   occ_guard_state,
     input isol_guard_t                  isol_guard_status,
     input isol_state_e                  isol_guard_state,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output guard_seq_t  guard_seq_ctrl,
     output guard_diag_t guard_diag_ctrl,
@@ -71,6 +69,7 @@ module uvl_guard
   logic                  health_otp_uncorrectable_q;
   logic                  health_otp_bad_header_q;
   logic                  health_record_index_error_q;
+  logic                  health_test_point_error_q;
   logic                  health_onehot_error_inv_q;
   logic                  health_prpg_parity_error_inv_q;
   logic                  health_misr_parity_error_inv_q;
@@ -78,6 +77,7 @@ module uvl_guard
   logic                  health_otp_uncorrectable_inv_q;
   logic                  health_otp_bad_header_inv_q;
   logic                  health_record_index_error_inv_q;
+  logic                  health_test_point_error_inv_q;
 
   // Counts
   logic                  count_error_q;
@@ -162,6 +162,12 @@ module uvl_guard
       .misr_guard_sig                 (misr_guard_sig),
       .occ_guard_events               (occ_guard_events),
       .store_guard_status             (store_guard_status),
+      .access_unit_cfg                (access_unit_cfg),
+      .store_seq_record               (store_seq_record),
+      .seq_guard_events               (seq_guard_events),
+      .guard_isol_force               (guard_isol_force),
+      .access_unit_tp                 (access_unit_tp),
+      .tp_en                          (tp_en),
       .health_onehot_error_q          (health_onehot_error_q),
       .health_prpg_parity_error_q     (health_prpg_parity_error_q),
       .health_misr_parity_error_q     (health_misr_parity_error_q),
@@ -169,13 +175,15 @@ module uvl_guard
       .health_otp_uncorrectable_q     (health_otp_uncorrectable_q),
       .health_otp_bad_header_q        (health_otp_bad_header_q),
       .health_record_index_error_q    (health_record_index_error_q),
+      .health_test_point_error_q      (health_test_point_error_q),
       .health_onehot_error_inv_q      (health_onehot_error_inv_q),
       .health_prpg_parity_error_inv_q (health_prpg_parity_error_inv_q),
       .health_misr_parity_error_inv_q (health_misr_parity_error_inv_q),
       .health_phase_error_inv_q       (health_phase_error_inv_q),
       .health_otp_uncorrectable_inv_q (health_otp_uncorrectable_inv_q),
       .health_otp_bad_header_inv_q    (health_otp_bad_header_inv_q),
-      .health_record_index_error_inv_q(health_record_index_error_inv_q)
+      .health_record_index_error_inv_q(health_record_index_error_inv_q),
+      .health_test_point_error_inv_q  (health_test_point_error_inv_q)
   );
 
   uvl_guard_count u_count (
@@ -222,6 +230,7 @@ module uvl_guard
     check_cause[CAUSE_COUNT]             = count_error_q;
     check_cause[CAUSE_CONFIG_PAIR]       = count_config_error_q;
     check_cause[CAUSE_CLKB_PHASE]        = health_phase_error_q;
+    check_cause[CAUSE_TEST_POINT]        = health_test_point_error_q;
   end
 
   // Complemented copies, low for a cause
@@ -242,6 +251,7 @@ module uvl_guard
     check_cause_inv[CAUSE_COUNT] = count_error_inv_q;
     check_cause_inv[CAUSE_CONFIG_PAIR] = count_config_error_inv_q;
     check_cause_inv[CAUSE_CLKB_PHASE] = health_phase_error_inv_q;
+    check_cause_inv[CAUSE_TEST_POINT] = health_test_point_error_inv_q;
   end
 
   // Safe state

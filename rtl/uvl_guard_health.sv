@@ -1,27 +1,33 @@
-// State encoding, parity, clock phase and OTP error checks
+// State encoding, parity, clock phase, OTP error and test-point checks
 //
 // Every input is registered once and checked in the next stage, so each
-// error flop sees one short cone. Each error flop has a complemented twin that
-// feeds the second error rail. The checks run whether or not a run is
-// active, because a broken state machine or a lost clk_b phase matters to
-// the partition in functional operation as well.
+// error flop sees one short cone, and each error flop has a complemented twin
+// that feeds the second error rail. The checks run whether or not a run is
+// active, because a broken state machine, a lost clk_b phase or a test point
+// left enabled matters to the partition in functional operation as well.
 module uvl_guard_health
   import uvl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input seq_state_e   seq_guard_state,
-    input occ_state_e   occ_guard_state,
-    input isol_state_e  isol_guard_state,
-    input store_state_e store_guard_state,
-    input prpg_guard_t  prpg_guard_parity,
+    input seq_state_e                   seq_guard_state,
+    input occ_state_e                   occ_guard_state,
+    input isol_state_e                  isol_guard_state,
+    input store_state_e                 store_guard_state,
+    input prpg_guard_t                  prpg_guard_parity,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input misr_guard_t  misr_guard_sig,
-    input occ_guard_t   occ_guard_events,
-    input store_guard_t store_guard_status,
+    input misr_guard_t                  misr_guard_sig,
+    input occ_guard_t                   occ_guard_events,
+    input store_guard_t                 store_guard_status,
+    input cfg_t                         access_unit_cfg,
+    input store_seq_t                   store_seq_record,
+    input seq_guard_t                   seq_guard_events,
+    input guard_isol_t                  guard_isol_force,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [TP_GROUPS-1:0] access_unit_tp,
+    input logic         [TP_GROUPS-1:0] tp_en,
 
     output logic health_onehot_error_q,
     output logic health_prpg_parity_error_q,
@@ -30,13 +36,15 @@ module uvl_guard_health
     output logic health_otp_uncorrectable_q,
     output logic health_otp_bad_header_q,
     output logic health_record_index_error_q,
+    output logic health_test_point_error_q,
     output logic health_onehot_error_inv_q,
     output logic health_prpg_parity_error_inv_q,
     output logic health_misr_parity_error_inv_q,
     output logic health_phase_error_inv_q,
     output logic health_otp_uncorrectable_inv_q,
     output logic health_otp_bad_header_inv_q,
-    output logic health_record_index_error_inv_q
+    output logic health_record_index_error_inv_q,
+    output logic health_test_point_error_inv_q
 );
 
   // Registered inputs
@@ -107,6 +115,69 @@ module uvl_guard_health
       health_otp_uncorrectable_q  <= health_uncorrectable_q;
       health_otp_bad_header_q     <= health_bad_header_q;
       health_record_index_error_q <= health_index_q;
+    end
+  end
+
+  // Test-point word
+  // The word may be nonzero only while the sequencer is in a window or in the
+  // halt before its exit and the isolation unit holds the partition active.
+  // We keep our own complemented copy of the committed word, loaded at the
+  // sequencer's commit strobe from the store or TP_ENABLE, and compare the
+  // port with it. In the commit cycle the port already shows the new word, so
+  // that cycle compares with the source itself.
+  localparam seq_state_e SeqWordStates = seq_state_e'(
+      SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN | SEQ_HALT);
+  localparam int unsigned IsolActiveBit = $clog2(ISOL_ACTIVE);
+
+  logic [TP_GROUPS-1:0] health_tp_en_q;
+  logic [TP_GROUPS-1:0] health_tp_source_q;
+  logic                 health_tp_commit_q;
+  logic                 health_tp_window_q;
+  logic                 health_tp_safe_q;
+  logic [TP_GROUPS-1:0] health_tp_word_inv_q;
+  logic [TP_GROUPS-1:0] health_tp_expected;
+  logic                 health_tp_mismatch;
+  logic                 health_tp_outside;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_tp_en_q     <= '0;
+      health_tp_source_q <= '0;
+      health_tp_commit_q <= 1'b0;
+      health_tp_window_q <= 1'b0;
+      health_tp_safe_q   <= 1'b0;
+    end else begin
+      health_tp_en_q <= tp_en;
+      health_tp_source_q <= (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
+                                                                   : store_seq_record.head.tp_word;
+      health_tp_commit_q <= seq_guard_events.tp_commit;
+      health_tp_window_q <= ((seq_guard_state & SeqWordStates) != '0)
+                          && isol_guard_state[IsolActiveBit];
+      health_tp_safe_q <= guard_isol_force.force_safe;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_tp_word_inv_q <= '1;
+    end else if (!health_tp_window_q || health_tp_safe_q) begin
+      health_tp_word_inv_q <= '1;
+    end else if (health_tp_commit_q) begin
+      health_tp_word_inv_q <= ~health_tp_source_q;
+    end
+  end
+
+  assign health_tp_expected = health_tp_commit_q ? health_tp_source_q : ~health_tp_word_inv_q;
+  assign health_tp_mismatch = health_tp_window_q && (health_tp_en_q != health_tp_expected);
+  assign health_tp_outside  = !health_tp_window_q && (health_tp_en_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_test_point_error_q     <= 1'b0;
+      health_test_point_error_inv_q <= 1'b1;
+    end else begin
+      health_test_point_error_q     <= health_tp_mismatch || health_tp_outside;
+      health_test_point_error_inv_q <= !(health_tp_mismatch || health_tp_outside);
     end
   end
 

@@ -1,13 +1,11 @@
 // OTP reader for the interval records, override tables and diagnostic words
 //
-// On a start we read and check the header, then read records first_index to
-// last_index in order, word by word through the read engine, into a two-stage
-// staging buffer. The oldest complete and checked stage is presented to the
-// sequencer until it is released, and a record is fetched only into a free
-// stage. The table reader shares the read engine and goes first, because its
-// words are needed one pattern ahead while a record is needed one interval
-// ahead. Any uncorrectable word, bad header, bad record field, broken override
-// table or wrong record index stops every read until the next start or stop.
+// After a start we check the header, then read the run's records word by word
+// into two staging stages and present the oldest complete stage until the
+// sequencer releases it. The table reader shares the read engine and goes
+// first, because its words are needed a pattern ahead and a record an
+// interval ahead. Any uncorrectable word or bad header, record or table stops
+// every read until the next start or stop.
 module uvl_store
   import uvl_pkg::*;
 (

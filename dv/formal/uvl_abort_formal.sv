@@ -7,6 +7,7 @@ module uvl_abort_formal
     input logic                          clk,
     input logic                          rst_release,
     input cfg_t                          cfg_free,
+    input logic         [ TP_GROUPS-1:0] tp_word_free,
     input cmd_t                          cmd_free,
     input store_seq_t                    store_seq_record,
     input store_guard_t                  store_guard_status,
@@ -53,6 +54,15 @@ module uvl_abort_formal
 
   assign cfg_inv = ~cfg_q.len;
 
+  // TP_ENABLE, locked with the configuration
+  logic [TP_GROUPS-1:0] tp_word_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tp_word_q <= tp_word_free;
+    end
+  end
+
   always_comb begin
     assume (cfg_q.len.shift_len != '0 && cfg_q.len.shift_len <= 8'd2);
     assume (cfg_q.len.pattern_last <= 8'd1);
@@ -92,6 +102,7 @@ module uvl_abort_formal
   logic                         clamp_en;
   logic                         scan_en;
   logic                         rh_req;
+  logic        [ TP_GROUPS-1:0] tp_en;
   cmd_t                         cmd_q;
   logic                         run_locked_q;
 
@@ -120,10 +131,12 @@ module uvl_abort_formal
       .rst_n             (rst_n),
       .access_unit_cfg   (cfg_q),
       .access_unit_cmd   (cmd_q),
+      .access_unit_tp    (tp_word_q),
       .store_seq_record  (store_seq_record),
       .occ_seq_status    (occ_seq_status),
       .isol_seq_status   (isol_seq_status),
       .guard_seq_ctrl    (guard_seq_ctrl),
+      .guard_isol_force  (guard_isol_force),
       .seq_store_ctrl    (seq_store_ctrl),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
       .seq_decomp_sample (seq_decomp_sample),
@@ -134,7 +147,8 @@ module uvl_abort_formal
       .seq_isol_ctrl     (seq_isol_ctrl),
       .seq_guard_events  (seq_guard_events),
       .seq_guard_state   (seq_guard_state),
-      .seq_access_status (seq_access_status)
+      .seq_access_status (seq_access_status),
+      .tp_en             (tp_en)
   );
 
   uvl_isol #(
@@ -179,6 +193,8 @@ module uvl_abort_formal
       .occ_guard_state     (occ_guard_state),
       .isol_guard_status   (isol_guard_status),
       .isol_guard_state    (isol_guard_state),
+      .access_unit_tp      (tp_word_q),
+      .tp_en               (tp_en),
       .guard_seq_ctrl      (guard_seq_ctrl),
       .guard_diag_ctrl     (guard_diag_ctrl),
       .guard_isol_force    (guard_isol_force),

@@ -2,23 +2,25 @@
 module uvl_store_check
   import uvl_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
+    input logic                          clk,
+    input logic                          rst_n,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input seq_store_t         seq_store_ctrl,
-    input logic               otp_req,
-    input logic               otp_rvalid,
-    input store_seq_t         store_seq_record,
-    input store_guard_t       store_guard_status,
-    input store_state_e       store_guard_state,
+    input seq_store_t                    seq_store_ctrl,
+    input logic                          otp_req,
+    input logic                          otp_rvalid,
+    input store_seq_t                    store_seq_record,
+    input store_guard_t                  store_guard_status,
+    input store_state_e                  store_guard_state,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [1:0] stage_busy_q,
-    input logic         [1:0] stage_valid_q,
-    input logic               state_idle,
-    input logic               state_error,
-    input logic               table_unload_staged,
-    input logic               cmd_start
+    input logic         [    RING_W-1:0] store_prpg_seed,
+    input logic         [NUM_CHAINS-1:0] store_xmask_base,
+    input logic         [           1:0] stage_busy_q,
+    input logic         [           1:0] stage_valid_q,
+    input logic                          state_idle,
+    input logic                          state_error,
+    input logic                          table_unload_staged,
+    input logic                          cmd_start
 );
 
   logic store_cmd;
@@ -58,6 +60,10 @@ module uvl_store_check
       store_seq_record.head_valid && !seq_store_ctrl.release_stage && !store_cmd |=>
       store_seq_record.head_valid && $stable(
       store_seq_record.head
+  ) && $stable(
+      store_prpg_seed
+  ) && $stable(
+      store_xmask_base
   ));
 
   a_release_needs_head :
