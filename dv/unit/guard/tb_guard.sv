@@ -57,29 +57,31 @@ module tb_guard;
   endtask
 
   // Guard inputs
-  cfg_t         cfg;
-  cfg_len_t     cfg_inv;
-  cmd_t         cmd;
-  seq_guard_t   seq_events;
-  seq_state_e   seq_state;
-  seq_unload_t  unload;
-  store_seq_t   record;
-  store_guard_t store_status;
-  store_state_e store_state;
-  prpg_guard_t  prpg_parity;
-  misr_guard_t  misr_sig;
-  occ_guard_t   occ_events;
-  occ_state_e   occ_state;
-  isol_guard_t  isol_status;
-  isol_state_e  isol_state;
+  cfg_t                         cfg;
+  cfg_len_t                     cfg_inv;
+  cmd_t                         cmd;
+  seq_guard_t                   seq_events;
+  seq_state_e                   seq_state;
+  seq_unload_t                  unload;
+  store_seq_t                   record;
+  store_guard_t                 store_status;
+  store_state_e                 store_state;
+  prpg_guard_t                  prpg_parity;
+  misr_guard_t                  misr_sig;
+  occ_guard_t                   occ_events;
+  occ_state_e                   occ_state;
+  isol_guard_t                  isol_status;
+  isol_state_e                  isol_state;
+  logic         [TP_GROUPS-1:0] tp_register;
+  logic         [TP_GROUPS-1:0] tp_port;
 
   // Guard outputs
-  guard_seq_t   guard_seq;
-  guard_diag_t  guard_diag;
-  guard_isol_t  guard_force;
-  log_t         guard_log;
-  logic         safe_err_p;
-  logic         safe_err_n;
+  guard_seq_t                   guard_seq;
+  guard_diag_t                  guard_diag;
+  guard_isol_t                  guard_force;
+  log_t                         guard_log;
+  logic                         safe_err_p;
+  logic                         safe_err_n;
 
   uvl_guard u_guard (
       .clk                 (clk),
@@ -99,6 +101,8 @@ module tb_guard;
       .occ_guard_state     (occ_state),
       .isol_guard_status   (isol_status),
       .isol_guard_state    (isol_state),
+      .access_unit_tp      (tp_register),
+      .tp_en               (tp_port),
       .guard_seq_ctrl      (guard_seq),
       .guard_diag_ctrl     (guard_diag),
       .guard_isol_force    (guard_force),
@@ -223,6 +227,8 @@ module tb_guard;
     occ_state    = OCC_FUNCTIONAL;
     isol_status  = '0;
     isol_state   = ISOL_IDLE;
+    tp_register  = '0;
+    tp_port      = '0;
   endtask
 
   task automatic apply_reset(input int unsigned low_cycles);

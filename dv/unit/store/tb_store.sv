@@ -21,7 +21,7 @@ module tb_store;
   localparam int unsigned ClkHalfPeriod = 1562;
   localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned CodeBits = 72;
-  localparam int unsigned RecordWords = 11;
+  localparam int unsigned RecordWords = 12;
   localparam int unsigned NumRecords = 16;
   localparam int unsigned CaseTimeout = 20_000;
 
@@ -72,6 +72,8 @@ module tb_store;
   logic         [OTP_CHECK_W-1:0] otp_rcheck;
   logic                           otp_rerror;
   store_seq_t                     store_seq_record;
+  logic         [     RING_W-1:0] store_prpg_seed;
+  logic         [ NUM_CHAINS-1:0] store_xmask_base;
   store_guard_t                   store_guard_status;
   store_state_e                   store_guard_state;
 
@@ -88,6 +90,8 @@ module tb_store;
       .otp_rcheck        (otp_rcheck),
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
+      .store_prpg_seed   (store_prpg_seed),
+      .store_xmask_base  (store_xmask_base),
       .store_guard_status(store_guard_status),
       .store_guard_state (store_guard_state),
       .store_xmask_stage (store_xmask_stage),
@@ -167,9 +171,10 @@ module tb_store;
       control[23:19]           = '0;
       control[31:24]           = '0;
       image[record_addr(r, 0)] = control;
-      for (int unsigned w = 1; w < RecordWords; w++) begin
+      for (int unsigned w = 1; w < RecordWords - 1; w++) begin
         image[record_addr(r, w)] = {$urandom(), $urandom()};
       end
+      image[record_addr(r, RecordWords-1)] = {48'h0, 16'($urandom())};
     end
   endtask
 
@@ -310,9 +315,9 @@ module tb_store;
   int unsigned presented_count;
 
   task automatic check_head(input int unsigned index);
-    logic    [OTP_DATA_W-1:0] control;
-    record_t                  head;
-    logic    [NUM_CHAINS-1:0] mask;
+    logic         [OTP_DATA_W-1:0] control;
+    record_head_t                  head;
+    logic         [NUM_CHAINS-1:0] mask;
     control = image[record_addr(index, 0)];
     head    = store_seq_record.head;
     for (int unsigned n = 0; n < 8; n++) begin
@@ -325,14 +330,17 @@ module tb_store;
         head.diag_addr != control[63:48]) begin
       report_error($sformatf("record %0d control fields differ", index));
     end
-    if (head.seed != image[record_addr(index, 1)]) begin
+    if (store_prpg_seed != image[record_addr(index, 1)]) begin
       report_error($sformatf("record %0d seed differs", index));
     end
     if (head.signature != image[record_addr(index, 2)]) begin
       report_error($sformatf("record %0d signature differs", index));
     end
-    if (head.mask != mask) begin
+    if (store_xmask_base != mask) begin
       report_error($sformatf("record %0d mask differs", index));
+    end
+    if (head.tp_word != image[record_addr(index, 11)][15:0]) begin
+      report_error($sformatf("record %0d test-point word differs", index));
     end
   endtask
 
@@ -1111,25 +1119,34 @@ module tb_store;
     // Stray answers with nothing outstanding
     stray_enable = 1'b1;
     run_clean("stray answers", 0, 15, 0);
-    stray_enable                 = 1'b0;
+    stray_enable                  = 1'b0;
 
     // Single-bit errors in a seed, a signature and a control word
-    flip_mask[record_addr(2, 1)] = one_bit(17);
-    flip_mask[record_addr(3, 2)] = one_bit(63);
-    flip_mask[record_addr(4, 0)] = one_bit(2);
-    flip_mask[0]                 = one_bit(70);
-    run_clean("single errors", 0, 7, 4);
-    if (store_guard_status.corrected_count != 4) begin
-      report_error($sformatf("corrected_count %0d, expected 4", store_guard_status.corrected_count
+    flip_mask[record_addr(2, 1)]  = one_bit(17);
+    flip_mask[record_addr(3, 2)]  = one_bit(63);
+    flip_mask[record_addr(4, 0)]  = one_bit(2);
+    flip_mask[0]                  = one_bit(70);
+    flip_mask[record_addr(5, 11)] = one_bit(7);
+    run_clean("single errors", 0, 7, 5);
+    if (store_guard_status.corrected_count != 5) begin
+      report_error($sformatf("corrected_count %0d, expected 5", store_guard_status.corrected_count
                    ));
     end
-    expected_count = 4;
+    expected_count = 5;
 
     // Every single-bit position in a seed word
     build_image(16);
     for (int unsigned position = 0; position < CodeBits; position++) begin
       flip_mask[record_addr(0, 1)] = one_bit(position);
       run_clean($sformatf("bit %0d", position), 0, 0, 1);
+      expected_count++;
+    end
+
+    // Every single-bit position in a test-point word
+    build_image(16);
+    for (int unsigned position = 0; position < CodeBits; position++) begin
+      flip_mask[record_addr(0, 11)] = one_bit(position);
+      run_clean($sformatf("test-point bit %0d", position), 0, 0, 1);
       expected_count++;
     end
     if (store_guard_status.corrected_count != 16'(expected_count)) begin
@@ -1148,6 +1165,12 @@ module tb_store;
     build_image(16);
     flip_mask[record_addr(1, 0)] = one_bit(0) | one_bit(1);
     run_error("double in control", 0, 7, 1, 1, 0, 0);
+    build_image(16);
+    flip_mask[record_addr(3, 11)] = one_bit(2) | one_bit(12);
+    run_error("double in test-point word", 0, 7, 3, 1, 0, 0);
+    build_image(16);
+    flip_mask[record_addr(6, 11)] = one_bit(30) | one_bit(67);
+    run_error("double in test-point word and check", 0, 7, 6, 1, 0, 0);
     build_image(16);
     flip_mask[record_addr(4, 7)] = one_bit(0) | one_bit(4) | one_bit(70);
     run_error("syndrome above 71", 0, 7, 4, 1, 0, 0);
@@ -1254,8 +1277,8 @@ module tb_store;
     consumer_delay_max = 0;
     expected_count     = 0;
     while (expected_count < 65600) begin
-      run_clean("saturation", 0, 15, 177);
-      expected_count += 177;
+      run_clean("saturation", 0, 15, NumRecords * RecordWords + 1);
+      expected_count += NumRecords * RecordWords + 1;
     end
     if (store_guard_status.corrected_count != 16'hFFFF) begin
       report_error($sformatf(
