@@ -2,11 +2,22 @@
 module uvl_cover_health
   import uvl_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [3:0] health_onehot_ok,
-    input logic       health_prpg_parity_diff_q,
-    input logic       health_misr_parity_q
+    input logic                 clk,
+    input logic                 rst_n,
+    // Only the mode is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                 access_unit_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [          3:0] health_onehot_ok,
+    input logic                 health_prpg_parity_diff_q,
+    input logic                 health_misr_parity_q,
+    input logic                 health_tp_commit_q,
+    input logic                 health_tp_window_q,
+    input logic                 health_tp_safe_q,
+    input logic [TP_GROUPS-1:0] health_tp_source_q,
+    input logic [TP_GROUPS-1:0] health_tp_word_inv_q,
+    input logic                 health_tp_mismatch,
+    input logic                 health_tp_outside
 );
 
   // Upsets seen by the health checks, one per checked unit
@@ -22,5 +33,30 @@ module uvl_cover_health
   cover property (@(posedge clk) disable iff (!rst_n) health_prpg_parity_diff_q);
   c_upset_misr :
   cover property (@(posedge clk) disable iff (!rst_n) health_misr_parity_q);
+
+  // Test-point word: nonzero commits in each mode, both faults, and the
+  // copy cleared with a word in it at the exit and in the safe state
+  logic tp_commit_word;
+  logic tp_copy_held;
+
+  assign tp_commit_word = health_tp_commit_q && health_tp_window_q && (health_tp_source_q != '0);
+  assign tp_copy_held   = health_tp_word_inv_q != '1;
+
+  c_tp_commit_bist :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_commit_word && (access_unit_cfg.len.mode == MODE_BIST));
+  c_tp_commit_mfg :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_commit_word && (access_unit_cfg.len.mode == MODE_MFG));
+  c_tp_port_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_mismatch);
+  c_tp_outside_windows :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_outside);
+  c_tp_clear_exit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_copy_held && !health_tp_window_q && !health_tp_safe_q);
+  c_tp_clear_safe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_copy_held && health_tp_window_q && health_tp_safe_q);
 
 endmodule

@@ -2,32 +2,35 @@
 module uvl_guard_check
   import uvl_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
+    input logic                         clk,
+    input logic                         rst_n,
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                       access_unit_cfg,
-    input cmd_t                       access_unit_cmd,
-    input seq_unload_t                seq_unload_tag,
-    input seq_guard_t                 seq_guard_events,
-    input misr_guard_t                misr_guard_sig,
-    input seq_state_e                 seq_guard_state,
-    input occ_state_e                 occ_guard_state,
-    input isol_state_e                isol_guard_state,
-    input store_state_e               store_guard_state,
-    input guard_seq_t                 guard_seq_ctrl,
-    input guard_isol_t                guard_isol_force,
-    input isol_guard_t                isol_guard_status,
-    input log_t                       guard_access_log,
+    input cfg_t                         access_unit_cfg,
+    input cmd_t                         access_unit_cmd,
+    input seq_unload_t                  seq_unload_tag,
+    input seq_guard_t                   seq_guard_events,
+    input misr_guard_t                  misr_guard_sig,
+    input seq_state_e                   seq_guard_state,
+    input occ_state_e                   occ_guard_state,
+    input isol_state_e                  isol_guard_state,
+    input store_state_e                 store_guard_state,
+    input guard_seq_t                   guard_seq_ctrl,
+    input guard_isol_t                  guard_isol_force,
+    input isol_guard_t                  isol_guard_status,
+    input log_t                         guard_access_log,
+    input store_seq_t                   store_seq_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       safe_err_p,
-    input logic                       safe_err_n,
-    input logic                       log_in_run,
-    input logic         [CAUSE_W-1:0] check_cause,
-    input logic         [CAUSE_W-1:0] check_cause_inv,
-    input logic         [CAUSE_W-1:0] log_cause_q,
-    input logic         [CAUSE_W-1:0] shadow_cause_inv_q,
-    input logic                       shadow_split_q
+    input logic         [TP_GROUPS-1:0] access_unit_tp,
+    input logic         [TP_GROUPS-1:0] tp_en,
+    input logic                         safe_err_p,
+    input logic                         safe_err_n,
+    input logic                         log_in_run,
+    input logic         [  CAUSE_W-1:0] check_cause,
+    input logic         [  CAUSE_W-1:0] check_cause_inv,
+    input logic         [  CAUSE_W-1:0] log_cause_q,
+    input logic         [  CAUSE_W-1:0] shadow_cause_inv_q,
+    input logic                         shadow_split_q
 );
 
   logic states_onehot;
@@ -273,6 +276,80 @@ module uvl_guard_check
 
   a_exit_reaches_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) exit_wait_q < 9'(EXIT_BOUND));
+
+  // The backstop clamps only a partition that its own run has quiesced:
+  // every port of this run has accepted, or the entry's answer wait has
+  // timed out, after which the exit holds every QREQn low. The isolation
+  // checker's clamp invariant is off while the backstop holds, so this is
+  // the check that the backstop never clamps a partition in functional use.
+  logic run_quiesced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_quiesced_q <= 1'b0;
+    end else if (access_unit_cmd.start) begin
+      run_quiesced_q <= 1'b0;
+    end else if (isol_guard_status.all_accepted || qch_answer) begin
+      run_quiesced_q <= 1'b1;
+    end
+  end
+
+  a_safe_only_when_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      guard_isol_force.force_safe
+  ) |-> run_quiesced_q || isol_guard_status.all_accepted);
+
+  // Test-point word
+  // Our own model of the word that tp_en may show: zero outside the windows
+  // and the halt, the source at a commit, and the last commit in between.
+  // Every other word reaches the log as cause 19 three cycles later, and
+  // cause 19 is never logged without one.
+  localparam seq_state_e TpStates = seq_state_e'(
+      SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN | SEQ_HALT);
+
+  logic                 tp_window;
+  logic [TP_GROUPS-1:0] tp_source;
+  logic [TP_GROUPS-1:0] tp_model_q;
+  logic [TP_GROUPS-1:0] tp_allowed;
+  logic                 tp_bad;
+
+  assign tp_window = ((seq_guard_state & TpStates) != '0)
+                  && ((isol_guard_state & ISOL_ACTIVE) != '0);
+  assign tp_source = (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
+                                                            : store_seq_record.head.tp_word;
+
+  always_comb begin
+    if (!tp_window) begin
+      tp_allowed = '0;
+    end else if (seq_guard_events.tp_commit) begin
+      tp_allowed = tp_source;
+    end else begin
+      tp_allowed = tp_model_q;
+    end
+  end
+
+  assign tp_bad = tp_en != tp_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_model_q <= '0;
+    end else if (!tp_window || guard_isol_force.force_safe) begin
+      tp_model_q <= '0;
+    end else if (seq_guard_events.tp_commit) begin
+      tp_model_q <= tp_source;
+    end
+  end
+
+  a_test_point_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_bad |-> ##3 guard_access_log.cause[CAUSE_TEST_POINT]);
+
+  a_test_point_cause_needs_word :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      guard_access_log.cause[CAUSE_TEST_POINT]
+  ) |-> $past(
+      tp_bad, 3
+  ));
 
   // Safe state
   a_force_safe_held :

@@ -6,8 +6,10 @@
 // guard's retry, diagnostic re-run, stop and exit orders like the sequencer
 // does. Expected log contents come from the classification rules written out
 // again below, and timings are checked against the figures of the interface
-// specification. The last part forces the cause flops and reductions of one
-// error rail at a time.
+// specification. The test-point word is committed at each interval's first
+// shift as the sequencer does, and faults change the port against that model.
+// The last part forces the cause flops and reductions of one error rail at a
+// time.
 module tb_guard;
   import uvl_pkg::*;
   bind uvl_guard_log uvl_cover_guard u_cover_guard (.*);
@@ -183,6 +185,7 @@ module tb_guard;
     seq_events.retry_start   = 1'b0;
     seq_events.progress      = 1'b0;
     seq_events.flush_done    = 1'b0;
+    seq_events.tp_commit     = 1'b0;
     unload.sample            = 1'b0;
     misr_sig.sig_valid       = 1'b0;
     occ_events.shift_pulse   = 1'b0;
@@ -314,16 +317,23 @@ module tb_guard;
   endfunction
 
   // Run model
-  logic            [MISR_W-1:0] signatures                      [NUM_INTERVALS_MAX];
-  logic            [MISR_W-1:0] last_driven_signature;
-  int unsigned                  attempts                        [NUM_INTERVALS_MAX];
-  longint unsigned              cause_cycle;
-  bit                           flush_enable;
-  bit                           abort_after_flush;
-  bit                           abort_before_retry_start = 1'b0;
-  int                           rerun_interval = -1;
-  bit                           abort_in_rerun = 1'b0;
-  bit                           abandoned_compare = 1'b0;
+  logic            [   MISR_W-1:0] signatures                      [NUM_INTERVALS_MAX];
+  logic            [   MISR_W-1:0] last_driven_signature;
+  int unsigned                     attempts                        [NUM_INTERVALS_MAX];
+  longint unsigned                 cause_cycle;
+  bit                              flush_enable;
+  bit                              abort_after_flush;
+  bit                              abort_before_retry_start = 1'b0;
+  int                              rerun_interval = -1;
+  bit                              abort_in_rerun = 1'b0;
+  bit                              abandoned_compare = 1'b0;
+
+  // Test-point words as the sequencer commits them, and the faults on them
+  bit                              tp_enable = 1'b0;
+  bit                              tp_words_given = 1'b0;
+  logic            [TP_GROUPS-1:0] tp_words                        [NUM_INTERVALS_MAX];
+  logic            [TP_GROUPS-1:0] tp_commit_flip = '0;
+  bit                              tp_left_at_exit = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -343,6 +353,9 @@ module tb_guard;
     FAULT_WAKE_TIMEOUT,
     FAULT_RUNAWAY_SHIFT,
     FAULT_RUNAWAY_CAPTURE,
+    FAULT_TP_FLIP,
+    FAULT_TP_WRONG_COMMIT,
+    FAULT_TP_STALE,
     FAULT_NO_PULSES
   } fault_e;
 
@@ -383,6 +396,7 @@ module tb_guard;
   task automatic exit_sequence(input stuck_e stuck, input bit wake_timeout = 1'b0);
     seq_state  = SEQ_EXIT;
     isol_state = ISOL_HANDOFF;
+    if (!tp_left_at_exit) tp_port = '0;
     steps(3);
     if (stuck == STUCK_NONE || stuck == STUCK_SEQ_ACTIVE) begin
       isol_status.handoff_request = 1'b1;
@@ -425,6 +439,7 @@ module tb_guard;
     seq_state             = SEQ_IDLE;
     isol_state            = ISOL_IDLE;
     occ_state             = OCC_FUNCTIONAL;
+    tp_port               = '0;
     steps(6);
   endtask
 
@@ -454,6 +469,7 @@ module tb_guard;
       record.head.index       = record_interval;
       record.head.signature   = signatures[record_interval];
       record.head.diag_addr   = plan.no_table[record_interval] ? 16'h0000 : 16'h0400;
+      record.head.tp_word     = tp_words[record_interval];
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
       seq_events.progress     = 1'b1;
@@ -474,10 +490,17 @@ module tb_guard;
     end
     step();
 
-    // Shifts, two cycles apart to keep the test short
+    // Shifts, two cycles apart to keep the test short. The interval's
+    // test-point word reaches the port at its first shift.
     for (int unsigned shift = 0; shift < shifts; shift++) begin
       occ_events.shift_pulse = 1'b1;
       seq_events.progress    = 1'b1;
+      if (shift == 0 && loads && pattern == 0) begin
+        if (tp_commit_flip != '0) cause_cycle = cycle + 1;
+        tp_port              = tp_words[record_interval] ^ tp_commit_flip;
+        seq_events.tp_commit = 1'b1;
+        tp_commit_flip       = '0;
+      end
       steps(2);
     end
 
@@ -536,6 +559,7 @@ module tb_guard;
     for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
       signatures[i] = {$urandom, $urandom};
       attempts[i]   = 0;
+      if (!tp_words_given) tp_words[i] = tp_enable ? TP_GROUPS'($urandom) : '0;
     end
     last_window = plan.intervals * plan.patterns;
     set_config(plan.intervals, plan.patterns, SHIFT_LEN_W'(plan.shift_len),
@@ -588,9 +612,21 @@ module tb_guard;
             cmd.abort                    = 1'b1;
             prpg_parity.parity_predicted = 1'b1;
           end
+          FAULT_TP_FLIP: begin
+            tp_port[TP_GROUPS-1] = ~tp_port[TP_GROUPS-1];
+          end
+          FAULT_TP_STALE: begin
+            // The port shows a word before this run has committed one
+            tp_port = tp_words[plan.intervals-1] | TP_GROUPS'(1);
+          end
           default:             ;
         endcase
-        step();
+        if (fault == FAULT_TP_WRONG_COMMIT) begin
+          // The commit of this window takes a word that differs from the record
+          tp_commit_flip = TP_GROUPS'(1) << $urandom_range(0, TP_GROUPS - 1);
+        end else begin
+          step();
+        end
         isol_status.droop_abort      = 1'b0;
         occ_events.phase_error       = 1'b0;
         prpg_parity.parity_predicted = 1'b0;
@@ -1020,9 +1056,11 @@ module tb_guard;
       CAUSE_OTP_HEADER:        store_status.bad_header = 1'b1;
       CAUSE_RECORD_INDEX:      store_status.index_error = 1'b1;
       CAUSE_CONFIG_PAIR:       cfg_inv.shift_len[3] = ~cfg_inv.shift_len[3];
+      CAUSE_TEST_POINT:        tp_port = TP_GROUPS'(16'h0100);
       default:                 ;
     endcase
     step();
+    tp_port                    = '0;
     prpg_parity.parity_actual  = 1'b0;
     misr_sig.parity_error      = 1'b0;
     occ_events.phase_error     = 1'b0;
@@ -1164,6 +1202,54 @@ module tb_guard;
     expect_true(!guard_force.force_safe, "clamped without a run: rst_n releases the safe state");
   endtask
 
+  // Test-point word in the safe state
+  // A BIST fault that neither the sequencer nor uvl_isol answers leaves both
+  // in their window states until the backstop forces the safe state. The
+  // sequencer's own flop drops the word one edge after force_safe, which must
+  // pass, while a port that keeps the word must be cause 19 even though the
+  // window states are still shown.
+  task automatic tp_safe_case(input string name, input bit port_follows);
+    logic        [TP_GROUPS-1:0] word;
+    int unsigned                 waited;
+    set_config(4, 2, 3, 0, 1'b0);
+    clear_monitor();
+    word = TP_GROUPS'($urandom) | TP_GROUPS'(1);
+    start_run();
+    quiesce(8);
+    record.head_valid       = 1'b1;
+    record.head.index       = '0;
+    record.head.tp_word     = word;
+    seq_events.load_commit  = 1'b1;
+    seq_events.window_start = 1'b1;
+    seq_events.progress     = 1'b1;
+    step();
+    tp_port                = word;
+    seq_events.tp_commit   = 1'b1;
+    occ_events.shift_pulse = 1'b1;
+    seq_events.progress    = 1'b1;
+    steps(6);
+    occ_events.phase_error = 1'b1;
+    step();
+    occ_events.phase_error = 1'b0;
+    waited                 = 0;
+    while (!guard_force.force_safe && waited < GUARD_BACKSTOP_CYCLES + 20) begin
+      step();
+      waited++;
+    end
+    expect_true(guard_force.force_safe, $sformatf("%s: safe state forced", name));
+    step();
+    if (port_follows) tp_port = '0;
+    steps(8);
+    expect_true(guard_log.cause[CAUSE_CLKB_PHASE] && guard_log.cause[CAUSE_COUNT], $sformatf(
+                "%s: cause 0x%08h lacks the fault or the safe state", name, guard_log.cause));
+    expect_true(guard_log.cause[CAUSE_TEST_POINT] == !port_follows, $sformatf(
+                "%s: test-point cause %0b", name, guard_log.cause[CAUSE_TEST_POINT]));
+    expect_true(guard_log.result == RESULT_BIST_FAULT && safe_err_p && !safe_err_n, $sformatf(
+                "%s: result %0d pair (%0b, %0b)", name, guard_log.result, safe_err_p, safe_err_n));
+    tp_port = '0;
+    apply_reset(3);
+  endtask
+
   // Manufacturing run: no records, no compares, complete without error
   // The run has I*P + 1 windows of L shifts after its sync and warm-up slots,
   // which carry progress but no shift. Signatures with pattern_last are driven
@@ -1173,20 +1259,24 @@ module tb_guard;
     MFG_CLEAN,
     MFG_EXTRA_WINDOW,
     MFG_MISSING_WINDOW,
-    MFG_SHORT_FLUSH
+    MFG_SHORT_FLUSH,
+    MFG_TP_MISMATCH
   } mfg_fault_e;
 
   task automatic manufacturing_case(input string name, input int unsigned intervals,
                                     input int unsigned patterns, input int unsigned shift_len,
                                     input mfg_fault_e fault);
-    int unsigned windows;
-    int unsigned window_shifts;
-    bit          fault_expected;
+    int unsigned               windows;
+    int unsigned               window_shifts;
+    bit                        fault_expected;
+    logic        [CAUSE_W-1:0] fault_cause;
     windows = intervals * patterns + 1;
     if (fault == MFG_EXTRA_WINDOW) windows++;
     if (fault == MFG_MISSING_WINDOW) windows--;
     fault_expected = fault != MFG_CLEAN;
+    fault_cause    = CAUSE_W'(1) << (fault == MFG_TP_MISMATCH ? CAUSE_TEST_POINT : CAUSE_COUNT);
     set_config(intervals, patterns, SHIFT_LEN_W'(shift_len), 3, 1'b1);
+    tp_register     = tp_enable ? (TP_GROUPS'($urandom) | TP_GROUPS'(1)) : '0;
     cfg.len.mode    = MODE_MFG;
     cfg.diag_enable = 1'b1;
     cfg_inv         = ~cfg.len;
@@ -1206,6 +1296,14 @@ module tb_guard;
       for (int unsigned shift = 0; shift < window_shifts; shift++) begin
         occ_events.shift_pulse = 1'b1;
         seq_events.progress    = 1'b1;
+        // TP_ENABLE is committed at every interval's first shift, and the
+        // mismatch fault commits a word with one bit changed in interval 1
+        if (tp_enable && shift == 0 && window % patterns == 0 && window < intervals * patterns)
+        begin
+          tp_port = tp_register;
+          if (fault == MFG_TP_MISMATCH && window == patterns) tp_port[3] = ~tp_port[3];
+          seq_events.tp_commit = 1'b1;
+        end
         steps(2);
       end
       if (window < windows - 1) begin
@@ -1242,14 +1340,13 @@ module tb_guard;
                 && guard_log.interval_retries == '0,
         $sformatf("%s: SIG, CLASS and RETRIES stay 0", name));
     if (fault_expected) begin
-      expect_true(
-          guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT),
-          $sformatf(
-          "%s: result %0d cause 0x%08h, expected a count fault",
-          name,
-          guard_log.result,
-          guard_log.cause
-          ));
+      expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause == fault_cause,
+                  $sformatf(
+                  "%s: result %0d cause 0x%08h, expected a count or test-point fault",
+                  name,
+                  guard_log.result,
+                  guard_log.cause
+                  ));
       expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf("%s: error pair set", name
                   ));
       expect_true(exit_seen, $sformatf("%s: exit_run raised", name));
@@ -1292,6 +1389,7 @@ module tb_guard;
         CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[12] = 1'b0;
         CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[13] = 1'b0;
         CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_a.rail_cause_q[15] = 1'b0;
+        CAUSE_TEST_POINT:        force u_guard.u_log.u_rail_a.rail_cause_q[19] = 1'b0;
         default:                 force u_guard.u_log.u_rail_a.rail_cause_q[17] = 1'b0;
       endcase
       2'b01:
@@ -1303,6 +1401,7 @@ module tb_guard;
         CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[12] = 1'b1;
         CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_a.rail_cause_q[13] = 1'b1;
         CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_a.rail_cause_q[15] = 1'b1;
+        CAUSE_TEST_POINT:        force u_guard.u_log.u_rail_a.rail_cause_q[19] = 1'b1;
         default:                 force u_guard.u_log.u_rail_a.rail_cause_q[17] = 1'b1;
       endcase
       2'b10:
@@ -1314,6 +1413,7 @@ module tb_guard;
         CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[12] = 1'b0;
         CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[13] = 1'b0;
         CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_b.rail_cause_q[15] = 1'b0;
+        CAUSE_TEST_POINT:        force u_guard.u_log.u_rail_b.rail_cause_q[19] = 1'b0;
         default:                 force u_guard.u_log.u_rail_b.rail_cause_q[17] = 1'b0;
       endcase
       default:
@@ -1325,6 +1425,7 @@ module tb_guard;
         CAUSE_PRPG_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[12] = 1'b1;
         CAUSE_MISR_PARITY:       force u_guard.u_log.u_rail_b.rail_cause_q[13] = 1'b1;
         CAUSE_CONFIG_PAIR:       force u_guard.u_log.u_rail_b.rail_cause_q[15] = 1'b1;
+        CAUSE_TEST_POINT:        force u_guard.u_log.u_rail_b.rail_cause_q[19] = 1'b1;
         default:                 force u_guard.u_log.u_rail_b.rail_cause_q[17] = 1'b1;
       endcase
     endcase
@@ -1377,9 +1478,11 @@ module tb_guard;
       CAUSE_OTP_HEADER:        store_status.bad_header = 1'b1;
       CAUSE_RECORD_INDEX:      store_status.index_error = 1'b1;
       CAUSE_CONFIG_PAIR:       cfg_inv.shift_len[3] = ~cfg_inv.shift_len[3];
+      CAUSE_TEST_POINT:        tp_port = TP_GROUPS'(16'h0100);
       default:                 ;
     endcase
     step();
+    tp_port                    = '0;
     prpg_parity.parity_actual  = 1'b0;
     misr_sig.parity_error      = 1'b0;
     occ_events.phase_error     = 1'b0;
@@ -1804,7 +1907,7 @@ module tb_guard;
   initial begin
     plan_t plan;
     expect_t expected;
-    int unsigned rail_causes[8] = '{
+    int unsigned rail_causes[9] = '{
         CAUSE_OTP_UNCORRECTABLE,
         CAUSE_OTP_HEADER,
         CAUSE_RECORD_INDEX,
@@ -1812,7 +1915,8 @@ module tb_guard;
         CAUSE_PRPG_PARITY,
         CAUSE_MISR_PARITY,
         CAUSE_CONFIG_PAIR,
-        CAUSE_CLKB_PHASE
+        CAUSE_CLKB_PHASE,
+        CAUSE_TEST_POINT
     };
 
     if ($value$plusargs("seed=%d", seed)) begin
@@ -2035,6 +2139,54 @@ module tb_guard;
     manufacturing_case("manufacturing run, window too few", 3, 2, 3, MFG_MISSING_WINDOW);
     manufacturing_case("manufacturing run, short flush", 2, 2, 3, MFG_SHORT_FLUSH);
 
+    // Test points: commits in both modes, a port that differs from the
+    // commit, a word outside the windows, and the clears at the exit and in
+    // the safe state
+    tp_enable = 1'b1;
+    run_and_check("test-point words in a clean run", clean_plan(4, 2, 3));
+    plan             = clean_plan(4, 2, 3);
+    plan.retry_limit = 2;
+    plan.diag_enable = 1'b1;
+    plan.mismatch[1] = 4'b0011;
+    plan.mismatch[2] = 4'b0111;
+    run_and_check("test-point words with retries and a re-run", plan);
+    plan = clean_plan(4, 2, 3);
+    run_fault("test-point port bit flipped in a window", plan, FAULT_TP_FLIP, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+    run_fault("test-point word differs from the record at its commit", plan, FAULT_TP_WRONG_COMMIT,
+              4, RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+    manufacturing_case("manufacturing run with TP_ENABLE", 2, 3, 4, MFG_CLEAN);
+    manufacturing_case("manufacturing run, port differs from TP_ENABLE", 2, 3, 4, MFG_TP_MISMATCH);
+
+    // A cleared copy turns the last run's word, shown before the next commit,
+    // into a mismatch
+    tp_words_given = 1'b1;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) tp_words[i] = TP_GROUPS'($urandom) | TP_GROUPS'(1);
+    run_and_check("test-point words before a stale word", clean_plan(2, 2, 3));
+    run_fault("last run's test-point word before the commit", clean_plan(2, 2, 3), FAULT_TP_STALE,
+              0, RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+
+    // A word left on the port when the sequencer takes its exit
+    tp_left_at_exit = 1'b1;
+    clear_monitor();
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    tp_left_at_exit = 1'b0;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
+        $sformatf(
+        "test-point word left at the exit: result %0d cause 0x%08h",
+        guard_log.result,
+        guard_log.cause
+        ));
+    clear_log();
+    tp_words_given = 1'b0;
+
+    idle_fault_case("test-point word outside a run", CAUSE_TEST_POINT);
+    tp_safe_case("test-point word dropped in the safe state", 1'b1);
+    tp_safe_case("test-point word kept in the safe state", 1'b0);
+    tp_enable        = 1'b0;
+
     // Single stuck nodes on the compare valid, the log gate and the stop and
     // exit flops: a run whose intervals mismatch must never end as a pass
     plan             = clean_plan(2, 2, 3);
@@ -2186,8 +2338,10 @@ module tb_guard;
 
     // Random plans
     for (int run = 0; run < RandomRuns; run++) begin
+      tp_enable = run % 2 == 1;
       run_and_check($sformatf("random run %0d", run), random_plan());
     end
+    tp_enable = 1'b0;
 
     $display("tb_guard: %0d checks, %0d errors", check_count, error_count);
     if (error_count != 0) begin
