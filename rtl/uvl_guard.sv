@@ -5,9 +5,9 @@
 // copy, watches every wait of the run and the health of the other units, and
 // classifies the run into the log and the dual-rail error, whose two rails
 // are built apart and fed from two copies of the cause path. A final fail can
-// be re-run for diagnostics. Every reason to
-// end a run early leaves through exit_run, and its own backstop forces the
-// safe state if the reset handoff does not follow.
+// be re-run for diagnostics. Every reason to end a run early leaves through
+// exit_run, and our own backstop forces the safe state if the reset handoff
+// does not follow.
 module uvl_guard
   import uvl_pkg::*;
 (

@@ -1,14 +1,13 @@
 // Retry policy, diagnostic re-runs, classification, sticky log and the
 // dual-rail error
 //
-// The two compare rails enter two separately built class paths, each in its
-// own rail module with its own cause flops and error flop. Rail B takes its
-// compare fail and check causes from the second copy in uvl_guard_shadow. A
-// compare whose paths disagree, error flops that stop being complementary, or
-// a split between the two copies is a rails fault, so a stuck node on one path
-// turns a mismatch or a BIST fault into a BIST fault rather than a pass.
-// A cause in a run raises exit_run for the rest of the run. A final fail with
-// DIAG_EN is re-run once through the retry order, and its compares are ignored.
+// The two compare rails feed two separately built class paths, each in its
+// own rail module, and rail B takes its inputs from the second copy in
+// uvl_guard_shadow. Paths that disagree, error flops that stop being
+// complementary or copies that split are a rails fault, so a stuck node turns
+// a mismatch or a BIST fault into a BIST fault and never into a pass. A cause
+// in a run holds exit_run to the run's end, and a final fail with DIAG_EN is
+// re-run once through the retry order with its compares ignored.
 module uvl_guard_log
   import uvl_pkg::*;
 (

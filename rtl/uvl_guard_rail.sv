@@ -1,14 +1,12 @@
 // One rail of the dual-rail error
 //
-// Each rail takes the new causes, its own copy of the check flops, its own
-// compare fail and the abort into its own flops, reduces them and sets its
-// own error flop. The clear wins over the reduction, because the causes held
-// in the flops were logged before the clear, so the error is cleared together
-// with the log. Each rail filters LOG_CLEAR on its own and takes a stuck clear
-// as a cause. Rail B keeps every flop complemented and reduces with an AND of
-// the complements, so its gates have nothing in common with rail A. The
-// module is kept as its own hierarchy through synthesis, so the two rails are
-// never merged.
+// Each rail loads the new causes, its own copy of the check flops, its own
+// compare fail and the abort into its own flops and reduces them into its own
+// error flop. The clear wins over the reduction, because the held causes were
+// logged before it, and each rail filters LOG_CLEAR itself and takes a stuck
+// clear as a cause. Rail B keeps every flop complemented and reduces with an
+// AND of the complements, so it shares no gate with rail A, and the module
+// keeps its own hierarchy so that synthesis never merges the two rails.
 (* keep_hierarchy *)
 module uvl_guard_rail
   import uvl_pkg::*;

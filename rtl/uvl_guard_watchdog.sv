@@ -1,14 +1,12 @@
 // Watchdogs on the run's waits
 //
-// Each wait named in the configuration has its own timer, restarted when the
-// wait starts. The OTP timer also restarts on every read issued, because
-// back-to-back reads keep the wait high and the limit is per read. The
-// progress timer runs through the whole run and every progress strobe from
-// the sequencer restarts it. It is held, not cleared, while one of the other
-// waits or a droop pause is in force, so a stall that an OTP read splits in
-// two still adds up. The pulse timer does not trust the sequencer's progress
-// strobe: during the windows it restarts only on a shift or capture pulse
-// that the clock controller issued, and its expiry is a progress timeout too.
+// Each configured wait has its own timer, restarted when the wait starts and,
+// for the OTP, on every read issued, because the limit is per read. The
+// progress timer runs through the whole run, restarts on every progress
+// strobe and is held, not cleared, during the other waits and droop pauses,
+// so a stall split by an OTP read still adds up. The pulse timer trusts only
+// the shift and capture pulses that the clock controller issued during the
+// windows, and its expiry is a progress timeout too.
 module uvl_guard_watchdog
   import uvl_pkg::*;
 (

@@ -231,8 +231,8 @@ change, and in manufacturing mode on every sync and warm-up slot, which shift
 nothing. A window that waits for override entries or a diagnostic word sees
 one counted cycle per read, between the answer and the next request, so a
 wait of ``n`` reads needs ``WDOG_PROGRESS`` above ``n``. The largest such wait
-is a record (11 words), 16 override words and a diagnostic word, far below
-the reset value of 4096.
+is a record (12 words), 16 override words and a diagnostic word, 29 reads,
+well below the smallest accepted ``WDOG_PROGRESS`` of 64.
 
 Health checks
 ^^^^^^^^^^^^^
@@ -241,6 +241,33 @@ The four state vectors, the PRPG parity pair, the MISR parity error, the
 phase error and the OTP error flags are registered once and checked in the
 next stage. These run at all times, because a broken encoding or a lost
 ``clk_b`` phase matters to a partition in functional use as well.
+
+Test-point word
+^^^^^^^^^^^^^^^
+
+The health checks also watch ``tp_en``, so that a stuck bit is a BIST fault
+and never a silent change of the capture. We keep our own complemented copy
+of the committed word. It loads at the sequencer's ``tp_commit`` strobe, from
+``head.tp_word`` of the store's record in BIST mode and from ``TP_ENABLE`` in
+manufacturing mode, and it is cleared when the run leaves its windows and when
+the backstop forces the safe state. The windows, as the guard sees them, are
+the sequencer's settle, record, shift, capture, drain and halt states while
+the isolation unit is in its active state.
+
+Inside the windows the port must equal the copy. In the commit cycle the port
+already shows the new word, so that cycle compares with the source itself.
+Outside the windows the port must be zero. Either fault is cause 19 in both
+copies of the cause path, three cycles after the port showed the word, and a
+run takes the exit as for any other BIST fault. Outside a run it is logged as
+a BIST fault with no exit, like the other health checks.
+
+For example, take ``tp_en[5]`` stuck at 1 in a BIST run. The first interval
+whose word has bit 5 clear raises cause 19 at its commit. If every word has
+bit 5 set, the fault shows in the first exit cycle, where the sequencer has
+dropped the word and the port still reads ``0x0020``. The sequencer also
+clears ``tp_en`` one edge after ``force_safe``, without waiting for its own
+exit, and the copy clears on the same edge, so a sequencer that never reaches
+its exit still leaves a partition with no test point enabled.
 
 Classification and retry
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -523,6 +550,16 @@ filters, like the command input they already share. A stuck 1 there is
 refused as a stuck clear and a stuck 0 only keeps the error set. The
 diagnostic part of the log in ``uvl_diag`` still clears on ``LOG_CLEAR``.
 
+The safe state clamps the partition and holds every ``q_reqn`` low, so it
+must only ever be forced on a partition that its own run has quiesced. The
+isolation checker's clamp invariant is off while ``force_safe`` holds, so the
+guard checker asserts this instead: ``force_safe`` rises only after a cycle in
+which every port of the run had accepted, or the entry's answer wait had
+timed out. The abort proof (``make formal-abort``) proves the same for the
+cycle in which the backstop decides, by k-induction at depth 4, with
+``uvl_seq``, ``uvl_isol`` and ``uvl_guard`` at one Q-channel port, two
+intervals of two patterns and shift lengths up to 2.
+
 Choices where the specification is silent
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -546,6 +583,9 @@ Choices where the specification is silent
   configured interval (counted from the complemented copy) as pass or
   intermittent, or cause 14 is logged. This turns a stuck compare valid, or a
   stuck stop or exit flop, into a BIST fault instead of a pass.
+* The guard's view of the windows for ``tp_en`` needs both the sequencer's
+  state and the isolation unit's active state, so a word left on the port
+  once either has moved on is cause 19.
 * An ``ABORT`` before every port is known to have accepted is held until the
   isolation unit either cancels the quiesce (cause 18) or raises the handoff
   request (cause 1), because an abort that meets the last accept in the

@@ -70,15 +70,19 @@ reads nothing and ``header_ok`` stays 0. On ``seq_store_t.start`` in BIST
 mode we latch ``last_index``, read the header at 0x0000
 and check magic, version and a record count above ``last_index``. Then
 records ``first_index`` to ``last_index`` are read in order, word 0 to word
-10 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
+11 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
 record index it was read for and the word number, so the write side needs no
 counter of its own and the index check compares against the tag.
 
 The staging buffer has two stages of one ``record_t`` each, in flops. A
 stage becomes busy when word 0 of a record is requested for it and valid when
-word 10 has been written without an error. ``store_seq_t.head`` shows the
-stage under the head pointer, and ``release_stage`` frees it and moves the
-pointer. Word 0 of the next record is requested only into a stage that is not
+word 11 has been written without an error. The stage under the head pointer
+is presented in three parts: ``store_seq_t.head`` carries the fields that the
+sequencer and the guard read (``record_head_t``, with the test-point word
+``tp_word`` from bits [15:0] of word 11), while the seed goes straight to
+``uvl_prpg`` on ``store_prpg_seed`` and the mask base to ``uvl_xmask`` on
+``store_xmask_base``. All three hold until ``release_stage`` frees the stage
+and moves the pointer. Word 0 of the next record is requested only into a stage that is not
 busy, so with a slow consumer at most two records are ahead.
 
 .. list-table::
@@ -121,8 +125,11 @@ busy, so with a slow consumer at most two records are ahead.
 An error flushes the read path and moves to ``STORE_ERROR``. A record with
 an error never becomes valid, while records completed before it stay in the
 buffer. A word that meets a start or stop in the same cycle belongs to the
-dropped run and raises no pulse. Header fields other than magic, version and
-count, and reserved record bits, are not checked, because the specification
+dropped run and raises no pulse. Word 11 goes through the decoder like
+every other word, so a single-bit error in it is corrected and counted and a
+double-bit error is an uncorrectable word. Header fields other than magic,
+version and count, and reserved record bits (bits [63:16] of word 11
+included), are not checked, because the specification
 defines a bad header and a bad record by those fields only. ``LOW_TOGGLE`` is
 passed on as read.
 
@@ -405,7 +412,10 @@ Tests
 latency, stray answers, corrupted and failed words and a stuck address bit,
 against a sequencer model with random release delays. It checks every
 presented record field by field, the request order and the stage limit,
-``otp_wait`` each cycle and the error pulses of each case. For the tables a
+``otp_wait`` each cycle and the error pulses of each case. Records carry a
+random 16-bit test-point word, which must come out on ``head.tp_word`` after a
+single-bit error in each of the 72 code positions of word 11, and two
+double-bit errors in word 11 stop the fetch at their record. For the tables a
 window model of the sequencer drives ``unload_next`` and the unload tag and
 waits for ``unload_ready``, and a model of the X-mask stage checks at every
 pattern start that the stage holds exactly the image's entries of that

@@ -1,3 +1,9 @@
+# uvl_seq, uvl_isol and uvl_guard with free inputs at small sizes, proved by
+# k-induction at depth 4, so every property holds in every reachable cycle.
+# An abort or BIST fault once every port has accepted, and a Q-channel timeout
+# of the entry's answer wait, reach rh_req within 256 cycles. The backstop
+# decides on the safe state only in a run whose ports have all accepted or
+# whose entry answer wait has timed out.
 [options]
 mode prove
 depth 4

@@ -272,6 +272,35 @@ module uvl_abort_formal
     backstop_force_past_q <= rst_n && backstop_force;
   end
 
+  // The backstop decides on the safe state only in a run whose ports have
+  // all accepted, or whose entry answer wait has timed out (the answer wait
+  // ends at the first fall of qch_wait). The decision is checked rather than
+  // the rise of force_safe, because a START in the deciding cycle belongs to
+  // the next run.
+  logic quiesced_q;
+  logic qch_wait_past_q;
+  logic answered_q;
+  logic decide_safe;
+
+  always_ff @(posedge clk) begin
+    qch_wait_past_q <= rst_n && isol_guard_status.qch_wait;
+    if (!rst_n || cmd_q.start) begin
+      quiesced_q <= 1'b0;
+      answered_q <= 1'b0;
+    end else begin
+      if (qch_wait_past_q && !isol_guard_status.qch_wait) begin
+        answered_q <= 1'b1;
+      end
+      if (isol_guard_status.all_accepted || (guard_seq_ctrl.qch_timeout && !answered_q)) begin
+        quiesced_q <= 1'b1;
+      end
+    end
+  end
+
+  assign decide_safe = backstop_armed && !backstop_force && backstop_count == $bits(
+      backstop_count
+  )'(GUARD_BACKSTOP_CYCLES - 1);
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (waited_q < Bound);
@@ -288,6 +317,12 @@ module uvl_abort_formal
               || u_guard.u_backstop.backstop_qch_answer);
       assert (!qch_waiting_q || rh_req || backstop_force || (backstop_armed
               && BoundW'(backstop_count) + BoundW'(1) >= qch_waited_q));
+      assert (qch_wait_past_q == u_guard.u_backstop.backstop_qch_wait_q);
+      assert (answered_q == u_guard.u_backstop.backstop_answered_q);
+      assert (!u_guard.u_backstop.backstop_accepted_seen_q || quiesced_q);
+      assert (!u_guard.u_backstop.backstop_qch_seen_q || quiesced_q);
+      assert (!decide_safe || quiesced_q || isol_guard_status.all_accepted
+              || (guard_seq_ctrl.qch_timeout && !answered_q));
     end
   end
 

@@ -294,10 +294,14 @@ module uvl_guard_check
     end
   end
 
+  // The cycle before the rise is the one that decides, and a START in it
+  // belongs to the next run
   a_safe_only_when_quiesced :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       guard_isol_force.force_safe
-  ) |-> run_quiesced_q || isol_guard_status.all_accepted);
+  ) |-> $past(
+      run_quiesced_q || isol_guard_status.all_accepted || qch_answer
+  ));
 
   // Test-point word
   // Our own model of the word that tp_en may show: zero outside the windows
