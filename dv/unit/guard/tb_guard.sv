@@ -334,6 +334,7 @@ module tb_guard;
   logic            [TP_GROUPS-1:0] tp_words                        [NUM_INTERVALS_MAX];
   logic            [TP_GROUPS-1:0] tp_commit_flip = '0;
   bit                              tp_left_at_exit = 1'b0;
+  bit                              tp_isol_first = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -394,6 +395,12 @@ module tb_guard;
 
   // Exit: handoff, acknowledge and wake-up as uvl_isol reports them
   task automatic exit_sequence(input stuck_e stuck, input bit wake_timeout = 1'b0);
+    if (tp_isol_first) begin
+      // uvl_isol starts the exit while the sequencer still shows its window
+      // state and word
+      isol_state = ISOL_SE_OFF;
+      steps(3);
+    end
     seq_state  = SEQ_EXIT;
     isol_state = ISOL_HANDOFF;
     if (!tp_left_at_exit) tp_port = '0;
@@ -2176,6 +2183,21 @@ module tb_guard;
                 && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
         $sformatf(
         "test-point word left at the exit: result %0d cause 0x%08h",
+        guard_log.result,
+        guard_log.cause
+        ));
+    clear_log();
+
+    // The same word while uvl_isol has already left its active state
+    tp_isol_first = 1'b1;
+    clear_monitor();
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    tp_isol_first = 1'b0;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
+        $sformatf(
+        "test-point word after the isolation exit: result %0d cause 0x%08h",
         guard_log.result,
         guard_log.cause
         ));
