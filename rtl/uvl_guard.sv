@@ -31,6 +31,7 @@ module uvl_guard
     input isol_state_e                  isol_guard_state,
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
+    input logic                         tp_mode,
 
     output guard_seq_t  guard_seq_ctrl,
     output guard_diag_t guard_diag_ctrl,
@@ -168,6 +169,7 @@ module uvl_guard
       .guard_isol_force               (guard_isol_force),
       .access_unit_tp                 (access_unit_tp),
       .tp_en                          (tp_en),
+      .tp_mode                        (tp_mode),
       .health_onehot_error_q          (health_onehot_error_q),
       .health_prpg_parity_error_q     (health_prpg_parity_error_q),
       .health_misr_parity_error_q     (health_misr_parity_error_q),

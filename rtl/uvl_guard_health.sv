@@ -28,6 +28,7 @@ module uvl_guard_health
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
+    input logic                         tp_mode,
 
     output logic health_onehot_error_q,
     output logic health_prpg_parity_error_q,
@@ -138,6 +139,8 @@ module uvl_guard_health
   logic [TP_GROUPS-1:0] health_tp_expected;
   logic                 health_tp_mismatch;
   logic                 health_tp_outside;
+  logic                 health_tp_mode_q;
+  logic                 health_tp_mode_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +149,9 @@ module uvl_guard_health
       health_tp_commit_q <= 1'b0;
       health_tp_window_q <= 1'b0;
       health_tp_safe_q   <= 1'b0;
+      health_tp_mode_q   <= 1'b0;
     end else begin
+      health_tp_mode_q <= tp_mode;
       health_tp_en_q <= tp_en;
       health_tp_source_q <= (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
                                                                    : store_seq_record.head.tp_word;
@@ -169,15 +174,21 @@ module uvl_guard_health
 
   assign health_tp_expected = health_tp_commit_q ? health_tp_source_q : ~health_tp_word_inv_q;
   assign health_tp_mismatch = health_tp_window_q && (health_tp_en_q != health_tp_expected);
-  assign health_tp_outside  = !health_tp_window_q && (health_tp_en_q != '0);
+  assign health_tp_outside = !health_tp_window_q && (health_tp_en_q != '0);
+
+  // tp_mode comes from the clock controller's next state, so it must match
+  // the state register in every cycle
+  assign health_tp_mode_error = health_tp_mode_q
+      != ((health_occ_state_q == OCC_TEST) || (health_occ_state_q == OCC_CAPTURE));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       health_test_point_error_q     <= 1'b0;
       health_test_point_error_inv_q <= 1'b1;
     end else begin
-      health_test_point_error_q     <= health_tp_mismatch || health_tp_outside;
-      health_test_point_error_inv_q <= !(health_tp_mismatch || health_tp_outside);
+      health_test_point_error_q <= health_tp_mismatch || health_tp_outside || health_tp_mode_error;
+      health_test_point_error_inv_q <= !(health_tp_mismatch || health_tp_outside
+          || health_tp_mode_error);
     end
   end
 

@@ -327,6 +327,7 @@ module uvl_top
       .isol_guard_status   (isol_guard_status),
       .isol_guard_state    (isol_guard_state),
       .tp_en               (tp_en),
+      .tp_mode             (tp_mode),
       .guard_seq_ctrl      (guard_seq_ctrl),
       .guard_diag_ctrl     (guard_diag_ctrl),
       .guard_isol_force    (guard_isol_force),
