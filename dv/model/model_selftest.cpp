@@ -821,6 +821,13 @@ void check_test_point_runs() {
   check(retried.result == uvl::kResultIntermittent &&
             retried.capture_words == std::vector<uint16_t>{1, 1, 2, 2, 4, 2, 2, 4, 4},
         "capture words of a retry of interval 1");
+  // The retry's unload-invalid window loads pattern 0 of interval 1, and the flush keeps word 2
+  check(retried.window_words == std::vector<uint16_t>{1, 1, 2, 2, 4, 2, 2, 4, 4, 4},
+        "window words of a retry of interval 1");
+  check(uvl::groups_always_on(retry, retry_records) == 0, "image leaves every group off in some interval");
+  retry_records[1].tp_word |= 0x0005;
+  retry_records[2].tp_word |= 0x0001;
+  check(uvl::groups_always_on(retry, retry_records) == 0x0001, "group 0 on in every interval");
 
   // A diagnostic re-run applies its interval's word, and the tables follow the words
   uvl::RunConfig diag = two;

@@ -116,6 +116,8 @@ void BistRun::shift_window(int load, int unload) {
   const uint8_t held = load >= 0 ? held_groups(load / patterns_, load % patterns_, records_[load / patterns_].low_toggle)
                                  : 0;
   Bits512 first_load{};
+  const uint16_t previous_word = prediction_.window_words.empty() ? 0 : prediction_.window_words.back();
+  prediction_.window_words.push_back(load >= 0 ? records_[load / patterns_].tp_word : previous_word);
 
   uint64_t pattern_misr = 0;
   uint64_t pattern_taint = 0;
@@ -369,6 +371,14 @@ void good_diag_table(const RunConfig& cfg, std::vector<IntervalRecord>& records,
     records[i].diag_table.assign(words.begin() + static_cast<std::ptrdiff_t>(i * patterns),
                                  words.begin() + static_cast<std::ptrdiff_t>((i + 1) * patterns));
   }
+}
+
+uint16_t groups_always_on(const RunConfig& cfg, const std::vector<IntervalRecord>& records) {
+  uint16_t groups = 0xFFFF;
+  for (int interval = 0; interval <= cfg.interval_last; interval++) {
+    groups &= static_cast<size_t>(interval) < records.size() ? records[static_cast<size_t>(interval)].tp_word : 0;
+  }
+  return groups;
 }
 
 uint32_t fifo_head_register(const DiagEntry& entry) {

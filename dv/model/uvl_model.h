@@ -237,6 +237,7 @@ struct RunPrediction {
   int windows = 0;   // windows run, retries included
   int captures = 0;  // capture windows run, retries included
   std::vector<uint16_t> capture_words;  // test-point word of each of those captures
+  std::vector<uint16_t> window_words;   // word in force in each window, the flush window keeping the last
   // Diagnostic word of each pattern of the run, from its last unload:
   // [31:0] M[31:0] ^ M[63:32] of the pattern alone, [63:32] the parities of
   // the masked response bits of each 16-chain group over the pattern
@@ -406,6 +407,11 @@ bool partition_gate(int op, bool a, bool b, bool c);
 // pulses once, first or on the other domain's first edge (CAPTURE 0 for
 // domain A). Empty when no assignment exists.
 TestCube fault_cube(const PartitionConfig& part, const Fault& fault, std::mt19937_64& rng);
+
+// Groups that the test-point words of intervals 0 to interval_last all
+// enable. An image must leave this at 0, so that a point whose enable is
+// stuck on shows as a mismatch in an interval that turns it off.
+uint16_t groups_always_on(const RunConfig& cfg, const std::vector<IntervalRecord>& records);
 
 // Register images of a prediction
 uint32_t class_register(const std::vector<int>& classes, int first_interval);

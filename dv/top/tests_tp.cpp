@@ -111,17 +111,17 @@ void log_word_changes(Harness& h, WordChanges& changes) {
   };
 }
 
-// A run without retries: each new word one edge before the first shift edge
-// of its interval, and 0 again at the exit, after the last shift edge and by
-// the rise of rh_req
-void expect_word_changes(Harness& h, const WordChanges& changes, const std::vector<uint16_t>& words, int patterns) {
+// Each new word one edge before the first shift edge of the window that
+// brings it, and 0 again at the exit, after the last shift edge and by the
+// rise of rh_req
+void expect_word_changes(Harness& h, const WordChanges& changes, const std::vector<uint16_t>& window_words) {
+  expect_eq(h, "shift windows against the model's windows", h.shift_windows.size(), window_words.size());
   WordChanges expected;
   uint16_t word = 0;
-  for (size_t i = 0; i < words.size(); ++i) {
-    if (words[i] == word) continue;
-    word = words[i];
-    const size_t window = i * size_t(patterns);
-    expected.emplace_back(window < h.shift_windows.size() ? h.shift_windows[window].first_shift_cycle - 1 : 0, word);
+  for (size_t w = 0; w < window_words.size(); ++w) {
+    if (window_words[w] == word) continue;
+    word = window_words[w];
+    expected.emplace_back(w < h.shift_windows.size() ? h.shift_windows[w].first_shift_cycle - 1 : 0, word);
   }
   const size_t commits = expected.size();
   bool same = changes.size() == commits + (word != 0 ? 1 : 0);
@@ -140,25 +140,35 @@ void expect_word_changes(Harness& h, const WordChanges& changes, const std::vect
   h.error(text);
 }
 
-// One BIST run in a fresh harness, checked against the model. Runs without
-// retries and re-runs also check the cycle of every change of tp_en.
-RunPrediction run_spec(const TestContext& t, RunSpec& spec, int& errors, uint32_t expected_result) {
+// One BIST run in a fresh harness, checked against the model, with
+// TP_ENABLE written before START where the test gives a value (BIST mode
+// must ignore it)
+RunPrediction run_spec(const TestContext& t, RunSpec& spec, int& errors, uint32_t expected_result,
+                       uint32_t tp_enable = 0) {
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (groups_always_on(spec.cfg, spec.records))
+    h.error("test setup: groups " + hex_word(groups_always_on(spec.cfg, spec.records)) + " on in every interval");
   h.strict_timing = spec.cfg.retry_limit == 0 && !spec.cfg.diag_en;
   WordChanges changes;
   log_word_changes(h, changes);
-  RunPrediction p = run_and_check(h, spec);
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  if (tp_enable && !h.write(kRegTpEnable, tp_enable)) h.error("TP_ENABLE write refused");
+  start(h);
+  h.wait_run_end(2000000);
+  h.ticks(16);
   h.tester = nullptr;
+  Log log = read_log(h);
+  RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_prediction(h, log, p);
+  expect_idle_outputs(h);
+  if (!h.handoff_done && h.rh_req_rise_count) h.error("reset handoff did not complete");
   expect_eq(h, "model result", uint64_t(p.result), expected_result);
   expect_capture_words(h, p.capture_words);
+  expect_word_changes(h, changes, p.window_words);
   expect_ports_idle(h);
   if (spec.cfg.diag_en) expect_diag_log(h, p);
-  if (p.windows == (spec.cfg.interval_last + 1) * (spec.cfg.pattern_last + 1) + 1) {
-    std::vector<uint16_t> words;
-    for (const IntervalRecord& record : spec.records) words.push_back(record.tp_word);
-    words.resize(size_t(spec.cfg.interval_last + 1));
-    expect_word_changes(h, changes, words, spec.cfg.pattern_last + 1);
-  }
   errors += h.errors();
   return p;
 }
@@ -266,8 +276,9 @@ int test_tp_words_per_interval(const TestContext& t) {
     std::printf("interval %zu word %s signature %016llx\n", i, hex_word(words[i]).c_str(),
                 (unsigned long long)with[i]);
 
+  // TP_ENABLE is the manufacturing word, and BIST mode must ignore it
   int errors = 0;
-  RunPrediction p = run_spec(t, spec, errors, kResultPass);
+  RunPrediction p = run_spec(t, spec, errors, kResultPass, 0xFFFF);
   if (p.last_signature != with.back()) errors += setup_error("model's last signature is not interval 3's");
   return errors;
 }
@@ -374,7 +385,16 @@ int test_tp_mfg(const TestContext& t) {
 
   Harness h(t.argc, t.argv, t.seed, spec.part);
   Tester tester(prediction, tester_si);
-  h.tester = [&tester](uint64_t cycle, uint8_t so) { return tester.edge(cycle, so); };
+  WordChanges changes;
+  uint16_t last_word = 0;
+  h.record_shift_windows = true;
+  h.tester = [&](uint64_t cycle, uint8_t so) {
+    if (h.start_cycle && cycle > h.start_cycle && h.tp_en() != last_word) {
+      last_word = h.tp_en();
+      changes.emplace_back(cycle, last_word);
+    }
+    return tester.edge(cycle, so);
+  };
   h.power_on_reset();
   if (!h.write(kRegMode, mode_register(spec.cfg))) h.error("MODE write refused");
   if (!h.write(kRegRun, run_register(spec.cfg))) h.error("RUN write refused");
@@ -412,6 +432,7 @@ int test_tp_mfg(const TestContext& t) {
   expect_error_pair(h, false);
   expect_eq(h, "shift pulses", h.shifts_this_run, uint64_t(13 * length));
   expect_capture_words(h, std::vector<uint16_t>(12, spec.cfg.tp_enable));
+  expect_word_changes(h, changes, std::vector<uint16_t>(13, spec.cfg.tp_enable));
   expect_ports_idle(h);
   expect_eq(h, "TP_ENABLE after the run", h.read(kRegTpEnable), spec.cfg.tp_enable);
   return h.errors();
@@ -469,7 +490,7 @@ int test_tp_applied(const TestContext& t) {
   expect_capture_words(h, p.capture_words);
   expect_ports_idle(h);
 
-  expect_word_changes(h, changes, words, patterns);
+  expect_word_changes(h, changes, p.window_words);
   return h.errors();
 }
 
