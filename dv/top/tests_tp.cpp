@@ -577,6 +577,42 @@ int test_tp_zero_words(const TestContext& t) {
   return errors;
 }
 
+// Random sizes, points and words, every group off in at least one interval
+int test_tp_random(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 1 + int(rng() % 40);
+  const int intervals = 1 + int(rng() % 4);
+  const int patterns = 1 + int(rng() % 6);
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  auto position = [&] { return ChainPosition{int(rng() % kNumChains), int(rng() % uint64_t(length))}; };
+  const int controls = 1 + int(rng() % 4), observes = int(rng() % 3);
+  for (int n = 0; n < controls; ++n) {
+    const int inputs = 1 + int(rng() % 8);
+    ChainPosition data = rng() & 1 ? position() : ChainPosition{-1, 0};
+    add_control(spec.part, int(rng() % 16), inputs, int(rng() % uint64_t(inputs + 1)), int(rng() % kNumChains),
+                position(), data);
+  }
+  for (int n = 0; n < observes; ++n)
+    add_observe(spec.part, int(rng() % 16), 1 + int(rng() % 3), int(rng() % kNumChains), position());
+  make_records(spec, rng);
+
+  std::vector<uint16_t> words;
+  for (int i = 0; i < intervals; ++i) words.push_back(uint16_t(rng()));
+  set_words(spec, words);
+  const uint16_t always = groups_always_on(spec.cfg, spec.records);
+  words[size_t(rng() % uint64_t(intervals))] &= uint16_t(~always);
+  set_words(spec, words);
+  good_signatures(spec.cfg, spec.records, spec.part);
+
+  std::printf("L %d I %d P %d, %d control and %d observe points, words", length, intervals, patterns, controls,
+              observes);
+  for (uint16_t word : words) std::printf(" %s", hex_word(word).c_str());
+  std::printf("\n");
+  int errors = 0;
+  run_spec(t, spec, errors, kResultPass);
+  return errors;
+}
+
 const bool registered = register_tests({
     {"tp_control_fault", test_tp_control_fault},
     {"tp_observe_fault", test_tp_observe_fault},
@@ -588,6 +624,7 @@ const bool registered = register_tests({
     {"tp_word_single_bit", test_tp_word_single_bit},
     {"tp_word_double_bit", test_tp_word_double_bit},
     {"tp_zero_words", test_tp_zero_words},
+    {"tp_random", test_tp_random},
 });
 
 }  // namespace
