@@ -252,7 +252,7 @@ int test_registers(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
   h.power_on_reset();
   expect_eq(h, "ID", h.read(kRegId), 0x55564C42);
-  expect_eq(h, "VERSION", h.read(kRegVersion), 0x00010000);
+  expect_eq(h, "VERSION", h.read(kRegVersion), 0x00010001);
   expect_eq(h, "STATUS", h.read(kRegStatus) & ~(3u << 18), 0);
   expect_eq(h, "MODE", h.read(kRegMode), 0);
   expect_eq(h, "RUN", h.read(kRegRun), 0x00C8FF0F);
@@ -1067,7 +1067,7 @@ int test_apb_refusal(const TestContext& t) {
   refused("write to ID", true, kRegId, 0);
   refused("write to RESULT", true, kRegResult, 0);
   refused("write to unmapped", true, 0x18C, 0);
-  refused("read of unmapped", false, 0x030, 0);
+  refused("read of unmapped", false, 0x034, 0);
   expect_eq(h, "OWNER after refused writes", h.read(kRegStatus) & 3, 0);
   expect_eq(h, "MODE unchanged", h.read(kRegMode), 0);
 
