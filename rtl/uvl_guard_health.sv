@@ -4,7 +4,8 @@
 // error flop sees one short cone, and each error flop has a complemented twin
 // that feeds the second error rail. The checks run whether or not a run is
 // active, because a broken state machine, a lost clk_b phase or a test point
-// left enabled matters to the partition in functional operation as well.
+// left enabled (tp_en or tp_mode) matters to the partition in functional
+// operation as well.
 module uvl_guard_health
   import uvl_pkg::*;
 (
@@ -151,7 +152,6 @@ module uvl_guard_health
       health_tp_safe_q   <= 1'b0;
       health_tp_mode_q   <= 1'b0;
     end else begin
-      health_tp_mode_q <= tp_mode;
       health_tp_en_q <= tp_en;
       health_tp_source_q <= (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
                                                                    : store_seq_record.head.tp_word;
@@ -159,6 +159,7 @@ module uvl_guard_health
       health_tp_window_q <= ((seq_guard_state & SeqWordStates) != '0)
                           && isol_guard_state[IsolActiveBit];
       health_tp_safe_q <= guard_isol_force.force_safe;
+      health_tp_mode_q <= tp_mode;
     end
   end
 
@@ -176,8 +177,10 @@ module uvl_guard_health
   assign health_tp_mismatch = health_tp_window_q && (health_tp_en_q != health_tp_expected);
   assign health_tp_outside = !health_tp_window_q && (health_tp_en_q != '0);
 
-  // tp_mode comes from the clock controller's next state, so it must match
-  // the state register in every cycle
+  // Test-point mode
+  // uvl_occ loads tp_mode from the same next state as its state register, so
+  // the two agree in every cycle, in a run or not. The safe state takes both
+  // out of test together, to HALT and to 0.
   assign health_tp_mode_error = health_tp_mode_q
       != ((health_occ_state_q == OCC_TEST) || (health_occ_state_q == OCC_CAPTURE));
 
