@@ -242,8 +242,8 @@ phase error and the OTP error flags are registered once and checked in the
 next stage. These run at all times, because a broken encoding or a lost
 ``clk_b`` phase matters to a partition in functional use as well.
 
-Test-point word
-^^^^^^^^^^^^^^^
+Test points
+^^^^^^^^^^^
 
 The health checks also watch ``tp_en``, so that a stuck bit is a BIST fault
 and never a silent change of the capture. We keep our own complemented copy
@@ -268,6 +268,16 @@ dropped the word and the port still reads ``0x0020``. The sequencer also
 clears ``tp_en`` one edge after ``force_safe``, without waiting for its own
 exit, and the copy clears on the same edge, so a sequencer that never reaches
 its exit still leaves a partition with no test point enabled.
+
+``tp_mode`` is checked beside the word. We register it with the clock
+controller's state and compare it with "the state is TEST or CAPTURE" in every
+cycle, in a run or not. uvl_occ loads both flops from the same next state, so
+any difference is a broken flop or net, and it is cause 19 with the same
+latency as a bad word. With ``tp_mode`` stuck at 0, the first cycle in TEST
+raises it, before a capture could turn the missing test points into a
+partition fail. Stuck at 1 while the clocks are functional, it is logged
+outside a run and blocks ``START``, and it comes back after every
+``LOG_CLEAR`` until the fault is gone.
 
 Classification and retry
 ^^^^^^^^^^^^^^^^^^^^^^^^

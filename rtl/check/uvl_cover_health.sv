@@ -17,7 +17,9 @@ module uvl_cover_health
     input logic [TP_GROUPS-1:0] health_tp_source_q,
     input logic [TP_GROUPS-1:0] health_tp_word_inv_q,
     input logic                 health_tp_mismatch,
-    input logic                 health_tp_outside
+    input logic                 health_tp_outside,
+    input logic                 health_tp_mode_q,
+    input logic                 health_tp_mode_error
 );
 
   // Upsets seen by the health checks, one per checked unit
@@ -58,5 +60,11 @@ module uvl_cover_health
   c_tp_clear_safe :
   cover property (@(posedge clk) disable iff (!rst_n)
       tp_copy_held && health_tp_window_q && health_tp_safe_q);
+
+  // Test-point mode low in TEST or CAPTURE, and high in any other state
+  c_tp_mode_low_in_test :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_mode_error && !health_tp_mode_q);
+  c_tp_mode_high_outside_test :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_mode_error && health_tp_mode_q);
 
 endmodule

@@ -23,6 +23,7 @@ module uvl_guard_check
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
+    input logic                         tp_mode,
     input logic                         safe_err_p,
     input logic                         safe_err_n,
     input logic                         log_in_run,
@@ -307,7 +308,7 @@ module uvl_guard_check
   // Our own model of the word that tp_en may show: zero outside the windows
   // and the halt, the source at a commit, and the last commit in between.
   // Every other word reaches the log as cause 19 three cycles later, and
-  // cause 19 is never logged without one.
+  // cause 19 is never logged without such a word or a wrong tp_mode.
   localparam seq_state_e TpStates = seq_state_e'(
       SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN | SEQ_HALT);
 
@@ -348,11 +349,24 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_bad |-> ##3 guard_access_log.cause[CAUSE_TEST_POINT]);
 
-  a_test_point_cause_needs_word :
+  // Test-point mode
+  // tp_mode must be high exactly while the clock controller is in TEST or
+  // CAPTURE, in every cycle. Any other value is cause 19 as well.
+  logic tp_mode_allowed;
+  logic tp_mode_bad;
+
+  assign tp_mode_allowed = (occ_guard_state == OCC_TEST) || (occ_guard_state == OCC_CAPTURE);
+  assign tp_mode_bad     = tp_mode != tp_mode_allowed;
+
+  a_tp_mode_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mode_bad |-> ##3 guard_access_log.cause[CAUSE_TEST_POINT]);
+
+  a_test_point_cause_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       guard_access_log.cause[CAUSE_TEST_POINT]
   ) |-> $past(
-      tp_bad, 3
+      tp_bad || tp_mode_bad, 3
   ));
 
   // Safe state

@@ -8,6 +8,7 @@
 // again below, and timings are checked against the figures of the interface
 // specification. The test-point word is committed at each interval's first
 // shift as the sequencer does, and faults change the port against that model.
+// tp_mode follows our clock-controller state unless a case forces it.
 // The last part forces the cause flops and reductions of one error rail at a
 // time.
 module tb_guard;
@@ -76,6 +77,7 @@ module tb_guard;
   isol_state_e                  isol_state;
   logic         [TP_GROUPS-1:0] tp_register;
   logic         [TP_GROUPS-1:0] tp_port;
+  logic                         tp_mode;
 
   // Guard outputs
   guard_seq_t                   guard_seq;
@@ -84,6 +86,14 @@ module tb_guard;
   log_t                         guard_log;
   logic                         safe_err_p;
   logic                         safe_err_n;
+
+  // Test-point mode as the clock controller drives it: high exactly in TEST
+  // and CAPTURE. A case can hold it at a level instead.
+  bit                           tp_mode_forced = 1'b0;
+  logic                         tp_mode_level = 1'b0;
+
+  assign tp_mode = tp_mode_forced ? tp_mode_level
+                                  : (occ_state == OCC_TEST) || (occ_state == OCC_CAPTURE);
 
   uvl_guard u_guard (
       .clk                 (clk),
@@ -105,6 +115,7 @@ module tb_guard;
       .isol_guard_state    (isol_state),
       .access_unit_tp      (tp_register),
       .tp_en               (tp_port),
+      .tp_mode             (tp_mode),
       .guard_seq_ctrl      (guard_seq),
       .guard_diag_ctrl     (guard_diag),
       .guard_isol_force    (guard_force),
@@ -217,21 +228,22 @@ module tb_guard;
   endtask
 
   task automatic drive_idle();
-    cmd          = '0;
-    seq_events   = '0;
-    seq_state    = SEQ_IDLE;
-    unload       = '0;
-    record       = '0;
-    store_status = '0;
-    store_state  = STORE_IDLE;
-    prpg_parity  = '0;
-    misr_sig     = '0;
-    occ_events   = '0;
-    occ_state    = OCC_FUNCTIONAL;
-    isol_status  = '0;
-    isol_state   = ISOL_IDLE;
-    tp_register  = '0;
-    tp_port      = '0;
+    cmd            = '0;
+    seq_events     = '0;
+    seq_state      = SEQ_IDLE;
+    unload         = '0;
+    record         = '0;
+    store_status   = '0;
+    store_state    = STORE_IDLE;
+    prpg_parity    = '0;
+    misr_sig       = '0;
+    occ_events     = '0;
+    occ_state      = OCC_FUNCTIONAL;
+    isol_status    = '0;
+    isol_state     = ISOL_IDLE;
+    tp_register    = '0;
+    tp_port        = '0;
+    tp_mode_forced = 1'b0;
   endtask
 
   task automatic apply_reset(input int unsigned low_cycles);
@@ -335,6 +347,7 @@ module tb_guard;
   logic            [TP_GROUPS-1:0] tp_commit_flip = '0;
   bit                              tp_left_at_exit = 1'b0;
   bit                              tp_isol_first = 1'b0;
+  bit                              tp_mode_glitch_armed = 1'b0;
 
   typedef enum int {
     FAULT_NONE,
@@ -357,6 +370,8 @@ module tb_guard;
     FAULT_TP_FLIP,
     FAULT_TP_WRONG_COMMIT,
     FAULT_TP_STALE,
+    FAULT_TP_MODE_LOW,
+    FAULT_TP_MODE_GLITCH,
     FAULT_NO_PULSES
   } fault_e;
 
@@ -511,12 +526,22 @@ module tb_guard;
       steps(2);
     end
 
-    // Capture with the pending load of the interval's unload side
+    // Capture with the pending load of the interval's unload side, one
+    // cycle in CAPTURE
     if (capture) begin
       occ_events.capture_start = 1'b1;
       seq_events.progress      = 1'b1;
       if (loads && pattern == 0) seq_events.pending_load = 1'b1;
+      occ_state = OCC_CAPTURE;
+      if (tp_mode_glitch_armed) begin
+        cause_cycle          = cycle + 1;
+        tp_mode_forced       = 1'b1;
+        tp_mode_level        = 1'b0;
+        tp_mode_glitch_armed = 1'b0;
+      end
       step();
+      occ_state      = OCC_TEST;
+      tp_mode_forced = 1'b0;
     end
 
     // The flush is reported before the last compare arrives, as the sequencer
@@ -626,11 +651,19 @@ module tb_guard;
             // The port shows a word before this run has committed one
             tp_port = tp_words[plan.intervals-1] | TP_GROUPS'(1);
           end
+          FAULT_TP_MODE_LOW: begin
+            // Stuck at 0 in TEST for the rest of the run
+            tp_mode_forced = 1'b1;
+            tp_mode_level  = 1'b0;
+          end
           default:             ;
         endcase
         if (fault == FAULT_TP_WRONG_COMMIT) begin
           // The commit of this window takes a word that differs from the record
           tp_commit_flip = TP_GROUPS'(1) << $urandom_range(0, TP_GROUPS - 1);
+        end else if (fault == FAULT_TP_MODE_GLITCH) begin
+          // One cycle low in this window's capture cycle
+          tp_mode_glitch_armed = 1'b1;
         end else begin
           step();
         end
@@ -747,7 +780,9 @@ module tb_guard;
       unload_valid = 1'b1;
     end
     exit_sequence(stuck, fault == FAULT_WAKE_TIMEOUT);
-    cfg_inv = ~cfg.len;
+    cfg_inv              = ~cfg.len;
+    tp_mode_forced       = 1'b0;
+    tp_mode_glitch_armed = 1'b0;
   endtask
 
   // Log checks
@@ -1255,6 +1290,40 @@ module tb_guard;
                 "%s: result %0d pair (%0b, %0b)", name, guard_log.result, safe_err_p, safe_err_n));
     tp_port = '0;
     apply_reset(3);
+  endtask
+
+  // tp_mode high while the clocks are functional and no run is active, held
+  // or for one cycle. It is logged with no exit and no forced state, and the
+  // result it leaves is what makes STATUS.START_BLOCKED refuse a START. A
+  // held fault comes back after LOG_CLEAR, a glitch does not.
+  task automatic tp_mode_idle_case(input string name, input bit held);
+    clear_monitor();
+    step();
+    occ_state      = OCC_FUNCTIONAL;
+    tp_mode_forced = 1'b1;
+    tp_mode_level  = 1'b1;
+    step();
+    if (!held) tp_mode_forced = 1'b0;
+    steps(8);
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d", name, guard_log.result));
+    expect_true(guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT), $sformatf(
+                "%s: cause 0x%08h", name, guard_log.cause));
+    expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf("%s: error set", name));
+    steps(int'(HandoffBound));
+    expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    expect_true(guard_log.result != RESULT_NONE, $sformatf("%s: START still blocked", name));
+
+    step();
+    cmd.log_clear = 1'b1;
+    steps(8);
+    expect_true((guard_log.result == RESULT_BIST_FAULT) == held, $sformatf(
+                "%s: result %0d after LOG_CLEAR", name, guard_log.result));
+    expect_true(guard_log.cause[CAUSE_TEST_POINT] == held, $sformatf(
+                "%s: cause 0x%08h after LOG_CLEAR", name, guard_log.cause));
+    tp_mode_forced = 1'b0;
+    steps(4);
+    clear_log();
   endtask
 
   // Manufacturing run: no records, no compares, complete without error
@@ -2207,6 +2276,17 @@ module tb_guard;
     idle_fault_case("test-point word outside a run", CAUSE_TEST_POINT);
     tp_safe_case("test-point word dropped in the safe state", 1'b1);
     tp_safe_case("test-point word kept in the safe state", 1'b0);
+
+    // tp_mode against the clock controller's state: stuck low in TEST in a
+    // run, low for one capture cycle, and high while the clocks are
+    // functional outside a run, held or for one cycle
+    plan = clean_plan(4, 2, 3);
+    run_fault("tp_mode stuck at 0 in TEST", plan, FAULT_TP_MODE_LOW, 3, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+    run_fault("tp_mode low for one capture cycle", plan, FAULT_TP_MODE_GLITCH, 5, RESULT_BIST_FAULT,
+              CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+    tp_mode_idle_case("tp_mode stuck at 1 outside a run", 1'b1);
+    tp_mode_idle_case("tp_mode high for one cycle outside a run", 1'b0);
     tp_enable        = 1'b0;
 
     // Single stuck nodes on the compare valid, the log gate and the stop and
