@@ -476,6 +476,7 @@ module tb_guard;
     bit                               loads;
     bit                               compares;
     logic        [$clog2(MISR_W)-1:0] flip_bit;
+    bit                               glitch;
 
     interval        = window / plan.patterns;
     pattern         = window % plan.patterns;
@@ -533,15 +534,16 @@ module tb_guard;
       seq_events.progress      = 1'b1;
       if (loads && pattern == 0) seq_events.pending_load = 1'b1;
       occ_state = OCC_CAPTURE;
-      if (tp_mode_glitch_armed) begin
+      glitch    = tp_mode_glitch_armed;
+      if (glitch) begin
         cause_cycle          = cycle + 1;
         tp_mode_forced       = 1'b1;
         tp_mode_level        = 1'b0;
         tp_mode_glitch_armed = 1'b0;
       end
       step();
-      occ_state      = OCC_TEST;
-      tp_mode_forced = 1'b0;
+      occ_state = OCC_TEST;
+      if (glitch) tp_mode_forced = 1'b0;
     end
 
     // The flush is reported before the last compare arrives, as the sequencer
