@@ -236,13 +236,13 @@ int test_progress_fault_free(const TestContext& t) {
 
 // The boundary window into interval 1 waits for record 1 and for the eight
 // override entries of interval 0's last pattern, every word 60 cycles late,
-// with WDOG_PROGRESS at 40 cycles, which a run without waits passes. The OTP
-// answers each word well within WDOG_OTP, so the run must not time out.
+// with WDOG_PROGRESS at its minimum of 64 cycles. The OTP answers each word
+// well within WDOG_OTP, so the run must not time out.
 int test_progress_table_wait(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   const int patterns = 2;
   RunSpec spec = basic_spec(4, 2, patterns, t.seed);
-  spec.wdog_progress = 40;
+  spec.wdog_progress = kWdogProgressMin;
   make_records(spec, rng);
   for (int group = 0; group < kChainGroups; ++group)
     spec.records[0].overrides.push_back(OverrideEntry{
