@@ -670,7 +670,10 @@ is free.
 when the partition clocks pass only test pulses, and falls in the first cycle
 of the clock handback of the exit, while the partition reset is still
 asserted and before either clock runs functionally. It is low from ``rst_n``,
-while either partition clock runs functionally, and in the safe state. A
+while either partition clock runs functionally, and in the safe state that
+the self-check forces. When ``rh_ack`` never rises, the exit keeps the clocks
+under test control with no pulse, so ``tp_mode`` stays high there while
+``tp_en`` is zero. A
 partition that is out of reset, or whose clocks run functionally, therefore
 never sees a test point act, even with a ``tp_en`` bit stuck at 1.
 
@@ -1331,9 +1334,14 @@ so the rules of `Requests that meet`_ hold. With ``tck`` at 40 MHz an access
 started at Update-DR has completed by the next Capture-DR that follows a
 pass through Run-Test/Idle of at least 2 ``tck`` cycles. Whatever the rate,
 ``BUSY`` tells a tester whether the access has completed. The answer that
-the TAP takes is always the complete answer of its access. When ``rst_n``
-meets an access the TAP takes ``ERROR`` set and ``RDATA`` 0 instead, never a
-mix of bits.
+the TAP takes is always the complete answer of its access, or ``ERROR`` set
+and ``RDATA`` 0 when ``rst_n`` meets the access, never a mix of bits. An
+access that the ``clk`` side has not served before ``rst_n`` is never
+executed and always ends with ``ERROR``. For an access that it has served,
+and whose answer the TAP has not yet taken, either answer is allowed,
+because the acknowledge and the reset cross into ``tck`` through separate
+synchronizers (for example a ``START`` that ran before the reset, taken after
+a ``tck`` stop, reads either as accepted or as ``ERROR``).
 
 Errors and classification
 -------------------------
