@@ -1517,8 +1517,9 @@ integrator must reset the partition together with ``rst_n``, because a run in
 progress is dropped without its exit sequence. An APB transfer whose access
 phase meets the reset waits (``apb_pready`` low) and completes once the
 controller runs. A TAP request that was already held when ``rst_n`` released
-is acknowledged and dropped, never executed, and the TAP sees it complete with
-``ERROR`` set and ``RDATA`` 0.
+is acknowledged and dropped, never executed after the release, and the TAP
+sees it complete with ``ERROR`` set and ``RDATA`` 0, or, when the ``clk`` side
+had served it before the reset, possibly with that answer (see `TAP`_).
 
 ``rst_b_n`` alone stops the ``clk_b`` toggle. Once the block has seen the
 toggle running, a missing toggle is a lost ``clk_b`` phase, a BIST fault: in a
