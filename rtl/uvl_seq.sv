@@ -464,7 +464,11 @@ module uvl_seq
   logic                  retry_start_q;
   logic                  progress_q;
   logic                  flush_done_q;
+  logic                  windows_d;
   logic                  leaving_windows;
+
+  assign windows_d = state_d[SettleBit] | state_d[RecordBit] | state_d[ShiftBit]
+      | state_d[CaptureBit] | state_d[DrainBit];
 
   assign leaving_windows = (state_d[HaltBit] || state_d[ExitBit] || state_d[CancelBit])
       && !(state_decode[HaltBit] || state_decode[ExitBit] || state_decode[CancelBit]);
@@ -492,10 +496,8 @@ module uvl_seq
       entry_q <= !state_d[IdleBit];
       cancel_q <= state_d[CancelBit];
       exit_q <= state_d[ExitBit];
-      windows_q       <= state_d[SettleBit] | state_d[RecordBit] | state_d[ShiftBit]
-          | state_d[CaptureBit] | state_d[DrainBit];
-      occ_run_q       <= state_d[SettleBit] | state_d[RecordBit] | state_d[ShiftBit]
-          | state_d[CaptureBit] | state_d[DrainBit];
+      windows_q <= windows_d;
+      occ_run_q <= windows_d;
       occ_stop_q <= state_d[HaltBit];
       occ_capture_q <= capture_strobe_due && state_d[CaptureBit];
       store_start_q <= state_decode[IdleBit] && state_d[EntryBit];
@@ -513,10 +515,11 @@ module uvl_seq
   end
 
   // Test-point word
-  // The word is taken with the interval's first slot decision and applied at
-  // that slot's shift strobe, where scan enable is high and no train runs. It
-  // is held through the halt, so a train that an exit stops keeps its word,
-  // and cleared in every other state and by the guard's safe state.
+  // The word is taken with the interval's first slot decision and shown from
+  // that slot's shift strobe, one edge before its shift edge, where scan enable
+  // is high and no train runs. Once the exit is ordered nothing new is shown.
+  // The word stays through the halt, so a train that an exit cuts short keeps
+  // it, and is cleared in every other state and in the safe state.
   logic [TP_GROUPS-1:0] tp_next_q;
   logic [TP_GROUPS-1:0] tp_en_q;
   logic                 tp_pending_q;
@@ -524,9 +527,8 @@ module uvl_seq
   logic                 tp_hold;
   logic                 tp_apply;
 
-  assign tp_hold = state_d[SettleBit] | state_d[RecordBit] | state_d[ShiftBit]
-      | state_d[CaptureBit] | state_d[DrainBit] | state_d[HaltBit];
-  assign tp_apply = tp_pending_q && slot_shift;
+  assign tp_hold  = windows_d | state_d[HaltBit];
+  assign tp_apply = tp_pending_q && slot_shift && windows_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,8 +4,9 @@
 // within the window, the pattern being loaded and the pattern being unloaded.
 // They move only on a decided slot or a retry. In manufacturing mode the first
 // sixteen decided slots are the prelude, eight sync slots and then eight
-// warm-up slots, which leave the counters alone. A diagnostic re-run is remembered here, so that every unload
-// of the re-run's patterns carries the diag bit of the tag.
+// warm-up slots, which leave the counters alone. A diagnostic re-run is
+// remembered here, so that every unload of the re-run's patterns carries the
+// diag bit of the tag.
 module uvl_seq_window
   import uvl_pkg::*;
 (

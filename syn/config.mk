@@ -24,14 +24,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# Units with wide struct ports need the core edge for their pins, so small
-# units get a lower utilization.
+# uvl_seq has a small core and 451 port bits, which fit its core edge at this
+# utilization.
 CORE_UTILIZATION ?= 40
-# uvl_seq has 1,536 port bits around a small core, which at 40 % leaves pin
-# positions for only about 1,000 of them.
-ifeq ($(UNIT),uvl_seq)
-CORE_UTILIZATION = 15
-endif
 # The reset synchronizer is two flops, too few for a floorplan sized by
 # utilization to hold a row with its tap cells, so it gets the fixed area of
 # the platform's smallest example design.

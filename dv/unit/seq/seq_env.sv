@@ -17,24 +17,27 @@ module seq_env
   localparam int DRAIN_LIMIT = 60;
 
   // DUT
-  logic        rst_n;
-  cfg_t        cfg;
-  cmd_t        cmd;
-  store_seq_t  store;
-  occ_seq_t    occ;
-  isol_seq_t   isol;
-  guard_seq_t  guard;
-  seq_store_t  to_store;
-  seq_prpg_t   to_prpg;
-  logic        to_decomp;
-  seq_tester_t to_tester;
-  seq_unload_t to_unload;
-  seq_xmask_t  to_xmask;
-  seq_occ_t    to_occ;
-  seq_isol_t   to_isol;
-  seq_guard_t  to_guard;
-  seq_state_e  state;
-  status_t     status;
+  logic                        rst_n;
+  cfg_t                        cfg;
+  cmd_t                        cmd;
+  store_seq_t                  store;
+  occ_seq_t                    occ;
+  isol_seq_t                   isol;
+  guard_seq_t                  guard;
+  seq_store_t                  to_store;
+  seq_prpg_t                   to_prpg;
+  logic                        to_decomp;
+  seq_tester_t                 to_tester;
+  seq_unload_t                 to_unload;
+  seq_xmask_t                  to_xmask;
+  seq_occ_t                    to_occ;
+  seq_isol_t                   to_isol;
+  seq_guard_t                  to_guard;
+  seq_state_e                  state;
+  status_t                     status;
+  logic        [TP_GROUPS-1:0] tp_mfg;
+  guard_isol_t                 force_safe;
+  logic        [TP_GROUPS-1:0] tp_en;
 
   uvl_seq #(
       .SCAN_EN_PART_STAGES(PART_STAGES)
@@ -43,10 +46,12 @@ module seq_env
       .rst_n             (rst_n),
       .access_unit_cfg   (cfg),
       .access_unit_cmd   (cmd),
+      .access_unit_tp    (tp_mfg),
       .store_seq_record  (store),
       .occ_seq_status    (occ),
       .isol_seq_status   (isol),
       .guard_seq_ctrl    (guard),
+      .guard_isol_force  (force_safe),
       .seq_store_ctrl    (to_store),
       .seq_prpg_ctrl     (to_prpg),
       .seq_decomp_sample (to_decomp),
@@ -57,7 +62,8 @@ module seq_env
       .seq_isol_ctrl     (to_isol),
       .seq_guard_events  (to_guard),
       .seq_guard_state   (state),
-      .seq_access_status (status)
+      .seq_access_status (status),
+      .tp_en             (tp_en)
   );
 
   // Reporting
@@ -112,31 +118,21 @@ module seq_env
   cap_cfg_t rec_cap [16];
   cap_cfg_t mfg_cap [16];
   int fetch_min, fetch_max;
-  int         pause_rate;  // percent chance per 16 cycles to start a pause
-  int         entry_delay;
-  bit         entry_deny;
-  int         retry_on_interval;  // -1 for none
-  bit         retry_diag_mode;
-  int         ready_delay_max;  // 0 for overrides always staged
-  int         droop_abort_at;  // -1 for none
-  logic [2:0] rec_toggle                                                   [16];
-  bit         retry_done;
-  int         exit_at_cycle;  // -1 for none
-  bit         qch_timeout_mode;
-
-  // Records
-  function automatic logic [RING_W-1:0] seed_of(input int i);
-    return {48'h5EED_0123_4567, 16'(i)};
-  endfunction
-
-  function automatic logic [NUM_CHAINS-1:0] mask_of(input int i);
-    logic [NUM_CHAINS-1:0] m;
-    for (int g = 0; g < 16; g++) m[g*32+:32] = 32'hC0DE_0000 | 32'(i * 16 + g);
-    return m;
-  endfunction
+  int                   pause_rate;  // percent chance per 16 cycles to start a pause
+  int                   entry_delay;
+  bit                   entry_deny;
+  int                   retry_on_interval;  // -1 for none
+  bit                   retry_diag_mode;
+  int                   ready_delay_max;  // 0 for overrides always staged
+  int                   droop_abort_at;  // -1 for none
+  logic [          2:0] rec_toggle                                                   [16];
+  logic [TP_GROUPS-1:0] rec_tp                                                       [16];
+  bit                   retry_done;
+  int                   exit_at_cycle;  // -1 for none
+  bit                   qch_timeout_mode;
 
   // Store model
-  int stage_q[$];
+  int                   stage_q                                                      [ $];
   int next_fetch, last_fetch, fetch_wait;
   bit           store_active;
   int           ready_left;
@@ -188,9 +184,8 @@ module seq_env
       if (stage_q.size() > 0) begin
         store.head.index      <= 4'(stage_q[0]);
         store.head.capture    <= rec_cap[stage_q[0]];
-        store.head.seed       <= seed_of(stage_q[0]);
         store.head.signature  <= {32'(stage_q[0]), 32'hFACE};
-        store.head.mask       <= mask_of(stage_q[0]);
+        store.head.tp_word    <= rec_tp[stage_q[0]];
         store.head.low_toggle <= rec_toggle[stage_q[0]];
       end else begin
         store.head <= '0;
@@ -523,7 +518,7 @@ module seq_env
       if (to_prpg.reseed) begin
         if (run_mfg) fail("reseed in manufacturing mode");
         if (retry_seen_at >= 0 && e_now > retry_seen_at + 1) apply_retry();
-        ring_id     = int'(to_prpg.seed[15:0]);
+        ring_id     = int'(store.head.index);
         ring_index  = 0;
         reseed_edge = e_now;
         reseeds++;
@@ -574,8 +569,8 @@ module seq_env
         if (run_mfg) commit_open = 1'b0;
         if (to_guard.pending_load !== 1'b1) fail("commit without pending_load");
         if (ref_k != 0) fail("shadow load inside a window");
-        if (!run_mfg && to_xmask.mask != mask_of(int'(store.head.index)))
-          fail("shadow mask is not the head's");
+        if (!run_mfg && int'(store.head.index) != ring_id)
+          fail("shadow load while another record is the head");
       end
       if (run_mfg && (to_store.restart || to_store.release_stage || to_guard.load_commit))
         fail("store or record event in manufacturing mode");
@@ -935,8 +930,11 @@ module seq_env
     ready_delay_max = 0;
     diag_tags       = 0;
     hold_steps      = 0;
+    tp_mfg          = '0;
+    force_safe      = '0;
     for (int i = 0; i < 16; i++) begin
       rec_toggle[i] = '0;
+      rec_tp[i]     = '0;
       rec_cap[i]    = cap_cfg_t'(8'(i * 37 + 5));
       if (rec_cap[i].stagger == 3'd7) rec_cap[i].stagger = 3'd6;
       mfg_cap[i] = rec_cap[i];
