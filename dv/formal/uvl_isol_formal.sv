@@ -94,6 +94,7 @@ module uvl_isol_formal
   isol_state_e                  isol_guard_state;
   logic                         part_clk_a;
   logic                         part_clk_b;
+  logic                         tp_mode;
   occ_seq_t                     occ_seq_status;
   occ_isol_t                    occ_isol_status;
   occ_guard_t                   occ_guard_events;
@@ -133,6 +134,7 @@ module uvl_isol_formal
       .guard_isol_force(guard_isol_q),
       .part_clk_a      (part_clk_a),
       .part_clk_b      (part_clk_b),
+      .tp_mode         (tp_mode),
       .occ_seq_status  (occ_seq_status),
       .occ_isol_status (occ_isol_status),
       .occ_guard_events(occ_guard_events),

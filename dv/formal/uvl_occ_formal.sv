@@ -45,6 +45,7 @@ module uvl_occ_formal
     guard_isol_q.hold_quiesce <= force_safe_free;
   end
 
+  logic       tp_mode;
   occ_seq_t   occ_seq_status;
   occ_isol_t  occ_isol_status;
   occ_guard_t occ_guard_events;
@@ -60,6 +61,7 @@ module uvl_occ_formal
       .guard_isol_force(guard_isol_q),
       .part_clk_a      (part_clk_a),
       .part_clk_b      (part_clk_b),
+      .tp_mode         (tp_mode),
       .occ_seq_status  (occ_seq_status),
       .occ_isol_status (occ_isol_status),
       .occ_guard_events(occ_guard_events),
@@ -96,5 +98,37 @@ module uvl_occ_formal
       || guard_isol_q.force_safe;
   assign train_cfg = train_cfg_q;
   assign functional_clocks = occ_isol_status.functional_clocks;
+
+  // Test-point mode
+  // A gate enable that is no counted test pulse passes a functional edge.
+  // tp_mode may be high only once both gates have passed no functional edge
+  // for the takeover's least off time, and falls as the handback or the safe
+  // state is ordered.
+  localparam int unsigned OffCycles = 4;
+
+  logic       functional_enable;
+  logic [2:0] functional_quiet_q;
+  logic       tp_stop_past_q;
+
+  assign functional_enable = (u_occ.gate_a_enable_q
+      && !(occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_a))
+      || (u_occ.gate_b_enable_q
+      && !(occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_b));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || functional_enable) begin
+      functional_quiet_q <= '0;
+    end else if (functional_quiet_q != 3'(OffCycles)) begin
+      functional_quiet_q <= functional_quiet_q + 1'b1;
+    end
+    tp_stop_past_q <= isol_occ_q.handback || guard_isol_q.force_safe || !rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (!tp_mode || (!functional_enable && functional_quiet_q == 3'(OffCycles)));
+      assert (!tp_mode || !tp_stop_past_q);
+    end
+  end
 
 endmodule

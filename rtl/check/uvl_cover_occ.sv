@@ -13,7 +13,8 @@ module uvl_cover_occ
     input logic       stop_request,
     input logic       capture_pulse_a_q,
     input logic       capture_pulse_b_q,
-    input logic       train_last
+    input logic       train_last,
+    input logic       tp_mode_q
 );
 
   // Capture setting corners
@@ -87,5 +88,21 @@ module uvl_cover_occ
   c_stop_between_pulses :
   cover property (@(posedge clk) disable iff (!rst_n)
       (state_q == OCC_CAPTURE) && stop_request && launched_q && !train_last);
+
+  // Test-point mode on after a takeover and off at the handback
+  logic tp_mode_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_mode_past_q <= 1'b0;
+    end else begin
+      tp_mode_past_q <= tp_mode_q;
+    end
+  end
+
+  c_tp_mode_on :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_mode_q && !tp_mode_past_q);
+  c_tp_mode_off :
+  cover property (@(posedge clk) disable iff (!rst_n) !tp_mode_q && tp_mode_past_q);
 
 endmodule

@@ -2,26 +2,32 @@
 module uvl_cover_seq
   import uvl_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     // Only a few fields of each bundle are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmd_t       access_unit_cmd,
-    input store_seq_t store_seq_record,
-    input isol_seq_t  isol_seq_status,
+    input cmd_t                       access_unit_cmd,
+    input store_seq_t                 store_seq_record,
+    input isol_seq_t                  isol_seq_status,
+    input occ_seq_t                   occ_seq_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_state_e state_q,
-    input logic       mode_mfg,
-    input logic       slot_prelude,
-    input logic       slot_sync,
-    input logic       window_load,
-    input logic       decide_hold,
-    input logic       decide_wait_record,
-    input logic       decide_reseed,
-    input logic       decide_capture,
-    input logic       record_missing,
-    input logic       unload_missing,
-    input cap_cfg_t   capture_cfg
+    input seq_state_e                 state_q,
+    input logic                       mode_mfg,
+    input logic                       slot_prelude,
+    input logic                       slot_sync,
+    input logic                       window_load,
+    input logic                       decide_hold,
+    input logic                       decide_wait_record,
+    input logic                       decide_reseed,
+    input logic                       decide_capture,
+    input logic                       record_missing,
+    input logic                       unload_missing,
+    input cap_cfg_t                   capture_cfg,
+    input logic                       exit_now,
+    input logic                       decide_retry,
+    input logic                       retry_diag_q,
+    input logic                       tp_commit_q,
+    input logic       [TP_GROUPS-1:0] tp_en_q
 );
 
   logic abort;
@@ -123,5 +129,58 @@ module uvl_cover_seq
   cover property (@(posedge clk) disable iff (!rst_n) decide_capture && mode_mfg && capture_shortest);
   c_mfg_capture_longest :
   cover property (@(posedge clk) disable iff (!rst_n) decide_capture && mode_mfg && capture_longest);
+
+  // Test-point word
+  // Each group switched on and off by the words of one run
+  logic [TP_GROUPS-1:0] tp_seen_on_q;
+  logic [TP_GROUPS-1:0] tp_seen_off_q;
+  logic                 tp_retry_q;
+  logic                 tp_diag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_seen_on_q  <= '0;
+      tp_seen_off_q <= '0;
+      tp_retry_q    <= 1'b0;
+      tp_diag_q     <= 1'b0;
+    end else if (state_q == SEQ_IDLE) begin
+      tp_seen_on_q  <= '0;
+      tp_seen_off_q <= '0;
+      tp_retry_q    <= 1'b0;
+      tp_diag_q     <= 1'b0;
+    end else begin
+      if (tp_commit_q) begin
+        tp_seen_on_q  <= tp_seen_on_q | tp_en_q;
+        tp_seen_off_q <= tp_seen_off_q | ~tp_en_q;
+      end
+      if (decide_retry) begin
+        tp_retry_q <= !retry_diag_q;
+        tp_diag_q  <= retry_diag_q;
+      end else if (tp_commit_q) begin
+        tp_retry_q <= 1'b0;
+        tp_diag_q  <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar group = 0; group < TP_GROUPS; group++) begin : g_tp_group
+    c_tp_group_on_off :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tp_seen_on_q[group] && tp_seen_off_q[group]);
+  end
+
+  c_tp_retry_word :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_commit_q && tp_retry_q && tp_en_q != '0);
+  c_tp_diag_word :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_commit_q && tp_diag_q && tp_en_q != '0);
+  c_tp_abort_in_train :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      exit_now && occ_seq_status.capture_busy && tp_en_q != '0);
+  c_tp_droop_reseed_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide_hold && window_load && !mode_mfg && store_seq_record.head_valid
+      && store_seq_record.head.tp_word != tp_en_q);
+  c_tp_mfg_word :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_commit_q && mode_mfg && tp_en_q != '0);
 
 endmodule

@@ -18,7 +18,8 @@ module uvl_occ_check
     input logic        b_edge_q,
     input logic        phase_lock_q,
     input logic        gate_a_enable_q,
-    input logic        gate_b_enable_q
+    input logic        gate_b_enable_q,
+    input logic        tp_mode
 );
 
   localparam int unsigned OFF_CYCLES = 6;
@@ -72,6 +73,20 @@ module uvl_occ_check
   a_force_safe_gates_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_isol_force.force_safe |=> !gate_a_enable_q && !gate_b_enable_q);
+
+  // Test-point mode only in the test states, so it is low while either clock
+  // is functional or handed over, and it falls as the handback starts
+  a_tp_mode_test_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mode == (occ_guard_state inside {OCC_TEST, OCC_CAPTURE}));
+
+  a_tp_mode_off_at_handback :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(isol_occ_ctrl.handback) |-> !tp_mode);
+
+  a_tp_mode_off_in_safe_state :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      guard_isol_force.force_safe
+  ) |-> !tp_mode);
 
   // Handover leaves both gates closed for OFF_CYCLES
   logic [3:0] closed_count_q;

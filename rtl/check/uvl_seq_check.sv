@@ -4,25 +4,29 @@ module uvl_seq_check
 #(
     parameter int unsigned SCAN_EN_PART_STAGES = 1
 ) (
-    input logic        clk,
-    input logic        rst_n,
+    input logic                        clk,
+    input logic                        rst_n,
     // Only a few fields of each bundle are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t        access_unit_cfg,
-    input store_seq_t  store_seq_record,
-    input occ_seq_t    occ_seq_status,
-    input isol_seq_t   isol_seq_status,
-    input seq_store_t  seq_store_ctrl,
-    input seq_prpg_t   seq_prpg_ctrl,
-    input logic        seq_decomp_sample,
-    input seq_tester_t seq_compact_tester,
-    input seq_unload_t seq_unload_tag,
-    input seq_xmask_t  seq_xmask_base,
-    input seq_occ_t    seq_occ_ctrl,
-    input seq_isol_t   seq_isol_ctrl,
-    input seq_guard_t  seq_guard_events,
-    input seq_state_e  seq_guard_state
+    input cfg_t                        access_unit_cfg,
+    input logic        [TP_GROUPS-1:0] access_unit_tp,
+    input store_seq_t                  store_seq_record,
+    input guard_isol_t                 guard_isol_force,
+    input occ_seq_t                    occ_seq_status,
+    input isol_seq_t                   isol_seq_status,
+    input seq_store_t                  seq_store_ctrl,
+    input seq_prpg_t                   seq_prpg_ctrl,
+    input logic                        seq_decomp_sample,
+    input seq_tester_t                 seq_compact_tester,
+    input seq_unload_t                 seq_unload_tag,
+    input seq_xmask_t                  seq_xmask_base,
+    input seq_occ_t                    seq_occ_ctrl,
+    input seq_isol_t                   seq_isol_ctrl,
+    input seq_guard_t                  seq_guard_events,
+    input seq_state_e                  seq_guard_state,
+    input status_t                     seq_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [TP_GROUPS-1:0] tp_en
 );
 
   localparam int unsigned K = SCAN_EN_STAGES_BLOCK + SCAN_EN_PART_STAGES;
@@ -267,5 +271,69 @@ module uvl_seq_check
 
   a_store_diag_bist_only :
   assert property (@(posedge clk) disable iff (!rst_n) seq_store_ctrl.diag |-> !mode_mfg);
+
+  // Test-point word
+  // A new word is shown only in the windows, in the cycle after a shift
+  // strobe, with the scan enable port high before and after the change. The
+  // port follows the intent one cycle later.
+  logic                 windows;
+  logic                 tp_commit;
+  logic                 tp_changed;
+  logic [TP_GROUPS-1:0] tp_en_past_q;
+  logic [          1:0] tp_scan_en_past_q;
+  logic                 tp_shift_past_q;
+  logic                 tp_force_past_q;
+  logic                 tp_busy_past_q;
+
+  assign windows = seq_guard_state inside {SEQ_SETTLE, SEQ_RECORD, SEQ_SHIFT, SEQ_CAPTURE, SEQ_DRAIN};
+  assign tp_commit = seq_guard_events.tp_commit;
+  assign tp_changed = tp_en != tp_en_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_en_past_q      <= '0;
+      tp_scan_en_past_q <= '0;
+      tp_shift_past_q   <= 1'b0;
+      tp_force_past_q   <= 1'b0;
+      tp_busy_past_q    <= 1'b0;
+    end else begin
+      tp_en_past_q      <= tp_en;
+      tp_scan_en_past_q <= {tp_scan_en_past_q[0], scan_en};
+      tp_shift_past_q   <= seq_occ_ctrl.shift;
+      tp_force_past_q   <= guard_isol_force.force_safe;
+      tp_busy_past_q    <= occ_seq_status.capture_busy;
+    end
+  end
+
+  a_tp_zero_outside_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_en != '0 |-> windows || seq_guard_state == SEQ_HALT);
+
+  a_tp_zero_in_safe_state :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_force_past_q |-> tp_en == '0);
+
+  a_tp_change_commit_or_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_changed |-> tp_commit || tp_en == '0);
+
+  a_tp_clear_leaving_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_changed && !tp_commit |-> !windows || tp_force_past_q);
+
+  a_tp_commit_after_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_commit |-> windows && tp_shift_past_q);
+
+  a_tp_commit_scan_en_high :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_commit |-> tp_scan_en_past_q == 2'b11);
+
+  a_tp_commit_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_commit |-> tp_en == (mode_mfg ? access_unit_tp : store_seq_record.head.tp_word));
+
+  a_tp_stable_in_train :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_changed && !tp_force_past_q |-> !tp_busy_past_q);
+
+  a_tp_applied_status :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_access_status.tp_applied == tp_en);
 
 endmodule

@@ -1,5 +1,5 @@
-// Checks that span units: isolation around test pulses, the abort bound and
-// the fail FIFO contents
+// Checks that span units: isolation around test pulses, the test-point
+// enables, the abort bound and the fail FIFO contents
 module uvl_top_check
   import uvl_pkg::*;
 #(
@@ -13,8 +13,15 @@ module uvl_top_check
     input logic                          scan_en,
     input logic                          rh_req,
     input logic                          rh_ack,
+    input logic         [ TP_GROUPS-1:0] tp_en,
+    input logic                          tp_mode,
+    input seq_state_e                    seq_guard_state,
     // Only a few fields of each bundle are checked
     /* verilator lint_off UNUSEDSIGNAL */
+    input seq_isol_t                     seq_isol_ctrl,
+    input guard_isol_t                   guard_isol_force,
+    input occ_seq_t                      occ_seq_status,
+    input occ_guard_t                    occ_guard_events,
     input occ_isol_t                     occ_isol_status,
     input isol_guard_t                   isol_guard_status,
     input isol_state_e                   isol_guard_state,
@@ -72,6 +79,71 @@ module uvl_top_check
   a_isolated_until_handoff :
   assert property (@(posedge clk) disable iff (!rst_n)
       isolation_held_q && !handoff_done |-> clamp_en && q_reqn == '0);
+
+  // Test-point enables
+  // Inside the windows the word moves only with the scan_en port high on
+  // both sides of the change. The guard's safe state clears it at once, and
+  // otherwise it never moves at or between the pulses of a capture train.
+  logic                 tp_windows;
+  logic                 tp_capture_pulse;
+  logic                 tp_changed;
+  logic [TP_GROUPS-1:0] tp_en_past_q;
+  logic                 tp_scan_en_past_q;
+  logic                 tp_force_past_q;
+  logic                 tp_busy_past_q;
+  logic                 tp_pulse_past_q;
+
+  assign tp_windows       = seq_isol_ctrl.windows;
+  assign tp_capture_pulse = occ_guard_events.capture_pulse_a || occ_guard_events.capture_pulse_b;
+  assign tp_changed       = tp_en != tp_en_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_en_past_q      <= '0;
+      tp_scan_en_past_q <= 1'b0;
+      tp_force_past_q   <= 1'b0;
+      tp_busy_past_q    <= 1'b0;
+      tp_pulse_past_q   <= 1'b0;
+    end else begin
+      tp_en_past_q      <= tp_en;
+      tp_scan_en_past_q <= scan_en;
+      tp_force_past_q   <= guard_isol_force.force_safe;
+      tp_busy_past_q    <= occ_seq_status.capture_busy;
+      tp_pulse_past_q   <= tp_capture_pulse;
+    end
+  end
+
+  a_tp_en_stable_scan_en_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_changed && tp_windows && !tp_force_past_q |-> scan_en && tp_scan_en_past_q);
+
+  a_tp_en_stable_in_train :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_changed && !tp_force_past_q |-> !tp_busy_past_q && !tp_pulse_past_q);
+
+  a_tp_en_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_en != '0 |-> clamp_en && q_reqn == '0 && port_accepted_q == '1
+      && (tp_windows || seq_guard_state == SEQ_HALT));
+
+  a_tp_en_zero_in_safe_state :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_force_past_q |-> tp_en == '0 && !tp_mode);
+
+  // Test-point mode only while the partition clocks pass test pulses only
+  a_tp_mode_test_clocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mode |-> !occ_isol_status.functional_clocks && clamp_en && q_reqn == '0
+      && port_accepted_q == '1);
+
+  a_tp_mode_no_functional_edge_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mode && u_occ.gate_a_enable_q
+      |-> occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_a);
+
+  a_tp_mode_no_functional_edge_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mode && u_occ.gate_b_enable_q
+      |-> occ_guard_events.shift_pulse || occ_guard_events.capture_pulse_b);
 
   // Abort bound
   // An abort that the guard takes, or a BIST fault that it finds, once every

@@ -17,6 +17,7 @@ module tb_occ;
   guard_isol_t guard;
   logic        part_clk_a;
   logic        part_clk_b;
+  logic        tp_mode;
   occ_seq_t    occ_seq;
   occ_isol_t   occ_isol;
   occ_guard_t  occ_guard;
@@ -32,6 +33,7 @@ module tb_occ;
       .guard_isol_force(guard),
       .part_clk_a      (part_clk_a),
       .part_clk_b      (part_clk_b),
+      .tp_mode         (tp_mode),
       .occ_seq_status  (occ_seq),
       .occ_isol_status (occ_isol),
       .occ_guard_events(occ_guard),
@@ -105,6 +107,67 @@ module tb_occ;
     if ($time > 0 && clk_b) fail("gate B enable moved while clk_b high");
   end
 
+  // Test-point mode model
+  // Functional from reset and from the edge that sees a handback request on,
+  // test control once a takeover request has seen both partition clocks
+  // without an edge for four clk cycles, and off for good in the safe state.
+  // tp_mode may be high only under test control, must be high at every pulse
+  // under test control, and must be high once a takeover has been answered.
+  typedef enum int {
+    TP_FUNCTIONAL,
+    TP_WAIT,
+    TP_TEST,
+    TP_SAFE
+  } tp_model_e;
+
+  localparam int TP_OFF_CYCLES = 4;
+
+  tp_model_e tp_model;
+  int        tp_last_a;
+  int        tp_last_b;
+  bit        tp_seen_takeover;
+  bit        tp_seen_handback;
+  bit        tp_seen_force;
+  bit        tp_mode_before;
+  bit        tp_in_reset;
+  int        tp_test_pulses;
+
+  always @(posedge part_clk_a) tp_last_a = edge_index;
+  always @(posedge part_clk_b) tp_last_b = edge_index;
+
+  always @(posedge clk) begin
+    tp_seen_takeover = isol.takeover;
+    tp_seen_handback = isol.handback;
+    tp_seen_force    = guard.force_safe;
+    tp_mode_before   = tp_mode;
+    tp_in_reset      = !rst_n;
+  end
+
+  always @(negedge clk) begin
+    // The drivers move rst_n at this edge too, so the reset is checked once a
+    // clk edge has seen it
+    if (!rst_n) begin
+      tp_model = TP_FUNCTIONAL;
+      if (tp_in_reset && tp_mode !== 1'b0) fail("tp_mode high in reset");
+    end else begin
+      if (tp_model != TP_SAFE) begin
+        if (tp_seen_force) tp_model = TP_SAFE;
+        else if (tp_seen_handback) tp_model = TP_FUNCTIONAL;
+        else if (tp_model == TP_FUNCTIONAL && tp_seen_takeover) tp_model = TP_WAIT;
+      end
+      if (tp_model == TP_WAIT && edge_index - tp_last_a >= TP_OFF_CYCLES
+          && edge_index - tp_last_b >= TP_OFF_CYCLES)
+        tp_model = TP_TEST;
+
+      if (tp_mode && tp_model != TP_TEST)
+        fail($sformatf("tp_mode high in model state %s", tp_model.name()));
+      if (tp_model == TP_TEST && (tp_last_a == edge_index || tp_last_b == edge_index)) begin
+        tp_test_pulses++;
+        if (!tp_mode_before) fail("test pulse with tp_mode low");
+      end
+    end
+  end
+
   // Spec pulse placement, offsets after the last shift edge s
   function automatic void spec_train(input cap_cfg_t c, input int k, output logic [31:0] a_mask,
                                      output logic [31:0] b_mask);
@@ -176,6 +239,7 @@ module tb_occ;
     if (edge_index + 1 - last_a < HANDOVER_GAP || edge_index + 1 - last_b < HANDOVER_GAP)
       fail("test clocks reported too soon after the last functional edge");
     if (!occ_seq.test_clocks) fail("occ_seq test_clocks low");
+    if (!tp_mode) fail("tp_mode low after the takeover");
   endtask
 
   task automatic hand_back();
@@ -193,6 +257,7 @@ module tb_occ;
     isol.handback = 1'b0;
     idle(4);
     if (!occ_isol.functional_clocks) fail("handback not answered");
+    if (tp_mode) fail("tp_mode high after the handback");
     if (a_edges.size() == 0 || b_edges.size() == 0) fail("clocks did not return");
     else if (a_edges[0] - last_a < HANDOVER_GAP || b_edges[0] - last_b < HANDOVER_GAP)
       fail($sformatf("handback gap A %0d B %0d", a_edges[0] - last_a, b_edges[0] - last_b));
@@ -242,12 +307,15 @@ module tb_occ;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors  = 0;
-    seq     = '0;
-    isol    = '0;
-    guard   = '0;
-    rst_n   = 1'b0;
-    rst_b_n = 1'b0;
+    errors         = 0;
+    tp_test_pulses = 0;
+    tp_last_a      = 0;
+    tp_last_b      = 0;
+    seq            = '0;
+    isol           = '0;
+    guard          = '0;
+    rst_n          = 1'b0;
+    rst_b_n        = 1'b0;
     idle(3);
 
     // Power-up with the toggle held in reset: clocks run, no phase error
@@ -454,6 +522,8 @@ module tb_occ;
       idle(4);
     end
 
+    $display("tb_occ: %0d test pulses checked against tp_mode", tp_test_pulses);
+    if (tp_test_pulses == 0) fail("no test pulse seen under tp_mode");
     if (errors != 0) begin
       $display("tb_occ: %0d errors", errors);
       $fatal(1, "FAIL");

@@ -373,6 +373,14 @@ module seq_env
         || retry_seen_at >= 0 || stop_seen_at >= 0;
   endfunction
 
+  // Test-point word of run pattern w; the flush window keeps the last one
+  function automatic logic [TP_GROUPS-1:0] tp_word_of(input int w);
+    int interval;
+    interval = w / run_p;
+    if (interval >= run_i) interval = run_i - 1;
+    return run_mfg ? tp_mfg : rec_tp[interval];
+  endfunction
+
   // Low-toggle groups of run pattern w, from the selector rule
   function automatic logic [NUM_CHAIN_GROUPS-1:0] toggle_groups(input int w);
     logic [                 7:0] sel;
@@ -400,6 +408,9 @@ module seq_env
   endfunction
 
   task automatic reset_reference();
+    tp_shift_expect.delete();
+    tp_pulse_expect.delete();
+    tp_commit_edge.delete();
     ref_w              = 0;
     ref_k              = 0;
     seg_start          = 0;
@@ -597,6 +608,12 @@ module seq_env
         if (e_now != prev_shift + K - 1)
           fail($sformatf("capture strobe at s+%0d", e_now - prev_shift));
         if (to_occ.capture_cfg != cap_of_window(ref_w - 1)) fail("capture setting wrong");
+        if (exit_seen_at < 0 && stop_seen_at < 0) begin
+          plan_t p;
+          p = plan_capture(to_occ.capture_cfg, run_mfg);
+          for (int t = 0; t < 32; t++)
+          if (p.a_mask[t] || p.b_mask[t]) tp_pulse_expect[e_now-K+1+t] = tp_word_of(ref_w - 1);
+        end
       end
 
       // Capture window scan enable, checked once it is over
@@ -645,6 +662,11 @@ module seq_env
         else begin
           win_tag_t exp_tag;
           int       uw;
+          if (exit_seen_at < 0) begin
+            tp_shift_expect[e_now+1] = tp_word_of(ref_w);
+            if (ref_k == 0 && ref_w % run_p == 0 && ref_w < run_i * run_p)
+              tp_commit_edge[e_now] = 1'b1;
+          end
           uw = ref_w - 1;
           exp_tag.unload_valid = (ref_w != seg_start);
           exp_tag.interval = (ref_w != seg_start) ? 4'(uw / run_p) : to_unload.tag.interval;
@@ -746,6 +768,121 @@ module seq_env
           end
         end
       end
+    end
+  end
+
+  // Test-point word monitor
+  // The word must be in force at every shift edge and capture pulse of its
+  // interval's windows, may change only one edge before an interval's first
+  // shift edge with the scan_en port high on both sides, never at or between
+  // the pulses of a capture train, and is zero outside the windows, in the
+  // exit and once the safe state is forced.
+  logic [TP_GROUPS-1:0] tp_shift_expect    [int];
+  logic [TP_GROUPS-1:0] tp_pulse_expect    [int];
+  bit                   tp_commit_edge     [int];
+  logic [TP_GROUPS-1:0] tp_last;
+  bit                   tp_intent_1;
+  bit                   tp_intent_2;
+  bit                   tp_force_1;
+  bit                   tp_forced;
+  bit                   tp_shift_seen;
+  int                   tp_train_lo;
+  int                   tp_train_hi;
+  int                   tp_commits;
+  int                   tp_nonzero_commits;
+  int                   tp_exit_clears;
+  int                   tp_train_exits;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_last       = '0;
+      tp_intent_1   = 1'b0;
+      tp_intent_2   = 1'b0;
+      tp_force_1    = 1'b0;
+      tp_forced     = 1'b0;
+      tp_shift_seen = 1'b0;
+      tp_train_lo   = -100;
+      tp_train_hi   = -100;
+    end else begin
+      int e_now;
+      int x;
+      bit changed;
+      bit commit_ok;
+      bit in_train;
+      e_now     = cyc + 1;
+      x         = e_now - 1;
+      changed   = (tp_en != tp_last);
+      commit_ok = tp_commit_edge.exists(x);
+      in_train  = (x >= tp_train_lo) && (x <= tp_train_hi);
+      if (force_safe.force_safe) tp_forced = 1'b1;
+
+      if (status.tp_applied != tp_en) fail("TP_APPLIED differs from tp_en");
+      if (tp_force_1 && tp_en != '0) fail("tp_en not zero in the safe state");
+
+      // Changes
+      if (changed && !tp_force_1) begin
+        if (commit_ok) begin
+          if (!(tp_intent_1 && tp_intent_2)) fail("tp_en changed with the scan_en port low");
+        end else if (tp_en != '0) begin
+          fail("tp_en changed away from an interval's first shift");
+        end else if (status.run_active && !to_isol.exit && !to_isol.cancel) begin
+          fail("tp_en cleared before the exit");
+        end else begin
+          tp_exit_clears++;
+          if (tp_train_hi >= x - 3 && tp_train_hi < x) tp_train_exits++;
+        end
+        if (in_train) fail($sformatf("tp_en changed at edge %0d inside a capture train", x));
+      end
+
+      // Commit strobe to the guard
+      if (!tp_forced) begin
+        if (to_guard.tp_commit && !commit_ok) fail("tp_commit away from an interval's first shift");
+        if (commit_ok && !to_guard.tp_commit && exit_seen_at < 0)
+          fail("no tp_commit at an interval's first shift");
+        if (to_guard.tp_commit) begin
+          tp_commits++;
+          if (tp_en != '0) tp_nonzero_commits++;
+        end
+      end
+
+      // Word in force at the shift edges and capture pulses
+      if (tp_shift_expect.exists(e_now)) begin
+        if (!tp_forced && tp_en != tp_shift_expect[e_now])
+          fail($sformatf("tp_en %h at a shift edge, expected %h", tp_en, tp_shift_expect[e_now]));
+        tp_shift_expect.delete(e_now);
+      end
+      if (tp_pulse_expect.exists(e_now)) begin
+        if (!tp_forced && e_now <= tp_train_hi && tp_en != tp_pulse_expect[e_now])
+          fail($sformatf("tp_en %h at a capture pulse, expected %h", tp_en, tp_pulse_expect[e_now]
+               ));
+        tp_pulse_expect.delete(e_now);
+      end
+      if (commit_ok) tp_commit_edge.delete(x);
+
+      // Zero outside the windows and before the run's first shift
+      if (!status.run_active || to_isol.exit || to_isol.cancel || !tp_shift_seen) begin
+        if (tp_en != '0) fail("tp_en not zero outside the windows");
+      end
+      if (!status.run_active) tp_shift_seen = 1'b0;
+      else if (to_occ.shift) tp_shift_seen = 1'b1;
+
+      // Capture train as the clock controller places it, cut by a stop
+      if (to_occ.capture) begin
+        plan_t p;
+        int    first;
+        p     = plan_capture(to_occ.capture_cfg, run_mfg);
+        first = -1;
+        for (int t = 31; t >= 0; t--) if (p.a_mask[t] || p.b_mask[t]) first = t;
+        tp_train_lo = e_now - K + 1 + first;
+        tp_train_hi = e_now - K + 1 + int'(p.last);
+      end else if ((to_occ.stop || !to_occ.run) && tp_train_hi > e_now) begin
+        tp_train_hi = e_now;
+      end
+
+      tp_last     = tp_en;
+      tp_intent_2 = tp_intent_1;
+      tp_intent_1 = to_isol.scan_en;
+      tp_force_1  = force_safe.force_safe;
     end
   end
 
@@ -918,20 +1055,24 @@ module seq_env
 
   // Test program
   initial begin
-    done            = 1'b0;
-    rst_n           = 1'b0;
-    cmd             = '0;
-    cfg_len         = '0;
-    fetch_min       = 0;
-    fetch_max       = 3;
-    pause_rate      = 0;
-    d_checked       = 0;
-    d_max           = 0;
-    ready_delay_max = 0;
-    diag_tags       = 0;
-    hold_steps      = 0;
-    tp_mfg          = '0;
-    force_safe      = '0;
+    done               = 1'b0;
+    rst_n              = 1'b0;
+    cmd                = '0;
+    cfg_len            = '0;
+    fetch_min          = 0;
+    fetch_max          = 3;
+    pause_rate         = 0;
+    d_checked          = 0;
+    d_max              = 0;
+    ready_delay_max    = 0;
+    diag_tags          = 0;
+    hold_steps         = 0;
+    tp_commits         = 0;
+    tp_nonzero_commits = 0;
+    tp_exit_clears     = 0;
+    tp_train_exits     = 0;
+    tp_mfg             = '0;
+    force_safe         = '0;
     for (int i = 0; i < 16; i++) begin
       rec_toggle[i] = '0;
       rec_tp[i]     = '0;
@@ -941,6 +1082,15 @@ module seq_env
     end
     clear_scenario();
     void'($urandom(seed + K));
+
+    // Test-point words, each interval's differing from the one before, and
+    // one interval with every group off
+    for (int i = 0; i < 16; i++) begin
+      rec_tp[i] = TP_GROUPS'($urandom);
+      if (i > 0 && rec_tp[i] == rec_tp[i-1]) rec_tp[i] = ~rec_tp[i];
+    end
+    rec_tp[2] = '0;
+    tp_mfg    = TP_GROUPS'($urandom) | TP_GROUPS'(1);
     repeat (3) @(posedge clk);
 
     // Start in the first cycle after reset
@@ -1050,6 +1200,7 @@ module seq_env
     end
 
     // Abort between the launch and capture pulses of a train
+    tp_exit_clears = 0;
     for (int n = 0; n < 6; n++) begin
       clear_scenario();
       for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'h3F);
@@ -1064,6 +1215,8 @@ module seq_env
       else if (capture_seen_at < 0 || exit_seen_at > capture_seen_at + 8)
         fail("abort not inside the capture train");
     end
+    if (tp_exit_clears != 6)
+      fail($sformatf("%0d of 6 train aborts cleared a word", tp_exit_clears));
 
     // Cancel before entry, and an isol deny
     clear_scenario();
@@ -1185,6 +1338,32 @@ module seq_env
       if (!ref_done) fail("run after a mid-run reset incomplete");
     end
 
+    // Safe state forced in a window and inside a capture train
+    for (int n = 0; n < 6; n++) begin
+      clear_scenario();
+      set_run(3, 2, 4, 1'b0);
+      @(posedge clk);
+      reset_reference();
+      start_run();
+      if (n < 2) begin
+        repeat (80 + $urandom % 200) @(posedge clk);
+      end else begin
+        repeat (60) @(posedge clk);
+        while (!to_occ.capture) @(posedge clk);
+        repeat (K + n - 1) @(posedge clk);
+      end
+      force_safe.force_safe   <= 1'b1;
+      force_safe.hold_quiesce <= 1'b1;
+      repeat (40) @(posedge clk);
+      if (tp_en != '0) fail("tp_en not zero in the safe state");
+      rst_n <= 1'b0;
+      @(posedge clk);
+      force_safe <= '0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      reset_reference();
+    end
+
     // A retry order in manufacturing mode is dropped
     clear_scenario();
     retry_on_interval = 0;
@@ -1193,6 +1372,9 @@ module seq_env
     if (retry_starts != 0) fail("mfg retry order started a retry");
     clear_scenario();
 
+    $display("K=%0d: %0d test-point commits, %0d with a nonzero word", K, tp_commits,
+             tp_nonzero_commits);
+    if (tp_nonzero_commits == 0) fail("no nonzero test-point word committed");
     done = 1'b1;
   end
 
