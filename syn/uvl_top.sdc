@@ -133,6 +133,18 @@ if {[llength $chain_ports] > 0} {
   set_multicycle_path -hold 1 -through $chain_ports
 }
 
+# Test-point enables
+# tp_en and tp_mode reach gates spread over the partition, like the chain ends.
+uvl_io_delay out clk $chain_delay $out_min {tp_en* tp_mode}
+
+# tp_en changes only while scan enable is high and never within a capture
+# train, so the partition samples a new word a slot later at the earliest.
+set tp_ports [uvl_ports {tp_en*}]
+if {[llength $tp_ports] > 0} {
+  set_multicycle_path -setup 4 -through $tp_ports
+  set_multicycle_path -hold 3 -through $tp_ports
+}
+
 # TAP
 # tap_tms and tap_tdi are sampled on the rising edge. tap_tdo and tap_tdo_en
 # leave falling-edge flops, so they have half a tck period to reach the

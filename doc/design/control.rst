@@ -4,7 +4,9 @@ Run control
 Run control is two units. ``uvl_seq`` decides when every shift, capture,
 reseed, injection and shadow load happens, and ``uvl_occ`` turns its strobes
 into clean pulses on ``part_clk_a`` and ``part_clk_b``. Neither unit touches
-data. The sequencer only counts and compares small numbers (8-bit shift and
+data. The seed and the mask base go from ``uvl_store`` straight to
+``uvl_prpg`` and ``uvl_xmask``, and the sequencer sends the strobes that load
+them. The sequencer counts and compares small numbers (8-bit shift and
 pattern counters, 5-bit capture timer, an 8-bit selector), so every path is
 far shorter than a 32-bit add.
 
@@ -238,9 +240,8 @@ they carry neither. The capture distance is rounded to a multiple of four
 and no droop pause, record or override wait exists in this mode, so the
 slots follow without gaps. Every interval's first window still latches the
 ``CAPTURE`` register and issues ``seq_xmask_t.commit`` at its capture, so
-``uvl_xmask`` sees the same commit schedule in both modes. The commit then
-carries no record mask, and there is no reseed, ``load_commit`` or
-``release_stage``.
+``uvl_xmask`` sees the same commit schedule in both modes. There is no
+reseed, ``load_commit`` or ``release_stage`` in this mode.
 
 The guard counts shifts per window and the flush in this mode, and those
 events are unchanged. The warm-up adds ring steps and no shift pulses. We
@@ -312,6 +313,43 @@ restart of the record read with ``first_index`` set to the interval,
 The guard sees ``retry_start`` and the same record, window and flush events
 as for a retry.
 
+Test-point word
+^^^^^^^^^^^^^^^
+
+``tp_en`` leaves a flop in ``uvl_seq``. At the decision of an interval's
+first slot we take the interval's word together with its capture setting,
+from the record (``store_seq_t.head.tp_word``) in BIST mode and from
+``TP_ENABLE`` (``access_unit_tp``) in manufacturing mode. The word goes onto
+``tp_en`` with that slot's shift strobe, in the cycle that ends at ``e-1``, so
+the port changes one edge before the interval's first shift edge. The
+``scan_en`` port is high on both sides of that edge, and the previous
+window's last capture pulse ``tl`` is at least two edges earlier, because
+``d`` is at least ``tl+K+1``. The first capture pulse that sees the new word
+comes a slot later at the earliest (``L = 1``). For example with ``L = 4``
+and ``K = 2`` the word changes at ``e-1``, the window shifts at ``e`` to
+``e+12``, and its first capture pulse is at ``e+15``.
+
+``seq_guard_t.tp_commit`` is high in the first cycle that shows a newly
+committed word, also when it equals the old one. In that cycle ``tp_en``
+equals ``store_seq_t.head.tp_word`` in BIST mode, because the record stays
+the head until the window's capture releases it, and ``access_unit_tp`` in
+manufacturing mode, so the guard can take its own copy there. ``TP_APPLIED``
+reads the port.
+
+A retry or a diagnostic re-run returns through ``SEQ_RECORD`` to the
+interval's first window, so it commits word ``i`` again. Until then the port
+keeps the word in force. A droop pause at an interval's first slot delays
+its decision, so the old word stays on until the resume.
+
+Once the exit is ordered no new word is shown, even if a shift strobe is
+still in the slot pipeline. The word stays through ``SEQ_HALT``, which waits
+until the OCC has stopped its train, and is cleared as the state machine
+moves to ``SEQ_EXIT``. Without a train that is the edge at which the
+``scan_en`` port falls. ``tp_en`` is zero in every other state, and
+``force_safe`` clears it at the edge after it rises, the edge at which
+``rh_req`` rises in the safe state. A capture pulse whose gate enable was set
+before ``force_safe`` can still fall on that edge, and no pulse follows it.
+
 Clock controller
 ^^^^^^^^^^^^^^^^
 
@@ -360,6 +398,15 @@ and sets the error in that case.
 
 Six closed cycles are three ``clk_b`` periods, which leaves at least two whole
 ``clk_b`` cycles without an edge across a handover in either direction.
+
+``tp_mode`` is a flop that is high exactly in ``OCC_TEST`` and
+``OCC_CAPTURE``. It rises with the move into ``OCC_TEST`` after the
+takeover's off time and falls with the first cycle of ``OCC_TO_FUNC``, which
+``uvl_isol`` orders only after ``rh_ack``, so the partition reset is still
+asserted and six cycles pass before the first functional edge. It is low in
+``OCC_HALT``, in the safe state and from ``rst_n``. Because it comes from the
+OCC's own state and not from the sequencer, a ``tp_en`` bit stuck at 1 never
+acts on a partition whose clocks run functionally.
 
 A shift strobe in the cycle before a B edge opens both gates for that edge.
 On a capture strobe we load two 16-bit train masks, one bit per edge
@@ -431,7 +478,22 @@ missing record, unstaged overrides or a retry at its boundary.
      - the diag bit on exactly the ``P*L`` unloads of the re-run, and
        ``seq_store_t.diag`` at every window, for a middle and the last
        interval
+   * - test-point word (every run)
+     - the word at every shift edge and capture pulse against the interval's
+       word (``TP_ENABLE`` in manufacturing mode), a change only one edge
+       before an interval's first shift edge with the ``scan_en`` port high
+       on both sides and never at or between the pulses of a train,
+       ``tp_commit`` exactly there, and zero before the first shift, in the
+       exit and between runs, through retries, re-runs, pauses and aborts
+       inside a train
+   * - safe state
+     - ``force_safe`` in a window and inside a capture train clears
+       ``tp_en`` at the next edge and keeps it at zero
 
 The OCC test checks the pulse placement of every legal capture setting, the
 gate latches, the handover gaps and the phase error cases directly on the
-gated clocks.
+gated clocks. It also follows test control from the takeover request (four
+cycles without a partition clock edge), the handback request, ``force_safe``
+and ``rst_n``, and checks that ``tp_mode`` is high only under test control,
+high at every test pulse, high once a takeover is answered and low once a
+handback is answered.
