@@ -237,9 +237,12 @@ module uvl_seq
         end
       end
 
-      // The OCC sees the stop in the first halt cycle and is idle in the next
+      // The OCC sees the stop in the first halt cycle and is idle in the next.
+      // A train that ends by itself leaves the capture state one cycle before
+      // its last pulse, which capture_done marks, so we wait that cycle too
+      // and the exit starts after the last pulse.
       state_decode[HaltBit]: begin
-        if (!occ_seq_status.capture_busy) begin
+        if (!occ_seq_status.capture_busy && !occ_seq_status.capture_done) begin
           state_d = SEQ_EXIT;
         end
       end

@@ -159,7 +159,8 @@ The states are one-hot (``seq_state_e``).
      - drain done, retry or stop
    * - ``SEQ_HALT``
      - ``seq_occ_t.stop``, scan enable intent low
-     - OCC not busy
+     - OCC neither busy nor in the cycle of its last pulse
+       (``capture_done``)
    * - ``SEQ_EXIT``
      - ``seq_isol_t.exit``
      - ``exit_done``
@@ -343,8 +344,11 @@ its decision, so the old word stays on until the resume.
 
 Once the exit is ordered no new word is shown, even if a shift strobe is
 still in the slot pipeline. The word stays through ``SEQ_HALT``, which waits
-until the OCC has stopped its train, and is cleared as the state machine
-moves to ``SEQ_EXIT``. Without a train that is the edge at which the
+until the OCC has stopped its train and its last pulse has passed, and is
+cleared as the state machine moves to ``SEQ_EXIT``. A train that ends by
+itself leaves ``OCC_CAPTURE`` one cycle before its last pulse, so the halt
+also waits out the cycle of ``occ_seq_t.capture_done``, or the clear would
+fall on that pulse. Without a train that is the edge at which the
 ``scan_en`` port falls. ``tp_en`` is zero in every other state, and
 ``force_safe`` clears it at the edge after it rises, the edge at which
 ``rh_req`` rises in the safe state. A capture pulse whose gate enable was set
@@ -489,6 +493,9 @@ missing record, unstaged overrides or a retry at its boundary.
    * - safe state
      - ``force_safe`` in a window and inside a capture train clears
        ``tp_en`` at the next edge and keeps it at zero
+   * - abort sweep
+     - an abort in every cycle from a capture strobe to past the train's
+       end, which meets the cycle in which a train ends by itself
 
 The OCC test checks the pulse placement of every legal capture setting, the
 gate latches, the handover gaps and the phase error cases directly on the

@@ -163,11 +163,43 @@ module uvl_cover_seq
     end
   end
 
-  for (genvar group = 0; group < TP_GROUPS; group++) begin : g_tp_group
-    c_tp_group_on_off :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        tp_seen_on_q[group] && tp_seen_off_q[group]);
+  // One point per group, so that the coverage report names a missing one
+  if (TP_GROUPS != 16) begin : g_tp_groups_check
+    $error("uvl_cover_seq names 16 test-point groups");
   end
+
+  c_tp_group_0_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[0] && tp_seen_off_q[0]);
+  c_tp_group_1_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[1] && tp_seen_off_q[1]);
+  c_tp_group_2_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[2] && tp_seen_off_q[2]);
+  c_tp_group_3_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[3] && tp_seen_off_q[3]);
+  c_tp_group_4_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[4] && tp_seen_off_q[4]);
+  c_tp_group_5_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[5] && tp_seen_off_q[5]);
+  c_tp_group_6_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[6] && tp_seen_off_q[6]);
+  c_tp_group_7_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[7] && tp_seen_off_q[7]);
+  c_tp_group_8_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[8] && tp_seen_off_q[8]);
+  c_tp_group_9_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[9] && tp_seen_off_q[9]);
+  c_tp_group_10_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[10] && tp_seen_off_q[10]);
+  c_tp_group_11_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[11] && tp_seen_off_q[11]);
+  c_tp_group_12_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[12] && tp_seen_off_q[12]);
+  c_tp_group_13_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[13] && tp_seen_off_q[13]);
+  c_tp_group_14_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[14] && tp_seen_off_q[14]);
+  c_tp_group_15_on_off :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_seen_on_q[15] && tp_seen_off_q[15]);
 
   c_tp_retry_word :
   cover property (@(posedge clk) disable iff (!rst_n) tp_commit_q && tp_retry_q && tp_en_q != '0);

@@ -449,6 +449,16 @@ module seq_env
   always @(posedge clk) begin
     int e_now;
     e_now = cyc + 1;
+    // The history is cleared through a reset, so a check after it never
+    // reads an entry from a run before it
+    if (!rst_n) begin
+      hist_intent[e_now%HIST] = 1'b0;
+      hist_pause[e_now%HIST]  = 1'b0;
+      hist_head[e_now%HIST]   = 1'b0;
+      hist_uwait[e_now%HIST]  = 1'b0;
+      hist_shift[e_now%HIST]  = 1'b0;
+      hist_sample[e_now%HIST] = 1'b0;
+    end
     if (rst_n) begin
       hist_intent[e_now%HIST] = to_isol.scan_en;
       hist_pause[e_now%HIST]  = isol.pause;
@@ -1217,6 +1227,21 @@ module seq_env
     end
     if (tp_exit_clears != 6)
       fail($sformatf("%0d of 6 train aborts cleared a word", tp_exit_clears));
+
+    // Abort at every cycle from a capture strobe to past the train's end,
+    // so that one meets the cycle in which the train ends by itself
+    for (int n = 0; n < 40; n++) begin
+      clear_scenario();
+      for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'((n % 2 == 0) ? 8'h3F : 8'h1B);
+      set_run(2, 2, 3, 1'b0);
+      @(posedge clk);
+      reset_reference();
+      capture_exit_delay = n / 2;
+      start_run();
+      wait_idle(5000);
+      capture_exit_delay = -1;
+      if (exit_seen_at < 0) fail("abort after a capture strobe not seen");
+    end
 
     // Cancel before entry, and an isol deny
     clear_scenario();
