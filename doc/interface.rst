@@ -661,7 +661,10 @@ follows until the next run's first window. An ``ABORT`` or a BIST fault
 between the launch and the capture pulse therefore leaves ``tp_en`` unchanged
 until the train has stopped. ``tp_en`` is zero from ``rst_n``, between runs,
 during a quiesce and its cancel, and in the safe state of `Exit`_, whatever
-the sequence had reached. ``TP_APPLIED`` reads the word on ``tp_en`` in the
+the sequence had reached. The self-check clears it one cycle after it
+decides on the safe state, on the edge at which ``rh_req`` rises, and a
+capture pulse whose gate was already enabled can still land on that edge, but
+none follows it. ``TP_APPLIED`` reads the word on ``tp_en`` in the
 cycle in which the access is served. Bits [63:16] of word 11 are ignored.
 When an ``ABORT`` or a retry order meets a commit edge, the order of the two
 is free.

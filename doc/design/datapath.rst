@@ -101,7 +101,7 @@ stage and the active mask that ``uvl_compact`` reads.
      - Loaded by
    * - shadow
      - 512
-     - ``seq_xmask_t.commit`` with ``seq_xmask_t.mask``
+     - ``seq_xmask_t.commit`` with the store's mask base (``store_xmask_base``)
    * - stage key (interval, pattern) and valid
      - 13
      - ``store_xmask_t.push``, emptied by ``clear`` or when its pattern starts
