@@ -661,7 +661,10 @@ follows until the next run's first window. An ``ABORT`` or a BIST fault
 between the launch and the capture pulse therefore leaves ``tp_en`` unchanged
 until the train has stopped. ``tp_en`` is zero from ``rst_n``, between runs,
 during a quiesce and its cancel, and in the safe state of `Exit`_, whatever
-the sequence had reached. ``TP_APPLIED`` reads the word on ``tp_en`` in the
+the sequence had reached. The self-check clears it one cycle after it
+decides on the safe state, on the edge at which ``rh_req`` rises, and a
+capture pulse whose gate was already enabled can still land on that edge, but
+none follows it. ``TP_APPLIED`` reads the word on ``tp_en`` in the
 cycle in which the access is served. Bits [63:16] of word 11 are ignored.
 When an ``ABORT`` or a retry order meets a commit edge, the order of the two
 is free.
@@ -670,7 +673,10 @@ is free.
 when the partition clocks pass only test pulses, and falls in the first cycle
 of the clock handback of the exit, while the partition reset is still
 asserted and before either clock runs functionally. It is low from ``rst_n``,
-while either partition clock runs functionally, and in the safe state. A
+while either partition clock runs functionally, and in the safe state that
+the self-check forces. When ``rh_ack`` never rises, the exit keeps the clocks
+under test control with no pulse, so ``tp_mode`` stays high there while
+``tp_en`` is zero. A
 partition that is out of reset, or whose clocks run functionally, therefore
 never sees a test point act, even with a ``tp_en`` bit stuck at 1.
 
@@ -1331,9 +1337,14 @@ so the rules of `Requests that meet`_ hold. With ``tck`` at 40 MHz an access
 started at Update-DR has completed by the next Capture-DR that follows a
 pass through Run-Test/Idle of at least 2 ``tck`` cycles. Whatever the rate,
 ``BUSY`` tells a tester whether the access has completed. The answer that
-the TAP takes is always the complete answer of its access. When ``rst_n``
-meets an access the TAP takes ``ERROR`` set and ``RDATA`` 0 instead, never a
-mix of bits.
+the TAP takes is always the complete answer of its access, or ``ERROR`` set
+and ``RDATA`` 0 when ``rst_n`` meets the access, never a mix of bits. An
+access that the ``clk`` side has not served before ``rst_n`` is never
+executed and always ends with ``ERROR``. For an access that it has served,
+and whose answer the TAP has not yet taken, either answer is allowed,
+because the acknowledge and the reset cross into ``tck`` through separate
+synchronizers (for example a ``START`` that ran before the reset, taken after
+a ``tck`` stop, reads either as accepted or as ``ERROR``).
 
 Errors and classification
 -------------------------
@@ -1509,8 +1520,9 @@ integrator must reset the partition together with ``rst_n``, because a run in
 progress is dropped without its exit sequence. An APB transfer whose access
 phase meets the reset waits (``apb_pready`` low) and completes once the
 controller runs. A TAP request that was already held when ``rst_n`` released
-is acknowledged and dropped, never executed, and the TAP sees it complete with
-``ERROR`` set and ``RDATA`` 0.
+is acknowledged and dropped, never executed after the release, and the TAP
+sees it complete with ``ERROR`` set and ``RDATA`` 0, or, when the ``clk`` side
+had served it before the reset, possibly with that answer (see `TAP`_).
 
 ``rst_b_n`` alone stops the ``clk_b`` toggle. Once the block has seen the
 toggle running, a missing toggle is a lost ``clk_b`` phase, a BIST fault: in a
