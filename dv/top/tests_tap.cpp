@@ -531,9 +531,12 @@ int test_tap_refusal(const TestContext& t) {
   return h.errors();
 }
 
-// A START held through rst_n with tck stopped is acknowledged, never run.
-// tck stops low in Update-DR after its falling edge, or one cycle later in
-// Run-Test/Idle, too early for the answer to have crossed back either way.
+// A START held through rst_n with tck stopped is acknowledged and never run
+// after the release. tck stops low in Update-DR after its falling edge, or
+// one cycle later in Run-Test/Idle. A START that the clk side had not served
+// before the reset answers with ERROR. One that it had served (the ports
+// quiesced) may answer either way, since the acknowledge and the reset cross
+// into tck through separate synchronizers.
 int test_tap_rst_n_held(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{200});
   load_default_image(h, t.seed);
@@ -564,7 +567,7 @@ int test_tap_rst_n_held(const TestContext& t) {
       std::printf("tck stopped in %s, rst_n %d cycles later: quiesced before the reset %d, "
                   "ERROR %d RDATA 0x%x\n",
                   where, delay, started, answer.error, answer.rdata);
-      expect_eq(h, "ERROR of the START held through rst_n", answer.error, 1);
+      if (!started) expect_eq(h, "ERROR of a START not served before rst_n", answer.error, 1);
       expect_eq(h, "RDATA of the START held through rst_n", answer.rdata, 0);
       expect_eq(h, "OWNER after rst_n", apb_owner(h), 0);
       expect_eq(h, "RESULT after rst_n", h.read(kRegResult), 0);

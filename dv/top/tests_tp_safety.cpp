@@ -151,8 +151,12 @@ int test_tp_abort_launch_capture(const TestContext& t) {
   std::printf("ABORT at cycle %llu, train stopped at %llu, tp_en cleared at %llu, rh_req at %llu\n",
               (unsigned long long)abort_cycle, (unsigned long long)last_capture_pulse(h),
               (unsigned long long)last_clear_cycle(h), (unsigned long long)h.rh_req_rise_cycle);
-  expect_eq(h, "cycle of the clear, the one after the train's last pulse", last_clear_cycle(h),
-            last_capture_pulse(h) + 1);
+  // The train has stopped by the edge after its last pulse, and the clear
+  // comes in the cycle after that stop, so either of the next two edges
+  uint64_t clear = last_clear_cycle(h), stop_edge = last_capture_pulse(h);
+  if (clear <= stop_edge || clear > stop_edge + 2)
+    h.error("tp_en cleared " + std::to_string(int64_t(clear - stop_edge)) +
+            " edges after the train's last pulse, not 1 or 2");
   StopExpect stop;
   stop.cause = kCauseAbort;
   expect_stopped_run(h, stop);
@@ -381,8 +385,9 @@ int test_tp_qdeny(const TestContext& t) {
   return h.errors();
 }
 
-// No rh_ack: the block holds the safe state with rh_req high, tp_en zero
-// from the exit on, and tp_mode low once the reset timeout is logged
+// No rh_ack: the exit holds rh_req high with tp_en zero from its first step
+// on, and keeps the clocks under test control with no pulse, so tp_mode stays
+// high while tp_en is zero and no control point can act
 int test_tp_rh_ack_never(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = basic_spec(8, 2, 3, t.seed);
@@ -394,6 +399,7 @@ int test_tp_rh_ack_never(const TestContext& t) {
   begin_with_words(h, spec, words);
   if (!h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req")) return h.errors();
   expect_eq(h, "tp_en as rh_req rose", tp_en(h), 0);
+  const uint64_t enabled_at_request = h.tp_monitor.enabled_cycles;
   uint64_t timeout_cycle = 0;
   for (int poll = 0; poll < 100 && !timeout_cycle; ++poll) {
     h.ticks(20);
@@ -403,19 +409,23 @@ int test_tp_rh_ack_never(const TestContext& t) {
     h.error("cause 6 not logged with rh_ack never rising");
     return h.errors();
   }
-  std::printf("rh_req at %llu, cause 6 seen by %llu, tp_mode fell at %s\n",
-              (unsigned long long)h.rh_req_rise_cycle, (unsigned long long)timeout_cycle,
-              tp_mode(h) ? "never" : "or before that");
+  std::printf("rh_req at %llu, cause 6 seen by %llu\n", (unsigned long long)h.rh_req_rise_cycle,
+              (unsigned long long)timeout_cycle);
+  uint64_t pulse_a = h.last_pulse_a_cycle, pulse_b = h.last_pulse_b_cycle;
   for (int n = 0; n < 2000; ++n) {
     h.tick();
-    if (tp_en(h) || tp_mode(h) || !h.rh_req()) {
-      h.error("safe state left: tp_en " + std::to_string(tp_en(h)) + " tp_mode " +
+    if (tp_en(h) || !tp_mode(h) || !h.rh_req()) {
+      h.error("hold left: tp_en " + std::to_string(tp_en(h)) + " tp_mode " +
               std::to_string(tp_mode(h)) + " rh_req " + std::to_string(h.rh_req()));
       break;
     }
   }
-  expect_eq(h, "clamp_en in the safe state", h.clamp_en(), 1);
-  expect_applied(h, "TP_APPLIED in the safe state");
+  expect_eq(h, "part_clk_a pulses in the hold", h.last_pulse_a_cycle, pulse_a);
+  expect_eq(h, "part_clk_b pulses in the hold", h.last_pulse_b_cycle, pulse_b);
+  expect_eq(h, "clamp_en in the hold", h.clamp_en(), 1);
+  expect_eq(h, "cycles with a control point enabled after rh_req rose",
+            h.tp_monitor.enabled_cycles - enabled_at_request, 0);
+  expect_applied(h, "TP_APPLIED in the hold");
   expect_error_pair(h, true);
   return h.errors();
 }

@@ -160,11 +160,12 @@ void TpMonitor::step(Harness& h) {
     }
   }
 
-  // Exit request: the word is zero from the exit's scan_en fall on
+  // Exit request: the word is zero from the exit's scan_en fall on. The
+  // self-check's safe state clears it on the edge at which rh_req rises.
   if (rh_rise && !tp_en_forced) {
     if (tp_en) fail(h, "tp_en nonzero as rh_req rose");
     if (word_seen_in_run_ && scan_en_fall_cycle_ > last_pulse_cycle_ &&
-        clear_cycle_ > scan_en_fall_cycle_) {
+        clear_cycle_ > scan_en_fall_cycle_ && clear_cycle_ != cycle) {
       std::snprintf(text, sizeof text,
                     "tp_en cleared at cycle %llu, after the exit's scan_en fall at cycle %llu",
                     (unsigned long long)clear_cycle_, (unsigned long long)scan_en_fall_cycle_);
