@@ -14,11 +14,15 @@ blanking of the isolation unit) were read again by a reviewer who took no part
 in them, which added F1 and F2. A later review of the isolation unit and the
 guard's backstop in the RTL added I1 to I3, and a stuck-at fault that the
 self-fault campaign found in the guard's gate netlist added G1. A test
-written from the specification added P1, which is still open. Each row gives
+written from the specification added P1, which the watchdog minimums now
+close. The test points were reviewed twice: TP1 and TP2 come from the
+reading of the plan's section on them, and Q1 to Q10 from a reading of the
+interface specification's section by a reviewer who took no part in it.
+Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
 here is in ``make test``: ``unit/NAME`` is a unit testbench and ``top/NAME``
-a top-level test.
+a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -347,10 +351,137 @@ a top-level test.
      - A fault-free run with ``WDOG_PROGRESS`` at 24. The sequencer holds the
        exit for 36 cycles after the flush window with no pulse and no state
        change, so the run ends as a BIST fault with a progress timeout. Values
-       of 28 and less fail, 30 and more pass.
-     - low (a wrong fail, never a wrong pass)
-     - None yet. Counting the drain as progress would leave a stuck drain
-       with no bound, because the backstop does not arm there, so the fix
-       needs a change of the backstop's arming and of its proof. Listed as a
-       known issue.
-     - ``top/progress_fault_free`` (a known failure)
+       of 28 and less failed, 30 and more passed. A wrong fail under a
+       configuration that software may write.
+     - medium (a wrong fail, never a wrong pass)
+     - Each watchdog has a minimum, and a write below it is refused like
+       any other illegal value (``PSLVERR`` on APB, ``ERROR`` on the TAP).
+       ``WDOG_PROGRESS`` is at least 64, above the 36-cycle hold and the 29
+       reads of a waiting window, the longest stretches of a fault-free run
+       without a progress event. ``WDOG_QCH``, ``WDOG_OTP`` and
+       ``WDOG_RESET`` are at least 16, the block's own part of each wait, and
+       the specification tells software to add its responder's latency.
+     - ``top/progress_fault_free`` (fault-free BIST, re-run, retry and
+       manufacturing runs at every minimum), ``top/wdog_minimum_writes``
+       (writes below, at and above each minimum on APB and on the TAP),
+       ``top/progress_timeout`` (a stalled sequencer still times out at 64),
+       ``unit/access``
+   * - TP1
+     - A ``tp_en`` bit stuck at 1, or a sequencer that never reaches its exit
+       step, leaves a control point enabled while the reset controller has
+       released the partition reset and the clamp is the only other enable,
+       so the point forces a net of a partition that runs functionally. The
+       same holds at entry, where the clamp rises before the clock takeover.
+     - high
+     - Every point also needs ``tp_mode`` from the clock controller, high only
+       from the end of the takeover to the first cycle of the handback (while
+       the partition reset is asserted) and cleared by ``rst_n``. The guard's
+       safe state clears ``tp_en`` without waiting for the sequencer, and the
+       guard checks both outputs every cycle (cause 19).
+     - ``top/tp_stuck_all_ones`` (stuck while idle, at ``START`` and from the
+       first shift, through the exit and 1000 functional cycles),
+       ``top/tp_seq_upset`` (each sequencer state bit flipped in an interval
+       with a nonzero word), the port monitor of every top-level test,
+       ``formal/tp``, ``formal/occ``, ``unit/guard``
+   * - TP2
+     - An observe point built as an extra scan flop makes a chain 201 flops
+       long: 818 cycles per pattern and 3,350,528 for 4,096 patterns, over the
+       budget, or a flop unloaded one pattern late at every interval, retry
+       and re-run boundary. A run with every word zero would no longer give
+       the signature of the partition without points.
+     - medium
+     - Test points add no scan flop. An observe point XORs its net into the
+       data input of an existing flop, and a control point reads an existing
+       flop, both under ``tp_en`` and ``tp_mode``.
+     - ``top/tp_zero_words``, ``model/model_selftest`` (every word zero gives
+       the signatures of the partition without points), ``make top-full``
+   * - Q1
+     - A defect holds a point's enable on. With the same group on in every
+       interval of the image, the good partition has the point acting in
+       every capture too, so every signature matches and every key-on run
+       passes while the point acts in functional operation.
+     - high
+     - An image must leave every group at 0 in at least one interval, and a
+       manufacturing program does the same across its runs. The partition's
+       fault list includes the enable logic of its points.
+     - ``top/tp_control_fault`` and the other test-point tests (their images
+       are checked against the rule), the interval words of the reference
+       partition (each group off in some interval)
+   * - Q2
+     - The flush window, the hold before the exit, record waits and the stop
+       before a retry keep a word on ``tp_en`` outside the windows as the
+       check read them, so a fault-free run would log cause 19.
+     - medium
+     - ``tp_en`` equals the committed word from the first commit to the
+       exit's first step, and the guard's span is the sequencer's run states
+       from settle to halt while the isolation unit is active.
+     - ``top/tp_applied`` (flush window), ``top/tp_retry``,
+       ``top/tp_diag_rerun``, ``unit/guard``
+   * - Q3
+     - An abort between the launch and the capture pulse ends the train, and
+       the exit clears ``tp_en`` while ``scan_en`` is low, which the sentence
+       "changes only while scan enable is high" forbids.
+     - medium
+     - A commit changes ``tp_en`` one edge before a shift edge, with
+       ``scan_en`` high. The exit clears it after the train has stopped, and
+       no capture pulse follows. The sequencer also waits out the last pulse
+       of a train that ends by itself before it clears.
+     - ``top/tp_abort_launch_capture``, ``unit/seq`` (an abort at every cycle
+       of a train), the port monitor, ``formal/tp``
+   * - Q4
+     - An observe point folds a net that depends on an X source into an
+       unmasked chain, and the signature of a good part depends on RAM
+       contents.
+     - medium
+     - The integration rule asks that a point's net and the flop it reads
+       are free of X in test.
+     - text only (the rule is the partition's)
+   * - Q5
+     - A control point on a reset or an observe point after the scan
+       multiplexer changes the shifted data in an enabled interval, while the
+       rule for all enables zero still holds.
+     - medium
+     - Points sit only on combinational nets between scan flops, never on a
+       clock, reset, scan enable, scan path or test-control net, and an
+       observe point feeds the functional data input.
+     - text only (the rule is the partition's)
+   * - Q6
+     - ``tp_mode`` was never checked: stuck at 0 it turns a BIST fault into a
+       partition fail, and stuck at 1 it silently removes the second enable.
+     - medium
+     - The guard compares ``tp_mode`` every cycle with the clock controller's
+       state, as cause 19.
+     - ``unit/guard`` (stuck at 0 in a run, stuck at 1 outside a run, a
+       one-cycle glitch)
+   * - Q7
+     - With ``WDOG_OTP`` at the minimum of 16, an OTP of latency 1 can still
+       time out, so the minimums alone cannot keep every value free of a
+       wrong fail.
+     - medium
+     - The specification states that the minimums cover the block's own part
+       of each wait, that an answer within the value minus 16 never times
+       out, and that software adds its responder's latency.
+     - ``top/progress_fault_free`` (prompt responders at every minimum)
+   * - Q8
+     - "State change of the run" was undefined, and the 64 cycles of sync and
+       warm-up slots of a manufacturing run could read as one stretch
+       without progress at the minimum of 64.
+     - medium
+     - The progress events are listed (every shift and sync slot, capture
+       train and step of the run).
+     - ``top/progress_fault_free`` (two manufacturing runs at 64)
+   * - Q9
+     - The text claimed that any OTP latency up to the timeout keeps a run
+       without overrides at full speed, which 12-word records at a latency of
+       100 cycles and one pattern per interval disprove.
+     - low
+     - The prefetch condition is stated: the 12 reads must fit in ``2P-1``
+       windows.
+     - text only
+   * - Q10
+     - The word was said to be committed with the mask base, which takes
+       effect a window later, and the re-run text did not name the word.
+     - low
+     - The word is committed with the seed and the capture setting, and a
+       re-run uses the same word.
+     - text only, ``top/tp_diag_rerun``

@@ -2137,23 +2137,31 @@ int test_droop_entry(const TestContext& t) {
 
 // Causes that the ports can raise
 
-// A progress watchdog of 2 cycles expires in the first slot without a pulse
+// A sequencer whose slot timer never reaches a slot boundary makes no more
+// progress, and the progress watchdog at its minimum of 64 cycles expires.
+// No legal configuration can stall a fault-free run that long, so the stall
+// is injected by holding a bit of the slot phase.
 int test_progress_timeout(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = basic_spec(8, 1, 4, t.seed);
-  spec.wdog_progress = 2;
+  spec.wdog_progress = 64;
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
   begin(h, spec);
-  h.wait_run_end(50000);
-  std::printf("stopped after %llu shifts, clamp %s\n", (unsigned long long)h.shifts_this_run,
-              h.clamp_rise_count ? "raised" : "never raised");
+  if (!h.wait_for([&] { return h.shifts_this_run >= 12; }, 20000, "twelve shifts")) return h.errors();
+  const std::string phase = "top.uvl_top.u_seq.slot_phase_q";
+  if (!h.hold_bit(phase, 0, true)) h.error("could not hold " + phase);
+  const uint64_t stall = h.cycle();
+  if (!h.wait_for([&] { return h.rh_req(); }, 2000, "rh_req after the stall")) return h.errors();
+  const uint64_t to_request = h.cycle() - stall;
+  std::printf("rh_req %llu cycles after the stall\n", (unsigned long long)to_request);
+  if (to_request < 64) h.error("rh_req came before the progress watchdog could expire");
+  if (to_request > 64 + 256) h.error("rh_req more than 256 cycles after the progress timeout");
+  h.release_bits();
 
-  // Before every port accepted it cancels the quiesce, later it takes the exit
   StopExpect stop{kResultBistFault, kCauseProgressTimeout};
-  stop.rh_req_rises = h.clamp_rise_count ? 1 : 0;
-  stop.shifted = h.shifts_this_run > 0;
+  stop.cause_mask = kCauseProgressTimeout;
   expect_stopped_run(h, stop);
   return h.errors();
 }

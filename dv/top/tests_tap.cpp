@@ -29,7 +29,7 @@ struct TestContext {
 
 constexpr uint32_t kIdValue = 0x55564C42;
 constexpr uint32_t kRunReset = 0x00C8FF0F;
-constexpr uint32_t kUnmapped = 0x030;
+constexpr uint32_t kUnmapped = 0x034;
 constexpr uint32_t kStatusRunActive = 1u << 2;
 constexpr int kAllPortsAwake = (1 << kNumQPorts) - 1;
 
