@@ -17,38 +17,66 @@ FAULT_CXX ?= g++
 FAULT_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
 FAULT_BUILD := $(ABS_BUILD)/fault
 FAULT_DUMPER := $(FAULT_BUILD)/fault_patterns
-FAULT_NETLIST := $(FAULT_BUILD)/uvl_rp_top.v
 FAULT_SAMPLE ?= 0
 # Extra options of fault.py, for example --chain-order sequential
 FAULT_ARGS ?=
+# FAULT_TP=0 measures the partition with its test points tied off, as the reference
+FAULT_TP ?= 1
+TESTABILITY_ARGS ?=
+
+FAULT_TP_NETLIST := $(FAULT_BUILD)/uvl_rp_top.v
+FAULT_REF_NETLIST := $(FAULT_BUILD)/reference/uvl_rp_reference.v
+ifeq ($(FAULT_TP),0)
+FAULT_NETLIST := $(FAULT_REF_NETLIST)
+FAULT_WORK := $(FAULT_BUILD)/reference
+else
+FAULT_NETLIST := $(FAULT_TP_NETLIST)
+FAULT_WORK := $(FAULT_BUILD)
+endif
+REFPART_SOURCES := $(ABS_ROOT)/dv/fault/synth.tcl $(ABS_ROOT)/dv/refpart/uvl_rp.f $(wildcard $(ABS_ROOT)/dv/refpart/*.sv)
 
 MODEL_RESULTS += $(RESULTS)/model/fault_selftest
 
-.PHONY: fault-coverage fault-deps fault-netlist
+.PHONY: fault-coverage fault-deps fault-netlist fault-testability
 
 $(FAULT_DUMPER): $(ABS_ROOT)/dv/fault/fault_patterns.cpp $(ABS_ROOT)/dv/model/uvl_datapath.cpp \
     $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/model/uvl_tables.h $(ABS_ROOT)/dv/top/partition.h
 	@mkdir -p $(@D)
 	$(FAULT_CXX) $(FAULT_CXXFLAGS) -I$(ABS_ROOT)/dv/model -I$(ABS_ROOT)/dv/top $(filter %.cpp,$^) -o $@
 
-$(FAULT_NETLIST): $(ABS_ROOT)/dv/fault/synth.tcl $(ABS_ROOT)/dv/refpart/uvl_rp.f \
-    $(wildcard $(ABS_ROOT)/dv/refpart/*.sv)
+$(FAULT_TP_NETLIST): $(REFPART_SOURCES)
 	@mkdir -p $(@D)
 	cd $(ABS_ROOT) && REFPART_F=dv/refpart/uvl_rp.f NETLIST=$@ \
-	  $(YOSYS) -q -l $(FAULT_BUILD)/yosys.log -c dv/fault/synth.tcl
+	  $(YOSYS) -q -l $(@D)/yosys.log -c dv/fault/synth.tcl
+
+$(FAULT_REF_NETLIST): $(REFPART_SOURCES) $(ABS_ROOT)/dv/fault/uvl_rp_reference.sv
+	@mkdir -p $(@D)
+	cd $(ABS_ROOT) && REFPART_F=dv/refpart/uvl_rp.f REFPART_TOP=uvl_rp_reference \
+	  REFPART_EXTRA=dv/fault/uvl_rp_reference.sv NETLIST=$@ \
+	  $(YOSYS) -q -l $(@D)/yosys.log -c dv/fault/synth.tcl
 
 fault-netlist: $(FAULT_NETLIST)
 
-# kyupy comes from PyPI. A failed install is not fatal here, because the flow
-# and its self-test then fail on the import and say so.
+# kyupy and numba come from PyPI. A failed install is not fatal here, because
+# the flow and its self-test then fail on the import and say so.
 fault-deps:
 	@$(PYTHON) -c 'import kyupy' > /dev/null 2>&1 || \
 	  $(PYTHON) -m pip install --quiet kyupy==$(KYUPY_VERSION) || \
 	  echo "kyupy $(KYUPY_VERSION) could not be installed"
+	@$(PYTHON) -c 'import numba' > /dev/null 2>&1 || \
+	  $(PYTHON) -m pip install --quiet numba || \
+	  echo "numba could not be installed"
 
 fault-coverage: fault-deps $(FAULT_DUMPER) $(FAULT_NETLIST)
+	@mkdir -p $(FAULT_WORK)
 	cd $(ABS_ROOT) && $(PYTHON) dv/fault/fault.py --netlist $(FAULT_NETLIST) --dumper $(FAULT_DUMPER) \
-	  --work $(FAULT_BUILD) --sample $(FAULT_SAMPLE) $(FAULT_ARGS) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_BUILD)/coverage.log
+	  --work $(FAULT_WORK) --sample $(FAULT_SAMPLE) $(FAULT_ARGS) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_WORK)/coverage.log
+
+# Signal probabilities, observabilities and held storage of the netlist; it only reads and reports
+fault-testability: fault-deps $(FAULT_NETLIST)
+	@mkdir -p $(FAULT_WORK)
+	cd $(ABS_ROOT) && $(PYTHON) dv/fault/testability.py --netlist $(FAULT_NETLIST) --work $(FAULT_WORK) \
+	  $(TESTABILITY_ARGS) 2>&1 | grep --line-buffered -v 'Cuda unavailable'
 
 # Result file holds pass, fail, timeout or no-build
 $(RESULTS)/model/fault_selftest: fault-deps FORCE

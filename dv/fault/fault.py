@@ -47,6 +47,10 @@ SLOW_EDGES = 2
 CAPTURES = [(4, 4, 0, 0), (4, 4, 1, 1)]
 SEED_BASE = 0x5256_4C42_0000_0001
 
+# Test-point word of each interval record, bit g enables group g. The block
+# holds tp_mode high for every capture of a run.
+TP_WORDS = [0x0000] * INTERVALS
+
 # Fault kinds: stuck-at 0 and 1, slow to rise and slow to fall
 SA0, SA1, STR, STF = 0, 1, 2, 3
 
@@ -139,6 +143,7 @@ class Netlist:
                 self.input_value[name] = 1
             else:
                 self.input_value[name] = 0
+        self.test_points = sorted(test_point_inputs(self, 0))
 
     def remove_dangling(self):
         """Drops signals that nothing reads, such as the far side of an assign.
@@ -166,6 +171,32 @@ class Netlist:
         """Lines that an operation drives, which excludes clock pins."""
         sites = np.unique(self.op_out)
         return sites[sites < self.lines]
+
+
+def test_point_inputs(netlist, word, mode=1):
+    """Values of the tp_en and tp_mode ports that the netlist has, for one test-point word."""
+    values = {}
+    for name in netlist.pi_index:
+        match = re.fullmatch(r'tp_en\[(\d+)\]', name)
+        if match:
+            values[name] = (word >> int(match.group(1))) & 1
+        elif name == 'tp_mode':
+            values[name] = mode
+    return values
+
+
+def inputs_for(netlist, word):
+    """Held input values of an interval with this test-point word, None for an X input."""
+    held = dict(netlist.input_value)
+    held.update(test_point_inputs(netlist, word))
+    return held
+
+
+def inputs_over(netlist, words):
+    """Held input values over a whole run, None where an input is X or differs between intervals."""
+    runs = [inputs_for(netlist, word) for word in words]
+    return {name: runs[0][name] if all(run[name] == runs[0][name] for run in runs) else None
+            for name in netlist.input_value}
 
 
 # Scan stitching
@@ -256,11 +287,12 @@ def chain_values(loads, shift_len, chain_of, position_of):
 UNKNOWN = 2
 
 
-def constants(netlist):
+def constants(netlist, inputs=None):
+    inputs = netlist.input_value if inputs is None else inputs
     value = np.full(netlist.space, UNKNOWN, dtype=np.int8)
     value[netlist.zero] = 0
     for name, index in netlist.pi_index.items():
-        held = netlist.input_value[name]
+        held = inputs[name]
         value[netlist.sim.ppi_offset + index] = UNKNOWN if held is None else held
     for code, out, inputs in zip(netlist.op_code, netlist.op_out, netlist.op_in):
         a, b, c, d = (int(value[i]) for i in inputs)
@@ -661,15 +693,16 @@ def faulty_capture(line, kind, good, loc, op_code, op_out, op_in, reader_ptr, re
 
 # Fault-free frames with kyupy's logic simulator
 
-def good_frames(netlist, loaded, window):
+def good_frames(netlist, loaded, window, inputs=None):
     """Line values before every capture edge and the state unloaded after the window."""
+    inputs = netlist.input_value if inputs is None else inputs
     logic = netlist.sim
     state = loaded.copy()
     frames = []
     for _, pulse_a, pulse_b in window:
         logic.s[0, :, 0, :] = 0
         for name, index in netlist.pi_index.items():
-            logic.s[0, index, 0, :] = 255 if netlist.input_value[name] == 1 else 0
+            logic.s[0, index, 0, :] = 255 if inputs[name] == 1 else 0
         logic.s[0, netlist.io_count:, 0, :] = state
         logic.s_to_c()
         logic.c_prop()
@@ -698,18 +731,23 @@ def activity(good, window, loaded_only=False):
     return np.stack([zero, one, rise, fall])
 
 
-def x_flops(netlist, window):
-    """Flops that hold an X after the capture window, by structural reach from the X inputs."""
+def x_flops(netlist, window, inputs=None):
+    """Flops that hold an X after the capture window, by structural reach from the X inputs.
+
+    A line that the held inputs tie to a constant stops the X, so a disabled
+    test point does not spread it.
+    """
+    inputs = netlist.input_value if inputs is None else inputs
+    tied = constants(netlist, inputs) != UNKNOWN
     x_line = np.zeros(netlist.space, dtype=bool)
     state_x = np.zeros(netlist.flop_count, dtype=bool)
-    inputs = [netlist.sim.ppi_offset + index for name, index in netlist.pi_index.items()
-              if netlist.input_value[name] is None]
+    sources = [netlist.sim.ppi_offset + index for name, index in netlist.pi_index.items() if inputs[name] is None]
     for _, pulse_a, pulse_b in window:
         x_line[:] = False
-        x_line[inputs] = True
+        x_line[sources] = True
         x_line[netlist.flop_ppi[state_x]] = True
         for out, ins in zip(netlist.op_out, netlist.op_in):
-            if x_line[ins].any():
+            if x_line[ins].any() and not tied[out]:
                 x_line[out] = True
         clocked = np.where(netlist.flop_domain == 0, pulse_a, pulse_b).astype(bool)
         state_x = np.where(clocked, x_line[netlist.flop_d], state_x)
@@ -801,25 +839,34 @@ def run(args):
 
     # Interval records: capture setting, seed and a mask that covers every chain an X reaches
     seeds = interval_seeds(args.intervals, args.seed_base)
+    tp_words = [args.tp_words[interval % len(args.tp_words)] for interval in range(args.intervals)]
     records = []
     reach = {}
     for interval in range(args.intervals):
         capture = args.captures[interval % len(args.captures)]
-        if capture not in reach:
-            reach[capture] = x_flops(netlist, schedule(args.dumper, capture))
-        reached = reach[capture]
+        key = (capture, tp_words[interval])
+        if key not in reach:
+            reach[key] = x_flops(netlist, schedule(args.dumper, capture), inputs_for(netlist, tp_words[interval]))
+        reached = reach[key]
         mask = np.zeros(CHAINS, dtype=bool)
         mask[chain_of[reached]] = True
         words = [sum(1 << bit for bit in range(64) if mask[64 * group + bit]) for group in range(8)]
-        records.append((interval, *capture, 0, seeds[interval], words))
+        records.append((interval, *capture, 0, seeds[interval], words, tp_words[interval]))
     with open(f'{args.work}/records.txt', 'w') as out:
-        for index, pulses_a, pulses_b, b_first, stagger, low_toggle, seed, words in records:
+        for index, pulses_a, pulses_b, b_first, stagger, low_toggle, seed, words, tp_word in records:
             out.write(f'{index} {pulses_a} {pulses_b} {b_first} {stagger} {low_toggle} {seed:016x} ' +
-                      ' '.join(f'{word:016x}' for word in words) + '\n')
+                      ' '.join(f'{word:016x}' for word in words) + f' {tp_word:04x}\n')
     listing = subprocess.run([args.dumper, 'loads', f'{args.work}/records.txt', str(PATTERNS_PER_INTERVAL),
                               str(shift_len), str(CAPTURE_K), f'{args.work}/loads.bin'],
                              check=True, capture_output=True, text=True).stdout
-    windows, masks = parse_listing(listing)
+    windows, masks, applied = parse_listing(listing)
+    if applied != tp_words:
+        raise ValueError(f'test-point words read back from the image differ: {applied}')
+    if netlist.test_points:
+        print(f'test points: {len(netlist.test_points)} enable inputs, words per interval '
+              f'{" ".join(f"{word:04x}" for word in applied)}', flush=True)
+    else:
+        print('test points: none in the netlist', flush=True)
     loads = read_loads(f'{args.work}/loads.bin', args.intervals, shift_len)
     if args.loads == 'random':
         loads = np.random.default_rng(args.seed).integers(0, 2**64, size=loads.shape, dtype=np.uint64)
@@ -827,7 +874,7 @@ def run(args):
           f'{[int(mask.sum()) for mask in masks]}', flush=True)
 
     # Fault lists
-    value = constants(netlist)
+    value = constants(netlist, inputs_over(netlist, applied))
     observed = [mask[chain_of] == 0 for mask in masks]
     seen = observable_lines(netlist, value, np.logical_or.reduce(observed))
     lists = fault_lists(netlist, value, seen, args.sample, args.seed)
@@ -840,7 +887,7 @@ def run(args):
     active = np.zeros((4, netlist.sim.c_len), dtype=bool)
     for interval in range(args.intervals):
         loaded = chain_values(loads[interval], shift_len, chain_of, position_of)
-        good, _ = good_frames(netlist, loaded, windows[interval])
+        good, _ = good_frames(netlist, loaded, windows[interval], inputs_for(netlist, applied[interval]))
         active |= activity(good, windows[interval], args.launch == 'loaded')
         if interval == 0 and args.check:
             mismatches = cross_check(netlist, good, args.check, rng)
@@ -884,19 +931,20 @@ def run(args):
 
 
 def parse_listing(listing):
-    windows, masks = [], []
+    windows, masks, tp_words = [], [], []
     for line in listing.splitlines():
         fields = line.split()
         if fields[0] == 'interval':
             if int(fields[fields.index('low_toggle') + 1]) != 0:
                 raise ValueError('LOW_TOGGLE must be 0')
+            tp_words.append(int(fields[fields.index('tp') + 1], 16))
             words = [int(word, 16) for word in fields[fields.index('mask') + 1:]]
             masks.append(np.array([(words[chain // 64] >> (chain % 64)) & 1 for chain in range(CHAINS)],
                                   dtype=bool))
             windows.append([])
         else:
             windows[-1].append(tuple(int(field) for field in fields))
-    return windows, masks
+    return windows, masks, tp_words
 
 
 def write_undetected(path, netlist, entry):
@@ -924,6 +972,13 @@ def write_undetected(path, netlist, entry):
             out.write(f'{count} {label}\n')
 
 
+def word_list(text):
+    words = [int(word, 16) for word in text.replace(',', ' ').split()]
+    if not words or any(word >> 16 for word in words):
+        raise argparse.ArgumentTypeError('test-point words are 16-bit hex values')
+    return words
+
+
 def capture_list(text):
     return [tuple(int(field) for field in item.split(',')) for item in text.split(';')]
 
@@ -947,6 +1002,8 @@ def main():
                         help='loaded counts only transitions launched from the loaded state')
     parser.add_argument('--loads', choices=('block', 'random'), default='block',
                         help='random replaces the chain loads by independent bits, for comparison only')
+    parser.add_argument('--tp-words', type=word_list, default=TP_WORDS,
+                        help='test-point word of each interval in hex, used in turn, "0" for none')
     parser.add_argument('--x-inputs', nargs='*', default=['irq_async'])
     parser.add_argument('--one-inputs', nargs='*', default=['rst_a_n', 'rst_b_n'])
     return run(parser.parse_args())

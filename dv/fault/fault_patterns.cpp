@@ -6,7 +6,8 @@
 //       writes the chain loads to OUT
 //
 // RECORDS has one interval per line: index, pulses A and B (1 to 4), B first,
-// stagger, low-toggle share, then the seed and the eight mask words in hex.
+// stagger, low-toggle share, then the seed and the eight mask words in hex, and
+// optionally the test-point word in hex (0 if absent).
 // OUT holds, for each interval, pattern and shift k = 0 .. SHIFT_LEN-1, the
 // eight 64-bit words of chain_si (word g is chains 64g+63 .. 64g) as
 // little-endian words. The bit of shift k ends in the flop at distance
@@ -36,7 +37,13 @@ void print_schedule(const uvl::CaptureCfg& cap, int k) {
     std::printf("%d %d %d\n", pulse.offset, pulse.pulse_a ? 1 : 0, pulse.pulse_b ? 1 : 0);
 }
 
-bool read_records(const char* path, std::vector<uvl::IntervalRecord>& records) {
+// Record word 11 holds the test-point word. It is written into the image and
+// read back here, beside the model's record fields.
+constexpr uint32_t kTestPointWord = 11;
+constexpr uint64_t kTestPointMask = 0xFFFF;
+
+bool read_records(const char* path, std::vector<uvl::IntervalRecord>& records,
+                  std::vector<uint64_t>& tp_words) {
   std::ifstream file(path);
   if (!file) return false;
   std::string line;
@@ -56,6 +63,9 @@ bool read_records(const char* path, std::vector<uvl::IntervalRecord>& records) {
       record.mask[n] = std::strtoull(word.c_str(), nullptr, 16);
     }
     if (!fields) return false;
+    std::string tp_word;
+    fields >> tp_word;
+    tp_words.push_back(tp_word.empty() ? 0 : std::strtoull(tp_word.c_str(), nullptr, 16));
     records.push_back(record);
   }
   return !records.empty();
@@ -80,7 +90,8 @@ int main(int argc, char** argv) {
   if (std::strcmp(argv[1], "loads") != 0 || argc != 7) return usage();
 
   std::vector<uvl::IntervalRecord> written;
-  if (!read_records(argv[2], written)) {
+  std::vector<uint64_t> tp_words;
+  if (!read_records(argv[2], written, tp_words)) {
     std::fprintf(stderr, "fault_patterns: cannot read records from %s\n", argv[2]);
     return 1;
   }
@@ -89,7 +100,11 @@ int main(int argc, char** argv) {
   const int k = std::atoi(argv[5]);
 
   // The run takes seeds, capture settings and masks from the image
-  const uvl::OtpImage image = uvl::build_image(written, static_cast<int>(written.size()));
+  uvl::OtpImage image = uvl::build_image(written, static_cast<int>(written.size()));
+  for (size_t interval = 0; interval < written.size(); interval++) {
+    const uint32_t base = uvl::kRecordBase + uvl::kRecordStride * static_cast<uint32_t>(interval);
+    image.put(base + kTestPointWord, tp_words[interval] & kTestPointMask);
+  }
   std::FILE* out = std::fopen(argv[6], "wb");
   if (!out) {
     std::fprintf(stderr, "fault_patterns: cannot write %s\n", argv[6]);
@@ -101,10 +116,12 @@ int main(int argc, char** argv) {
     const uint32_t base = uvl::kRecordBase + uvl::kRecordStride * static_cast<uint32_t>(interval);
     for (int n = 0; n < uvl::kRecordWords; n++) words[n] = image.word(base + static_cast<uint32_t>(n));
     const uvl::IntervalRecord record = uvl::record_from_words(words);
+    const uint64_t tp_word = image.word(base + kTestPointWord) & kTestPointMask;
 
-    std::printf("interval %d seed %016" PRIx64 " pulses_a %d pulses_b %d b_first %d stagger %d low_toggle %d mask",
+    std::printf("interval %d seed %016" PRIx64 " pulses_a %d pulses_b %d b_first %d stagger %d low_toggle %d tp %04" PRIx64
+                " mask",
                 record.index, record.seed, record.cap.pulses_a, record.cap.pulses_b, record.cap.b_first ? 1 : 0,
-                record.cap.stagger, record.low_toggle);
+                record.cap.stagger, record.low_toggle, tp_word);
     for (int n = 0; n < uvl::kChainGroups; n++) std::printf(" %016" PRIx64, record.mask[n]);
     std::printf("\n");
     print_schedule(record.cap, k);

@@ -123,7 +123,7 @@ def check_loads(checks, dumper, work):
     listing = subprocess.run([dumper, 'loads', records, str(fault.PATTERNS_PER_INTERVAL), str(shift_len),
                               str(fault.CAPTURE_K), f'{work}/selftest_loads.bin'],
                              check=True, capture_output=True, text=True).stdout
-    windows, masks = fault.parse_listing(listing)
+    windows, masks, tp_words = fault.parse_listing(listing)
     checks.expect(windows == [[(4, 0, 1), (6, 0, 1), (7, 1, 0), (8, 1, 1)]], 'capture window read back')
     checks.expect(np.flatnonzero(masks[0]).tolist() == [192, 255], 'mask read back')
     loads = fault.read_loads(f'{work}/selftest_loads.bin', 1, shift_len)

@@ -22,7 +22,8 @@ module uvl_rp_bridge
     input  logic          b_request_pop,
     input  logic          b_response_push,
     input  bus_response_t b_response,
-    output logic          b_response_ready
+    output logic          b_response_ready,
+    input  logic          tp_load
 );
 
   localparam int unsigned POINTER_WIDTH = $clog2(BRIDGE_DEPTH) + 1;
@@ -43,11 +44,16 @@ module uvl_rp_bridge
   assign a_request_ready = !queue_full(request_write_q, request_read_q);
   assign request_push    = a_request_valid && a_request_ready;
 
+  logic [BRIDGE_DEPTH-1:0] request_load;
+
   for (genvar slot = 0; slot < BRIDGE_DEPTH; slot++) begin : g_request
+    assign request_load[slot] =
+        (request_push && request_write_q[POINTER_WIDTH-2:0] == (POINTER_WIDTH - 1)'(slot)) || tp_load;
+
     always_ff @(posedge clk_a or negedge rst_a_n) begin
       if (!rst_a_n) begin
         request_q[slot] <= '0;
-      end else if (request_push && request_write_q[POINTER_WIDTH-2:0] == (POINTER_WIDTH - 1)'(slot)) begin
+      end else if (request_load[slot]) begin
         request_q[slot] <= a_request;
       end
     end
@@ -81,11 +87,16 @@ module uvl_rp_bridge
   assign b_response_ready = !queue_full(response_write_q, response_read_q);
   assign response_push    = b_response_push && b_response_ready;
 
+  logic [BRIDGE_DEPTH-1:0] response_load;
+
   for (genvar slot = 0; slot < BRIDGE_DEPTH; slot++) begin : g_response
+    assign response_load[slot] =
+        (response_push && response_write_q[POINTER_WIDTH-2:0] == (POINTER_WIDTH - 1)'(slot)) || tp_load;
+
     always_ff @(posedge clk_b or negedge rst_b_n) begin
       if (!rst_b_n) begin
         response_q[slot] <= '0;
-      end else if (response_push && response_write_q[POINTER_WIDTH-2:0] == (POINTER_WIDTH - 1)'(slot)) begin
+      end else if (response_load[slot]) begin
         response_q[slot] <= b_response;
       end
     end

@@ -36,7 +36,9 @@ module uvl_rp_busif
     input  logic                     bus_req_ready,
     input  logic                     bus_rsp_valid,
     input  word_t                    bus_rsp_data,
-    input  logic                     bus_rsp_error
+    input  logic                     bus_rsp_error,
+    input  logic                     tp_local,
+    input  logic                     tp_handshake
 );
 
   localparam logic [3:0] LOCAL_REGION = 4'hF;
@@ -55,11 +57,18 @@ module uvl_rp_busif
   word_t        response_data_q;
   logic         response_error_q;
 
-  // Registered external inputs
-  logic         req_ready_q;
-  logic         rsp_valid_q;
-  word_t        rsp_data_q;
-  logic         rsp_error_q;
+  // Registered external inputs. The bus is held idle in test, so control
+  // points make it accept and answer.
+  logic         request_ready;
+  logic         response_valid;
+
+  assign request_ready  = bus_req_ready || tp_handshake;
+  assign response_valid = bus_rsp_valid || tp_handshake;
+
+  logic  req_ready_q;
+  logic  rsp_valid_q;
+  word_t rsp_data_q;
+  logic  rsp_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,9 +77,9 @@ module uvl_rp_busif
       rsp_data_q  <= '0;
       rsp_error_q <= 1'b0;
     end else begin
-      req_ready_q <= bus_req_ready;
-      rsp_valid_q <= bus_rsp_valid;
-      if (bus_rsp_valid) begin
+      req_ready_q <= request_ready;
+      rsp_valid_q <= response_valid;
+      if (response_valid) begin
         rsp_data_q  <= bus_rsp_data;
         rsp_error_q <= bus_rsp_error;
       end
@@ -92,6 +101,9 @@ module uvl_rp_busif
   assign dma_request_accept = take_dma;
 
   logic respond_done;
+  logic local_access;
+
+  assign local_access = (state_q == BUS_LOCAL) || tp_local;
 
   assign respond_done = (state_q == BUS_RESPOND) && (from_dma_q || bridge_response_ready);
 
@@ -124,7 +136,7 @@ module uvl_rp_busif
     if (!rst_n) begin
       response_data_q  <= '0;
       response_error_q <= 1'b0;
-    end else if (state_q == BUS_LOCAL) begin
+    end else if (local_access) begin
       response_data_q  <= periph_read_data;
       response_error_q <= periph_error;
     end else if (state_q == BUS_WAIT && rsp_valid_q) begin
@@ -133,8 +145,9 @@ module uvl_rp_busif
     end
   end
 
-  // Local registers
-  assign periph_valid  = (state_q == BUS_LOCAL);
+  // Local registers. A control point makes every cycle a local access, which
+  // writes the peripherals and captures their read data.
+  assign periph_valid  = local_access;
   assign periph_write  = current_q.write;
   assign periph_addr   = current_q.addr[8:2];
   assign periph_data   = current_q.data;

@@ -23,7 +23,8 @@ module uvl_rp_core
     input  logic                     irq_level,
     output logic                     trace_valid,
     output logic          [XLEN-1:2] trace_pc,
-    output word_t                    trace_data
+    output word_t                    trace_data,
+    input  tp_groups_t               tp_active
 );
 
   localparam logic [4:0] CAUSE_ILLEGAL = 5'd2;
@@ -69,7 +70,9 @@ module uvl_rp_core
       .fetch_pc              (fetch_pc),
       .fetch_predicted_taken (fetch_predicted_taken),
       .fetch_predicted_target(fetch_predicted_target),
-      .fetch_pop             (fetch_pop)
+      .fetch_pop             (fetch_pop),
+      .tp_btb_load           (tp_active[TP_BTB_LOAD]),
+      .tp_fetch              (tp_active[TP_FETCH])
   );
 
   // Decode
@@ -107,7 +110,8 @@ module uvl_rp_core
       .read_b_data (register_b),
       .write_enable(writeback_valid_q),
       .write_index (writeback_rd_q),
-      .write_data  (writeback_data_q)
+      .write_data  (writeback_data_q),
+      .tp_load     (tp_active[TP_REGFILE_LOAD])
   );
 
   // Issue checks
@@ -229,6 +233,8 @@ module uvl_rp_core
   logic    [       XLEN-1:2] trap_vector;
   logic    [       XLEN-1:2] exception_pc;
   region_t [MPU_REGIONS-1:0] regions;
+  logic    [MPU_REGIONS-1:0] region_above_base;
+  logic    [MPU_REGIONS-1:0] region_below_limit;
   logic                      protection_fault;
   logic                      trap_valid;
   logic    [            4:0] trap_cause;
@@ -239,11 +245,13 @@ module uvl_rp_core
   assign execute_active = execute_q.valid && !memory_stall;
 
   uvl_rp_mpu u_mpu (
-      .regions(regions),
-      .access (execute_q.valid && (execute_q.load || execute_q.store)),
-      .write  (execute_q.store),
-      .address(alu_result[XLEN-1:2]),
-      .fault  (protection_fault)
+      .regions    (regions),
+      .access     (execute_q.valid && (execute_q.load || execute_q.store)),
+      .write      (execute_q.store),
+      .address    (alu_result[XLEN-1:2]),
+      .fault      (protection_fault),
+      .above_base (region_above_base),
+      .below_limit(region_below_limit)
   );
 
   always_comb begin
@@ -266,25 +274,30 @@ module uvl_rp_core
   assign execute_retire = execute_active && !trap_valid;
 
   uvl_rp_csr u_csr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .read_addr   (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
-      .read_data   (csr_read_data),
-      .read_illegal(csr_read_illegal),
-      .write_valid (execute_retire && execute_q.csr_write),
-      .write_addr  (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
-      .write_data  (operand_a),
-      .retire      (execute_retire),
-      .trap_valid  (trap_valid),
-      .trap_pc     (execute_q.pc),
-      .trap_cause  (trap_cause),
-      .eret        (execute_retire && execute_q.eret),
-      .irq_level   (irq_level),
-      .bus_error   (bus_error),
-      .irq_take    (irq_take),
-      .trap_vector (trap_vector),
-      .exception_pc(exception_pc),
-      .regions     (regions)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_addr     (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
+      .read_data     (csr_read_data),
+      .read_illegal  (csr_read_illegal),
+      .write_valid   (execute_retire && execute_q.csr_write),
+      .write_addr    (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
+      .write_data    (operand_a),
+      .retire        (execute_retire),
+      .trap_valid    (trap_valid),
+      .trap_pc       (execute_q.pc),
+      .trap_cause    (trap_cause),
+      .eret          (execute_retire && execute_q.eret),
+      .irq_level     (irq_level),
+      .bus_error     (bus_error),
+      .irq_take      (irq_take),
+      .trap_vector   (trap_vector),
+      .exception_pc  (exception_pc),
+      .regions       (regions),
+      .tp_csr_load   (tp_active[TP_CSR_LOAD]),
+      .tp_region_load(tp_active[TP_REGION_LOAD]),
+      .tp_csr_read   (tp_active[TP_CSR_READ]),
+      .tp_region_read(tp_active[TP_REGION_READ]),
+      .tp_counter    (tp_active[TP_COUNTER])
   );
 
   // Redirect and prediction update
@@ -362,6 +375,11 @@ module uvl_rp_core
     end
   end
 
+  // Observe points: every region comparator, folded into operand B
+  word_t region_observe;
+
+  assign region_observe = {region_below_limit, region_above_base} & {XLEN{tp_active[TP_MPU_OBSERVE]}};
+
   // Held operands follow the bypass so that a producer leaving write-back is not lost
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,10 +387,10 @@ module uvl_rp_core
       execute_operand_b_q <= '0;
     end else if (decode_advance) begin
       execute_operand_a_q <= decode_operand_a;
-      execute_operand_b_q <= decode_operand_b;
+      execute_operand_b_q <= decode_operand_b ^ region_observe;
     end else begin
       execute_operand_a_q <= operand_a;
-      execute_operand_b_q <= operand_b;
+      execute_operand_b_q <= operand_b ^ region_observe;
     end
   end
 

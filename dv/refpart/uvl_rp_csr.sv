@@ -20,7 +20,12 @@ module uvl_rp_csr
     output logic                         irq_take,
     output logic    [          XLEN-1:2] trap_vector,
     output logic    [          XLEN-1:2] exception_pc,
-    output region_t [   MPU_REGIONS-1:0] regions
+    output region_t [   MPU_REGIONS-1:0] regions,
+    input  logic                         tp_csr_load,
+    input  logic                         tp_region_load,
+    input  logic                         tp_csr_read,
+    input  logic                         tp_region_read,
+    input  logic                         tp_counter
 );
 
   localparam logic [CSR_ADDR_WIDTH-1:0] CSR_STATUS = 12'h300;
@@ -40,19 +45,35 @@ module uvl_rp_csr
     logic interrupt_enable_previous;
   } status_t;
 
-  status_t                           status_q;
-  logic    [               XLEN-1:2] vector_q;
-  word_t                             scratch_q;
-  logic    [               XLEN-1:2] epc_q;
-  logic    [                    4:0] cause_q;
-  logic    [                   15:0] bus_errors_q;
-  logic    [                   63:0] cycle_q;
-  logic    [                   63:0] retired_q;
-  region_t [        MPU_REGIONS-1:0] region_q;
+  status_t                   status_q;
+  logic    [       XLEN-1:2] vector_q;
+  word_t                     scratch_q;
+  logic    [       XLEN-1:2] epc_q;
+  logic    [            4:0] cause_q;
+  logic    [           15:0] bus_errors_q;
+  logic    [           63:0] cycle_q;
+  logic    [           63:0] retired_q;
+  region_t [MPU_REGIONS-1:0] region_q;
+
+  // Write decodes, each with a control point that loads the register
+  logic                      write_status;
+  logic                      write_vector;
+  logic                      write_scratch;
+  logic                      write_epc;
+  logic                      write_cause;
+  logic                      write_bus_errors;
+
+  assign write_status     = (write_valid && write_addr == CSR_STATUS) || tp_csr_load;
+  assign write_vector     = (write_valid && write_addr == CSR_VECTOR) || tp_csr_load;
+  assign write_scratch    = (write_valid && write_addr == CSR_SCRATCH) || tp_csr_load;
+  assign write_epc        = (write_valid && write_addr == CSR_EPC) || tp_csr_load;
+  assign write_cause      = (write_valid && write_addr == CSR_CAUSE) || tp_csr_load;
+  assign write_bus_errors = (write_valid && write_addr == CSR_BUS_ERRORS) || tp_csr_load;
 
   // Region registers sit at two addresses each: base with permissions, then limit with enable
-  logic                              write_region;
-  logic    [$clog2(MPU_REGIONS)-1:0] write_region_index;
+  logic                           write_region;
+  logic [$clog2(MPU_REGIONS)-1:0] write_region_index;
+  logic [        MPU_REGIONS-1:0] region_load;
 
   assign write_region = write_valid && (write_addr[CSR_ADDR_WIDTH-1:$clog2(
       MPU_REGIONS
@@ -68,7 +89,7 @@ module uvl_rp_csr
       status_q <= '{interrupt_enable: 1'b0, interrupt_enable_previous: status_q.interrupt_enable};
     end else if (eret) begin
       status_q.interrupt_enable <= status_q.interrupt_enable_previous;
-    end else if (write_valid && write_addr == CSR_STATUS) begin
+    end else if (write_status) begin
       status_q <= '{interrupt_enable: write_data[0], interrupt_enable_previous: write_data[1]};
     end
   end
@@ -77,9 +98,9 @@ module uvl_rp_csr
     if (!rst_n) begin
       vector_q  <= '0;
       scratch_q <= '0;
-    end else if (write_valid) begin
-      if (write_addr == CSR_VECTOR) vector_q <= write_data[XLEN-1:2];
-      if (write_addr == CSR_SCRATCH) scratch_q <= write_data;
+    end else begin
+      if (write_vector) vector_q <= write_data[XLEN-1:2];
+      if (write_scratch) scratch_q <= write_data;
     end
   end
 
@@ -90,13 +111,39 @@ module uvl_rp_csr
     end else if (trap_valid) begin
       epc_q   <= trap_pc;
       cause_q <= trap_cause;
-    end else if (write_valid) begin
-      if (write_addr == CSR_EPC) epc_q <= write_data[XLEN-1:2];
-      if (write_addr == CSR_CAUSE) cause_q <= write_data[4:0];
+    end else begin
+      if (write_epc) epc_q <= write_data[XLEN-1:2];
+      if (write_cause) cause_q <= write_data[4:0];
     end
   end
 
-  // Counters
+  // Counters in 16-bit segments. The carry into a segment needs every bit
+  // below it at one, so a control point forces it and each segment counts alone.
+  localparam int unsigned COUNTER_SEGMENT = 16;
+  localparam int unsigned COUNTER_SEGMENTS = 64 / COUNTER_SEGMENT;
+
+  logic [COUNTER_SEGMENTS-1:0] cycle_carry;
+  logic [COUNTER_SEGMENTS-1:0] retired_carry;
+  logic [                63:0] cycle_next;
+  logic [                63:0] retired_next;
+
+  for (genvar segment = 0; segment < COUNTER_SEGMENTS; segment++) begin : g_counter
+    if (segment == 0) begin : g_first
+      assign cycle_carry[segment]   = 1'b1;
+      assign retired_carry[segment] = 1'b1;
+    end else begin : g_upper
+      assign cycle_carry[segment] = (cycle_carry[segment-1] &&
+          (&cycle_q[COUNTER_SEGMENT*(segment-1)+:COUNTER_SEGMENT])) || tp_counter;
+      assign retired_carry[segment] = (retired_carry[segment-1] &&
+          (&retired_q[COUNTER_SEGMENT*(segment-1)+:COUNTER_SEGMENT])) || tp_counter;
+    end
+
+    assign cycle_next[COUNTER_SEGMENT*segment+:COUNTER_SEGMENT] =
+        cycle_q[COUNTER_SEGMENT*segment+:COUNTER_SEGMENT] + COUNTER_SEGMENT'(cycle_carry[segment]);
+    assign retired_next[COUNTER_SEGMENT*segment+:COUNTER_SEGMENT] =
+        retired_q[COUNTER_SEGMENT*segment+:COUNTER_SEGMENT] + COUNTER_SEGMENT'(retired_carry[segment]);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= '0;
@@ -105,7 +152,7 @@ module uvl_rp_csr
     end else if (write_valid && write_addr == CSR_CYCLE_HIGH) begin
       cycle_q[63:32] <= write_data;
     end else begin
-      cycle_q <= cycle_q + 1'b1;
+      cycle_q <= cycle_next;
     end
   end
 
@@ -117,14 +164,14 @@ module uvl_rp_csr
     end else if (write_valid && write_addr == CSR_RETIRED_HIGH) begin
       retired_q[63:32] <= write_data;
     end else if (retire) begin
-      retired_q <= retired_q + 1'b1;
+      retired_q <= retired_next;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_errors_q <= '0;
-    end else if (write_valid && write_addr == CSR_BUS_ERRORS) begin
+    end else if (write_bus_errors) begin
       bus_errors_q <= write_data[15:0];
     end else if (bus_error && bus_errors_q != '1) begin
       bus_errors_q <= bus_errors_q + 1'b1;
@@ -132,10 +179,14 @@ module uvl_rp_csr
   end
 
   for (genvar region = 0; region < MPU_REGIONS; region++) begin : g_region
+    assign region_load[region] = (write_region && write_region_index == $clog2(
+        MPU_REGIONS
+    )'(region)) || tp_region_load;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         region_q[region] <= '0;
-      end else if (write_region && write_region_index == $clog2(MPU_REGIONS)'(region)) begin
+      end else if (region_load[region]) begin
         if (!write_addr[0]) begin
           region_q[region].base  <= write_data[XLEN-1:2];
           region_q[region].write <= write_data[1];
@@ -148,23 +199,36 @@ module uvl_rp_csr
     end
   end
 
-  // Read mux
-  region_t read_region;
+  // Read mux. Control points steer the 12-bit address toward the registers:
+  // bits 9:8 are 1 and bits 5:3 are 0 in every address below except the regions.
+  logic    [CSR_ADDR_WIDTH-1:0] read_address;
+  region_t                      read_region;
+  logic                         read_select_region;
 
-  assign read_region = region_q[read_addr[$clog2(MPU_REGIONS):1]];
+  always_comb begin
+    read_address    = read_addr;
+    read_address[9] = read_addr[9] || tp_csr_read;
+    read_address[8] = read_addr[8] || tp_csr_read;
+    read_address[5] = read_addr[5] && !tp_csr_read;
+    read_address[4] = read_addr[4] && !tp_csr_read;
+    read_address[3] = read_addr[3] && !tp_csr_read;
+  end
+
+  assign read_region = region_q[read_address[$clog2(MPU_REGIONS):1]];
+  assign read_select_region = (read_address[CSR_ADDR_WIDTH-1:$clog2(
+      MPU_REGIONS
+  )+1] == CSR_REGION_BASE[CSR_ADDR_WIDTH-1:$clog2(
+      MPU_REGIONS
+  )+1]) || tp_region_read;
 
   always_comb begin
     read_data    = '0;
     read_illegal = 1'b0;
-    if (read_addr[CSR_ADDR_WIDTH-1:$clog2(
-            MPU_REGIONS
-        )+1] == CSR_REGION_BASE[CSR_ADDR_WIDTH-1:$clog2(
-            MPU_REGIONS
-        )+1]) begin
-      read_data = read_addr[0] ? {read_region.limit, 1'b0, read_region.enable}
-                               : {read_region.base, read_region.write, read_region.read};
+    if (read_select_region) begin
+      read_data = read_address[0] ? {read_region.limit, 1'b0, read_region.enable}
+                                  : {read_region.base, read_region.write, read_region.read};
     end else begin
-      unique case (read_addr)
+      unique case (read_address)
         CSR_STATUS:       read_data = word_t'(status_q);
         CSR_VECTOR:       read_data = {vector_q, 2'b00};
         CSR_SCRATCH:      read_data = scratch_q;

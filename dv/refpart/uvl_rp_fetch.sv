@@ -23,7 +23,9 @@ module uvl_rp_fetch
     output logic  [XLEN-1:2] fetch_pc,
     output logic             fetch_predicted_taken,
     output logic  [XLEN-1:2] fetch_predicted_target,
-    input  logic             fetch_pop
+    input  logic             fetch_pop,
+    input  logic             tp_btb_load,
+    input  logic             tp_fetch
 );
 
   localparam int unsigned BTB_INDEX_WIDTH = $clog2(BTB_ENTRIES);
@@ -46,13 +48,18 @@ module uvl_rp_fetch
   logic  response_valid_q;
   word_t response_data_q;
 
+  // Control point: the instruction port is held idle in test, so it answers
+  logic  response_valid;
+
+  assign response_valid = ifetch_valid || tp_fetch;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       response_valid_q <= 1'b0;
       response_data_q  <= '0;
     end else begin
-      response_valid_q <= ifetch_valid;
-      if (ifetch_valid) response_data_q <= ifetch_data;
+      response_valid_q <= response_valid;
+      if (response_valid) response_data_q <= ifetch_data;
     end
   end
 
@@ -67,18 +74,26 @@ module uvl_rp_fetch
   assign lookup_index = pc_q[BTB_INDEX_WIDTH+1:2];
   assign lookup_tag   = pc_q[BTB_INDEX_WIDTH+BTB_TAG_WIDTH+1:BTB_INDEX_WIDTH+2];
   assign lookup_entry = btb_q[lookup_index];
-  assign lookup_hit   = lookup_entry.valid && (lookup_entry.tag == lookup_tag);
+  logic tag_match;
+
+  // Control point on the 10-bit partial tag compare
+  assign tag_match  = (lookup_entry.tag == lookup_tag) || tp_fetch;
+  assign lookup_hit = lookup_entry.valid && tag_match;
 
   // Update from execute
   logic [BTB_INDEX_WIDTH-1:0] update_index;
 
   assign update_index = btb_update_pc[BTB_INDEX_WIDTH+1:2];
 
+  logic [BTB_ENTRIES-1:0] btb_load;
+
   for (genvar entry = 0; entry < BTB_ENTRIES; entry++) begin : g_btb
+    assign btb_load[entry] = (btb_update_valid && update_index == BTB_INDEX_WIDTH'(entry)) || tp_btb_load;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         btb_q[entry] <= '0;
-      end else if (btb_update_valid && update_index == BTB_INDEX_WIDTH'(entry)) begin
+      end else if (btb_load[entry]) begin
         btb_q[entry].valid  <= btb_update_taken;
         btb_q[entry].tag    <= btb_update_pc[BTB_INDEX_WIDTH+BTB_TAG_WIDTH+1:BTB_INDEX_WIDTH+2];
         btb_q[entry].target <= btb_update_target;
@@ -156,11 +171,15 @@ module uvl_rp_fetch
     end
   end
 
+  logic [FETCH_DEPTH-1:0] queue_load;
+
   for (genvar slot = 0; slot < FETCH_DEPTH; slot++) begin : g_queue
+    assign queue_load[slot] = (push && tail_q == QUEUE_INDEX_WIDTH'(slot)) || tp_fetch;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_q[slot] <= '0;
-      end else if (push && tail_q == QUEUE_INDEX_WIDTH'(slot)) begin
+      end else if (queue_load[slot]) begin
         queue_q[slot] <= '{
             instruction: response_data_q,
             pc: pending_pc_q,

@@ -6,7 +6,9 @@ module uvl_rp_mpu
     input  logic                      access,
     input  logic                      write,
     input  logic    [       XLEN-1:2] address,
-    output logic                      fault
+    output logic                      fault,
+    output logic    [MPU_REGIONS-1:0] above_base,
+    output logic    [MPU_REGIONS-1:0] below_limit
 );
 
   // With no region enabled the check is off
@@ -17,7 +19,9 @@ module uvl_rp_mpu
     logic in_region;
 
     assign enabled[region] = regions[region].enable;
-    assign in_region = (address >= regions[region].base) && (address < regions[region].limit);
+    assign above_base[region] = (address >= regions[region].base);
+    assign below_limit[region] = (address < regions[region].limit);
+    assign in_region = above_base[region] && below_limit[region];
     assign allowed[region] = regions[region].enable && in_region &&
         (write ? regions[region].write : regions[region].read);
   end

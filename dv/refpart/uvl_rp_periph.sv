@@ -19,7 +19,10 @@ module uvl_rp_periph
     output bus_request_t                  dma_request,
     input  logic                          dma_request_accept,
     input  logic                          dma_response_valid,
-    input  bus_response_t                 dma_response
+    input  bus_response_t                 dma_response,
+    input  logic                          tp_scratch_load,
+    input  logic                          tp_trace_load,
+    input  logic                          tp_register_load
 );
 
   localparam int unsigned TRACE_INDEX_WIDTH = $clog2(TRACE_DEPTH);
@@ -41,38 +44,47 @@ module uvl_rp_periph
 
   assign write = access_valid && access_write;
 
-  // Scratch words with byte strobes
+  // Scratch words with byte strobes, a control point on each word's write decode
   word_t [SCRATCH_COUNT-1:0] scratch_q;
+  logic  [SCRATCH_COUNT-1:0] scratch_write;
 
   for (genvar index = 0; index < SCRATCH_COUNT; index++) begin : g_scratch
+    assign scratch_write[index] = (write && access_addr == 7'(index)) || tp_scratch_load;
+
     for (genvar lane = 0; lane < 4; lane++) begin : g_lane
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           scratch_q[index][8*lane+:8] <= '0;
-        end else if (write && access_strobe[lane] && access_addr == 7'(index)) begin
+        end else if (scratch_write[index] && access_strobe[lane]) begin
           scratch_q[index][8*lane+:8] <= access_data[8*lane+:8];
         end
       end
     end
   end
 
-  // Timers
+  // Timers. Control points on the register write decodes here and below.
   word_t [1:0]       timer_count;
   word_t [1:0]       timer_compare;
   logic  [1:0][15:0] timer_control;
   logic  [1:0]       timer_event;
+  logic  [1:0]       timer_write_count;
+  logic  [1:0]       timer_write_compare;
+  logic  [1:0]       timer_write_control;
 
   for (genvar timer = 0; timer < 2; timer++) begin : g_timer
     logic [8:2] base;
 
-    assign base = timer ? REG_TIMER1 : REG_TIMER0;
+    assign base                       = timer ? REG_TIMER1 : REG_TIMER0;
+    assign timer_write_count[timer]   = (write && access_addr == base) || tp_register_load;
+    assign timer_write_compare[timer] = (write && access_addr == base + 7'd1) || tp_register_load;
+    assign timer_write_control[timer] = (write && access_addr == base + 7'd2) || tp_register_load;
 
     uvl_rp_timer u_timer (
         .clk          (clk),
         .rst_n        (rst_n),
-        .write_count  (write && access_addr == base),
-        .write_compare(write && access_addr == base + 7'd1),
-        .write_control(write && access_addr == base + 7'd2),
+        .write_count  (timer_write_count[timer]),
+        .write_compare(timer_write_compare[timer]),
+        .write_control(timer_write_control[timer]),
         .write_data   (access_data),
         .count        (timer_count[timer]),
         .compare      (timer_compare[timer]),
@@ -83,11 +95,14 @@ module uvl_rp_periph
 
   // CRC
   word_t crc_value;
+  logic  crc_write_data;
+
+  assign crc_write_data = (write && access_addr == REG_CRC_DATA) || tp_register_load;
 
   uvl_rp_crc u_crc (
       .clk         (clk),
       .rst_n       (rst_n),
-      .write_data  (write && access_addr == REG_CRC_DATA),
+      .write_data  (crc_write_data),
       .write_strobe(access_strobe),
       .write_value (write && access_addr == REG_CRC_VALUE),
       .data        (access_data),
@@ -100,14 +115,20 @@ module uvl_rp_periph
   word_t       dma_length;
   logic  [3:0] dma_status;
   logic        dma_done;
+  logic  [3:0] dma_write;
+
+  assign dma_write[0] = (write && access_addr == REG_DMA_SOURCE) || tp_register_load;
+  assign dma_write[1] = (write && access_addr == REG_DMA_DESTINATION) || tp_register_load;
+  assign dma_write[2] = (write && access_addr == REG_DMA_LENGTH) || tp_register_load;
+  assign dma_write[3] = (write && access_addr == REG_DMA_CONTROL) || tp_register_load;
 
   uvl_rp_dma u_dma (
       .clk              (clk),
       .rst_n            (rst_n),
-      .write_source     (write && access_addr == REG_DMA_SOURCE),
-      .write_destination(write && access_addr == REG_DMA_DESTINATION),
-      .write_length     (write && access_addr == REG_DMA_LENGTH),
-      .write_control    (write && access_addr == REG_DMA_CONTROL),
+      .write_source     (dma_write[0]),
+      .write_destination(dma_write[1]),
+      .write_length     (dma_write[2]),
+      .write_control    (dma_write[3]),
       .write_data       (access_data),
       .source           (dma_source),
       .destination      (dma_destination),
@@ -124,14 +145,19 @@ module uvl_rp_periph
   // Interrupts
   logic [7:0] irq_pending;
   logic [7:0] irq_mask;
+  logic       irq_write_clear;
+  logic       irq_write_mask;
+
+  assign irq_write_clear = (write && access_addr == REG_IRQ_PENDING) || tp_register_load;
+  assign irq_write_mask  = (write && access_addr == REG_IRQ_MASK) || tp_register_load;
 
   uvl_rp_irq u_irq (
       .clk           (clk),
       .rst_n         (rst_n),
       .irq_async     (irq_async),
       .internal_event({dma_status[3], dma_done, timer_event}),
-      .write_clear   (write && access_addr == REG_IRQ_PENDING),
-      .write_mask    (write && access_addr == REG_IRQ_MASK),
+      .write_clear   (irq_write_clear),
+      .write_mask    (irq_write_mask),
       .write_data    (access_data[7:0]),
       .pending       (irq_pending),
       .mask          (irq_mask),
@@ -159,11 +185,16 @@ module uvl_rp_periph
     end
   end
 
+  logic [TRACE_DEPTH-1:0] trace_load;
+
   for (genvar entry = 0; entry < TRACE_DEPTH; entry++) begin : g_trace
+    assign trace_load[entry] =
+        (trace_push && trace_enable_q && trace_pointer_q == TRACE_INDEX_WIDTH'(entry)) || tp_trace_load;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         trace_q[entry] <= '0;
-      end else if (trace_push && trace_enable_q && trace_pointer_q == TRACE_INDEX_WIDTH'(entry)) begin
+      end else if (trace_load[entry]) begin
         trace_q[entry] <= trace_entry;
       end
     end

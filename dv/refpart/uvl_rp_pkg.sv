@@ -23,6 +23,27 @@ package uvl_rp_pkg;
   localparam int unsigned SCRATCH_COUNT = 16;
   localparam int unsigned IRQ_COUNT = 4;
 
+  // Test-point groups, one tp_en bit each
+  localparam int unsigned TP_GROUPS = 16;
+  localparam int unsigned TP_REGFILE_LOAD = 0;
+  localparam int unsigned TP_BTB_LOAD = 1;
+  localparam int unsigned TP_FETCH = 2;
+  localparam int unsigned TP_REGION_LOAD = 3;
+  localparam int unsigned TP_CSR_LOAD = 4;
+  localparam int unsigned TP_CSR_READ = 5;
+  localparam int unsigned TP_REGION_READ = 6;
+  localparam int unsigned TP_BRIDGE_LOAD = 7;
+  localparam int unsigned TP_BUS_ACCESS = 8;
+  localparam int unsigned TP_PERIPH_LOAD = 9;
+  localparam int unsigned TP_TRACE_LOAD = 10;
+  localparam int unsigned TP_SCRATCH_LOAD = 11;
+  localparam int unsigned TP_MPU_OBSERVE = 12;
+  localparam int unsigned TP_COUNTER = 13;
+  localparam int unsigned TP_STORE_LOAD = 14;
+  localparam int unsigned TP_BUS_HANDSHAKE = 15;
+
+  typedef logic [TP_GROUPS-1:0] tp_groups_t;
+
   typedef logic [XLEN-1:0] word_t;
   typedef logic [REG_INDEX_WIDTH-1:0] reg_index_t;
 

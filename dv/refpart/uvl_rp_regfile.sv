@@ -10,16 +10,21 @@ module uvl_rp_regfile
     output word_t      read_b_data,
     input  logic       write_enable,
     input  reg_index_t write_index,
-    input  word_t      write_data
+    input  word_t      write_data,
+    input  logic       tp_load
 );
 
   word_t [REG_COUNT-1:1] register_q;
+  logic  [REG_COUNT-1:1] register_load;
 
+  // Control points load every register, so launch-on-capture launches from them
   for (genvar index = 1; index < REG_COUNT; index++) begin : g_register
+    assign register_load[index] = (write_enable && write_index == reg_index_t'(index)) || tp_load;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         register_q[index] <= '0;
-      end else if (write_enable && write_index == reg_index_t'(index)) begin
+      end else if (register_load[index]) begin
         register_q[index] <= write_data;
       end
     end

@@ -2,28 +2,35 @@
 module uvl_rp_top
   import uvl_rp_pkg::*;
 (
-    input  logic                  clk_a,
-    input  logic                  rst_a_n,
-    input  logic                  clk_b,
-    input  logic                  rst_b_n,
-    output logic                  ifetch_req,
-    output logic  [     XLEN-1:2] ifetch_addr,
-    input  logic                  ifetch_valid,
-    input  word_t                 ifetch_data,
-    output logic                  bus_req_valid,
-    output logic  [     XLEN-1:2] bus_req_addr,
-    output word_t                 bus_req_wdata,
-    output logic  [          3:0] bus_req_strobe,
-    output logic                  bus_req_write,
-    input  logic                  bus_req_ready,
-    input  logic                  bus_rsp_valid,
-    input  word_t                 bus_rsp_data,
-    input  logic                  bus_rsp_error,
-    input  logic  [IRQ_COUNT-1:0] irq_async,
-    output logic                  trace_valid,
-    output logic  [     XLEN-1:2] trace_pc,
-    output word_t                 trace_data
+    input  logic                       clk_a,
+    input  logic                       rst_a_n,
+    input  logic                       clk_b,
+    input  logic                       rst_b_n,
+    output logic                       ifetch_req,
+    output logic       [     XLEN-1:2] ifetch_addr,
+    input  logic                       ifetch_valid,
+    input  word_t                      ifetch_data,
+    output logic                       bus_req_valid,
+    output logic       [     XLEN-1:2] bus_req_addr,
+    output word_t                      bus_req_wdata,
+    output logic       [          3:0] bus_req_strobe,
+    output logic                       bus_req_write,
+    input  logic                       bus_req_ready,
+    input  logic                       bus_rsp_valid,
+    input  word_t                      bus_rsp_data,
+    input  logic                       bus_rsp_error,
+    input  logic       [IRQ_COUNT-1:0] irq_async,
+    output logic                       trace_valid,
+    output logic       [     XLEN-1:2] trace_pc,
+    output word_t                      trace_data,
+    input  tp_groups_t                 tp_en,
+    input  logic                       tp_mode
 );
+
+  // A test point acts only while its group's enable and tp_mode are both high
+  tp_groups_t tp_active;
+
+  assign tp_active = tp_en & {TP_GROUPS{tp_mode}};
 
   // Core, domain A
   logic          a_request_valid;
@@ -50,7 +57,8 @@ module uvl_rp_top
       .irq_level     (irq_level),
       .trace_valid   (trace_valid),
       .trace_pc      (trace_pc),
-      .trace_data    (trace_data)
+      .trace_data    (trace_data),
+      .tp_active     (tp_active)
   );
 
   // Domain crossing
@@ -77,7 +85,8 @@ module uvl_rp_top
       .b_request_pop   (b_request_pop),
       .b_response_push (b_response_push),
       .b_response      (b_response),
-      .b_response_ready(b_response_ready)
+      .b_response_ready(b_response_ready),
+      .tp_load         (tp_active[TP_BRIDGE_LOAD])
   );
 
   // Bus interface and peripherals, domain B
@@ -127,7 +136,9 @@ module uvl_rp_top
       .bus_req_ready        (bus_req_ready),
       .bus_rsp_valid        (bus_rsp_valid),
       .bus_rsp_data         (bus_rsp_data),
-      .bus_rsp_error        (bus_rsp_error)
+      .bus_rsp_error        (bus_rsp_error),
+      .tp_local             (tp_active[TP_BUS_ACCESS]),
+      .tp_handshake         (tp_active[TP_BUS_HANDSHAKE])
   );
 
   uvl_rp_periph u_periph (
@@ -148,7 +159,10 @@ module uvl_rp_top
       .dma_request       (dma_request),
       .dma_request_accept(dma_request_accept),
       .dma_response_valid(dma_response_valid),
-      .dma_response      (dma_response)
+      .dma_response      (dma_response),
+      .tp_scratch_load   (tp_active[TP_SCRATCH_LOAD]),
+      .tp_trace_load     (tp_active[TP_TRACE_LOAD]),
+      .tp_register_load  (tp_active[TP_PERIPH_LOAD])
   );
 
 endmodule
