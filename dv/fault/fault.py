@@ -47,9 +47,11 @@ SLOW_EDGES = 2
 CAPTURES = [(4, 4, 0, 0), (4, 4, 1, 1)]
 SEED_BASE = 0x5256_4C42_0000_0001
 
-# Test-point word of each interval record, bit g enables group g. The block
-# holds tp_mode high for every capture of a run.
-TP_WORDS = [0x0000] * INTERVALS
+# Test-point word of each interval record, bit g enables group g, as chosen in
+# the reference partition's documentation. The block holds tp_mode high for
+# every capture of a run.
+TP_WORDS = [0x0000, 0x3FDB, 0xF024, 0x3FDB, 0xB024, 0x3FDB, 0xF024, 0x3FDB,
+            0x0000, 0x3FDB, 0xF024, 0x3FDB, 0xB024, 0x3FDB, 0xF024, 0x3FDB]
 
 # Fault kinds: stuck-at 0 and 1, slow to rise and slow to fall
 SA0, SA1, STR, STF = 0, 1, 2, 3
@@ -925,6 +927,7 @@ def run(args):
         print(f'{name}: of {len(missed)} undetected, {quiet} {what} by any pattern, '
               f'{len(missed) - quiet} not observed')
         np.save(f'{args.work}/{name}_detected.npy', entry['detected'])
+        np.save(f'{args.work}/{name}_simulated.npy', entry['chosen'])
         write_undetected(f'{args.work}/{name}_undetected.txt', netlist, entry)
     print(f'run time {time.time() - started:.0f} s')
     return 0

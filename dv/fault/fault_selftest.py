@@ -71,6 +71,32 @@ module toggle(clk_a, q_out);
 endmodule
 """
 
+# Flops a and b feed n = a & b, which reaches nothing but an observe point of
+# group 0: n & tp_en[0] & tp_mode is XORed into the D of flop z beside c. With
+# every word zero the point is tied off and both stuck-at classes of n are
+# proved undetectable; with group 0 enabled in one interval both are detected.
+OBSERVE = r"""
+module observe(clk_a, a_in, b_in, c_in, tp_en, tp_mode, y_out);
+  input clk_a;
+  input a_in;
+  input b_in;
+  input c_in;
+  input [1:0] tp_en;
+  input tp_mode;
+  output y_out;
+  wire a, b, c, n, act, obs, d, z;
+  \$_DFF_P_ fa (.C(clk_a), .D(a_in), .Q(a));
+  \$_DFF_P_ fb (.C(clk_a), .D(b_in), .Q(b));
+  \$_DFF_P_ fc (.C(clk_a), .D(c_in), .Q(c));
+  \$_AND_ g1 (.A(a), .B(b), .Y(n));
+  \$_AND_ g2 (.A(tp_en[0]), .B(tp_mode), .Y(act));
+  \$_AND_ g3 (.A(n), .B(act), .Y(obs));
+  \$_XOR_ g4 (.A(c), .B(obs), .Y(d));
+  \$_DFF_P_ fz (.C(clk_a), .D(d), .Q(z));
+  assign y_out = z;
+endmodule
+"""
+
 RING_FEEDBACK = 0xB000_0000_0000_0001
 
 
@@ -120,13 +146,15 @@ def check_loads(checks, dumper, work):
     records = f'{work}/selftest_records.txt'
     with open(records, 'w') as out:
         out.write(f'0 2 3 1 3 0 {seed:016x} ' + ' '.join(f'{word:016x}' for word in mask) + '\n')
+        out.write(f'1 2 3 1 3 0 {seed:016x} ' + ' '.join(f'{word:016x}' for word in mask) + ' a5c3\n')
     listing = subprocess.run([dumper, 'loads', records, str(fault.PATTERNS_PER_INTERVAL), str(shift_len),
                               str(fault.CAPTURE_K), f'{work}/selftest_loads.bin'],
                              check=True, capture_output=True, text=True).stdout
     windows, masks, tp_words = fault.parse_listing(listing)
-    checks.expect(windows == [[(4, 0, 1), (6, 0, 1), (7, 1, 0), (8, 1, 1)]], 'capture window read back')
+    checks.expect(windows[0] == [(4, 0, 1), (6, 0, 1), (7, 1, 0), (8, 1, 1)], 'capture window read back')
     checks.expect(np.flatnonzero(masks[0]).tolist() == [192, 255], 'mask read back')
-    loads = fault.read_loads(f'{work}/selftest_loads.bin', 1, shift_len)
+    checks.expect(tp_words == [0, 0xA5C3], f'test-point words read back from record word 11: {tp_words}')
+    loads = fault.read_loads(f'{work}/selftest_loads.bin', 2, shift_len)[:1]
 
     chains = [0, 1, 63, 64, 200, 511]
     chain_of = np.array([chain for chain in chains for _ in range(shift_len)], dtype=np.int64)
@@ -203,6 +231,36 @@ def check_toggle(checks, work):
                   f'{result["transition"]}')
 
 
+def check_test_points(checks, work):
+    netlist = netlist_from(OBSERVE, work, 'observe')
+    checks.expect(netlist.test_points == ['tp_en[0]', 'tp_en[1]', 'tp_mode'], f'test-point ports: '
+                  f'{netlist.test_points}')
+    held = fault.inputs_for(netlist, 0x1)
+    checks.expect((held['tp_en[0]'], held['tp_en[1]'], held['tp_mode']) == (1, 0, 1),
+                  'word 1 enables group 0 with tp_mode high')
+    over = fault.inputs_over(netlist, [0x0, 0x1])
+    checks.expect((over['tp_en[0]'], over['tp_en[1]']) == (None, 0), 'a group enabled in some intervals is not '
+                  'a constant of the run')
+
+    loaded = exhaustive(netlist, ['fa', 'fb', 'fc'])
+    window = [(3, 1, 0)]
+    everything = np.ones(netlist.flop_count, dtype=bool)
+    stem = netlist.circuit.cells['g1'].outs[0].index
+    for words, proved, detected in (([0x0, 0x0], True, False), ([0x0, 0x1], False, True)):
+        value = fault.constants(netlist, fault.inputs_over(netlist, words))
+        seen = fault.observable_lines(netlist, value, everything)
+        lists = fault.fault_lists(netlist, value, seen)
+        for word in words:
+            good, _ = fault.good_frames(netlist, loaded, window, fault.inputs_for(netlist, word))
+            fault.simulate_interval(netlist, lists, good, window, everything)
+        entry = lists['stuck-at']
+        classes = [index for index, (_, _, group) in enumerate(entry['faults'])
+                   if (stem, 0) in group or (stem, 1) in group]
+        checks.expect(len(classes) == 2 and all(entry['proved'][index] == proved for index in classes) and
+                      all(entry['detected'][index] == detected for index in classes),
+                      f'observe point with words {words}: n proved {proved}, detected {detected}')
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--dumper', required=True)
@@ -214,6 +272,7 @@ def main():
     check_loads(checks, args.dumper, args.work)
     check_and_or(checks, args.work)
     check_toggle(checks, args.work)
+    check_test_points(checks, args.work)
     print(f'{checks.passed} passed, {checks.failed} failed')
     return 0 if checks.failed == 0 else 1
 

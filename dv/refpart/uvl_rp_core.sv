@@ -24,8 +24,16 @@ module uvl_rp_core
     output logic                     trace_valid,
     output logic          [XLEN-1:2] trace_pc,
     output word_t                    trace_data,
-    input  tp_groups_t               tp_active
+    input  tp_groups_t               tp_active,
+    output logic                     tp_phase
 );
+
+  // Load control points act only while the cycle counter is odd, so storage
+  // loads in some capture cycles and holds in the others and both paths see
+  // a launch
+  tp_groups_t tp_loaded;
+
+  assign tp_loaded = tp_active & {TP_GROUPS{tp_phase}};
 
   localparam logic [4:0] CAUSE_ILLEGAL = 5'd2;
   localparam logic [4:0] CAUSE_LOAD_FAULT = 5'd5;
@@ -71,8 +79,10 @@ module uvl_rp_core
       .fetch_predicted_taken (fetch_predicted_taken),
       .fetch_predicted_target(fetch_predicted_target),
       .fetch_pop             (fetch_pop),
-      .tp_btb_load           (tp_active[TP_BTB_LOAD]),
-      .tp_fetch              (tp_active[TP_FETCH])
+      .tp_btb_load           (tp_loaded[TP_BTB_LOAD]),
+      .tp_btb_tag            (tp_active[TP_BTB_LOAD]),
+      .tp_fetch_valid        (tp_active[TP_FETCH]),
+      .tp_queue_load         (tp_loaded[TP_FETCH])
   );
 
   // Decode
@@ -111,7 +121,7 @@ module uvl_rp_core
       .write_enable(writeback_valid_q),
       .write_index (writeback_rd_q),
       .write_data  (writeback_data_q),
-      .tp_load     (tp_active[TP_REGFILE_LOAD])
+      .tp_load     (tp_loaded[TP_REGFILE_LOAD])
   );
 
   // Issue checks
@@ -274,30 +284,32 @@ module uvl_rp_core
   assign execute_retire = execute_active && !trap_valid;
 
   uvl_rp_csr u_csr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .read_addr     (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
-      .read_data     (csr_read_data),
-      .read_illegal  (csr_read_illegal),
-      .write_valid   (execute_retire && execute_q.csr_write),
-      .write_addr    (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
-      .write_data    (operand_a),
-      .retire        (execute_retire),
-      .trap_valid    (trap_valid),
-      .trap_pc       (execute_q.pc),
-      .trap_cause    (trap_cause),
-      .eret          (execute_retire && execute_q.eret),
-      .irq_level     (irq_level),
-      .bus_error     (bus_error),
-      .irq_take      (irq_take),
-      .trap_vector   (trap_vector),
-      .exception_pc  (exception_pc),
-      .regions       (regions),
-      .tp_csr_load   (tp_active[TP_CSR_LOAD]),
-      .tp_region_load(tp_active[TP_REGION_LOAD]),
-      .tp_csr_read   (tp_active[TP_CSR_READ]),
-      .tp_region_read(tp_active[TP_REGION_READ]),
-      .tp_counter    (tp_active[TP_COUNTER])
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .read_addr         (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
+      .read_data         (csr_read_data),
+      .read_illegal      (csr_read_illegal),
+      .write_valid       (execute_retire && execute_q.csr_write),
+      .write_addr        (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
+      .write_data        (operand_a),
+      .retire            (execute_retire),
+      .trap_valid        (trap_valid),
+      .trap_pc           (execute_q.pc),
+      .trap_cause        (trap_cause),
+      .eret              (execute_retire && execute_q.eret),
+      .irq_level         (irq_level),
+      .bus_error         (bus_error),
+      .irq_take          (irq_take),
+      .trap_vector       (trap_vector),
+      .exception_pc      (exception_pc),
+      .regions           (regions),
+      .tp_csr_load       (tp_loaded[TP_CSR_LOAD]),
+      .tp_region_load    (tp_loaded[TP_REGION_LOAD]),
+      .tp_csr_read       (tp_active[TP_CSR_READ]),
+      .tp_csr_read_narrow(tp_active[TP_CSR_READ_NARROW]),
+      .tp_region_read    (tp_active[TP_REGION_READ]),
+      .tp_counter        (tp_active[TP_COUNTER]),
+      .cycle_parity      (tp_phase)
   );
 
   // Redirect and prediction update

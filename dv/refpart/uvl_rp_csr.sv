@@ -24,8 +24,10 @@ module uvl_rp_csr
     input  logic                         tp_csr_load,
     input  logic                         tp_region_load,
     input  logic                         tp_csr_read,
+    input  logic                         tp_csr_read_narrow,
     input  logic                         tp_region_read,
-    input  logic                         tp_counter
+    input  logic                         tp_counter,
+    output logic                         cycle_parity
 );
 
   localparam logic [CSR_ADDR_WIDTH-1:0] CSR_STATUS = 12'h300;
@@ -200,7 +202,8 @@ module uvl_rp_csr
   end
 
   // Read mux. Control points steer the 12-bit address toward the registers:
-  // bits 9:8 are 1 and bits 5:3 are 0 in every address below except the regions.
+  // bits 9:8 are 1 and bits 5:3 are 0 in every address below except the
+  // regions, and bits 2 and 0 are 0 in all but the vector and EPC.
   logic    [CSR_ADDR_WIDTH-1:0] read_address;
   region_t                      read_region;
   logic                         read_select_region;
@@ -212,6 +215,8 @@ module uvl_rp_csr
     read_address[5] = read_addr[5] && !tp_csr_read;
     read_address[4] = read_addr[4] && !tp_csr_read;
     read_address[3] = read_addr[3] && !tp_csr_read;
+    read_address[2] = read_addr[2] && !tp_csr_read_narrow;
+    read_address[0] = read_addr[0] && !tp_csr_read_narrow;
   end
 
   assign read_region = region_q[read_address[$clog2(MPU_REGIONS):1]];
@@ -248,5 +253,6 @@ module uvl_rp_csr
   assign trap_vector  = vector_q;
   assign exception_pc = epc_q;
   assign regions      = region_q;
+  assign cycle_parity = cycle_q[0];
 
 endmodule

@@ -25,7 +25,9 @@ module uvl_rp_fetch
     output logic  [XLEN-1:2] fetch_predicted_target,
     input  logic             fetch_pop,
     input  logic             tp_btb_load,
-    input  logic             tp_fetch
+    input  logic             tp_btb_tag,
+    input  logic             tp_fetch_valid,
+    input  logic             tp_queue_load
 );
 
   localparam int unsigned BTB_INDEX_WIDTH = $clog2(BTB_ENTRIES);
@@ -51,7 +53,7 @@ module uvl_rp_fetch
   // Control point: the instruction port is held idle in test, so it answers
   logic  response_valid;
 
-  assign response_valid = ifetch_valid || tp_fetch;
+  assign response_valid = ifetch_valid || tp_fetch_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +79,7 @@ module uvl_rp_fetch
   logic tag_match;
 
   // Control point on the 10-bit partial tag compare
-  assign tag_match  = (lookup_entry.tag == lookup_tag) || tp_fetch;
+  assign tag_match  = (lookup_entry.tag == lookup_tag) || tp_btb_tag;
   assign lookup_hit = lookup_entry.valid && tag_match;
 
   // Update from execute
@@ -174,7 +176,7 @@ module uvl_rp_fetch
   logic [FETCH_DEPTH-1:0] queue_load;
 
   for (genvar slot = 0; slot < FETCH_DEPTH; slot++) begin : g_queue
-    assign queue_load[slot] = (push && tail_q == QUEUE_INDEX_WIDTH'(slot)) || tp_fetch;
+    assign queue_load[slot] = (push && tail_q == QUEUE_INDEX_WIDTH'(slot)) || tp_queue_load;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

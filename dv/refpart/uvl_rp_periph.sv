@@ -22,7 +22,8 @@ module uvl_rp_periph
     input  bus_response_t                 dma_response,
     input  logic                          tp_scratch_load,
     input  logic                          tp_trace_load,
-    input  logic                          tp_register_load
+    input  logic                          tp_register_load,
+    input  logic                          tp_tick
 );
 
   localparam int unsigned TRACE_INDEX_WIDTH = $clog2(TRACE_DEPTH);
@@ -89,7 +90,8 @@ module uvl_rp_periph
         .count        (timer_count[timer]),
         .compare      (timer_compare[timer]),
         .control      (timer_control[timer]),
-        .timer_event  (timer_event[timer])
+        .timer_event  (timer_event[timer]),
+        .tp_tick      (tp_tick)
     );
   end
 

@@ -39,7 +39,7 @@ package uvl_rp_pkg;
   localparam int unsigned TP_SCRATCH_LOAD = 11;
   localparam int unsigned TP_MPU_OBSERVE = 12;
   localparam int unsigned TP_COUNTER = 13;
-  localparam int unsigned TP_STORE_LOAD = 14;
+  localparam int unsigned TP_CSR_READ_NARROW = 14;
   localparam int unsigned TP_BUS_HANDSHAKE = 15;
 
   typedef logic [TP_GROUPS-1:0] tp_groups_t;

@@ -11,7 +11,8 @@ module uvl_rp_timer
     output word_t        count,
     output word_t        compare,
     output logic  [15:0] control,
-    output logic         timer_event
+    output logic         timer_event,
+    input  logic         tp_tick
 );
 
   typedef struct packed {
@@ -28,7 +29,8 @@ module uvl_rp_timer
   logic           tick;
   logic           reached;
 
-  assign tick    = control_q.enable && (prescale_q == control_q.prescale);
+  // Control point: the 8-bit prescale compare rarely matches
+  assign tick    = (control_q.enable && (prescale_q == control_q.prescale)) || tp_tick;
   assign reached = (count_q >= compare_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -32,6 +32,12 @@ module uvl_rp_top
 
   assign tp_active = tp_en & {TP_GROUPS{tp_mode}};
 
+  // Load control points outside the core follow the core's cycle parity too
+  logic       tp_phase;
+  tp_groups_t tp_loaded;
+
+  assign tp_loaded = tp_active & {TP_GROUPS{tp_phase}};
+
   // Core, domain A
   logic          a_request_valid;
   bus_request_t  a_request;
@@ -58,7 +64,8 @@ module uvl_rp_top
       .trace_valid   (trace_valid),
       .trace_pc      (trace_pc),
       .trace_data    (trace_data),
-      .tp_active     (tp_active)
+      .tp_active     (tp_active),
+      .tp_phase      (tp_phase)
   );
 
   // Domain crossing
@@ -86,7 +93,7 @@ module uvl_rp_top
       .b_response_push (b_response_push),
       .b_response      (b_response),
       .b_response_ready(b_response_ready),
-      .tp_load         (tp_active[TP_BRIDGE_LOAD])
+      .tp_load         (tp_loaded[TP_BRIDGE_LOAD])
   );
 
   // Bus interface and peripherals, domain B
@@ -160,9 +167,10 @@ module uvl_rp_top
       .dma_request_accept(dma_request_accept),
       .dma_response_valid(dma_response_valid),
       .dma_response      (dma_response),
-      .tp_scratch_load   (tp_active[TP_SCRATCH_LOAD]),
-      .tp_trace_load     (tp_active[TP_TRACE_LOAD]),
-      .tp_register_load  (tp_active[TP_PERIPH_LOAD])
+      .tp_scratch_load   (tp_loaded[TP_SCRATCH_LOAD]),
+      .tp_trace_load     (tp_loaded[TP_TRACE_LOAD]),
+      .tp_register_load  (tp_loaded[TP_PERIPH_LOAD]),
+      .tp_tick           (tp_active[TP_COUNTER])
   );
 
 endmodule
