@@ -25,15 +25,8 @@ module uvl_rp_core
     output logic          [XLEN-1:2] trace_pc,
     output word_t                    trace_data,
     input  tp_groups_t               tp_active,
-    output logic                     tp_phase
+    output tp_groups_t               tp_loaded
 );
-
-  // Load control points act only while the cycle counter is odd, so storage
-  // loads in some capture cycles and holds in the others and both paths see
-  // a launch
-  tp_groups_t tp_loaded;
-
-  assign tp_loaded = tp_active & {TP_GROUPS{tp_phase}};
 
   localparam logic [4:0] CAUSE_ILLEGAL = 5'd2;
   localparam logic [4:0] CAUSE_LOAD_FAULT = 5'd5;
@@ -284,32 +277,27 @@ module uvl_rp_core
   assign execute_retire = execute_active && !trap_valid;
 
   uvl_rp_csr u_csr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .read_addr         (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
-      .read_data         (csr_read_data),
-      .read_illegal      (csr_read_illegal),
-      .write_valid       (execute_retire && execute_q.csr_write),
-      .write_addr        (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
-      .write_data        (operand_a),
-      .retire            (execute_retire),
-      .trap_valid        (trap_valid),
-      .trap_pc           (execute_q.pc),
-      .trap_cause        (trap_cause),
-      .eret              (execute_retire && execute_q.eret),
-      .irq_level         (irq_level),
-      .bus_error         (bus_error),
-      .irq_take          (irq_take),
-      .trap_vector       (trap_vector),
-      .exception_pc      (exception_pc),
-      .regions           (regions),
-      .tp_csr_load       (tp_loaded[TP_CSR_LOAD]),
-      .tp_region_load    (tp_loaded[TP_REGION_LOAD]),
-      .tp_csr_read       (tp_active[TP_CSR_READ]),
-      .tp_csr_read_narrow(tp_active[TP_CSR_READ_NARROW]),
-      .tp_region_read    (tp_active[TP_REGION_READ]),
-      .tp_counter        (tp_active[TP_COUNTER]),
-      .cycle_parity      (tp_phase)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_addr   (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
+      .read_data   (csr_read_data),
+      .read_illegal(csr_read_illegal),
+      .write_valid (execute_retire && execute_q.csr_write),
+      .write_addr  (execute_q.imm[CSR_ADDR_WIDTH-1:0]),
+      .write_data  (operand_a),
+      .retire      (execute_retire),
+      .trap_valid  (trap_valid),
+      .trap_pc     (execute_q.pc),
+      .trap_cause  (trap_cause),
+      .eret        (execute_retire && execute_q.eret),
+      .irq_level   (irq_level),
+      .bus_error   (bus_error),
+      .irq_take    (irq_take),
+      .trap_vector (trap_vector),
+      .exception_pc(exception_pc),
+      .regions     (regions),
+      .tp_active   (tp_active),
+      .tp_loaded   (tp_loaded)
   );
 
   // Redirect and prediction update

@@ -2,32 +2,27 @@
 module uvl_rp_csr
   import uvl_rp_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic    [CSR_ADDR_WIDTH-1:0] read_addr,
-    output word_t                        read_data,
-    output logic                         read_illegal,
-    input  logic                         write_valid,
-    input  logic    [CSR_ADDR_WIDTH-1:0] write_addr,
-    input  word_t                        write_data,
-    input  logic                         retire,
-    input  logic                         trap_valid,
-    input  logic    [          XLEN-1:2] trap_pc,
-    input  logic    [               4:0] trap_cause,
-    input  logic                         eret,
-    input  logic                         irq_level,
-    input  logic                         bus_error,
-    output logic                         irq_take,
-    output logic    [          XLEN-1:2] trap_vector,
-    output logic    [          XLEN-1:2] exception_pc,
-    output region_t [   MPU_REGIONS-1:0] regions,
-    input  logic                         tp_csr_load,
-    input  logic                         tp_region_load,
-    input  logic                         tp_csr_read,
-    input  logic                         tp_csr_read_narrow,
-    input  logic                         tp_region_read,
-    input  logic                         tp_counter,
-    output logic                         cycle_parity
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic       [CSR_ADDR_WIDTH-1:0] read_addr,
+    output word_t                           read_data,
+    output logic                            read_illegal,
+    input  logic                            write_valid,
+    input  logic       [CSR_ADDR_WIDTH-1:0] write_addr,
+    input  word_t                           write_data,
+    input  logic                            retire,
+    input  logic                            trap_valid,
+    input  logic       [          XLEN-1:2] trap_pc,
+    input  logic       [               4:0] trap_cause,
+    input  logic                            eret,
+    input  logic                            irq_level,
+    input  logic                            bus_error,
+    output logic                            irq_take,
+    output logic       [          XLEN-1:2] trap_vector,
+    output logic       [          XLEN-1:2] exception_pc,
+    output region_t    [   MPU_REGIONS-1:0] regions,
+    input  tp_groups_t                      tp_active,
+    output tp_groups_t                      tp_loaded
 );
 
   localparam logic [CSR_ADDR_WIDTH-1:0] CSR_STATUS = 12'h300;
@@ -65,12 +60,12 @@ module uvl_rp_csr
   logic                      write_cause;
   logic                      write_bus_errors;
 
-  assign write_status     = (write_valid && write_addr == CSR_STATUS) || tp_csr_load;
-  assign write_vector     = (write_valid && write_addr == CSR_VECTOR) || tp_csr_load;
-  assign write_scratch    = (write_valid && write_addr == CSR_SCRATCH) || tp_csr_load;
-  assign write_epc        = (write_valid && write_addr == CSR_EPC) || tp_csr_load;
-  assign write_cause      = (write_valid && write_addr == CSR_CAUSE) || tp_csr_load;
-  assign write_bus_errors = (write_valid && write_addr == CSR_BUS_ERRORS) || tp_csr_load;
+  assign write_status = (write_valid && write_addr == CSR_STATUS) || tp_loaded[TP_CSR_LOAD];
+  assign write_vector = (write_valid && write_addr == CSR_VECTOR) || tp_loaded[TP_CSR_LOAD];
+  assign write_scratch = (write_valid && write_addr == CSR_SCRATCH) || tp_loaded[TP_CSR_LOAD];
+  assign write_epc = (write_valid && write_addr == CSR_EPC) || tp_loaded[TP_CSR_LOAD];
+  assign write_cause = (write_valid && write_addr == CSR_CAUSE) || tp_loaded[TP_CSR_LOAD];
+  assign write_bus_errors = (write_valid && write_addr == CSR_BUS_ERRORS) || tp_loaded[TP_CSR_LOAD];
 
   // Region registers sit at two addresses each: base with permissions, then limit with enable
   logic                           write_region;
@@ -135,9 +130,9 @@ module uvl_rp_csr
       assign retired_carry[segment] = 1'b1;
     end else begin : g_upper
       assign cycle_carry[segment] = (cycle_carry[segment-1] &&
-          (&cycle_q[COUNTER_SEGMENT*(segment-1)+:COUNTER_SEGMENT])) || tp_counter;
+          (&cycle_q[COUNTER_SEGMENT*(segment-1)+:COUNTER_SEGMENT])) || tp_active[TP_COUNTER];
       assign retired_carry[segment] = (retired_carry[segment-1] &&
-          (&retired_q[COUNTER_SEGMENT*(segment-1)+:COUNTER_SEGMENT])) || tp_counter;
+          (&retired_q[COUNTER_SEGMENT*(segment-1)+:COUNTER_SEGMENT])) || tp_active[TP_COUNTER];
     end
 
     assign cycle_next[COUNTER_SEGMENT*segment+:COUNTER_SEGMENT] =
@@ -183,7 +178,7 @@ module uvl_rp_csr
   for (genvar region = 0; region < MPU_REGIONS; region++) begin : g_region
     assign region_load[region] = (write_region && write_region_index == $clog2(
         MPU_REGIONS
-    )'(region)) || tp_region_load;
+    )'(region)) || tp_loaded[TP_REGION_LOAD];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -210,13 +205,13 @@ module uvl_rp_csr
 
   always_comb begin
     read_address    = read_addr;
-    read_address[9] = read_addr[9] || tp_csr_read;
-    read_address[8] = read_addr[8] || tp_csr_read;
-    read_address[5] = read_addr[5] && !tp_csr_read;
-    read_address[4] = read_addr[4] && !tp_csr_read;
-    read_address[3] = read_addr[3] && !tp_csr_read;
-    read_address[2] = read_addr[2] && !tp_csr_read_narrow;
-    read_address[0] = read_addr[0] && !tp_csr_read_narrow;
+    read_address[9] = read_addr[9] || tp_active[TP_CSR_READ];
+    read_address[8] = read_addr[8] || tp_active[TP_CSR_READ];
+    read_address[5] = read_addr[5] && !tp_active[TP_CSR_READ];
+    read_address[4] = read_addr[4] && !tp_active[TP_CSR_READ];
+    read_address[3] = read_addr[3] && !tp_active[TP_CSR_READ];
+    read_address[2] = read_addr[2] && !tp_active[TP_CSR_READ_NARROW];
+    read_address[0] = read_addr[0] && !tp_active[TP_CSR_READ_NARROW];
   end
 
   assign read_region = region_q[read_address[$clog2(MPU_REGIONS):1]];
@@ -224,7 +219,7 @@ module uvl_rp_csr
       MPU_REGIONS
   )+1] == CSR_REGION_BASE[CSR_ADDR_WIDTH-1:$clog2(
       MPU_REGIONS
-  )+1]) || tp_region_read;
+  )+1]) || tp_active[TP_REGION_READ];
 
   always_comb begin
     read_data    = '0;
@@ -253,6 +248,10 @@ module uvl_rp_csr
   assign trap_vector  = vector_q;
   assign exception_pc = epc_q;
   assign regions      = region_q;
-  assign cycle_parity = cycle_q[0];
+
+  // Load control points act only while the cycle counter is odd, so storage
+  // loads in some capture cycles and holds in the others and both paths see a
+  // launch. The gating stays here so that no other net names the flop.
+  assign tp_loaded    = tp_active & {TP_GROUPS{cycle_q[0]}};
 
 endmodule

@@ -33,10 +33,7 @@ module uvl_rp_top
   assign tp_active = tp_en & {TP_GROUPS{tp_mode}};
 
   // Load control points outside the core follow the core's cycle parity too
-  logic       tp_phase;
-  tp_groups_t tp_loaded;
-
-  assign tp_loaded = tp_active & {TP_GROUPS{tp_phase}};
+  tp_groups_t    tp_loaded;
 
   // Core, domain A
   logic          a_request_valid;
@@ -65,7 +62,7 @@ module uvl_rp_top
       .trace_pc      (trace_pc),
       .trace_data    (trace_data),
       .tp_active     (tp_active),
-      .tp_phase      (tp_phase)
+      .tp_loaded     (tp_loaded)
   );
 
   // Domain crossing
