@@ -7,14 +7,19 @@ exactly the patterns that a default BIST run applies. The partition lives in
 ``dv/refpart/`` and is not part of the shipped build. Yosys maps it to simple
 gates, kyupy reads that netlist, and ``make fault-coverage`` simulates every
 fault of the collapsed stuck-at and transition fault lists over the 16
-intervals of 256 patterns.
+intervals of 256 patterns. The partition carries test points in the 16 groups
+that the block enables per interval, placed by hand under the integration
+rule of the interface specification (section "Test points").
 
 The partition
 -------------
 
-The partition is written the way such logic normally is. It has no test
-points, its storage is plain flops with enables, and nothing was changed to
-make it easier to test. Its top level is ``uvl_rp_top``. It has no testbench
+The partition is written the way such logic normally is. Its storage is
+plain flops with enables, and apart from the test points below nothing was
+changed to make it easier to test. The two 64-bit counters are written as
+four 16-bit segments with a named carry into each, which is the same
+function and gives the counter control points a net to act on. Its top level
+is ``uvl_rp_top``. It has no testbench
 in the repository, because only its netlist enters the coverage figures. The
 arithmetic unit was checked once, in a scratch simulation, against
 floating-point products, quotients and roots of random operands, and nothing
@@ -99,6 +104,219 @@ The residual keeps three integer bits, which covers the bound ``|W| <= 1``
 of the paper's corollary after doubling and adding. A final carry-propagate add of
 the residual picks the result or the result minus one for division and root.
 
+Test points
+-----------
+
+The partition's top takes ``tp_en[15:0]`` and ``tp_mode`` and forms one
+group enable per group, ``tp_en[g] AND tp_mode``. Every control point is one
+gate on an existing net of the partition, and every observe point is one XOR
+into a flop's D input with the AND of its net and the group enable.
+
+* A control point ORs a group enable into a net to force it to 1, or ANDs the
+  inverted enable into it to force it to 0.
+* A load control point forces the load enable of held storage. It also reads
+  ``cycle_q[0]``, the low bit of the cycle counter, so it acts only while that
+  scan flop holds 1. The counter steps on every domain A edge, so the storage
+  loads in some capture cycles of a window and holds in the others, and a
+  transition is launched from the storage and through its hold path alike.
+  The AND with ``cycle_q[0]`` is formed once per group inside the CSR unit, so
+  that no new net names the flop and the name-ordered stitching keeps it where
+  it was. Domain B reads the same flop, over an ordinary timed path like the
+  bridge's pointer paths.
+* An observe point XORs its net, ANDed with the group enable, into the D input
+  of a domain A flop that loads in every cycle (``execute_operand_b_q``).
+
+No test point adds a flop, so the chains are the same 7,854 flops. With
+``tp_en`` at zero or ``tp_mode`` low, every test point passes its net through
+unchanged. We checked this once with Yosys (``equiv_make``, ``equiv_simple
+-seq 2``, ``equiv_status``) between the release 1.0 partition and this one
+with ``tp_en`` and ``tp_mode`` tied to zero in a wrapper around both, and all
+17,874 equivalence points were proved. That script is not part of the
+repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Kind
+     - Net
+     - Points
+     - Reason
+   * - 0
+     - load control, force 1
+     - ``u_regfile.register_load[31:1]``
+     - 31
+     - a register loads only when write-back decodes its index
+   * - 1
+     - load control, force 1
+     - ``u_fetch.btb_load[31:0]``
+     - 32
+     - an entry loads only on a resolved branch at its index
+   * - 1
+     - control, force 1
+     - ``u_fetch.tag_match``
+     - 1
+     - the 10-bit partial tag compare of the lookup
+   * - 2
+     - control, force 1
+     - ``u_fetch.response_valid``
+     - 1
+     - the instruction port is held idle in test
+   * - 2
+     - load control, force 1
+     - ``u_fetch.queue_load[3:0]``
+     - 4
+     - a fetch queue slot loads only on a response
+   * - 3
+     - load control, force 1
+     - ``u_csr.region_load[15:0]``
+     - 16
+     - a region register loads only on a CSR write whose 12-bit address
+       decodes it
+   * - 4
+     - load control, force 1
+     - ``u_csr.write_status``, ``write_vector``, ``write_scratch``,
+       ``write_epc``, ``write_cause``, ``write_bus_errors``
+     - 6
+     - the 12-bit CSR write decode
+   * - 5
+     - control, force 1 and force 0
+     - ``u_csr.read_addr[9:8]`` to 1, ``read_addr[5:3]`` to 0
+     - 5
+     - the 12-bit CSR read decode. These bits have those values in every CSR
+       address except the regions', so a read hits a CSR 16 times as often
+   * - 6
+     - control, force 1
+     - ``u_csr.read_select_region``
+     - 1
+     - the region read decode, which needs 7 address bits
+   * - 7
+     - load control, force 1
+     - ``u_bridge.request_load[3:0]``, ``u_bridge.response_load[3:0]``
+     - 8
+     - a queue slot loads only on a push at its index
+   * - 8
+     - control, force 1
+     - ``u_busif.local_access``
+     - 1
+     - the compare of the one-hot bus state with ``BUS_LOCAL``. Only a local
+       access writes the peripherals and captures their read data
+   * - 9
+     - load control, force 1
+     - ``u_periph.timer_write_count[1:0]``, ``timer_write_compare[1:0]``,
+       ``timer_write_control[1:0]``, ``crc_write_data``, ``dma_write[3:0]``,
+       ``irq_write_clear``, ``irq_write_mask``
+     - 13
+     - the 7-bit peripheral register decode behind a rare local access
+   * - 10
+     - load control, force 1
+     - ``u_periph.trace_load[31:0]``
+     - 32
+     - a trace entry loads only at the pointer while the trace is enabled
+   * - 11
+     - load control, force 1
+     - ``u_periph.scratch_write[15:0]``
+     - 16
+     - the scratch word decode
+   * - 12
+     - observe
+     - ``u_mpu.above_base[15:0]``, ``u_mpu.below_limit[15:0]`` into
+       ``execute_operand_b_q[31:0]``
+     - 32
+     - a comparator output reaches the trap only when its region is enabled,
+       permits the access and no other region allows it
+   * - 13
+     - control, force 1
+     - ``u_csr.cycle_carry[3:1]``, ``u_csr.retired_carry[3:1]``, the two
+       timers' ``tick``
+     - 8
+     - the carry into a 16-bit counter segment needs every bit below it at
+       1, and a timer ticks only when its 8-bit prescale compare matches
+   * - 14
+     - control, force 0
+     - ``u_csr.read_addr[2]``, ``read_addr[0]``
+     - 2
+     - narrows the CSR read decode further. Every CSR address but the
+       vector's and the EPC's has both bits at 0
+   * - 15
+     - control, force 1
+     - ``u_busif.request_ready``, ``u_busif.response_valid``
+     - 2
+     - the external bus is held idle in test, so a request never completes
+
+The partition has 179 control points and 32 observe points, 211 in all, which
+is 2.7% of its 7,854 flops (the limit is 3%). The two sets of 16 enable gates
+(``tp_en AND tp_mode``, and that AND ``cycle_q[0]``) are shared by their
+groups and are not counted as points.
+
+Testability analysis
+~~~~~~~~~~~~~~~~~~~~
+
+``make fault-testability`` reads the netlist with kyupy and reports, without
+simulating, three lists (``dv/fault/testability.py``). Signal probabilities
+are computed with the COP rules for one frame from a random scan load with
+the inputs held as in the test, and observabilities at the flops with the
+fanout branches combined as independent.
+
+* Held storage: every flop whose D comes from a multiplexer that feeds its own
+  output back, with the probability that the select loads it.
+* Random-resistant lines: lines whose one-frame stuck-at detection probability
+  (the smaller of the 0 and 1 probabilities times the observability) is below
+  0.001, counted by the registers they reach.
+* Poorly controllable lines: lines whose probability of 0 or 1 is below 0.001.
+
+On the partition with its test points tied off (``make fault-testability
+FAULT_TP=0``), 6,086 of the 7,854 flops load with a probability below 0.1.
+The largest are the branch target buffer (1,312 flops, 0.0008), the bus trace
+(1,024, 0.0039), the region registers (1,008, below 0.0001), the register
+file (992, 0.016), the scratch words (512, 0.001), the fetch queue (372,
+0.039), the store buffer (268, 0.031) and the bridge queues (268 and 140).
+Of 155,081 lines, 57,506 are random-resistant. The largest sets reach 46
+registers at once (11,699, the trap and redirect logic behind the region
+comparators and the CSR decodes), the execute result (8,412, mostly the CSR
+read multiplexer), the bus interface response register (7,393, the
+peripheral read multiplexer behind the local access), the branch target
+buffer (4,032) and the region registers (3,199). The test points above were
+placed at the nets that feed these sets. The undetected faults of a sampled
+run, listed by the registers they reach, pointed to the same places.
+
+Test-point words
+~~~~~~~~~~~~~~~~
+
+The words of the 16 interval records are fixed in ``fault.py`` and written
+into record word 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Intervals
+     - Word
+     - Groups
+   * - 0, 8
+     - ``0x0000``
+     - none
+   * - 1, 3, 5, 7, 9, 11, 13, 15
+     - ``0x3FDB``
+     - 0, 1, 3, 4, 6 to 13
+   * - 2, 6, 10, 14
+     - ``0xF024``
+     - 2, 5, 12, 13, 14, 15
+   * - 4, 12
+     - ``0xB024``
+     - 2, 5, 12, 13, 15
+
+The odd intervals load the held storage together with the paths that read it
+back (the region read select and the local access), so a launch from the
+storage reaches a flop. The CSR read steering, the fetch port and the bus
+handshake go into the even intervals, because each of them is shadowed by a
+point of the odd set (the region read select hides the other CSRs, the local
+access hides the bus response, and the fetch port fills the queue with the
+idle port's zero instructions, which stops the register file reads). Two
+intervals have no test points, so that logic which a forced net blocks, such
+as the decodes behind every control point, is tested under the partition's
+own behaviour. The narrow CSR read steering leaves out the vector and the
+EPC, so two even intervals run without it.
+
 Test conditions
 ---------------
 
@@ -114,6 +332,10 @@ its inputs as follows and never observes its outputs.
      - 1 (the partition reset is applied only at the handoff)
    * - ``irq_async[3:0]``
      - X, because the lines come from outside the quiesced ports
+   * - ``tp_en[15:0]``
+     - the interval's test-point word
+   * - ``tp_mode``
+     - 1, because the block holds it high for every capture
    * - every other input
      - 0, held by the isolation at the partition boundary
 
@@ -136,7 +358,9 @@ Patterns
 
 The 16 interval records (seed, capture setting, mask and ``LOW_TOGGLE`` 0)
 are written into an OTP image by the reference model's ``build_image`` and
-read back with ``record_from_words``, and the chain loads come from the
+read back with ``record_from_words``. The dumper writes the test-point word
+into record word 11 of the image and reads it back from there, and the flow
+drives ``tp_en`` with the word read back. The chain loads come from the
 model's ``ring_step`` and ``phase_shift`` in the small dumper
 ``dv/fault/fault_patterns.cpp``. Pattern ``n`` of interval ``i`` uses the ring
 states ``n*L`` to ``n*L+L-1`` after ``SEED_i``. The bit of shift ``k`` is
@@ -148,7 +372,8 @@ phase shifter that reads the specification's table.
 The seeds are drawn with splitmix64 from a fixed start. The capture window of
 each interval comes from the model's ``capture_schedule`` with ``K`` = 2 (one
 partition-side scan-enable stage). The X inputs are traced structurally
-through every edge of the window, and every chain that holds a flop reached by
+through every edge of the window, stopped only by lines that the held inputs
+and the interval's test-point word tie to a constant, and every chain that holds a flop reached by
 an X at the end of the window is masked in that interval's record. A masked
 chain is not observed in that interval. No X then reaches an observed flop,
 so two-valued simulation is exact on every observed flop.
@@ -177,7 +402,8 @@ Aliasing in the compactor and the 64-bit MISR is neglected.
 A fault counts as proved undetectable when its line is tied to the stuck
 value (or, for a transition, cannot switch at all) by the held inputs, or
 when no path that the held inputs leave open reaches a flop that some
-interval observes. Everything else is simulated, and coverage is given as
+interval observes. A ``tp_en`` bit counts as held only when it has the same
+value in every interval's word. Everything else is simulated, and coverage is given as
 detected faults over all faults that were not proved undetectable, with the
 share of all faults next to it.
 
@@ -203,7 +429,158 @@ takes about ten minutes on eight cores, synthesis included.
 Results
 -------
 
-Both targets are missed, and the miss lies in the partition. The runs below
+With the test points and the words of `Test-point words`_, both targets are
+met. The partition without its test points stays where release 1.0 was. Every
+row below is one full run of 4,096 patterns over the whole fault lists, with
+the interleaved chain order and the capture settings of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stuck-at
+     - Transition
+     - Measured by
+   * - With test points, collapsed faults
+     - 169,760
+     - 237,616
+     -
+   * - With test points, proved undetectable
+     - 8,259
+     - 16,194
+     -
+   * - With test points, detected
+     - 152,766 (94.59%)
+     - 182,711 (82.52%)
+     - ``make fault-coverage``
+   * - Test points tied off, collapsed faults
+     - 167,926
+     - 237,434
+     -
+   * - Test points tied off, proved undetectable
+     - 8,380
+     - 16,312
+     -
+   * - Test points tied off, detected
+     - 137,212 (86.00%)
+     - 105,882 (47.88%)
+     - ``make fault-coverage FAULT_TP=0``
+   * - Target
+     - 92%
+     - 80%
+     -
+
+The percentages are of the faults not proved undetectable. Of all collapsed
+faults, the partition with test points detects 89.99% (stuck-at) and 76.89%
+(transition). Its netlist has 45,055 cells against 45,334 with the points
+tied off, because ABC maps the two differently, and 1,834 more collapsed
+stuck-at and 182 more transition faults. The run with test points took 742 s
+of simulation and the one without 340 s, with four numba threads on a shared
+machine.
+
+This is the first placement measured in full, so no second placement was
+needed. Before it, sampled runs (``make fault-coverage FAULT_SAMPLE=30000``,
+30,000 faults of each list, 95% intervals of about 0.5 points) compared the
+release with earlier versions of this placement and of the words, each
+sampled from its own fault list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant, sampled
+     - Stuck-at
+     - Transition
+   * - Release 1.0 partition, no test points
+     - 86.00%
+     - 48.11%
+   * - Load points acting in every capture cycle, fetch port points in every
+       interval with test points
+     - 94.22%
+     - 78.30%
+   * - As above, with the timer tick and narrow CSR read points
+     - 94.16%
+     - 79.17%
+   * - Load points gated by ``cycle_q[0]``, fetch port points only in the even
+       intervals, as placed and measured above
+     - 94.72%
+     - 82.03%
+
+Storage that loads in every capture cycle never holds, so no transition is
+launched through its hold path. The gating by the cycle counter's low bit and
+the move of the fetch port points together gained 2.9 transition points. The fetch port points fill the fetch queue with
+the idle port's zero instructions after two cycles, which stopped the
+register file reads in the intervals that load it.
+
+Check with the test points off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every word zero the partition must capture exactly as it did without
+test points. Three checks were run.
+
+* The Yosys equivalence check of `Test points`_ proves the partition with
+  ``tp_en`` and ``tp_mode`` tied to zero equal to the release 1.0 partition.
+* ``make fault-coverage FAULT_TP=0`` above gives 86.00% stuck-at and 47.88%
+  transition against 86.10% and 48.10% for release 1.0 in the same order.
+  Its flops carry the names of release 1.0, so the chains, the masks (chains
+  429, 498 and 511 in every interval) and the loads are those of release 1.0,
+  and it has the same 8,380 and 16,312 faults proved undetectable. The
+  netlist differs only by the synthesis of the segmented counters (45,334
+  cells against 45,458), with 180 more collapsed stuck-at faults and 264
+  fewer transition faults, which is where the 0.10 and 0.22 points go.
+* A sampled run of the partition with test points and every word zero
+  (``make fault-coverage FAULT_SAMPLE=30000 FAULT_ARGS="--tp-words 0"``) gave
+  86.01% stuck-at and 48.46% transition, against 86.00% and 48.11% for the
+  release 1.0 partition on its own sample of the same size, so both are
+  inside each other's 95% intervals. One flop of that netlist is named
+  differently (Yosys names the bus state bit of ``BUS_LOCAL`` after
+  ``periph_valid`` only when no test point sits on that net), which moves it
+  in the name-ordered stitching of domain B, while the masks stay on chains
+  429, 498 and 511.
+
+The chain loads do not depend on the words, because the dumper derives them
+from the seeds alone, and every run above uses the seeds of release 1.0.
+
+What remains undetected
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The full run with test points leaves 8,735 stuck-at and 38,711 transition
+faults undetected. Of the stuck-at faults, 455 are never excited and 8,280
+are excited but never observed, and of the transition faults 3,700 are never
+launched and 35,011 are launched but never observed. Grouped by the
+registers that feed a fault's line and those it reaches within one frame,
+the largest remainders are these, in faults (stuck-at, transition).
+
+* Region comparators and the trap decision (about 2,400 and 6,800). The
+  observe points catch the comparator outputs, but a fault in a low bit of a
+  30-bit magnitude comparator still needs the address and the bound equal in
+  every bit above it.
+* Register file read multiplexers and the register index decode from the
+  fetch queue (about 870 and 7,700). A transition through the read
+  multiplexer needs the loaded register and the read index to line up within
+  two edges.
+* CSR read decode and the execute result multiplexer, fed only by the
+  execute stage register (343 and 2,865). The read steering still leaves 128
+  addresses, of which ten are CSRs.
+* Branch target buffer lookup (about 1,480 and 2,560). The index multiplexer
+  and the forced tag compare reach the program counter only when a fetch
+  request is issued.
+* Counters and timers (about 1,200 and 2,300). The segment carries are
+  forced, but each 16-bit segment is itself a carry chain, and a timer's
+  32-bit compare with ``compare_q`` is as resistant as a region comparator.
+* Peripheral read multiplexer for the bus trace and scratch words (1,334
+  transition), the store buffer forwarding compare (407 and 427) and the
+  final add of the arithmetic units (249 and 625).
+
+The lists by register are written to ``build/fault/stuck-at_undetected.txt``
+and ``build/fault/transition_undetected.txt``.
+
+Release 1.0 without test points
+-------------------------------
+
+Release 1.0 missed both targets, and the miss lay in the partition. The runs
+below were measured on the partition of that release, before it had test
+points, with the make targets given in the tables as they stood then. On the
+current partition the same runs take ``FAULT_TP=0``. They
 use the phase-shifter and compactor tables of the specification, four pulses
 per domain and each domain first in every other interval. The block's
 patterns come within half a point of independent random chain loads in both
@@ -368,8 +745,8 @@ One pulse per domain launches nothing inside a domain. Counting only the
 transitions launched from the loaded state, as the plain launch-on-capture
 test does, gives 42.65%.
 
-Why the targets are missed
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Why release 1.0 missed the targets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The block's patterns are not the cause. In the interleaved order they come
 within 0.27 (stuck-at) and 0.06 (transition) points of random loads, and in
@@ -448,19 +825,23 @@ stay still. The other 71,544 switch but meet the same hard-to-sensitize logic
 in the capture frame, where the state is the partition's functional
 successor and less random than a scan load.
 
-Test points on the write decodes and observation points on the comparator
-outputs are the usual remedy. They are later work of the block (test points
-controlled from the sequencer), so the misses stay in the README's known
-issues with the best figures above, 86.35% stuck-at (plain name order) and
-48.10% transition (interleaved order).
+Test points on the write decodes and load enables and observation points on
+the comparator outputs are the usual remedy, and `Test points`_ places them.
 
 Running the flow
 ----------------
 
 ``make fault-coverage`` builds the dumper, synthesizes the partition
-(``dv/fault/synth.tcl``), installs kyupy 0.0.5 into the Python that ``PYTHON``
-names if it is missing, and runs ``dv/fault/fault.py``. Its log and the
-per-register counts of undetected faults go to ``build/fault/``.
+(``dv/fault/synth.tcl``), installs kyupy 0.0.5 and numba into the Python that
+``PYTHON`` names if they are missing, and runs ``dv/fault/fault.py``. Its log
+and the per-register counts of undetected faults go to ``build/fault/``.
+``FAULT_TP=0`` makes ``tp_en`` and ``tp_mode`` internal nets tied to zero
+before synthesis (``REFPART_TIE`` in ``synth.tcl``), so that Yosys removes the
+test points, and writes to ``build/fault/reference/``. ``--tp-words`` in
+``FAULT_ARGS`` replaces the words of the records, used in turn (``--tp-words
+0`` for all zero). ``make fault-testability`` writes the testability report to
+``build/fault/testability.txt`` and takes ``FAULT_TP`` and
+``TESTABILITY_ARGS`` (``--tp-word`` to apply one word with ``tp_mode`` high).
 ``FAULT_SAMPLE=N`` simulates a uniform sample of N faults of each list
 instead and prints a 95% Wilson interval. ``FAULT_ARGS`` passes options to
 ``fault.py``, and ``--chain-order``, ``--captures``, ``--loads random``,
@@ -468,4 +849,5 @@ instead and prints a 95% Wilson interval. ``FAULT_ARGS`` passes options to
 above. The plain name order, for example, is run with
 ``make fault-coverage FAULT_ARGS="--chain-order sequential"``. The numba
 kernel takes as many threads as ``NUMBA_NUM_THREADS`` allows, and a full run
-took 13 to 20 minutes with three threads on a shared machine. In CI, ``make test`` runs the self-test as ``model/fault_selftest``.
+took 13 to 20 minutes with three threads on a shared machine before the test
+points and about 12.5 minutes (742 s) with four threads after them. In CI, ``make test`` runs the self-test as ``model/fault_selftest``.

@@ -25,7 +25,7 @@ FAULT_TP ?= 1
 TESTABILITY_ARGS ?=
 
 FAULT_TP_NETLIST := $(FAULT_BUILD)/uvl_rp_top.v
-FAULT_REF_NETLIST := $(FAULT_BUILD)/reference/uvl_rp_reference.v
+FAULT_REF_NETLIST := $(FAULT_BUILD)/reference/uvl_rp_top.v
 ifeq ($(FAULT_TP),0)
 FAULT_NETLIST := $(FAULT_REF_NETLIST)
 FAULT_WORK := $(FAULT_BUILD)/reference
@@ -49,10 +49,9 @@ $(FAULT_TP_NETLIST): $(REFPART_SOURCES)
 	cd $(ABS_ROOT) && REFPART_F=dv/refpart/uvl_rp.f NETLIST=$@ \
 	  $(YOSYS) -q -l $(@D)/yosys.log -c dv/fault/synth.tcl
 
-$(FAULT_REF_NETLIST): $(REFPART_SOURCES) $(ABS_ROOT)/dv/fault/uvl_rp_reference.sv
+$(FAULT_REF_NETLIST): $(REFPART_SOURCES)
 	@mkdir -p $(@D)
-	cd $(ABS_ROOT) && REFPART_F=dv/refpart/uvl_rp.f REFPART_TOP=uvl_rp_reference \
-	  REFPART_EXTRA=dv/fault/uvl_rp_reference.sv NETLIST=$@ \
+	cd $(ABS_ROOT) && REFPART_F=dv/refpart/uvl_rp.f REFPART_TIE=1 NETLIST=$@ \
 	  $(YOSYS) -q -l $(@D)/yosys.log -c dv/fault/synth.tcl
 
 fault-netlist: $(FAULT_NETLIST)
