@@ -278,7 +278,11 @@ read multiplexer), the bus interface response register (7,393, the
 peripheral read multiplexer behind the local access), the branch target
 buffer (4,032) and the region registers (3,199). The test points above were
 placed at the nets that feed these sets. The undetected faults of a sampled
-run, listed by the registers they reach, pointed to the same places.
+run, listed by the registers they reach, pointed to the same places. With the
+odd intervals' word applied (``make fault-testability
+TESTABILITY_ARGS="--tp-word 0x3fdb"``), the branch target buffer, the bus
+trace and the register file load with a probability of 0.50 and the region
+registers with 0.25, because a region loads its base or its limit.
 
 Test-point words
 ~~~~~~~~~~~~~~~~

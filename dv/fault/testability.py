@@ -142,17 +142,15 @@ def report(args):
     lines = []
 
     # Held storage: flops that reload their own value unless a load enable is true
-    lines.append('# held storage: register, flops, flops with a hold multiplexer, load enables, '
-                 'mean and least load probability')
+    lines.append('# held storage: register, flops, flops with a hold multiplexer, mean and least load probability')
     groups = {}
     for flop in range(netlist.flop_count):
         select, held_pin = hold_select(netlist, flop)
-        entry = groups.setdefault(register_of(netlist.flop_names[flop]), dict(flops=0, held=0, loads=[], enables=set()))
+        entry = groups.setdefault(register_of(netlist.flop_names[flop]), dict(flops=0, held=0, loads=[]))
         entry['flops'] += 1
         if select is not None:
             entry['held'] += 1
             entry['loads'].append(one[select] if held_pin == 0 else 1 - one[select])
-            entry['enables'].add(int(select))
     held_flops = 0
     for name, entry in sorted(groups.items(), key=lambda item: -item[1]['held']):
         if not entry['held']:
@@ -160,8 +158,7 @@ def report(args):
         loads = np.array(entry['loads'])
         if loads.mean() < args.load_limit:
             held_flops += entry['held']
-        lines.append(f'{name} {entry["flops"]} {entry["held"]} {len(entry["enables"])} '
-                     f'{loads.mean():.4f} {loads.min():.4f}')
+        lines.append(f'{name} {entry["flops"]} {entry["held"]} {loads.mean():.4f} {loads.min():.4f}')
     lines.append(f'# {held_flops} of {netlist.flop_count} flops load with a mean probability below '
                  f'{args.load_limit}')
 
