@@ -862,10 +862,14 @@ int test_capture_sweep(const TestContext& t) {
           settings.push_back(CaptureCfg{a, b, bool(order), stagger});
   int worst = -1, worst_k2_case = -1;
   int errors = 0;
+  // Four patterns per interval leave the 12 reads of the next record room
+  // within the interval at L = 3, so no window waits for a record and every
+  // capture window shows its setting's schedule
+  const int patterns = 4;
   for (size_t first = 0; first < settings.size(); first += 16) {
     std::mt19937_64 rng(t.seed + first);
     int intervals = int(std::min<size_t>(16, settings.size() - first));
-    RunSpec spec = basic_spec(3, intervals, 2, t.seed + first);
+    RunSpec spec = basic_spec(3, intervals, patterns, t.seed + first);
     spec.records.resize(intervals);
     for (int i = 0; i < intervals; ++i) {
       spec.records[i].index = i;
@@ -880,7 +884,7 @@ int test_capture_sweep(const TestContext& t) {
     for (size_t w = 0; w < h.windows.size(); ++w) {
       int overhead = h.windows[w].next_shift_offset - 4;
       worst = std::max(worst, overhead);
-      const CaptureCfg& cap = spec.records[w / 2].cap;
+      const CaptureCfg& cap = spec.records[w / size_t(patterns)].cap;
       if (cap.pulses_a == 1 && cap.pulses_b == 4 && !cap.b_first && cap.stagger == 6)
         worst_k2_case = overhead;
     }
