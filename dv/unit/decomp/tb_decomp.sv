@@ -29,6 +29,7 @@ module tb_decomp;
   logic         [NUM_CHANNELS-1:0] tester_si;
   logic                            seq_decomp_sample;
   seq_prpg_t                       seq_prpg_ctrl;
+  logic         [      RING_W-1:0] store_prpg_seed;
   decomp_prpg_t                    decomp_prpg_inject;
   logic         [  NUM_CHAINS-1:0] chain_si;
   prpg_guard_t                     prpg_guard_parity;
@@ -60,6 +61,7 @@ module tb_decomp;
       .clk               (clk),
       .rst_n             (rst_n),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
+      .store_prpg_seed   (store_prpg_seed),
       .decomp_prpg_inject(decomp_prpg_inject),
       .chain_si          (chain_si),
       .prpg_guard_parity (prpg_guard_parity)
@@ -143,10 +145,10 @@ module tb_decomp;
   // except the two before a sample, as a tester that holds it from E_n to
   // E_n + 2 would
   task automatic quiet();
-    seq_decomp_sample  = 1'b0;
-    seq_prpg_ctrl      = '0;
-    seq_prpg_ctrl.seed = {$urandom, $urandom};
-    tester_si          = NUM_CHANNELS'($urandom);
+    seq_decomp_sample = 1'b0;
+    seq_prpg_ctrl     = '0;
+    store_prpg_seed   = {$urandom, $urandom};
+    tester_si         = NUM_CHANNELS'($urandom);
   endtask
 
   task automatic slot(input bit inject);
