@@ -28,6 +28,14 @@ to it and an unrelated ``tck``. It contains:
   declared flops driven with random values, stuck-at and transition faults
   active over a chosen range of captures, and one partition-side scan-enable
   stage;
+* test points in that model, declared like the X sources: a net is the AND
+  of chosen flops and is XORed into the capture of a target flop, or reaches
+  no flop at all. A control point of group ``g`` forces some of the net's
+  inputs to 1, and an observe point of group ``g`` folds the net into a
+  target flop. Either acts only while ``tp_en[g]`` and ``tp_mode`` are high
+  at the capture edge and, for a control point that reads a data flop, while
+  that flop holds 1. A fault can sit on a net's output, so a test can hide a
+  fault from random patterns and show it only under a point's enable;
 * an OTP model serving an image built by the reference model, with
   programmable latency, bit errors in chosen words and a no-answer mode;
 * a Q-channel model per bus port (accept, deny or no answer, with latency), a
@@ -55,11 +63,18 @@ that a test can make one table late and nothing else.
 Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
 ``q_reqn`` is low. It also checks the shift and capture timing, the exit
-order and the OTP port protocol. After a deliberate upset inside the block
-the timing and OTP checks and the design's own assertions are printed as
-notes, because the specification then promises detection and the exit, not
-the slot timing. The quiesce and clamp invariant, the exit order and the
-error pair stay errors.
+order, the OTP port protocol and the test-point ports (see `Test-point
+monitor`_). After a deliberate upset inside the block the timing and OTP
+checks and the design's own assertions are printed as notes, because the
+specification then promises detection and the exit, not the slot timing.
+The quiesce and clamp invariant, the exit order, the test-point rules and
+the error pair stay errors.
+
+The harness also records ``tp_en`` and ``tp_mode`` as each capture pulse
+sees them, with a flag for a train in which either changed, and hands both
+to the partition model before the pulse. The partition therefore captures
+with the RTL's own enables, and a wrong word shows up as a signature
+mismatch against the model, which applies the record's word.
 
 Reference model
 ---------------
@@ -79,6 +94,17 @@ A record whose override table breaks a rule is predicted as a BIST fault with
 cause 9, and the classes of such a run are not predicted. The model also
 tracks which MISR bits an unmasked X reaches, so a test can tell a real
 mismatch from one caused by an X.
+
+Every capture uses the test-point word of the interval whose pattern it
+loaded, so the boundary window before a retry or a re-run still captures with
+the next interval's word, and the retry or re-run applies its own word again.
+The model sets the partition's enables to that word with ``tp_mode`` high
+before each capture, and lists the word of every capture and of every window
+(the flush window keeps the last interval's word), which the tests compare
+with the ports. In the image the word is bits [15:0] of record word 11. In
+manufacturing mode every capture takes ``TP_ENABLE``. A helper reports the
+groups that every interval of an image enables, which the specification
+forbids, and the test-point tests refuse such an image.
 
 The image builder places override and diagnostic tables after the records,
 can break a table in each of the four ways the specification forbids
@@ -113,7 +139,27 @@ partition model for signatures and diagnostic words with overrides and
 low-toggle, the selector against a polynomial product and the example in the
 specification, FIFO contents against the flat walk of a faulty partition,
 and the solver's streams re-simulated through a separate ring walk and the
-partition model, which must load every care bit. ``galois_check.py`` checks
+partition model, which must load every care bit. For the test points it
+checks the gates of a control and an observe point flop by flop, with faults
+on the net and X in the data flop, and then whole runs:
+
+* a partition without points gives the signatures of the release 1.0
+  model, which the test keeps as constants, and a partition with points and
+  every word zero gives the signatures it has without them;
+* a word changes only the signature of its own interval, a group without
+  points changes nothing, and the signatures with a different word in each
+  interval equal the flat walk;
+* a stuck-at 0 behind a 12-input AND passes with every word zero and fails
+  in the interval that enables its control point, and a stuck-at 1 on a net
+  that reaches no flop fails only through its observe point;
+* a retry and a diagnostic re-run apply their interval's word again, with the
+  window words in the specification's order, and the diagnostic tables depend
+  on the words;
+* in manufacturing mode the partition without points gives the tester
+  outputs of the release 1.0 model, ``TP_ENABLE`` at 0 gives the outputs of
+  the partition without points, and a group that is on changes them.
+
+``galois_check.py`` checks
 the ring, MISR and selector polynomials (``x^8 + x^4 + x^3 + x^2 + 1``,
 primitive, period 255) and their sequences with the ``galois`` package.
 
@@ -188,6 +234,44 @@ X are skipped and counted. A change of ``tester_so`` anywhere but at
 ``E_n + 2``, or a ``tester_so`` other than 0 before the first sync slot, is an
 error.
 
+Test-point monitor
+------------------
+
+``dv/top/tp_monitor.cpp`` checks ``tp_en`` and ``tp_mode`` after every
+rising ``clk`` edge of every top-level test against the integration rule of
+the specification. It follows the partition clocks itself. They count as
+under test control from the takeover gap (``clamp_en`` high and no pulse for
+four ``clk`` cycles on ``part_clk_a`` and two B edges on ``part_clk_b``)
+until the first pulse of the handback (after ``rh_req`` has risen, with
+``rh_ack`` high), a run of five ``part_clk_a`` pulses, which no capture
+train gives, or a fall of ``clamp_en``. The rules are:
+
+* While ``rst_n`` is low both outputs are low.
+* ``tp_mode`` is high only with ``clamp_en`` high, the clocks under test
+  control and the handoff not yet complete (``rh_req`` has not fallen). It
+  must be low at the first functional pulse and in the three cycles before it.
+* A nonzero ``tp_en`` needs ``clamp_en`` high, every ``q_reqn`` low and the
+  run's windows open, which is from the first shift under test control until
+  ``rh_req`` rises.
+* A new word appears only in a cycle with ``scan_en`` high in it and in the
+  cycle before, and a shift edge follows on the next edge. A word that no
+  shift follows (an ``ABORT`` or a retry order meeting the commit edge) must
+  see no partition clock pulse before ``tp_en`` changes again.
+* A clear with ``scan_en`` low must be the exit's first step: no pulse and no
+  new word may follow before ``rh_req`` rises, and ``rh_req`` must rise
+  within 256 cycles.
+* When ``rh_req`` rises ``tp_en`` is zero, and it was not cleared later than
+  the exit's ``scan_en`` fall, apart from the clear of the safe state on the
+  ``rh_req`` edge itself.
+* A control point is never enabled (``tp_mode`` and a ``tp_en`` bit both
+  high) while the clocks run functionally, after the handoff or with
+  ``clamp_en`` low.
+
+A test that holds a ``tp_en`` bit through VPI turns off the rules on the word
+itself, and the ``tp_mode`` and control-point rules stay. The monitor also
+keeps every change of ``tp_en`` with its cycle and counts the cycles with
+``tp_mode`` high and with a point enabled, which the test-point tests read.
+
 Requirements and their tests
 ----------------------------
 
@@ -197,8 +281,8 @@ tests whose code checks it. A name ending in ``*`` stands for the family of
 seeds or variants in the list. Besides the named tests, the harness checks
 the shift and capture timing, the clock handover gaps, the exit order, the
 OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
-every cycle of every test. The tests marked as known failures fail on this
-release and are listed in ``dv/known_failures.txt``.
+every cycle of every test, and the test-point monitor checks ``tp_en`` and
+``tp_mode``. ``dv/known_failures.txt`` lists no test at present.
 
 .. list-table::
    :header-rows: 1
@@ -211,12 +295,14 @@ release and are listed in ``dv/known_failures.txt``.
        the interval boundary
      - Normal operation, Capture window, Windows, intervals and the tag
      - ``bist_l200``, ``bist_random*``, ``capture_sweep``,
-       ``transition_fault``, ``multi_interval_xmask``, ``status_during_run``
+       ``transition_fault``, ``multi_interval_xmask``, ``status_during_run``,
+       ``tp_words_per_interval``
    * - ``uvl_occ``: glitch-free shift and capture pulses, stagger across
        domains, handover between functional and test clocks
      - Shift timing, Capture window, Entry, Exit
      - ``capture_sweep``, ``mfg_capture_sweep``, ``abort_launch_capture``,
-       ``droop_launch_capture``, ``reset_rst_n_inputs``
+       ``droop_launch_capture``, ``reset_rst_n_inputs``, ``tp_applied``
+       (``tp_mode``)
    * - ``uvl_prpg``: ring generator and phase shifter, reseed per interval,
        low-toggle shift
      - Datapath, Windows, intervals and the tag, Low-toggle shift
@@ -245,14 +331,17 @@ release and are listed in ``dv/known_failures.txt``.
        ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_table_no_answer``,
        ``otp_bad_header``,
        ``record_index``, ``record_stagger7``, ``otp_slow``,
-       ``otp_stray_answer``, ``otp_header_ok_start`` (known failure)
+       ``otp_stray_answer``, ``otp_header_ok_start``,
+       ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
+       (record word 11)
    * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, retry,
        classification, sticky log
      - Errors and classification, Retry
-     - ``progress_timeout``, ``progress_fault_free`` (known failure),
+     - ``progress_timeout``, ``progress_fault_free``,
        ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
-       ``error_first_fail``, ``log_sticky``
+       ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
+       ``tp_stuck_all_ones``, ``tp_seq_upset``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -265,14 +354,15 @@ release and are listed in ``dv/known_failures.txt``.
    * - ``uvl_access``: APB and TAP views, run lock, ownership
      - Registers, Ownership and the run lock, TAP
      - ``registers``, ``registers_mfg``, ``apb_refusal``, ``log_clear_end_race``,
-       ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``
+       ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``,
+       ``tp_enable_access``, ``wdog_minimum_writes``
    * - ``uvl_diag``: re-run of a failing interval, fail FIFO
      - Diagnostics
      - ``diag_*``
    * - APB4 slave
      - Registers, Reset of one domain
      - ``registers``, ``registers_mfg``, ``apb_refusal``, ``reset_apb_meets_rst_n``,
-       ``reset_apb_traffic``
+       ``reset_apb_traffic``, ``reset_apb_other_domains``
    * - IEEE 1149.1 TAP with ``REG_ACCESS``
      - TAP
      - ``tap_idcode_bypass``, ``tap_tck_40mhz``, ``tap_tck_slow``,
@@ -283,6 +373,23 @@ release and are listed in ``dv/known_failures.txt``.
    * - Chain inputs and outputs, pipelined scan enable
      - Shift timing, Capture window
      - harness checks, ``capture_sweep``, ``low_toggle*``
+   * - Test points controlled from the sequencer, later work in the
+       requirements: ``tp_en`` from ``uvl_seq`` and ``tp_mode`` from
+       ``uvl_occ``, record word 11, ``TP_ENABLE`` and ``TP_APPLIED``,
+       cause 19
+     - Test points, Image format, Registers, Errors and classification
+     - the test-point monitor in every test, the ``tp_*`` tests (see `Test
+       plan`_), unit tests ``seq``, ``occ``, ``guard``, ``store`` and
+       ``access``, ``make formal`` (``tp``, ``occ``)
+   * - Watchdog minimums, a write below one refused
+     - Registers
+     - ``wdog_minimum_writes``, unit test ``access``, ``make formal``
+       (``access``)
+   * - No fault-free run ends as a BIST fault at any legal watchdog value
+       with responders that answer at once
+     - Registers, Errors and classification
+     - ``progress_fault_free`` (every watchdog at its minimum),
+       ``progress_table_wait``
    * - Q-channel quiesce and clamp enable
      - Entry, Quiesce cancel, Exit
      - ``qdeny``, ``qch_*``, ``abort_quiesce``, ``abort_cancel*``,
@@ -291,13 +398,15 @@ release and are listed in ``dv/known_failures.txt``.
        ``abort_late_silent_port``, ``deny_answer_at_bound``
    * - Reset handoff
      - Exit
-     - ``rh_ack_never``, ``rh_ack_stuck``, harness exit order in every run
+     - ``rh_ack_never``, ``rh_ack_stuck``, ``tp_rh_ack_never``, harness exit
+       order in every run
    * - Droop warning
      - Droop, Manufacturing mode
      - ``droop_*``, ``mfg_droop*``, ``diag_droop``
    * - OTP read port
      - Read port
-     - ``otp_*``, ``reset_rst_n_otp``, ``reset_rst_n_inputs``
+     - ``otp_*``, ``reset_rst_n_otp``, ``reset_rst_n_inputs``,
+       ``tp_word_*``
    * - Dual-rail error output
      - Errors and classification
      - every run test (``expect_error_pair``), ``error_first_fail``,
@@ -307,7 +416,8 @@ release and are listed in ``dv/known_failures.txt``.
      - Datapath, Manufacturing mode
      - every run test (``SIG_*``, ``CLASS_*``, ``RESULT``),
        ``sig_each_interval`` (every interval's value), ``mfg_compressed_*``
-       (every strobed tester output)
+       (every strobed tester output), ``tp_*`` with test-point words,
+       ``tp_mfg``
    * - No X reaches the MISR while the masks cover the X map
      - X-masking
      - ``multi_interval_xmask``, ``xmask_ovr_*``, ``stress_random*``, with
@@ -315,6 +425,12 @@ release and are listed in ``dv/known_failures.txt``.
    * - Quiesced and clamped from the first shift until the handoff completes
      - Exit
      - harness, every cycle of every test
+   * - A partition out of reset or with functional clocks never sees a test
+       point act, even with a ``tp_en`` bit stuck at 1
+     - Test points
+     - test-point monitor, every cycle of every test, ``tp_stuck_all_ones``,
+       ``tp_seq_upset``, ``tp_rh_ack_never``, ``tp_rst_n_mid_run``,
+       ``tp_qdeny``
    * - Abort between the launch and capture pulses
      - Requests that meet
      - ``abort_launch_capture``, ``mfg_abort_launch_capture``
@@ -332,8 +448,12 @@ release and are listed in ``dv/known_failures.txt``.
      - ``retry_intermittent*``
    * - Fault coverage on the reference partition (92% stuck-at, 80%
        transition)
-     - none, a requirement on the patterns
-     - ``make fault-coverage`` (missed)
+     - Test points (the integration rule), a requirement on the patterns
+     - ``make fault-coverage``: met with the test points and the interval
+       words of "Reference partition and fault coverage" (section Test-point
+       words), 94.59% stuck-at and 82.52% transition. With the points tied
+       off (``make fault-coverage FAULT_TP=0``) 86.00% and 47.88%, as in
+       release 1.0
    * - Self-check or mismatch for 90% of the stuck-at faults of the
        sequencer, PRPG, compactor and MISR
      - none, a requirement on the self-checks
@@ -344,22 +464,26 @@ release and are listed in ``dv/known_failures.txt``.
    * - Abort or BIST fault to ``rh_req`` within 256 cycles
      - Exit
      - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
-       ``otp_prefetch_error``; ``make formal`` (``abort``)
+       ``otp_prefetch_error``, ``tp_abort_launch_capture``,
+       ``tp_otp_double_bit``, ``tp_word_double_bit``, ``tp_stuck_bit``,
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``progress_timeout``;
+       ``make formal`` (``abort``)
    * - ``rst_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
      - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
        ``reset_rst_n_otp``, ``reset_rst_n_inputs``, ``reset_apb_meets_rst_n``,
        ``tap_rst_n_mid_access``, ``tap_rst_n_held``, ``tap_first_after_reset``,
-       ``mfg_reset_rst_n``
+       ``mfg_reset_rst_n``, ``tp_rst_n_mid_run``
    * - ``rst_b_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
      - ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``,
-       ``reset_apb_traffic``, ``tap_first_after_reset``,
-       ``mfg_reset_rst_b_n``
+       ``reset_apb_traffic``, ``reset_apb_other_domains``,
+       ``tap_first_after_reset``, ``mfg_reset_rst_b_n``
    * - ``trst_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
-     - ``reset_trst_n``, ``reset_apb_traffic``, ``tap_trst_mid_access``,
-       ``tap_trst_n_scans``, ``tap_first_after_reset``, ``mfg_reset_trst_n``
+     - ``reset_trst_n``, ``reset_apb_traffic``, ``reset_apb_other_domains``,
+       ``tap_trst_mid_access``, ``tap_trst_n_scans``,
+       ``tap_first_after_reset``, ``mfg_reset_trst_n``
 
 The specification gives ``STATUS.INTERVAL``, ``STATUS.PATTERN`` and
 ``STATUS.ISOLATED`` by name only, so ``status_during_run`` checks no more
@@ -442,7 +566,10 @@ Test plan
        ``LIMIT`` cycles)
    * - Capture overhead
      - ``capture_sweep`` (every legal pulse, order and stagger setting, each
-       overhead at most 16 cycles)
+       overhead at most 16 cycles). It runs four patterns per interval at
+       ``L = 3``, so that the 12 reads of the next record fit in the interval
+       and no window waits for a record, and every capture window shows its
+       own setting's schedule.
    * - OTP
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
        ``otp_no_answer``, ``otp_slow``, ``otp_bad_header`` (magic, version
@@ -455,12 +582,25 @@ Test plan
        bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
        with no read outstanding ignored), ``otp_header_ok_start``
        (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
-       with a bad header, a known failure)
+       with a bad header)
    * - Progress watchdog
-     - ``progress_timeout`` (``WDOG_PROGRESS`` of 2 cycles),
-       ``progress_fault_free`` (a fault-free run passes with 24 cycles, a
-       known failure), ``progress_table_wait`` (the boundary window waits
-       for record 1 and eight late override entries with 40 cycles)
+     - ``progress_timeout`` (a sequencer stalled in mid-run by holding a bit
+       of its slot phase, with ``WDOG_PROGRESS`` at its minimum of 64: the
+       timeout comes no sooner than 64 cycles after the stall and ``rh_req``
+       within 256 cycles of it), ``progress_fault_free`` (every watchdog at
+       its minimum and responders that answer at once: BIST runs with
+       override and diagnostic tables at ``L = 1`` and ``L = 200``,
+       diagnostic re-runs of both intervals at ``L = 3``, a retry that
+       passes, and manufacturing runs at ``L = 4`` and ``L = 200``, each
+       ending as the model predicts), ``progress_table_wait`` (the boundary
+       window waits for record 1 and eight late override entries with
+       ``WDOG_PROGRESS`` at 64)
+   * - Watchdog minimums
+     - ``wdog_minimum_writes`` (writes of 0, 1, half the minimum and one below
+       it refused on APB and on the TAP and leaving the register as it was,
+       the minimum, one above it and 0xFFFF accepted, a refused write taking
+       no ownership, and the TAP's ``ERROR`` and zero ``RDATA`` for a refused
+       ``WDOG_PROGRESS`` of 63)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Resets of one domain, and an access in the first cycle after
@@ -470,7 +610,11 @@ Test plan
        with an OTP read outstanding), ``reset_rst_b_n``,
        ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``, ``reset_trst_n``,
        ``reset_apb_traffic`` (APB without wait states under ``trst_n`` and
-       ``rst_b_n`` and in the first cycle after each), ``reset_rst_n_inputs``
+       ``rst_b_n`` and in the first cycle after each),
+       ``reset_apb_other_domains`` (an APB write whose access phase meets
+       ``trst_n`` or ``rst_b_n`` and a read set up in the first cycle after
+       each release, served without wait states, with only ``rst_b_n``
+       logging cause 17), ``reset_rst_n_inputs``
        (``rst_n`` held in mid-run while the Q-channel, ``rh_ack``, droop,
        tester and OTP inputs move: safe outputs at every edge, nothing taken,
        a fresh run passes), ``mfg_reset_rst_n``, ``mfg_reset_rst_b_n`` and
@@ -484,11 +628,13 @@ Test plan
        inputs, emptied by ``LOG_CLEAR`` but for ``OTP_STATUS``),
        ``status_during_run``
    * - Registers and ownership
-     - ``registers``, ``registers_mfg`` (reset values and read-back of the
+     - ``registers`` (``VERSION`` 1.1 among the reset values),
+       ``registers_mfg`` (reset values and read-back of the
        ``MFG_*`` registers, ``MFG_OVR_COUNT`` above 8 and the holes at
        ``0x18C + 16e`` refused, run lock, reset on a new owner),
-       ``apb_refusal``, ``log_clear_end_race``,
-       ``tap_refusal``, ``tap_same_cycle_start``, ``tap_ownership_random_*``
+       ``apb_refusal`` and ``tap_refusal`` (0x034 as the unmapped address,
+       since 0x030 is ``TP_ENABLE``), ``log_clear_end_race``,
+       ``tap_same_cycle_start``, ``tap_ownership_random_*``
        (APB and TAP requests interleaved at random against the ownership and
        run-lock rules); same-cycle APB and TAP requests also in unit test
        ``access``
@@ -521,7 +667,11 @@ Test plan
        just below), ``tap_tck_slow`` (about 2.1 MHz), ``tap_mfg_run``
        (manufacturing run), each checked against the model
    * - TAP under resets and a stopped ``tck``
-     - ``tap_trst_mid_access``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``,
+     - ``tap_trst_mid_access``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``
+       (a ``START`` held through ``rst_n`` with ``tck`` stopped is never run
+       after the release and answers ``RDATA`` 0. One that the ``clk`` side
+       had not served before the reset answers with ``ERROR``, and one that it
+       had served may answer either way, as the specification allows),
        ``tap_first_after_reset`` (the two rising edges that keep the TAP in
        Test-Logic-Reset after ``trst_n`` and an access right after them, and
        an access in the first ``clk`` cycle after ``rst_n`` and ``rst_b_n``),
@@ -581,6 +731,62 @@ Test plan
        map and masks, intermittent faults, OTP latency and single-bit errors,
        Q-channel and reset latencies, droop pulses), ``stress_abort_*`` (the
        same with an abort or a droop over the limit at a random cycle)
+   * - Test points
+     - Every run but ``tp_word_double_bit`` is checked against the model's
+       results and compares the word at every capture pulse with the
+       model's, with ``tp_mode`` high and steady over the train. All but the
+       two word-error tests also check every change of ``tp_en``: one edge
+       before the first shift of the window that brings a new word, and 0
+       after the last shift and by the rise of ``rh_req``.
+       ``tp_control_fault`` (a stuck-at 0
+       behind a 12-input AND fails the interval whose word enables the control
+       point, and passes with every word zero), ``tp_observe_fault`` (a
+       stuck-at 1 on a net that reaches no flop fails only with its observe
+       group on, not with every other group on), ``tp_words_per_interval``
+       (a different word in each interval, each signature following its word,
+       ``TP_ENABLE`` at 0xFFFF ignored in BIST mode), ``tp_retry`` (an
+       intermittent fault behind the control point passes on the retry that
+       applies the interval's word again), ``tp_diag_rerun`` (the re-run of the
+       failing interval applies its word, with diagnostic tables that depend
+       on it), ``tp_mfg`` (a manufacturing run with ``TP_ENABLE`` on two
+       groups, every tester slot checked, ``TP_APPLIED`` and the run lock in
+       mid-run), ``tp_applied`` (``TP_APPLIED`` and the port in the entry, in
+       each interval and in the flush window, which keeps the last word),
+       ``tp_word_single_bit`` (a corrected data bit and a corrected check bit
+       of word 11), ``tp_word_double_bit`` (an uncorrectable word 11 ends as a
+       BIST fault within 256 cycles, and no capture runs with the bad word),
+       ``tp_zero_words`` (points declared and every word zero give the
+       signatures of the partition without points), ``tp_random`` and
+       ``tp_random_s*`` (random sizes, points and words on four seeds, every
+       group off in at least one interval)
+   * - Test points under stops, faults and resets
+     - ``tp_abort_launch_capture`` (an ``ABORT`` between the launch and
+       capture pulses keeps the word until the train has stopped and clears it
+       one or two edges after its last pulse, before ``rh_req``),
+       ``tp_otp_double_bit`` (an uncorrectable word 11 in the prefetch of
+       record 2 while an earlier word is applied), ``tp_droop_reseed`` (a droop
+       pause over the reseed into interval 1, the new word one edge before the
+       first shift after the resume), ``tp_retry_order`` and
+       ``tp_rerun_order`` (the words in the order of the retries and re-runs,
+       the boundary window's word before each replay), ``tp_rst_n_mid_run``
+       (``rst_n`` in mid-shift and in a capture train clears both outputs at
+       once, and the next run applies its words), ``tp_qdeny`` (a cancelled
+       quiesce shows no word and no ``tp_mode``), ``tp_rh_ack_never`` (with no
+       ``rh_ack`` the exit holds ``rh_req`` with ``tp_en`` zero and the clocks
+       under test control without a pulse, so ``tp_mode`` stays high and no
+       point is enabled), ``tp_stuck_bit`` (one bit of the sequencer's
+       ``tp_en`` flop held at 1 or at 0 against the word, a BIST fault with
+       cause 19 and ``rh_req`` within 256 cycles), ``tp_stuck_all_ones``
+       (every bit held at 1 while idle, at ``START`` and from the first
+       shift: cause 19, ``START`` refused or the quiesce cancelled or the
+       exit taken, and ``tp_mode`` low through the exit and 1000 functional
+       cycles), ``tp_seq_upset`` (each bit of the sequencer's state register
+       flipped in a window with a nonzero word, ending in a BIST fault or the
+       safe state with every monitor rule kept), ``tp_enable_access``
+       (``TP_ENABLE`` from the owner while idle, refused from the other side
+       and in a run, cleared when the other side takes ownership, and held
+       through a manufacturing run from the TAP), ``tp_bist_ignores_register``
+       (a BIST run applies the record words with ``TP_ENABLE`` at 0xFFFF)
 
 The same-cycle case cannot be aimed from the TAP directly, because a TAP
 request reaches the register file through the ``tck`` to ``clk`` handshake.
@@ -694,7 +900,11 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
        ``retry_fail``
    * - Every cause bit of the sticky log
-     - ``uvl_cover_guard.c_cause_*``, one per cause (19 properties)
+     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 18 (19
+       properties). Cause 19 has no ``c_cause_*`` property. Its two
+       detections are covered by ``uvl_cover_health.c_tp_port_mismatch`` and
+       ``c_tp_outside_windows`` and its ``tp_mode`` check by
+       ``c_tp_mode_low_in_test`` and ``c_tp_mode_high_outside_test`` (below)
      - the abort, Q-channel, droop, OTP, reset, watchdog and injection
        tests (``inject_count_shifts``, ``record_index`` and
        ``progress_timeout`` for the count, record index and progress
@@ -797,14 +1007,73 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - Each result class and each cause bit
      - ``uvl_cover_guard.c_result_*``, ``c_cause_*``
      - see `Result classes and causes`_
+   * - Every test-point group switched on in one interval and off in another
+       of the same run
+     - ``uvl_cover_seq.c_tp_group_0_on_off`` to ``c_tp_group_15_on_off``
+     - unit test ``seq`` (random words per interval, interval 2 at zero),
+       and at the top level ``tp_applied``, ``tp_retry_order`` and
+       ``tp_rerun_order``, which switch all 16 groups between them, with more
+       from ``tp_random*`` and the other tests with random words
+   * - Nonzero test-point word committed again by a retry and by a
+       diagnostic re-run
+     - ``uvl_cover_seq.c_tp_retry_word``, ``c_tp_diag_word``
+     - ``tp_retry`` and ``tp_retry_order`` (retry), ``tp_diag_rerun`` and
+       ``tp_rerun_order`` (re-run), unit test ``seq``
+   * - Exit ordered inside a capture train with a nonzero word
+     - ``uvl_cover_seq.c_tp_abort_in_train``
+     - ``tp_abort_launch_capture``, unit test ``seq`` (an abort at every cycle
+       of a train)
+   * - Droop pause holding the reseed into an interval whose word differs
+     - ``uvl_cover_seq.c_tp_droop_reseed_change``
+     - ``tp_droop_reseed``, unit test ``seq``
+   * - Nonzero ``TP_ENABLE`` word committed in manufacturing mode
+     - ``uvl_cover_seq.c_tp_mfg_word``, ``uvl_cover_health.c_tp_commit_mfg``
+     - ``tp_mfg``, ``tp_enable_access``, unit test ``seq`` (the first) and
+       ``guard`` (the second)
+   * - Nonzero record word committed in BIST mode
+     - ``uvl_cover_health.c_tp_commit_bist``
+     - every ``tp_*`` BIST run, unit test ``guard``
+   * - ``tp_mode`` rising after a takeover and falling at the handback
+     - ``uvl_cover_occ.c_tp_mode_on``, ``c_tp_mode_off``
+     - every top-level run test, unit tests ``occ`` and ``seq``
+   * - ``tp_en`` differing from the guard's copy of the committed word
+     - ``uvl_cover_health.c_tp_port_mismatch``
+     - ``tp_stuck_bit``, ``tp_stuck_all_ones``, unit test ``guard``
+   * - Nonzero ``tp_en`` outside the span from the first commit to the exit
+     - ``uvl_cover_health.c_tp_outside_windows``
+     - ``tp_stuck_bit``, ``tp_stuck_all_ones``, ``tp_seq_upset``, unit test
+       ``guard``
+   * - Guard's copy of a nonzero word cleared at the exit and in the safe
+       state
+     - ``uvl_cover_health.c_tp_clear_exit``, ``c_tp_clear_safe``
+     - the exit in every test-point run that ends with a nonzero word
+       (``tp_applied``, for example), the safe state in unit test ``guard``
+       only
+   * - ``tp_mode`` low under test control, and high while the clocks run
+       functionally
+     - ``uvl_cover_health.c_tp_mode_low_in_test``,
+       ``c_tp_mode_high_outside_test``
+     - unit test ``guard`` (``tp_mode`` held low in a run, low for one
+       capture cycle, high outside a run held and for one cycle). No
+       top-level test forces ``tp_mode``.
+   * - Watchdog write below its minimum refused from a side that may write
+     - ``uvl_cover_access.c_wdog_below_minimum_refused``
+     - ``wdog_minimum_writes``, unit test ``access``
+   * - ``TP_ENABLE`` written, refused under the run lock, and refused from
+       the side that does not own the block
+     - ``uvl_cover_access.c_tp_write_accepted``, ``c_tp_refused_run_lock``,
+       ``c_tp_refused_non_owner``
+     - ``tp_enable_access`` (all three), ``tp_mfg`` (the first two), unit
+       test ``access``
 
 Result classes and causes
 -------------------------
 
 Every code of ``RESULT`` and every bit of ``CAUSE`` is raised by a
-top-level test. The causes in bits 11 to 16 have no stimulus at the ports,
-because they report a fault inside the block. The top-level tests raise them
-by upsetting a flop through VPI in the testbench build. The other reasons
+top-level test. The causes in bits 11 to 16 and 19 have no stimulus at the
+ports, because they report a fault inside the block. The top-level tests
+raise them by upsetting or holding a flop through VPI in the testbench
+build. The other reasons
 for cause 16 (the two copies of the guard's cause path disagreeing, a
 ``LOG_CLEAR`` command held for a fourth cycle, error outputs that are not
 complementary) are left to unit test ``guard``, which forces a node of the
@@ -860,6 +1129,9 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
      - ``reset_rst_b_n``, ``reset_rst_b_n_idle``, ``reset_rst_b_n_held``
    * - 18 ``ABORT`` ending in a quiesce cancel
      - ``abort_quiesce``
+   * - 19 test-point enable or mode
+     - ``tp_stuck_bit``, ``tp_stuck_all_ones`` (held ``tp_en`` flop). The
+       ``tp_mode`` check is raised in unit test ``guard`` only.
 
 Unit tests
 ----------
@@ -885,33 +1157,66 @@ Unit tests
    * - ``seq``
      - slot schedule and data per shift, tags, staging order, flush, record
        wait, retry, stop, exit and cancel, droop pause, every legal capture
-       setting in both modes and for two and three scan-enable stages
+       setting in both modes and for two and three scan-enable stages. A
+       monitor checks ``tp_en`` at every shift edge and capture pulse against
+       the word of the pattern's interval (``TP_ENABLE`` in manufacturing
+       mode), a change only one edge before an interval's first shift with
+       ``scan_en`` high on both sides and never inside a train, zero outside
+       the windows, in the exit and in the safe state, and ``TP_APPLIED``
+       equal to the port. The runs use a different word in each interval and
+       one interval at zero, with retries and re-runs, an ``ABORT`` at every
+       cycle from a capture strobe to past the end of the train, and the safe
+       state forced in a window and inside a train
    * - ``occ``
      - pulse placement for every legal setting, glitch-free gating, handover
-       off time, stop at a pulse boundary, ``clk_b`` phase loss
+       off time, stop at a pulse boundary, ``clk_b`` phase loss, and
+       ``tp_mode`` against the testbench's own clock state: low in reset,
+       high only under test control and at every test pulse, high once the
+       takeover is answered, low after the handback and for good once the
+       safe state is forced
    * - ``isol``
      - entry and exit order, quiesce cancel on deny and abort, timeout exit,
        backstop from every state, droop pause, resume and limit
    * - ``store``
      - SECDED on every bit position, single and double errors in seed,
        signature and control words, header and record checks, prefetch,
-       restart and stop
+       restart and stop, with 12-word records. Record word 11 reaches the
+       sequencer with every one of its 72 code bits flipped in turn, and a
+       double error in it, or in it and a check bit, is reported as
+       uncorrectable after the records before it have been presented
    * - ``access``
      - reset values, refusals, ownership, run lock, same-cycle APB and TAP
-       requests, an access in the first cycle after reset
+       requests, an access in the first cycle after reset, watchdog writes
+       one below and at each minimum, ``TP_ENABLE`` (16 bits kept, refused
+       under the run lock and from the non-owner, from both sides in one
+       cycle, back to 0 when a side takes ownership) and ``TP_APPLIED``
    * - ``guard``
      - compare trees and class paths under forced faults, the configuration
        copy, counts, the stuck-index case, watchdogs, retry policy, retry
        counts of the log stuck at 0 (bounded per interval and per run),
        classification, backstop with a stuck sequencer or isolation unit
-       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused)
+       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused).
+       For the test points the testbench commits a word at each interval's
+       first shift as the sequencer does and checks cause 19 for a port that
+       differs from the commit, a commit that takes a wrong word, a word
+       shown before a run's first commit or left on the port at the exit, a
+       port that keeps its word in the safe state while the sequencer's own
+       flop clears, ``tp_mode`` held low in a run or low for one capture
+       cycle, and ``tp_mode`` high outside a run, held or for one cycle. The
+       idle case is logged and refuses ``START``, and after ``LOG_CLEAR`` a
+       held fault comes back and a glitch does not
    * - ``wrap``
-     - clock gate without glitches, four-phase handshake under every reset
+     - clock gate without glitches, four-phase handshake under every reset,
+       ``rst_n`` swept in quarter ``clk`` periods over the cycle between the
+       answer load and the acknowledge. The stale flag that ``rst_n`` sets
+       there crosses to ``tck`` behind the answer word, through its own
+       synchronizer, and ``tck`` must take one or the other
    * - ``tap``
      - the TAP controller bit by bit against the testbench's own state
        machine, IDCODE, BYPASS, Capture-IR, ``REG_ACCESS`` reads and writes,
        the poll rule and ``OVERRUN``, ``trst_n`` in mid-access, a request
-       held through ``rst_n``, the stable answer
+       held through ``rst_n``, the stable answer, ``VERSION`` 1.1, and no
+       ``OVERRUN`` or ``BUSY`` on any access of the register checks
    * - ``decomp``
      - the decompressor and the ring generator on the manufacturing slot
        schedule, the ring held at zero through the sync slots
@@ -947,6 +1252,15 @@ which cannot start that early. Later draws added rows for the new units and
 lines, and rows whose line moved follow it with their text unchanged. The
 table holds 75 rows, and the ``make mutants`` run of ``.ci/run`` on the
 release gave 70 killed by tests, 4 proved equivalent and 1 waived.
+
+No rows have been drawn on the test-point lines yet. The test-point changes
+also moved the lines of 30 rows (in ``uvl_prpg``, ``uvl_xmask``, ``uvl_seq``,
+``uvl_seq_window``, ``uvl_occ``, ``uvl_access``, ``uvl_access_regs``,
+``uvl_store``, ``uvl_handshake``, ``uvl_guard``, ``uvl_guard_health``,
+``uvl_guard_log`` and ``uvl_guard_watchdog``), and the table still names
+the old lines. ``make mutants`` reports such a row as ``line-gone``, which is
+a problem that fails the run and never a kill, so the release figures above
+stand only for the release RTL until the rows follow their lines.
 
 Coverage
 --------
@@ -1006,7 +1320,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test``
-(``SEED=1``, 14 unit tests and 202 top-level tests, 402 count files).
+(``SEED=1``, 14 unit tests and 202 top-level tests, 402 count files) on
+release 1.0. Since then the test points and the watchdog minimums have
+added RTL in several files, 35 cover properties and 29 top-level tests, and
+no ``make coverage`` run has measured them yet, so the figures and the count
+of cover properties below are those of the release.
 
 .. list-table::
    :header-rows: 1
@@ -1219,7 +1537,7 @@ files.
 Formal proofs
 -------------
 
-``make formal`` proves six groups of properties with SymbiYosys, the ones
+``make formal`` proves seven groups of properties with SymbiYosys, the ones
 that simulation misses most easily. Each group has one ``.sby`` file and one
 proof wrapper in ``dv/formal``. The wrapper instantiates the RTL unchanged,
 drives its inputs from free signals, states the environment as assumptions and
@@ -1230,10 +1548,11 @@ ends undecided (an induction step that does not close), stops with an error or
 runs past ``FORMAL_TIMEOUT`` (600 s) fails ``make formal``. The proofs run in
 parallel under ``make -j``.
 
-The clock controller, the isolation proof (which contains the OCC) and the
-handshake have two clocks. They run with ``multiclock on`` from a small clock
-source in plain Verilog, read with Yosys's own frontend because ``read_slang``
-does not take ``$global_clock``. One solver step is half a ``clk`` period, and
+The clock controller, the isolation proof (which contains the OCC), the
+test-point proof and the handshake have two clocks. They run with
+``multiclock on`` from a small clock source in plain Verilog, read with
+Yosys's own frontend because ``read_slang`` does not take
+``$global_clock``. One solver step is half a ``clk`` period, and
 ``clk_b`` rises with every second ``clk`` rise, from either phase. ``tck``
 toggles when the solver chooses but holds each level for at least four steps,
 so ``clk`` runs at least four times as fast as ``tck``, at any phase. The
@@ -1262,7 +1581,10 @@ Properties
        gives more. Outside the windows, in test mode, the two partition clocks
        only pulse together (shifts). Each gated clock passes whole high phases
        of its clock, and each latched gate enable changes only while its clock
-       is low.
+       is low. ``tp_mode`` is high only after both gates have passed no
+       functional edge for four cycles, the takeover's least off time, and
+       it is low in the cycle after any cycle in which a handback or the safe
+       state is ordered.
      - ``uvl_occ`` at full size. A window runs from the edge after
        ``capture_start`` to the edge of its last pulse.
      - Sequencer, isolation and guard inputs free and held between ``clk``
@@ -1290,6 +1612,9 @@ Properties
        every port has accepted and before the run has raised ``rh_req``,
        reaches ``rh_req`` within 256 ``clk`` cycles. So does a Q-channel
        timeout that the guard logs while ``uvl_isol`` is in its answer wait.
+       The backstop decides on the safe state only in a run whose ports have
+       all accepted, or whose entry answer wait has timed out, so it never
+       clamps a partition that a quiesce cancel is returning to run.
      - ``uvl_seq``, ``uvl_isol`` and ``uvl_guard`` together, one port, at
        reduced counter widths: ``L`` at most 2, ``P`` and ``I`` at most 2, the
        wait limits at most 3. The guard's fault detectors (``check_cause``),
@@ -1303,9 +1628,12 @@ Properties
        unowned. An accepted configuration write or ``START`` comes from the
        owner, or with the block unowned, outside a run, and leaves the
        requester as owner. While the run lock holds, the configuration, its
-       complement and the manufacturing registers do not change. A refused
-       request changes no configuration and no owner, issues no command and
-       pops nothing.
+       complement, the manufacturing registers and ``TP_ENABLE`` do not
+       change. A refused request changes none of them and no owner, issues no
+       command and pops nothing. A watchdog write below its minimum is
+       refused, so every watchdog value in the configuration stays at or
+       above its minimum, and an accepted ``TP_ENABLE`` write shows on the
+       word that the sequencer reads.
      - ``uvl_access_regs`` at full size.
      - One APB transfer per two cycles. One TAP request at a time, its fields
        held until answered. The sequencer and guard show a run from the cycle
@@ -1315,8 +1643,10 @@ Properties
        and none is executed twice. Every answer is for the waiting request and
        is the answer of its execution, or the dropped answer when ``rst_n``
        met it. A waiting request is answered within 16 ``tck`` cycles of its
-       Update-DR or of the last ``rst_n`` release. ``rst_n`` and ``trst_n``
-       are asserted alone or together at any time.
+       Update-DR or of the last ``rst_n`` release. The answer word and the
+       stale flag are stable in the ``clk`` cycle before the acknowledge
+       rises, so the ``tck`` side never samples them changing. ``rst_n`` and
+       ``trst_n`` are asserted alone or together at any time.
      - ``uvl_handshake`` with 2-bit requests, 3-bit answers and two
        synchronizer stages.
      - The TAP requests only while not busy, no sooner than the second rising
@@ -1335,10 +1665,33 @@ Properties
        pushes taken from a cut point on its compare result flops, so any push
        sequence is allowed.
      - Pops, clears and ``LOG_CLEAR`` free.
+   * - ``tp``
+     - ``tp_en`` is zero unless ``clamp_en`` is high, every ``q_reqn`` is low
+       and every port has accepted, and unless the sequencer is in a window
+       state or the halt before the exit. In the cycle after the safe state
+       is forced both ``tp_en`` and ``tp_mode`` are zero. ``tp_mode`` is high
+       only with the clocks under test control (no functional gate enable for
+       four cycles), quiesced and clamped, and never after a handback has been
+       ordered. Apart from the clear of the safe state, a change of
+       ``tp_en`` in the windows comes with ``scan_en`` high in that cycle and
+       the one before, and no change comes at or between the pulses of a
+       capture train.
+     - ``uvl_seq``, ``uvl_isol`` and ``uvl_occ`` together, one port, one
+       partition scan-enable stage, at most 2 intervals of 2 patterns, shifts
+       of 1 or 2, the wait limits at most 3.
+     - Configuration and ``TP_ENABLE`` free at reset and then held, record
+       fields and guard orders free (``STAGGER`` not 7), ``force_safe`` free
+       and then held until ``rst_n``. Ports and reset controller keep the
+       Q-channel and four-phase rules.
 
 Every proof starts from reset with all other state free. The results and
 times below are from the ``make formal`` run of ``.ci/run`` on the release,
-one proof after the other, beside ``make test``. It took 177 s in all.
+one proof after the other, beside ``make test``. It took 177 s in all. Since
+then the ``occ``, ``abort``, ``access`` and ``handshake`` proofs have gained
+the properties above for ``tp_mode``, the backstop, the watchdog minimums,
+``TP_ENABLE`` and the answer's settling, and ``tp`` is new. No ``.ci/run``
+has measured them since, so their rows give the release figures, and ``tp``
+has none.
 
 .. list-table::
    :header-rows: 1
@@ -1363,7 +1716,10 @@ one proof after the other, beside ``make test``. It took 177 s in all.
        cycle later), and three more for the Q-channel timeout (the backstop's
        answer-wait flag is clear while ``uvl_isol`` waits for answers, and
        while we wait it has counted the timeout, is armed and has counted at
-       least as far as we have)
+       least as far as we have). The quiesced-run property adds four (the
+       backstop's copies of the answer-wait level and of the answered flag
+       equal ours, and its accept and timeout flags imply our quiesced
+       flag)
      - proved
      - 3 s
    * - ``access``
@@ -1378,6 +1734,10 @@ one proof after the other, beside ``make test``. It took 177 s in all.
      - prove, ``abc pdr`` (unbounded)
      - proved
      - 6 s
+   * - ``tp``
+     - bounded, ``abc bmc3``, depth 72 steps (36 ``clk`` cycles)
+     - not recorded
+     - not recorded
 
 The abort proof shows that ``rh_req`` rises at most 130 cycles after the
 trigger through the guard's backstop alone (128 cycles of count, one cycle to
@@ -1385,6 +1745,15 @@ the safe state, one to ``rh_req``), whatever the sequencer, the OCC and the
 fault detectors do. The normal exit is much faster (5 cycles, the worst that
 ``make test`` sees in ``top/abort_*``). An ``ABORT`` that arrives during the exit is ignored by
 the specification and is outside the trigger.
+
+The ``tp`` proof is bounded. Its 72 steps hold a run's entry and first
+commit, a capture train of the shortest settings and the next interval's
+commit, or an exit ordered inside a train. The wrapper marks the last two
+with cover statements, which ``make formal`` does not run in this bounded
+mode. The two properties on when the word may change depend on the capture
+timing of ``uvl_seq`` and ``uvl_occ`` together, which ``abc pdr`` did not
+close in reasonable time, so the whole group runs as a bounded check.
+``tp_mode`` alone is proved without a bound by ``occ``.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1459,29 +1828,42 @@ fast does not trip it.
      - Checker
      - Assertions
    * - ``occ``
-     - ``uvl_occ_check``
+     - ``uvl_occ_check``, ``uvl_top_check``
      - ``a_window_pulses_bounded``, ``a_window_pulses_exact``,
        ``a_shift_pairs_outside_window``, ``a_gate_a_enable_held``,
-       ``a_gate_b_enable_held``
+       ``a_gate_b_enable_held``, ``a_tp_mode_test_states``,
+       ``a_tp_mode_off_at_handback``, ``a_tp_mode_off_in_safe_state``,
+       ``a_tp_mode_no_functional_edge_a``, ``a_tp_mode_no_functional_edge_b``
    * - ``isol``
      - ``uvl_isol_check``, ``uvl_top_check``
      - ``a_scan_en_after_accept``, ``a_isolated_until_handoff`` (both),
        ``a_test_pulse_isolated``
    * - ``abort``
-     - ``uvl_top_check``
-     - ``a_abort_reaches_rh_req``
+     - ``uvl_top_check``, ``uvl_guard_check``
+     - ``a_abort_reaches_rh_req``, ``a_safe_only_when_quiesced``
    * - ``access``
      - ``uvl_access_check``
      - ``a_owner_legal``, ``a_owner_through_unowned``, ``a_claim_by_owner``,
        ``a_claim_owns``, ``a_run_lock_holds_config``,
-       ``a_refused_changes_nothing``, ``a_refused_pops_nothing``
+       ``a_refused_changes_nothing``, ``a_refused_pops_nothing``,
+       ``a_wdog_below_minimum_refused``, ``a_tp_write_applied``,
+       ``a_tp_locked_in_run``, ``a_tp_cleared_by_take``
    * - ``handshake``
      - ``uvl_handshake_check``
      - ``a_exec_once_per_request``, ``a_answer_once_per_request``,
-       ``a_answer_is_own``, ``a_answer_in_time``
+       ``a_answer_is_own``, ``a_answer_in_time``,
+       ``a_answer_settled_before_ack``
    * - ``fifo``
      - ``uvl_top_check``
      - ``a_fifo_count``, ``a_fifo_in_order``, ``a_fifo_drops_counted``
+   * - ``tp``
+     - ``uvl_seq_check``, ``uvl_top_check``
+     - ``a_tp_zero_outside_windows``, ``a_tp_zero_in_safe_state``,
+       ``a_tp_change_commit_or_clear``, ``a_tp_clear_leaving_windows``,
+       ``a_tp_commit_after_shift``, ``a_tp_commit_scan_en_high``,
+       ``a_tp_stable_in_train``, ``a_tp_en_isolated``,
+       ``a_tp_en_zero_in_safe_state``, ``a_tp_en_stable_scan_en_low``,
+       ``a_tp_en_stable_in_train``, ``a_tp_mode_test_clocks``
 
 The unit tests ``occ``, ``isol``, ``access``, ``wrap`` and ``tap`` pass with
 these assertions, and so do these 50 top-level tests:
@@ -1501,11 +1883,22 @@ these assertions, and so do these 50 top-level tests:
   ``diag_abort_rerun``, ``inject_onehot_isol``, ``inject_onehot_occ``,
   ``inject_onehot_sweep``.
 
-The rest of the list was not rerun with them. Two of the new
-assertions were also seen to fire in the unit tests on a copy of the RTL
-with a deliberate test bug: ``a_window_pulses_bounded`` on the extra A pulse
-of ``uvl_occ`` and ``a_isolated_until_handoff`` on the clamp released in the
-release state of ``uvl_isol``.
+The rest of the list was not rerun with them. Two of these assertions were
+also seen to fire in the unit tests on a copy of the RTL with a deliberate
+test bug: ``a_window_pulses_bounded`` on the extra A pulse of ``uvl_occ`` and
+``a_isolated_until_handoff`` on the clamp released in the release state of
+``uvl_isol``. These lists are from the release. The assertions added since
+are compiled into every build of ``make test``, and no run of the whole list
+with them is recorded here.
+
+Some assertions added with the test points have no proof behind them:
+``a_tp_commit_word`` and ``a_tp_applied_status`` in ``uvl_seq_check`` (a
+commit takes record word 11 or ``TP_ENABLE`` by mode, and ``TP_APPLIED``
+equals ``tp_en``), ``a_test_point_logged``, ``a_tp_mode_logged`` and
+``a_test_point_cause_needs_fault`` in ``uvl_guard_check`` (a bad ``tp_en`` or
+``tp_mode`` sets cause 19 three cycles later, and cause 19 never rises
+without one), and ``a_stale_from_sync`` in ``uvl_handshake_check`` (the
+``tck`` side takes the synchronized stale flag).
 
 Findings
 ~~~~~~~~
@@ -1527,6 +1920,13 @@ two halves would take the second half as its own answer. The TAP cannot
 raise a request that fast (its Update-DR follows Capture-DR and Exit1-DR), so
 the proof models that spacing, and ``uvl_tap_check`` asserts it
 (``a_req_spacing``).
+
+The test-point proof, run on an earlier ``uvl_seq``, found an exit that
+cleared ``tp_en`` on the edge of a capture pulse. A train that ends by itself
+leaves the OCC's capture state one cycle before its last pulse, and an exit
+ordered in that cycle saw the OCC idle and cleared the word at once. The
+sequencer's halt now also waits out the cycle of the train's end, and unit
+test ``seq`` places an ``ABORT`` at every cycle of a train.
 
 Self-fault campaign
 -------------------
@@ -1972,19 +2372,31 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. One top-level test fails and is listed in
-``dv/known_failures.txt``. In ``progress_fault_free`` a fault-free run with
-``WDOG_PROGRESS`` below 30 cycles ends with a progress timeout after its last
-shift, because the sequencer holds the exit for 36 cycles after the flush
-window. Four others failed when they were written and pass since the fixes of
+test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
+listed ``progress_fault_free``, whose fault-free run with ``WDOG_PROGRESS``
+below 30 cycles ended with a progress timeout after its last shift, because
+the sequencer holds the exit for 36 cycles after the flush window. That was
+a wrong fail (row P1 of the design review). The specification now gives
+every watchdog a minimum and the register refuses a lower value, and the
+test runs at every minimum. Two test-point cases were listed for a while
+because the specification left their answers open: ``tp_rh_ack_never``
+(whether ``tp_mode`` stays high while the exit waits for an ``rh_ack`` that
+never comes) and ``tap_rst_n_held`` (what a ``START`` served just before
+``rst_n`` answers). The specification now states both, and the tests follow
+it. Four others failed when they were written and pass since the fixes of
 rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
 ``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
 (``otp_header_ok_start``).
 
+The figures of the self-fault campaign, ``make coverage``, ``make mutants``
+and the ``make formal`` times in this document come from before the test
+points. No run of them on the present RTL is recorded here.
+
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
-patterns at L = 200 costs 13,712 cycles (``diag_rerun_cycles``, from
-``top/diag_cost``). An injected upset raises ``rh_req`` at most 9 cycles
+patterns at L = 200 costs 13,716 cycles (``diag_rerun_cycles``, from
+``top/diag_cost`` run alone on the test-point RTL, against 13,712 in release
+1.0). An injected upset raises ``rh_req`` at most 9 cycles
 after the fault in the injection tests and at most 7 cycles over
 ``top/inject_onehot_sweep`` (``bist_fault_to_rh_req_cycles``), against the
 specification's limit of 256 cycles.
