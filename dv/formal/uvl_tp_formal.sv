@@ -301,8 +301,8 @@ module uvl_tp_formal
   // Apart from the clear of the safe state, the word moves only with scan
   // enable high in the windows, and never at or between the pulses of a
   // capture train. These two depend on the capture timing of both units,
-  // which abc pdr does not close in reasonable time, so a full proof of the
-  // other properties is run without TP_TIMING.
+  // which abc pdr does not close in reasonable time. Without TP_TIMING the
+  // other properties can be proved in full, which make formal does not run.
 `ifdef TP_TIMING
   always_ff @(posedge clk) begin
     if (rst_n) begin

@@ -513,6 +513,79 @@ int test_tp_stuck_bit(const TestContext& t) {
   return errors;
 }
 
+// tp_mode held against the clock controller: low in mid-run, where the run
+// ends as a BIST fault with cause 19, and high while idle, where the fault is
+// logged without a handoff and blocks START until LOG_CLEAR
+int test_tp_mode_stuck(const TestContext& t) {
+  const char kOccModeFlop[] = "top.uvl_top.u_occ.tp_mode_q";
+  int errors = 0;
+  {
+    std::mt19937_64 rng(t.seed);
+    const int length = 16, patterns = 4;
+    RunSpec spec = basic_spec(length, 2, patterns, t.seed);
+    make_records(spec, rng);
+    std::vector<uint16_t> words = random_words(2, rng);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.strict_timing = false;
+    if (!h.signal_exists(kOccModeFlop)) {
+      h.error(std::string(kOccModeFlop) + " not found in the design");
+      return h.errors();
+    }
+    std::printf("--- tp_mode held at 0 in mid-run\n");
+    begin_with_words(h, spec, words);
+    if (!h.wait_for([&] { return h.shifts_this_run >= uint64_t(length + length / 2); }, 20000,
+                    "second window"))
+      return h.errors();
+    expect_eq(h, "tp_mode before the fault", tp_mode(h), 1);
+    h.tp_monitor.tp_mode_forced = true;
+    h.mark_upset();
+    if (!h.hold_bit(kOccModeFlop, 0, false)) h.error("could not hold tp_mode");
+    uint64_t fault_cycle = h.cycle();
+    if (h.wait_for([&] { return h.rh_req(); }, 2000, "rh_req after tp_mode fell")) {
+      long long cycles = (long long)(h.rh_req_rise_cycle - fault_cycle);
+      std::printf("tp_mode held at cycle %llu, rh_req %lld cycles later\n",
+                  (unsigned long long)fault_cycle, cycles);
+      if (cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
+    }
+    HeldRun run = finish_faulted_run(h);
+    expect_fault_end(h, run, kCauseTestPoint, false);
+    h.release_bits();
+    errors += h.errors();
+  }
+  {
+    std::mt19937_64 rng(t.seed + 1);
+    RunSpec spec = basic_spec(8, 1, 2, t.seed + 1);
+    make_records(spec, rng);
+    Harness h(t.argc, t.argv, t.seed + 1, faulty(spec));
+    h.strict_timing = false;
+    std::printf("--- tp_mode held at 1 while idle\n");
+    load_image(h, spec);
+    h.power_on_reset();
+    configure(h, spec);
+    h.tp_monitor.tp_mode_forced = true;
+    h.mark_upset();
+    if (!h.hold_bit(kOccModeFlop, 0, true)) h.error("could not hold tp_mode");
+    h.ticks(300);
+    expect_eq(h, "rh_req with no run", h.rh_req(), 0);
+    expect_eq(h, "clamp_en with no run", h.clamp_en(), 0);
+    Log log = read_log(h);
+    expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+    if (!(log.cause & kCauseTestPoint)) h.error("CAUSE lacks bit 19");
+    expect_error_pair(h, true);
+    expect_eq(h, "STATUS.START_BLOCKED", (h.read(kRegStatus) >> 17) & 1, 1);
+    if (h.write(kRegCtrl, kCtrlStart)) h.error("START accepted with the fault logged");
+    h.release_bits();
+    h.tp_monitor.tp_mode_forced = false;
+    h.ticks(8);
+    if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+    h.ticks(8);
+    expect_eq(h, "RESULT after LOG_CLEAR", h.read(kRegResult) & 7, 0);
+    expect_error_pair(h, false);
+    errors += h.errors();
+  }
+  return errors;
+}
+
 // Every tp_en bit held at 1 from idle, from START and from the first shift,
 // through the exit, the release of the partition reset and 1000 cycles of
 // functional operation. No control point may act in any cycle.
@@ -737,6 +810,7 @@ const bool registered = register_tests({
     {"tp_rh_ack_never", test_tp_rh_ack_never},
     {"tp_stuck_bit", test_tp_stuck_bit},
     {"tp_stuck_all_ones", test_tp_stuck_all_ones},
+    {"tp_mode_stuck", test_tp_mode_stuck},
     {"tp_seq_upset", test_tp_seq_upset},
     {"tp_enable_access", test_tp_enable_access},
     {"tp_bist_ignores_register", test_tp_bist_ignores_register},

@@ -90,7 +90,7 @@ void TpMonitor::step(Harness& h) {
   if (handback || runaway || (test_clocks_ && !clamp)) {
     test_clocks_ = false;
     ++handbacks;
-    if (tp_mode || (tp_mode_history_ & 0x7)) {
+    if (!tp_mode_forced && (tp_mode || (tp_mode_history_ & 0x7))) {
       std::snprintf(text, sizeof text,
                     "tp_mode high within four cycles of the functional clock pulse%s",
                     runaway ? " (part_clk_a ran freely without rh_ack)" : "");
@@ -191,8 +191,8 @@ void TpMonitor::step(Harness& h) {
     else if (!windows_open_)
       fail(h, "tp_en nonzero outside the run's windows");
   }
-  if (tp_mode) {
-    ++tp_mode_cycles;
+  if (tp_mode) ++tp_mode_cycles;
+  if (tp_mode && !tp_mode_forced) {
     if (!clamp)
       fail(h, "tp_mode high with clamp_en low");
     else if (!test_clocks_)

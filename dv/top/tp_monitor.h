@@ -22,6 +22,9 @@ class TpMonitor {
   // Set by a test that holds a tp_en bit: the word's own rules are off, and
   // tp_mode and the control-point rule stay
   bool tp_en_forced = false;
+  // Set by a test that holds tp_mode: its own rules are off, and the
+  // control-point rule stays
+  bool tp_mode_forced = false;
 
   // Observations for the tests
   std::vector<TpChange> changes;  // every change of tp_en outside rst_n
