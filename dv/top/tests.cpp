@@ -470,6 +470,36 @@ int run_abort(const TestContext& t, AbortAt where) {
   return h.errors();
 }
 
+// ABORT swept over the cycles around the clock takeover, so it meets the
+// entry's last steps and the settle before the first shift: every run ends
+// aborted, by the exit once the partition is clamped
+int test_abort_entry_sweep(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(8, 1, 2, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  load_image(h, spec);
+  int errors = 0;
+  for (int delay = 0; delay <= 24; ++delay) {
+    int errors_before = h.errors();
+    h.power_on_reset();
+    configure(h, spec);
+    start(h);
+    if (!h.wait_for([&] { return h.clamp_en(); }, 2000, "clamp_en")) break;
+    h.ticks(delay);
+    uint64_t shifts = h.shifts_this_run;
+    if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+    StopExpect stop{kResultAborted, kCauseAbort};
+    stop.shifted = shifts > 0;
+    stop.max_cycles = 5000;
+    expect_stopped_run(h, stop);
+    if (h.errors() != errors_before)
+      std::printf("failing case: ABORT %d cycles after clamp_en\n", delay);
+  }
+  errors += h.errors();
+  return errors;
+}
+
 int test_abort_quiesce(const TestContext& t) { return run_abort(t, AbortAt::QUIESCE); }
 int test_abort_shift(const TestContext& t) { return run_abort(t, AbortAt::SHIFT); }
 int test_abort_launch_capture(const TestContext& t) {
@@ -2351,6 +2381,7 @@ const bool registered = register_tests({
     {"otp_slow", test_otp_slow},
     {"multi_interval_xmask", test_multi_interval_xmask},
     {"abort_quiesce", test_abort_quiesce},
+    {"abort_entry_sweep", test_abort_entry_sweep},
     {"abort_shift", test_abort_shift},
     {"abort_launch_capture", test_abort_launch_capture},
     {"abort_capture", test_abort_capture},

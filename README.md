@@ -21,8 +21,8 @@ or a failing signature rather than a pass. This is release 1.0, and the
  OTP ── uvl_store ── record, overrides, diag words ─┤      │                    │
                          │                          │      │                    │
                       uvl_seq ── slot strobes, tag ─┼──────┘                    │
-                       │   │                        │                           │
- tester_si ── uvl_decomp   └── uvl_occ ── part_clk_a, part_clk_b                │
+                       │   ├── tp_en                │                           │
+ tester_si ── uvl_decomp   └── uvl_occ ── part_clk_a, part_clk_b, tp_mode       │
                   │            uvl_isol ── q_reqn, clamp_en, scan_en, rh_req ◄──┘
                   ▼
               uvl_prpg ───────────────────────────────► chain_si[511:0]
@@ -74,9 +74,17 @@ or a failing signature rather than a pass. This is release 1.0, and the
   is cross-checked every cycle, a filter that refuses a stuck `LOG_CLEAR`, the
   complemented configuration copy, its own counts of shifts, patterns and
   intervals with over-length checks, the record index check, four watchdogs
-  and a pulse-gap timer, retry with the intermittent class and a bound on
+  with minimums above the block's own pauses and a pulse-gap timer, retry with the intermittent class and a bound on
   retry orders, the sticky log, one-hot state decoding in every control unit
   and its own path to the reset handoff.
+- Test points: 16 group enables (`tp_en`) committed per interval from word 11
+  of its record, or from `TP_ENABLE` in manufacturing mode, at the first
+  shift of the interval's first window, and `tp_mode` from the clock
+  controller, high only while the partition clocks are under test control.
+  A test point acts only while both are high, so one stuck bit cannot touch a
+  partition that runs functionally. The guard checks both outputs every
+  cycle, and its safe state clears `tp_en` without the sequencer. The
+  reference partition carries 211 points and meets both coverage targets.
 - Diagnostics: a failing interval re-run with a per-pattern signature and 32
   group parities compared with the OTP table, and a 16-entry fail FIFO with a
   drop count.
