@@ -2082,7 +2082,7 @@ error pair at ``(0, 1)``), ``part_clk_a`` must pulse on every ``clk`` edge and
 ``part_clk_b`` on every B edge. By the end of the reset the reset controller
 must have released the partition reset and every port must be awake. A safe
 state that misses any of these is no ending. For example, the sequencer fault
-of the safety list at site 1490 raises the isolation entry before ``START``,
+of the safety list at site 1085 raises the isolation entry before ``START``,
 which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
 by itself, adds cause 14 and holds, so it ends in the safe state with
 ``RESULT`` at BIST fault.
@@ -2327,7 +2327,7 @@ the safe state was seen.
      - exit, BIST fault (cause 14)
      - 52,770
      - pass
-   * - safety, ``uvl_seq``, site 1490 (site 1500 in the table above), 0
+   * - safety, ``uvl_seq``, site 1085 (site 1500 in the table above), 0
      - safe state, BIST fault (causes 7, 11 and 14), ``START`` refused
      - 4,164
      - pass
@@ -2346,7 +2346,7 @@ the safe state was seen.
      - 960 to 52,770
      - pass
 
-For the site 1490 row the harness first waits 4,096 cycles for an exit,
+For the site 1085 row the harness first waits 4,096 cycles for an exit,
 because ``RESULT`` has left running, so its cycle count holds that wait.
 ``rh_req`` rose 120 cycles after the refused ``START``. The store-start
 change of ``uvl_seq`` moved this fault from site 1500 (the cone of
@@ -2354,7 +2354,15 @@ change of ``uvl_seq`` moved this fault from site 1500 (the cone of
 ``u_capture.scan_en_rise_q[22]``. Both are a NAND of the OR of
 ``seq_guard_state[3]``, ``[4]`` and ``[6]`` with a term of ``exit_q`` and
 ``cancel_q`` that also feeds the ``decide_retry`` cone, and on the same RTL
-both runs ended with the same causes in the same cycles.
+both runs ended with the same causes in the same cycles. The test-point
+word of ``uvl_seq`` moved it again, to site 1085 under the same label, found
+as the one NAND whose inputs are that OR and a term of the exit and cancel
+states, and the run still ends in the safe state with causes 7, 11 and 14
+in 4,164 cycles. The same change added ``tp_commit`` to
+``seq_guard_events``, so the two ``seq_guard_state`` rows now name
+``seq_guard_events[6]``, and the known list's sequencer row, a mask-base bit
+that ``uvl_seq`` no longer carries, is now ``seq_prpg_ctrl[2]`` stuck at 1
+(a low-toggle hold on group 2), which ends as a mismatch.
 ``selffault/safety`` passes since the guard counts the retry orders of each interval. Before that
 change the two guard gates left the error pair set, ``RESULT`` at running,
 ``clamp_en`` and ``scan_en`` high and no ``rh_req`` until the 200,000-cycle
