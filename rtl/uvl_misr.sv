@@ -1,15 +1,11 @@
 // Signature register with per-pattern snapshot and parity duplicate
 //
-// Every valid unload word is folded into the 64-bit MISR as x * M + c modulo
-// the MISR polynomial. The first shift of an interval's first pattern folds
-// into zero, and so does the first shift of every pattern of a diagnostic
-// re-run. The last shift of every pattern takes a snapshot that goes to the
-// guard and the diagnostics with its tag. A predicted parity follows the MISR
-// from its own next-state equations and the compactor's independent parity of
-// each word, and the snapshot carries the predicted parity with it. Any
-// difference from the real parity of either register is latched as a parity
-// error until reset. In manufacturing mode the MISR stays idle and hands over
-// no signature.
+// Every valid unload word is folded into the 64-bit MISR, which starts from
+// zero at the first shift of an interval and of each diagnostic re-run pattern.
+// The last shift of every pattern takes a tagged snapshot for the guard and the
+// diagnostics. A parity predicted from the MISR's own next-state equations and
+// the compactor's word parity follows both registers, and a mismatch is latched
+// as an error until reset. In manufacturing mode the MISR stays idle.
 module uvl_misr
   import uvl_pkg::*;
 (
