@@ -20,7 +20,9 @@ CHECK_F ?= rtl/uvl_check.f
 SEED ?= 1
 VL_JOBS ?= 2
 TEST_TIMEOUT ?= 600
-MUTANT_JOBS ?= 4
+# One mutant per core, because a mutant spends most of its time in Verilator
+# and in its test, which use one core each
+MUTANT_JOBS ?= $(shell nproc)
 
 ABS_ROOT := $(abspath $(ROOT))
 ABS_BUILD := $(abspath $(BUILD))
@@ -83,8 +85,14 @@ UNIT_RESULTS := $(UNIT_NAMES:%=$(RESULTS)/unit/%)
 # the run, so they compile at -O0. ccache, where installed, serves the files
 # that a mutant leaves unchanged, so the cache is shared through the
 # environment by every copy of the tree.
+# Each generated C++ file compiles on its own (--output-groups 0), because
+# Verilator otherwise joins them into one file per build job and a one-line
+# mutant then misses the cache for half the model.
+# OPT_SLOW keeps its empty default, which is also -O0. Set to -O0 it would make
+# the fast and slow precompiled headers one ccache entry, and the next build
+# would get one header's file under the other's name and miss on every object.
 CCACHE := $(shell command -v ccache 2> /dev/null)
-VL_UNIT_FLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+VL_UNIT_FLAGS ?= --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
   $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache)
 export CCACHE_DIR ?= $(ABS_BUILD)/ccache
 export CCACHE_BASEDIR ?= $(ABS_ROOT)

@@ -5,7 +5,7 @@ set -euo pipefail
 
 table=${1:-dv/mutants/table.tsv}
 out=$(realpath -m "${BUILD:-build}/mutants")
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 make=${MAKE:-make}
 export table out make
 
