@@ -40,7 +40,7 @@ run_proof() {
 
 # One mutant: copy, apply, build and run
 run_mutant() {
-  local id=$1 file line operator old new test status root current indent result
+  local id=$1 file line operator old new test status root current indent result start=$SECONDS
   IFS=$'\t' read -r _ file line operator old new test status \
     < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   root=$out/$id
@@ -68,7 +68,7 @@ run_mutant() {
   # A copy's build takes about 200 MB, so it goes once its result is known
   rm -rf "$root/build"
   printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
-  echo "$id: $result"
+  echo "$id: $result ($((SECONDS - start)) s)"
 }
 export -f run_test run_proof run_mutant
 
