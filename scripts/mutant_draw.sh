@@ -3,7 +3,7 @@
 # and appends them to the mutant table
 set -euo pipefail
 
-usage="usage: mutant_draw.sh UNIT|FILE COUNT [TEST]"
+usage="usage: [MUTANT_LINES=FIRST-LAST] mutant_draw.sh UNIT|FILE COUNT [TEST]"
 unit=${1:?$usage}
 count=${2:?$usage}
 if [[ $unit == */* ]]; then
@@ -30,9 +30,14 @@ seeded() {
     < /dev/zero 2> /dev/null
 }
 
+# MUTANT_LINES limits the draw to the lines of a change, for example 515-560
+lines=${MUTANT_LINES:-1-999999}
+first=${lines%-*}
+last=${lines#*-}
+
 # Candidates as "class line operator", skipping comments, declarations,
 # resets and lines already in the table
-candidates=$(awk -F'\t' -v file="$file" '
+candidates=$(awk -F'\t' -v file="$file" -v first="$first" -v last="$last" '
   function words(text, word,   count, rest) {
     count = 0; rest = " " text " "
     while (match(rest, "[^A-Za-z0-9_$]" word "[^A-Za-z0-9_$]")) {
@@ -51,7 +56,7 @@ candidates=$(awk -F'\t' -v file="$file" '
       depth += words(text, "begin") - words(text, "end")
       if (depth <= 0 && text ~ /(end|;)[[:space:]]*$/) { inside = 0 }
     }
-    if (FNR in taken || text ~ /rst_n/ ||
+    if (FNR in taken || FNR < first || FNR > last || text ~ /rst_n/ ||
         text ~ /^[[:space:]]*(localparam|parameter|input|output|logic|typedef|import)[^A-Za-z0-9_]/) { next }
     for (name in old) {
       if (name == "swap_ternary") { if (text ~ /[?][^:]*:/) print class, FNR, name }
