@@ -9,8 +9,9 @@ is up to 16 intervals of up to 256 patterns, each with its own seed, mask and
 expected signature from OTP. The block quiesces and clamps the partition
 before the first shift and hands it to the reset controller at the end, and
 its self-checks are built to turn an internal fault into a reported BIST fault
-or a failing signature rather than a pass. This is release 1.0, and the
-`VERSION` register reads 1.0.
+or a failing signature rather than a pass. Test points in the partition,
+switched per interval, bring the reference partition to both coverage
+targets. This is release 1.1, and the `VERSION` register reads 1.1.
 
 ```
  APB ──────────────┐                                ┌── safe_err_p/n
@@ -166,7 +167,9 @@ files that a mutant leaves unchanged. The
 [reference partition](doc/refpart.rst) is measured with kyupy 0.0.5. The
 latest kyupy, 0.0.6, needs Python 3.12 or later, and `.ci/run` builds its
 virtual environment with the `python3` on `PATH`, which is 3.11 here, so it
-installs 0.0.5, the newest release for that Python.
+installs 0.0.5, the newest release for that Python. `make fault-coverage`
+also installs numba from PyPI, which kyupy uses to compile its simulation
+kernels (without it the same flow runs in plain Python, many times slower).
 
 Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
 known to fail, each with its reason; they run and are reported but do not fail
@@ -182,19 +185,19 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Abort or BIST fault to `rh_req`, proved for the sequencer, isolation unit and guard together at reduced sizes | at most 130 cycles through the backstop alone | at most 256 | `make formal` (`abort`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
-| Diagnostic re-run of one interval, L = 200, P = 16 | 13,712 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 220 passed, 0 failed, and `top/progress_fault_free` a known failure (14 unit tests, 202 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (651 of 655) and 99.8% of branches (647 of 648) | at least 90% each | `make coverage` |
-| Cover properties of the test plan | 109 of 109 hit | every one hit | `make coverage` |
-| Formal proofs (OCC pulse count, isolation order, abort bound, ownership, clk and tck handshake, fail FIFO) | 6 of 6 proved, 177 s beside `make test` | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 75 rows: 70 killed by tests, 4 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
+| Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
+| Tests | @TESTS@ | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | @COVLINES@ | at least 90% each | `make coverage` |
+| Cover properties of the test plan | @COVERS@ | every one hit | `make coverage` |
+| Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
+| Mutants (one-line RTL faults, deliberate test bugs) | @MUTANTS@ | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
-| Stuck-at coverage, reference partition (7,854 flops), 4,096 patterns, of the 159,366 collapsed faults not proved undetectable | 86.10% with interleaved chains, 86.35% in name order (independent random loads 86.37%) | at least 92% | `make fault-coverage` (name order with `FAULT_ARGS="--chain-order sequential"`) |
-| Launch-on-capture transition coverage, same partition and patterns, of the 221,386 collapsed faults not proved undetectable | 48.10% with interleaved chains, 47.24% in name order (independent random loads 48.16%) | at least 80% | `make fault-coverage` |
-| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (4,000 asked) | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214 | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
+| Stuck-at coverage, reference partition (7,854 flops, 211 test points), 4,096 patterns, of the 161,501 collapsed faults not proved undetectable | 94.59% (86.00% with the test points tied off) | at least 92% | `make fault-coverage` (`FAULT_TP=0` for the figure without) |
+| Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.52% (47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (4,000 asked), release 1.0 netlists | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214, release 1.0 netlist | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
 | Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow and +1,077.2 ps fast, worst hold +19.1 ps and +20.0 ps; 65,845 cells and 9,023 flops after layout (logic cells without tie, tap and filler cells), 9,260.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 53,349 cells, 9,005 flops, 7,694.0 um2; worst setup +1,082.5 ps | no negative setup slack | `make synth` |
@@ -203,16 +206,19 @@ known to fail, each with its reason; they run and are reported but do not fail
 
 ## Known issues
 
-- The block is laid out unit by unit (`make pnr`), because at 53,349 cells
-  it is past the 40,000 cells up to which the flow takes it whole. Every unit
-  and the joined timing pass. The joined timing reads every routed unit with
-  its own clock tree and parasitics, so paths between units are timed whole,
-  but the wires between units are ideal, the clock trees of different units
-  are not balanced against each other, and each unit places its own pins
-  (see [the implementation](doc/implementation.rst)). The unit layouts ran in
-  several invocations as units settled, each from sources identical to the
-  release's for that unit, and `make pnr-joined` and `make pnr-check` ran on
-  the release tree.
+- The block is laid out unit by unit (`make pnr`), because at @SYNTHCELLS@ cells
+  it is past the 40,000 cells up to which the flow takes it whole. The joined
+  timing reads every routed unit with its own clock tree and parasitics, so
+  paths between units are timed whole, but the wires between units are
+  ideal, the clock trees of different units are not balanced against each
+  other, and each unit places its own pins (see
+  [the implementation](doc/implementation.rst)). The unit layouts ran in
+  several invocations as units settled, each from sources identical to this
+  release's for that unit. The layouts of `uvl_prpg`, `uvl_xmask`,
+  `uvl_compact`, `uvl_diag`, `uvl_isol`, `uvl_decomp` and `uvl_reset_sync`
+  were taken with a package that lacked only the register-field types, which
+  none of these units reads.
+@LAYOUTISSUE@
 - The netlist top-level test runs the platform's combinational cell models
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
@@ -220,60 +226,61 @@ known to fail, each with its reason; they run and are reported but do not fail
 - The self-fault target is missed (`make self-fault`): 80.9% (95% interval
   78.0% to 83.8%) of the stuck-at faults in the sequencer, PRPG, compactor
   and MISR netlists raise a self-check error or a signature mismatch, against
-  at least 90%, on the third campaign, with the self-checks strengthened after each (73.0% and
-  81.6% before). The sample is 624 faults instead of the 4,000 asked, because
-  the shared machine was loaded, and the figure was taken before the last
-  backstop, guard-log and isolation changes and before the safe state
-  counted as an ending (that sample had no run that did not end). Most
-  undetected faults are in the
-  sequencer and are not excited by a fault-free 64-pattern run: X-mask base
-  bits on chains that no interval masks, the low-toggle selection, the retry
-  path, the capture-train pipeline and reset pins. The compactor's stage-0
-  hold path and the manufacturing paths carry no check.
+  at least 90%, on the third campaign of release 1.0 (73.0% and 81.6%
+  before). The sample is 624 faults instead of the 4,000 asked, and the
+  campaign has not been run on the netlists of this release, whose sequencer
+  gained the test-point word and lost the mask-base path. Most undetected
+  faults are in the sequencer and are not excited by a fault-free 64-pattern
+  run: the low-toggle selection, the retry path, the capture-train pipeline
+  and reset pins. The compactor's stage-0 hold path and the manufacturing
+  paths carry no check.
 - A fault that leaves the block in the safe state (clamped and quiesced,
   `rh_req` high, error set, held until `rst_n`) counts as a self-check error
   in the self-fault lists only when every property of the safe state holds
   for 65,536 cycles and `rst_n` then returns every control output to its
   reset value. The sequencer fault that raises the isolation entry with no
-  `START` (site 1490 of the list) ends this way. Site numbers and cone labels
+  `START` (site 1085 of the list) ends this way. Site numbers and cone labels
   of the self-fault lists move with every netlist change, so rows that name
   them need checking after RTL changes. The self-fault runs do not check the
   256-cycle bound to `rh_req`.
-- `top/progress_fault_free` fails (known failure). A fault-free run with
-  `WDOG_PROGRESS` at 28 or less ends as a BIST fault with a progress timeout,
-  because the sequencer holds the exit for 36 cycles after the flush window
-  with no pulse and no state change, while the specification orders no pause
-  longer than the capture distance. This is a wrong fail, never a wrong pass,
-  and the reset value of 4096 is far from it. Counting the drain as progress
-  would leave a stuck drain unbounded, because the backstop does not arm
-  there, so the fix needs a change to the backstop's arming and its proof.
 - Single points left in the guard: the logic in front of each check flop
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
   stays latent until a second fault), and the run-tracking flags (a stuck one
-  leaves `RESULT` at running or none, never pass).
-- The stuck-at coverage target is missed (`make fault-coverage`): 86.35% at
-  best against 92% on the reference partition, after two attempts and with the new tables. Independent
-  random loads reach 86.37%, so the miss is the partition's
-  random-pattern-resistant logic (protection-region comparators, 12-bit CSR
-  address decode, branch-target tag compare, 64-bit counters), which test
-  points, later work, would address.
-- The transition coverage target is missed (`make fault-coverage`): 48.10%
-  at best against 80%, with random loads at 48.16%. Launch-on-capture launches nothing from registers
-  that hold their value, which is most of the partition's storage. With the
-  chains stitched in name order the figure is 0.92 points below random loads,
-  where every other run comes within half a point. Part of the gap is the
-  interval seeds. Sampled runs of `make fault-coverage` with a second seed
-  set (`FAULT_SAMPLE=30000`, `--seed-base 0x1234567` in `FAULT_ARGS`) bring
-  name order within 0.44 points of the interleaved order, against 1.15
-  points with the default seeds.
-  Stagger 6, domain A first, mixed capture settings per run and a run
-  without X sources were each tried once and none helped.
-- The synthesized block has 53,349 cells and 9,005 flops (`make synth`),
-  over the plan's budget of about 5,000 flops and under 40,000 cells. The
-  manufacturing mask and override registers, the override stage of the
-  X-mask, the fail FIFO, the TAP and the guard's second copy account for most
-  of the growth.
+  leaves `RESULT` at running or none, never pass). The test-point check
+  compares the value of `tp_en` and `tp_mode`, not the cycle in which
+  `tp_en` changes; a change at the wrong moment with the right value is
+  caught only by the bound checkers in simulation.
+- The test-point proof (`make formal`, `formal/tp`) is bounded at 72 steps
+  (36 `clk` cycles) with one partition scan-enable stage. A full proof of its
+  properties other than the two timing ones (a change only with scan enable
+  high, none within a train), and the bounded check at two stages, passed
+  when run by hand from the same wrapper, but `make formal` does not run
+  them.
+- The integration rule's limits on where a test point may sit (only on
+  combinational nets between scan flops, free of X in test) and the image
+  rule that every group is off in at least one interval are the
+  integrator's. The block does not check them. The testbench refuses images
+  that break the image rule, and the reference partition follows both.
+- In the reference partition the domain B load points read a domain A flop
+  (`cycle_q[0]`) over an ordinary timed path between the two synchronous
+  domains.
+- `uvl_seq` still takes 108 bits of record fields that it does not read
+  (signature, index, override and diagnostic addresses), because the head
+  record bundle also feeds the guard, and it passes `interval_last` to the
+  store, which already has it. It has 451 port bits and is laid out at the
+  common utilization.
+- With the stale flag of the `tck` handshake now synchronized like the
+  acknowledge, a TAP access that the `clk` side served before `rst_n` may
+  answer with its own result or with `ERROR`, as the interface specification
+  allows. No simulation models metastable settling, so that the two
+  synchronized levels resolve consistently rests on the wrapper's structure
+  (the answer and flag settle a cycle before the acknowledge rises), which
+  the handshake proof and its checker check as a precondition.
+- The synthesized block has @SYNTHCELLS@ cells and @SYNTHFLOPS@ flops (`make synth`),
+  over the plan's budget of about 5,000 flops. The manufacturing mask and
+  override registers, the override stage of the X-mask, the fail FIFO, the
+  TAP and the guard's second copy account for most of the growth.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
 - The backstop counts a Q-channel timeout only until the first fall of
@@ -281,9 +288,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   answer wait, followed by an isolation unit that also fails to take its own
   timeout exit, would leave a silent port's quiesce without the backstop.
   Either fault alone is still covered.
-- Each OTP read of a waiting window leaves one cycle that the progress
-  watchdog counts, so a window that waits on `n` reads needs `WDOG_PROGRESS`
-  above `n` (at most about 30 reads, against a reset value of 4096).
 - The OTP port carries no read tag. An OTP that is not reset with `rst_n` and
   answers a read from before the reset after a new start would have that
   answer taken as the header, so the specification requires the OTP to drop
@@ -293,16 +297,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   alone. The `tck` crossings are declared from the handshake wrapper's
   structure, and no CDC tool has checked them.
 - Verilator places the line point of a `return` case item after the
-  `return`, so four such items in the register file count as missed although
-  every access runs them.
+  `return`, so a few such items in the register file count as missed
+  although every access runs them.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
-- Findings of the RTL review left open: no bound checker asserts that the
-  backstop forces the safe state only on a partition that its run had
-  quiesced (the clamp invariant's assertion is off while the backstop
-  holds); the `tck` side takes the stale flag, which `rst_n` sets
-  asynchronously, through one flop, half a `tck` period before it is used;
-  the register file's `serve` and `read_view` functions take several ports
-  per line and place register fields by literal bit ranges; three file
-  headers run past four sentences, and a few comments are over 100
-  characters.
