@@ -162,6 +162,11 @@ with its clock skew.
      - 1,250
      - -50
      - first flop of the partition's scan-enable pipeline
+   * - ``tp_en``, ``tp_mode``
+     - ``clk``
+     - 1,560
+     - -50
+     - test-point gates spread over the partition, like the chain ends
    * - ``tap_tms``, ``tap_tdi``, ``trst_n``
      - ``tck``
      - 6,000
@@ -200,6 +205,12 @@ with its clock skew.
      - Shift edges are four ``clk`` edges apart. ``chain_si`` settles two
        edges before the shift that loads it, and ``chain_so`` is sampled
        three edges after the shift that moves it.
+   * - three-cycle setup (hold on the launch edge) through ``tp_en``
+     - A new word is shown one edge before a shift edge, with scan enable
+       high, and the first capture pulse that can use it comes three edges
+       after the change at the earliest (``L = 1``, one partition
+       scan-enable stage, domain A first). A shift edge does not sample it,
+       because every test point acts on the functional data path.
    * - false path from ``q_acceptn``, ``q_deny``, ``q_active``, ``rh_ack``,
        ``droop_warn``
      - They only enter two-flop synchronizers.

@@ -137,12 +137,13 @@ if {[llength $chain_ports] > 0} {
 # tp_en and tp_mode reach gates spread over the partition, like the chain ends.
 uvl_io_delay out clk $chain_delay $out_min {tp_en* tp_mode}
 
-# tp_en changes only while scan enable is high and never within a capture
-# train, so the partition samples a new word a slot later at the earliest.
+# tp_en changes one edge before a shift edge, while scan enable is high, and
+# the first capture pulse that can use the new word comes three edges after
+# the change at the earliest (L = 1, one partition scan-enable stage, A first).
 set tp_ports [uvl_ports {tp_en*}]
 if {[llength $tp_ports] > 0} {
-  set_multicycle_path -setup 4 -through $tp_ports
-  set_multicycle_path -hold 3 -through $tp_ports
+  set_multicycle_path -setup 3 -through $tp_ports
+  set_multicycle_path -hold 2 -through $tp_ports
 }
 
 # TAP
