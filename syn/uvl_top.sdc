@@ -60,9 +60,18 @@ if {[uvl_has tck] && [llength $sync_clocks] > 0} {
 
 set named_ports {clk clk_b tck part_clk_a part_clk_b}
 
+# Only ports of the given direction take the delay. A unit can have an input
+# named like a block output (uvl_guard reads tp_en and tp_mode), and that
+# input keeps the delay of a port between units.
 proc uvl_io_delay {direction clock max min patterns} {
   global named_ports
-  set ports [uvl_ports $patterns]
+  set wanted [expr {$direction eq "in" ? "input" : "output"}]
+  set ports {}
+  foreach port [uvl_ports $patterns] {
+    if {[get_property $port direction] eq $wanted} {
+      lappend ports $port
+    }
+  }
   if {[llength $ports] == 0} {
     return
   }
@@ -140,7 +149,12 @@ uvl_io_delay out clk $chain_delay $out_min {tp_en* tp_mode}
 # tp_en changes one edge before a shift edge, while scan enable is high, and
 # the first capture pulse that can use the new word comes three edges after
 # the change at the earliest (L = 1, one partition scan-enable stage, A first).
-set tp_ports [uvl_ports {tp_en*}]
+set tp_ports {}
+foreach port [uvl_ports {tp_en*}] {
+  if {[get_property $port direction] eq "output"} {
+    lappend tp_ports $port
+  }
+}
 if {[llength $tp_ports] > 0} {
   set_multicycle_path -setup 3 -through $tp_ports
   set_multicycle_path -hold 2 -through $tp_ports
