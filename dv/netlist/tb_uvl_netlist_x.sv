@@ -38,6 +38,8 @@ module tb_uvl_netlist_x;
   logic                 safe_err_n;
   logic                 part_clk_a;
   logic                 part_clk_b;
+  logic [         15:0] tp_en;
+  logic                 tp_mode;
   logic                 tap_tdo_en;
   logic                 apb_pready;
 
@@ -69,6 +71,8 @@ module tb_uvl_netlist_x;
       .scan_en    (scan_en),
       .part_clk_a (part_clk_a),
       .part_clk_b (part_clk_b),
+      .tp_en      (tp_en),
+      .tp_mode    (tp_mode),
       .q_reqn     (q_reqn),
       .q_acceptn  (q_acceptn),
       .q_deny     (q_deny),
@@ -92,8 +96,7 @@ module tb_uvl_netlist_x;
   int unsigned sample_count = 0;
   bit          checking = 1'b0;
 
-  task automatic check_known(input string name, input logic [NumQports-1:0] value,
-                             input int unsigned width);
+  task automatic check_known(input string name, input logic [15:0] value, input int unsigned width);
     for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
       if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
         error_count++;
@@ -113,6 +116,8 @@ module tb_uvl_netlist_x;
     check_known("safe_err_n", safe_err_n, 1);
     check_known("part_clk_a", part_clk_a, 1);
     check_known("part_clk_b", part_clk_b, 1);
+    check_known("tp_en", tp_en, 16);
+    check_known("tp_mode", tp_mode, 1);
     check_known("tap_tdo_en", tap_tdo_en, 1);
     check_known("apb_pready", apb_pready, 1);
     sample_count++;
