@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 53,349 cells and 9,005
+PDK (RVT cells). Synthesized whole, the block has 54,051 cells and 9,146
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -253,7 +253,7 @@ pair of units. The second list is the one to hold against the joined timing
 of the routed units, since each unit layout sees its sibling units only
 through a half-cycle budget.
 
-The figures below come from the release's RTL and SDC. The synthesized
+The figures below come from this release's RTL and SDC. The synthesized
 netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
 
 .. list-table:: Whole-block synthesis (``make synth``)
@@ -262,31 +262,31 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 53,349
+     - 54,051
    * - Flops after synthesis
-     - 9,005 (5,171 with an asynchronous reset to 0 or 1, and 3,834
+     - 9,146 (5,280 with an asynchronous reset to 0 or 1, and 3,866
        without one), and 2 clock gates
    * - Cell area after synthesis
-     - 7,694.0 um2
-   * - Instances after floorplan
-     - 58,631, of which 5,307 tie cells and 9,002 flops, 7,924.1 um2
+     - 7,763.7 um2
+   * - Instances at the floorplan
+     - 54,039 after 12 unused instances are removed, then 5,408 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +1,082.5 ps (total negative slack 0)
+     - +1,061.1 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +15.0 ps
+     - +0.3 ps
    * - Worst hold slack, slow and fast corner
      - +30.3 ps and -11.5 ps
 
 The floorplan ties every constant input to its own tie cell, and it removes
-three flops whose outputs have no load (a bit of the requester field of the
-command, and the ``slot_first`` and ``slot_last`` tag bits of the bundle from
-``uvl_misr`` to the guard).
+12 instances whose outputs have no load. The whole-block run took the SDC
+before the ``tp_en`` multicycle was cut from four cycles to three, a path
+from a flop straight to the port with over 2 ns of slack either way.
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``, so no RTL was changed for timing. The ten worst endpoints are all
 on ``clk``, start at ``apb_pprot[0]`` and end in the manufacturing mask
-registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
-+1,082.5 ps. A path from a block input through one unit into another has no
+registers of ``uvl_access`` (``access_xmask_mfg``), 18 logic levels at
++1,061.1 ps. A path from a block input through one unit into another has no
 flop in the first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
@@ -301,41 +301,41 @@ is decoded in ``uvl_access`` and decides in the same cycle whether
      - Endpoint
    * - ``uvl_access``
      - ``uvl_xmask``
-     - 2,257.7
-     - ``xmask_run_pattern_q``
-   * - ``uvl_seq``
-     - ``uvl_xmask``
-     - 2,269.7
+     - 2,246.4
      - ``xmask_run_pattern_q``
    * - ``uvl_access``
+     - ``uvl_diag``
+     - 2,258.3
+     - ``u_fifo.fifo_entry_q``
+   * - ``uvl_seq``
+     - ``uvl_xmask``
+     - 2,270.9
+     - ``xmask_run_pattern_q``
+   * - ``uvl_access``
+     - ``uvl_guard``
+     - 2,301.1
+     - ``u_watchdog.u_timer_ack.timer_count_q``
+   * - ``uvl_access``
+     - ``uvl_store``
+     - 2,302.5
+     - ``fetch_index_q``
+   * - ``uvl_access``
      - ``uvl_seq``
-     - 2,284.2
+     - 2,316.4
      - ``u_capture.scan_en_rise_q``
    * - ``uvl_store``
      - ``uvl_seq``
-     - 2,285.5
+     - 2,325.3
      - ``u_capture.scan_en_rise_q``
-   * - ``uvl_access``
-     - ``uvl_store``
-     - 2,286.3
-     - ``u_table.diag_next_q``
-   * - ``uvl_access``
-     - ``uvl_diag``
-     - 2,287.2
-     - ``u_fifo.fifo_entry_q``
-   * - ``uvl_access``
-     - ``uvl_guard``
-     - 2,303.9
-     - ``u_watchdog.u_timer_qch.timer_count_q``
    * - ``uvl_occ``
      - ``uvl_isol``
-     - 2,311.1
+     - 2,356.8
      - ``wait_count_q``
 
 The other 34 pairs of units that have a path between them have more than
-2,350 ps of slack.
+2,371 ps of slack.
 
-The negative hold slack at the fast corner is found on 577 endpoints, and
+The negative hold slack at the fast corner is found on 578 endpoints, and
 every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
 ``otp_addr`` and ``tester_so`` among them). Each leaves a flop with little
 logic after it, while the -50 ps output minimum asks for 50 ps. With ideal
