@@ -280,7 +280,8 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
 The floorplan ties every constant input to its own tie cell, and it removes
 12 instances whose outputs have no load. The whole-block run took the SDC
 before the ``tp_en`` multicycle was cut from four cycles to three, a path
-from a flop straight to the port with over 2 ns of slack either way.
+from a flop straight to the port with several nanoseconds of slack either
+way.
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``, so no RTL was changed for timing. The ten worst endpoints are all
