@@ -180,15 +180,15 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
 | Capture overhead per pattern, worst of all 224 legal settings | 16 cycles | at most 16 | `make test` (`top/capture_sweep`, `top/mfg_capture_sweep`) |
-| Abort to `rh_req`, worst seen | 5 cycles | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
-| BIST fault to `rh_req`, worst seen (uncorrectable OTP word, upset state bits, injected faults) | 9 cycles | at most 256 | `make test` (`top/otp_double_bit`, `top/inject_*`) |
+| Abort to `rh_req`, worst seen | 6 cycles | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
+| BIST fault to `rh_req`, worst seen (uncorrectable OTP word, upset state bits, injected faults, a stuck `tp_en` bit) | 10 cycles | at most 256 | `make test` (`top/otp_double_bit`, `top/inject_*`, `top/tp_stuck_bit`) |
 | Abort or BIST fault to `rh_req`, proved for the sequencer, isolation unit and guard together at reduced sizes | at most 130 cycles through the backstop alone | at most 256 | `make formal` (`abort`) |
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | @TESTS@ | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | @COVLINES@ | at least 90% each | `make coverage` |
-| Cover properties of the test plan | @COVERS@ | every one hit | `make coverage` |
+| Tests | 252 passed, 0 failed, no known failure (14 unit tests, 233 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (667 of 671) and 100.0% of branches (666 of 666) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 145 of 145 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
 | Mutants (one-line RTL faults, deliberate test bugs) | @MUTANTS@ | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
@@ -200,13 +200,13 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214, release 1.0 netlist | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
 | Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow and +1,077.2 ps fast, worst hold +19.1 ps and +20.0 ps; 65,845 cells and 9,023 flops after layout (logic cells without tie, tap and filler cells), 9,260.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
-| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 53,349 cells, 9,005 flops, 7,694.0 um2; worst setup +1,082.5 ps | no negative setup slack | `make synth` |
-| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus | both pass (53,349 cells, 9,005 flops) | both pass | `make netlist-test`, `make netlist-x` |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
+| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | @NETLISTTEST@; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 17 min 49 s: format-check 3 s, lint 3 s, elab 28 s, test 495 s with formal (177 s) beside it, coverage 6 s, mutants 507 s for 75 rows | about 30 minutes | `.ci/run` |
 
 ## Known issues
 
-- The block is laid out unit by unit (`make pnr`), because at @SYNTHCELLS@ cells
+- The block is laid out unit by unit (`make pnr`), because at 54,051 cells
   it is past the 40,000 cells up to which the flow takes it whole. The joined
   timing reads every routed unit with its own clock tree and parasitics, so
   paths between units are timed whole, but the wires between units are
@@ -277,7 +277,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   synchronized levels resolve consistently rests on the wrapper's structure
   (the answer and flag settle a cycle before the acknowledge rises), which
   the handshake proof and its checker check as a precondition.
-- The synthesized block has @SYNTHCELLS@ cells and @SYNTHFLOPS@ flops (`make synth`),
+- The synthesized block has 54,051 cells and 9,146 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth.
