@@ -1320,11 +1320,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test``
-(``SEED=1``, 14 unit tests and 202 top-level tests, 402 count files) on
-release 1.0. Since then the test points and the watchdog minimums have
-added RTL in several files, 35 cover properties and 29 top-level tests, and
-no ``make coverage`` run has measured them yet, so the figures and the count
-of cover properties below are those of the release.
+(``SEED=1``, 14 unit tests and 233 top-level tests, 456 count files) in the
+``.ci/run`` of this release.
 
 .. list-table::
    :header-rows: 1
@@ -1360,8 +1357,8 @@ of cover properties below are those of the release.
      - 100.0% (11 of 11)
      - 100.0% (8 of 8)
    * - ``rtl/uvl_access_regs.sv``
-     - 95.0% (76 of 80)
-     - 100.0% (46 of 46)
+     - 95.1% (78 of 82)
+     - 100.0% (44 of 44)
    * - ``rtl/uvl_access.sv``
      - 100.0% (1 of 1)
      - 100.0% (6 of 6)
@@ -1378,8 +1375,8 @@ of cover properties below are those of the release.
      - 100.0% (5 of 5)
      - 100.0% (4 of 4)
    * - ``rtl/uvl_seq.sv``
-     - 100.0% (53 of 53)
-     - 100.0% (32 of 32)
+     - 100.0% (61 of 61)
+     - 100.0% (38 of 38)
    * - ``rtl/uvl_decomp.sv``
      - 100.0% (5 of 5)
      - 100.0% (4 of 4)
@@ -1406,10 +1403,10 @@ of cover properties below are those of the release.
      - 100.0% (46 of 46)
    * - ``rtl/uvl_store.sv``
      - 100.0% (34 of 34)
-     - 98.3% (57 of 58)
+     - 100.0% (60 of 60)
    * - ``rtl/uvl_occ.sv``
+     - 100.0% (37 of 37)
      - 100.0% (36 of 36)
-     - 100.0% (34 of 34)
    * - ``rtl/uvl_isol.sv``
      - 100.0% (56 of 56)
      - 100.0% (56 of 56)
@@ -1426,8 +1423,8 @@ of cover properties below are those of the release.
      - 100.0% (35 of 35)
      - 100.0% (28 of 28)
    * - ``rtl/uvl_guard_health.sv``
-     - 100.0% (4 of 4)
-     - 100.0% (6 of 6)
+     - 100.0% (9 of 9)
+     - 100.0% (16 of 16)
    * - ``rtl/uvl_guard_clear.sv``
      - 100.0% (10 of 10)
      - 100.0% (8 of 8)
@@ -1450,23 +1447,18 @@ of cover properties below are those of the release.
      - 100.0% (16 of 16)
      - 100.0% (20 of 20)
    * - Total
-     - 99.4% (651 of 655)
-     - 99.8% (647 of 648)
+     - 99.4% (667 of 671)
+     - 100.0% (666 of 666)
 
-The package files and ``uvl_top.sv`` hold no points. Five points are missed:
+The package files and ``uvl_top.sv`` hold no points. Four points are
+missed, the two case items of ``is_mapped`` and ``is_config`` in
+``uvl_access_regs.sv`` each, whose body is a ``return``. Every register
+access runs them, but Verilator 5.052 places the counter after the
+``return``, so they never count (a small example shows the same). They are
+left in the figures. Every branch is taken, the restart branch of
+``uvl_store.sv`` that release 1.0 missed included.
 
-* four case items of ``is_mapped`` and ``is_config`` in
-  ``uvl_access_regs.sv``, whose body is a ``return``. Every register access
-  runs them, but Verilator 5.052 places the counter after the ``return``, so
-  they never count (a small example shows the same). They are left in the
-  figures;
-* the unwritten ``else`` of the restart branch in ``uvl_store.sv``, a
-  restart that finds the store idle or in its error state. It can only be
-  reached by an OTP error in the cycle between the sequencer's retry decision
-  and the restart strobe, which no test aims at. It shares a line with
-  reachable code, so it is not excluded.
-
-Every one of the 109 cover properties is hit, so ``make coverage`` passes.
+Every one of the 145 cover properties is hit, so ``make coverage`` passes.
 
 Cost
 ~~~~
@@ -1685,13 +1677,9 @@ Properties
        Q-channel and four-phase rules.
 
 Every proof starts from reset with all other state free. The results and
-times below are from the ``make formal`` run of ``.ci/run`` on the release,
-one proof after the other, beside ``make test``. It took 177 s in all. Since
-then the ``occ``, ``abort``, ``access`` and ``handshake`` proofs have gained
-the properties above for ``tp_mode``, the backstop, the watchdog minimums,
-``TP_ENABLE`` and the answer's settling, and ``tp`` is new. No ``.ci/run``
-has measured them since, so their rows give the release figures, and ``tp``
-has none.
+times below are from the ``make formal`` run of this release's ``.ci/run``
+on 8 cores, the proofs side by side and beside ``make test``, on a machine
+that also ran layouts. It took 877 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -1703,11 +1691,11 @@ has none.
    * - ``occ``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 34 s
+     - 92 s
    * - ``isol``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 103 s
+     - 279 s
    * - ``abort``
      - prove, k-induction with ``smtbmc yices``, depth 4, with five lemmas
        (the backstop count stays below 128, its handoff flag equals ours,
@@ -1721,28 +1709,28 @@ has none.
        equal ours, and its accept and timeout flags imply our quiesced
        flag)
      - proved
-     - 3 s
+     - 11 s
    * - ``access``
      - prove, k-induction with ``smtbmc yices``, depth 4
      - proved
-     - 12 s
+     - 37 s
    * - ``handshake``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 18 s
+     - 42 s
    * - ``fifo``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 6 s
+     - 15 s
    * - ``tp``
      - bounded, ``abc bmc3``, depth 72 steps (36 ``clk`` cycles)
-     - not recorded
-     - not recorded
+     - proved to depth 72
+     - 400 s
 
 The abort proof shows that ``rh_req`` rises at most 130 cycles after the
 trigger through the guard's backstop alone (128 cycles of count, one cycle to
 the safe state, one to ``rh_req``), whatever the sequencer, the OCC and the
-fault detectors do. The normal exit is much faster (5 cycles, the worst that
+fault detectors do. The normal exit is much faster (6 cycles, the worst that
 ``make test`` sees in ``top/abort_*``). An ``ABORT`` that arrives during the exit is ignored by
 the specification and is outside the trigger.
 
@@ -2396,15 +2384,16 @@ rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
 ``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
 (``otp_header_ok_start``).
 
-The figures of the self-fault campaign, ``make coverage``, ``make mutants``
-and the ``make formal`` times in this document come from before the test
-points. No run of them on the present RTL is recorded here.
+The figures of the self-fault campaign in this document come from release
+1.0, and no campaign has run on the present netlists. ``make coverage``,
+``make mutants`` and the ``make formal`` times are from the ``.ci/run`` of
+this release.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
 patterns at L = 200 costs 13,716 cycles (``diag_rerun_cycles``, from
 ``top/diag_cost`` run alone on the test-point RTL, against 13,712 in release
-1.0). An injected upset raises ``rh_req`` at most 9 cycles
+1.0). An injected upset raises ``rh_req`` at most 10 cycles
 after the fault in the injection tests and at most 7 cycles over
 ``top/inject_onehot_sweep`` (``bist_fault_to_rh_req_cycles``), against the
 specification's limit of 256 cycles.
