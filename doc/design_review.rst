@@ -452,7 +452,8 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - The guard compares ``tp_mode`` every cycle with the clock controller's
        state, as cause 19.
      - ``unit/guard`` (stuck at 0 in a run, stuck at 1 outside a run, a
-       one-cycle glitch)
+       one-cycle glitch), ``top/tp_mode_stuck`` (held low in mid-run and high
+       while idle)
    * - Q7
      - With ``WDOG_OTP`` at the minimum of 16, an OTP of latency 1 can still
        time out, so the minimums alone cannot keep every value free of a
