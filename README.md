@@ -201,7 +201,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow and +1,077.2 ps fast, worst hold +19.1 ps and +20.0 ps; 65,845 cells and 9,023 flops after layout (logic cells without tie, tap and filler cells), 9,260.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
-| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | @NETLISTTEST@; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
+| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 17 min 49 s: format-check 3 s, lint 3 s, elab 28 s, test 495 s with formal (177 s) beside it, coverage 6 s, mutants 507 s for 75 rows | about 30 minutes | `.ci/run` |
 
 ## Known issues
