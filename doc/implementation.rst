@@ -556,12 +556,12 @@ platform's sequential models was on an earlier netlist of 51,901 cells and
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 53,349 cells, 9,005 flops, 7,694.0 um2
+     - 54,051 cells, 9,146 flops, 7,763.7 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X
      - same netlist
-     - pass, 799 samples, none unknown
+     - pass, 799 samples, none unknown (``tp_en`` and ``tp_mode`` among the outputs)
      - ``make netlist-x``
    * - ``bist_short`` with the platform's sequential models
      - 51,901 cells, 8,884 flops
