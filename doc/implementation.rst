@@ -505,11 +505,13 @@ APB path into the fail FIFO named above (``apb_pwrite`` to
 ``u_diag/u_fifo.fifo_entry_q``), at +586.1 ps with each unit's clock tree and
 parasitics and ideal wires between units.
 
-Two units need their own floorplan settings. ``uvl_seq`` has 1,536 port bits
-on a small core, so it is placed at 15 % utilization to have room for its
-pins on the core edge. ``uvl_reset_sync`` has two flops, and a floorplan
-sized by utilization has no room for a row with its tap cells, so it takes
-a fixed 16.2 um square die.
+One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
+flops, and a floorplan sized by utilization has no room for a row with its
+tap cells, so it takes a fixed 16.2 um square die. ``uvl_seq`` used to need
+a low utilization for the 1,536 port bits of the mask base that it passed
+along; the mask base and the seed now go from ``uvl_store`` to ``uvl_xmask``
+and ``uvl_prpg`` directly, and with 451 port bits it is placed at the common
+utilization.
 
 Netlist checks
 --------------
