@@ -509,7 +509,7 @@ One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its
 tap cells, so it takes a fixed 16.2 um square die. ``uvl_seq`` used to need
 a low utilization for the 1,536 port bits of the mask base that it passed
-along; the mask base and the seed now go from ``uvl_store`` to ``uvl_xmask``
+along. The mask base and the seed now go from ``uvl_store`` to ``uvl_xmask``
 and ``uvl_prpg`` directly, and with 451 port bits it is placed at the common
 utilization.
 
