@@ -1250,17 +1250,14 @@ reset value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles
 after ``rst_n``, while the warning is read only during the windows of a run,
 which cannot start that early. Later draws added rows for the new units and
 lines, and rows whose line moved follow it with their text unchanged. The
-table holds 75 rows, and the ``make mutants`` run of ``.ci/run`` on the
-release gave 70 killed by tests, 4 proved equivalent and 1 waived.
-
-No rows have been drawn on the test-point lines yet. The test-point changes
-also moved the lines of 30 rows (in ``uvl_prpg``, ``uvl_xmask``, ``uvl_seq``,
-``uvl_seq_window``, ``uvl_occ``, ``uvl_access``, ``uvl_access_regs``,
-``uvl_store``, ``uvl_handshake``, ``uvl_guard``, ``uvl_guard_health``,
-``uvl_guard_log`` and ``uvl_guard_watchdog``), and the table still names
-the old lines. ``make mutants`` reports such a row as ``line-gone``, which is
-a problem that fails the run and never a kill, so the release figures above
-stand only for the release RTL until the rows follow their lines.
+table holds 84 rows. Nine were drawn on the lines of the test points, the
+watchdog minimums and the handshake's stale flag (``scripts/mutant_draw.sh``
+with ``MUTANT_LINES``, which limits the draw to a line range), and the rows
+whose lines moved with those changes follow them (``scripts/mutant_follow.sh``
+moves a row to the one line that holds its text, and the five rows whose
+text is on two lines were set by hand to the line of the same shift as the
+rest of their file). The ``make mutants`` run of this release's ``.ci/run``
+gave 79 killed by tests, 4 proved equivalent and 1 waived.
 
 Coverage
 --------

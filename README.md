@@ -190,7 +190,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (667 of 671) and 100.0% of branches (666 of 666) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 145 of 145 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | @MUTANTS@ | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 84 rows: 79 killed by tests, 4 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
@@ -202,7 +202,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores | 17 min 49 s: format-check 3 s, lint 3 s, elab 28 s, test 495 s with formal (177 s) beside it, coverage 6 s, mutants 507 s for 75 rows | about 30 minutes | `.ci/run` |
+| CI time on 8 cores | 45 min 11 s: format-check 7 s, lint 7 s, elab 66 s, test 1,855 s with formal (877 s) beside it, coverage 17 s, mutants 759 s for 84 rows; the machine also ran eight unit layouts and the 2-core run below (17 min 49 s for release 1.0 on a quieter machine) | about 30 minutes | `.ci/run` |
+| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | @CI2@ | must pass, CI limit 120 minutes | `.ci/run` |
 
 ## Known issues
 
