@@ -203,7 +203,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 45 min 11 s: format-check 7 s, lint 7 s, elab 66 s, test 1,855 s with formal (877 s) beside it, coverage 17 s, mutants 759 s for 84 rows; the machine also ran eight unit layouts and the 2-core run below (17 min 49 s for release 1.0 on a quieter machine) | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | @CI2@ | must pass, CI limit 120 minutes | `.ci/run` |
+| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | 46 min 2 s, on release 1.0's RTL with the faster mutant run (format-check 6 s, lint 4 s, elab 46 s, test 1,708 s with formal 354 s beside it, coverage 7 s, mutants 991 s for 75 rows), with the machine loaded; the run on this release's RTL had not finished when this was written | must pass, CI limit 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -219,7 +219,12 @@ known to fail, each with its reason; they run and are reported but do not fail
   `uvl_compact`, `uvl_diag`, `uvl_isol`, `uvl_decomp` and `uvl_reset_sync`
   were taken with a package that lacked only the register-field types, which
   none of these units reads.
-@LAYOUTISSUE@
+- `make pnr` has not passed on this release yet. Of the units whose sources
+  changed, `uvl_access`, `uvl_store`, `uvl_seq`, `uvl_occ`, `uvl_prpg` and
+  `uvl_misr` are routed and pass `syn/pnr_check.py`. The layouts of
+  `uvl_xmask` and `uvl_guard`, of the unchanged units that the joined timing
+  needs, and the joined timing itself were still running when this was
+  written, so the layout rows of the table above are release 1.0's.
 - The netlist top-level test runs the platform's combinational cell models
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
