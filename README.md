@@ -203,7 +203,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 45 min 11 s: format-check 7 s, lint 7 s, elab 66 s, test 1,855 s with formal (877 s) beside it, coverage 17 s, mutants 759 s for 84 rows; the machine also ran eight unit layouts and the 2-core run below (17 min 49 s for release 1.0 on a quieter machine) | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | 46 min 2 s, on release 1.0's RTL with the faster mutant run (format-check 6 s, lint 4 s, elab 46 s, test 1,708 s with formal 354 s beside it, coverage 7 s, mutants 991 s for 75 rows), with the machine loaded; the run on this release's RTL had not finished when this was written | must pass, CI limit 120 minutes | `.ci/run` |
+| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | 82 min: format-check 6 s, lint 5 s, elab 58 s, test 3,604 s with formal (850 s) beside it, coverage 13 s, mutants 1,234 s for 84 rows; the machine also ran unit layouts and the 8-core run above | passes within CI's 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -307,3 +307,12 @@ known to fail, each with its reason; they run and are reported but do not fail
   although every access runs them.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
+- `.ci/run` pinned to two cores took 82 minutes, over the hour that a 2-core
+  run should take, on a machine that was running unit layouts at the same
+  time. `make mutants` was made faster for it without dropping a row (each
+  generated C++ file compiles on its own so a mutant misses the cache for
+  one file, the fast and slow precompiled headers no longer share a cache
+  entry, and one mutant runs per core): about 3,800 s estimated for the 75
+  rows of release 1.0 on two cores before, 1,234 s for 84 rows now. No row
+  needed a shorter test. The rest is `make test`, 3,604 s on two loaded
+  cores, which was not shortened.
