@@ -351,11 +351,19 @@ Layout results
 Every unit passes every rule of ``syn/pnr_check.py``, and so does the joined
 timing, so ``make pnr`` passes. The table gives the figures of
 ``syn/pnr_report.tcl`` on each routed and extracted database. The units were
-laid out two to four at a time with two cores each, on a machine shared with
-other work, and a unit whose RTL changed was laid out again. Every unit's
-layout comes from sources identical to the release's for that unit and its
-packages, with the release's SDC and flow configuration. ``make pnr-joined``
-and ``make pnr-check`` ran on the release tree.
+laid out two to six at a time with two or three cores each, on a machine
+that also ran the test suite, and every unit was laid out again for this
+release. Every unit's layout comes from sources identical to this release's
+for that unit, with the same flow configuration. Two differences remain and
+change no unit's netlist or constraints: the layouts of ``uvl_prpg``,
+``uvl_xmask`` and ``uvl_compact`` read a package without the register-field
+types, which none of them uses, and every unit except ``uvl_guard`` was
+laid out before the SDC applied port delays by direction and, except
+``uvl_seq``, before the ``tp_en`` multicycle was cut to three cycles. Only
+``uvl_guard`` and ``uvl_seq`` have ports that either change reaches. Both
+were laid out again, ``uvl_guard`` with the final SDC and ``uvl_seq`` with
+the new multicycle, which is all of the final SDC that reaches its ports. ``make pnr-joined`` and
+``make pnr-check`` ran on this release's tree.
 
 .. list-table:: Routed units and joined timing (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
@@ -370,32 +378,32 @@ and ``make pnr-check`` ran on the release tree.
      - Unrouted nets
      - Flow time (min)
    * - ``uvl_access``
-     - 10,840
-     - 1,612
-     - 1,538.6
-     - 575.9 / 1,080.1
-     - 25.8 / 20.9
+     - 11,420
+     - 1,630
+     - 1,588.8
+     - 600.1 / 1,138.7
+     - 31.0 / 18.6
      - 0
      - 0
-     - 112
+     - 169
    * - ``uvl_xmask``
-     - 16,485
+     - 16,472
      - 1,569
-     - 2,041.4
-     - 679.7 / 1,162.4
-     - 94.4 / 41.4
+     - 2,041.8
+     - 619.0 / 1,138.8
+     - 93.9 / 41.4
      - 0
      - 0
-     - 121
+     - 229
    * - ``uvl_store``
-     - 10,325
-     - 2,040
-     - 1,562.1
-     - 626.9 / 1,120.8
-     - 30.3 / 25.3
+     - 10,499
+     - 2,072
+     - 1,583.1
+     - 514.9 / 1,003.0
+     - 44.7 / 30.9
      - 0
      - 0
-     - 50
+     - 155
    * - ``uvl_compact``
      - 9,714
      - 737
@@ -404,16 +412,16 @@ and ``make pnr-check`` ran on the release tree.
      - 19.1 / 20.0
      - 0
      - 0
-     - 58
+     - 135
    * - ``uvl_guard``
-     - 4,544
-     - 921
-     - 761.0
-     - 723.5 / 1,176.9
-     - 58.9 / 23.3
+     - 4,800
+     - 976
+     - 801.3
+     - 689.8 / 1,161.1
+     - 61.7 / 25.7
      - 0
      - 0
-     - 20
+     - 50
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -422,25 +430,25 @@ and ``make pnr-check`` ran on the release tree.
      - 81.4 / 36.9
      - 0
      - 0
-     - 22
+     - 42
    * - ``uvl_prpg``
-     - 4,489
+     - 4,490
      - 577
-     - 670.0
-     - 864.9 / 1,260.7
-     - 101.7 / 46.5
+     - 670.3
+     - 854.4 / 1,260.4
+     - 101.6 / 46.8
      - 0
      - 0
-     - 20
+     - 80
    * - ``uvl_seq``
-     - 1,459
-     - 218
-     - 223.2
-     - 947.3 / 1,284.4
-     - 70.8 / 32.4
+     - 1,681
+     - 252
+     - 246.0
+     - 916.8 / 1,262.0
+     - 66.1 / 30.0
      - 0
      - 0
-     - 12
+     - 32
    * - ``uvl_isol``
      - 1,064
      - 137
@@ -451,14 +459,14 @@ and ``make pnr-check`` ran on the release tree.
      - 0
      - 7
    * - ``uvl_occ``
-     - 451
-     - 61
-     - 64.1
-     - 1,084.7 / 1,341.5
-     - 44.1 / 20.0
+     - 450
+     - 62
+     - 65.1
+     - 997.7 / 1,303.4
+     - 47.6 / 20.6
      - 0
      - 0
-     - 5
+     - 15
    * - ``uvl_misr``
      - 1,015
      - 150
@@ -467,7 +475,7 @@ and ``make pnr-check`` ran on the release tree.
      - 91.6 / 41.8
      - 0
      - 0
-     - 6
+     - 30
    * - ``uvl_decomp``
      - 66
      - 9
@@ -476,7 +484,7 @@ and ``make pnr-check`` ran on the release tree.
      - 20.2 / 33.5
      - 0
      - 0
-     - 3
+     - 2
    * - ``uvl_reset_sync``
      - 9
      - 2
@@ -486,24 +494,17 @@ and ``make pnr-check`` ran on the release tree.
      - 0
      - 0
      - 3
-   * - ``uvl_top`` joined
-     - 
-     - 
-     - 
-     - 586.1 / 1,266.8
-     - 20.3 / 20.3
-     - 
-     - 
-     - 1
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps, about 7.3 hours for all units. The joined timing has no unconstrained
-endpoint apart from the two partition clock outputs and the first stages of
-the six synchronizers on asynchronous inputs. Its worst setup path is the
-APB path into the fail FIFO named above (``apb_pwrite`` to
-``u_diag/u_fifo.fifo_entry_q``), at +586.1 ps with each unit's clock tree and
-parasitics and ideal wires between units.
+steps, about 15.8 hours for all units on the loaded machine (7.3 hours for
+release 1.0). Together the units have 67,064 cells, 9,163 flops and
+9,396.6 um2 of cells. The joined timing has no unconstrained endpoint apart
+from the two partition clock outputs and the first stages of the six
+synchronizers on asynchronous inputs. Its worst setup path is the APB path
+into the fail FIFO named above (ending at ``u_diag/u_fifo.fifo_entry_q``),
+at +589.1 ps with each unit's clock tree and parasitics and ideal wires
+between units.
 
 One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its

@@ -198,8 +198,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.52% (47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (4,000 asked), release 1.0 netlists | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214, release 1.0 netlist | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
-| Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow and +1,077.2 ps fast, worst hold +19.1 ps and +20.0 ps; 65,845 cells and 9,023 flops after layout (logic cells without tie, tap and filler cells), 9,260.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
-| Joined timing of the routed units as `uvl_top` | worst setup +586.1 ps slow and +1,266.8 ps fast, worst hold +20.3 ps at both corners, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
+| Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +514.9 ps slow and +1,003.0 ps fast (`uvl_store`), worst hold +19.1 ps slow (`uvl_compact`) and +18.6 ps fast (`uvl_access`); 67,064 cells and 9,163 flops after layout (logic cells without tie, tap and filler cells), 9,396.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Joined timing of the routed units as `uvl_top` | worst setup +589.1 ps slow and +1,282.4 ps fast, worst hold +20.3 ps slow and +19.8 ps fast, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 45 min 11 s: format-check 7 s, lint 7 s, elab 66 s, test 1,855 s with formal (877 s) beside it, coverage 17 s, mutants 759 s for 84 rows; the machine also ran eight unit layouts and the 2-core run below (17 min 49 s for release 1.0 on a quieter machine) | about 30 minutes | `.ci/run` |
@@ -215,16 +215,11 @@ known to fail, each with its reason; they run and are reported but do not fail
   other, and each unit places its own pins (see
   [the implementation](doc/implementation.rst)). The unit layouts ran in
   several invocations as units settled, each from sources identical to this
-  release's for that unit. The layouts of `uvl_prpg`, `uvl_xmask`,
-  `uvl_compact`, `uvl_diag`, `uvl_isol`, `uvl_decomp` and `uvl_reset_sync`
-  were taken with a package that lacked only the register-field types, which
-  none of these units reads.
-- `make pnr` has not passed on this release yet. Of the units whose sources
-  changed, `uvl_access`, `uvl_store`, `uvl_seq`, `uvl_occ`, `uvl_prpg` and
-  `uvl_misr` are routed and pass `syn/pnr_check.py`. The layouts of
-  `uvl_xmask` and `uvl_guard`, of the unchanged units that the joined timing
-  needs, and the joined timing itself were still running when this was
-  written, so the layout rows of the table above are release 1.0's.
+  release's for that unit. The layouts of `uvl_prpg`, `uvl_xmask` and
+  `uvl_compact` read a package that lacked only the register-field types,
+  which none of them uses, and units without `tp_en` or `tp_mode` ports were
+  laid out before two SDC changes that reach only those ports. Every unit
+  and the joined timing pass.
 - The netlist top-level test runs the platform's combinational cell models
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
