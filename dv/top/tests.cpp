@@ -191,6 +191,17 @@ RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on, uint64_t m
   return p;
 }
 
+void pick_intermittent_fault(RunSpec& spec, std::mt19937_64& rng, int interval, int first,
+                             int last) {
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % spec.cfg.shift_len),
+                first, last};
+    if (bit_of(spec.records[size_t(interval)].mask, fault.chain)) continue;
+    spec.faults = {fault};
+    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
+  }
+}
+
 RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed) {
   RunSpec spec;
   spec.cfg.shift_len = length;
@@ -1143,13 +1154,7 @@ int test_retry_intermittent(const TestContext& t) {
   RunSpec spec = basic_spec(16, 3, patterns, t.seed);
   spec.cfg.retry_limit = 2;
   make_records(spec, rng);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 16), patterns,
-                2 * patterns - 1};
-    if (bit_of(spec.records[1].mask, fault.chain)) continue;
-    spec.faults = {fault};
-    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
-  }
+  pick_intermittent_fault(spec, rng, 1, patterns, 2 * patterns - 1);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
   RunPrediction p = run_and_check(h, spec);
@@ -1339,13 +1344,7 @@ int run_retry_intermittent_p1(const TestContext& t, int length, int interval) {
   RunSpec spec = basic_spec(length, 4, 1, t.seed);
   spec.cfg.retry_limit = 2;
   make_records(spec, rng, false);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), interval,
-                interval};
-    if (bit_of(spec.records[interval].mask, fault.chain)) continue;
-    spec.faults = {fault};
-    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
-  }
+  pick_intermittent_fault(spec, rng, interval, interval, interval);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
   RunPrediction p = run_and_check(h, spec);

@@ -72,6 +72,10 @@ void expect_shift_span(Harness& h, const RunSpec& spec, int windows = 0);
 RunPrediction run_and_check(Harness& h, RunSpec& spec, bool power_on = true,
                             uint64_t max_cycles = 2000000);
 RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed);
+// Draws a fault active in run patterns first to last on a chain that the
+// interval's mask leaves open, until the model predicts an intermittent run
+void pick_intermittent_fault(RunSpec& spec, std::mt19937_64& rng, int interval, int first,
+                             int last);
 
 // Fail FIFO through FIFO_HEAD and FIFO_POP, oldest first, until empty
 std::vector<DiagEntry> drain_fifo(Harness& h, int limit = 64);

@@ -220,13 +220,7 @@ int test_progress_fault_free(const TestContext& t) {
     spec.cfg.retry_limit = 2;
     minimum_watchdogs(spec);
     make_records(spec, rng);
-    for (int attempt = 0; attempt < 64; ++attempt) {
-      Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 8), patterns,
-                  2 * patterns - 1};
-      if (bit_of(spec.records[1].mask, fault.chain)) continue;
-      spec.faults = {fault};
-      if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
-    }
+    pick_intermittent_fault(spec, rng, 1, patterns, 2 * patterns - 1);
     errors += run_minimum_bist(t, "BIST, L = 8, a retry that passes", spec, kResultIntermittent);
   }
   errors += run_minimum_mfg(t, "manufacturing, L = 4", 4, 3, CaptureCfg{4, 4, false, 6});

@@ -252,13 +252,7 @@ int test_tp_retry(const TestContext& t) {
   RunSpec spec = basic_spec(16, 3, patterns, t.seed);
   spec.cfg.retry_limit = 2;
   make_records(spec, rng);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    Fault fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % 16), patterns,
-                2 * patterns - 1};
-    if (bit_of(spec.records[1].mask, fault.chain)) continue;
-    spec.faults = {fault};
-    if (predict(spec.cfg, spec.records, faulty(spec)).result == kResultIntermittent) break;
-  }
+  pick_intermittent_fault(spec, rng, 1, patterns, 2 * patterns - 1);
   std::vector<uint16_t> words = random_words(3, rng);
   set_words(spec, words);
   RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
