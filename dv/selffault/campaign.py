@@ -313,10 +313,8 @@ def summarize(units, sampled, results, listing):
         detected = (counts['self-check'] + counts['mismatch']) / max(run, 1)
         share += weight * detected
         variance += weight * weight * detected * (1 - detected) / max(run - 1, 1)
-    row('pooled', sum(listing.values()), planned, totals)
+    row('unweighted', sum(listing.values()), planned, totals)
 
-    # The faults run by a deadline need not keep the proportional allocation,
-    # so the overall figure weights each unit by its collapsed list
     if any(not results[unit] for unit in units):
         print(f'{"overall":<12} not available: a unit has no fault run')
         return 0.0, sum(totals.values())
@@ -335,11 +333,12 @@ def campaign(args):
     everything = {unit: read_faults(args.build, unit) for unit in units + ([args.guard] if args.guard else [])}
     total = sum(len(everything[unit][0]) for unit in units)
 
-    # Proportional allocation, so the pooled share needs no weights
+    # The same number of faults from each unit, and the overall figure
+    # weighted by each unit's collapsed list
     for unit in units:
         faults, digests[unit] = everything[unit]
         listing[unit] = len(faults)
-        count = len(faults) if args.sample <= 0 else min(len(faults), math.ceil(args.sample * len(faults) / total))
+        count = len(faults) if args.sample <= 0 else min(len(faults), math.ceil(args.sample / len(units)))
         sampled[unit] = sorted(rng.sample(faults, count))
         print(f'{unit}: {len(sampled[unit])} of {listing[unit]} collapsed faults sampled', flush=True)
     chosen = []
@@ -378,6 +377,18 @@ def campaign(args):
     low, run = summarize(units, sampled, results, listing)
     print(f'target: at least 90% detected, lower bound of the 95% interval {100 * low:.1f}% over {run} faults: '
           f'{"met" if low >= 0.9 and run >= min(4000, total) else "not met"}')
+
+    # Every detection that ends in the exit is held to the 256-cycle bound to
+    # rh_req; a late one counts as undetected
+    gaps = [int(detail(fields, 'rh_gap')) for unit in units for outcome, fields, _ in results[unit].values()
+            if classify(outcome) in DETECTED and detail(fields, 'ending') == 'exit'
+            and detail(fields, 'rh_gap') not in ('?', '-1')]
+    late = sum(1 for unit in units for outcome, _, _ in results[unit].values() if outcome == 'late-rh-req')
+    unseen = sum(1 for unit in units for outcome, fields, _ in results[unit].values()
+                 if classify(outcome) in DETECTED and detail(fields, 'ending') == 'exit'
+                 and detail(fields, 'rh_gap') in ('?', '-1'))
+    print(f'detections ending in the exit: {len(gaps)} with rh_req at most {max(gaps, default=0)} cycles after, '
+          f'{late} later than 256 cycles, {unseen} with no detection cycle seen')
 
     print('\nundetected faults by net:')
     for unit in units:

@@ -87,7 +87,7 @@ self-fault-netlists: $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
 
 self-fault-build: $(SELFFAULT_BINS)
 
-# A uniform sample per unit, in proportion to its collapsed list. With
+# A uniform sample of the same size from each unit. With
 # SELFFAULT_MINUTES set, no batch starts after that time.
 self-fault: $(SELFFAULT_BINS)
 	cd $(ABS_ROOT) && $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \

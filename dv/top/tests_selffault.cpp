@@ -38,6 +38,15 @@ constexpr int kIntervals = 4;
 constexpr int kPatterns = 16;
 constexpr uint64_t kWatchdogCycles = 200000;
 
+// Watchdogs of the reference run, as a key-on configuration sets them
+constexpr uint32_t kWdogQch = 4096;
+constexpr uint32_t kWdogOtp = 1024;
+constexpr uint32_t kWdogReset = 4096;
+constexpr uint32_t kWdogProgress = 4096;
+
+// Bound from an abort or a detected BIST fault to rh_req
+constexpr uint64_t kHandoffBound = 256;
+
 const char* argument(const TestContext& t, const char* prefix) {
   size_t length = std::strlen(prefix);
   for (int n = 1; n < t.argc; ++n)
@@ -74,12 +83,86 @@ bool read_faults(const TestContext& t, std::vector<SiteFault>& faults) {
   return !faults.empty();
 }
 
+// The reference run of the campaign, a key-on run with every feature that a
+// key-on run uses: four intervals with their own seed and capture setting,
+// low toggle in intervals 1 and 3, per-pattern overrides in intervals 1 and
+// 2, X sources that differ between intervals under the masks, and a nonzero
+// test-point word in every interval
+const CaptureCfg kReferenceCaptures[kIntervals] = {
+    {1, 1, false, 0},
+    {2, 3, true, 2},
+    {4, 2, false, 5},
+    {3, 4, true, 6},
+};
+constexpr int kReferenceLowToggle[kIntervals] = {0, 2, 0, 5};
+constexpr bool kReferenceOverrides[kIntervals] = {false, true, true, false};
+constexpr uint16_t kReferenceTpWords[kIntervals] = {0x0004, 0x0214, 0x0010, 0x0200};
+constexpr int kXSourcesPerInterval = 3;
+constexpr int kOverrideEntries = 24;
+constexpr int kExtraMasked = 4;
+
+// Control points in groups 2 and 4 and an observe point in group 9, each on
+// a net of flops spread over both domains
+void add_test_points(PartitionConfig& part) {
+  auto net = [&](int inputs, int first_chain, ChainPosition target) {
+    PartitionNet declared;
+    for (int n = 0; n < inputs; ++n)
+      declared.inputs.push_back(
+          {(first_chain + 37 * n) % kNumChains, (5 * n + first_chain) % part.length});
+    declared.target = target;
+    part.nets.push_back(declared);
+    return int(part.nets.size()) - 1;
+  };
+  part.control_points.push_back({2, net(6, 11, {40, 120}), 4, {300, 17}});
+  part.control_points.push_back({4, net(5, 290, {420, 66}), 5, {-1, 0}});
+  part.observe_points.push_back({9, net(7, 150, {-1, 0}), {77, 150}});
+}
+
 RunSpec campaign_spec(bool partition_fault) {
   std::mt19937_64 rng(kRunSeed);
   RunSpec spec = basic_spec(kLength, kIntervals, kPatterns, kRunSeed);
   spec.cfg.retry_limit = 1;
   spec.cfg.stop_on_fail = true;
-  make_records(spec, rng);
+  spec.wdog_qch = kWdogQch;
+  spec.wdog_otp = kWdogOtp;
+  spec.wdog_reset = kWdogReset;
+  spec.wdog_progress = kWdogProgress;
+  add_test_points(spec.part);
+
+  // X sources live inside one interval's captures each, clear of its first
+  // and last, so that a retry's shift by one capture stays inside too
+  for (int i = 0; i < kIntervals; ++i)
+    for (int n = 0; n < kXSourcesPerInterval; ++n)
+      spec.part.xs.push_back(XSource{int(rng() % kNumChains), int(rng() % kLength),
+                                     i * kPatterns + 1, i * kPatterns + kPatterns - 2});
+  spec.records.resize(kIntervals);
+  for (int i = 0; i < kIntervals; ++i) {
+    IntervalRecord& record = spec.records[size_t(i)];
+    record.index = i;
+    record.cap = kReferenceCaptures[i];
+    record.low_toggle = kReferenceLowToggle[i];
+    record.tp_word = kReferenceTpWords[i];
+    record.seed = rng() | 1;
+  }
+
+  // Each mask also covers the next interval's X chains, which a retry of
+  // the interval unloads
+  std::vector<Bits512> x = x_masks(spec.cfg, spec.records, spec.part);
+  for (int i = 0; i < kIntervals; ++i) {
+    IntervalRecord& record = spec.records[size_t(i)];
+    record.mask = x[size_t(i)];
+    if (i + 1 < kIntervals)
+      for (int n = 0; n < kChainWords; ++n) record.mask[size_t(n)] |= x[size_t(i + 1)][size_t(n)];
+    for (int n = 0; n < kExtraMasked; ++n) set_bit(record.mask, int(rng() % kNumChains), true);
+
+    // Overrides mask more chains of a pattern and keep the base word's
+    if (kReferenceOverrides[i]) {
+      record.overrides = random_override_table(kOverrideEntries, kPatterns - 1, rng);
+      for (OverrideEntry& entry : record.overrides) entry.mask |= record.mask[size_t(entry.group)];
+    }
+  }
+  place_tables(spec.records);
+  good_signatures(spec.cfg, spec.records, spec.part);
   if (!partition_fault) return spec;
 
   // A stuck chain flop on an unmasked chain that the model sees as a fail
@@ -104,13 +187,57 @@ struct Outcome {
   bool handoff = false;
   uint64_t hold = 0;
   long long rh_req_at = -1;
+  long long handoff_gap = -1;  // detection to rh_req, -1 without a detection
   std::string missing;
 };
 
-// The safe state must outlast every wait of the exit. WDOG_RESET and
-// WDOG_QCH count at most 65,535 cycles, so a state held longer than that is
-// no exit that is still waiting.
-constexpr uint64_t kSafeHoldCycles = 65536;
+// Detection is the first cycle with the error pair set or the guard's exit
+// order. The order is read through VPI and is absent from the guard's own
+// netlist, where the error pair alone counts.
+class DetectionWatch {
+ public:
+  explicit DetectionWatch(Harness& h) : h_(h) {
+    if (h.signal_exists(kExitOrder)) exit_order_ = kExitOrder;
+  }
+
+  void step() {
+    if (detected_ < 0 && (h_.safe_err_p() || exit_ordered())) {
+      detected_ = (long long)h_.cycle();
+      if (h_.rh_req()) gap_ = 0;
+    }
+    if (detected_ >= 0 && gap_ < 0 && h_.rh_req()) gap_ = (long long)h_.cycle() - detected_;
+  }
+
+  void ticks(int count) {
+    for (int n = 0; n < count; ++n) {
+      h_.tick();
+      step();
+    }
+  }
+
+  bool detected() const { return detected_ >= 0; }
+  long long gap() const { return gap_; }
+
+ private:
+  static constexpr const char* kExitOrder = "top.uvl_top.u_guard.u_log.log_exit_run_q";
+
+  bool exit_ordered() {
+    if (exit_order_.empty()) return false;
+    std::vector<uint32_t> words;
+    return h_.read_signal(exit_order_, words) && !words.empty() && (words[0] & 1);
+  }
+
+  Harness& h_;
+  std::string exit_order_;
+  long long detected_ = -1;
+  long long gap_ = -1;
+};
+
+// The safe state must outlast every wait of the exit. A state held longer
+// than the run's four watchdogs together is no exit that is still waiting.
+constexpr uint64_t kSafeHoldCycles = 16384;
+static_assert(kSafeHoldCycles > kWdogQch + kWdogOtp + kWdogReset + kWdogProgress,
+              "the hold must outlast the exit's waits");
 constexpr int kResetCycles = 16;
 constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
 constexpr uint32_t kKnownCauses = (kCauseAbortQuiesce << 1) - 1;
@@ -223,14 +350,20 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   bool safe = false;
   uint64_t entry_cycle = 0;
   std::string missing;
+  DetectionWatch watch(h);
   while (!exited && !safe && h.cycle() - start_cycle < kWatchdogCycles) {
-    h.ticks(64);
+    watch.ticks(64);
     uint32_t status = h.read(kRegStatus);
     ended = !(status & 4) && (h.read(kRegResult) & 7) != kResultRunning;
 
     // The exit ends when the reset controller drops rh_ack
     if (ended)
-      exited = h.wait_for([&] { return !h.rh_req() && !h.clamp_en(); }, 4096, "exit");
+      exited = h.wait_for(
+          [&] {
+            watch.step();
+            return !h.rh_req() && !h.clamp_en();
+          },
+          4096, "exit");
     if (exited) break;
 
     missing = safe_state_ports(h);
@@ -261,6 +394,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
         if (!missing.empty()) outcome.ending = "none";
         outcome.hold = kSafeHoldCycles;
         outcome.missing = missing;
+        outcome.handoff_gap = watch.gap();
         if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
         return outcome;
       }
@@ -302,18 +436,28 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   if (!std::strncmp(outcome.kind, "did-not-end", 11)) outcome.missing = missing;
   if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
   outcome.errors = h.errors();
+
+  // A detection that ends in the exit must reach rh_req within the bound
+  outcome.handoff_gap = watch.gap();
+  bool detected =
+      !std::strcmp(outcome.kind, "self-check") || !std::strcmp(outcome.kind, "mismatch");
+  if (detected && !std::strcmp(outcome.ending, "exit") && watch.detected() &&
+      (watch.gap() < 0 || uint64_t(watch.gap()) > kHandoffBound)) {
+    outcome.kind = "late-rh-req";
+    outcome.missing = "rh_req";
+  }
   return outcome;
 }
 
 void print_outcome(const SiteFault& fault, const Outcome& outcome) {
   std::printf(
       "selffault %ld %d %d %s ending %s result %u cause 0x%05x error %u class 0x%08x%08x "
-      "status 0x%05x cycles %llu hold %llu rh_req_at %lld clamp %d handoff %d harness_errors %d "
-      "missing %s\n",
+      "status 0x%05x cycles %llu hold %llu rh_req_at %lld rh_gap %lld clamp %d handoff %d "
+      "harness_errors %d missing %s\n",
       fault.index, fault.site, fault.value, outcome.kind, outcome.ending, outcome.log.result & 7,
       outcome.log.cause, (outcome.log.status >> 16) & 1, outcome.log.class_hi,
       outcome.log.class_lo, outcome.log.status & 0x3FFFF, (unsigned long long)outcome.cycles,
-      (unsigned long long)outcome.hold, outcome.rh_req_at, int(outcome.clamp),
+      (unsigned long long)outcome.hold, outcome.rh_req_at, outcome.handoff_gap, int(outcome.clamp),
       int(outcome.handoff), outcome.errors,
       outcome.missing.empty() ? "-" : outcome.missing.c_str());
   std::fflush(stdout);
@@ -358,8 +502,26 @@ int test_selffault(const TestContext& t) {
   return errors;
 }
 
+// The reference run on the RTL against the model, without and with the
+// guard campaign's partition fault
+int test_selffault_reference(const TestContext& t) {
+  int errors = 0;
+  for (bool partition_fault : {false, true}) {
+    RunSpec spec = campaign_spec(partition_fault);
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    h.strict_timing = false;
+    RunPrediction p = run_and_check(h, spec);
+    expect_eq(h, "model result", uint64_t(p.result),
+              uint64_t(partition_fault ? kResultFail : kResultPass));
+    expect_eq(h, "X reached the MISR in the model", p.x_reached_misr, 0);
+    errors += h.errors();
+  }
+  return errors;
+}
+
 const bool registered = register_tests({
     {"selffault", test_selffault},
+    {"selffault_reference", test_selffault_reference},
 });
 
 }  // namespace
