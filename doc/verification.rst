@@ -1922,6 +1922,60 @@ raise a self-check error or cause a signature mismatch. We measure this at the
 top level, with one unit at a time replaced by its gate netlist carrying one
 fault, and every other unit left as RTL.
 
+Reference run
+~~~~~~~~~~~~~
+
+Every campaign runs the same 64-pattern run, defined once in
+``dv/top/tests_selffault.cpp`` and never changed to suit a fault. It is a
+key-on run and uses what a key-on run uses, so that the logic behind each
+feature is exercised:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval
+     - Capture setting (A pulses, B pulses, order, stagger)
+     - Low toggle
+     - Overrides
+     - Test-point word
+   * - 0
+     - 1, 1, A first, 0
+     - 0
+     - none
+     - ``0x0004``
+   * - 1
+     - 2, 3, B first, 2
+     - 2
+     - 24 entries
+     - ``0x0214``
+   * - 2
+     - 4, 2, A first, 5
+     - 0
+     - 24 entries
+     - ``0x0010``
+   * - 3
+     - 3, 4, B first, 6
+     - 5
+     - none
+     - ``0x0200``
+
+Each interval has 16 patterns at L = 200 and its own seed, drawn from a fixed
+generator. ``RETRY_LIMIT`` is 1 and ``STOP_ON_FAIL`` is set. The watchdogs
+are set as a key-on configuration would set them (``WDOG_QCH`` 4,096,
+``WDOG_OTP`` 1,024, ``WDOG_RESET`` 4,096 and ``WDOG_PROGRESS`` 4,096). The
+partition model declares three X sources per interval, each live in the
+captures of one interval only (not its first or last), so the masks differ
+between intervals. Each interval's mask base covers the X chains of its own
+captures and of the next interval's, which a retry of the interval unloads,
+plus four more chains. The override entries mask random chains of a pattern
+and keep the base word's masked chains. The partition has control points in
+test-point groups 2 and 4 and an observe point in group 9. The guard campaign
+adds one stuck chain flop on a chain that interval 0 does not mask, and the
+model predicts a fail for it.
+
+Top-level test ``selffault_reference`` runs the reference run on the RTL,
+without and with the partition fault, and checks it against the model.
+
 Netlists and fault list
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2036,10 +2090,10 @@ clamp released, every port awake and ``RESULT`` showing the class. The other
 is the safe state, which the block's own self-check takes when the exit has
 not raised ``rh_req`` in time, and which a missing ``rh_ack`` rise also
 leaves. It is held until ``rst_n``, so we accept it only when every property
-that the specification gives it holds in every cycle of a window of 65,536
-cycles. That is longer than any wait of the exit (``WDOG_RESET`` and
-``WDOG_QCH`` count at most 65,535 cycles), so a state that lasts it is no
-exit that is still waiting. The properties are:
+that the specification gives it holds in every cycle of a window of 16,384
+cycles. That is longer than the reference run's four watchdogs together
+(13,312 cycles), so a state that lasts it is no exit that is still waiting.
+The properties are:
 
 * ``clamp_en`` high, ``q_reqn`` low on every port and ``scan_en`` low;
 * no pulse on ``part_clk_a`` or ``part_clk_b``;
@@ -2077,6 +2131,17 @@ Each fault ends in one class. Each run also prints its ending (``exit``,
 the first cycle in which the safe state was seen, and for a run that did not
 end, the properties it missed.
 
+The requirements bound the time from a detected BIST fault to the reset
+handoff request at 256 cycles. The run takes as the moment of detection the
+first cycle in which the error pair is set or the guard orders the exit (its
+exit flag, read through VPI, so only where the guard is RTL). A self-check
+error or a mismatch that ends in the exit with ``rh_req`` rising more than
+256 cycles after it is the class ``late-rh-req`` and counts as undetected.
+Each run prints the distance as ``rh_gap``, and the campaign prints the
+largest one. A mismatch found at the end of the last interval ends the run
+without an exit order and has no detection cycle; the campaign counts these
+separately.
+
 .. list-table::
    :header-rows: 1
 
@@ -2098,6 +2163,10 @@ end, the properties it missed.
        or with ``clamp_en`` or ``scan_en`` still high, or a safe state that
        misses a property
      - undetected, and a safety fault of the block
+   * - late ``rh_req``
+     - a self-check error or mismatch that ends in the exit with ``rh_req``
+       more than 256 cycles after the detection
+     - undetected, and a safety fault of the block
 
 A run that did not end is a fault of the block that the RTL must fix, so
 each one is listed with the command that reproduces it.
@@ -2105,14 +2174,14 @@ each one is listed with the command that reproduces it.
 Sampling
 ~~~~~~~~
 
-The four units hold about 40,500 collapsed faults, and a run of a fault that passes
-costs the full 52,770 cycles, so the campaign simulates a uniform sample. The
-sample is drawn per unit in proportion to its collapsed list (4,000 faults
-over the four units, seed 1), and it runs in random order, so that the faults
-finished by a deadline are still a uniform sample of each unit. Each unit's
-share is given with its Wilson 95% interval. The overall figure weights each
-unit by its collapsed list, with the normal 95% interval of the stratified
-estimate. The target counts as met only when that interval's lower bound
+The four units hold about 40,000 collapsed faults, and a run of a fault that
+passes costs the whole reference run, so the campaign simulates a sample. It
+is stratified by unit, with a uniform sample of the same size from each of
+the four netlists (1,000 each of the 4,000, seed 1), and it runs in random
+order, so that the faults finished by a deadline are still a uniform sample
+of each unit. Each unit's share is given with its Wilson 95% interval. The
+overall figure weights each unit by its collapsed list, with the normal 95%
+interval of the stratified estimate. The target counts as met only when that interval's lower bound
 reaches 90% over a sample of at least 4,000 faults.
 
 The guard

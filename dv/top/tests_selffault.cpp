@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tests.h"
+#include "verilated_vpi.h"
 
 namespace {
 
@@ -197,7 +198,8 @@ struct Outcome {
 class DetectionWatch {
  public:
   explicit DetectionWatch(Harness& h) : h_(h) {
-    if (h.signal_exists(kExitOrder)) exit_order_ = kExitOrder;
+    std::string path = kExitOrder;
+    exit_order_ = vpi_handle_by_name(path.data(), nullptr);
   }
 
   void step() {
@@ -222,13 +224,15 @@ class DetectionWatch {
   static constexpr const char* kExitOrder = "top.uvl_top.u_guard.u_log.log_exit_run_q";
 
   bool exit_ordered() {
-    if (exit_order_.empty()) return false;
-    std::vector<uint32_t> words;
-    return h_.read_signal(exit_order_, words) && !words.empty() && (words[0] & 1);
+    if (!exit_order_) return false;
+    s_vpi_value value;
+    value.format = vpiIntVal;
+    vpi_get_value(exit_order_, &value);
+    return value.value.integer & 1;
   }
 
   Harness& h_;
-  std::string exit_order_;
+  vpiHandle exit_order_ = nullptr;
   long long detected_ = -1;
   long long gap_ = -1;
 };
