@@ -2358,6 +2358,45 @@ NAND that ``guard_access_log[65]`` feeds. The two lists took 43 s together
 on the shared machine, and the
 ``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
+Legal runs under the self-checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks added for the campaign (parity of the compactor stages and the
+tester level, cause 13, the capture-train count, cause 14, and the guard's
+copy of the low-toggle selection, cause 15) are only useful if a legal run
+never trips them. The ``check_*`` tests drive the corners those checks see
+and require the model's log, with no BIST fault and none of causes 13, 14 and
+15. ``check_capture_bist`` gives every legal capture setting to an interval,
+16 intervals a run with short windows (``L`` 1 to 3, ``P`` 1 to 3), random
+low-toggle shares and an intermittent interval in every other run.
+``check_capture_mfg`` runs every setting from the ``CAPTURE`` register in
+manufacturing mode with the tester attached. ``check_toggle_retry`` and
+``check_toggle_diag`` put each share 0 to 7 into an interval that is retried,
+fails with and without ``STOP_ON_FAIL``, or is re-run with its diagnostic
+table. In these BIST runs every window is named by the pattern its first
+shift loads, and its held groups and its capture train must be those of that
+pattern's own interval, retries and re-runs included.
+
+``check_abort_train`` and ``check_abort_train_mfg`` take an ``ABORT`` at
+every edge from three before a window's last shift to four after the next
+window's first shift, for the trains on both sides of an interval boundary
+with different settings, and expect aborted with cause 1 and a cut train that
+is a prefix of the committed one. ``check_abort_every_cycle`` takes one at
+every cycle from the clamp to the exit of a run with a retry.
+``check_droop_train`` and ``check_droop_train_mfg`` raise a droop warning at
+the same edges, under and over ``DROOP.LIMIT``. ``check_run_sequence`` runs
+quiesce cancels (deny, ``ABORT``, bad header), a mid-train ``ABORT`` and
+manufacturing runs back to back with BIST runs, without ``rst_n``.
+``check_mfg_tester`` and ``check_xmask`` cover X sources under mask bases
+and overrides, with one manufacturing run that leaves an X open for the
+tester to skip. The partition model drives every X bit as a random 0 or 1,
+so these are 2-state runs. They say nothing about X pessimism in 4-state
+simulation. A ``STAGGER`` of 7 is not legal, and the tests expect its
+refusal or the bad-record fault (cause 9) alone.
+
+All twelve pass on the RTL of release 1.1, which has none of these checks,
+in 0.5 to 11 s each (``make results/top/check_<name>``).
+
 What is not run
 ---------------
 

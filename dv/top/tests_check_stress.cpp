@@ -38,8 +38,8 @@ std::string capture_text(const CaptureCfg& cap) {
 }
 
 uint32_t capture_register(const CaptureCfg& cap) {
-  return uint32_t(cap.pulses_a - 1) | uint32_t(cap.pulses_b - 1) << 2 |
-         uint32_t(cap.b_first) << 4 | uint32_t(cap.stagger) << 5;
+  return uint32_t(cap.pulses_a - 1) | uint32_t(cap.pulses_b - 1) << 2 | uint32_t(cap.b_first) << 4 |
+         uint32_t(cap.stagger) << 5;
 }
 
 // A BIST fault or one of the three causes is the false alarm we look for
@@ -150,8 +150,7 @@ void expect_windows(Harness& h, const RunSpec& spec, const RunPrediction& p, boo
       continue;
     }
     const PatternId id = found->second;
-    flush_may_follow =
-        id.interval == spec.cfg.interval_last && id.pattern == spec.cfg.pattern_last;
+    flush_may_follow = id.interval == spec.cfg.interval_last && id.pattern == spec.cfg.pattern_last;
     named.insert({id.interval, id.pattern});
     const IntervalRecord& record = spec.records[size_t(id.interval)];
     const std::string where = "window " + std::to_string(w) + " (interval " +
@@ -297,14 +296,16 @@ int mfg_masks(MfgRunSpec& spec, std::mt19937_64& rng, int open_base_chains) {
   }
   spec.mfg.overrides = covering;
   int carrying = 0;
-  for (auto& entry : covering) carrying += free_run.x_chains[size_t(entry.pattern)][size_t(entry.group)] != 0;
+  for (auto& entry : covering)
+    carrying += free_run.x_chains[size_t(entry.pattern)][size_t(entry.group)] != 0;
   return carrying;
 }
 
 void mfg_configure(Harness& h, const MfgRunSpec& spec) {
   if (!h.write(kRegMode, spec.mode_register)) h.error("MODE write refused");
   if (!h.write(kRegRun, run_register(spec.cfg))) h.error("RUN write refused");
-  if (!h.write(kRegCapture, capture_register(spec.cfg.mfg_capture))) h.error("CAPTURE write refused");
+  if (!h.write(kRegCapture, capture_register(spec.cfg.mfg_capture)))
+    h.error("CAPTURE write refused");
   for (const auto& write : mfg_register_writes(spec.mfg))
     if (!h.write(write.first, write.second)) h.error("MFG register write refused");
 }
@@ -326,12 +327,12 @@ MfgResult run_mfg(Harness& h, const MfgRunSpec& spec) {
   h.begin_run();
   if (!h.write(kRegCtrl, kCtrlStart)) h.error("START refused");
   const uint64_t deadline = h.cycle() + 4 * result.prediction.tester_so.size() + 20000;
-  while (h.cycle() < deadline &&
-         !(h.rh_req_rise_count && h.handoff_done &&
-           (tester.finished() || h.cycle() > h.rh_req_rise_cycle + 2000)))
+  while (h.cycle() < deadline && !(h.rh_req_rise_count && h.handoff_done &&
+                                   (tester.finished() || h.cycle() > h.rh_req_rise_cycle + 2000)))
     h.tick();
   if (h.cycle() >= deadline) h.error("manufacturing run did not reach its handoff");
-  if (!tester.finished()) h.error("tester strobed " + std::to_string(tester.strobed()) + " slots only");
+  if (!tester.finished())
+    h.error("tester strobed " + std::to_string(tester.strobed()) + " slots only");
   h.wait_run_end(100000);
   h.ticks(16);
   h.tester = nullptr;
@@ -567,7 +568,8 @@ int test_check_toggle_diag(const TestContext& t) {
 // window, so L is at least 2.
 bool run_to_train(Harness& h, int length, int window, int offset) {
   const uint64_t before_last = uint64_t((window + 1) * length - 1);
-  if (!h.wait_for([&] { return h.shifts_this_run >= before_last; }, 40000, "the shift before the train"))
+  if (!h.wait_for([&] { return h.shifts_this_run >= before_last; }, 40000,
+                  "the shift before the train"))
     return false;
   const uint64_t last_shift = h.last_shift_cycle + 4;
   const uint64_t target = uint64_t(int64_t(last_shift) + offset);
@@ -580,7 +582,8 @@ bool run_to_train(Harness& h, int length, int window, int offset) {
 void abort_sweep(Harness& h, RunSpec& spec, int& cases, bool mfg, const MfgRunSpec* mfg_run) {
   const int length = spec.cfg.shift_len, patterns = spec.cfg.pattern_last + 1;
   for (int window = patterns - 1; window <= patterns; ++window) {
-    const CaptureCfg cap = mfg ? mfg_run->cfg.mfg_capture : spec.records[size_t(window / patterns)].cap;
+    const CaptureCfg cap =
+        mfg ? mfg_run->cfg.mfg_capture : spec.records[size_t(window / patterns)].cap;
     const int distance = capture_distance(cap, mfg ? 1 : 0, kScanEnK);
     for (int offset = -3; offset <= distance + 4; ++offset) {
       const int before = h.errors();
@@ -679,6 +682,99 @@ int test_check_abort_train_mfg(const TestContext& t) {
   return errors;
 }
 
+// ABORT taken at every cycle from the clamp to the end of a run whose
+// interval 1 mismatches once and is retried, with long trains that differ
+// across the boundaries. Before the exit it ends aborted with cause 1, and
+// cause 0 once the mismatch was seen. Once the exit has started, or after
+// the last shift, the run may end as the model predicts.
+int test_check_abort_every_cycle(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 2, patterns = 2, intervals = 3;
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  spec.cfg.retry_limit = 1;
+  spec.records.resize(size_t(intervals));
+  const CaptureCfg caps[3] = {{1, 4, false, 6}, {4, 4, true, 6}, {3, 1, true, 2}};
+  for (int i = 0; i < intervals; ++i) {
+    spec.records[size_t(i)].index = i;
+    spec.records[size_t(i)].seed = rng() | 1;
+    spec.records[size_t(i)].cap = caps[i];
+    spec.records[size_t(i)].low_toggle = 5 + i;
+  }
+  make_records(spec, rng, false);
+  pick_intermittent_fault(spec, rng, 1, patterns, 2 * patterns - 1);
+  Predictions p = predict_both(spec);
+  print_records(spec);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  if (p.after.result != kResultIntermittent) h.error("test setup: no intermittent fault found");
+
+  // Reference run without ABORT, for the span to sweep
+  h.power_on_reset();
+  load_image(h, spec);
+  configure(h, spec);
+  start(h);
+  uint64_t clamp = 0;
+  h.wait_for([&] { return h.clamp_en(); }, 2000, "clamp_en");
+  clamp = h.cycle() - h.start_cycle;
+  h.wait_run_end(100000);
+  h.ticks(16);
+  expect_either(h, read_log(h), p);
+  const uint64_t rh_req = h.rh_req_rise_cycle - h.start_cycle;
+  const uint64_t last_shift = h.last_shift_cycle - h.start_cycle;
+  std::printf("reference run: clamp %llu, last shift %llu, rh_req %llu cycles after START\n",
+              (unsigned long long)clamp, (unsigned long long)last_shift,
+              (unsigned long long)rh_req);
+  if (h.errors()) return h.errors();
+
+  int aborted = 0, finished = 0, wrong = 0;
+  for (uint64_t offset = clamp; offset <= rh_req + 4 && wrong < 5; ++offset) {
+    const int before = h.errors();
+    h.power_on_reset();
+    load_image(h, spec);
+    configure(h, spec);
+    start(h);
+    const uint64_t target = h.start_cycle + offset;
+    if (!h.wait_for([&] { return h.cycle() + 2 >= target; }, 100000, "the ABORT's setup phase"))
+      break;
+    const bool exit_started = h.rh_req_rise_count > 0;
+    h.start_apb(true, kRegCtrl, kCtrlAbort);
+    h.wait_for([&] { return h.apb_done(); }, 20, "ABORT write");
+    if (h.apb_last().slverr) h.error("ABORT refused");
+    const uint64_t abort_cycle = h.cycle();
+    if (h.wait_for([&] { return h.rh_req_rise_count > 0; }, 1000, "rh_req") && !exit_started &&
+        h.rh_req_rise_cycle > abort_cycle && h.rh_req_rise_cycle - abort_cycle > 256)
+      h.error("ABORT to rh_req over 256 cycles");
+    h.wait_run_end(100000);
+    h.ticks(16);
+    Log log = read_log(h);
+    expect_no_check_alarm(h, log);
+    expect_idle_outputs(h);
+    // The harness marks the handoff only after a shift
+    bool handoff = h.shifts_this_run ? h.handoff_done : !h.resetctl.ack && !h.resetctl.seen_req;
+    if (!handoff) h.error("reset handoff did not complete");
+    if ((log.result & 7) == kResultAborted) {
+      ++aborted;
+      if (exit_started) h.error("an ABORT in the exit was logged");
+      if (!(log.cause & kCauseAbort)) h.error("aborted run without cause 1");
+      if (log.cause & ~(kCauseAbort | kCauseMismatch))
+        h.error("CAUSE has bits the run cannot raise");
+      expect_error_pair(h, true);
+    } else {
+      ++finished;
+      if (!exit_started && offset < last_shift)
+        h.error("ABORT in the windows did not abort the run");
+      expect_either(h, log, p);
+    }
+    if (h.errors() != before) {
+      std::printf("failing case: ABORT taken %llu cycles after START: RESULT %u CAUSE 0x%05x\n",
+                  (unsigned long long)offset, log.result & 7, log.cause);
+      ++wrong;
+    }
+  }
+  std::printf("%d runs aborted, %d ended as the model predicts\n", aborted, finished);
+  return h.errors();
+}
+
 // A droop warning raised at each edge of a train and around it. Under
 // DROOP.LIMIT the run ends as the model predicts and the train keeps every
 // pulse; one held past LIMIT aborts with the droop cause alone.
@@ -735,8 +831,9 @@ int test_check_droop_train(const TestContext& t) {
           h.error("the train of window " + std::to_string(window) + " lost pulses");
         ++cases;
         if (h.errors() != before)
-          std::printf("failing case: warning %s LIMIT, window %d, raised %+d edges from its last shift\n",
-                      over_limit ? "over" : "under", window, offset);
+          std::printf(
+              "failing case: warning %s LIMIT, window %d, raised %+d edges from its last shift\n",
+              over_limit ? "over" : "under", window, offset);
       }
     }
   }
@@ -780,7 +877,8 @@ int test_check_droop_train_mfg(const TestContext& t) {
     expect_no_check_alarm(h, expect_stopped_run(h, stop));
     h.tester = nullptr;
     ++cases;
-    if (h.errors() != before) std::printf("failing case: warning raised %+d edges from the last shift\n", offset);
+    if (h.errors() != before)
+      std::printf("failing case: warning raised %+d edges from the last shift\n", offset);
   }
   std::printf("%d droop cases\n", cases);
   return h.errors();
@@ -898,8 +996,11 @@ int test_check_mfg_tester(const TestContext& t) {
     int length, intervals, patterns, x_sources;
     bool leave_x_open;
   };
-  const Shape shapes[] = {{16, 2, 4, 4, false}, {7, 4, 3, 6, false}, {1, 3, 2, 2, false},
-                          {24, 1, 6, 5, false}, {12, 2, 3, 3, true}};
+  const Shape shapes[] = {{16, 2, 4, 4, false},
+                          {7, 4, 3, 6, false},
+                          {1, 3, 2, 2, false},
+                          {24, 1, 6, 5, false},
+                          {12, 2, 3, 3, true}};
   int errors = 0;
   for (size_t n = 0; n < sizeof shapes / sizeof shapes[0]; ++n) {
     const Shape& shape = shapes[n];
@@ -915,8 +1016,8 @@ int test_check_mfg_tester(const TestContext& t) {
     }
     MfgRunSpec spec = mfg_spec(part, shape.intervals, shape.patterns, t.seed + n);
     spec.cfg.mfg_capture = random_capture(rng);
-    spec.mode_register = 1 | uint32_t(rng() % 2) << 1 | uint32_t(rng() % 2) << 2 |
-                         uint32_t(rng() % 4) << 4;
+    spec.mode_register =
+        1 | uint32_t(rng() % 2) << 1 | uint32_t(rng() % 2) << 2 | uint32_t(rng() % 4) << 4;
     mfg_streams(spec, rng, std::min(12, 2 * shape.length));
     int x_overrides = mfg_masks(spec, rng, 4);
     if (shape.leave_x_open) {
@@ -968,13 +1069,14 @@ int test_check_xmask(const TestContext& t) {
     // Whole-run X sources go under the base, single-capture ones in the odd
     // intervals under an override of their pattern only
     for (int g = 0; g < kChainGroups; ++g)
-      spec.part.xs.push_back(XSource{64 * g + int(rng() % 64), int(rng() % uint64_t(length)), 0,
-                                     1 << 30});
+      spec.part.xs.push_back(
+          XSource{64 * g + int(rng() % 64), int(rng() % uint64_t(length)), 0, 1 << 30});
     std::vector<std::pair<int, int>> single;  // chain, run pattern
     // Retries and re-runs come from interval 2 on and move the later capture
     // numbers, so those runs keep the single-capture sources in interval 1
     for (int n = 0; n < 4; ++n) {
-      int interval = variant == 2 ? 1 + 2 * int(rng() % 2) : 1, pattern = int(rng() % uint64_t(patterns));
+      int interval = variant == 2 ? 1 + 2 * int(rng() % 2) : 1,
+          pattern = int(rng() % uint64_t(patterns));
       int chain = int(rng() % kNumChains), capture = interval * patterns + pattern;
       spec.part.xs.push_back(XSource{chain, int(rng() % uint64_t(length)), capture, capture});
       single.push_back({chain, capture});
@@ -997,10 +1099,11 @@ int test_check_xmask(const TestContext& t) {
           merged = true;
         }
       if (!merged)
-        record.overrides.push_back(OverrideEntry{pattern, group,
-                                                 record.mask[size_t(group)] | uint64_t(1) << (entry.first % 64)});
-      std::sort(record.overrides.begin(), record.overrides.end(),
-                [](const OverrideEntry& a, const OverrideEntry& b) { return a.pattern < b.pattern; });
+        record.overrides.push_back(OverrideEntry{
+            pattern, group, record.mask[size_t(group)] | uint64_t(1) << (entry.first % 64)});
+      std::sort(
+          record.overrides.begin(), record.overrides.end(),
+          [](const OverrideEntry& a, const OverrideEntry& b) { return a.pattern < b.pattern; });
     }
     good_signatures(spec.cfg, spec.records, spec.part);
     if (variant == 1) good_diag_table(spec.cfg, spec.records, spec.part);
@@ -1040,6 +1143,7 @@ const bool registered = register_tests({
     {"check_toggle_diag", test_check_toggle_diag},
     {"check_abort_train", test_check_abort_train},
     {"check_abort_train_mfg", test_check_abort_train_mfg},
+    {"check_abort_every_cycle", test_check_abort_every_cycle},
     {"check_droop_train", test_check_droop_train},
     {"check_droop_train_mfg", test_check_droop_train_mfg},
     {"check_run_sequence", test_check_run_sequence},
