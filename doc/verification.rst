@@ -2382,7 +2382,8 @@ every edge from three before a window's last shift to four after the next
 window's first shift, for the trains on both sides of an interval boundary
 with different settings, and expect aborted with cause 1 and a cut train that
 is a prefix of the committed one. ``check_abort_every_cycle`` takes one at
-every cycle from the clamp to the exit of a run with a retry.
+every cycle from the clamp to the exit of a run with a retry, and
+``check_abort_every_cycle_diag`` of a run with diagnostic re-runs.
 ``check_droop_train`` and ``check_droop_train_mfg`` raise a droop warning at
 the same edges, under and over ``DROOP.LIMIT``. ``check_run_sequence`` runs
 quiesce cancels (deny, ``ABORT``, bad header), a mid-train ``ABORT`` and
@@ -2394,8 +2395,9 @@ so these are 2-state runs. They say nothing about X pessimism in 4-state
 simulation. A ``STAGGER`` of 7 is not legal, and the tests expect its
 refusal or the bad-record fault (cause 9) alone.
 
-All twelve pass on the RTL of release 1.1, which has none of these checks,
-in 0.5 to 11 s each (``make results/top/check_<name>``).
+All thirteen pass on the RTL of release 1.1, which has none of these
+checks, in 0.5 to 39 s each on the shared machine (``make
+build/results/top/check_<name>``).
 
 What is not run
 ---------------

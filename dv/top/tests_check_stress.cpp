@@ -683,15 +683,17 @@ int test_check_abort_train_mfg(const TestContext& t) {
 }
 
 // ABORT taken at every cycle from the clamp to the end of a run whose
-// interval 1 mismatches once and is retried, with long trains that differ
+// interval 1 mismatches once and is retried, or, with diag set, fails from
+// interval 1 on and is re-run with DIAG_EN, with long trains that differ
 // across the boundaries. Before the exit it ends aborted with cause 1, and
-// cause 0 once the mismatch was seen. Once the exit has started, or after
-// the last shift, the run may end as the model predicts.
-int test_check_abort_every_cycle(const TestContext& t) {
+// cause 0 once a mismatch was seen. Once the exit has started, or after the
+// last shift, the run may end as the model predicts.
+int run_abort_every_cycle(const TestContext& t, bool diag) {
   std::mt19937_64 rng(t.seed);
   const int length = 2, patterns = 2, intervals = 3;
   RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
   spec.cfg.retry_limit = 1;
+  spec.cfg.diag_en = diag;
   spec.records.resize(size_t(intervals));
   const CaptureCfg caps[3] = {{1, 4, false, 6}, {4, 4, true, 6}, {3, 1, true, 2}};
   for (int i = 0; i < intervals; ++i) {
@@ -701,12 +703,19 @@ int test_check_abort_every_cycle(const TestContext& t) {
     spec.records[size_t(i)].low_toggle = 5 + i;
   }
   make_records(spec, rng, false);
-  pick_intermittent_fault(spec, rng, 1, patterns, 2 * patterns - 1);
+  const int expected = diag ? kResultFail : kResultIntermittent;
+  if (diag) {
+    good_diag_table(spec.cfg, spec.records, spec.part);
+    place_tables(spec.records);
+    pick_fault(spec, rng, patterns, 1 << 30, kResultFail);
+  } else {
+    pick_intermittent_fault(spec, rng, 1, patterns, 2 * patterns - 1);
+  }
   Predictions p = predict_both(spec);
   print_records(spec);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  if (p.after.result != kResultIntermittent) h.error("test setup: no intermittent fault found");
+  if (p.after.result != expected) h.error("test setup: no fault found");
 
   // Reference run without ABORT, for the span to sweep
   h.power_on_reset();
@@ -718,7 +727,11 @@ int test_check_abort_every_cycle(const TestContext& t) {
   clamp = h.cycle() - h.start_cycle;
   h.wait_run_end(100000);
   h.ticks(16);
-  expect_either(h, read_log(h), p);
+  const RunPrediction& reference = expect_either(h, read_log(h), p);
+  if (diag) {
+    expect_diag_log(h, reference);
+    if (reference.diag_rerun_windows.empty()) h.error("test setup: the model runs no re-run");
+  }
   const uint64_t rh_req = h.rh_req_rise_cycle - h.start_cycle;
   const uint64_t last_shift = h.last_shift_cycle - h.start_cycle;
   std::printf("reference run: clamp %llu, last shift %llu, rh_req %llu cycles after START\n",
@@ -773,6 +786,11 @@ int test_check_abort_every_cycle(const TestContext& t) {
   }
   std::printf("%d runs aborted, %d ended as the model predicts\n", aborted, finished);
   return h.errors();
+}
+
+int test_check_abort_every_cycle(const TestContext& t) { return run_abort_every_cycle(t, false); }
+int test_check_abort_every_cycle_diag(const TestContext& t) {
+  return run_abort_every_cycle(t, true);
 }
 
 // A droop warning raised at each edge of a train and around it. Under
@@ -1144,6 +1162,7 @@ const bool registered = register_tests({
     {"check_abort_train", test_check_abort_train},
     {"check_abort_train_mfg", test_check_abort_train_mfg},
     {"check_abort_every_cycle", test_check_abort_every_cycle},
+    {"check_abort_every_cycle_diag", test_check_abort_every_cycle_diag},
     {"check_droop_train", test_check_droop_train},
     {"check_droop_train_mfg", test_check_droop_train_mfg},
     {"check_run_sequence", test_check_run_sequence},
