@@ -1,6 +1,4 @@
-// Legal corners of the concurrent self-checks: compactor and tester-level
-// parity (cause 13), the capture-train count (cause 14) and the low-toggle
-// guard copy (cause 15) must stay quiet in every one of them
+// Legal runs that must raise none of causes 13, 14 and 15
 #include <algorithm>
 #include <cstdio>
 #include <functional>
@@ -563,9 +561,9 @@ int test_check_toggle_diag(const TestContext& t) {
 
 // Stops at every cycle of a capture train
 
-// Runs up to a point given in edges from the last shift edge s of window
-// `window`, and calls `act` there. The shift before s must be in the same
-// window, so L is at least 2.
+// Runs until a write started now is taken `offset` edges from the last
+// shift edge of `window`. The shift before it must be in the same window,
+// so L is at least 2.
 bool run_to_train(Harness& h, int length, int window, int offset) {
   const uint64_t before_last = uint64_t((window + 1) * length - 1);
   if (!h.wait_for([&] { return h.shifts_this_run >= before_last; }, 40000,
@@ -579,7 +577,8 @@ bool run_to_train(Harness& h, int length, int window, int offset) {
 // Two trains on either side of an interval boundary, with the settings of
 // interval 0 and 1, and an ABORT whose write is taken at each edge from three
 // before the last shift to four after the next window's first shift
-void abort_sweep(Harness& h, RunSpec& spec, int& cases, bool mfg, const MfgRunSpec* mfg_run) {
+void abort_sweep(Harness& h, RunSpec& spec, int& cases, int& cut, bool mfg,
+                 const MfgRunSpec* mfg_run) {
   const int length = spec.cfg.shift_len, patterns = spec.cfg.pattern_last + 1;
   for (int window = patterns - 1; window <= patterns; ++window) {
     const CaptureCfg cap =
@@ -620,6 +619,16 @@ void abort_sweep(Harness& h, RunSpec& spec, int& cases, bool mfg, const MfgRunSp
       Log log = expect_stopped_run(h, stop);
       expect_no_check_alarm(h, log);
       h.tester = nullptr;
+
+      // The train is cut at a pulse boundary, so what ran is a prefix of it
+      if (h.windows.size() > size_t(window)) {
+        auto ran = h.windows[size_t(window)].pulses;
+        auto full = capture_schedule(cap, kScanEnK);
+        if (ran.size() > full.size() ||
+            !same_train(ran, std::vector<CapturePulse>(full.begin(), full.begin() + ran.size())))
+          h.error("the cut train is no prefix of " + capture_text(cap));
+        cut += !ran.empty() && ran.size() < full.size();
+      }
       ++cases;
       if (h.errors() != before)
         std::printf("failing case: window %d, ABORT taken %+d edges from its last shift, %s\n",
@@ -636,7 +645,7 @@ int test_check_abort_train(const TestContext& t) {
       {CaptureCfg{4, 1, true, 0}, CaptureCfg{2, 3, false, 3}},
       {CaptureCfg{3, 2, false, 5}, CaptureCfg{1, 1, true, 0}},
   };
-  int errors = 0, cases = 0;
+  int errors = 0, cases = 0, cut = 0;
   for (size_t n = 0; n < pairs.size(); ++n) {
     std::mt19937_64 rng(t.seed + n);
     RunSpec spec = basic_spec(3, 3, 2, t.seed + n);
@@ -651,10 +660,14 @@ int test_check_abort_train(const TestContext& t) {
     std::printf("--- %s, then %s\n", capture_text(pairs[n].first).c_str(),
                 capture_text(pairs[n].second).c_str());
     Harness h(t.argc, t.argv, t.seed + n, faulty(spec));
-    abort_sweep(h, spec, cases, false, nullptr);
+    abort_sweep(h, spec, cases, cut, false, nullptr);
     errors += h.errors();
   }
-  std::printf("%d ABORT cases\n", cases);
+  std::printf("%d ABORT cases, %d cut a train short\n", cases, cut);
+  if (!cut) {
+    std::printf("ERROR no ABORT cut a train short\n");
+    ++errors;
+  }
   return errors;
 }
 
@@ -662,7 +675,7 @@ int test_check_abort_train(const TestContext& t) {
 int test_check_abort_train_mfg(const TestContext& t) {
   const std::vector<CaptureCfg> settings = {CaptureCfg{1, 4, false, 6}, CaptureCfg{4, 4, true, 6},
                                             CaptureCfg{2, 1, true, 2}};
-  int errors = 0, cases = 0;
+  int errors = 0, cases = 0, cut = 0;
   for (size_t n = 0; n < settings.size(); ++n) {
     std::mt19937_64 rng(t.seed + n);
     PartitionConfig part;
@@ -675,10 +688,14 @@ int test_check_abort_train_mfg(const TestContext& t) {
     RunSpec spec = basic_spec(3, 3, 2, t.seed + n);
     std::printf("--- manufacturing, %s\n", capture_text(settings[n]).c_str());
     Harness h(t.argc, t.argv, t.seed + n, part);
-    abort_sweep(h, spec, cases, true, &mfg);
+    abort_sweep(h, spec, cases, cut, true, &mfg);
     errors += h.errors();
   }
-  std::printf("%d ABORT cases\n", cases);
+  std::printf("%d ABORT cases, %d cut a train short\n", cases, cut);
+  if (!cut) {
+    std::printf("ERROR no ABORT cut a train short\n");
+    ++errors;
+  }
   return errors;
 }
 
@@ -795,7 +812,7 @@ int test_check_abort_every_cycle_diag(const TestContext& t) {
 
 // A droop warning raised at each edge of a train and around it. Under
 // DROOP.LIMIT the run ends as the model predicts and the train keeps every
-// pulse; one held past LIMIT aborts with the droop cause alone.
+// pulse, and one held past LIMIT aborts with the droop cause alone.
 int test_check_droop_train(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   const int length = 3, patterns = 2;
