@@ -2384,8 +2384,9 @@ with different settings, and expect aborted with cause 1 and a cut train that
 is a prefix of the committed one. ``check_abort_every_cycle`` takes one at
 every cycle from the clamp to the exit of a run with a retry, and
 ``check_abort_every_cycle_diag`` of a run with diagnostic re-runs.
-``check_droop_train`` and ``check_droop_train_mfg`` raise a droop warning at
-the same edges, under and over ``DROOP.LIMIT``. ``check_run_sequence`` runs
+``check_droop_train`` raises a droop warning at the same edges for a pause
+under ``DROOP.LIMIT``, and at every third one for a pause over it, and
+``check_droop_train_mfg`` at every edge of a manufacturing train. ``check_run_sequence`` runs
 quiesce cancels (deny, ``ABORT``, bad header), a mid-train ``ABORT`` and
 manufacturing runs back to back with BIST runs, without ``rst_n``.
 ``check_mfg_tester`` and ``check_xmask`` cover X sources under mask bases
