@@ -2133,14 +2133,16 @@ end, the properties it missed.
 
 The requirements bound the time from a detected BIST fault to the reset
 handoff request at 256 cycles. The run takes as the moment of detection the
-first cycle in which the error pair is set or the guard orders the exit (its
-exit flag, read through VPI, so only where the guard is RTL). A self-check
-error or a mismatch that ends in the exit with ``rh_req`` rising more than
-256 cycles after it is the class ``late-rh-req`` and counts as undetected.
-Each run prints the distance as ``rh_gap``, and the campaign prints the
-largest one. A mismatch found at the end of the last interval ends the run
-without an exit order and has no detection cycle; the campaign counts these
-separately.
+first cycle in which the guard orders the exit (after a BIST fault or an
+abort) or the stop (after a final fail with ``STOP_ON_FAIL``). Both flags are
+read through VPI, so the check is made only where the guard is RTL, and not
+in the guard's own campaign. A handoff already requested by then counts as in
+time. A self-check error or a mismatch that ends in the exit with ``rh_req``
+rising more than 256 cycles after the detection is the class
+``late-rh-req`` and counts as undetected. Each run prints the distance as
+``rh_gap``, and the campaign prints the largest one. A mismatch found at the
+end of the last interval ends the run without a stop and has no detection
+cycle; the campaign counts these separately.
 
 .. list-table::
    :header-rows: 1

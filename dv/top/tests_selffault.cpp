@@ -192,20 +192,21 @@ struct Outcome {
   std::string missing;
 };
 
-// Detection is the first cycle with the error pair set or the guard's exit
-// order. The order is read through VPI and is absent from the guard's own
-// netlist, where the error pair alone counts.
+// Detection is the first cycle of the guard's exit order (a BIST fault or an
+// abort) or of its stop after a final fail. Both are read through VPI and
+// are absent from the guard's own netlist, where nothing is checked. A
+// handoff already requested by then counts as in time.
 class DetectionWatch {
  public:
-  explicit DetectionWatch(Harness& h) : h_(h) {
-    std::string path = kExitOrder;
-    exit_order_ = vpi_handle_by_name(path.data(), nullptr);
+  explicit DetectionWatch(Harness& h) : h_(h), rises_(h.rh_req_rise_count) {
+    exit_order_ = handle("top.uvl_top.u_guard.u_log.log_exit_run_q");
+    stop_order_ = handle("top.uvl_top.u_guard.u_log.log_stop_q");
   }
 
   void step() {
-    if (detected_ < 0 && (h_.safe_err_p() || exit_ordered())) {
+    if (detected_ < 0 && (high(exit_order_) || high(stop_order_))) {
       detected_ = (long long)h_.cycle();
-      if (h_.rh_req()) gap_ = 0;
+      if (h_.rh_req() || h_.rh_req_rise_count != rises_) gap_ = 0;
     }
     if (detected_ >= 0 && gap_ < 0 && h_.rh_req()) gap_ = (long long)h_.cycle() - detected_;
   }
@@ -221,18 +222,20 @@ class DetectionWatch {
   long long gap() const { return gap_; }
 
  private:
-  static constexpr const char* kExitOrder = "top.uvl_top.u_guard.u_log.log_exit_run_q";
+  static vpiHandle handle(std::string path) { return vpi_handle_by_name(path.data(), nullptr); }
 
-  bool exit_ordered() {
-    if (!exit_order_) return false;
+  static bool high(vpiHandle signal) {
+    if (!signal) return false;
     s_vpi_value value;
     value.format = vpiIntVal;
-    vpi_get_value(exit_order_, &value);
+    vpi_get_value(signal, &value);
     return value.value.integer & 1;
   }
 
   Harness& h_;
+  uint64_t rises_;
   vpiHandle exit_order_ = nullptr;
+  vpiHandle stop_order_ = nullptr;
   long long detected_ = -1;
   long long gap_ = -1;
 };
