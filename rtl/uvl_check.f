@@ -25,4 +25,6 @@ rtl/check/uvl_cover_access.sv
 rtl/check/uvl_cover_xmask.sv
 rtl/check/uvl_cover_diag.sv
 rtl/check/uvl_cover_handshake.sv
+rtl/check/uvl_cover_compact.sv
+rtl/check/uvl_cover_misr.sv
 rtl/check/uvl_cover_binds.sv

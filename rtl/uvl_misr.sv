@@ -5,7 +5,9 @@
 // The last shift of every pattern takes a tagged snapshot for the guard and the
 // diagnostics. A parity predicted from the MISR's own next-state equations and
 // the compactor's word parity follows both registers, and a mismatch is latched
-// as an error until reset. In manufacturing mode the MISR stays idle.
+// as an error until reset, together with the compactor's own check error and
+// a parity check of the snapshot tag. In manufacturing mode the MISR stays
+// idle, but the error still latches.
 module uvl_misr
   import uvl_pkg::*;
 (
@@ -34,6 +36,8 @@ module uvl_misr
   logic                  misr_snapshot_parity_q;
   logic                  misr_snapshot_parity_actual;
   win_tag_t              misr_snapshot_tag_q;
+  logic                  misr_snapshot_tag_parity_q;
+  logic                  misr_snapshot_tag_error;
 
   assign misr_fold = compact_misr_data.valid & compact_misr_data.tag.unload_valid
                    & (access_misr_mode == MODE_BIST);
@@ -76,6 +80,7 @@ module uvl_misr
   // what catches a fault in its hold path.
   assign misr_parity_actual          = ^misr_signature_q;
   assign misr_snapshot_parity_actual = ^misr_snapshot_q;
+  assign misr_snapshot_tag_error     = (^misr_snapshot_tag_q) ^ misr_snapshot_tag_parity_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,6 +88,8 @@ module uvl_misr
     end else if (misr_parity_actual != misr_parity_q) begin
       misr_parity_error_q <= 1'b1;
     end else if (misr_snapshot_parity_actual != misr_snapshot_parity_q) begin
+      misr_parity_error_q <= 1'b1;
+    end else if (misr_snapshot_tag_error || compact_misr_data.check_error) begin
       misr_parity_error_q <= 1'b1;
     end
   end
@@ -98,13 +105,15 @@ module uvl_misr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      misr_snapshot_q        <= '0;
-      misr_snapshot_parity_q <= 1'b0;
-      misr_snapshot_tag_q    <= '0;
+      misr_snapshot_q            <= '0;
+      misr_snapshot_parity_q     <= 1'b0;
+      misr_snapshot_tag_q        <= '0;
+      misr_snapshot_tag_parity_q <= 1'b0;
     end else if (misr_fold && misr_fold_last) begin
-      misr_snapshot_q        <= misr_signature_d;
-      misr_snapshot_parity_q <= misr_parity_d;
-      misr_snapshot_tag_q    <= compact_misr_data.tag;
+      misr_snapshot_q            <= misr_signature_d;
+      misr_snapshot_parity_q     <= misr_parity_d;
+      misr_snapshot_tag_q        <= compact_misr_data.tag;
+      misr_snapshot_tag_parity_q <= compact_misr_data.tag_parity;
     end
   end
 

@@ -470,11 +470,15 @@ package uvl_pkg;
   // uvl_compact -> uvl_misr
   // parity is the XOR of the diagnostic group parities of the same sample,
   // which equals the parity of data because every column has three inputs.
+  // tag_parity is the parity of tag, predicted where the tag enters the
+  // compactor. check_error is the compactor's own sticky parity error.
   typedef struct packed {
     logic              valid;
     logic [MISR_W-1:0] data;
     logic              parity;
     win_tag_t          tag;
+    logic              tag_parity;
+    logic              check_error;
   } compact_misr_t;
 
   // uvl_misr -> uvl_guard

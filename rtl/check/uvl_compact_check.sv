@@ -70,6 +70,21 @@ module uvl_compact_check
   assert property (@(posedge clk) disable iff (!rst_n)
       compact_misr_data.valid |-> compact_misr_data.parity == (^compact_misr_data.data));
 
+  a_tag_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compact_misr_data.tag_parity == (^compact_misr_data.tag));
+
+  // Parity checks of the pipeline, never raised in a legal run
+  a_check_error_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(compact_misr_data.check_error));
+
+  a_no_check_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !compact_misr_data.check_error);
+
+  a_check_error_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compact_misr_data.check_error |=> compact_misr_data.check_error);
+
   // Tester framing
   a_sync_only_mfg :
   assert property (@(posedge clk) disable iff (!rst_n) seq_tester_frame.sync |-> mode_mfg);

@@ -8,3 +8,5 @@ bind uvl_access_regs uvl_cover_access u_cover_access (.*);
 bind uvl_xmask uvl_cover_xmask u_cover_xmask (.*);
 bind uvl_diag uvl_cover_diag u_cover_diag (.*);
 bind uvl_handshake uvl_cover_handshake u_cover_handshake (.*);
+bind uvl_compact uvl_cover_compact u_cover_compact (.*);
+bind uvl_misr uvl_cover_misr u_cover_misr (.*);

@@ -12,7 +12,9 @@ module uvl_misr_check
     input logic          [MISR_W-1:0] misr_signature_q,
     input logic                       misr_parity_q,
     input logic          [MISR_W-1:0] misr_snapshot_q,
-    input logic                       misr_snapshot_parity_q
+    input logic                       misr_snapshot_parity_q,
+    input win_tag_t                   misr_snapshot_tag_q,
+    input logic                       misr_snapshot_tag_parity_q
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -30,6 +32,15 @@ module uvl_misr_check
 
   a_snapshot_parity_agrees :
   assert property (@(posedge clk) disable iff (!rst_n) misr_snapshot_parity_q == ^misr_snapshot_q);
+
+  a_snapshot_tag_parity_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misr_snapshot_tag_parity_q == ^misr_snapshot_tag_q);
+
+  // The compactor's check error reaches the guard in both modes
+  a_check_error_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compact_misr_data.check_error |=> misr_guard_sig.parity_error);
 
   a_word_parity :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,11 +8,33 @@
 // each of the 512 chains, drive random X-like values on masked chains
 // against a fixed unmasked pattern, and play manufacturing runs on the slot
 // grid, where tester_so must show the sync words and the tester values in
-// exactly the slots and edges that the specification gives.
+// exactly the slots and edges that the specification gives. The parity
+// check error must stay clear through all of that, and the last phase flips
+// one bit of each checked register in turn, in both modes, and expects the
+// error on the next edge and until reset.
 module tb_compact;
   import uvl_pkg::*;
 
   bind uvl_compact uvl_compact_check u_compact_check (.*);
+
+  // Registers with a parity check, by name for the fault phase
+  typedef enum int {
+    REG_CHAIN_S0,
+    REG_CHAIN_PARITY_S0,
+    REG_TAG_S0,
+    REG_TAG_PARITY_S0,
+    REG_SPACE_S1,
+    REG_GROUPS_S1,
+    REG_TAG_S1,
+    REG_TAG_PARITY_S1,
+    REG_TESTER_S2,
+    REG_TESTER_PARITY_S2,
+    REG_DELAY_DATA,
+    REG_DELAY_PARITY,
+    REG_TESTER_SO,
+    REG_TESTER_SO_PARITY,
+    REG_COUNT
+  } checked_reg_e;
 
   // The models update with blocking assignments at the clock edge, and the
   // reset pulses use random delays that are never zero.
@@ -31,6 +53,7 @@ module tb_compact;
   int unsigned                      error_count;
   int unsigned                      cycle_count;
   int unsigned                      word_check_count;
+  logic                             check_outputs;
 
   logic          [  NUM_CHAINS-1:0] chain_so;
   seq_unload_t                      seq_unload_tag;
@@ -144,7 +167,10 @@ module tb_compact;
   always @(negedge clk) begin
     logic       valid_expected;
     logic [7:0] tester_expected;
-    if (rst_n) begin
+    if (rst_n && check_outputs) begin
+      if (compact_misr_data.check_error !== 1'b0) begin
+        report_error("parity check error in a fault-free run");
+      end
       tester_expected = tester_at.exists(cycle_count) ? tester_at[cycle_count] : 8'h00;
       if (tester_so !== tester_expected) begin
         report_error($sformatf("tester_so %h, expected %h", tester_so, tester_expected));
@@ -176,6 +202,9 @@ module tb_compact;
         end
         if (compact_misr_data.tag !== expect_queue[0].tag) begin
           report_error("tag did not travel with its word");
+        end
+        if (compact_misr_data.tag_parity !== ^expect_queue[0].tag) begin
+          report_error("tag parity differs from the parity of the expected tag");
         end
         void'(expect_queue.pop_front());
       end
@@ -276,12 +305,169 @@ module tb_compact;
     repeat (20) cycle();
   endtask
 
+  // One bit of a checked register flipped for one edge. The simulator forces
+  // whole variables only, so each register is forced to its own value with
+  // one bit flipped. The forced values are static because a force may not
+  // read automatic variables.
+  logic     [                                       NUM_CHAINS-1:0] forced_chain;
+  logic     [                                           MISR_W-1:0] forced_space;
+  logic     [                                  NUM_DIAG_GROUPS-1:0] forced_groups;
+  win_tag_t                                                         forced_tag;
+  logic     [                                     NUM_CHANNELS-1:0] forced_tester;
+  logic     [SLOT_CYCLES*TESTER_OUT_LATENCY_SLOTS*NUM_CHANNELS-1:0] forced_delay_data;
+  logic     [             SLOT_CYCLES*TESTER_OUT_LATENCY_SLOTS-1:0] forced_delay_parity;
+  logic                                                             forced_bit;
+
+  task automatic force_flip(input checked_reg_e target);
+    case (target)
+      REG_CHAIN_S0: begin
+        forced_chain = dut.compact_chain_so_s0_q ^
+            (NUM_CHAINS'(1) << $urandom_range(0, NUM_CHAINS - 1));
+        force dut.compact_chain_so_s0_q = forced_chain;
+      end
+      REG_CHAIN_PARITY_S0: begin
+        forced_bit = !dut.compact_chain_parity_s0_q;
+        force dut.compact_chain_parity_s0_q = forced_bit;
+      end
+      REG_TAG_S0: begin
+        forced_tag = dut.compact_tag_s0_q ^
+            win_tag_t'(1 << $urandom_range(0, $bits(win_tag_t) - 1));
+        force dut.compact_tag_s0_q = forced_tag;
+      end
+      REG_TAG_PARITY_S0: begin
+        forced_bit = !dut.compact_tag_parity_s0_q;
+        force dut.compact_tag_parity_s0_q = forced_bit;
+      end
+      REG_SPACE_S1: begin
+        forced_space = dut.compact_space_s1_q ^ (MISR_W'(1) << $urandom_range(0, MISR_W - 1));
+        force dut.compact_space_s1_q = forced_space;
+      end
+      REG_GROUPS_S1: begin
+        forced_groups = dut.compact_parity_s1_q ^
+            (NUM_DIAG_GROUPS'(1) << $urandom_range(0, NUM_DIAG_GROUPS - 1));
+        force dut.compact_parity_s1_q = forced_groups;
+      end
+      REG_TAG_S1: begin
+        forced_tag = dut.compact_tag_s1_q ^
+            win_tag_t'(1 << $urandom_range(0, $bits(win_tag_t) - 1));
+        force dut.compact_tag_s1_q = forced_tag;
+      end
+      REG_TAG_PARITY_S1: begin
+        forced_bit = !dut.compact_tag_parity_s1_q;
+        force dut.compact_tag_parity_s1_q = forced_bit;
+      end
+      REG_TESTER_S2: begin
+        forced_tester = dut.compact_tester_s2_q ^
+            (NUM_CHANNELS'(1) << $urandom_range(0, NUM_CHANNELS - 1));
+        force dut.compact_tester_s2_q = forced_tester;
+      end
+      REG_TESTER_PARITY_S2: begin
+        forced_bit = !dut.compact_tester_parity_s2_q;
+        force dut.compact_tester_parity_s2_q = forced_bit;
+      end
+      REG_DELAY_DATA: begin
+        forced_delay_data = dut.compact_delay_data_q ^
+            ($bits(forced_delay_data)'(1) << $urandom_range(0, $bits(forced_delay_data) - 1));
+        force dut.compact_delay_data_q = forced_delay_data;
+      end
+      REG_DELAY_PARITY: begin
+        forced_delay_parity = dut.compact_delay_parity_q ^
+            ($bits(forced_delay_parity)'(1) << $urandom_range(0, $bits(forced_delay_parity) - 1));
+        force dut.compact_delay_parity_q = forced_delay_parity;
+      end
+      REG_TESTER_SO: begin
+        forced_tester = dut.tester_so_q ^ (NUM_CHANNELS'(1) << $urandom_range(0, NUM_CHANNELS - 1));
+        force dut.tester_so_q = forced_tester;
+      end
+      default: begin
+        forced_bit = !dut.compact_tester_so_parity_q;
+        force dut.compact_tester_so_parity_q = forced_bit;
+      end
+    endcase
+  endtask
+
+  task automatic release_all();
+    release dut.compact_chain_so_s0_q;
+    release dut.compact_chain_parity_s0_q;
+    release dut.compact_tag_s0_q;
+    release dut.compact_tag_parity_s0_q;
+    release dut.compact_space_s1_q;
+    release dut.compact_parity_s1_q;
+    release dut.compact_tag_s1_q;
+    release dut.compact_tag_parity_s1_q;
+    release dut.compact_tester_s2_q;
+    release dut.compact_tester_parity_s2_q;
+    release dut.compact_delay_data_q;
+    release dut.compact_delay_parity_q;
+    release dut.tester_so_q;
+    release dut.compact_tester_so_parity_q;
+  endtask
+
+  // A flip in the delay line is seen at its end, up to the line's length later
+  localparam int unsigned DelayCycles = SLOT_CYCLES * TESTER_OUT_LATENCY_SLOTS;
+
+  task automatic check_flip(input checked_reg_e target, input mode_e mode);
+    int unsigned waited;
+    check_outputs = 1'b0;
+    $assertoff;
+    access_compact_mode = mode;
+    // Load every stage down to the end of the delay line first
+    random_traffic(4);
+    repeat (DelayCycles + 4) cycle();
+    repeat ($urandom_range(0, 3)) cycle();
+    if (compact_misr_data.check_error !== 1'b0) begin
+      report_error($sformatf("check error before the flip of register %0d", target));
+    end
+    force_flip(target);
+    @(posedge clk);
+    #1;
+    release_all();
+    waited = 0;
+    while (compact_misr_data.check_error !== 1'b1 && waited < DelayCycles) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    if (compact_misr_data.check_error !== 1'b1) begin
+      report_error($sformatf("flip of register %0d in mode %0d not caught", target, mode));
+    end else if (waited != 0 && target != REG_DELAY_DATA && target != REG_DELAY_PARITY) begin
+      report_error($sformatf("flip of register %0d caught %0d cycles late", target, waited));
+    end
+    // Traffic cannot clear it, only reset
+    random_traffic(3);
+    if (compact_misr_data.check_error !== 1'b1) begin
+      report_error($sformatf("check error of register %0d did not stay set", target));
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n               = 1'b1;
+    access_compact_mode = MODE_BIST;
+    drive_quiet();
+    cycle();
+    $asserton;
+    check_outputs = 1'b1;
+  endtask
+
+  // Before the first sample after reset the unloaded registers are not checked
+  task automatic check_quiet_after_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (DelayCycles + 8) cycle();
+    if (compact_misr_data.check_error !== 1'b0) begin
+      report_error("check error after reset before any sample");
+    end
+  endtask
+
   initial begin
     logic [NUM_CHAINS-1:0] base_response;
     logic [NUM_CHAINS-1:0] x_mask;
     logic [          63:0] columns_seen  [$];
     error_count      = 0;
     word_check_count = 0;
+    check_outputs    = 1'b1;
     seed             = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -376,6 +562,16 @@ module tb_compact;
       mfg_run($urandom_range(2, 5), $urandom_range(1, 8), $urandom_range(0, 4));
     end
     if (tester_value_count < 200) report_error("too few tester values checked");
+
+    // Every checked register flipped in both modes
+    check_quiet_after_reset();
+    for (int round = 0; round < 2; round++) begin
+      for (int target = 0; target < REG_COUNT; target++) begin
+        check_flip(checked_reg_e'(target), MODE_BIST);
+        check_flip(checked_reg_e'(target), MODE_MFG);
+      end
+    end
+    random_traffic(100);
 
     $display("tb_compact: %0d words checked", word_check_count);
     if (word_check_count == 0) report_error("no word was checked");

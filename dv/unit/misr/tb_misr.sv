@@ -11,7 +11,9 @@
 // folds two chain errors through their compactor columns from the table and
 // expects a nonzero signature. The last phases plant a word whose compactor
 // parity is wrong, and force one snapshot or MISR flop, and expect the parity
-// duplicate to report each in the next cycle.
+// duplicate to report each in the next cycle. The compactor's check error, a
+// snapshot tag whose parity is wrong and a forced snapshot tag flop must each
+// set the parity error on the next edge in both modes.
 module tb_misr;
   import uvl_pkg::*;
 
@@ -39,6 +41,8 @@ module tb_misr;
   compact_misr_t compact_misr_stim;
   compact_misr_t compact_misr_data;
   logic          parity_flip;
+  logic          tag_parity_flip;
+  logic          compactor_error;
   misr_guard_t   misr_guard_sig;
 
   initial begin
@@ -147,8 +151,10 @@ module tb_misr;
   // The word's parity is the one a fault-free compactor sends, unless
   // parity_flip plants a fault in one of its column XOR trees.
   always_comb begin
-    compact_misr_data        = compact_misr_stim;
-    compact_misr_data.parity = (^compact_misr_stim.data) ^ parity_flip;
+    compact_misr_data             = compact_misr_stim;
+    compact_misr_data.parity      = (^compact_misr_stim.data) ^ parity_flip;
+    compact_misr_data.tag_parity  = (^compact_misr_stim.tag) ^ tag_parity_flip;
+    compact_misr_data.check_error = compactor_error;
   end
 
   task automatic drive_idle();
@@ -433,6 +439,101 @@ module tb_misr;
     check_signature    = 1'b1;
   endtask
 
+  // The compactor's check error for one cycle, in either mode
+  task automatic check_compactor_error(input mode_e mode);
+    check_parity_error = 1'b0;
+    check_signature    = 1'b0;
+    $assertoff;
+    access_misr_mode = mode;
+    compactor_error  = 1'b1;
+    @(posedge clk);
+    #1;
+    compactor_error = 1'b0;
+    if (misr_guard_sig.parity_error !== 1'b1) begin
+      report_error($sformatf("compactor check error in mode %0d not taken on the next edge", mode));
+    end
+    repeat (3) @(negedge clk);
+    if (misr_guard_sig.parity_error !== 1'b1) begin
+      report_error("compactor check error did not stay set");
+    end
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n            = 1'b1;
+    access_misr_mode = MODE_BIST;
+    $asserton;
+    check_parity_error = 1'b1;
+    check_signature    = 1'b1;
+  endtask
+
+  // A last word whose tag parity is wrong, as a flop fault in the
+  // compactor's tag gives, is reported once it is in the snapshot
+  task automatic check_tag_parity_fault();
+    win_tag_t tag;
+    check_parity_error = 1'b0;
+    check_signature    = 1'b0;
+    $assertoff;
+    tag               = '0;
+    tag.unload_valid  = 1'b1;
+    tag.pattern_first = 1'b1;
+    tag.slot_first    = 1'b1;
+    tag.slot_last     = 1'b1;
+    tag.pattern       = PATTERN_W'($urandom);
+    drive_word(tag, 1'b1);
+    tag_parity_flip = 1'b1;
+    @(posedge clk);
+    #1;
+    tag_parity_flip = 1'b0;
+    drive_idle();
+    @(posedge clk);
+    #1;
+    if (misr_guard_sig.parity_error !== 1'b1) begin
+      report_error("snapshot tag with a wrong parity not caught on the edge after the snapshot");
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    $asserton;
+    check_parity_error = 1'b1;
+    check_signature    = 1'b1;
+  endtask
+
+  // A flipped snapshot tag flop or tag parity flop, in either mode
+  win_tag_t forced_tag;
+  logic     forced_tag_parity;
+
+  task automatic check_snapshot_tag_fault(input mode_e mode, input logic parity_flop);
+    check_parity_error = 1'b0;
+    check_signature    = 1'b0;
+    $assertoff;
+    access_misr_mode = mode;
+    if (parity_flop) begin
+      forced_tag_parity = !dut.misr_snapshot_tag_parity_q;
+      force dut.misr_snapshot_tag_parity_q = forced_tag_parity;
+    end else begin
+      forced_tag = dut.misr_snapshot_tag_q ^
+          win_tag_t'(1 << $urandom_range(0, $bits(win_tag_t) - 1));
+      force dut.misr_snapshot_tag_q = forced_tag;
+    end
+    @(posedge clk);
+    #1;
+    release dut.misr_snapshot_tag_q;
+    release dut.misr_snapshot_tag_parity_q;
+    if (misr_guard_sig.parity_error !== 1'b1) begin
+      report_error($sformatf(
+                   "forced snapshot tag flop (parity %0b) in mode %0d not caught", parity_flop, mode
+                   ));
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n            = 1'b1;
+    access_misr_mode = MODE_BIST;
+    $asserton;
+    check_parity_error = 1'b1;
+    check_signature    = 1'b1;
+  endtask
+
   initial begin
     int unsigned shift_len;
     seed               = 1;
@@ -441,6 +542,8 @@ module tb_misr;
     check_parity_error = 1'b1;
     check_signature    = 1'b1;
     parity_flip        = 1'b0;
+    tag_parity_flip    = 1'b0;
+    compactor_error    = 1'b0;
     rst_n              = 1'b0;
     access_misr_mode   = MODE_BIST;
     void'($value$plusargs("seed=%d", seed));
@@ -515,6 +618,20 @@ module tb_misr;
     for (int unsigned trial = 0; trial < 8; trial++) begin
       run_pattern(4'd5, 8'd0, 1'b1, 1'b0, $urandom_range(1, 12), 1'b1, 1);
       check_forced_fault($urandom_range(0, 63));
+    end
+    run_interval(4'd6, 3, 10, 1);
+
+    // Compactor check error and snapshot tag parity, in both modes
+    for (int unsigned trial = 0; trial < 4; trial++) begin
+      run_interval(4'd10, 2, $urandom_range(1, 12), 1);
+      check_compactor_error(MODE_BIST);
+      check_compactor_error(MODE_MFG);
+      run_interval(4'd11, 1, $urandom_range(1, 12), 1);
+      check_tag_parity_fault();
+      run_interval(4'd12, 2, $urandom_range(1, 12), 1);
+      check_snapshot_tag_fault(MODE_BIST, trial[0]);
+      run_interval(4'd13, 2, $urandom_range(1, 12), 1);
+      check_snapshot_tag_fault(MODE_MFG, !trial[0]);
     end
     run_interval(4'd6, 3, 10, 1);
 
