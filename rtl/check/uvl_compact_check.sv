@@ -78,8 +78,9 @@ module uvl_compact_check
   a_check_error_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(compact_misr_data.check_error));
 
+  // Only the rise is reported, so a forced fault leaves one message
   a_no_check_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !compact_misr_data.check_error);
+  assert property (@(posedge clk) disable iff (!rst_n) !$rose(compact_misr_data.check_error));
 
   a_check_error_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)
