@@ -1409,8 +1409,8 @@ Errors and classification
      - BIST fault
      - exit
    * - 13
-     - MISR parity (the MISR, its snapshot, or a compacted word against the
-       parity of its chains)
+     - MISR parity (the MISR, its snapshot or snapshot tag, or a parity check
+       of a compactor stage, in either mode)
      - BIST fault
      - exit
    * - 14
@@ -1444,6 +1444,12 @@ Errors and classification
        differs from the clock controller's state (see `Test points`_)
      - BIST fault
      - exit
+
+The compactor checks every register of its pipeline, from the response
+register to ``tester_so``, against a parity bit that travels with it, in
+every cycle of both modes. A mismatch is cause 13, and the check stays set
+until ``rst_n``, so a manufacturing run that meets one ends as a BIST fault
+with the reset handoff, as a BIST run does. A fault-free run never raises it.
 
 The progress watchdog counts ``clk`` cycles of a run without a progress
 event. The progress events are a shift slot, a manufacturing sync slot, a

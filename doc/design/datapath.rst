@@ -4,11 +4,15 @@ Datapath
 The datapath is five units with no state machine among them. ``uvl_prpg``
 fills the chains, with ``uvl_decomp`` feeding the tester channels into it in
 manufacturing mode, and ``uvl_xmask``, ``uvl_compact`` and ``uvl_misr`` take
-the responses apart again. Every flop runs on ``clk`` and loads only on a
-sequencer strobe or on a valid bit that travels with the data, so the slot
-timing lives entirely in ``uvl_seq``. The deepest logic between two flops is
-a 64-input XOR tree (six gate levels, in the parity paths), which is well
-inside one 320 MHz cycle on ASAP7.
+the responses apart again. Every flop runs on ``clk``. The registers that
+take a new value from outside load only on a sequencer strobe or on a valid
+bit that travels with the data, and the compactor's later stages simply
+follow its response register, so the slot timing lives entirely in
+``uvl_seq``. The deepest logic between two flops is the parity check of the
+compactor's response register: a 512-input XOR tree (nine gate levels), the
+compare with its parity bit and the OR of seven checks into the error flop,
+about 13 levels in all. By that count it fits one 320 MHz cycle on ASAP7, but
+``make synth`` and ``make pnr`` have not been rerun since the check was added.
 
 .. list-table:: Edges of one shift ``k`` with shift edge ``e``
    :header-rows: 1
@@ -156,17 +160,24 @@ the same sample two edges after it, with the same valid bit. The response and
 word registers are not reset, because nothing reads them without the valid
 bit.
 
+Only stage 0 has a load enable. The enable is what gives ``chain_so`` its
+two-cycle path (the multicycle in the SDC), so the register must hold between
+samples. Stages 1 and 2 load in every cycle. The MISR, the diagnostics and
+the delay line take them only with the valid bit, one and two cycles after a
+sample, and in those cycles they hold that sample's values with or without an
+enable. Between samples they follow the held stage 0 register. Release 1.1
+still had enables on them, and we removed those because no run could ever
+observe them, while each added a hold path that a fault could sit in unseen.
+
 ``compact_misr_t.parity`` is the XOR of the 32 registered group parities.
 Because every column has three inputs, a fault-free word has exactly this
 parity, but the two come through separate XOR trees and separate registers.
-The MISR uses it as the word's parity in its own prediction, so a stuck node
+The MISR uses it as the word's parity in its own prediction, and the
+compactor checks the word against it in every cycle (below), so a stuck node
 in a column tree or in the group parity tree shows up as a MISR parity error
-(cause 13) instead of only as a signature mismatch, and the group parities
-are checked in a BIST run that does no diagnosis. Faults in front of the
-split (the stage 0 register and the mask gates) reach both trees alike and
-are left to the signature. The stage 0 hold path is not covered either, and
-it needs no check, because stage 1 reads the register only in the cycle after
-its load.
+(cause 13) instead of only as a signature mismatch, in both modes. Faults in
+front of the split (the mask gates) reach both trees alike and are left to
+the signature.
 
 Stage 2 folds the 64 bits into the 8 tester values through ``tester_tap``. In
 manufacturing mode a value whose tag has ``unload_valid`` enters an 8-stage
@@ -176,8 +187,57 @@ For the response sampled at ``E_n - 1`` that puts it on ``tester_so`` from
 ``E_n + 10`` (``E_(n+2) + 2``) to ``E_(n+3) + 2``. Both XOR trees are
 registered before and after, so the latency is fixed. ``seq_tester_t.sync``
 loads ``0xA5``, or ``0x5A`` with ``odd``, into the same register with the same
-four-cycle hold, at ``E_n + 2`` of each warm-up slot. In BIST mode neither
-the delay line nor the sync is taken, so ``tester_so`` stays 0.
+four-cycle hold, at ``E_n + 2`` of each warm-up slot. Stage 2 and the delay
+line run in BIST mode as well, so that their parity checks see data, but
+there neither a delay-line value nor a sync word is loaded, and ``tester_so``
+stays 0.
+
+Every register of the pipeline has a parity bit that is predicted in front
+of it and loaded with it. In every cycle of both modes the XOR of the
+register is compared with its parity bit, and any difference sets
+``compact_misr_t.check_error`` on the next edge. The flag stays set until
+``rst_n``, and ``uvl_misr`` takes it into its own parity error, so a BIST
+run and a manufacturing run alike end as a BIST fault with cause 13.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Parity bit predicted from
+   * - stage 0 responses (512)
+     - the XOR of ``chain_so``, loaded with the same ``sample`` enable
+   * - stage 0 tag
+     - the XOR of the sequencer's tag, with the same enable
+   * - stage 1 word (64)
+     - the XOR of the 32 registered group parities
+   * - stage 1 tag
+     - the stage 0 tag parity
+   * - stage 2 tester values (8)
+     - the stage 1 group parities, through the same XOR as the word's
+   * - delay line (8 x 8)
+     - the stage 2 parity, shifted beside the data
+   * - ``tester_so``
+     - the parity at the end of the delay line, 0 for a sync word (both have
+       even parity) and for the cleared register
+   * - MISR snapshot tag
+     - ``compact_misr_t.tag_parity``, the stage 1 tag parity
+
+The stage 0 prediction is a 512-input XOR tree in front of the register.
+``chain_so`` reaches the block 1,560 ps into the cycle and has two cycles, so
+the nine extra gate levels fit easily and we did not need to move the
+prediction to stage 1. The delay line is checked only at its end. It shifts
+in every cycle, so a wrong bit anywhere in it reaches the end within eight
+cycles. The data registers are not reset, and until their first load after
+``rst_n`` they hold values that do not match their parity bits (X in a
+4-state simulation). A loaded flag, set by the first sample and shifted down
+the stages with the data, therefore holds off each of those checks until its
+register has been loaded.
+
+Some faults stay outside these checks. A stuck loaded flag at 0 switches its
+check off. The control of ``tester_so`` (the valid bits of the delay line,
+the show counter and the sync select) only ever loads consistent values, so
+in a BIST run, which never reads ``tester_so``, a fault there is not seen.
+The mask gates were discussed above.
 
 Phase-shifter and compactor tables
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -267,6 +327,13 @@ XOR of the snapshot sets ``parity_error`` as well. The guard and the
 diagnostics read the snapshot in the cycle after its load, so a fault in the
 snapshot's hold path never changes a result and would otherwise stay latent.
 
+The snapshot tag has a parity flop too, loaded with
+``compact_misr_t.tag_parity``, and a mismatch sets ``parity_error`` in the
+same way. So does ``compact_misr_t.check_error``, the compactor's own check.
+The fold stays in BIST mode only, but these inputs of ``parity_error`` work
+in both modes, so the guard sees a compactor fault in a manufacturing run as
+well.
+
 Verification
 ^^^^^^^^^^^^
 
@@ -303,14 +370,19 @@ first cycle after reset.
    * - ``compact``
      - a single-chain error on each of the 512 chains reaching exactly its
        column, masked chains with random values, word, word parity, group
-       parities and tag of random traffic at the stated latency, ``tester_so``
-       0 in BIST mode, and manufacturing runs where every edge of
+       parities, tag and tag parity of random traffic at the stated latency,
+       ``tester_so`` 0 in BIST mode, manufacturing runs where every edge of
        ``tester_so`` is checked against the sync words and the tester values
-       of the slot grid
+       of the slot grid, no check error in any of these, and one bit of each
+       of the 14 checked registers and parity bits flipped in each mode,
+       reported on the next edge (within eight cycles for the delay line)
+       and kept until reset
    * - ``misr``
      - folds and snapshots, restart at interval start, invalid words
        ignored, two chain errors in one unload leaving a nonzero signature
        (every neighbouring pair one shift apart in both orders, and 300
        random pairs at offsets up to 199), a word whose compactor parity is
        wrong, a forced snapshot flop and a forced MISR flop, each reported on
-       the next edge and kept until reset
+       the next edge and kept until reset, and the compactor's check error, a
+       snapshot tag with a wrong parity and a forced snapshot tag or tag
+       parity flop, each in both modes
