@@ -449,11 +449,17 @@ module tb_compact;
     check_outputs = 1'b1;
   endtask
 
-  // Before the first sample after reset the unloaded registers are not checked
+  // Before the first sample after reset the unloaded registers are not
+  // checked. The response register keeps its value through a reset, so a
+  // power-on state that its parity bit does not match is planted instead.
   task automatic check_quiet_after_reset();
     @(negedge clk);
     rst_n = 1'b0;
+    forced_chain = dut.compact_chain_so_s0_q ^
+        (NUM_CHAINS'(1) << $urandom_range(0, NUM_CHAINS - 1));
+    force dut.compact_chain_so_s0_q = forced_chain;
     @(negedge clk);
+    release dut.compact_chain_so_s0_q;
     rst_n = 1'b1;
     repeat (DelayCycles + 8) cycle();
     if (compact_misr_data.check_error !== 1'b0) begin
