@@ -11,7 +11,7 @@ follow its response register, so the slot timing lives entirely in
 ``uvl_seq``. The deepest logic between two flops is the parity check of the
 compactor's response register: a 512-input XOR tree (nine gate levels), the
 compare with its parity bit and the OR of seven checks into the error flop,
-about 13 levels in all. By that count it fits one 320 MHz cycle on ASAP7, but
+about 14 levels in all. By that count it fits one 320 MHz cycle on ASAP7, but
 ``make synth`` and ``make pnr`` have not been rerun since the check was added.
 
 .. list-table:: Edges of one shift ``k`` with shift edge ``e``
