@@ -198,17 +198,22 @@ struct Outcome {
 // handoff already requested by then counts as in time.
 class DetectionWatch {
  public:
-  explicit DetectionWatch(Harness& h) : h_(h), rises_(h.rh_req_rise_count) {
+  explicit DetectionWatch(Harness& h)
+      : h_(h), rises_(h.rh_req_rise_count), last_step_((long long)h.cycle()) {
     exit_order_ = handle("top.uvl_top.u_guard.u_log.log_exit_run_q");
     stop_order_ = handle("top.uvl_top.u_guard.u_log.log_stop_q");
   }
 
+  // Both flags stay high once set. Cycles between two steps (the APB reads
+  // of the poll) are not seen, so a flag first seen now is taken as set just
+  // after the previous step, which can only lengthen the distance.
   void step() {
-    if (detected_ < 0 && (high(exit_order_) || high(stop_order_))) {
-      detected_ = (long long)h_.cycle();
-      if (h_.rh_req() || h_.rh_req_rise_count != rises_) gap_ = 0;
+    if (detected_ < 0 && (high(exit_order_) || high(stop_order_))) detected_ = last_step_ + 1;
+    last_step_ = (long long)h_.cycle();
+    if (detected_ >= 0 && gap_ < 0 && h_.rh_req_rise_count != rises_) {
+      long long rise = (long long)h_.rh_req_rise_cycle;
+      gap_ = rise > detected_ ? rise - detected_ : 0;
     }
-    if (detected_ >= 0 && gap_ < 0 && h_.rh_req()) gap_ = (long long)h_.cycle() - detected_;
   }
 
   void ticks(int count) {
@@ -234,6 +239,7 @@ class DetectionWatch {
 
   Harness& h_;
   uint64_t rises_;
+  long long last_step_;
   vpiHandle exit_order_ = nullptr;
   vpiHandle stop_order_ = nullptr;
   long long detected_ = -1;
@@ -378,7 +384,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
       entry_cycle = h.cycle();
       uint64_t pulse_a = h.last_pulse_a_cycle, pulse_b = h.last_pulse_b_cycle;
       while (missing.empty() && h.cycle() - entry_cycle < kSafeHoldCycles) {
-        h.tick();
+        watch.ticks(1);
         missing = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
       }
       safe = missing.empty();
