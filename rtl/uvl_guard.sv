@@ -20,6 +20,7 @@ module uvl_guard
     input seq_guard_t                   seq_guard_events,
     input seq_state_e                   seq_guard_state,
     input seq_unload_t                  seq_unload_tag,
+    input seq_prpg_t                    seq_prpg_ctrl,
     input store_seq_t                   store_seq_record,
     input store_guard_t                 store_guard_status,
     input store_state_e                 store_guard_state,
@@ -87,6 +88,10 @@ module uvl_guard
   logic                  count_error_inv_q;
   logic                  count_index_error_inv_q;
   logic                  count_config_error_inv_q;
+  logic                  count_toggle_error_q;
+  logic                  count_toggle_error_inv_q;
+  logic                  count_train_error_q;
+  logic                  count_train_error_inv_q;
   logic                  count_flush_seen_q;
   logic                  count_retry_wait_q;
   logic                  count_retry_pending_q;
@@ -194,6 +199,7 @@ module uvl_guard
       .access_unit_cfg         (access_unit_cfg),
       .access_guard_cfg_inv    (access_guard_cfg_inv),
       .seq_guard_events        (seq_guard_events),
+      .seq_prpg_ctrl           (seq_prpg_ctrl),
       .store_seq_record        (store_seq_record),
       .occ_guard_events        (occ_guard_events),
       .log_run_start           (log_run_start),
@@ -211,6 +217,10 @@ module uvl_guard
       .count_error_inv_q       (count_error_inv_q),
       .count_index_error_inv_q (count_index_error_inv_q),
       .count_config_error_inv_q(count_config_error_inv_q),
+      .count_toggle_error_q    (count_toggle_error_q),
+      .count_toggle_error_inv_q(count_toggle_error_inv_q),
+      .count_train_error_q     (count_train_error_q),
+      .count_train_error_inv_q (count_train_error_inv_q),
       .count_flush_seen_q      (count_flush_seen_q),
       .count_retry_wait_q      (count_retry_wait_q),
       .count_retry_pending_q   (count_retry_pending_q)
@@ -229,15 +239,15 @@ module uvl_guard
     check_cause[CAUSE_ONEHOT]            = health_onehot_error_q;
     check_cause[CAUSE_PRPG_PARITY]       = health_prpg_parity_error_q;
     check_cause[CAUSE_MISR_PARITY]       = health_misr_parity_error_q;
-    check_cause[CAUSE_COUNT]             = count_error_q;
-    check_cause[CAUSE_CONFIG_PAIR]       = count_config_error_q;
+    check_cause[CAUSE_COUNT]             = count_error_q | count_train_error_q;
+    check_cause[CAUSE_CONFIG_PAIR]       = count_config_error_q | count_toggle_error_q;
     check_cause[CAUSE_CLKB_PHASE]        = health_phase_error_q;
     check_cause[CAUSE_TEST_POINT]        = health_test_point_error_q;
   end
 
   // Complemented copies, low for a cause
-  // The record index has two checks, so its copy is the AND of both
-  // complements.
+  // Causes 10, 14 and 15 have two checks each, so their copies are the AND of
+  // both complements.
   always_comb begin
     check_cause_inv = '1;
     check_cause_inv[CAUSE_TIMEOUT_QCH] = watchdog_qch_expired_inv_q;
@@ -250,8 +260,8 @@ module uvl_guard
     check_cause_inv[CAUSE_ONEHOT] = health_onehot_error_inv_q;
     check_cause_inv[CAUSE_PRPG_PARITY] = health_prpg_parity_error_inv_q;
     check_cause_inv[CAUSE_MISR_PARITY] = health_misr_parity_error_inv_q;
-    check_cause_inv[CAUSE_COUNT] = count_error_inv_q;
-    check_cause_inv[CAUSE_CONFIG_PAIR] = count_config_error_inv_q;
+    check_cause_inv[CAUSE_COUNT] = count_error_inv_q & count_train_error_inv_q;
+    check_cause_inv[CAUSE_CONFIG_PAIR] = count_config_error_inv_q & count_toggle_error_inv_q;
     check_cause_inv[CAUSE_CLKB_PHASE] = health_phase_error_inv_q;
     check_cause_inv[CAUSE_TEST_POINT] = health_test_point_error_inv_q;
   end

@@ -16,6 +16,7 @@ module uvl_guard_count
     input cfg_t       access_unit_cfg,
     input cfg_len_t   access_guard_cfg_inv,
     input seq_guard_t seq_guard_events,
+    input seq_prpg_t  seq_prpg_ctrl,
     input store_seq_t store_seq_record,
     input occ_guard_t occ_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,6 +40,10 @@ module uvl_guard_count
     output logic count_error_inv_q,
     output logic count_index_error_inv_q,
     output logic count_config_error_inv_q,
+    output logic count_toggle_error_q,
+    output logic count_toggle_error_inv_q,
+    output logic count_train_error_q,
+    output logic count_train_error_inv_q,
     output logic count_flush_seen_q,
     output logic count_retry_wait_q,
     output logic count_retry_pending_q
@@ -341,5 +346,28 @@ module uvl_guard_count
       count_index_error_inv_q <= !count_index_bad;
     end
   end
+
+  // Low-toggle selection and capture trains
+  uvl_guard_stimulus u_stimulus (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .access_unit_cfg            (access_unit_cfg),
+      .seq_guard_events           (seq_guard_events),
+      .seq_prpg_ctrl              (seq_prpg_ctrl),
+      .store_seq_record           (store_seq_record),
+      .occ_guard_events           (occ_guard_events),
+      .count_bist_q               (count_bist_q),
+      .count_shift_len_q          (count_shift_len_q),
+      .count_patterns_q           (count_patterns_q),
+      .count_interval             (count_commits_q[INTERVAL_W-1:0]),
+      .log_run_start              (log_run_start),
+      .log_in_run                 (log_in_run),
+      .log_exit_run_q             (log_exit_run_q),
+      .log_stop_q                 (log_stop_q),
+      .stimulus_toggle_error_q    (count_toggle_error_q),
+      .stimulus_toggle_error_inv_q(count_toggle_error_inv_q),
+      .stimulus_train_error_q     (count_train_error_q),
+      .stimulus_train_error_inv_q (count_train_error_inv_q)
+  );
 
 endmodule

@@ -317,6 +317,7 @@ module uvl_top
       .seq_guard_events    (seq_guard_events),
       .seq_guard_state     (seq_guard_state),
       .seq_unload_tag      (seq_unload_tag),
+      .seq_prpg_ctrl       (seq_prpg_ctrl),
       .store_seq_record    (store_seq_record),
       .store_guard_status  (store_guard_status),
       .store_guard_state   (store_guard_state),

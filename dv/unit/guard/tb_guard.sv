@@ -66,6 +66,7 @@ module tb_guard;
   seq_guard_t                   seq_events;
   seq_state_e                   seq_state;
   seq_unload_t                  unload;
+  seq_prpg_t                    prpg_ctrl;
   store_seq_t                   record;
   store_guard_t                 store_status;
   store_state_e                 store_state;
@@ -104,6 +105,7 @@ module tb_guard;
       .seq_guard_events    (seq_events),
       .seq_guard_state     (seq_state),
       .seq_unload_tag      (unload),
+      .seq_prpg_ctrl       (prpg_ctrl),
       .store_seq_record    (record),
       .store_guard_status  (store_status),
       .store_guard_state   (store_state),
@@ -181,6 +183,127 @@ module tb_guard;
     pair_bad_seen = 1'b0;
   endtask
 
+  // Clock-controller trains
+  // Every capture start draws the committed setting's pulses on the next
+  // edges, as the interface specification places them: A on consecutive
+  // edges, B on every second edge from a B edge of random parity. The train
+  // stops when the guard orders the exit, as the stop cuts it in the block.
+  // Faults add an A pulse, drop the last B pulse, swap the order or widen the
+  // stagger.
+  typedef enum int {
+    TRAIN_CLEAN,
+    TRAIN_EXTRA_A,
+    TRAIN_MISSING_B,
+    TRAIN_SWAPPED,
+    TRAIN_WIDE_STAGGER
+  } train_fault_e;
+
+  localparam int unsigned TrainBits = 16;
+  localparam int unsigned TrainWait = 12;
+
+  train_fault_e                 train_fault = TRAIN_CLEAN;
+  bit                           train_fault_armed = 1'b0;
+  bit                           train_start_seen = 1'b0;
+  bit                           train_exit_seen = 1'b0;
+  cap_cfg_t                     train_start_setting;
+  logic         [TrainBits-1:0] train_a_bits = '0;
+  logic         [TrainBits-1:0] train_b_bits = '0;
+  int unsigned                  trains_drawn = 0;
+
+  task automatic draw_train(input cap_cfg_t setting, input train_fault_e fault,
+                            output logic [TrainBits-1:0] bits_a,
+                            output logic [TrainBits-1:0] bits_b);
+    int unsigned count_a;
+    int unsigned count_b;
+    int unsigned first_a;
+    int unsigned first_b;
+    int unsigned b_parity;
+    int unsigned stagger;
+    bit          b_first;
+    count_a  = int'(setting.pulses_a_m1) + 1;
+    count_b  = int'(setting.pulses_b_m1) + 1;
+    stagger  = int'(setting.stagger) + (fault == TRAIN_WIDE_STAGGER ? 2 : 0);
+    b_first  = setting.b_first ^ (fault == TRAIN_SWAPPED);
+    b_parity = $urandom_range(0, 1);
+    if (b_first) begin
+      first_b = b_parity;
+      first_a = first_b + stagger;
+    end else begin
+      first_a = 0;
+      first_b = stagger;
+      if (first_b % 2 != b_parity) first_b++;
+    end
+    if (fault == TRAIN_EXTRA_A) count_a++;
+    if (fault == TRAIN_MISSING_B) count_b--;
+    bits_a = '0;
+    bits_b = '0;
+    for (int unsigned n = 0; n < count_a; n++) bits_a[first_a+n] = 1'b1;
+    for (int unsigned n = 0; n < count_b; n++) bits_b[first_b+2*n] = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    train_start_seen    <= rst_n && occ_events.capture_start;
+    train_start_setting <= (cfg.len.mode == MODE_MFG) ? cfg.capture : record.head.capture;
+    train_exit_seen     <= guard_seq.exit_run;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n || train_exit_seen) begin
+      train_a_bits = '0;
+      train_b_bits = '0;
+    end else if (train_start_seen) begin
+      draw_train(train_start_setting, train_fault_armed ? train_fault : TRAIN_CLEAN, train_a_bits,
+                 train_b_bits);
+      train_fault_armed = 1'b0;
+      trains_drawn++;
+    end
+    occ_events.capture_pulse_a = train_a_bits[0];
+    occ_events.capture_pulse_b = train_b_bits[0];
+    train_a_bits               = train_a_bits >> 1;
+    train_b_bits               = train_b_bits >> 1;
+  end
+
+  // Low-toggle selection as the interface specification words it, and the
+  // ring steps with their hold groups. Faults flip a held group, hold the
+  // last step or the reseed step, keep the share one too high, skip the
+  // selector step or keep the selector running over a retry.
+  typedef enum int {
+    TOGGLE_CLEAN,
+    TOGGLE_FLIP_GROUP,
+    TOGGLE_HOLD_LAST,
+    TOGGLE_HOLD_RESEED,
+    TOGGLE_SHARE_HIGH,
+    TOGGLE_NO_STEP,
+    TOGGLE_RETRY_RUNNING
+  } toggle_fault_e;
+
+  bit                  toggle_model = 1'b0;
+  bit                  stimulus_given = 1'b0;
+  toggle_fault_e       toggle_fault = TOGGLE_CLEAN;
+  logic          [2:0] shares                      [NUM_INTERVALS_MAX];
+  cap_cfg_t            capture_settings            [NUM_INTERVALS_MAX];
+  int unsigned         held_steps = 0;
+
+  function automatic logic [NUM_CHAIN_GROUPS-1:0] spec_selection(
+      input int unsigned interval, input int unsigned pattern, input int unsigned share);
+    logic [7:0] selector;
+    selector = 8'h80 | 8'(interval);
+    for (int unsigned p = 0; p < pattern; p++) begin
+      selector = {selector[6:0], 1'b0} ^ (selector[7] ? 8'h1D : 8'h00);
+    end
+    spec_selection = '0;
+    for (int unsigned k = 0; k < share; k++) spec_selection[(int'(selector[2:0])+k)%8] = 1'b1;
+  endfunction
+
+  function automatic cap_cfg_t random_capture();
+    cap_cfg_t setting;
+    setting.pulses_a_m1 = 2'($urandom_range(0, 3));
+    setting.pulses_b_m1 = 2'($urandom_range(0, 3));
+    setting.b_first     = 1'($urandom_range(0, 1));
+    setting.stagger     = 3'($urandom_range(0, 6));
+    return setting;
+  endfunction
+
   // Cycle stepping
   // Inputs change at the falling edge. Strobes last exactly one cycle.
   bit clear_stuck = 1'b0;
@@ -201,6 +324,7 @@ module tb_guard;
     misr_sig.sig_valid       = 1'b0;
     occ_events.shift_pulse   = 1'b0;
     occ_events.capture_start = 1'b0;
+    prpg_ctrl                = '0;
   endtask
 
   task automatic steps(input int unsigned count);
@@ -232,6 +356,7 @@ module tb_guard;
     seq_events     = '0;
     seq_state      = SEQ_IDLE;
     unload         = '0;
+    prpg_ctrl      = '0;
     record         = '0;
     store_status   = '0;
     store_state    = STORE_IDLE;
@@ -465,6 +590,46 @@ module tb_guard;
     steps(6);
   endtask
 
+  // Ring step of one shift. Every step of a load window but its last holds
+  // the window's selection.
+  int     toggle_fault_window = -1;
+  int     train_fault_window = -1;
+  int     train_cut_window = -1;
+  fault_e train_cut = FAULT_ABORT_WINDOWS;
+  bit     toggle_after_retry = 1'b0;
+
+  task automatic drive_ring_step(input plan_t plan, input int unsigned window,
+                                 input int unsigned shift);
+    int unsigned interval;
+    int unsigned pattern;
+    int unsigned share;
+    bit          held;
+    bit          faulty;
+    interval       = window / plan.patterns;
+    pattern        = window % plan.patterns;
+    share          = interval < NUM_INTERVALS_MAX ? int'(shares[interval]) : 0;
+    held           = window < plan.intervals * plan.patterns && shift + 1 < plan.shift_len;
+    faulty         = toggle_fault_window == int'(window);
+    prpg_ctrl.step = 1'b1;
+    if (faulty && toggle_fault == TOGGLE_SHARE_HIGH) share++;
+    if (faulty && toggle_fault == TOGGLE_NO_STEP) pattern--;
+    if (faulty && toggle_fault == TOGGLE_RETRY_RUNNING && toggle_after_retry) begin
+      pattern += plan.patterns;
+    end
+    if (held) prpg_ctrl.hold_groups = spec_selection(interval, pattern, share);
+    if (held && prpg_ctrl.hold_groups != '0) held_steps++;
+    if (faulty && toggle_fault == TOGGLE_FLIP_GROUP && shift == 0) begin
+      prpg_ctrl.hold_groups ^= NUM_CHAIN_GROUPS'(1) << $urandom_range(0, NUM_CHAIN_GROUPS - 1);
+    end
+    if (faulty && toggle_fault == TOGGLE_HOLD_LAST && shift + 1 == plan.shift_len) begin
+      prpg_ctrl.hold_groups = spec_selection(interval, pattern, share) | NUM_CHAIN_GROUPS'(1);
+    end
+    if (faulty && shift == 0 && toggle_fault != TOGGLE_HOLD_RESEED) cause_cycle = cycle + 1;
+    if (faulty && toggle_fault == TOGGLE_HOLD_LAST && shift + 1 == plan.shift_len) begin
+      cause_cycle = cycle + 1;
+    end
+  endtask
+
   // One window: optional record commit, unload tag, shifts, capture, compare
   task automatic run_window(input plan_t plan, input int unsigned window, input bit unload_valid,
                             input int unsigned shifts, input bit capture);
@@ -493,10 +658,26 @@ module tb_guard;
       record.head.signature   = signatures[record_interval];
       record.head.diag_addr   = plan.no_table[record_interval] ? 16'h0000 : 16'h0400;
       record.head.tp_word     = tp_words[record_interval];
+      record.head.capture     = capture_settings[interval];
+      record.head.low_toggle  = shares[interval];
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
       seq_events.progress     = 1'b1;
       step();
+      if (toggle_model) begin
+        // The ring's step after the reseed is never held
+        prpg_ctrl.step = 1'b1;
+        if (toggle_fault_window == int'(window) && toggle_fault == TOGGLE_HOLD_RESEED) begin
+          prpg_ctrl.hold_groups = NUM_CHAIN_GROUPS'(1);
+          cause_cycle           = cycle + 1;
+        end
+        steps(4);
+      end
+    end else if (toggle_model) begin
+      seq_events.window_start = 1'b1;
+      seq_events.progress     = 1'b1;
+      step();
+      steps(4);
     end
 
     // Unload tag of the first shift
@@ -518,6 +699,7 @@ module tb_guard;
     for (int unsigned shift = 0; shift < shifts; shift++) begin
       occ_events.shift_pulse = 1'b1;
       seq_events.progress    = 1'b1;
+      if (toggle_model) drive_ring_step(plan, window, shift);
       if (shift == 0 && loads && pattern == 0) begin
         if (tp_commit_flip != '0) cause_cycle = cycle + 1;
         tp_port              = tp_words[record_interval] ^ tp_commit_flip;
@@ -531,7 +713,8 @@ module tb_guard;
     // cycle in CAPTURE
     if (capture) begin
       occ_events.capture_start = 1'b1;
-      seq_events.progress      = 1'b1;
+      if (train_fault_window == int'(window)) train_fault_armed = 1'b1;
+      seq_events.progress = 1'b1;
       if (loads && pattern == 0) seq_events.pending_load = 1'b1;
       occ_state = OCC_CAPTURE;
       glitch    = tp_mode_glitch_armed;
@@ -544,6 +727,19 @@ module tb_guard;
       step();
       occ_state = OCC_TEST;
       if (glitch) tp_mode_forced = 1'b0;
+      if (train_cut_window == int'(window)) begin
+        // A cause two edges into the train, which the exit then cuts
+        step();
+        cause_cycle = cycle + 1;
+        case (train_cut)
+          FAULT_ABORT_WINDOWS: cmd.abort = 1'b1;
+          FAULT_DROOP:         isol_status.droop_abort = 1'b1;
+          default:             prpg_parity.parity_predicted = 1'b1;
+        endcase
+        step();
+        isol_status.droop_abort      = 1'b0;
+        prpg_parity.parity_predicted = 1'b0;
+      end
     end
 
     // The flush is reported before the last compare arrives, as the sequencer
@@ -580,6 +776,7 @@ module tb_guard;
       step();
     end
     steps(DecisionWait);
+    if (capture) steps(TrainWait);
   endtask
 
   // Whole run as the sequencer would run it
@@ -594,6 +791,10 @@ module tb_guard;
       signatures[i] = {$urandom, $urandom};
       attempts[i]   = 0;
       if (!tp_words_given) tp_words[i] = tp_enable ? TP_GROUPS'($urandom) : '0;
+      if (!stimulus_given) begin
+        capture_settings[i] = random_capture();
+        shares[i]           = 3'($urandom_range(0, 7));
+      end
     end
     last_window = plan.intervals * plan.patterns;
     set_config(plan.intervals, plan.patterns, SHIFT_LEN_W'(plan.shift_len),
@@ -688,7 +889,7 @@ module tb_guard;
           steps(2);
         end
         occ_events.capture_start = 1'b1;
-        steps(4);
+        steps(4 + TrainWait);
       end
       if (fault == FAULT_RUNAWAY_SHIFT && window == fault_window) begin
         // A window whose shift counter never reaches its last value
@@ -718,7 +919,7 @@ module tb_guard;
           occ_events.capture_start = 1'b1;
           seq_events.progress      = 1'b1;
           step();
-          steps(4);
+          steps(4 + TrainWait);
         end
       end
       if (fault == FAULT_SHORT_WINDOW && window == fault_window) begin
@@ -729,6 +930,7 @@ module tb_guard;
             plan, window, unload_valid, plan.shift_len,
             window < last_window && !(fault == FAULT_MISSING_CAPTURE && window == fault_window));
       end
+      toggle_after_retry = 1'b0;
       if (exit_seen && stuck != STUCK_SEQ) break;
       if (retry_seen) begin
         retry_seen = 1'b0;
@@ -771,8 +973,9 @@ module tb_guard;
           misr_sig.tag.slot_last     = 1'b1;
           step();
         end
-        window       = retry_interval_seen * plan.patterns;
-        unload_valid = 1'b0;
+        window             = retry_interval_seen * plan.patterns;
+        unload_valid       = 1'b0;
+        toggle_after_retry = 1'b1;
         continue;
       end
       if (stop_seen && stuck != STUCK_SEQ) break;
@@ -838,11 +1041,28 @@ module tb_guard;
                 "%s: stop %0b", name, stop_seen));
   endtask
 
+  // A low-toggle or train error holds until rst_n, so LOG_CLEAR logs its
+  // cause again outside the run
+  int sticky_cause = -1;
+
   task automatic clear_log();
     step();
     cmd.log_clear = 1'b1;
     step();
     step();
+    if (sticky_cause >= 0) begin
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT && guard_log.cause == CAUSE_W'(1) << sticky_cause
+                  && safe_err_p && !safe_err_n,
+          $sformatf(
+          "log clear keeps cause %0d: result %0d cause 0x%08h",
+          sticky_cause,
+          guard_log.result,
+          guard_log.cause
+          ));
+      clear_monitor();
+      return;
+    end
     expect_true(guard_log.result == RESULT_NONE && guard_log.cause == '0,
                 "log clear leaves the log empty");
     expect_true(safe_err_p == 1'b0 && safe_err_n == 1'b1, "log clear leaves the pair at (0, 1)");
@@ -1338,7 +1558,9 @@ module tb_guard;
     MFG_EXTRA_WINDOW,
     MFG_MISSING_WINDOW,
     MFG_SHORT_FLUSH,
-    MFG_TP_MISMATCH
+    MFG_TP_MISMATCH,
+    MFG_TOGGLE_HOLD,
+    MFG_TRAIN_EXTRA
   } mfg_fault_e;
 
   task automatic manufacturing_case(input string name, input int unsigned intervals,
@@ -1352,11 +1574,13 @@ module tb_guard;
     if (fault == MFG_EXTRA_WINDOW) windows++;
     if (fault == MFG_MISSING_WINDOW) windows--;
     fault_expected = fault != MFG_CLEAN;
-    fault_cause    = CAUSE_W'(1) << (fault == MFG_TP_MISMATCH ? CAUSE_TEST_POINT : CAUSE_COUNT);
+    fault_cause = CAUSE_W'(1) << (fault == MFG_TP_MISMATCH ? CAUSE_TEST_POINT
+                                : fault == MFG_TOGGLE_HOLD ? CAUSE_CONFIG_PAIR : CAUSE_COUNT);
     set_config(intervals, patterns, SHIFT_LEN_W'(shift_len), 3, 1'b1);
     tp_register     = tp_enable ? (TP_GROUPS'($urandom) | TP_GROUPS'(1)) : '0;
     cfg.len.mode    = MODE_MFG;
     cfg.diag_enable = 1'b1;
+    cfg.capture     = random_capture();
     cfg_inv         = ~cfg.len;
     clear_monitor();
     start_run();
@@ -1371,9 +1595,19 @@ module tb_guard;
     for (int unsigned window = 0; window < windows; window++) begin
       window_shifts = shift_len;
       if (fault == MFG_SHORT_FLUSH && window == windows - 1) window_shifts = shift_len - 1;
+      if (toggle_model) begin
+        seq_events.window_start = 1'b1;
+        seq_events.progress     = 1'b1;
+        step();
+        steps(4);
+      end
       for (int unsigned shift = 0; shift < window_shifts; shift++) begin
         occ_events.shift_pulse = 1'b1;
         seq_events.progress    = 1'b1;
+        prpg_ctrl.step         = toggle_model;
+        if (fault == MFG_TOGGLE_HOLD && window == 1 && shift == 0) begin
+          prpg_ctrl.hold_groups = NUM_CHAIN_GROUPS'(1) << $urandom_range(0, NUM_CHAIN_GROUPS - 1);
+        end
         // TP_ENABLE is committed at every interval's first shift, and the
         // mismatch fault commits a word with one bit changed in interval 1
         if (tp_enable && shift == 0 && window % patterns == 0 && window < intervals * patterns)
@@ -1387,6 +1621,10 @@ module tb_guard;
       if (window < windows - 1) begin
         occ_events.capture_start = 1'b1;
         seq_events.progress      = 1'b1;
+        if (fault == MFG_TRAIN_EXTRA && window == 1) begin
+          train_fault       = TRAIN_EXTRA_A;
+          train_fault_armed = 1'b1;
+        end
       end
       step();
       if (window > 0) begin
@@ -1402,6 +1640,7 @@ module tb_guard;
         misr_sig.tag.slot_last     = 1'b1;
       end
       steps(6);
+      if (window < windows - 1) steps(TrainWait);
       if (exit_seen) break;
     end
     if (!exit_seen) begin
@@ -1968,6 +2207,151 @@ module tb_guard;
   endtask
 
   // Random plans against the reference classification
+  // Low-toggle and capture-train checks
+  // Settings of sweep run r, interval i: every capture setting once over 14
+  // runs of 16 intervals, and the shares 0 to 7 twice per run
+  function automatic cap_cfg_t sweep_capture(input int unsigned index);
+    cap_cfg_t setting;
+    setting.pulses_a_m1 = 2'(index % 4);
+    setting.pulses_b_m1 = 2'((index / 4) % 4);
+    setting.b_first     = 1'((index / 16) % 2);
+    setting.stagger     = 3'(index / 32);
+    return setting;
+  endfunction
+
+  task automatic stimulus_sweep_case();
+    plan_t plan;
+    stimulus_given = 1'b1;
+    toggle_model   = 1'b1;
+    for (int unsigned run = 0; run < 14; run++) begin
+      for (int unsigned i = 0; i < NUM_INTERVALS_MAX; i++) begin
+        capture_settings[i] = sweep_capture(run * NUM_INTERVALS_MAX + i);
+        shares[i]           = 3'(i % 8);
+      end
+      plan = clean_plan(NUM_INTERVALS_MAX, 1 + run % 3, 2 + run % 4);
+      run_and_check($sformatf("capture and share sweep %0d", run), plan);
+    end
+    stimulus_given = 1'b0;
+    toggle_model   = 1'b0;
+  endtask
+
+  // One run with a fault in the hold groups or a train: a BIST fault with
+  // exactly the check's cause, then a reset because both errors hold
+  task automatic stimulus_fault_case(input string name, input plan_t plan,
+                                     input int unsigned cause_bit, input bit latency_known);
+    bit [CAUSE_W-1:0] causes;
+    causes = CAUSE_W'(1) << cause_bit;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      if (plan.mismatch[i] != '0) causes[CAUSE_MISMATCH] = 1'b1;
+    end
+    toggle_model = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause == causes, $sformatf(
+                "%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(safe_err_p && !safe_err_n && exit_seen && !force_seen, $sformatf(
+                "%s: error pair (%0b, %0b) exit %0b", name, safe_err_p, safe_err_n, exit_seen));
+    if (latency_known) begin
+      expect_true(exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
+                  "%s: exit_run %0d cycles after the fault", name, exit_cycle - cause_cycle));
+    end
+    sticky_cause = int'(cause_bit);
+    clear_log();
+    sticky_cause        = -1;
+    toggle_model        = 1'b0;
+    toggle_fault        = TOGGLE_CLEAN;
+    toggle_fault_window = -1;
+    train_fault_window  = -1;
+    stimulus_given      = 1'b0;
+    apply_reset(3);
+  endtask
+
+  task automatic stimulus_fault_cases();
+    plan_t plan;
+    stimulus_given = 1'b1;
+    for (int unsigned i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      shares[i]           = 3'd3;
+      capture_settings[i] = '{stagger: 3'd3, b_first: 1'b0, pulses_b_m1: 2'd1, pulses_a_m1: 2'd1};
+    end
+    plan                = clean_plan(3, 4, 3);
+
+    // Interval 1 holds groups 1 to 3 in pattern 0 and 2 to 4 in pattern 1
+    toggle_fault_window = 5;
+    toggle_fault        = TOGGLE_FLIP_GROUP;
+    stimulus_fault_case("held group flipped", plan, CAUSE_CONFIG_PAIR, 1'b1);
+    stimulus_given      = 1'b1;
+    toggle_fault_window = 5;
+    toggle_fault        = TOGGLE_HOLD_LAST;
+    stimulus_fault_case("last step held", plan, CAUSE_CONFIG_PAIR, 1'b1);
+    stimulus_given      = 1'b1;
+    toggle_fault_window = 4;
+    toggle_fault        = TOGGLE_HOLD_RESEED;
+    stimulus_fault_case("reseed step held", plan, CAUSE_CONFIG_PAIR, 1'b1);
+    stimulus_given      = 1'b1;
+    toggle_fault_window = 5;
+    toggle_fault        = TOGGLE_SHARE_HIGH;
+    stimulus_fault_case("share one too high", plan, CAUSE_CONFIG_PAIR, 1'b1);
+    stimulus_given      = 1'b1;
+    toggle_fault_window = 5;
+    toggle_fault        = TOGGLE_NO_STEP;
+    stimulus_fault_case("selector not stepped", plan, CAUSE_CONFIG_PAIR, 1'b1);
+
+    // The retry of interval 1 must restart from 0x81, pattern 4 holds group 0
+    plan.retry_limit    = 1;
+    plan.mismatch[1]    = 4'b0001;
+    stimulus_given      = 1'b1;
+    toggle_fault_window = 4;
+    toggle_fault        = TOGGLE_RETRY_RUNNING;
+    stimulus_fault_case("selector running over a retry", plan, CAUSE_CONFIG_PAIR, 1'b1);
+    plan = clean_plan(3, 4, 3);
+
+    // Trains of interval 1: two A pulses, two B pulses 3 or 4 edges later
+    for (int fault = TRAIN_EXTRA_A; fault <= TRAIN_WIDE_STAGGER; fault++) begin
+      stimulus_given     = 1'b1;
+      train_fault        = train_fault_e'(fault);
+      train_fault_window = 5;
+      if (fault == TRAIN_SWAPPED) capture_settings[1].b_first = 1'b1;
+      stimulus_fault_case($sformatf("train fault %0d", fault), plan, CAUSE_COUNT, 1'b0);
+    end
+    train_fault                 = TRAIN_CLEAN;
+    capture_settings[1].b_first = 1'b0;
+
+    // Manufacturing runs hold no group, and take CAPTURE
+    toggle_model                = 1'b1;
+    sticky_cause                = CAUSE_CONFIG_PAIR;
+    manufacturing_case("manufacturing run, group held", 2, 3, 4, MFG_TOGGLE_HOLD);
+    apply_reset(3);
+    sticky_cause = CAUSE_COUNT;
+    manufacturing_case("manufacturing run, extra A pulse", 2, 3, 4, MFG_TRAIN_EXTRA);
+    apply_reset(3);
+    sticky_cause = -1;
+    manufacturing_case("manufacturing run with steps", 3, 2, 3, MFG_CLEAN);
+    toggle_model   = 1'b0;
+    stimulus_given = 1'b0;
+  endtask
+
+  // A cause two edges into a train: the exit cuts the train, which is never
+  // checked, so the run keeps only its own cause
+  task automatic train_cut_case(input string name, input fault_e cut, input result_e result,
+                                input int unsigned cause_bit);
+    plan_t   plan;
+    expect_t expected;
+    plan             = clean_plan(3, 2, 4);
+    expected         = classify(plan);
+    expected.result  = result;
+    expected.cause   = CAUSE_W'(1) << cause_bit;
+    expected.error   = 1'b1;
+    toggle_model     = 1'b1;
+    train_cut        = cut;
+    train_cut_window = 3;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    check_log(name, expected, '1);
+    expect_true(exit_seen && !force_seen, $sformatf("%s: exit %0b", name, exit_seen));
+    train_cut_window = -1;
+    toggle_model     = 1'b0;
+    clear_log();
+    apply_reset(3);
+  endtask
+
   function automatic plan_t random_plan();
     plan_t plan;
     plan = clean_plan($urandom_range(1, 16), $urandom_range(1, 3), $urandom_range(1, 5));
@@ -2440,12 +2824,24 @@ module tb_guard;
       rail_case_run(1'(rail), RAIL_ABORT_FLOP);
     end
 
-    // Random plans
+    // Low-toggle and capture-train checks
+    stimulus_sweep_case();
+    stimulus_fault_cases();
+    train_cut_case("abort in a train", FAULT_ABORT_WINDOWS, RESULT_ABORTED, CAUSE_ABORT);
+    train_cut_case("droop in a train", FAULT_DROOP, RESULT_ABORTED, CAUSE_DROOP);
+    train_cut_case("BIST fault in a train", FAULT_ABORT_AND_PARITY, RESULT_BIST_FAULT,
+                   CAUSE_PRPG_PARITY);
+
+    // Random plans, every other one with ring steps and hold groups
     for (int run = 0; run < RandomRuns; run++) begin
-      tp_enable = run % 2 == 1;
+      tp_enable    = run % 2 == 1;
+      toggle_model = run % 2 == 0;
       run_and_check($sformatf("random run %0d", run), random_plan());
     end
-    tp_enable = 1'b0;
+    tp_enable    = 1'b0;
+    toggle_model = 1'b0;
+    expect_true(held_steps > 1000 && trains_drawn > 1000, $sformatf(
+                "%0d held steps and %0d trains driven", held_steps, trains_drawn));
 
     $display("tb_guard: %0d checks, %0d errors", check_count, error_count);
     if (error_count != 0) begin
