@@ -1416,12 +1416,14 @@ Errors and classification
    * - 14
      - shift, pattern or interval count mismatch, a retry or re-run order
        beyond the retry rules, a run that stays active after its isolation
-       sequence has ended, or the safe state forced by the self-check of
-       `Exit`_
+       sequence has ended, the safe state forced by the self-check of
+       `Exit`_, or a capture train that differs from the committed capture
+       setting
      - BIST fault
      - exit
    * - 15
-     - configuration copy mismatch
+     - configuration copy mismatch, or held groups that differ from the
+       low-toggle selection
      - BIST fault
      - exit
    * - 16
@@ -1485,6 +1487,30 @@ copy and from the interval index stored in each record, so a stuck bit in a
 configuration field or an interval index cannot shorten a run into a pass. A
 BIST run that ends with no cause and no fail but with an interval of the
 configured count left unclassified is a BIST fault with cause 14.
+
+Every capture train of a run is checked against the capture setting in
+force when it started (the record's in BIST mode, ``CAPTURE`` in
+manufacturing mode). The check is made at the first shift pulse or capture
+start after the train, unless an exit or stop has been ordered by then. The
+train must have ``PULSES_A_M1 + 1`` pulses on ``part_clk_a`` and
+``PULSES_B_M1 + 1`` on ``part_clk_b``, and the first pulse of the second
+domain must come ``STAGGER`` edges after the first pulse of the domain that
+``B_FIRST`` names, or one edge later when domain A is first and that edge is
+not a B edge (see `Capture window`_). Any other train is a BIST fault with
+cause 14. A train cut short by an abort, a droop or the exit is never
+checked, because no shift follows it in its run.
+
+In BIST mode the groups held at each step of the ring are checked against
+the selection of `Low-toggle shift`_, computed by the guard from its own
+interval count and the record's ``LOW_TOGGLE``. Every step of a load window
+but the last holds the pattern's groups, and the step after a reseed, the
+flush window and a manufacturing run hold none. Any other held group is a
+BIST fault with cause 15, also in a retry and a diagnostic re-run, which
+repeat the first attempt's selection.
+
+Both checks keep their cause until ``rst_n``, so after such a fault
+``LOG_CLEAR`` logs the cause again and ``START`` stays blocked until the
+reset.
 
 The error outputs are a complementary pair from two flops: ``(0, 1)`` means
 no error, ``(1, 0)`` means error, and equal values mean the block itself is

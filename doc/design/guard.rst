@@ -20,6 +20,8 @@ reduction deep per stage.
      - expected signature registers and the two compare trees
    * - ``uvl_guard_count``
      - shift, capture, compare and record-index counts, configuration pair
+   * - ``uvl_guard_stimulus``
+     - low-toggle selection and capture trains, inside ``uvl_guard_count``
    * - ``uvl_guard_watchdog``
      - four watchdogs, each a ``uvl_guard_timer``
    * - ``uvl_guard_health``
@@ -172,6 +174,57 @@ eight sync and eight warm-up slots ahead of the first window carry no shift,
 so they do not disturb the count. For example, a run of 2 intervals of 3
 patterns must see 6 captures, and a seventh window with its capture leaves one
 capture over at the flush.
+
+Low-toggle selection and capture trains
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A fault-free run never shows a wrong held group or a wrong train, so faults
+in the sequencer's selector, share, hold pipeline and capture setting stay
+hidden unless they happen to change a signature. ``uvl_guard_stimulus``
+checks both against our own copies. Both checks register their inputs once
+and compare in the next stage straight into a sticky error flop with a
+complemented twin, and they add their cause to cause 15 (selection) and
+cause 14 (train) in both copies of the cause path. The errors hold until
+``rst_n``, so a ``LOG_CLEAR`` logs the cause again and ``START`` stays
+blocked.
+
+For the selection we keep our own 8-bit selector and share, both
+complemented. At a record commit (``load_commit``) the selector loads
+``0x80 | i``, where ``i`` is our own commit count, which a retry sets back
+to the retried interval, and the share loads the record's ``low_toggle``.
+Every other ``window_start`` steps the selector, and a pattern count from
+the commit tells the load windows from the flush window. One stage later we
+register the held groups, ``n`` consecutive groups from the selector's low
+three bits. Every ring step (``seq_prpg_t.step``) compares the
+``hold_groups`` that ``uvl_prpg`` receives with the expected value. That is
+our selection for every step of a BIST load window except its last one, and
+zero for the last one, for the step right after a reseed, in the flush
+window and in manufacturing mode. The window's steps are counted from
+``window_start`` against ``L`` from the complemented configuration. For
+example, pattern 0 of interval 1 with a share of 3 has the selector
+``0x81`` and holds groups 1 to 3. A sequencer selection bit stuck at 1 on
+group 0 shows at that window's next held step, and the exit follows two
+cycles later.
+
+For the trains we count the capture pulses per domain from each
+``capture_start`` and note the cycle of each domain's first pulse. The
+expected setting is the record's ``capture`` at each record commit in BIST
+mode and ``CAPTURE`` in manufacturing mode, kept complemented, and each
+train takes the setting in force at its start, because the next interval's
+commit arrives before the train is checked. A train is checked at the first
+shift pulse or capture start after it, as long as the run has no exit or
+stop order. It must have ``PULSES_A_M1 + 1`` A pulses and
+``PULSES_B_M1 + 1`` B pulses. With B first, the first A pulse comes exactly
+``STAGGER`` edges after the first B pulse. With A first, the first B pulse
+comes ``STAGGER`` or ``STAGGER + 1`` edges after the first A pulse, because
+B pulses sit on B edges only. The next shift comes at least ``K + 1`` edges
+after the last pulse, so a complete train has been counted in full when it
+is checked. A train that an abort, a droop abort or the exit cuts short is
+followed by no shift in its run, and the next ``START`` drops it, so it is
+never flagged. A train completed just before a stop is not checked either.
+For example, a setting of two A pulses, one B pulse and a stagger of 2 whose
+sequencer copy holds ``PULSES_B_M1`` at 1 gives a train with two B pulses,
+which is cause 14 at the next window's first shift.
 
 Watchdogs
 ^^^^^^^^^

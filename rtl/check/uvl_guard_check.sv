@@ -31,7 +31,11 @@ module uvl_guard_check
     input logic         [  CAUSE_W-1:0] check_cause_inv,
     input logic         [  CAUSE_W-1:0] log_cause_q,
     input logic         [  CAUSE_W-1:0] shadow_cause_inv_q,
-    input logic                         shadow_split_q
+    input logic                         shadow_split_q,
+    input logic                         count_toggle_error_q,
+    input logic                         count_toggle_error_inv_q,
+    input logic                         count_train_error_q,
+    input logic                         count_train_error_inv_q
 );
 
   logic states_onehot;
@@ -368,6 +372,29 @@ module uvl_guard_check
   ) |-> $past(
       tp_bad || tp_mode_bad, 3
   ));
+
+  // Low-toggle and train checks
+  // Each error is kept true and complemented, holds until rst_n and is in
+  // the log one cycle after it is set.
+  a_stimulus_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count_toggle_error_q != count_toggle_error_inv_q)
+      && (count_train_error_q != count_train_error_inv_q));
+
+  a_toggle_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_toggle_error_q |=> count_toggle_error_q);
+
+  a_train_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n) count_train_error_q |=> count_train_error_q);
+
+  a_toggle_error_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_toggle_error_q |=> guard_access_log.cause[CAUSE_CONFIG_PAIR]);
+
+  a_train_error_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_train_error_q |=> guard_access_log.cause[CAUSE_COUNT]);
 
   // Safe state
   a_force_safe_held :
