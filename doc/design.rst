@@ -3,8 +3,10 @@ Uvarovite-LBIST design
 
 The block is one controller clock domain (``clk``) with two small islands: the
 ``clk_b`` phase toggle and clock gate inside ``uvl_occ``, and the TAP in
-``tck``. Every datapath flop runs at full ``clk`` rate with an explicit enable
-that fires once per slot of four cycles, at a fixed phase of the slot. The
+``tck``. Every datapath flop runs at full ``clk`` rate, and most take an
+explicit enable that fires once per slot of four cycles, at a fixed phase of
+the slot. The compactor's later stages and its delay line load in every
+cycle, because their readers take them only with the valid bit. The
 sequencer owns the slot counter and hands each unit a one-cycle strobe, so
 no unit keeps its own notion of the slot.
 

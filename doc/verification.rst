@@ -946,6 +946,27 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - Every low-toggle share from 0 to 7
      - ``uvl_cover_seq.c_toggle_share_0`` to ``c_toggle_share_7``
      - ``low_toggle``
+   * - Parity error of each compactor stage (stage 0 data and tag, stage 1
+       word and tag, tester level, delay line, ``tester_so`` register) in
+       each mode
+     - ``uvl_cover_compact.c_chain_error_s0_bist`` to
+       ``c_tester_so_error_bist``, and ``c_chain_error_s0_mfg`` to
+       ``c_tester_so_error_mfg``
+     - ``parity_compact_*`` (one test per stage and mode), unit test
+       ``compact``
+   * - Compactor check error taken into the MISR's parity error in each mode,
+       and a snapshot tag parity error
+     - ``uvl_cover_misr.c_check_error_bist``, ``c_check_error_mfg``,
+       ``c_snapshot_tag_error``
+     - ``parity_compact_*``, ``parity_misr_snapshot_tag``, unit test ``misr``
+   * - Low-toggle selection compared on a held step, and a difference found
+     - ``uvl_cover_count.c_toggle_held_step``, ``c_toggle_error``
+     - ``low_toggle``, ``guard_pipeline_toggle``, unit test ``guard``
+   * - Capture train checked in each mode, and a difference found
+     - ``uvl_cover_count.c_train_checked_bist``, ``c_train_checked_mfg``,
+       ``c_train_error``
+     - every BIST and manufacturing run with a capture,
+       ``guard_pipeline_capture``, unit test ``guard``
    * - Fail FIFO full, pushes dropped and counted
      - ``uvl_cover_diag.c_fifo_drop``
      - ``diag_overflow``, unit test ``diag``
