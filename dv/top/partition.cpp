@@ -1,7 +1,10 @@
 // Partition model
 #include "partition.h"
 
+#include <algorithm>
+#include <array>
 #include <cstddef>
+#include <cstring>
 #include <stdexcept>
 
 namespace uvl {
@@ -27,6 +30,9 @@ Partition::Partition(const PartitionConfig& config) : config_(config) {
     for (auto& input : gate.in) input = uint32_t(splitmix(random) % uint64_t(flops));
     gate.op = uint8_t(splitmix(random) % NUM_OPS);
   }
+  op_masks_.assign(std::size_t(flops / 64) * NUM_OPS, 0);
+  for (int flop_id = 0; flop_id < flops; ++flop_id)
+    op_masks_[std::size_t(flop_id / 64) * NUM_OPS + gates_[size_t(flop_id)].op] |= uint64_t(1) << (flop_id & 63);
   fault_last_d_.assign(config_.faults.size(), -1);
 
   // Test-point declarations
@@ -61,8 +67,11 @@ Partition::Partition(const PartitionConfig& config) : config_(config) {
 }
 
 void Partition::reset() {
-  state_.assign(config_.length, Bits512{});
-  state_x_.assign(config_.length, Bits512{});
+  const std::size_t words = std::size_t(config_.length) * kChainWords;
+  state_.assign(words, 0);
+  state_x_.assign(words, 0);
+  next_.assign(words, 0);
+  next_x_.assign(words, 0);
   head_ = 0;
   capture_count_ = 0;
   for (auto& last : fault_last_d_) last = -1;
@@ -79,22 +88,19 @@ void Partition::set_x_seed(uint64_t seed) { x_random_ = seed ^ 0x5851F42D4C957F2
 
 uint64_t Partition::next_random() { return splitmix(x_random_); }
 
-bool Partition::value(uint32_t flop_id) const {
-  return bit_of(state_[slot(int(flop_id / kNumChains))], int(flop_id % kNumChains));
-}
+bool Partition::value(uint32_t flop_id) const { return flop(int(flop_id % kNumChains), int(flop_id / kNumChains)); }
 
 bool Partition::value_x(uint32_t flop_id) const {
-  return bit_of(state_x_[slot(int(flop_id / kNumChains))], int(flop_id % kNumChains));
+  return flop_x(int(flop_id % kNumChains), int(flop_id / kNumChains));
 }
 
-bool Partition::flop(int chain, int index) const { return bit_of(state_[slot(index)], chain); }
+bool Partition::flop(int chain, int index) const { return (state_[word_at(chain, index)] >> (chain & 63)) & 1; }
 
-bool Partition::flop_x(int chain, int index) const { return bit_of(state_x_[slot(index)], chain); }
+bool Partition::flop_x(int chain, int index) const { return (state_x_[word_at(chain, index)] >> (chain & 63)) & 1; }
 
 bool Partition::any_x() const {
-  for (const auto& word : state_x_)
-    for (uint64_t bits : word)
-      if (bits) return true;
+  for (uint64_t bits : state_x_)
+    if (bits) return true;
   return false;
 }
 
@@ -198,39 +204,108 @@ bool Partition::d_value(uint32_t flop_id, const std::vector<Fold>& folds, bool& 
 void Partition::shift(const Bits512& si) {
   const int length = config_.length;
   head_ = (head_ + length - 1) % length;
-  state_[head_] = si;
-  state_x_[head_] = Bits512{};
+  const std::size_t first = std::size_t(head_) * kChainWords;
+  for (int word = 0; word < kChainWords; ++word) {
+    state_[first + word] = si[word];
+    state_x_[first + word] = 0;
+  }
+}
+
+void Partition::rotate_to_head() {
+  if (head_ == 0) return;
+  const std::ptrdiff_t first = std::ptrdiff_t(head_) * kChainWords;
+  std::rotate(state_.begin(), state_.begin() + first, state_.end());
+  std::rotate(state_x_.begin(), state_x_.begin() + first, state_x_.end());
+  head_ = 0;
+}
+
+// One byte per flop, the value in bit 0 and the X flag in bit 1, so that a gate
+// input is a single load
+void Partition::spread_state() {
+  static const auto bytes_of = [] {
+    std::array<std::array<uint8_t, 8>, 256> table{};
+    for (int bits = 0; bits < 256; ++bits)
+      for (int n = 0; n < 8; ++n) table[size_t(bits)][size_t(n)] = uint8_t((bits >> n) & 1);
+    return table;
+  }();
+  flop_bytes_.resize(state_.size() * 64);
+  uint8_t* out = flop_bytes_.data();
+  for (std::size_t word = 0; word < state_.size(); ++word) {
+    for (int part = 0; part < 8; ++part, out += 8) {
+      uint64_t bits, bits_x;
+      std::memcpy(&bits, bytes_of[(state_[word] >> (8 * part)) & 255].data(), 8);
+      std::memcpy(&bits_x, bytes_of[(state_x_[word] >> (8 * part)) & 255].data(), 8);
+      // Bytes hold 0 or 1, so the shift stays inside each byte
+      bits |= bits_x << 1;
+      std::memcpy(out, &bits, 8);
+    }
+  }
+}
+
+// Gate outputs of 64 flops at a time into next_. Each gate's inputs are
+// gathered bit by bit, then every op is worked out on the whole word and its
+// mask picks the flops that use it. A flop whose domain does not pulse keeps
+// its state.
+template <bool WithX>
+void Partition::capture_words(const uint64_t (&pulsed)[kChainWords]) {
+  const uint8_t* bytes = flop_bytes_.data();
+  for (std::size_t word = 0; word < state_.size(); ++word) {
+    const uint64_t mask = pulsed[word % kChainWords];
+    uint64_t next = state_[word];
+    uint64_t next_x = state_x_[word];
+    if (mask) {
+      const Gate* gate = &gates_[word * 64];
+      uint64_t a = 0, b = 0, c = 0, x = 0;
+      for (int bit = 0; bit < 64; ++bit) {
+        const uint64_t in_a = bytes[gate[bit].in[0]], in_b = bytes[gate[bit].in[1]], in_c = bytes[gate[bit].in[2]];
+        if (WithX) {
+          a |= (in_a & 1) << bit;
+          b |= (in_b & 1) << bit;
+          c |= (in_c & 1) << bit;
+          x |= ((in_a | in_b | in_c) >> 1) << bit;
+        } else {
+          a |= in_a << bit;
+          b |= in_b << bit;
+          c |= in_c << bit;
+        }
+      }
+      const uint64_t* ops = &op_masks_[word * NUM_OPS];
+      const uint64_t d = ((a ^ b ^ c) & ops[XOR3]) | (((a & b) ^ c) & ops[AND_XOR]) | (((a | b) ^ c) & ops[OR_XOR]) |
+                         (((a & b) | (a & c) | (b & c)) & ops[MAJORITY]) | (((c & b) | (~c & a)) & ops[MUX]);
+      next = (next & ~mask) | (d & mask);
+      next_x = (next_x & ~mask) | (x & mask);
+    }
+    next_[word] = next;
+    next_x_[word] = next_x;
+  }
 }
 
 void Partition::capture_edge(bool pulse_a, bool pulse_b) {
   if (!pulse_a && !pulse_b) return;
-  const int length = config_.length;
-  const int first_b = config_.domain_b_first_chain;
-  std::vector<Bits512> next(length), next_x(length);
+  rotate_to_head();
   const std::vector<Fold> edge_folds = folds();
 
-  for (int index = 0; index < length; ++index) {
-    Bits512 word = state_[slot(index)];
-    Bits512 word_x = state_x_[slot(index)];
-    for (int chain = 0; chain < kNumChains; ++chain) {
-      bool in_b = chain >= first_b;
-      if (in_b ? !pulse_b : !pulse_a) continue;
-      bool is_x = false;
-      bool d = evaluate(uint32_t(index * kNumChains + chain), is_x);
-      set_bit(word, chain, d);
-      set_bit(word_x, chain, is_x);
+  // Flops of each chain word that capture at this edge
+  uint64_t pulsed[kChainWords];
+  for (int word = 0; word < kChainWords; ++word) {
+    pulsed[word] = 0;
+    for (int bit = 0; bit < 64; ++bit) {
+      const bool in_b = domain_b(word * 64 + bit);
+      if (in_b ? pulse_b : pulse_a) pulsed[word] |= uint64_t(1) << bit;
     }
-    next[index] = word;
-    next_x[index] = word_x;
   }
+  spread_state();
+  if (any_x())
+    capture_words<true>(pulsed);
+  else
+    capture_words<false>(pulsed);
 
   // Nets and observe points fold into the D value of their flops
   for (const Fold& fold : edge_folds) {
-    const int chain = int(fold.flop_id % kNumChains);
-    const int index = int(fold.flop_id / kNumChains);
-    if (domain_b(chain) ? !pulse_b : !pulse_a) continue;
-    if (fold.value) next[index][chain >> 6] ^= uint64_t(1) << (chain & 63);
-    if (fold.is_x) set_bit(next_x[index], chain, true);
+    const uint64_t bit = uint64_t(1) << (fold.flop_id & 63);
+    if (!(pulsed[(fold.flop_id >> 6) % kChainWords] & bit)) continue;
+    if (fold.value) next_[fold.flop_id >> 6] ^= bit;
+    if (fold.is_x) next_x_[fold.flop_id >> 6] |= bit;
   }
 
   // Faults see the fault-free D value of their flop. The D value is tracked at
@@ -257,7 +332,9 @@ void Partition::capture_edge(bool pulse_a, bool pulse_b) {
         break;
       case Fault::INVERT: value_now = !d; break;
     }
-    set_bit(next[fault.flop], fault.chain, value_now);
+    const std::size_t word = std::size_t(fault.flop) * kChainWords + (fault.chain >> 6);
+    const uint64_t bit = uint64_t(1) << (fault.chain & 63);
+    next_[word] = value_now ? next_[word] | bit : next_[word] & ~bit;
   }
 
   // X sources capture a random value
@@ -265,13 +342,14 @@ void Partition::capture_edge(bool pulse_a, bool pulse_b) {
     bool in_b = domain_b(source.chain);
     if (in_b ? !pulse_b : !pulse_a) continue;
     if (capture_count_ < source.first_capture || capture_count_ > source.last_capture) continue;
-    set_bit(next[source.flop], source.chain, next_random() & 1);
-    set_bit(next_x[source.flop], source.chain, true);
+    const std::size_t word = std::size_t(source.flop) * kChainWords + (source.chain >> 6);
+    const uint64_t bit = uint64_t(1) << (source.chain & 63);
+    next_[word] = (next_random() & 1) ? next_[word] | bit : next_[word] & ~bit;
+    next_x_[word] |= bit;
   }
 
-  head_ = 0;
-  state_.swap(next);
-  state_x_.swap(next_x);
+  state_.swap(next_);
+  state_x_.swap(next_x_);
 }
 
 void Partition::end_capture() {
@@ -279,8 +357,18 @@ void Partition::end_capture() {
   for (auto& last : fault_last_d_) last = -1;
 }
 
-Bits512 Partition::so() const { return state_[slot(config_.length - 1)]; }
+Bits512 Partition::so() const {
+  Bits512 bits;
+  const std::size_t first = word_at(0, config_.length - 1);
+  for (int word = 0; word < kChainWords; ++word) bits[word] = state_[first + word];
+  return bits;
+}
 
-Bits512 Partition::so_x() const { return state_x_[slot(config_.length - 1)]; }
+Bits512 Partition::so_x() const {
+  Bits512 bits;
+  const std::size_t first = word_at(0, config_.length - 1);
+  for (int word = 0; word < kChainWords; ++word) bits[word] = state_x_[first + word];
+  return bits;
+}
 
 }  // namespace uvl

@@ -125,8 +125,16 @@ class Partition {
     bool is_x;
   };
 
+  // The state is kept as kChainWords words per chain position, by slot. A
+  // capture first rotates head_ to 0, so that a flop id is also its bit
+  // position in state_.
   int slot(int index) const { return (head_ + index) % config_.length; }
+  std::size_t word_at(int chain, int index) const { return std::size_t(slot(index)) * kChainWords + (chain >> 6); }
   bool domain_b(int chain) const { return chain >= config_.domain_b_first_chain; }
+  void rotate_to_head();
+  void spread_state();
+  template <bool WithX>
+  void capture_words(const uint64_t (&pulsed)[kChainWords]);
   bool evaluate(uint32_t flop_id, bool& is_x) const;
   bool position_value(const ChainPosition& position, bool& is_x) const;
   bool net_value(std::size_t net, bool& is_x) const;
@@ -138,8 +146,12 @@ class Partition {
 
   PartitionConfig config_;
   std::vector<Gate> gates_;
-  std::vector<Bits512> state_;
-  std::vector<Bits512> state_x_;
+  std::vector<uint64_t> op_masks_;  // per word of 64 flops, one mask per gate op
+  std::vector<uint64_t> state_;
+  std::vector<uint64_t> state_x_;
+  std::vector<uint64_t> next_;
+  std::vector<uint64_t> next_x_;
+  std::vector<uint8_t> flop_bytes_;
   int head_ = 0;
   int capture_count_ = 0;
   uint64_t x_random_ = 1;
