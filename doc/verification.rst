@@ -1963,22 +1963,22 @@ feature is exercised:
      - 1, 1, A first, 0
      - 0
      - none
-     - ``0x0004``
+     - ``0x0000``
    * - 1
      - 2, 3, B first, 2
      - 2
      - 24 entries
-     - ``0x0214``
+     - ``0x3FDB``
    * - 2
      - 4, 2, A first, 5
      - 0
      - 24 entries
-     - ``0x0010``
+     - ``0xF024``
    * - 3
      - 3, 4, B first, 6
      - 5
      - none
-     - ``0x0200``
+     - ``0x3FDB``
 
 Each interval has 16 patterns at L = 200 and its own seed, drawn from a fixed
 generator. ``RETRY_LIMIT`` is 1 and ``STOP_ON_FAIL`` is set. The watchdogs
@@ -1992,7 +1992,10 @@ plus four more chains. The override entries mask random chains of a pattern
 and keep the base word's masked chains. The partition has control points in
 test-point groups 2 and 4 and an observe point in group 9. The guard campaign
 adds one stuck chain flop on a chain that interval 0 does not mask, and the
-model predicts a fail for it.
+model predicts a fail for it. The test-point words are those of the
+reference partition's first four interval records (see the reference
+partition's documentation), so every group is on in some interval and off in
+another.
 
 Top-level test ``selffault_reference`` runs the reference run on the RTL,
 without and with the partition fault, and checks it against the model.

@@ -87,8 +87,8 @@ bool read_faults(const TestContext& t, std::vector<SiteFault>& faults) {
 // The reference run of the campaign, a key-on run with every feature that a
 // key-on run uses: four intervals with their own seed and capture setting,
 // low toggle in intervals 1 and 3, per-pattern overrides in intervals 1 and
-// 2, X sources that differ between intervals under the masks, and a nonzero
-// test-point word in every interval
+// 2, X sources that differ between intervals under the masks, and the
+// test-point words that the reference partition's records carry
 const CaptureCfg kReferenceCaptures[kIntervals] = {
     {1, 1, false, 0},
     {2, 3, true, 2},
@@ -97,7 +97,8 @@ const CaptureCfg kReferenceCaptures[kIntervals] = {
 };
 constexpr int kReferenceLowToggle[kIntervals] = {0, 2, 0, 5};
 constexpr bool kReferenceOverrides[kIntervals] = {false, true, true, false};
-constexpr uint16_t kReferenceTpWords[kIntervals] = {0x0004, 0x0214, 0x0010, 0x0200};
+// The reference partition's words of its first four interval records
+constexpr uint16_t kReferenceTpWords[kIntervals] = {0x0000, 0x3FDB, 0xF024, 0x3FDB};
 constexpr int kXSourcesPerInterval = 3;
 constexpr int kOverrideEntries = 24;
 constexpr int kExtraMasked = 4;
