@@ -2492,6 +2492,110 @@ All thirteen pass on the RTL of release 1.1, which has none of these
 checks, in 0.5 to 39 s each on the shared machine (``make
 build/results/top/check_<name>``).
 
+Check faults after the detection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The forced-fault tests ``parity_*`` and ``guard_pipeline_*`` show that each
+new check fires. The ``probe_*`` tests look at what the interface
+specification promises around that moment and after it, with expected values
+from the specification and the model. They upset the same flops as those
+tests (the compactor's stage 1 word, its tester level and ``tester_so``, the
+sequencer's low-toggle selection and its committed capture setting) and time
+the upset from what the ports show, such as the shift that loads pattern 0 of
+an interval a second time, or a sync word on ``tester_so``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``probe_sticky_parity``, ``probe_sticky_parity_mfg``,
+       ``probe_sticky_train``, ``probe_sticky_train_mfg``,
+       ``probe_sticky_toggle``
+     - one fault of a check in a BIST or manufacturing run, then ``START``,
+       three rounds of ``LOG_CLEAR`` followed at once by ``START``, and
+       ``rst_n``
+     - BIST fault with the check's cause alone. ``START`` is refused every
+       time. Each ``LOG_CLEAR`` is accepted and the log shows BIST fault with
+       the same cause again, the other log registers 0 and
+       ``START_BLOCKED`` set, without touching the partition. After
+       ``rst_n`` the log is empty and stays so, and the same run passes (or
+       completes).
+   * - ``probe_parity_idle``
+     - a flip of the tester level with no run active, after a run that
+       passed
+     - BIST fault with cause 13, no clamp and no ``rh_req``, and the same
+       answers to ``LOG_CLEAR`` and ``START`` as above
+   * - ``probe_toggle_later_pattern``
+     - the selection bit of one group held at 0 from ``START``, interval 0
+       with share 0 and interval 1 with share 1
+     - no exit before the window of the first pattern of interval 1 that
+       holds the group (the third or later, from the model's selection), then
+       cause 15 alone
+   * - ``probe_toggle_retry``
+     - a group added, and in a second run a group dropped, in the retry's
+       window that loads pattern 0 of interval 1 again (share 5)
+     - causes 0 and 15, interval 0 pass, interval 1 unclassified, ``RETRIES``
+       as the model has it
+   * - ``probe_toggle_diag``
+     - a group added in the diagnostic re-run of interval 1 (share 5), in the
+       window that loads pattern 2
+     - causes 0 and 15, the model's classes, ``DIAG_RUN`` and ``DIAG_CLEAN``
+       0, and the fail FIFO a prefix of the model's entries
+   * - ``probe_capture_interval``
+     - three intervals whose middle record differs from the outer ones in
+       one field (A pulses, B pulses, order, stagger), with that bit of the
+       committed setting held at the outer records' value
+     - interval 0's trains unchanged, then cause 14 alone at the first shift
+       after interval 1's first train. In a fifth case (A first, stagger 0
+       held at 1) the pulses do not change, so the run must pass.
+   * - ``probe_capture_droop``
+     - a wrong first train and a droop pause of 600 cycles after it
+     - cause 14 at the first shift after the resume
+   * - ``probe_capture_mode_change``
+     - a BIST run with ``CAPTURE`` written, manufacturing runs after it, and
+       runs whose committed setting is held at the other mode's value (the
+       last record's in manufacturing mode, ``CAPTURE``'s in BIST mode)
+     - the legal runs pass or complete, and the held ones end with cause 14
+       at the second window's first shift
+   * - ``probe_parity_late``
+     - compactor flips in the hold after a BIST run's flush window, in the
+       first window of a retry, in a manufacturing run's sync slots and in
+       its flush window
+     - BIST fault with cause 13, and cause 0 where a mismatch came first
+   * - ``probe_sequence_settings``
+     - every legal capture setting once, two intervals a BIST run with shares
+       that take every value in both intervals, ``CAPTURE`` written with
+       other settings, and a manufacturing run after every fourth BIST run,
+       all without ``rst_n``
+     - the model's log with none of causes 13 to 15, and each train and
+       each set of held groups that of its own interval
+   * - ``probe_sequence_orders``
+     - runs that use up ``RETRY_LIMIT`` 3 and the diagnostic re-run of every
+       interval, twice with two intervals and twice with one, without
+       ``rst_n``
+     - the model's log and diagnostics every time, because the order counts
+       start again at ``START``
+
+All fifteen pass on this branch, each in under 5 s (``make
+build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
+10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
+the first shift after a wrong train, or from the first shift of the window
+that holds the missing group. From the first wrong capture pulse it takes 12
+to 17 cycles when the next shift follows at once, but 672 cycles across the
+droop pause (``train_to_rh_req_cycles``), because the train is checked only
+at the next shift, as the specification's paragraph on capture trains says.
+The partition stays quiesced and clamped through the pause, and a record or
+table wait after a wrong train delays the check in the same way. After each
+``LOG_CLEAR`` the error pair reads ``(0, 1)`` for one cycle before the
+cause that the check logs again sets it. The specification allows this,
+since only ``LOG_CLEAR`` clears the error, but a safety manager that samples
+the pair in that cycle sees no error.
+
+Not run: a ``LOG_CLEAR`` from APB and a ``START`` from the TAP in one cycle,
+and a record wait after a wrong train.
+
 What is not run
 ---------------
 
