@@ -2514,14 +2514,14 @@ an interval a second time, or a sync word on ``tester_so``.
        ``probe_sticky_train``, ``probe_sticky_train_mfg``,
        ``probe_sticky_toggle``
      - one fault of a check in a BIST or manufacturing run, then ``START``,
-       three rounds of ``LOG_CLEAR`` followed at once by ``START``, and
-       ``rst_n``
+       three rounds of ``LOG_CLEAR`` followed at once by ``START``,
+       ``trst_n`` and ``rst_n``
      - BIST fault with the check's cause alone. ``START`` is refused every
        time. Each ``LOG_CLEAR`` is accepted and the log shows BIST fault with
        the same cause again, the other log registers 0 and
-       ``START_BLOCKED`` set, without touching the partition. After
-       ``rst_n`` the log is empty and stays so, and the same run passes (or
-       completes).
+       ``START_BLOCKED`` set, without touching the partition. ``trst_n``
+       changes nothing. After ``rst_n`` the log is empty and stays so, and
+       the same run passes (or completes).
    * - ``probe_parity_idle``
      - a flip of the tester level with no run active, after a run that
        passed
@@ -2543,6 +2543,11 @@ an interval a second time, or a sync word on ``tester_so``.
        window that loads pattern 2
      - causes 0 and 15, the model's classes, ``DIAG_RUN`` and ``DIAG_CLEAN``
        0, and the fail FIFO a prefix of the model's entries
+   * - ``probe_toggle_no_hold``
+     - a selection bit held at 1 from shift 2 of a BIST run's flush window,
+       and from the start of a manufacturing run
+     - cause 15 alone, in the flush window and at the manufacturing run's
+       first shift
    * - ``probe_capture_interval``
      - three intervals whose middle record differs from the outer ones in
        one field (A pulses, B pulses, order, stagger), with that bit of the
@@ -2553,6 +2558,17 @@ an interval a second time, or a sync word on ``tester_so``.
    * - ``probe_capture_droop``
      - a wrong first train and a droop pause of 600 cycles after it
      - cause 14 at the first shift after the resume
+   * - ``probe_capture_record_wait``
+     - a wrong train in interval 1 of three one-pattern intervals, with
+       record 2 answered 500 cycles late
+     - cause 14 at the first shift of window 2, after the wait
+   * - ``probe_capture_stop_retry``
+     - a wrong first train of interval 1 in the boundary window, whose unload
+       ends interval 0 with a mismatch, once with ``STOP_ON_FAIL`` and once
+       with a retry
+     - with the stop, a fail with cause 0 alone when no shift follows the
+       train, as the specification leaves such a train unchecked. With the
+       retry, causes 0 and 14 at the retry's first shift.
    * - ``probe_capture_mode_change``
      - a BIST run with ``CAPTURE`` written, manufacturing runs after it, and
        runs whose committed setting is held at the other mode's value (the
@@ -2578,23 +2594,24 @@ an interval a second time, or a sync word on ``tester_so``.
      - the model's log and diagnostics every time, because the order counts
        start again at ``START``
 
-All fifteen pass on this branch, each in under 5 s (``make
+All eighteen pass on this branch, each in under 5 s (``make
 build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
 10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
 the first shift after a wrong train, or from the first shift of the window
 that holds the missing group. From the first wrong capture pulse it takes 12
 to 17 cycles when the next shift follows at once, but 672 cycles across the
-droop pause (``train_to_rh_req_cycles``), because the train is checked only
-at the next shift, as the specification's paragraph on capture trains says.
-The partition stays quiesced and clamped through the pause, and a record or
-table wait after a wrong train delays the check in the same way. After each
+droop pause and 524 across the record wait (``train_to_rh_req_cycles``),
+because the train is checked only at the next shift, as the specification's
+paragraph on capture trains says. The partition stays quiesced and clamped
+through the pause and the wait. In the stop case the wrong train is never
+checked and the run reads fail, which is not a wrong pass. After each
 ``LOG_CLEAR`` the error pair reads ``(0, 1)`` for one cycle before the
 cause that the check logs again sets it. The specification allows this,
 since only ``LOG_CLEAR`` clears the error, but a safety manager that samples
 the pair in that cycle sees no error.
 
 Not run: a ``LOG_CLEAR`` from APB and a ``START`` from the TAP in one cycle,
-and a record wait after a wrong train.
+and a table wait or a diagnostic-word wait after a wrong train.
 
 What is not run
 ---------------

@@ -368,7 +368,7 @@ const StickyCase kStickyCases[] = {
 };
 
 // One fault of each check in a run of two intervals of four patterns at
-// L = 16, then START, LOG_CLEAR and rst_n. The flips are single upsets that
+// L = 16, then START, LOG_CLEAR, trst_n and rst_n. The flips are single upsets that
 // are gone long before the LOG_CLEAR, so only the check's own flag can bring
 // the cause back. After rst_n the same run passes, or completes.
 int test_sticky(const TestContext& t) {
@@ -438,6 +438,13 @@ int test_sticky(const TestContext& t) {
 
   // A stuck setting or selection stays until rst_n, as a broken flop would
   expect_sticky(h, probe->cause);
+
+  // trst_n alone leaves the controller's log as it is
+  h.set_trst_n(false);
+  h.ticks(8);
+  h.set_trst_n(true);
+  h.ticks(8);
+  expect_logged_again(h, probe->cause, "after trst_n");
   reset_and_expect_clear(h);
   std::printf("--- the same run after rst_n\n");
   if (probe->mfg) {
@@ -666,6 +673,57 @@ int test_toggle_diag(const TestContext& t) {
   return h.errors();
 }
 
+// A selection bit held at 1 where nothing may be held: from shift 2 of a
+// BIST run's flush window, and from the start of a manufacturing run. The
+// held group is a BIST fault with cause 15 at its next step.
+int test_toggle_no_hold(const TestContext& t) {
+  int errors = 0;
+  for (int mfg = 0; mfg < 2; ++mfg) {
+    std::mt19937_64 rng(t.seed + uint64_t(mfg));
+    const int length = 8, patterns = 3, intervals = 2, group = 2;
+    RunSpec spec = probe_spec(rng, t.seed, length, patterns,
+                              {CaptureCfg{2, 1, true, 1}, CaptureCfg{1, 2, false, 4}}, {3, 5});
+    spec.cfg.mode = mfg;
+    std::printf("--- %s\n", mfg ? "manufacturing run" : "BIST flush window");
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    if (!needs(h, kSelectionPath)) return errors + h.errors();
+    h.strict_timing = false;
+    h.record_shift_windows = true;
+    load_image(h, spec);
+    h.power_on_reset();
+    configure(h, spec);
+    if (mfg) {
+      if (!h.write(kRegCapture, capture_bits(CaptureCfg{1, 1, false, 0})))
+        h.error("CAPTURE write refused");
+      h.allowed_captures = {CaptureCfg{1, 1, false, 0}};
+    } else {
+      start(h);
+      const uint64_t flush = uint64_t(intervals * patterns * length + 2);
+      if (!h.wait_for([&] { return h.shifts_this_run >= flush; }, 200000, "the flush window"))
+        return errors + h.errors();
+      if (h.rh_req_rise_count) h.error("rh_req rose before the upset");
+    }
+    h.mark_upset();
+    if (!h.hold_bit(kSelectionPath, group, true)) h.error("could not hold the selection bit");
+    const uint64_t fault_cycle = h.cycle();
+    if (mfg) start(h);
+    if (!h.wait_for([&] { return h.rh_req(); }, 20000, "rh_req after the upset"))
+      return errors + h.errors();
+    std::printf("%llu shifts at rh_req\n", (unsigned long long)h.shifts_this_run);
+    if (!mfg) expect_bound(h, fault_cycle, "upset in the flush window");
+    if (mfg && !h.shift_windows.empty()) {
+      // The first shift after the hold is the first step that may show it
+      expect_bound(h, h.shift_windows[0].first_shift_cycle, "first shift of the run");
+    }
+    StopExpect stop{kResultBistFault, kCauseConfigCopy};
+    stop.max_cycles = 100000;
+    expect_stopped_run(h, stop);
+    h.release_bits();
+    errors += h.errors();
+  }
+  return errors;
+}
+
 // An interval whose record differs from its neighbours in one field, with
 // that field's bit stuck at the neighbours' value. Only interval 1's trains
 // change, so the first check that can fire is at the first shift after
@@ -812,6 +870,139 @@ int test_capture_droop(const TestContext& t) {
   stop.max_cycles = 100000;
   expect_stopped_run(h, stop);
   return h.errors();
+}
+
+// A wrong train in interval 1 of three one-pattern intervals, with the last
+// word of record 2 answered 500 cycles late, so that window 2 waits for its
+// record. The check comes at window 2's first shift, after the wait.
+int test_capture_record_wait(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 4, patterns = 1, late = 500;
+  const FieldCase& field = kFieldCases[0];
+  RunSpec spec = probe_spec(rng, t.seed, length, patterns, {field.outer, field.inner, field.outer},
+                            {2, 4, 6});
+  uint32_t stuck = capture_bits(field.outer);
+  auto wanted = capture_schedule(field.inner, kScanEnK);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (!needs(h, kCapturePath)) return h.errors();
+  h.strict_timing = false;
+  h.record_shift_windows = true;
+  load_image(h, spec);
+  h.otp.latency_of[kRecordBase + 2 * kRecordStride + kRecordWords - 1] = late;
+  h.power_on_reset();
+  configure(h, spec);
+  h.mark_upset();
+  if (!h.hold_bit(kCapturePath, field.bit, stuck >> field.bit & 1))
+    h.error("could not hold the capture bit");
+  start(h);
+  if (!h.wait_for([&] { return h.rh_req(); }, 20000, "rh_req")) return h.errors();
+  if (h.windows.size() < 2 || h.shift_windows.size() != 3) {
+    h.error("rh_req rose with " + std::to_string(h.shift_windows.size()) +
+            " windows begun, expected 3");
+    return h.errors();
+  }
+  const CaptureWindow& train = h.windows[1];
+  if (same_train(train.pulses, wanted)) h.error("the stuck bit left interval 1's train as it was");
+  uint64_t deviation = train.last_shift_cycle + uint64_t(first_difference(train.pulses, wanted));
+  long long from_train = (long long)h.rh_req_rise_cycle - (long long)deviation;
+  long long wait = (long long)h.shift_windows[2].first_shift_cycle - (long long)deviation;
+  std::printf("wrong train at cycle %llu, window 2 after %lld cycles, rh_req after %lld\n",
+              (unsigned long long)deviation, wait, from_train);
+  metric("train_to_rh_req_cycles", from_train);
+  if (wait < late) h.error("window 2 did not wait for its record");
+  expect_bound(h, h.shift_windows[2].first_shift_cycle, "first shift after the record wait");
+  StopExpect stop{kResultBistFault, kCauseCountMismatch};
+  stop.max_cycles = 100000;
+  expect_stopped_run(h, stop);
+  h.release_bits();
+  return h.errors();
+}
+
+// A wrong first train of interval 1 in the boundary window, whose unload
+// ends interval 0 with a mismatch. With STOP_ON_FAIL the stop can come
+// before the next shift, and then the train is not checked and the run is a
+// fail. With a retry the next shift is the retry's first, and the check is
+// made there, against the setting the train started with.
+int test_capture_stop_retry(const TestContext& t) {
+  int errors = 0;
+  for (int retry = 0; retry < 2; ++retry) {
+    std::mt19937_64 rng(t.seed + uint64_t(retry));
+    const int length = 6, patterns = 3;
+    const FieldCase& field = kFieldCases[2];
+    RunSpec spec = probe_spec(rng, t.seed, length, patterns, {field.outer, field.inner}, {1, 3});
+    uint32_t stuck = capture_bits(field.outer);
+    auto wanted = capture_schedule(field.inner, kScanEnK);
+    bool found = false;
+    if (retry) {
+      spec.cfg.retry_limit = 1;
+      pick_intermittent_fault(spec, rng, 0, 0, patterns - 1);
+      found = predict_timing(spec, true).result == kResultIntermittent &&
+              predict_timing(spec, false).result == kResultIntermittent;
+    } else {
+      spec.cfg.stop_on_fail = true;
+      found = pick_fault(spec, rng, 0, 1 << 30, kResultFail);
+    }
+    std::printf("--- %s after interval 1's first train\n", retry ? "retry" : "stop");
+    Harness h(t.argc, t.argv, t.seed, faulty(spec));
+    if (!found) h.error("test setup: no fault found for interval 0");
+    if (!needs(h, kCapturePath) || h.errors()) return errors + h.errors();
+    h.strict_timing = false;
+    h.record_shift_windows = true;
+    load_image(h, spec);
+    h.allowed_captures.push_back(capture_of((capture_bits(field.inner) & ~(1u << field.bit)) |
+                                            (stuck & 1u << field.bit)));
+    h.power_on_reset();
+    configure(h, spec);
+    h.mark_upset();
+    if (!h.hold_bit(kCapturePath, field.bit, stuck >> field.bit & 1))
+      h.error("could not hold the capture bit");
+    start(h);
+    ShiftWatch again;
+    again.target = phase_shift(spec.records[0].seed);
+    if (!h.wait_for(
+            [&] {
+              again.step(h);
+              return h.rh_req();
+            },
+            200000, "rh_req"))
+      return errors + h.errors();
+    const size_t boundary = size_t(patterns);
+    const bool trained = h.windows.size() > boundary;
+    const bool wrong = trained && !same_train(h.windows[boundary].pulses, wanted);
+    std::printf("%zu trains, boundary train%s, %s\n", h.windows.size(),
+                trained ? train_text(h.windows[boundary].pulses).c_str() : " none",
+                wrong ? "wrong" : "its record's or absent");
+    if (retry) {
+      // Pattern 0 of interval 0 is loaded a second time by the retry
+      if (!wrong) {
+        h.error("test setup: no wrong train before the retry");
+      } else if (again.seen < 2) {
+        h.error("rh_req rose before the retry's first shift");
+      } else {
+        expect_bound(h, again.cycle, "the retry's first shift");
+      }
+      StopExpect stop{kResultBistFault, kCauseMismatch | kCauseCountMismatch};
+      stop.max_cycles = 100000;
+      expect_stopped_run(h, stop);
+    } else {
+      const bool shifted_after = h.shift_windows.size() > boundary + 1;
+      std::printf("%s after the boundary train\n", shifted_after ? "a shift" : "no shift");
+      h.wait_run_end(100000);
+      h.ticks(16);
+      Log log = read_log(h);
+      if (shifted_after && wrong) {
+        expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+        expect_eq(h, "CAUSE", log.cause, kCauseMismatch | kCauseCountMismatch);
+      } else {
+        expect_eq(h, "RESULT", log.result & 7, kResultFail);
+        expect_eq(h, "CAUSE", log.cause, kCauseMismatch);
+      }
+      expect_idle_outputs(h);
+    }
+    h.release_bits();
+    errors += h.errors();
+  }
+  return errors;
 }
 
 // Manufacturing and BIST runs without rst_n between them, CAPTURE written
@@ -1114,8 +1305,11 @@ const bool registered = register_tests({
     {"probe_toggle_later_pattern", test_toggle_later_pattern},
     {"probe_toggle_retry", test_toggle_retry},
     {"probe_toggle_diag", test_toggle_diag},
+    {"probe_toggle_no_hold", test_toggle_no_hold},
     {"probe_capture_interval", test_capture_interval},
     {"probe_capture_droop", test_capture_droop},
+    {"probe_capture_record_wait", test_capture_record_wait},
+    {"probe_capture_stop_retry", test_capture_stop_retry},
     {"probe_capture_mode_change", test_capture_mode_change},
     {"probe_parity_late", test_parity_late},
     {"probe_sequence_settings", test_sequence_settings},
