@@ -2527,6 +2527,13 @@ an interval a second time, or a sync word on ``tester_so``.
        passed
      - BIST fault with cause 13, no clamp and no ``rh_req``, and the same
        answers to ``LOG_CLEAR`` and ``START`` as above
+   * - ``probe_sticky_tap_start``
+     - cause 13 kept by a compactor flip, the block released, and a TAP
+       ``START`` whose scan is swept against an APB ``LOG_CLEAR`` over 41
+       edges, so that the clear lands before, on and after the edge that
+       serves the ``START`` (found from a TAP ``LOG_CLEAR`` alone)
+     - every ``START`` answered with ``ERROR`` and no ``q_reqn`` falling,
+       and the cause logged again after each clear
    * - ``probe_toggle_later_pattern``
      - the selection bit of one group held at 0 from ``START``, interval 0
        with share 0 and interval 1 with share 1
@@ -2594,7 +2601,7 @@ an interval a second time, or a sync word on ``tester_so``.
      - the model's log and diagnostics every time, because the order counts
        start again at ``START``
 
-All eighteen pass on this branch, each in under 5 s (``make
+All nineteen pass on this branch, each in under 5 s (``make
 build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
 10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
 the first shift after a wrong train, or from the first shift of the window
@@ -2610,8 +2617,9 @@ cause that the check logs again sets it. The specification allows this,
 since only ``LOG_CLEAR`` clears the error, but a safety manager that samples
 the pair in that cycle sees no error.
 
-Not run: a ``LOG_CLEAR`` from APB and a ``START`` from the TAP in one cycle,
-and a table wait or a diagnostic-word wait after a wrong train.
+Not run: a table wait or a diagnostic-word wait after a wrong train, and an
+APB ``LOG_CLEAR`` against a TAP ``START`` at other ``tck`` phases than the
+one the sweep uses.
 
 What is not run
 ---------------

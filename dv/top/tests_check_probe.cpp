@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "Vuvl_top.h"
+#include "tap.h"
 #include "tests.h"
 
 namespace uvl {
@@ -458,6 +459,95 @@ int test_sticky(const TestContext& t) {
     expect_model(h, read_log(h), spec);
     expect_idle_outputs(h);
   }
+  return h.errors();
+}
+
+// A sticky cause 13, the block unowned, and a TAP START whose scan is swept
+// against an APB LOG_CLEAR, so that the LOG_CLEAR lands before, on and after
+// the edge where the register file serves the START. The START must be
+// refused every time, because the cause is logged again.
+int test_sticky_tap_start(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const CaptureCfg setting{1, 1, false, 0};
+  RunSpec spec = probe_spec(rng, t.seed, 8, 2, {setting}, {0});
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (!needs(h, kWordPath)) return h.errors();
+  h.strict_timing = false;
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  if (!h.wait_for([&] { return h.shifts_this_run >= 12; }, 100000, "the second window"))
+    return h.errors();
+  h.mark_upset();
+  if (!h.flip_bit(kWordPath, 9)) h.error("could not flip the compactor word");
+  StopExpect stop{kResultBistFault, kCauseMisrParity};
+  stop.max_cycles = 100000;
+  expect_stopped_run(h, stop);
+  if (!h.write(kRegCtrl, kCtrlRelease)) h.error("RELEASE refused");
+
+  Jtag jtag(h);
+  jtag.idle(2);
+  jtag.select_reg_access();
+  const uint64_t start_command = reg_access_command(true, kRegCtrl, kCtrlStart);
+  const uint64_t clear_command = reg_access_command(true, kRegCtrl, kCtrlLogClear);
+
+  // One scan from a fixed clk phase, Update-DR and Run-Test/Idle with tck
+  // stopped, the APB LOG_CLEAR started offset edges after Exit1-DR (none
+  // when negative). Returns the first edge after Exit1-DR with the error
+  // pair clear, and whether every q_reqn fell.
+  auto scan = [&](uint64_t command, int offset, int& clear_at, bool& started) {
+    while (h.cycle() % 8) h.tick();
+    jtag.clock(true, false);
+    jtag.clock(false, false);
+    jtag.clock(false, false);
+    for (int n = 0; n < kRegAccessLength; ++n)
+      jtag.clock(n == kRegAccessLength - 1, (command >> n) & 1, true);
+    jtag.clock(true, false);
+    jtag.clock(false, false);
+    uint64_t anchor = 0;
+    clear_at = -1;
+    started = false;
+    while (!jtag.queue_empty() || !h.apb_done() || (anchor && h.cycle() < anchor + 80)) {
+      if (anchor && offset >= 0 && h.cycle() == anchor + uint64_t(offset))
+        h.start_apb(true, kRegCtrl, kCtrlLogClear);
+      h.tick();
+      if (!anchor && jtag.state() == TapState::kExit1Dr) anchor = h.cycle();
+      if (anchor && clear_at < 0 && !h.safe_err_p()) clear_at = int(h.cycle() - anchor);
+      started = started || h.q_reqn() != (1u << kNumQPorts) - 1;
+    }
+    jtag.take_samples();
+    if (offset >= 0 && h.apb_last().slverr) h.error("APB LOG_CLEAR refused");
+    for (int poll = 0; poll < 50; ++poll) {
+      jtag.idle(2);
+      TapCapture answer = jtag.scan_command(kNoopCommand);
+      if (!answer.busy) return answer;
+    }
+    h.error("REG_ACCESS stayed BUSY");
+    return TapCapture{};
+  };
+
+  int tap_clear = -1;
+  bool started = false;
+  TapCapture answer = scan(clear_command, -1, tap_clear, started);
+  if (answer.error) h.error("TAP LOG_CLEAR refused");
+  std::printf("TAP LOG_CLEAR alone clears the error pair %d edges after Exit1-DR\n", tap_clear);
+  if (tap_clear < 0) h.error("the TAP LOG_CLEAR never showed on the error pair");
+  int refused = 0;
+  for (int offset = 0; offset <= 40; ++offset) {
+    int apb_clear = -1;
+    answer = scan(start_command, offset, apb_clear, started);
+    std::printf("APB LOG_CLEAR from edge %d clears the pair at %d, TAP START %s\n", offset,
+                apb_clear, answer.error ? "refused" : "accepted");
+    if (!answer.error || started) {
+      h.error("TAP START accepted with the APB LOG_CLEAR at edge " + std::to_string(offset) +
+              " after Exit1-DR");
+      break;
+    }
+    ++refused;
+    expect_logged_again(h, kCauseMisrParity, "after the sweep step");
+  }
+  std::printf("%d TAP STARTs refused\n", refused);
   return h.errors();
 }
 
@@ -1302,6 +1392,7 @@ const bool registered = register_tests({
     {"probe_sticky_train_mfg", test_sticky},
     {"probe_sticky_toggle", test_sticky},
     {"probe_parity_idle", test_parity_idle},
+    {"probe_sticky_tap_start", test_sticky_tap_start},
     {"probe_toggle_later_pattern", test_toggle_later_pattern},
     {"probe_toggle_retry", test_toggle_retry},
     {"probe_toggle_diag", test_toggle_diag},
