@@ -66,7 +66,10 @@ Top-level ports
 
 All outputs are driven from flops, except ``part_clk_a`` and ``part_clk_b``,
 which are clock-gate outputs. ``tap_tdo`` and ``tap_tdo_en`` come from flops
-on the falling edge of ``tck``.
+on the falling edge of ``tck``. ``chain_si`` has no reset value: every run
+loads all 512 bits before its first shift edge, and the partition reads them
+only at shift edges, so a reset value could never be seen. Until the first
+run it is unknown in a 4-state simulation.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +168,7 @@ on the falling edge of ``tck``.
      - out
      - 512
      - clk
-     - 0
+     - none
      - scan-chain inputs
    * - ``chain_so``
      - in

@@ -618,7 +618,9 @@ Test plan
        (``rst_n`` held in mid-run while the Q-channel, ``rh_ack``, droop,
        tester and OTP inputs move: safe outputs at every edge, nothing taken,
        a fresh run passes), ``mfg_reset_rst_n``, ``mfg_reset_rst_b_n`` and
-       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run)
+       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run). Since
+       ``chain_si`` lost its reset, these two tests check that it holds its
+       value through ``rst_n`` instead of reading 0.
    * - Log, error pair and status during and after a run
      - ``error_first_fail`` (the error pair set as soon as interval 0 is
        classed a fail, ``RESULT`` at running while the run goes on),

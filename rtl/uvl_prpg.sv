@@ -111,14 +111,13 @@ module uvl_prpg
         {CHAIN_GROUP_W{seq_prpg_ctrl.step & ~seq_prpg_ctrl.hold_groups[group]}};
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prpg_chain_si_q <= '0;
-    end else begin
-      for (int unsigned chain = 0; chain < NUM_CHAINS; chain++) begin
-        if (prpg_chain_load[chain]) begin
-          prpg_chain_si_q[chain] <= prpg_chain_phase[chain];
-        end
+  // No reset: every run loads all 512 chain inputs at the step that follows
+  // its first reseed or decompressor start, before its first shift edge, so
+  // no run can see a reset value.
+  always_ff @(posedge clk) begin
+    for (int unsigned chain = 0; chain < NUM_CHAINS; chain++) begin
+      if (prpg_chain_load[chain]) begin
+        prpg_chain_si_q[chain] <= prpg_chain_phase[chain];
       end
     end
   end

@@ -30,7 +30,9 @@ module uvl_seq_capture
 );
 
   localparam int unsigned TIMER_W = 5;
-  localparam int unsigned RISE_W = 24;
+  // The latest rise of a legal setting is bit 19: A first, stagger 6, four
+  // B pulses, with one or two partition scan-enable stages
+  localparam int unsigned RISE_W = 20;
 
   localparam logic [TIMER_W-1:0] TimerStart = TIMER_W'(1);
   localparam logic [TIMER_W-1:0] TimerScanOff = TIMER_W'(4);

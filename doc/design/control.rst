@@ -114,7 +114,10 @@ The rise can come one cycle after the next boundary (``K = 2`` with an even
 ``tl+K+1``). That boundary may already start the next capture window when
 ``L = 1``, or latch the next interval's setting, so the rise is scheduled as
 a bit in a small shift register at the start of each capture rather than by
-comparing with the timer.
+comparing with the timer. The register has 20 bits, because the latest rise
+of any legal setting (A first, stagger 6, four B pulses) is bit 19 with one
+or two partition stages. Release 1.1 had 24, and no setting ever set the top
+four.
 
 The sequencer never waits for the OCC inside a window. ``tl`` and ``d``
 follow from the specification's formula, and the OCC places its pulses by

@@ -67,9 +67,12 @@ shifter row, all inside one cycle.
 Each chain input is the XOR of the three ring bits that ``ps_tap`` reads from
 the phase-shifter table. Every ring bit drives exactly 24 of these XORs. A
 64-chain group whose ``hold_groups`` bit is set keeps its ``chain_si`` at a
-step. The
-ring and ``chain_si`` are reset to zero, so ``chain_si`` meets its port reset
-value and the parity pair agrees from the first cycle.
+step. The ring is reset to zero, so the parity pair agrees from the first
+cycle. ``chain_si`` has no reset. Every run loads all 512 bits at the unheld
+step after its reseed, or at its first decompressor step, before its first
+shift edge, so no run can see a reset value. Release 1.1 reset these flops,
+and a reset pin stuck inactive was one of the PRPG's faults that no run can
+find.
 
 The parity duplicate is one flop. At a step it takes its own value XORed with
 ``R[63]`` (the bit the shift drops, since the polynomial has even weight) and

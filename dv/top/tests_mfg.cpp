@@ -1,5 +1,6 @@
 // Top-level tests of manufacturing mode
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -537,10 +538,11 @@ int test_mfg_capture_sweep(const TestContext& t) {
 
 // Resets of one domain in the middle of a manufacturing run
 
-bool chain_si_zero(Harness& h) {
-  for (int n = 0; n < 2 * kChainWords; ++n)
-    if (h.pins().chain_si[n]) return false;
-  return true;
+// chain_si has no reset value, and in reset it holds what it had
+std::array<uint32_t, 2 * kChainWords> mfg_chain_si_words(Harness& h) {
+  std::array<uint32_t, 2 * kChainWords> words;
+  for (int n = 0; n < 2 * kChainWords; ++n) words[size_t(n)] = h.pins().chain_si[n];
+  return words;
 }
 
 // Slots strobed before the given edge matched the model
@@ -555,7 +557,7 @@ void expect_strobes_before(Harness& h, const Tester& tester, uint64_t edge) {
 
 enum class MfgReset { RST_N, RST_B_N };
 
-// rst_n drops the run: tester_so and chain_si go to 0 at once and stay there,
+// rst_n drops the run: tester_so goes to 0 at once, chain_si holds, and both stay so,
 // and the next run from the first cycle after the release reproduces the
 // model's tester outputs. rst_b_n loses the clk_b phase: a BIST fault with
 // cause 17 through the normal exit.
@@ -594,11 +596,13 @@ int run_mfg_reset(const TestContext& t, MfgReset which) {
   }
 
   h.set_rst_n(false);
+  const auto chain_si_at_reset = mfg_chain_si_words(h);
   int wrong = 0;
   for (int edge = 1; edge <= 16 && wrong < 3; ++edge) {
     h.tick();
-    if (h.pins().tester_so != 0 || !chain_si_zero(h) || h.scan_en() || h.clamp_en()) {
-      h.error("tester_so, chain_si, scan_en or clamp_en not at reset value at edge " +
+    if (h.pins().tester_so != 0 || mfg_chain_si_words(h) != chain_si_at_reset || h.scan_en() ||
+        h.clamp_en()) {
+      h.error("tester_so, scan_en or clamp_en not at reset value, or chain_si changed, at edge " +
               std::to_string(edge) + " of rst_n");
       ++wrong;
     }

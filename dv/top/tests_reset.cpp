@@ -1,4 +1,5 @@
 // Resets of one domain with every input of the controller moving
+#include <array>
 #include <cstdio>
 #include <string>
 
@@ -11,16 +12,19 @@ namespace {
 
 constexpr int kHoldCycles = 24;
 
-bool chain_si_zero(Harness& h) {
-  for (int n = 0; n < 2 * kChainWords; ++n)
-    if (h.pins().chain_si[n]) return false;
-  return true;
+// chain_si has no reset value, and in reset it holds what it had
+using ChainWords = std::array<uint32_t, 2 * kChainWords>;
+
+ChainWords chain_si_words(Harness& h) {
+  ChainWords words;
+  for (int n = 0; n < 2 * kChainWords; ++n) words[size_t(n)] = h.pins().chain_si[n];
+  return words;
 }
 
 // Safe values of the outputs while the controller is in reset. Domain B's
 // gate may still be closed at the first edge, so its clock is checked from
 // the second edge on.
-int unsafe_outputs(Harness& h, int edge) {
+int unsafe_outputs(Harness& h, int edge, const ChainWords& chain_si_at_reset) {
   int wrong = 0;
   auto check = [&](bool ok, const char* what) {
     if (!ok) {
@@ -36,7 +40,7 @@ int unsafe_outputs(Harness& h, int edge) {
   check(!h.apb_pready(), "apb_pready high");
   check(!h.safe_err_p() && h.safe_err_n(), "error pair not (0, 1)");
   check(h.pins().tester_so == 0, "tester_so not 0");
-  check(chain_si_zero(h), "chain_si not 0");
+  check(chain_si_words(h) == chain_si_at_reset, "chain_si changed");
   check(h.last_pulse_a_cycle == h.cycle(), "part_clk_a not running");
   if (edge >= 2) check(h.cycle() - h.last_pulse_b_cycle < 2, "part_clk_b not running");
   return wrong;
@@ -85,12 +89,13 @@ int test_reset_rst_n_inputs(const TestContext& t) {
   for (int n = 0; n <= kHoldCycles + 4; ++n) h.otp.stray_at.insert(assert_cycle + uint64_t(n));
 
   h.set_rst_n(false);
+  const ChainWords chain_si_at_reset = chain_si_words(h);
   int wrong = 0;
   for (int edge = 1; edge <= kHoldCycles; ++edge) {
     hostile_inputs(h, rng);
     h.otp.stray_error = edge & 1;
     h.tick();
-    if (wrong < 4) wrong += unsafe_outputs(h, edge);
+    if (wrong < 4) wrong += unsafe_outputs(h, edge, chain_si_at_reset);
   }
 
   // The controller runs from the second edge after the release
@@ -98,7 +103,7 @@ int test_reset_rst_n_inputs(const TestContext& t) {
   h.set_rst_n(true);
   h.start_apb(false, kRegOtpStatus, 0);
   h.tick();
-  if (wrong < 4) unsafe_outputs(h, kHoldCycles + 1);
+  if (wrong < 4) unsafe_outputs(h, kHoldCycles + 1, chain_si_at_reset);
   h.wait_for([&] { return h.apb_done(); }, 20, "OTP_STATUS read right after rst_n");
   h.tester = nullptr;
   std::printf("%d unsolicited OTP answers driven\n", h.otp.strays_driven);

@@ -113,6 +113,7 @@ module tb_prpg;
   // Reference model, updated at each rising edge
   logic            [          63:0] model_ring;
   logic            [NUM_CHAINS-1:0] model_chain_si;
+  logic            [NUM_CHAINS-1:0] model_chain_known;  // loaded since reset, chain_si has none
   logic            [          63:0] model_segment_seed;
   longint unsigned                  model_segment_steps;
   logic                             model_segment_clean;
@@ -121,6 +122,7 @@ module tb_prpg;
     if (!rst_n) begin
       model_ring          <= '0;
       model_chain_si      <= '0;
+      model_chain_known   <= '0;
       model_segment_seed  <= '0;
       model_segment_steps <= 0;
       model_segment_clean <= 1'b1;
@@ -144,7 +146,8 @@ module tb_prpg;
       shifted = phase_shift(decomp_prpg_inject.valid ? next_ring : model_ring);
       for (int group = 0; group < NUM_CHAIN_GROUPS; group++) begin
         if (!seq_prpg_ctrl.hold_groups[group]) begin
-          model_chain_si[group*64+:64] <= shifted[group*64+:64];
+          model_chain_si[group*64+:64]    <= shifted[group*64+:64];
+          model_chain_known[group*64+:64] <= '1;
         end
       end
       model_ring          <= next_ring;
@@ -161,9 +164,9 @@ module tb_prpg;
       if (dut.prpg_ring_q !== model_ring) begin
         report_error($sformatf("ring %h, expected %h", dut.prpg_ring_q, model_ring));
       end
-      if (chain_si !== model_chain_si) begin
+      if (((chain_si ^ model_chain_si) & model_chain_known) !== '0) begin
         for (int j = 0; j < NUM_CHAINS; j++) begin
-          if (chain_si[j] !== model_chain_si[j]) begin
+          if (model_chain_known[j] && chain_si[j] !== model_chain_si[j]) begin
             report_error($sformatf(
                          "chain_si[%0d] is %b, expected %b", j, chain_si[j], model_chain_si[j]));
             break;
