@@ -1042,8 +1042,8 @@ write-only fields is 0.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0001
-     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.1)
+     - 0x0001_0002
+     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.2)
    * - 0x008
      - ``CTRL``
      - WO
