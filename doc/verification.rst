@@ -2163,7 +2163,8 @@ first cycle in which the guard orders the exit (after a BIST fault or an
 abort) or the stop (after a final fail with ``STOP_ON_FAIL``). Both flags are
 read through VPI, so the check is made only where the guard is RTL, and not
 in the guard's own campaign. A handoff already requested by then counts as in
-time. A self-check error or a mismatch that ends in the exit with ``rh_req``
+time, and a run that never clamped the partition has no handoff to make (the
+specification's exit before every port has accepted). A self-check error or a mismatch that ends in the exit with ``rh_req``
 rising more than 256 cycles after the detection is the class
 ``late-rh-req`` and counts as undetected. Each run prints the distance as
 ``rh_gap``, and the campaign prints the largest one. A mismatch found at the

@@ -196,11 +196,15 @@ struct Outcome {
 // Detection is the first cycle of the guard's exit order (a BIST fault or an
 // abort) or of its stop after a final fail. Both are read through VPI and
 // are absent from the guard's own netlist, where nothing is checked. A
-// handoff already requested by then counts as in time.
+// handoff already requested by then counts as in time. A run that never
+// clamped the partition has no handoff to make.
 class DetectionWatch {
  public:
   explicit DetectionWatch(Harness& h)
-      : h_(h), rises_(h.rh_req_rise_count), last_step_((long long)h.cycle()) {
+      : h_(h),
+        rises_(h.rh_req_rise_count),
+        clamps_(h.clamp_rise_count),
+        last_step_((long long)h.cycle()) {
     exit_order_ = handle("top.uvl_top.u_guard.u_log.log_exit_run_q");
     stop_order_ = handle("top.uvl_top.u_guard.u_log.log_stop_q");
   }
@@ -225,6 +229,7 @@ class DetectionWatch {
   }
 
   bool detected() const { return detected_ >= 0; }
+  bool clamped() const { return h_.clamp_rise_count != clamps_; }
   long long gap() const { return gap_; }
 
  private:
@@ -240,6 +245,7 @@ class DetectionWatch {
 
   Harness& h_;
   uint64_t rises_;
+  uint64_t clamps_;
   long long last_step_;
   vpiHandle exit_order_ = nullptr;
   vpiHandle stop_order_ = nullptr;
@@ -455,7 +461,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   outcome.handoff_gap = watch.gap();
   bool detected =
       !std::strcmp(outcome.kind, "self-check") || !std::strcmp(outcome.kind, "mismatch");
-  if (detected && !std::strcmp(outcome.ending, "exit") && watch.detected() &&
+  if (detected && !std::strcmp(outcome.ending, "exit") && watch.detected() && watch.clamped() &&
       (watch.gap() < 0 || uint64_t(watch.gap()) > kHandoffBound)) {
     outcome.kind = "late-rh-req";
     outcome.missing = "rh_req";
