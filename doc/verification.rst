@@ -2207,8 +2207,11 @@ The four units hold about 40,000 collapsed faults, and a run of a fault that
 passes costs the whole reference run, so the campaign simulates a sample. It
 is stratified by unit, with a uniform sample of the same size from each of
 the four netlists (1,000 each of the 4,000, seed 1), and it runs in random
-order, so that the faults finished by a deadline are still a uniform sample
-of each unit. Each unit's share is given with its Wilson 95% interval. The
+order. The screen decides every sampled fault at the start, so a campaign
+stopped at a deadline has all its screened faults and only part of the rest.
+Its figure for a unit is then the share detected among the faults run at the
+top level, scaled by the share that the screen did not decide, and is marked
+as an estimate. Each unit's share is given with its Wilson 95% interval. The
 overall figure weights each unit by its collapsed list, with the normal 95%
 interval of the stratified estimate. The target counts as met only when that interval's lower bound
 reaches 90% over a sample of at least 4,000 faults.

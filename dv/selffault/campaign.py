@@ -286,33 +286,59 @@ def classify(outcome):
     return 'other'
 
 
+def screened(fields):
+    return fields.startswith('replay:')
+
+
 def summarize(units, sampled, results, listing):
+    """Per unit and weighted overall figures. The screen decides every sampled
+    fault at the start, so a campaign stopped early has all its screened
+    faults and only part of the rest. The estimate then scales the share
+    detected among the faults run at the top level by the unscreened share."""
     print()
     print(f'{"unit":<12} {"collapsed":>9} {"sampled":>7} {"run":>5} {"self-check":>10} {"mismatch":>8} '
           f'{"passed":>6} {"no-end":>6} {"other":>5} {"detected":>8}  95% interval')
     totals = collections.Counter()
 
-    def row(name, collapsed, planned, counts):
+    def row(name, collapsed, planned, counts, estimate=None):
         run = sum(counts.values())
         detected = counts['self-check'] + counts['mismatch']
+        share = detected / max(run, 1)
         low, high = wilson(detected, run)
+        if estimate:
+            share, low, high = estimate
         print(f'{name:<12} {collapsed:>9} {planned:>7} {run:>5} {counts["self-check"]:>10} '
               f'{counts["mismatch"]:>8} {counts["passed"]:>6} {counts["did-not-end"]:>6} {counts["other"]:>5} '
-              f'{100 * detected / max(run, 1):>7.1f}%  {100 * low:.1f}% to {100 * high:.1f}%')
-        return low
+              f'{100 * share:>7.1f}%  {100 * low:.1f}% to {100 * high:.1f}%'
+              f'{"  (estimate, run incomplete)" if estimate else ""}')
 
     planned = 0
     share, variance = 0.0, 0.0
     for unit in units:
-        counts = collections.Counter(classify(outcome) for outcome, _, _ in results[unit].values())
-        row(unit, listing[unit], len(sampled[unit]), counts)
-        totals.update(counts)
-        planned += len(sampled[unit])
+        outcomes = results[unit].values()
+        counts = collections.Counter(classify(outcome) for outcome, _, _ in outcomes)
+        total = len(sampled[unit])
         run = sum(counts.values())
+        detected = counts['self-check'] + counts['mismatch']
         weight = listing[unit] / sum(listing.values())
-        detected = (counts['self-check'] + counts['mismatch']) / max(run, 1)
-        share += weight * detected
-        variance += weight * weight * detected * (1 - detected) / max(run - 1, 1)
+        estimate = None
+        if run == total:
+            unit_share = detected / max(run, 1)
+            unit_variance = unit_share * (1 - unit_share) / max(run - 1, 1)
+        else:
+            screen = sum(1 for _, fields, _ in outcomes if screened(fields))
+            top = run - screen
+            scale = (total - screen) / max(total, 1)
+            top_share = detected / max(top, 1)
+            top_low, top_high = wilson(detected, top)
+            unit_share = scale * top_share
+            unit_variance = scale * scale * top_share * (1 - top_share) / max(top - 1, 1)
+            estimate = (unit_share, scale * top_low, scale * top_high)
+        row(unit, listing[unit], total, counts, estimate)
+        totals.update(counts)
+        planned += total
+        share += weight * unit_share
+        variance += weight * weight * unit_variance
     row('unweighted', sum(listing.values()), planned, totals)
 
     if any(not results[unit] for unit in units):
