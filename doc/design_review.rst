@@ -18,6 +18,10 @@ written from the specification added P1, which the watchdog minimums now
 close. The test points were reviewed twice: TP1 and TP2 come from the
 reading of the plan's section on them, and Q1 to Q10 from a reading of the
 interface specification's section by a reviewer who took no part in it.
+The self-checks added for the self-fault target (compactor stage parity,
+the guard's low-toggle copy and capture-train check) were probed with tests
+written from the specification alone, which added V1 to V3, and the campaign
+on their netlists added C1.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -486,3 +490,42 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - The word is committed with the seed and the capture setting, and a
        re-run uses the same word.
      - text only, ``top/tp_diag_rerun``
+   * - V1
+     - After a BIST fault from one of the sticky checks, a ``LOG_CLEAR``
+       clears the log, and the still-set check logs its cause again one
+       cycle later. For that cycle the error pair reads ``(0, 1)``, so a
+       safety manager that samples the pair in that cycle sees no error.
+     - medium
+     - Open. The specification lets ``LOG_CLEAR`` clear a BIST fault logged
+       outside the safe state, and ``START`` stays refused while the check
+       is set. Listed in the README's known issues.
+     - ``top/probe_sticky_parity``, ``top/probe_sticky_train``,
+       ``top/probe_sticky_toggle`` (the dip is seen and reported)
+   * - V2
+     - The capture-train check is made at the next shift or capture start, so
+       a droop pause or a wait for record words after a wrong train delays
+       the detection: ``rh_req`` rose 672 cycles after the first wrong pulse
+       across a pause of 600 cycles.
+     - low
+     - None needed. The partition stays clamped throughout, and the bound of
+       256 cycles runs from the detection, which the tests check.
+     - ``top/probe_capture_droop``, ``top/probe_capture_record_wait``
+   * - V3
+     - A wrong train just before the stop of a run with ``STOP_ON_FAIL`` is
+       never checked, because no shift follows it.
+     - low
+     - None needed. The run already ends as a fail, never as a pass, and a
+       retry's first shift checks the train before a retry.
+     - ``top/probe_capture_stop_retry``
+   * - C1
+     - A few faults in the sequencer's state logic make the guard's self-check
+       take the safe state with ``STATUS.RUN_ACTIVE`` and
+       ``STATUS.ISOLATED`` clear after an accepted ``START``, against the
+       specification's definitions of both bits. The partition is held
+       clamped with ``rh_req`` high, the error set and ``RESULT`` at BIST
+       fault.
+     - low
+     - Open. Both bits follow the sequencer and the isolation unit, which the
+       fault bypasses. Listed in the README's known issues.
+     - ``make self-fault`` (listed among its safety faults)
+

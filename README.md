@@ -11,7 +11,7 @@ before the first shift and hands it to the reset controller at the end, and
 its self-checks are built to turn an internal fault into a reported BIST fault
 or a failing signature rather than a pass. Test points in the partition,
 switched per interval, bring the reference partition to both coverage
-targets. This is release 1.1, and the `VERSION` register reads 1.1.
+targets. This is release 1.2, and the `VERSION` register reads 1.2.
 
 ```
  APB ──────────────┐                                ┌── safe_err_p/n
@@ -50,7 +50,10 @@ targets. This is release 1.1, and the `VERSION` register reads 1.1.
 - 512-to-64 odd-fanout compactor and 64-to-8 tester output level, pipelined.
   Its columns come from the same generated table, proved free of two
   single-bit errors that cancel within one 200-shift unload, and every chain
-  reaches three tester outputs.
+  reaches three tester outputs. Every stage, the tester level, its delay line
+  and the `tester_so` register carry a parity predicted in front of them and
+  checked in every cycle of both modes, and so does the window tag up to the
+  MISR's snapshot.
 - 64-bit MISR (x^64 + x^4 + x^3 + x + 1) with an intermediate signature after
   every pattern and a parity-predicted duplicate. The prediction takes the
   word's parity from the compactor's group parities, and the snapshot carries
@@ -74,7 +77,10 @@ targets. This is release 1.1, and the `VERSION` register reads 1.1.
   (check flops, compare valid, mode and sticky causes) that feeds rail B and
   is cross-checked every cycle, a filter that refuses a stuck `LOG_CLEAR`, the
   complemented configuration copy, its own counts of shifts, patterns and
-  intervals with over-length checks, the record index check, four watchdogs
+  intervals with over-length checks, the record index check, its own
+  complemented copy of the low-toggle selection compared with the groups the
+  PRPG holds at every step, the pulse counts, order and stagger of every
+  capture train against the committed setting, four watchdogs
   with minimums above the block's own pauses and a pulse-gap timer, retry with the intermittent class and a bound on
   retry orders, the sticky log, one-hot state decoding in every control unit
   and its own path to the reset handoff.
