@@ -66,10 +66,11 @@ Top-level ports
 
 All outputs are driven from flops, except ``part_clk_a`` and ``part_clk_b``,
 which are clock-gate outputs. ``tap_tdo`` and ``tap_tdo_en`` come from flops
-on the falling edge of ``tck``. ``chain_si`` has no reset value: every run
+on the falling edge of ``tck``. ``chain_si`` has no reset value. Every run
 loads all 512 bits before its first shift edge, and the partition reads them
-only at shift edges, so a reset value could never be seen. Until the first
-run it is unknown in a 4-state simulation.
+only at shift edges, so a reset value could never be seen. ``chain_si`` keeps
+its value while ``rst_n`` is asserted, and until the first run it is unknown
+in a 4-state simulation.
 
 .. list-table::
    :header-rows: 1
@@ -1451,10 +1452,13 @@ Errors and classification
      - exit
 
 The compactor checks every register of its pipeline, from the response
-register to ``tester_so``, against a parity bit that travels with it, in
-every cycle of both modes. A mismatch is cause 13, and the check stays set
-until ``rst_n``, so a manufacturing run that meets one ends as a BIST fault
-with the reset handoff, as a BIST run does. A fault-free run never raises it.
+register to ``tester_so``, and the MISR checks the window tag of its
+snapshot, each against a parity bit that travels with the data, in every
+cycle of both modes. A mismatch is cause 13, so a manufacturing run that
+meets one ends as a BIST fault with the reset handoff, as a BIST run does.
+The check keeps its cause until ``rst_n``, and after such a fault
+``LOG_CLEAR`` logs the cause again and ``START`` stays blocked until the
+reset. A fault-free run never raises it.
 
 The progress watchdog counts ``clk`` cycles of a run without a progress
 event. The progress events are a shift slot, a manufacturing sync slot, a
@@ -1504,18 +1508,20 @@ start after the train, unless an exit or stop has been ordered by then. The
 train must have ``PULSES_A_M1 + 1`` pulses on ``part_clk_a`` and
 ``PULSES_B_M1 + 1`` on ``part_clk_b``, and the first pulse of the second
 domain must come ``STAGGER`` edges after the first pulse of the domain that
-``B_FIRST`` names, or one edge later when domain A is first and that edge is
-not a B edge (see `Capture window`_). Any other train is a BIST fault with
-cause 14. A train cut short by an abort, a droop or the exit is never
-checked, because no shift follows it in its run.
+``B_FIRST`` names. When domain A is first, the B train may also start one
+edge later, because domain B pulses only on B edges (see `Capture window`_).
+Any other train is a BIST fault with cause 14. A train cut short by an
+abort, a droop or the exit is never checked, because no shift follows it in
+its run.
 
-In BIST mode the groups held at each step of the ring are checked against
+The groups held at each step of the ring are checked in both modes against
 the selection of `Low-toggle shift`_, computed by the guard from its own
-interval count and the record's ``LOW_TOGGLE``. Every step of a load window
-but the last holds the pattern's groups, and the step after a reseed, the
-flush window and a manufacturing run hold none. Any other held group is a
-BIST fault with cause 15, also in a retry and a diagnostic re-run, which
-repeat the first attempt's selection.
+interval count and the record's ``LOW_TOGGLE``. In BIST mode every step of a
+load window but the last holds the pattern's groups, and the step after a
+reseed and the steps of the flush window hold none. A manufacturing run
+holds no group at any step. Any other held group is a BIST fault with cause
+15, also in a retry and a diagnostic re-run, which repeat the first
+attempt's selection.
 
 Both checks keep their cause until ``rst_n``, so after such a fault
 ``LOG_CLEAR`` logs the cause again and ``START`` stays blocked until the
