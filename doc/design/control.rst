@@ -49,8 +49,11 @@ phase.
      - Strobe
      - Only when
    * - ``e-4``
-     - slot decision (``seq_guard_t.window_start`` for shift 0)
+     - slot decision
      -
+   * - ``e-3``
+     - ``seq_guard_t.window_start``
+     - shift 0 of a window
    * - ``e-3``
      - ``seq_prpg_t.reseed`` and ``seq_guard_t.load_commit``
      - first slot of window ``i*P``, BIST mode

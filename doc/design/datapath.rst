@@ -160,8 +160,9 @@ XOR of the 16 masked bits of chains ``16k`` to ``16k+15``). Every chain has
 three distinct MISR inputs and every MISR input collects 24 chains.
 ``compact_misr_t`` and ``compact_diag_t`` carry word, parities and tag from
 the same sample two edges after it, with the same valid bit. The response and
-word registers are not reset, because nothing reads them without the valid
-bit.
+word registers are not reset, because the MISR and the diagnostics read them
+only with the valid bit, and their parity checks (below) wait for the first
+load.
 
 Only stage 0 has a load enable. The enable is what gives ``chain_so`` its
 two-cycle path (the multicycle in the SDC), so the register must hold between
@@ -180,7 +181,7 @@ compactor checks the word against it in every cycle (below), so a stuck node
 in a column tree or in the group parity tree shows up as a MISR parity error
 (cause 13) instead of only as a signature mismatch, in both modes. Faults in
 front of the split (the mask gates) reach both trees alike and are left to
-the signature.
+the signature, or in manufacturing mode to the tester's compare.
 
 Stage 2 folds the 64 bits into the 8 tester values through ``tester_tap``. In
 manufacturing mode a value whose tag has ``unload_valid`` enters an 8-stage
@@ -353,7 +354,8 @@ first cycle after reset.
    * - Test
      - What it checks
    * - ``prpg``
-     - ring and every ``chain_si`` bit in every cycle, ``x^64`` from seed 1,
+     - ring in every cycle and every ``chain_si`` bit once it has been loaded
+       after reset, ``x^64`` from seed 1,
        reseed and clear in mid-stream, hold groups, injection with the chains
        from the injected state, the parity pair in every cycle, the ring
        against ``seed * x^n mod p(x)``, and no chain repeating another chain

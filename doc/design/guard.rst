@@ -189,9 +189,10 @@ cause 14 (train) in both copies of the cause path. The errors hold until
 blocked.
 
 For the selection we keep our own 8-bit selector and share, both
-complemented. At a record commit (``load_commit``) the selector loads
-``0x80 | i``, where ``i`` is our own commit count, which a retry sets back
-to the retried interval, and the share loads the record's ``low_toggle``.
+complemented. At a record commit (``load_commit``, in the same cycle as
+its window's ``window_start``) the selector loads ``0x80 | i``, where ``i``
+is our own commit count, which a retry sets back to the retried interval,
+and the share loads the record's ``low_toggle``.
 Every other ``window_start`` steps the selector, and a pattern count from
 the commit tells the load windows from the flush window. One stage later we
 register the held groups, ``n`` consecutive groups from the selector's low
@@ -290,10 +291,11 @@ well below the smallest accepted ``WDOG_PROGRESS`` of 64.
 Health checks
 ^^^^^^^^^^^^^
 
-The four state vectors, the PRPG parity pair, the MISR parity error, the
-phase error and the OTP error flags are registered once and checked in the
-next stage. These run at all times, because a broken encoding or a lost
-``clk_b`` phase matters to a partition in functional use as well.
+The four state vectors, the PRPG parity pair, the MISR parity error (which
+also carries the compactor's parity checks), the phase error and the OTP
+error flags are registered once and checked in the next stage. These run at
+all times, because a broken encoding or a lost ``clk_b`` phase matters to a
+partition in functional use as well.
 
 Test points
 ^^^^^^^^^^^
