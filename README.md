@@ -80,10 +80,11 @@ targets. This is release 1.2, and the `VERSION` register reads 1.2.
   intervals with over-length checks, the record index check, its own
   complemented copy of the low-toggle selection compared with the groups the
   PRPG holds at every step, the pulse counts, order and stagger of every
-  capture train against the committed setting, four watchdogs
-  with minimums above the block's own pauses and a pulse-gap timer, retry with the intermittent class and a bound on
-  retry orders, the sticky log, one-hot state decoding in every control unit
-  and its own path to the reset handoff.
+  capture train against the committed setting, four watchdogs with minimums
+  above the block's own pauses and a pulse-gap timer, retry with the
+  intermittent class and a bound on retry orders, the sticky log, one-hot
+  state decoding in every control unit and its own path to the reset
+  handoff.
 - Test points: 16 group enables (`tp_en`) committed per interval from word 11
   of its record, or from `TP_ENABLE` in manufacturing mode, at the first
   shift of the interval's first window, and `tp_mode` from the clock
