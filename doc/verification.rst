@@ -52,9 +52,14 @@ to it and an unrelated ``tck``. It contains:
 * a record of ``chain_si`` at every shift edge, window by window, with the
   transitions per shift and per 64-chain group, for the low-toggle checks;
 * read access to the design's flops by hierarchical name through VPI, for the
-  injection tests only. The testbench build makes the flops public
-  (``--vpi`` and a Verilator configuration file in ``dv/top``), which changes
-  nothing in the design.
+  injection tests and the self-fault run only. The testbench build makes the
+  flops public (``--vpi`` and a Verilator configuration file in ``dv/top``),
+  which changes nothing in the design.
+
+The partition model captures 64 flops at a time. ``partition_selftest``
+compares it with a flop-by-flop reference that draws the same gates, on 160
+random configurations whose nets, test points, faults and X sources share
+flops, after every capture edge and every run of shifts.
 
 The OTP model also serves the override and diagnostic tables that the
 reference model places in the image, and its latency can be set per word, so
@@ -317,14 +322,14 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``multi_interval_xmask``, ``xmask_ovr_*``, ``xmask_table_*``,
        ``mfg_override``, ``mfg_x_unmasked``
    * - ``uvl_compact``: 512 to 64 into the MISR, 512 to 8 to the tester
-     - Datapath, Manufacturing mode
+     - Datapath, Manufacturing mode, Errors and classification
      - ``partition_fault``, ``alias_neighbour_chains``, ``mfg_fault*``,
-       ``mfg_compressed_*``
+       ``mfg_compressed_*``, ``parity_compact_*``
    * - ``uvl_misr``: signature per interval, per-pattern signature of a
        re-run, parity-predicted duplicate
      - Datapath, Diagnostics, Errors and classification
      - ``sig_each_interval``, ``diag_stuck``, ``diag_two_faults``,
-       ``inject_misr_bit``
+       ``inject_misr_bit``, ``parity_misr_snapshot_tag``
    * - ``uvl_store``: OTP reads, SECDED, uncorrectable words reported
      - Read port, SECDED code, Image format
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
@@ -334,14 +339,15 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``otp_stray_answer``, ``otp_header_ok_start``,
        ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
        (record word 11)
-   * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, retry,
-       classification, sticky log
+   * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, low-toggle
+       selection and capture-train checks, retry, classification, sticky log
      - Errors and classification, Retry
      - ``progress_timeout``, ``progress_fault_free``,
        ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``guard_pipeline_*``,
+       ``check_*``, ``probe_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -457,7 +463,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - Self-check or mismatch for 90% of the stuck-at faults of the
        sequencer, PRPG, compactor and MISR
      - none, a requirement on the self-checks
-     - ``make self-fault`` (missed)
+     - ``make self-fault`` (missed), ``selffault_reference`` (the campaign's
+       reference run on the RTL against the model)
    * - At most 16 cycles of capture overhead per pattern
      - Capture window
      - ``capture_sweep``, ``mfg_capture_sweep``
@@ -466,8 +473,9 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
        ``otp_prefetch_error``, ``tp_abort_launch_capture``,
        ``tp_otp_double_bit``, ``tp_word_double_bit``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``progress_timeout``;
-       ``make formal`` (``abort``)
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``progress_timeout``,
+       ``parity_*``, ``guard_pipeline_toggle``, ``probe_*``; ``make formal``
+       (``abort``)
    * - ``rst_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
      - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
@@ -618,9 +626,9 @@ Test plan
        (``rst_n`` held in mid-run while the Q-channel, ``rh_ack``, droop,
        tester and OTP inputs move: safe outputs at every edge, nothing taken,
        a fresh run passes), ``mfg_reset_rst_n``, ``mfg_reset_rst_b_n`` and
-       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run). Since
-       ``chain_si`` lost its reset, these two tests check that it holds its
-       value through ``rst_n`` instead of reading 0.
+       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run).
+       ``reset_rst_n_inputs`` and ``mfg_reset_rst_n`` require ``chain_si``,
+       which has no reset, to keep its value while ``rst_n`` is low.
    * - Log, error pair and status during and after a run
      - ``error_first_fail`` (the error pair set as soon as interval 0 is
        classed a fail, ``RESULT`` at running while the run goes on),
@@ -727,6 +735,16 @@ Test plan
        error set and ``rh_req`` within 256 cycles of the fault.
        ``inject_count_shifts`` flips a bit of the guard's own shift count,
        which must end as a BIST fault with the count mismatch cause.
+       ``parity_compact_*`` flip one bit of each register of the compactor
+       pipeline, or hold a stage 0 bit between samples, in a BIST and a
+       manufacturing run, and ``parity_misr_snapshot_tag`` flips a bit of the
+       MISR's snapshot tag. Each must end as a BIST fault with cause 13 and
+       ``rh_req`` within 256 cycles. ``guard_pipeline_toggle`` holds a bit of
+       the sequencer's low-toggle selection (cause 15, ``rh_req`` within 256
+       cycles) and ``guard_pipeline_capture`` a bit of its committed capture
+       setting (cause 14 at the next window's first shift). The legal corners
+       of these checks (``check_*``) and what follows a detection
+       (``probe_*``) are described with the self-fault campaign.
        ``inject_names`` fails by name when a register of the table has moved
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
@@ -1140,12 +1158,15 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
      - ``inject_onehot_*`` (upset)
    * - 12 PRPG parity
      - ``inject_prpg_ring`` (upset)
-   * - 13 MISR parity
-     - ``inject_misr_bit`` (upset)
-   * - 14 count mismatch
-     - ``inject_count_shifts`` (upset)
-   * - 15 configuration copy
-     - ``inject_config_copy`` (upset)
+   * - 13 MISR or compactor parity
+     - ``inject_misr_bit``, ``parity_compact_*``, ``parity_misr_snapshot_tag``
+       (upset)
+   * - 14 count mismatch or capture train
+     - ``inject_count_shifts`` (upset), ``guard_pipeline_capture`` (held
+       capture setting)
+   * - 15 configuration copy or low-toggle selection
+     - ``inject_config_copy`` (upset), ``guard_pipeline_toggle`` (held
+       selection bit)
    * - 16 compare rails disagree
      - ``inject_compare_tree_a``, ``inject_compare_tree_b`` (stuck flop)
    * - 17 ``clk_b`` phase lost
@@ -1166,17 +1187,21 @@ Unit tests
      - What it shows
    * - ``prpg``
      - ring sequence against a polynomial model, reseed in mid-stream, phase
-       shifter, group hold, injection, parity prediction in every cycle
+       shifter (every ``chain_si`` bit once loaded after reset), group hold,
+       injection, parity prediction in every cycle
    * - ``xmask``
      - mask switch at the exact unload boundary, shadow load never leaking
        early, one-pattern intervals
    * - ``compact``
      - a single-chain error reaching exactly its three MISR inputs for every
        chain, masked random values leaving the output unchanged, tester
-       outputs, tag latency
+       outputs, tag latency, no parity check error in legal traffic, and one
+       bit of each of the 14 checked registers and parity bits flipped in
+       each mode, reported and kept until reset
    * - ``misr``
      - folding against a polynomial model, interval restart, snapshot, a
-       forced MISR flop caught by the parity duplicate
+       forced MISR flop caught by the parity duplicate, the compactor's check
+       error and a wrong snapshot tag parity reported in both modes
    * - ``seq``
      - slot schedule and data per shift, tags, staging order, flush, record
        wait, retry, stop, exit and cancel, droop pause, every legal capture
@@ -1227,7 +1252,15 @@ Unit tests
        flop clears, ``tp_mode`` held low in a run or low for one capture
        cycle, and ``tp_mode`` high outside a run, held or for one cycle. The
        idle case is logged and refuses ``START``, and after ``LOG_CLEAR`` a
-       held fault comes back and a glitch does not
+       held fault comes back and a glitch does not. The low-toggle and
+       capture-train checks run through every legal capture setting and
+       share without a false alarm, and each fault in the held groups (a
+       flipped group, a held last or reseed step, a share one too high, a
+       selector that skips a step or runs on over a retry) or in the trains
+       (an extra A pulse, a missing B pulse, the order swapped, a wider
+       stagger) gives a BIST fault with exactly its cause, which comes back
+       after ``LOG_CLEAR`` until ``rst_n``. A train that the exit cuts short
+       is not checked
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset,
        ``rst_n`` swept in quarter ``clk`` periods over the cycle between the
@@ -1273,14 +1306,18 @@ reset value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles
 after ``rst_n``, while the warning is read only during the windows of a run,
 which cannot start that early. Later draws added rows for the new units and
 lines, and rows whose line moved follow it with their text unchanged. The
-table holds 84 rows. Nine were drawn on the lines of the test points, the
+table holds 99 rows. Nine were drawn on the lines of the test points, the
 watchdog minimums and the handshake's stale flag (``scripts/mutant_draw.sh``
 with ``MUTANT_LINES``, which limits the draw to a line range), and the rows
 whose lines moved with those changes follow them (``scripts/mutant_follow.sh``
 moves a row to the one line that holds its text, and the five rows whose
 text is on two lines were set by hand to the line of the same shift as the
-rest of their file). The ``make mutants`` run of this release's ``.ci/run``
-gave 79 killed by tests, 4 proved equivalent and 1 waived.
+rest of their file). Seventeen more were drawn on the lines of the
+compactor's and the MISR's parity checks and of the guard's low-toggle and
+capture-train checks, each against its unit test, and the two rows of the
+compactor's stage 1 and 2 enables left the table with their lines. The
+``make mutants`` run of release 1.1's ``.ci/run`` gave 79 killed by tests, 4
+proved equivalent and 1 waived over the 84 rows of that release.
 
 Coverage
 --------
@@ -1906,7 +1943,18 @@ equals ``tp_en``), ``a_test_point_logged``, ``a_tp_mode_logged`` and
 ``a_test_point_cause_needs_fault`` in ``uvl_guard_check`` (a bad ``tp_en`` or
 ``tp_mode`` sets cause 19 three cycles later, and cause 19 never rises
 without one), and ``a_stale_from_sync`` in ``uvl_handshake_check`` (the
-``tck`` side takes the synchronized stale flag).
+``tck`` side takes the synchronized stale flag). The assertions of the
+parity, low-toggle and capture-train checks have none either: ``a_tag_parity``,
+``a_check_error_known``, ``a_no_check_error`` and ``a_check_error_sticky`` in
+``uvl_compact_check`` (the tag's parity bit agrees with the tag, and the
+check error is known, never rises in a legal run and holds once set),
+``a_snapshot_tag_parity_agrees`` and ``a_check_error_latched`` in
+``uvl_misr_check`` (the snapshot tag's parity flop agrees with it, and the
+compactor's check error sets the parity error), and ``a_stimulus_copies``,
+``a_toggle_error_held``, ``a_train_error_held``, ``a_toggle_error_logged``
+and ``a_train_error_logged`` in ``uvl_guard_check`` (each error is kept true
+and complemented, holds until ``rst_n`` and is in the log one cycle later as
+cause 15 or 14).
 
 Findings
 ~~~~~~~~
@@ -2462,14 +2510,15 @@ on the shared machine, and the
 Legal runs under the self-checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The checks added for the campaign (parity of the compactor stages and the
-tester level, cause 13, the capture-train count, cause 14, and the guard's
-copy of the low-toggle selection, cause 15) are only useful if a legal run
-never trips them. The ``check_*`` tests drive the corners those checks see
-and require the model's log, with no BIST fault and none of causes 13, 14 and
-15. ``check_capture_bist`` gives every legal capture setting to an interval,
-16 intervals a run with short windows (``L`` 1 to 3, ``P`` 1 to 3), random
-low-toggle shares and an intermittent interval in every other run.
+The checks added for the campaign are only useful if a legal run never
+trips them. They are the parity checks of the compactor stages, the tester
+level and the snapshot tag (cause 13), the capture-train check (cause 14) and
+the guard's copy of the low-toggle selection (cause 15). The ``check_*``
+tests drive the corners those checks see and require the model's log, with
+no BIST fault and none of causes 13, 14 and 15. ``check_capture_bist``
+gives every legal capture setting to an interval, 16 intervals a run with
+short windows (``L`` 1 to 3, ``P`` 1 to 3), random low-toggle shares and an
+intermittent interval in every other run.
 ``check_capture_mfg`` runs every setting from the ``CAPTURE`` register in
 manufacturing mode with the tester attached. ``check_toggle_retry`` and
 ``check_toggle_diag`` put each share 0 to 7 into an interval that is retried,
@@ -2610,7 +2659,7 @@ an interval a second time, or a sync word on ``tester_so``.
      - the model's log and diagnostics every time, because the order counts
        start again at ``START``
 
-All nineteen pass on this branch, each in under 5 s (``make
+All nineteen passed when they were added, each in under 5 s (``make
 build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
 10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
 the first shift after a wrong train, or from the first shift of the window
