@@ -341,7 +341,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -466,8 +466,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
        ``otp_prefetch_error``, ``tp_abort_launch_capture``,
        ``tp_otp_double_bit``, ``tp_word_double_bit``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``progress_timeout``;
-       ``make formal`` (``abort``)
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
+       ``progress_timeout``; ``make formal`` (``abort``)
    * - ``rst_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
      - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
@@ -784,7 +784,11 @@ Test plan
        exit taken, and ``tp_mode`` low through the exit and 1000 functional
        cycles), ``tp_seq_upset`` (each bit of the sequencer's state register
        flipped in a window with a nonzero word, ending in a BIST fault or the
-       safe state with every monitor rule kept), ``tp_enable_access``
+       safe state with every monitor rule kept), ``tp_mode_stuck`` (the clock
+       controller's ``tp_mode`` flop held at 0 in mid-run, a BIST fault with
+       cause 19 and ``rh_req`` within 256 cycles, and held at 1 while idle,
+       cause 19 logged with no handoff, ``START`` refused and ``LOG_CLEAR``
+       emptying the log), ``tp_enable_access``
        (``TP_ENABLE`` from the owner while idle, refused from the other side
        and in a run, cleared when the other side takes ownership, and held
        through a manufacturing run from the TAP), ``tp_bist_ignores_register``
@@ -902,11 +906,12 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
        ``retry_fail``
    * - Every cause bit of the sticky log
-     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 18 (19
-       properties). Cause 19 has no ``c_cause_*`` property. Its two
-       detections are covered by ``uvl_cover_health.c_tp_port_mismatch`` and
-       ``c_tp_outside_windows`` and its ``tp_mode`` check by
-       ``c_tp_mode_low_in_test`` and ``c_tp_mode_high_outside_test`` (below)
+     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 19 (20
+       properties, ``c_cause_test_point`` for cause 19). The two ``tp_en``
+       detections of cause 19 are also covered by
+       ``uvl_cover_health.c_tp_port_mismatch`` and ``c_tp_outside_windows``,
+       and its ``tp_mode`` check by ``c_tp_mode_low_in_test`` and
+       ``c_tp_mode_high_outside_test`` (below)
      - the abort, Q-channel, droop, OTP, reset, watchdog and injection
        tests (``inject_count_shifts``, ``record_index`` and
        ``progress_timeout`` for the count, record index and progress
@@ -1076,9 +1081,10 @@ tests that hit each property in ``build/coverage/covers.txt``.
        functionally
      - ``uvl_cover_health.c_tp_mode_low_in_test``,
        ``c_tp_mode_high_outside_test``
-     - unit test ``guard`` (``tp_mode`` held low in a run, low for one
-       capture cycle, high outside a run held and for one cycle). No
-       top-level test forces ``tp_mode``.
+     - ``tp_mode_stuck`` (the clock controller's ``tp_mode`` flop held low
+       in mid-run and high while idle), unit test ``guard`` (``tp_mode`` held
+       low in a run, low for one capture cycle, high outside a run held and
+       for one cycle)
    * - Watchdog write below its minimum refused from a side that may write
      - ``uvl_cover_access.c_wdog_below_minimum_refused``
      - ``wdog_minimum_writes``, unit test ``access``
@@ -1153,8 +1159,8 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
    * - 18 ``ABORT`` ending in a quiesce cancel
      - ``abort_quiesce``
    * - 19 test-point enable or mode
-     - ``tp_stuck_bit``, ``tp_stuck_all_ones`` (held ``tp_en`` flop). The
-       ``tp_mode`` check is raised in unit test ``guard`` only.
+     - ``tp_stuck_bit``, ``tp_stuck_all_ones`` (held ``tp_en`` flop),
+       ``tp_mode_stuck`` (held ``tp_mode`` flop)
 
 Unit tests
 ----------
