@@ -519,9 +519,12 @@ Test plan
    * - Aborts and the 256-cycle bound
      - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
        quiesce cancel wakes the ports is ignored), ``abort_takeover`` (clamp up, before
-       the first shift), ``abort_record_wait`` (the first window waiting for a late
-       record), ``abort_shift``, ``abort_launch_capture`` (between the launch
-       and capture pulses), ``abort_capture``, ``abort_flush``,
+       the first shift), ``abort_entry_sweep`` (an ``ABORT`` 0 to 24 cycles
+       after ``clamp_en`` rises, over the takeover and the settle before the
+       first shift, each run ending aborted), ``abort_record_wait`` (the
+       first window waiting for a late record), ``abort_shift``,
+       ``abort_launch_capture`` (between the launch and capture pulses),
+       ``abort_capture``, ``abort_flush``,
        ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
        ``abort_bist_fault`` (an ``ABORT`` swept across an uncorrectable
        record word, logging the abort alone, both causes, or the fault alone
@@ -872,7 +875,7 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``c_abort_record``, ``c_abort_shift``, ``c_abort_capture``,
        ``c_abort_drain``, ``c_abort_halt``, ``c_abort_exit``,
        ``c_abort_cancel``
-     - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
+     - ``abort_quiesce``, ``abort_entry_sweep`` (settle),
        ``abort_record_wait``, ``abort_shift``, ``abort_capture``,
        ``abort_retry_gap`` (drain), ``abort_bist_fault`` (halt),
        ``abort_exit``, ``abort_cancel``
