@@ -17,8 +17,12 @@ ifneq ($(filter test test-unit test-top,$(MAKECMDGOALS)),)
 coverage: | $(filter test test-unit test-top,$(MAKECMDGOALS))
 endif
 
+# partition_selftest checks the testbench's partition model against its
+# scalar reference and runs no RTL, so it leaves no counts.
+COVERAGE_TOPS := $(filter-out partition_selftest,$(TOP_TESTS))
+
 coverage:
 	$(PYTHON) $(ROOT)/dv/coverage/report.py --root $(ABS_ROOT) --build $(ABS_BUILD) \
-	  --units "$(UNIT_NAMES)" --tops "$(TOP_TESTS)" --shipped $(TOP_F) \
+	  --units "$(UNIT_NAMES)" --tops "$(COVERAGE_TOPS)" --shipped $(TOP_F) \
 	  --exclusions dv/coverage/exclusions.txt --covers 'rtl/check/uvl_cover_*.sv' \
 	  --minimum $(COVERAGE_MINIMUM) --tool $(VERILATOR_COVERAGE)

@@ -109,11 +109,12 @@ module tb_decomp;
   logic [  NUM_CHAINS-1:0] model_chain_si;
   logic [NUM_CHANNELS-1:0] model_channels;
   logic                    model_armed;
+  logic                    model_chain_known;  // chain_si has no reset and keeps its value
+  initial model_chain_known = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_ring     <= '0;
-      model_chain_si <= '0;
       model_channels <= '0;
       model_armed    <= 1'b0;
     end else begin
@@ -124,8 +125,9 @@ module tb_decomp;
       end else if (seq_prpg_ctrl.step) begin
         logic [63:0] next_ring;
         next_ring = times_x(model_ring) ^ (model_armed ? channels_to_ring(model_channels) : '0);
-        model_ring     <= next_ring;
-        model_chain_si <= model_armed ? phase_shift(next_ring) : phase_shift(model_ring);
+        model_ring        <= next_ring;
+        model_chain_si    <= model_armed ? phase_shift(next_ring) : phase_shift(model_ring);
+        model_chain_known <= 1'b1;
         if (model_armed) step_count++;
       end
     end
@@ -135,7 +137,8 @@ module tb_decomp;
     if (rst_n) begin
       if (u_prpg.prpg_ring_q !== model_ring)
         report_error($sformatf("ring %h, expected %h", u_prpg.prpg_ring_q, model_ring));
-      if (chain_si !== model_chain_si) report_error("chain_si differs from the model");
+      if (model_chain_known && chain_si !== model_chain_si)
+        report_error("chain_si differs from the model");
       if (prpg_guard_parity.parity_predicted !== prpg_guard_parity.parity_actual)
         report_error("parity pair disagrees");
     end
