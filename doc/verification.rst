@@ -282,7 +282,9 @@ seeds or variants in the list. Besides the named tests, the harness checks
 the shift and capture timing, the clock handover gaps, the exit order, the
 OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
 every cycle of every test, and the test-point monitor checks ``tp_en`` and
-``tp_mode``. ``dv/known_failures.txt`` lists no test at present.
+``tp_mode``. ``dv/known_failures.txt`` lists the eight tests of rows V1 and
+C1 of the design review (see `Check faults after the detection`_ and `Safe
+state after a stuck sequencer`_).
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +343,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``safe_state_status``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -410,7 +412,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - Dual-rail error output
      - Errors and classification
      - every run test (``expect_error_pair``), ``error_first_fail``,
-       ``log_sticky``; unequal rails in unit test ``guard``
+       ``log_sticky``, ``probe_sticky_*`` and ``probe_parity_idle`` (every
+       cycle through ``LOG_CLEAR``); unequal rails in unit test ``guard``
    * - A fault-free run matches the model's signature in every mode and
        interval
      - Datapath, Manufacturing mode
@@ -603,6 +606,8 @@ Test plan
        ``WDOG_PROGRESS`` of 63)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
+   * - Safe state forced by the self-check
+     - ``safe_state_status`` (see `Safe state after a stuck sequencer`_)
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
        ``reset_apb_meets_rst_n`` (an APB read and write whose access phase
@@ -2523,26 +2528,35 @@ an interval a second time, or a sync word on ``tester_so``.
        ``probe_sticky_train``, ``probe_sticky_train_mfg``,
        ``probe_sticky_toggle``
      - one fault of a check in a BIST or manufacturing run, then ``START``,
-       three rounds of ``LOG_CLEAR`` followed at once by ``START``,
-       ``trst_n`` and ``rst_n``
-     - BIST fault with the check's cause alone. ``START`` is refused every
-       time. Each ``LOG_CLEAR`` is accepted and the log shows BIST fault with
-       the same cause again, the other log registers 0 and
-       ``START_BLOCKED`` set, without touching the partition. ``trst_n``
+       eight rounds of ``LOG_CLEAR`` followed by ``START`` and ``STATUS``
+       reads back to back for 20 cycles, ``trst_n`` and ``rst_n``. Each
+       round starts the accesses one cycle later or in the other order, so
+       that together they reach every cycle from the second to the
+       seventeenth after the clear's access edge.
+     - BIST fault with the check's cause alone. The error pair reads
+       ``(1, 0)`` at every edge from the first one that shows the fault
+       until ``rst_n``. ``START`` is refused every time, and every ``STATUS``
+       read shows ``ERROR`` and ``START_BLOCKED``. Each ``LOG_CLEAR`` is
+       accepted and the log shows BIST fault with the same cause again, the
+       other log registers 0, without touching the partition. ``trst_n``
        changes nothing. After ``rst_n`` the log is empty and stays so, and
        the same run passes (or completes).
    * - ``probe_parity_idle``
      - a flip of the tester level with no run active, after a run that
        passed
      - BIST fault with cause 13, no clamp and no ``rh_req``, and the same
-       answers to ``LOG_CLEAR`` and ``START`` as above
+       answers to ``LOG_CLEAR`` and ``START`` and the same error pair as
+       above
    * - ``probe_sticky_tap_start``
      - cause 13 kept by a compactor flip, the block released, and a TAP
        ``START`` whose scan is swept against an APB ``LOG_CLEAR`` over 41
        edges, so that the clear lands before, on and after the edge that
-       serves the ``START`` (found from a TAP ``LOG_CLEAR`` alone)
+       serves the ``START`` (15 edges after Exit1-DR, found from the error
+       pair of a TAP ``LOG_CLEAR`` alone before row V1 of the design review
+       was fixed)
      - every ``START`` answered with ``ERROR`` and no ``q_reqn`` falling,
-       and the cause logged again after each clear
+       the cause logged again after each clear, and the error pair at
+       ``(1, 0)`` throughout
    * - ``probe_toggle_later_pattern``
      - the selection bit of one group held at 0 from ``START``, interval 0
        with share 0 and interval 1 with share 1
@@ -2610,8 +2624,9 @@ an interval a second time, or a sync word on ``tester_so``.
      - the model's log and diagnostics every time, because the order counts
        start again at ``START``
 
-All nineteen pass on this branch, each in under 5 s (``make
-build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
+On the RTL of release 1.2 twelve of the nineteen pass, and the seven that
+look at the error pair through ``LOG_CLEAR`` fail (see below). Each takes
+under 5 s (``make build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
 10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
 the first shift after a wrong train, or from the first shift of the window
 that holds the missing group. From the first wrong capture pulse it takes 12
@@ -2620,15 +2635,54 @@ droop pause and 524 across the record wait (``train_to_rh_req_cycles``),
 because the train is checked only at the next shift, as the specification's
 paragraph on capture trains says. The partition stays quiesced and clamped
 through the pause and the wait. In the stop case the wrong train is never
-checked and the run reads fail, which is not a wrong pass. After each
-``LOG_CLEAR`` the error pair reads ``(0, 1)`` for one cycle before the
-cause that the check logs again sets it. The specification allows this,
-since only ``LOG_CLEAR`` clears the error, but a safety manager that samples
-the pair in that cycle sees no error.
+checked and the run reads fail, which is not a wrong pass.
+
+A ``LOG_CLEAR`` that meets a cause still held by a check must leave the
+error pair at ``(1, 0)`` and ``STATUS.ERROR`` at 1 (row V1 of the design
+review). On the RTL of release 1.2 before that fix, the five
+``probe_sticky_*`` tests, ``probe_parity_idle`` and
+``probe_sticky_tap_start`` fail: the error pair reads ``(0, 1)`` in the cycle
+after the clear's access edge, and a ``STATUS`` read two cycles after that
+edge shows ``ERROR`` clear. ``START`` is refused throughout, also in that
+cycle. The bus reaches ``STATUS`` no earlier than two cycles after the
+clear's access edge, so the cycle right after it is covered by the error
+pair alone.
 
 Not run: a table wait or a diagnostic-word wait after a wrong train, and an
 APB ``LOG_CLEAR`` against a TAP ``START`` at other ``tck`` phases than the
 one the sweep uses.
+
+Safe state after a stuck sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``safe_state_status`` holds the sequencer's state register at its idle state
+from before ``START`` in a BIST run of two intervals of four patterns at
+L = 16, so the run is accepted and never started. The guard logs cause 14,
+its normal exit never comes, and its self-check takes the safe state by
+itself. The test reads ``STATUS`` back to back from ``START`` until the safe
+state has lasted 4,096 cycles, twice, with the reads one cycle apart, and
+expects:
+
+* ``clamp_en`` high, ``q_reqn`` low, ``scan_en`` low, ``rh_req`` high, the
+  error pair at ``(1, 0)`` and no partition clock pulse at every edge from
+  the rise of ``rh_req``, and ``rh_req`` within 256 cycles of the first
+  edge with the error set;
+* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set in every read from the
+  edge before ``rh_req`` rises until ``rst_n``, with ``OWNER`` 1, and
+  ``ERROR`` and ``START_BLOCKED`` from two cycles after that edge;
+* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14 alone, and
+  the same values after a ``LOG_CLEAR``, with ``START`` refused before and
+  after it;
+* the reset values of the outputs at every edge of ``rst_n`` and the first
+  edge after it, the reset controller released, and ``RESULT``, ``CAUSE``
+  and ``STATUS`` 0 after it, with the register still held;
+* the same run without the fault ending as the model predicts.
+
+On the RTL of release 1.2 before the fix of row C1 of the design review the
+test fails on the two ``STATUS`` bits alone. Both read 1 in the first reads
+after ``START``, and 0 from about 130 cycles before ``rh_req`` rises until
+``rst_n``. The specification leaves this fault's bits open before the
+self-check decides on the safe state, so the test only prints them there.
 
 What is not run
 ---------------
@@ -2637,7 +2691,8 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
+test-model``. ``dv/known_failures.txt`` lists the eight tests of rows V1
+and C1 of the design review until their fixes land. In release 1.0 it
 listed ``progress_fault_free``, whose fault-free run with ``WDOG_PROGRESS``
 below 30 cycles ended with a progress timeout after its last shift, because
 the sequencer holds the exit for 36 cycles after the flush window. That was

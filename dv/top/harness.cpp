@@ -626,6 +626,7 @@ void Harness::tick() {
   if (top_->part_clk_b && !prev_part_clk_b_) error("part_clk_b rose on a falling clk edge");
   prev_part_clk_a_ = top_->part_clk_a;
   prev_part_clk_b_ = top_->part_clk_b;
+  if (cycle_watch) cycle_watch();
 }
 
 void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, const Bits512& si) {

@@ -233,6 +233,8 @@ class Harness {
   // TAP driver hook: when set it runs once per clk cycle, before the rising
   // edge, in place of the free-running tck, and may drive the TAP pins
   std::function<void()> tap_hook;
+  // Test watcher, run once per clk cycle after the falling edge
+  std::function<void()> cycle_watch;
   Vuvl_top& pins() { return *top_; }
   void settle() { eval(); }
 

@@ -257,14 +257,54 @@ struct PairTrace {
   }
 };
 
-ApbResult traced_write(Harness& h, uint32_t addr, uint32_t data, PairTrace& trace) {
-  h.start_apb(true, addr, data);
+ApbResult traced_access(Harness& h, bool write, uint32_t addr, uint32_t data, PairTrace& trace) {
+  h.start_apb(write, addr, data);
   for (int limit = 0; !h.apb_done() && limit < 70; ++limit) {
     h.tick();
     trace.step(h);
   }
   return h.apb_last();
 }
+
+ApbResult traced_write(Harness& h, uint32_t addr, uint32_t data, PairTrace& trace) {
+  return traced_access(h, true, addr, data, trace);
+}
+
+// The error pair at every clk edge, from the first edge that shows the
+// fault's error until the watch ends. A check that keeps its cause keeps the
+// error, so any edge without (1, 0) after that is an error.
+class ErrorWatch {
+ public:
+  explicit ErrorWatch(Harness& h) : h_(h) {
+    h_.cycle_watch = [this] { step(); };
+  }
+  ~ErrorWatch() { h_.cycle_watch = nullptr; }
+  void step() {
+    bool error = h_.safe_err_p() && !h_.safe_err_n();
+    if (error && !set_) set_cycle_ = h_.cycle();
+    set_ = set_ || error;
+    if (set_ && !error && !dips_++) first_dip_ = h_.cycle();
+  }
+  void finish(const char* until) {
+    h_.cycle_watch = nullptr;
+    if (!set_) {
+      h_.error(std::string("error pair never set before ") + until);
+      return;
+    }
+    std::printf("error pair set from cycle %llu to %s, %d cycles without (1, 0)\n",
+                (unsigned long long)set_cycle_, until, dips_);
+    if (dips_)
+      h_.error("error pair left (1, 0) in " + std::to_string(dips_) +
+               " cycles before " + until + ", first in cycle " + std::to_string(first_dip_));
+  }
+
+ private:
+  Harness& h_;
+  bool set_ = false;
+  int dips_ = 0;
+  uint64_t set_cycle_ = 0;
+  uint64_t first_dip_ = 0;
+};
 
 // The log after LOG_CLEAR holds the sticky cause again, with nothing else
 void expect_logged_again(Harness& h, uint32_t cause, const char* when) {
@@ -287,17 +327,51 @@ void expect_logged_again(Harness& h, uint32_t cause, const char* when) {
   expect_error_pair(h, true);
 }
 
+// Rounds of LOG_CLEAR, and the cycles after it that STARTs and STATUS reads
+// must reach
+constexpr int kClearRounds = 8;
+constexpr int kClearWindow = 16;
+
 // A run has ended with the sticky cause. START is refused, and each
-// LOG_CLEAR, followed at once by a START, logs the cause again and leaves
-// the partition alone.
+// LOG_CLEAR logs the cause again without a cycle of the error pair at
+// (0, 1), leaves STATUS.ERROR set and START refused, and leaves the
+// partition alone. One APB access takes two cycles, so after each LOG_CLEAR
+// we alternate START and STATUS reads back to back, and each round starts
+// them one cycle later or in the other order. Over the rounds every cycle
+// from the second after the clear to kClearWindow cycles after that is
+// reached by both.
 void expect_sticky(Harness& h, uint32_t cause) {
   if (!h.apb(true, kRegCtrl, kCtrlStart).slverr) h.error("START accepted after the fault");
-  for (int round = 0; round < 3; ++round) {
+  std::vector<bool> start_at(kClearWindow + 8), status_at(kClearWindow + 8);
+  for (int round = 0; round < kClearRounds; ++round) {
     PairTrace trace;
+    ApbResult before = traced_access(h, false, kRegStatus, 0, trace);
+    expect_eq(h, "STATUS.ERROR before LOG_CLEAR", before.rdata & kStatusError, kStatusError);
     if (traced_write(h, kRegCtrl, kCtrlLogClear, trace).slverr)
       h.error("LOG_CLEAR refused after the run");
-    if (!traced_write(h, kRegCtrl, kCtrlStart, trace).slverr)
-      h.error("START accepted right after LOG_CLEAR");
+    const uint64_t clear_cycle = h.cycle();
+    for (int n = 0; n < round / 2; ++n) {
+      h.tick();
+      trace.step(h);
+    }
+    bool start_next = round % 2 == 0;
+    while (h.cycle() < clear_cycle + kClearWindow + 4) {
+      ApbResult answer = start_next ? traced_write(h, kRegCtrl, kCtrlStart, trace)
+                                    : traced_access(h, false, kRegStatus, 0, trace);
+      const int offset = int(h.cycle() - clear_cycle);
+      const std::string when = " " + std::to_string(offset) + " cycles after LOG_CLEAR";
+      if (start_next) {
+        if (!answer.slverr) h.error("START accepted" + when);
+        if (offset < int(start_at.size())) start_at[size_t(offset)] = true;
+      } else {
+        if (answer.slverr) h.error("STATUS read refused" + when);
+        if (!(answer.rdata & kStatusError)) h.error("STATUS.ERROR clear" + when);
+        if (!(answer.rdata & kStatusStartBlocked)) h.error("STATUS.START_BLOCKED clear" + when);
+        if (answer.rdata & kStatusRunActive) h.error("STATUS.RUN_ACTIVE set" + when);
+        if (offset < int(status_at.size())) status_at[size_t(offset)] = true;
+      }
+      start_next = !start_next;
+    }
     for (int n = 0; n < 256; ++n) {
       h.tick();
       trace.step(h);
@@ -306,12 +380,19 @@ void expect_sticky(Harness& h, uint32_t cause) {
                 trace.clear_cycles, trace.cycles, trace.last_clear);
     if (trace.broken) h.error("error pair not complementary after LOG_CLEAR");
     if (trace.touched) h.error("the partition was touched after LOG_CLEAR");
-    // The clear takes effect at the access edge, two cycles into the trace
-    if (trace.last_clear > 8) h.error("error pair clear more than 6 cycles after LOG_CLEAR");
+    if (trace.clear_cycles)
+      h.error("error pair at (0, 1) in cycle " + std::to_string(trace.last_clear) +
+              " of the LOG_CLEAR trace");
     expect_logged_again(h, cause, round ? "after a later LOG_CLEAR" : "after LOG_CLEAR");
     if (!h.apb(true, kRegCtrl, kCtrlStart).slverr) h.error("START accepted after LOG_CLEAR");
-    h.ticks(1000 << round);
+    h.ticks(1000 << (round / 2));
   }
+
+  // The rounds must have reached every cycle of the window
+  for (int offset = 2; offset < 2 + kClearWindow; ++offset)
+    if (!start_at[size_t(offset)] || !status_at[size_t(offset)])
+      h.error("test setup: cycle " + std::to_string(offset) +
+              " after LOG_CLEAR not reached by a START and a STATUS read");
 }
 
 // rst_n alone, then the log is empty and stays so
@@ -371,7 +452,8 @@ const StickyCase kStickyCases[] = {
 // One fault of each check in a run of two intervals of four patterns at
 // L = 16, then START, LOG_CLEAR, trst_n and rst_n. The flips are single upsets that
 // are gone long before the LOG_CLEAR, so only the check's own flag can bring
-// the cause back. After rst_n the same run passes, or completes.
+// the cause back, and it keeps the error pair at (1, 0) from the fault to
+// rst_n. After rst_n the same run passes, or completes.
 int test_sticky(const TestContext& t) {
   const StickyCase* probe = nullptr;
   for (const StickyCase& entry : kStickyCases)
@@ -403,6 +485,7 @@ int test_sticky(const TestContext& t) {
     if (!h.hold_bit(kCapturePath, 2, true)) h.error("could not hold the capture setting");
   }
   start(h);
+  ErrorWatch watch(h);
   uint64_t detection = 0;
   if (probe->fix == Fix::kTrain) {
     uint64_t window_shifts = uint64_t(length);
@@ -446,6 +529,7 @@ int test_sticky(const TestContext& t) {
   h.set_trst_n(true);
   h.ticks(8);
   expect_logged_again(h, probe->cause, "after trst_n");
+  watch.finish("rst_n");
   reset_and_expect_clear(h);
   std::printf("--- the same run after rst_n\n");
   if (probe->mfg) {
@@ -465,7 +549,8 @@ int test_sticky(const TestContext& t) {
 // A sticky cause 13, the block unowned, and a TAP START whose scan is swept
 // against an APB LOG_CLEAR, so that the LOG_CLEAR lands before, on and after
 // the edge where the register file serves the START. The START must be
-// refused every time, because the cause is logged again.
+// refused every time, because the cause is logged again, and the error pair
+// must never read (0, 1).
 int test_sticky_tap_start(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   const CaptureCfg setting{1, 1, false, 0};
@@ -480,6 +565,7 @@ int test_sticky_tap_start(const TestContext& t) {
   if (!h.wait_for([&] { return h.shifts_this_run >= 12; }, 100000, "the second window"))
     return h.errors();
   h.mark_upset();
+  ErrorWatch watch(h);
   if (!h.flip_bit(kWordPath, 9)) h.error("could not flip the compactor word");
   StopExpect stop{kResultBistFault, kCauseMisrParity};
   stop.max_cycles = 100000;
@@ -495,7 +581,7 @@ int test_sticky_tap_start(const TestContext& t) {
   // One scan from a fixed clk phase, Update-DR and Run-Test/Idle with tck
   // stopped, the APB LOG_CLEAR started offset edges after Exit1-DR (none
   // when negative). Returns the first edge after Exit1-DR with the error
-  // pair clear, and whether every q_reqn fell.
+  // pair clear (none expected), and whether every q_reqn fell.
   auto scan = [&](uint64_t command, int offset, int& clear_at, bool& started) {
     while (h.cycle() % 8) h.tick();
     jtag.clock(true, false);
@@ -531,14 +617,18 @@ int test_sticky_tap_start(const TestContext& t) {
   bool started = false;
   TapCapture answer = scan(clear_command, -1, tap_clear, started);
   if (answer.error) h.error("TAP LOG_CLEAR refused");
-  std::printf("TAP LOG_CLEAR alone clears the error pair %d edges after Exit1-DR\n", tap_clear);
-  if (tap_clear < 0) h.error("the TAP LOG_CLEAR never showed on the error pair");
+  if (tap_clear >= 0)
+    h.error("the TAP LOG_CLEAR let the error pair read (0, 1) " + std::to_string(tap_clear) +
+            " edges after Exit1-DR");
   int refused = 0;
   for (int offset = 0; offset <= 40; ++offset) {
     int apb_clear = -1;
     answer = scan(start_command, offset, apb_clear, started);
-    std::printf("APB LOG_CLEAR from edge %d clears the pair at %d, TAP START %s\n", offset,
+    std::printf("APB LOG_CLEAR from edge %d, error pair clear at %d, TAP START %s\n", offset,
                 apb_clear, answer.error ? "refused" : "accepted");
+    if (apb_clear >= 0)
+      h.error("the APB LOG_CLEAR from edge " + std::to_string(offset) +
+              " let the error pair read (0, 1)");
     if (!answer.error || started) {
       h.error("TAP START accepted with the APB LOG_CLEAR at edge " + std::to_string(offset) +
               " after Exit1-DR");
@@ -548,6 +638,7 @@ int test_sticky_tap_start(const TestContext& t) {
     expect_logged_again(h, kCauseMisrParity, "after the sweep step");
   }
   std::printf("%d TAP STARTs refused\n", refused);
+  watch.finish("the end of the sweep");
   return h.errors();
 }
 
@@ -572,6 +663,7 @@ int test_parity_idle(const TestContext& t) {
   const uint64_t rises = h.rh_req_rise_count, clamps = h.clamp_rise_count;
 
   h.mark_upset();
+  ErrorWatch watch(h);
   if (!h.flip_bit(kTesterPath, 6)) h.error("could not flip the tester level");
   PairTrace trace;
   for (int n = 0; n < 400; ++n) {
@@ -585,6 +677,7 @@ int test_parity_idle(const TestContext& t) {
   expect_eq(h, "clamp_en rises", h.clamp_rise_count, clamps);
   expect_logged_again(h, kCauseMisrParity, "after the upset");
   expect_sticky(h, kCauseMisrParity);
+  watch.finish("rst_n");
   reset_and_expect_clear(h);
   load_image(h, spec);
   configure(h, spec);
