@@ -2673,6 +2673,9 @@ expects:
 * ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14 alone, and
   the same values after a ``LOG_CLEAR``, with ``START`` refused before and
   after it;
+* a configuration write and ``RELEASE`` accepted, because the run counts as
+  active for requests only until ``RESULT`` has left running, and then
+  ``OWNER`` 0 with the other flags unchanged;
 * the reset values of the outputs at every edge of ``rst_n`` and the first
   edge after it, the reset controller released, and ``RESULT``, ``CAUSE``
   and ``STATUS`` 0 after it, with the register still held;

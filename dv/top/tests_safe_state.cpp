@@ -84,7 +84,8 @@ std::string hex(uint32_t value) {
 }
 
 // The log, STATUS and the error pair in the safe state, before and after a
-// LOG_CLEAR, which clears only the diagnostic part of the log there
+// LOG_CLEAR, which clears only the diagnostic part of the log there. APB
+// owns the block from its configuration writes.
 void expect_safe_log(Harness& h, const char* when) {
   Log log = read_log(h);
   std::printf("%s: RESULT 0x%02x CAUSE 0x%05x STATUS 0x%08x\n", when, log.result, log.cause,
@@ -199,6 +200,16 @@ std::vector<int64_t> run_stuck_sequencer(Harness& h, RunSpec& spec, int offset) 
   h.ticks(256);
   expect_safe_log(h, "after LOG_CLEAR");
   if (!h.apb(true, kRegCtrl, kCtrlStart).slverr) h.error("START accepted after LOG_CLEAR");
+
+  // The run counts as active for requests only until RESULT has left
+  // running, so a configuration write and RELEASE are accepted
+  if (!h.write(kRegMode, mode_register(spec.cfg)))
+    h.error("configuration write refused in the safe state");
+  if (!h.write(kRegCtrl, kCtrlRelease)) h.error("RELEASE refused in the safe state");
+  uint32_t status = h.read(kRegStatus);
+  std::printf("after RELEASE: STATUS 0x%08x\n", status);
+  expect_eq(h, "STATUS flags after RELEASE", status & kStatusFlags,
+            kStatusRunActive | kStatusIsolated | kStatusError | kStatusStartBlocked);
   h.ticks(64);
 
   watch.stop();
