@@ -881,7 +881,11 @@ The safe state ends the run with cause 14 added, and the error is set.
 file, but until ``rst_n`` it clears only the diagnostic part of the log (the
 fail FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN``). ``RESULT``,
 ``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error pair keep
-their values, so ``START`` stays refused.
+their values, so ``START`` stays refused. The exit never ends in the safe
+state, so once a ``START`` has been accepted since ``rst_n``,
+``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` read 1 in it until ``rst_n``,
+whatever the sequencer reports. Both read 1 from the edge at which the
+self-check decides on the safe state, one edge before ``rh_req`` rises.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
 ``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in
@@ -1230,7 +1234,9 @@ and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
 ``STATUS.ISOLATED`` is 1 while the isolation sequence of a run is in
 progress, from its request after an accepted ``START`` until the exit or the
 quiesce cancel has ended. That is longer than the partition is clamped, which
-``clamp_en`` shows.
+``clamp_en`` shows. In the safe state that the self-check of `Exit`_ forces
+the exit never ends, so after an accepted ``START`` the bit stays 1 there
+until ``rst_n``.
 ``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
 shifted in, counted from 0. They are for progress display, and their values
 during a retry or re-run and after a run are not specified.
@@ -1288,7 +1294,11 @@ Every APB write, ``CTRL`` included, is refused unless ``apb_pprot[0]`` is 1
 and ``apb_pstrb`` is 4'b1111.
 
 A run is active from an accepted ``START`` until the isolation sequence has
-ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). ``START`` is refused while the log holds any
+ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). The safe state
+that the self-check of `Exit`_ forces is the one exception. Its exit never
+ends, and the run counts as active for the requests above only until
+``RESULT`` has left running, while ``STATUS.RUN_ACTIVE`` stays 1 until
+``rst_n`` once a ``START`` has been accepted. ``START`` is refused while the log holds any
 result, so software reads and clears the log before each run, and a BIST
 fault logged outside a run blocks starts until it is cleared
 (``STATUS.START_BLOCKED``).
@@ -1518,13 +1528,19 @@ BIST fault with cause 15, also in a retry and a diagnostic re-run, which
 repeat the first attempt's selection.
 
 Both checks keep their cause until ``rst_n``, so after such a fault
-``LOG_CLEAR`` logs the cause again and ``START`` stays blocked until the
-reset.
+``LOG_CLEAR`` logs the cause again, the error stays set without a break (see
+below), and ``START`` stays blocked until the reset.
 
 The error outputs are a complementary pair from two flops: ``(0, 1)`` means
 no error, ``(1, 0)`` means error, and equal values mean the block itself is
 broken. The error is set as soon as any class other than pass or complete is
-recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``RESULT`` never
+recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``LOG_CLEAR``
+loads ``CAUSE`` with the causes found in the cycle of the clear, among them
+every cause that a check still holds, and the error with the same causes, so
+the clear leaves the error set exactly when it leaves ``CAUSE`` other than 0.
+A cause that is still held therefore keeps the error pair at ``(1, 0)`` and
+``STATUS.ERROR`` at 1 in every cycle, and a clear never lets the pair read
+``(0, 1)`` for a cycle while a check stays set. ``RESULT`` never
 reads pass or complete while the error is set: a run that ends with the error
 set and no cause, fail or intermittent interval to explain it, or with cause 0,
 neither a fail nor an intermittent interval and no other cause, is a BIST
