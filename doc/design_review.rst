@@ -496,11 +496,16 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        cycle later. For that cycle the error pair reads ``(0, 1)``, so a
        safety manager that samples the pair in that cycle sees no error.
      - medium
-     - Open. The specification lets ``LOG_CLEAR`` clear a BIST fault logged
-       outside the safe state, and ``START`` stays refused while the check
-       is set. Listed in the README's known issues.
+     - Each error rail loads its error flop at a ``LOG_CLEAR`` from the
+       causes of that cycle, the same ones that the clear loads into
+       ``CAUSE``, instead of clearing it. A check that stays set keeps the
+       pair at ``(1, 0)`` and ``STATUS.ERROR`` at 1 in every cycle, and a
+       clear with no check set still returns the pair to ``(0, 1)``. The
+       guard checker asserts both (``a_held_cause_keeps_error``,
+       ``a_clear_error_follows_cause``).
      - ``top/probe_sticky_parity``, ``top/probe_sticky_train``,
-       ``top/probe_sticky_toggle`` (the dip is seen and reported)
+       ``top/probe_sticky_toggle``, ``unit/guard`` (every cycle after the
+       clear of a train or selection fault)
    * - V2
      - The capture-train check is made at the next shift or capture start, so
        a droop pause or a wait for record words after a wrong train delays
@@ -525,7 +530,12 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        clamped with ``rh_req`` high, the error set and ``RESULT`` at BIST
        fault.
      - low
-     - Open. Both bits follow the sequencer and the isolation unit, which the
-       fault bypasses. Listed in the README's known issues.
-     - ``make self-fault`` (listed among its safety faults)
+     - The guard sends ``log_t.safe_hold`` (safe state forced after any
+       ``START`` since ``rst_n``) to the register file, which ORs it into
+       ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED``, so both read 1 in the
+       safe state until ``rst_n`` whatever the sequencer reports. The run
+       lock is unchanged, so ``LOG_CLEAR`` still clears the diagnostic part
+       of the log there.
+     - ``top/safe_state_status``, ``unit/guard``, ``unit/access``. The
+       self-fault run that found it has not been repeated with the fix.
 

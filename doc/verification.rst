@@ -920,6 +920,14 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - BIST fault with no run active
      - ``uvl_cover_guard.c_fault_outside_run``
      - ``reset_rst_b_n_idle``, unit test ``guard``
+   * - ``LOG_CLEAR`` while a check still holds its cause
+     - ``uvl_cover_guard.c_clear_with_held_cause``
+     - ``probe_sticky_parity``, ``probe_sticky_parity_mfg``,
+       ``probe_sticky_train_mfg``, ``probe_sticky_toggle``,
+       ``probe_sticky_tap_start``, ``probe_parity_idle``
+   * - Safe state forced after an accepted ``START``
+     - ``uvl_cover_guard.c_safe_hold``
+     - unit test ``guard`` (backstop cases)
    * - TAP request held through ``rst_n``
      - ``uvl_cover_handshake.c_request_through_reset``
      - ``tap_rst_n_held``, unit tests ``tap`` and ``wrap``
@@ -1212,13 +1220,18 @@ Unit tests
        requests, an access in the first cycle after reset, watchdog writes
        one below and at each minimum, ``TP_ENABLE`` (16 bits kept, refused
        under the run lock and from the non-owner, from both sides in one
-       cycle, back to 0 when a side takes ownership) and ``TP_APPLIED``
+       cycle, back to 0 when a side takes ownership), ``TP_APPLIED``, and
+       the guard's safe state shown in ``STATUS.RUN_ACTIVE`` and
+       ``STATUS.ISOLATED`` without holding the run lock
    * - ``guard``
      - compare trees and class paths under forced faults, the configuration
        copy, counts, the stuck-index case, watchdogs, retry policy, retry
        counts of the log stuck at 0 (bounded per interval and per run),
        classification, backstop with a stuck sequencer or isolation unit
-       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused).
+       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused,
+       ``log_t.safe_hold`` set after a ``START`` and clear without one). A
+       ``LOG_CLEAR`` after a train or selection fault logs the cause again
+       and the error pair never reads ``(0, 1)`` in any cycle after it.
        For the test points the testbench commits a word at each interval's
        first shift as the sequencer does and checks cause 19 for a port that
        differs from the commit, a commit that takes a wrong word, a word

@@ -268,11 +268,13 @@ module uvl_access_regs
     reg_fifo_status_t                  fifo_status_reg;
     reg_fifo_head_t                    fifo_head_reg;
 
+    // The guard's safe state shows the run in STATUS but takes no part in the
+    // lock, so LOG_CLEAR still reaches the diagnostic part of the log there.
     status_reg = '0;
     status_reg.owner = state.owner;
-    status_reg.run_active =
-        run_locked(state.run_pending, views.status.run_active, views.log.result);
-    status_reg.isolated = views.status.isol_busy;
+    status_reg.run_active = run_locked(state.run_pending, views.status.run_active,
+                                       views.log.result) | views.log.safe_hold;
+    status_reg.isolated = views.status.isol_busy | views.log.safe_hold;
     status_reg.interval = views.status.interval;
     status_reg.pattern = views.status.pattern;
     status_reg.error = views.log.error;

@@ -87,6 +87,7 @@ module uvl_guard_log
   logic    [        RELEASE_W-1:0]              log_release_count_q;
   logic                                         log_run_stale;
   logic                                         log_isol_finished;
+  logic                                         log_started_q;
 
   // Local causes
   logic                                         log_abort_taken;
@@ -232,6 +233,17 @@ module uvl_guard_log
   end
 
   assign log_mode_bist = log_mode_q == MODE_BIST;
+
+  // Any START since rst_n
+  // The safe state never ends its exit, so STATUS keeps showing the run in it
+  // even when a broken sequencer has dropped run_active and the entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_started_q <= 1'b0;
+    end else if (log_run_start) begin
+      log_started_q <= 1'b1;
+    end
+  end
 
   // Class paths
   // The compares of a diagnostic re-run are seen only to end the re-run. A
@@ -536,5 +548,6 @@ module uvl_guard_log
   assign guard_access_log.interval_retries = log_retries_q;
   assign guard_access_log.signature        = log_signature_q;
   assign guard_access_log.error            = log_err_p_q | !log_err_n_q;
+  assign guard_access_log.safe_hold        = backstop_log_safe & log_started_q;
 
 endmodule

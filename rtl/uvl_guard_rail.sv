@@ -3,10 +3,12 @@
 // Each rail loads the new causes, its own copy of the check flops, its own
 // compare fail and the abort into its own flops and reduces them into its own
 // error flop. The clear wins over the reduction, because the held causes were
-// logged before it, and each rail filters LOG_CLEAR itself and takes a stuck
-// clear as a cause. Rail B keeps every flop complemented and reduces with an
-// AND of the complements, so it shares no gate with rail A, and the module
-// keeps its own hierarchy so that synthesis never merges the two rails.
+// logged before it, but it loads the error from the causes of its own cycle,
+// as the log loads CAUSE, so a check that stays set never lets the pair dip.
+// Each rail filters LOG_CLEAR itself and takes a stuck clear as a cause. Rail
+// B keeps every flop complemented and reduces with an AND of the complements,
+// so it shares no gate with rail A, and the module keeps its own hierarchy so
+// that synthesis never merges the two rails.
 (* keep_hierarchy *)
 module uvl_guard_rail
   import uvl_pkg::*;
@@ -29,7 +31,9 @@ module uvl_guard_rail
   // The mismatch bit is carried by the compare rail instead
   localparam logic [CAUSE_W-1:0] CAUSE_RAIL_MASK = ~(CAUSE_W'(1) << CAUSE_MISMATCH);
 
+  logic [CAUSE_W-1:0] rail_cause_d;
   logic [CAUSE_W-1:0] rail_cause_q;
+  logic               rail_cause_now;
   logic               rail_abort_q;
   logic               rail_compare_fail_q;
   logic               rail_reduced;
@@ -49,13 +53,16 @@ module uvl_guard_rail
   if (!INVERTED) begin : g_true
 
     // Cause flops
+    assign rail_cause_d   = (log_rail_cause | check_rail_cause) & CAUSE_RAIL_MASK;
+    assign rail_cause_now = |rail_cause_d;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_cause_q        <= '0;
         rail_abort_q        <= 1'b0;
         rail_compare_fail_q <= 1'b0;
       end else begin
-        rail_cause_q        <= (log_rail_cause | check_rail_cause) & CAUSE_RAIL_MASK;
+        rail_cause_q        <= rail_cause_d;
         rail_abort_q        <= log_rail_abort;
         rail_compare_fail_q <= log_rail_compare_fail;
       end
@@ -69,7 +76,7 @@ module uvl_guard_rail
       if (!rst_n) begin
         rail_error_q <= 1'b0;
       end else if (rail_clear) begin
-        rail_error_q <= 1'b0;
+        rail_error_q <= rail_cause_now;
       end else if (rail_reduced) begin
         rail_error_q <= 1'b1;
       end
@@ -77,15 +84,19 @@ module uvl_guard_rail
 
   end else begin : g_inverted
 
-    // Complemented cause flops
+    // Complemented cause flops, rail_cause_now low for a cause
+    assign rail_cause_d = ~(log_rail_cause & CAUSE_RAIL_MASK)
+                        & (check_rail_cause | ~CAUSE_RAIL_MASK);
+    assign rail_cause_now = &rail_cause_d;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rail_cause_q        <= '1;
         rail_abort_q        <= 1'b1;
         rail_compare_fail_q <= 1'b1;
       end else begin
-        rail_cause_q <= ~(log_rail_cause & CAUSE_RAIL_MASK) & (check_rail_cause | ~CAUSE_RAIL_MASK);
-        rail_abort_q <= ~log_rail_abort;
+        rail_cause_q        <= rail_cause_d;
+        rail_abort_q        <= ~log_rail_abort;
         rail_compare_fail_q <= ~log_rail_compare_fail;
       end
     end
@@ -99,7 +110,7 @@ module uvl_guard_rail
       if (!rst_n) begin
         rail_error_q <= 1'b1;
       end else if (rail_clear) begin
-        rail_error_q <= 1'b1;
+        rail_error_q <= rail_cause_now;
       end else if (!rail_reduced) begin
         rail_error_q <= 1'b0;
       end

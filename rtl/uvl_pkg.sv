@@ -683,8 +683,10 @@ package uvl_pkg;
   // uvl_access -> uvl_diag, pop of the FIFO head by a read of FIFO_POP
   typedef struct packed {logic pop;} access_diag_t;
 
-  // Sticky log, read through uvl_access
+  // Sticky log, read through uvl_access. safe_hold comes first so that the
+  // bit numbers of the other fields, which the self-fault lists name, stay.
   typedef struct packed {
+    logic                                      safe_hold;
     result_e                                   result;
     logic [CAUSE_W-1:0]                        cause;
     logic [NUM_INTERVALS_MAX-1:0][2:0]         interval_class;

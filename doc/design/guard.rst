@@ -185,8 +185,8 @@ checks both against our own copies. Both checks register their inputs once
 and compare in the next stage straight into a sticky error flop with a
 complemented twin, and they add their cause to cause 15 (selection) and
 cause 14 (train) in both copies of the cause path. The errors hold until
-``rst_n``, so a ``LOG_CLEAR`` logs the cause again and ``START`` stays
-blocked.
+``rst_n``, so a ``LOG_CLEAR`` logs the cause again, the error pair stays at
+``(1, 0)`` through it (see `Error rails`_) and ``START`` stays blocked.
 
 For the selection we keep our own 8-bit selector and share, both
 complemented. At a record commit (``load_commit``) the selector loads
@@ -427,7 +427,8 @@ intermittent, then complete for a manufacturing run and pass otherwise.
 ``exit_run`` rises in the cycle after the cause is detected and stays high
 until the run ends. ``qch_timeout`` is held with it after a Q-channel
 timeout. A ``LOG_CLEAR`` returns the log to result none and the error pair to
-``(0, 1)``, except that a cause detected in the same cycle is kept.
+``(0, 1)``, except that a cause detected in the same cycle, a held check
+among them, is kept in both.
 
 Error rails
 ^^^^^^^^^^^
@@ -459,10 +460,20 @@ cause on both.
 
 The error pair follows a cause one cycle after the log's ``CAUSE`` register.
 A ``LOG_CLEAR`` that the rail's own filter accepts wins over the reduction,
-because whatever the cause flops hold
-in that cycle was logged before the clear, so the pair returns to ``(0, 1)``
-at the same edge as the log is cleared. A cause detected in the cycle of the
-clear is kept in the log and sets the pair again one cycle later.
+because whatever the cause flops hold in that cycle was logged before the
+clear. The error flop then loads the reduction of the rail's cause flop
+inputs (``rail_cause_d``) instead of a plain ``(0, 1)``, so it takes exactly
+the causes that the log's ``CAUSE`` register loads at the same edge. A check
+that holds its flag, such as the compactor parity, train or selection check,
+or a ``tp_mode`` stuck at 1, therefore keeps the pair at ``(1, 0)`` in every
+cycle. A plain clear would let the pair read ``(0, 1)`` for the one cycle
+until the cause flops had taken the cause again, and a safety manager that
+sampled it then would see no error. The extra term is one OR (rail A) or AND
+(rail B) of the vector that already feeds the cause flops, placed in front of
+the error flops, which stay the outputs. The guard checker asserts
+that a cause held for two cycles sets the pair
+(``a_held_cause_keeps_error``) and that a clear leaves the error set exactly
+when it leaves ``CAUSE`` other than 0 (``a_clear_error_follows_cause``).
 
 Both error flops load at the same edge from the same inputs, so in a healthy
 block the pair is complementary in every cycle. The log compares the two
@@ -612,6 +623,16 @@ because the log holds a result. The mask is one gate ahead of all four clear
 filters, like the command input they already share. A stuck 1 there is
 refused as a stuck clear and a stuck 0 only keeps the error set. The
 diagnostic part of the log in ``uvl_diag`` still clears on ``LOG_CLEAR``.
+
+``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` come from the sequencer's run
+flag and entry request, which a broken sequencer can drop while the backstop
+holds the partition clamped. The log therefore keeps a flag of its own that
+any ``START`` since ``rst_n`` sets, and sends ``log_t.safe_hold`` (the flag
+AND ``force_safe``) to the register file, which ORs it into both bits of
+``STATUS``. It does not enter the run lock, because the lock ends with
+``RESULT`` leaving running, and ``LOG_CLEAR`` must still reach the
+diagnostic part of the log. A safe state forced with no ``START`` since
+``rst_n`` leaves both bits as the sequencer reports them.
 
 The safe state clamps the partition and holds every ``q_reqn`` low, so it
 must only ever be forced on a partition that its own run has quiesced. The

@@ -291,7 +291,10 @@ high, or while the guard's result reads running, which covers the cycles the
 guard takes to settle the result after the sequencer has ended the run. The
 lock covers the cycles between the accepted ``START`` and the sequencer's
 ``run_active``, so no second ``START`` or configuration write can slip in,
-and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on. ``START``
+and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on. The
+guard's ``log_t.safe_hold`` sets ``STATUS.RUN_ACTIVE`` and
+``STATUS.ISOLATED`` in its forced safe state but takes no part in the run
+lock. ``START``
 also needs ``guard_access_log.result`` to be 0 as the guard shows it in that
 cycle, so a ``START`` in the same cycle as the other side's ``LOG_CLEAR`` is
 refused. ``ABORT`` with no run active is accepted and sends no pulse.

@@ -190,6 +190,16 @@ module uvl_access_check
       access_unit_tp
   ));
 
+  // The guard's safe state reads as a run in STATUS, the lock aside
+  logic served_status_read;
+
+  assign served_status_read = served && !served_write
+      && (served_addr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]);
+
+  a_safe_hold_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_status_read && guard_access_log.safe_hold |-> u_regs.rsp_rdata[3:2] == 2'b11);
+
   // A watchdog write below its minimum is refused
   logic served_wdog_short;
 

@@ -7,7 +7,10 @@ module uvl_cover_guard
     // Only a few fields of each bundle are read
     /* verilator lint_off UNUSEDSIGNAL */
     input isol_guard_t               isol_guard_status,
+    input log_t                      guard_access_log,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      log_clear,
+    input logic        [CAUSE_W-1:0] check_cause,
     input logic                      log_compare,
     input logic                      log_mismatch,
     input logic                      log_final_fail,
@@ -101,6 +104,12 @@ module uvl_cover_guard
   c_fault_outside_run :
   cover property (@(posedge clk) disable iff (!rst_n)
       !log_running_q && ((log_cause_new & ~RunOnlyCauses) != '0));
+
+  // LOG_CLEAR while a check holds its cause, and the safe state after a START
+  c_clear_with_held_cause :
+  cover property (@(posedge clk) disable iff (!rst_n) log_clear && (check_cause != '0));
+  c_safe_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) guard_access_log.safe_hold);
 
   // Stops during a diagnostic re-run
   c_rerun_abort :

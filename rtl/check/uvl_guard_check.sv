@@ -111,6 +111,18 @@ module uvl_guard_check
       && !guard_isol_force.force_safe
       |-> ##2 guard_access_log.cause[CAUSE_RAILS] && safe_err_p && !safe_err_n);
 
+  // A LOG_CLEAR loads the error from the causes of its own cycle, as it
+  // loads CAUSE, so a check that holds its cause keeps the pair at (1, 0) in
+  // every cycle, through the clear as well.
+  a_clear_error_follows_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.log_clear && clear_run_q < 3'(GUARD_CLEAR_RUN_MAX)
+      |=> safe_err_p == (guard_access_log.cause != '0));
+
+  a_held_cause_keeps_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_cause != '0 ##1 check_cause != '0 |=> safe_err_p && !safe_err_n);
+
   // The safe state keeps a final result, cause 14 and the error until rst_n
   a_safe_state_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -397,6 +409,21 @@ module uvl_guard_check
       count_train_error_q |=> guard_access_log.cause[CAUSE_COUNT]);
 
   // Safe state
+  // After any START since rst_n it shows the run in STATUS until rst_n.
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (access_unit_cmd.start) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  a_safe_hold_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.safe_hold == (guard_isol_force.force_safe && started_q));
+
   a_force_safe_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_isol_force.force_safe |=> guard_isol_force.force_safe);

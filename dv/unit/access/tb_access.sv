@@ -81,6 +81,7 @@ module tb_access;
     logic [7:0]  pattern;
     logic [2:0]  result;
     bit          error;
+    bit          safe_hold;
     logic [31:0] cause;
     logic [47:0] class_bits;
     logic [31:0] retries;
@@ -162,8 +163,8 @@ module tb_access;
           env.error,
           env.pattern,
           env.interval,
-          env.isol_busy,
-          active,
+          env.isol_busy | env.safe_hold,
+          active | env.safe_hold,
           2'(model.owner)
         };
         10'h004: rdata = model.cfg.mode;
@@ -356,6 +357,7 @@ module tb_access;
     world.env.run_active = 1'b0;
     world.env.result     = 3'd0;
     world.env.error      = 1'b0;
+    world.env.safe_hold  = 1'b0;
     world.run_left       = 0;
     world.starting       = 1'b0;
   endfunction
@@ -381,6 +383,8 @@ module tb_access;
     world.env.head_pattern  = 8'($urandom());
     world.env.head_groups   = $urandom();
     world.env.tp_applied    = 16'($urandom());
+    // The safe state shows in STATUS and leaves the lock alone
+    world.env.safe_hold     = $urandom_range(0, 7) == 0;
     if (world.starting) begin
       if (world.rise_delay == 0) begin
         world.starting       = 1'b0;
@@ -439,6 +443,7 @@ module tb_access;
     end
     log.signature = env.signature;
     log.error     = env.error;
+    log.safe_hold = env.safe_hold;
     return log;
   endfunction
 

@@ -136,6 +136,7 @@ module tb_guard;
   bit                     force_seen;
   longint unsigned        force_cycle;
   bit                     pair_bad_seen;
+  bit                     pair_clear_seen;
   bit                     rerun_ordered;
   int unsigned            rerun_strobes;
   bit              [15:0] no_table_seen;
@@ -168,19 +169,21 @@ module tb_guard;
         force_cycle <= cycle + 1;
       end
       if (safe_err_p == safe_err_n) pair_bad_seen <= 1'b1;
+      if (!safe_err_p && safe_err_n) pair_clear_seen <= 1'b1;
     end
   end
 
   task automatic clear_monitor();
-    retry_seen    = 1'b0;
-    retry_strobes = 0;
-    rerun_ordered = 1'b0;
-    rerun_strobes = 0;
-    no_table_seen = '0;
-    exit_seen     = 1'b0;
-    stop_seen     = 1'b0;
-    force_seen    = 1'b0;
-    pair_bad_seen = 1'b0;
+    retry_seen      = 1'b0;
+    retry_strobes   = 0;
+    rerun_ordered   = 1'b0;
+    rerun_strobes   = 0;
+    no_table_seen   = '0;
+    exit_seen       = 1'b0;
+    stop_seen       = 1'b0;
+    force_seen      = 1'b0;
+    pair_bad_seen   = 1'b0;
+    pair_clear_seen = 1'b0;
   endtask
 
   // Clock-controller trains
@@ -1042,23 +1045,27 @@ module tb_guard;
   endtask
 
   // A low-toggle or train error holds until rst_n, so LOG_CLEAR logs its
-  // cause again outside the run
+  // cause again outside the run, and the pair must not read (0, 1) in any
+  // cycle after the clear
   int sticky_cause = -1;
 
   task automatic clear_log();
     step();
-    cmd.log_clear = 1'b1;
+    pair_clear_seen = 1'b0;
+    cmd.log_clear   = 1'b1;
     step();
     step();
     if (sticky_cause >= 0) begin
+      steps(2);
       expect_true(
           guard_log.result == RESULT_BIST_FAULT && guard_log.cause == CAUSE_W'(1) << sticky_cause
-                  && safe_err_p && !safe_err_n,
+                  && safe_err_p && !safe_err_n && guard_log.error && !pair_clear_seen,
           $sformatf(
-          "log clear keeps cause %0d: result %0d cause 0x%08h",
+          "log clear keeps cause %0d: result %0d cause 0x%08h, pair cleared for a cycle %0b",
           sticky_cause,
           guard_log.result,
-          guard_log.cause
+          guard_log.cause,
+          pair_clear_seen
           ));
       clear_monitor();
       return;
@@ -1392,11 +1399,13 @@ module tb_guard;
 
   // The safe state reads as a final result with cause 14 and the error set,
   // and LOG_CLEAR changes none of it until rst_n
-  task automatic expect_safe_log(input string name);
+  task automatic expect_safe_log(input string name, input bit started = 1'b1);
     result_e               result;
     bit      [CAUSE_W-1:0] cause;
     result = guard_log.result;
     cause  = guard_log.cause;
+    expect_true(guard_log.safe_hold == started, $sformatf(
+                "%s: safe_hold %0b in the safe state", name, guard_log.safe_hold));
     expect_true(result == RESULT_BIST_FAULT || result == RESULT_ABORTED, $sformatf(
                 "%s: result %0d in the safe state", name, result));
     expect_true(cause[CAUSE_COUNT], $sformatf("%s: cause 0x%08h in the safe state", name, cause));
@@ -1413,6 +1422,8 @@ module tb_guard;
     expect_true(
         guard_log.result == result && guard_log.cause == cause, $sformatf(
         "%s: log clear changed result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(guard_log.safe_hold == started, $sformatf(
+                "%s: safe_hold %0b after a log clear", name, guard_log.safe_hold));
     expect_true(safe_err_p && !safe_err_n && guard_log.error && !pair_bad_seen, $sformatf(
                 "%s: log clear changed the error pair", name));
   endtask
@@ -1458,7 +1469,7 @@ module tb_guard;
     expect_true(waited >= GUARD_BACKSTOP_CYCLES, $sformatf(
                 "clamped without a run: forced after only %0d cycles", waited));
     steps(4);
-    expect_safe_log("clamped without a run");
+    expect_safe_log("clamped without a run", 1'b0);
     expect_true(guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT), $sformatf(
                 "clamped without a run: cause 0x%08h", guard_log.cause));
     apply_reset(3);
