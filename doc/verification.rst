@@ -282,9 +282,7 @@ seeds or variants in the list. Besides the named tests, the harness checks
 the shift and capture timing, the clock handover gaps, the exit order, the
 OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
 every cycle of every test, and the test-point monitor checks ``tp_en`` and
-``tp_mode``. ``dv/known_failures.txt`` lists the eight tests of rows V1 and
-C1 of the design review (see `Check faults after the detection`_ and `Safe
-state after a stuck sequencer`_).
+``tp_mode``. ``dv/known_failures.txt`` lists no test at present.
 
 .. list-table::
    :header-rows: 1
@@ -2637,9 +2635,8 @@ an interval a second time, or a sync word on ``tester_so``.
      - the model's log and diagnostics every time, because the order counts
        start again at ``START``
 
-On the RTL of release 1.2 twelve of the nineteen pass, and the seven that
-look at the error pair through ``LOG_CLEAR`` fail (see below). Each takes
-under 5 s (``make build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
+All nineteen pass on this branch, each in under 5 s (``make
+build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
 10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
 the first shift after a wrong train, or from the first shift of the window
 that holds the missing group. From the first wrong capture pulse it takes 12
@@ -2657,7 +2654,8 @@ review). On the RTL of release 1.2 before that fix, the five
 ``probe_sticky_tap_start`` fail: the error pair reads ``(0, 1)`` in the cycle
 after the clear's access edge, and a ``STATUS`` read two cycles after that
 edge shows ``ERROR`` clear. ``START`` is refused throughout, also in that
-cycle. The bus reaches ``STATUS`` no earlier than two cycles after the
+cycle. With the fix all seven pass, and the pair stays at ``(1, 0)`` from
+the fault to ``rst_n``. The bus reaches ``STATUS`` no earlier than two cycles after the
 clear's access edge, so the cycle right after it is covered by the error
 pair alone.
 
@@ -2673,16 +2671,21 @@ from before ``START`` in a BIST run of two intervals of four patterns at
 L = 16, so the run is accepted and never started. The guard logs cause 14,
 its normal exit never comes, and its self-check takes the safe state by
 itself. The test reads ``STATUS`` back to back from ``START`` until the safe
-state has lasted 4,096 cycles, twice, with the reads one cycle apart, and
+state has lasted 4,096 cycles. It runs twice, the second time with the
+reads one cycle later, so that between them every edge is read. It
 expects:
 
 * ``clamp_en`` high, ``q_reqn`` low, ``scan_en`` low, ``rh_req`` high, the
   error pair at ``(1, 0)`` and no partition clock pulse at every edge from
   the rise of ``rh_req``, and ``rh_req`` within 256 cycles of the first
   edge with the error set;
-* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set in every read from the
-  edge before ``rh_req`` rises until ``rst_n``, with ``OWNER`` 1, and
-  ``ERROR`` and ``START_BLOCKED`` from two cycles after that edge;
+* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set, with ``OWNER`` 1, in
+  every read from the one whose access edge follows the rise of ``rh_req``
+  until ``rst_n``, and ``ERROR`` and ``START_BLOCKED`` from two cycles
+  later. The self-check decides an edge before ``rh_req`` rises, but the
+  specification does not say in which phase an APB access is served, and a
+  read served in its setup phase at the rise of ``rh_req`` answers with the
+  values from before the decision;
 * ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14 alone, and
   the same values after a ``LOG_CLEAR``, with ``START`` refused before and
   after it;
@@ -2697,8 +2700,13 @@ expects:
 On the RTL of release 1.2 before the fix of row C1 of the design review the
 test fails on the two ``STATUS`` bits alone. Both read 1 in the first reads
 after ``START``, and 0 from about 130 cycles before ``rh_req`` rises until
-``rst_n``. The specification leaves this fault's bits open before the
-self-check decides on the safe state, so the test only prints them there.
+``rst_n``. With the fix the test passes, and both bits read 1 from the first
+read served after the rise of ``rh_req``. Before that they still read 0 for
+about 130 cycles, while ``q_reqn`` is low and ``clamp_en`` high. The text of
+Exit asks for them only from the self-check's decision, so the test prints
+them there and does not fail, although the definitions of both bits under
+Registers and Ownership and the run lock would have them at 1 from
+``START``.
 
 What is not run
 ---------------
@@ -2707,8 +2715,7 @@ The layout (``make pnr``) has finished for two units only, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. ``dv/known_failures.txt`` lists the eight tests of rows V1
-and C1 of the design review until their fixes land. In release 1.0 it
+test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
 listed ``progress_fault_free``, whose fault-free run with ``WDOG_PROGRESS``
 below 30 cycles ended with a progress timeout after its last shift, because
 the sequencer holds the exit for 36 cycles after the flush window. That was

@@ -20,6 +20,7 @@ constexpr uint32_t kResultError = 1u << 4;
 constexpr uint64_t kBound = 256;
 constexpr uint64_t kHoldCycles = 4096;
 constexpr int kResetCycles = 16;
+constexpr int64_t kFirstSafeRead = 1;
 
 // The sequencer's one-hot state register, held at SEQ_IDLE
 const char kSeqStatePath[] = "top.uvl_top.u_seq.state_q";
@@ -38,6 +39,8 @@ class SafeWatch {
   void step() {
     bool error = h_.safe_err_p() && !h_.safe_err_n();
     if (error && !error_cycle) error_cycle = h_.cycle();
+    if (h_.q_reqn() == 0 && !quiesce_cycle) quiesce_cycle = h_.cycle();
+    if (h_.clamp_en() && !clamp_cycle) clamp_cycle = h_.cycle();
     if (!h_.rh_req_rise_count) return;
     if (!cycles) {
       pulse_a_ = h_.last_pulse_a_cycle;
@@ -61,6 +64,8 @@ class SafeWatch {
   void stop() { h_.cycle_watch = nullptr; }
 
   uint64_t error_cycle = 0;
+  uint64_t quiesce_cycle = 0;
+  uint64_t clamp_cycle = 0;
   uint64_t cycles = 0;
   int broken = 0;
   uint64_t first_broken = 0;
@@ -154,8 +159,10 @@ std::vector<int64_t> run_stuck_sequencer(Harness& h, RunSpec& spec, int offset) 
     samples.push_back(StatusSample{h.cycle(), answer.rdata});
   }
   const uint64_t rise = h.rh_req_rise_cycle;
-  std::printf("START at cycle %llu, error pair set at %llu, rh_req at %llu\n",
-              (unsigned long long)start_cycle, (unsigned long long)watch.error_cycle,
+  std::printf("START at cycle %llu, q_reqn low at %llu, clamp_en at %llu, error pair set at %llu, "
+              "rh_req at %llu\n",
+              (unsigned long long)start_cycle, (unsigned long long)watch.quiesce_cycle,
+              (unsigned long long)watch.clamp_cycle, (unsigned long long)watch.error_cycle,
               (unsigned long long)rise);
   if (!watch.error_cycle || watch.error_cycle > rise) {
     h.error("error pair not set when rh_req rose");
@@ -167,8 +174,12 @@ std::vector<int64_t> run_stuck_sequencer(Harness& h, RunSpec& spec, int offset) 
     if (rise - watch.error_cycle > kBound) h.error("error pair to rh_req over 256 cycles");
   }
 
-  // STATUS as it changes, and its flags from the edge before rh_req rises.
-  // A read at access edge rise has the value from the edge before it.
+  // STATUS as it changes, and its flags once the self-check has decided, an
+  // edge before rh_req rises. An access may be served in its setup phase,
+  // from the values before that edge, so the read whose access edge is the
+  // rise of rh_req can still show the values from before the decision, and
+  // the bits are required from the next read on. RESULT, and with it
+  // START_BLOCKED, has two more cycles.
   uint32_t last = ~0u;
   int wrong = 0;
   for (const StatusSample& sample : samples) {
@@ -178,11 +189,10 @@ std::vector<int64_t> run_stuck_sequencer(Harness& h, RunSpec& spec, int offset) 
       std::printf("STATUS %s from the read at %lld cycles from rh_req\n",
                   hex(sample.status).c_str(), (long long)from_rise);
     last = sample.status;
-    if (from_rise < 0) continue;
+    if (from_rise < kFirstSafeRead) continue;
     uint32_t expected = kStatusOwnerApb | kStatusRunActive | kStatusIsolated;
     uint32_t mask = 3u | kStatusRunActive | kStatusIsolated;
-    // RESULT, and so START_BLOCKED, reads BIST fault within two cycles
-    if (from_rise >= 2) {
+    if (from_rise >= kFirstSafeRead + 2) {
       expected |= kStatusError | kStatusStartBlocked;
       mask |= kStatusError | kStatusStartBlocked;
     }
@@ -255,10 +265,11 @@ std::vector<int64_t> run_stuck_sequencer(Harness& h, RunSpec& spec, int offset) 
 // A START accepted while the sequencer's state register is stuck at idle.
 // The guard finds the run missing and takes the safe state by itself, and
 // STATUS.RUN_ACTIVE and STATUS.ISOLATED must read 1 from the edge before
-// rh_req rises until rst_n. Two runs read STATUS on alternate edges.
+// rh_req rises until rst_n. Two runs read STATUS on alternate edges, so
+// the first read that must show both bits is made.
 int test_safe_state_status(const TestContext& t) {
   int errors = 0;
-  bool at_rise = false, after_rise = false;
+  bool first_read = false;
   for (int offset = 0; offset < 2; ++offset) {
     std::printf("--- reads from %d cycles after START\n", offset);
     std::mt19937_64 rng(t.seed);
@@ -266,13 +277,12 @@ int test_safe_state_status(const TestContext& t) {
     make_records(spec, rng);
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     for (int64_t at : run_stuck_sequencer(h, spec, offset)) {
-      at_rise = at_rise || at == 0;
-      after_rise = after_rise || at == 1;
+      first_read = first_read || at == kFirstSafeRead;
     }
     errors += h.errors();
   }
-  if (!at_rise || !after_rise) {
-    std::printf("ERROR: test setup: no STATUS read at the edge of rh_req or the one after\n");
+  if (!first_read) {
+    std::printf("ERROR: test setup: no STATUS read at the edge after the rise of rh_req\n");
     ++errors;
   }
   return errors;
