@@ -347,7 +347,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
        ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
-       ``guard_pipeline_*``, ``check_*``, ``probe_*``
+       ``safe_state_status``, ``guard_pipeline_*``, ``check_*``, ``probe_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -416,7 +416,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - Dual-rail error output
      - Errors and classification
      - every run test (``expect_error_pair``), ``error_first_fail``,
-       ``log_sticky``; unequal rails in unit test ``guard``
+       ``log_sticky``, ``probe_sticky_*`` and ``probe_parity_idle`` (every
+       cycle through ``LOG_CLEAR``); unequal rails in unit test ``guard``
    * - A fault-free run matches the model's signature in every mode and
        interval
      - Datapath, Manufacturing mode
@@ -614,6 +615,8 @@ Test plan
        ``WDOG_PROGRESS`` of 63)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
+   * - Safe state forced by the self-check
+     - ``safe_state_status`` (see `Safe state after a stuck sequencer`_)
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
        ``reset_apb_meets_rst_n`` (an APB read and write whose access phase
@@ -946,6 +949,14 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - BIST fault with no run active
      - ``uvl_cover_guard.c_fault_outside_run``
      - ``reset_rst_b_n_idle``, unit test ``guard``
+   * - ``LOG_CLEAR`` while a check still holds its cause
+     - ``uvl_cover_guard.c_clear_with_held_cause``
+     - ``probe_sticky_parity``, ``probe_sticky_parity_mfg``,
+       ``probe_sticky_train_mfg``, ``probe_sticky_toggle``,
+       ``probe_sticky_tap_start``, ``probe_parity_idle``
+   * - Safe state forced after an accepted ``START``
+     - ``uvl_cover_guard.c_safe_hold``
+     - unit test ``guard`` (backstop cases)
    * - TAP request held through ``rst_n``
      - ``uvl_cover_handshake.c_request_through_reset``
      - ``tap_rst_n_held``, unit tests ``tap`` and ``wrap``
@@ -1246,13 +1257,18 @@ Unit tests
        requests, an access in the first cycle after reset, watchdog writes
        one below and at each minimum, ``TP_ENABLE`` (16 bits kept, refused
        under the run lock and from the non-owner, from both sides in one
-       cycle, back to 0 when a side takes ownership) and ``TP_APPLIED``
+       cycle, back to 0 when a side takes ownership), ``TP_APPLIED``, and
+       the guard's safe state shown in ``STATUS.RUN_ACTIVE`` and
+       ``STATUS.ISOLATED`` without holding the run lock
    * - ``guard``
      - compare trees and class paths under forced faults, the configuration
        copy, counts, the stuck-index case, watchdogs, retry policy, retry
        counts of the log stuck at 0 (bounded per interval and per run),
        classification, backstop with a stuck sequencer or isolation unit
-       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused).
+       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused,
+       ``log_t.safe_hold`` set after a ``START`` and clear without one). A
+       ``LOG_CLEAR`` after a train or selection fault logs the cause again
+       and the error pair never reads ``(0, 1)`` in any cycle after it.
        For the test points the testbench commits a word at each interval's
        first shift as the sequencer does and checks cause 19 for a port that
        differs from the commit, a commit that takes a wrong word, a word
@@ -2581,26 +2597,35 @@ an interval a second time, or a sync word on ``tester_so``.
        ``probe_sticky_train``, ``probe_sticky_train_mfg``,
        ``probe_sticky_toggle``
      - one fault of a check in a BIST or manufacturing run, then ``START``,
-       three rounds of ``LOG_CLEAR`` followed at once by ``START``,
-       ``trst_n`` and ``rst_n``
-     - BIST fault with the check's cause alone. ``START`` is refused every
-       time. Each ``LOG_CLEAR`` is accepted and the log shows BIST fault with
-       the same cause again, the other log registers 0 and
-       ``START_BLOCKED`` set, without touching the partition. ``trst_n``
+       eight rounds of ``LOG_CLEAR`` followed by ``START`` and ``STATUS``
+       reads back to back for 20 cycles, ``trst_n`` and ``rst_n``. Each
+       round starts the accesses one cycle later or in the other order, so
+       that together they reach every cycle from the second to the
+       seventeenth after the clear's access edge.
+     - BIST fault with the check's cause alone. The error pair reads
+       ``(1, 0)`` at every edge from the first one that shows the fault
+       until ``rst_n``. ``START`` is refused every time, and every ``STATUS``
+       read shows ``ERROR`` and ``START_BLOCKED``. Each ``LOG_CLEAR`` is
+       accepted and the log shows BIST fault with the same cause again, the
+       other log registers 0, without touching the partition. ``trst_n``
        changes nothing. After ``rst_n`` the log is empty and stays so, and
        the same run passes (or completes).
    * - ``probe_parity_idle``
      - a flip of the tester level with no run active, after a run that
        passed
      - BIST fault with cause 13, no clamp and no ``rh_req``, and the same
-       answers to ``LOG_CLEAR`` and ``START`` as above
+       answers to ``LOG_CLEAR`` and ``START`` and the same error pair as
+       above
    * - ``probe_sticky_tap_start``
      - cause 13 kept by a compactor flip, the block released, and a TAP
        ``START`` whose scan is swept against an APB ``LOG_CLEAR`` over 41
        edges, so that the clear lands before, on and after the edge that
-       serves the ``START`` (found from a TAP ``LOG_CLEAR`` alone)
+       serves the ``START`` (15 edges after Exit1-DR, found from the error
+       pair of a TAP ``LOG_CLEAR`` alone before row V1 of the design review
+       was fixed)
      - every ``START`` answered with ``ERROR`` and no ``q_reqn`` falling,
-       and the cause logged again after each clear
+       the cause logged again after each clear, and the error pair at
+       ``(1, 0)`` throughout
    * - ``probe_toggle_later_pattern``
      - the selection bit of one group held at 0 from ``START``, interval 0
        with share 0 and interval 1 with share 1
@@ -2678,15 +2703,68 @@ droop pause and 524 across the record wait (``train_to_rh_req_cycles``),
 because the train is checked only at the next shift, as the specification's
 paragraph on capture trains says. The partition stays quiesced and clamped
 through the pause and the wait. In the stop case the wrong train is never
-checked and the run reads fail, which is not a wrong pass. After each
-``LOG_CLEAR`` the error pair reads ``(0, 1)`` for one cycle before the
-cause that the check logs again sets it. The specification allows this,
-since only ``LOG_CLEAR`` clears the error, but a safety manager that samples
-the pair in that cycle sees no error.
+checked and the run reads fail, which is not a wrong pass.
+
+A ``LOG_CLEAR`` that meets a cause still held by a check must leave the
+error pair at ``(1, 0)`` and ``STATUS.ERROR`` at 1 (row V1 of the design
+review). On the RTL of release 1.2 before that fix, the five
+``probe_sticky_*`` tests, ``probe_parity_idle`` and
+``probe_sticky_tap_start`` fail: the error pair reads ``(0, 1)`` in the cycle
+after the clear's access edge, and a ``STATUS`` read two cycles after that
+edge shows ``ERROR`` clear. ``START`` is refused throughout, also in that
+cycle. With the fix all seven pass, and the pair stays at ``(1, 0)`` from
+the fault to ``rst_n``. The bus reaches ``STATUS`` no earlier than two cycles after the
+clear's access edge, so the cycle right after it is covered by the error
+pair alone.
 
 Not run: a table wait or a diagnostic-word wait after a wrong train, and an
 APB ``LOG_CLEAR`` against a TAP ``START`` at other ``tck`` phases than the
 one the sweep uses.
+
+Safe state after a stuck sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``safe_state_status`` holds the sequencer's state register at its idle state
+from before ``START`` in a BIST run of two intervals of four patterns at
+L = 16, so the run is accepted and never started. The guard logs cause 14,
+its normal exit never comes, and its self-check takes the safe state by
+itself. The test reads ``STATUS`` back to back from ``START`` until the safe
+state has lasted 4,096 cycles. It runs twice, the second time with the
+reads one cycle later, so that between them every edge is read. It
+expects:
+
+* ``clamp_en`` high, ``q_reqn`` low, ``scan_en`` low, ``rh_req`` high, the
+  error pair at ``(1, 0)`` and no partition clock pulse at every edge from
+  the rise of ``rh_req``, and ``rh_req`` within 256 cycles of the first
+  edge with the error set;
+* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set, with ``OWNER`` 1, in
+  every read from the one whose access edge follows the rise of ``rh_req``
+  until ``rst_n``, and ``ERROR`` and ``START_BLOCKED`` from two cycles
+  later. The self-check decides an edge before ``rh_req`` rises, but the
+  specification does not say in which phase an APB access is served, and a
+  read served in its setup phase at the rise of ``rh_req`` answers with the
+  values from before the decision;
+* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14 alone, and
+  the same values after a ``LOG_CLEAR``, with ``START`` refused before and
+  after it;
+* a configuration write and ``RELEASE`` accepted, because the run counts as
+  active for requests only until ``RESULT`` has left running, and then
+  ``OWNER`` 0 with the other flags unchanged;
+* the reset values of the outputs at every edge of ``rst_n`` and the first
+  edge after it, the reset controller released, and ``RESULT``, ``CAUSE``
+  and ``STATUS`` 0 after it, with the register still held;
+* the same run without the fault ending as the model predicts.
+
+On the RTL of release 1.2 before the fix of row C1 of the design review the
+test fails on the two ``STATUS`` bits alone. Both read 1 in the first reads
+after ``START``, and 0 from about 130 cycles before ``rh_req`` rises until
+``rst_n``. With the fix the test passes, and both bits read 1 from the first
+read served after the rise of ``rh_req``. Before that they still read 0 for
+about 130 cycles, while ``q_reqn`` is low and ``clamp_en`` high. The text of
+Exit asks for them only from the self-check's decision, so the test prints
+them there and does not fail, although the definitions of both bits under
+Registers and Ownership and the run lock would have them at 1 from
+``START``.
 
 What is not run
 ---------------
