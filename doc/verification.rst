@@ -2448,7 +2448,14 @@ in 4,164 cycles. The same change added ``tp_commit`` to
 ``seq_guard_events``, so the two ``seq_guard_state`` rows now name
 ``seq_guard_events[6]``, and the known list's sequencer row, a mask-base bit
 that ``uvl_seq`` no longer carries, is now ``seq_prpg_ctrl[2]`` stuck at 1
-(a low-toggle hold on group 2), which ends as a mismatch.
+(a low-toggle hold on group 2), which then ended as a mismatch. The guard's
+copy of the low-toggle selection (cause 15) now catches that hold as a
+self-check error after 174 cycles, so the row expects one, and the list's
+mismatch is ``guard_isol_force[1]`` stuck at 1. That input is the
+sequencer's copy of the guard's ``force_safe``, so every test-point word
+stays off. Interval 0, whose word is ``0x0000``, passes, and interval 1
+fails on both attempts and stops the run at cycle 40,560 with ``RESULT`` at
+fail.
 ``selffault/safety`` passes since the guard counts the retry orders of each interval. Before that
 change the two guard gates left the error pair set, ``RESULT`` at running,
 ``clamp_en`` and ``scan_en`` high and no ``rh_req`` until the 200,000-cycle
