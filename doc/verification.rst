@@ -728,6 +728,41 @@ Test plan
        ``inject_count_shifts`` flips a bit of the guard's own shift count,
        which must end as a BIST fault with the count mismatch cause.
        ``inject_names`` fails by name when a register of the table has moved
+   * - Compactor and MISR parity checks (cause 13)
+     - ``parity_compact_chain``, ``parity_compact_tag``,
+       ``parity_compact_word``, ``parity_compact_tag_s1``,
+       ``parity_compact_tester``, ``parity_compact_delay`` and
+       ``parity_compact_tester_so``, each in a BIST run and in a
+       manufacturing run (suffix ``_mfg``, or ``_bist`` for the
+       ``tester_so`` register), and ``parity_misr_snapshot_tag``. Each upsets
+       one bit of its register in the second window, and must end as a BIST
+       fault with cause 13 and ``rh_req`` within 256 cycles of the upset.
+       ``probe_sticky_parity``, ``probe_sticky_parity_mfg``,
+       ``probe_sticky_tap_start``, ``probe_parity_idle`` and
+       ``probe_parity_late`` check what the cause leaves behind (see `Check
+       faults after the detection`_)
+   * - Low-toggle selection check (cause 15)
+     - ``guard_pipeline_toggle`` holds a selection bit of the sequencer at 1
+       on a group that the pattern does not hold, and must end as a BIST
+       fault with cause 15 and ``rh_req`` within 256 cycles.
+       ``probe_sticky_toggle``, ``probe_toggle_later_pattern`` (a held group
+       dropped), ``probe_toggle_retry``, ``probe_toggle_diag`` and
+       ``probe_toggle_no_hold`` (a group held in the flush window and in a
+       manufacturing run) must also end as a BIST fault with cause 15
+   * - Capture-train check (cause 14)
+     - ``guard_pipeline_capture`` holds the sequencer's committed setting at
+       one B pulse too many, and must end as a BIST fault with cause 14 at
+       the next window's first shift. ``probe_capture_interval`` does the
+       same for the A count, the B count, the order and the stagger of one
+       interval. ``probe_sticky_train``, ``probe_sticky_train_mfg``,
+       ``probe_capture_droop``, ``probe_capture_record_wait``,
+       ``probe_capture_stop_retry`` and ``probe_capture_mode_change`` place
+       the wrong train before a droop pause, a record wait, a stop or a
+       retry, and a change of mode
+   * - Legal runs under the checks of causes 13, 14 and 15
+     - ``check_*`` (see `Legal runs under the self-checks`_): no BIST fault
+       and none of the three causes in every capture setting, share, retry,
+       re-run, abort and droop pause that they drive
    * - Constrained random
      - ``stress_random_*`` (random legal configuration, capture settings, X
        map and masks, intermittent faults, OTP latency and single-bit errors,
@@ -969,6 +1004,18 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``c_train_error``
      - every BIST and manufacturing run with a capture,
        ``guard_pipeline_capture``, unit test ``guard``
+   * - Low-toggle selection differing by an extra held group, and by a
+       missing one
+     - ``uvl_cover_stimulus.c_toggle_extra_group``,
+       ``c_toggle_missing_group``
+     - unit test ``guard``
+   * - Each compare of the capture-train check failing alone (A count, B
+       count, the gap under an A-first and a B-first setting), and an
+       A-first train whose B pulse is one edge past the stagger, which passes
+     - ``uvl_cover_stimulus.c_train_wrong_pulses_a``,
+       ``c_train_wrong_pulses_b``, ``c_train_wrong_gap_a_first``,
+       ``c_train_wrong_gap_b_first``, ``c_train_b_late_passed``
+     - unit test ``guard`` (the A-first gap in its own wide-stagger run)
    * - Fail FIFO full, pushes dropped and counted
      - ``uvl_cover_diag.c_fifo_drop``
      - ``diag_overflow``, unit test ``diag``
@@ -1173,7 +1220,11 @@ Unit tests
    * - ``compact``
      - a single-chain error reaching exactly its three MISR inputs for every
        chain, masked random values leaving the output unchanged, tester
-       outputs, tag latency
+       outputs, tag latency. Every parity-checked register is flipped for
+       one edge in each mode and must set the check error at the next edge
+       (within the delay line's length for its own registers), and a
+       power-on state that the parity bits do not match must set nothing
+       before the first sample
    * - ``misr``
      - folding against a polynomial model, interval restart, snapshot, a
        forced MISR flop caught by the parity duplicate
@@ -1227,7 +1278,13 @@ Unit tests
        flop clears, ``tp_mode`` held low in a run or low for one capture
        cycle, and ``tp_mode`` high outside a run, held or for one cycle. The
        idle case is logged and refuses ``START``, and after ``LOG_CLEAR`` a
-       held fault comes back and a glitch does not
+       held fault comes back and a glitch does not. The low-toggle and
+       capture-train checks see the testbench's own selection and trains,
+       with the next record shown on the store port from an interval's first
+       window, and must log cause 15 for six kinds of selection fault and a
+       group held in a manufacturing run, and cause 14 for an extra A pulse
+       (in both modes), a missing B pulse, a swapped order and a wide stagger
+       in either order
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset,
        ``rst_n`` swept in quarter ``clk`` periods over the cycle between the
@@ -1263,24 +1320,108 @@ A row whose status names an ``eqy`` script is proved equivalent instead of
 tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
 on the original and the mutated copy, and an undecided or failed proof counts
 as a survivor. Four rows are proved this way: a domain-B train end moved by
-one edge of the wrong parity in ``uvl_occ``, the reset value of a compare
-rail that the guard reads only with its valid bit, the reset value of the
+one edge of the wrong parity in ``uvl_occ``, the reset value of a compare rail
+that the guard reads only with its valid bit, the reset value of the
 backstop's exit flag, which is read only together with a flag that a run must
 set first, and the reset value of the watchdog's registered Q-channel wait,
 whose one extra count after reset cannot reach a legal ``WDOG_QCH``. One row
-is waived: the
-reset value of the droop warning synchronizer in ``uvl_isol`` lasts two cycles
-after ``rst_n``, while the warning is read only during the windows of a run,
-which cannot start that early. Later draws added rows for the new units and
-lines, and rows whose line moved follow it with their text unchanged. The
-table holds 84 rows. Nine were drawn on the lines of the test points, the
-watchdog minimums and the handshake's stale flag (``scripts/mutant_draw.sh``
-with ``MUTANT_LINES``, which limits the draw to a line range), and the rows
-whose lines moved with those changes follow them (``scripts/mutant_follow.sh``
-moves a row to the one line that holds its text, and the five rows whose
-text is on two lines were set by hand to the line of the same shift as the
-rest of their file). The ``make mutants`` run of this release's ``.ci/run``
-gave 79 killed by tests, 4 proved equivalent and 1 waived.
+is waived: the reset value of the droop warning synchronizer in ``uvl_isol``
+lasts two cycles after ``rst_n``, while the warning is read only during the
+windows of a run, which cannot start that early. Later draws added rows for
+the new units and lines, and rows whose line moved follow it with their text
+unchanged. The table of release 1.1 held 84 rows. Nine were drawn on the lines
+of the test points, the watchdog minimums and the handshake's stale flag
+(``scripts/mutant_draw.sh`` with ``MUTANT_LINES``, which limits the draw to a
+line range), and the rows whose lines moved with those changes follow them
+(``scripts/mutant_follow.sh`` moves a row to the one line that holds its text,
+and the five rows whose text is on two lines were set by hand to the line of
+the same shift as the rest of their file). The ``make mutants`` run of release
+1.1's ``.ci/run`` gave 79 killed by tests, 4 proved equivalent and 1 waived.
+
+Release 1.2 removed ``compact-01`` and ``compact-02``, whose lines (the stage
+1 enables) are gone, and drew 17 rows on the new checks (``compact-06`` to
+``compact-12``, ``misr-06``, ``misr-07``, ``guard_stimulus-01`` to
+``guard_stimulus-06``, ``guard-03`` and ``guard-04``). A further 79 rows, one
+on every other new or changed line of the release that an operator of the
+list reaches, were then chosen line by line instead of drawn, so that every
+line of the new checks has a row. They follow a comment line at the end of
+the table, which now holds 178 rows. Lines that no operator reaches
+(declarations, port connections, the narrower ``RISE_W`` and the unary parity
+reductions) have no row.
+
+These 79 rows were run on their own (``scripts/mutant_run.sh`` on a table of
+those rows, two at a time). Four of them first survived the unit tests and
+were killed once the tests were extended. ``tb_compact`` now plants a stage 1
+word and a tester level that their parity bits do not match at the first edge
+after reset (``compact-14``, ``compact-16``). ``tb_guard`` now shows the next
+record's capture setting on the store port from an interval's first window,
+as the store does (``guard_stimulus-34``), and adds an A-first wide-stagger
+run to its B-first ones (``guard_stimulus-54``). With those tests, 65 rows are
+killed by their unit test and 2 are proved equivalent by ``eqy``:
+``compact-18`` (both sync words have four ones, so their parity bits are the
+same constant) and ``prpg-05`` (the extra pass of the loop writes past the
+last chain input). ``guard_stimulus-07`` (the reset value of the
+registered ring step) is proved equivalent under legal inputs, by PDR in
+about ten minutes. Its wrapper (``dv/mutants/eqy/uvl_stimulus_env.sv``)
+resets the unit in the first cycle and keeps every sequencer and clock
+controller event low until the first run start, as a legal run does.
+
+The survivors below have no proof and are reported by ``make mutants``. Each
+changes a value that, by our reading of the RTL, no legal run can see, for
+the reason given in its row. The same wrapper should serve their proofs, but
+none has been written or run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Why no legal run sees it
+   * - ``guard_stimulus-08``
+     - reset value of the registered window start 1
+     - it moves the pattern count and may set the load-window flag before any
+       run, and the first run start resets both before any ring step
+   * - ``guard_stimulus-09``
+     - reset value of the registered record commit 1
+     - no window start comes with it, so the selector and the share stay, the
+       capture setting it loads is the reset value, and the reseed flag that
+       it sets masks a ring step that no run makes that early
+   * - ``guard_stimulus-10``
+     - reset value of the registered reseed step 1
+     - it masks a ring step in the first cycle after reset, and no ring step
+       comes before a run starts
+   * - ``guard_stimulus-11``
+     - reset value of the registered capture start 1
+     - it opens a train with the reset value of the committed setting, and the
+       first run start closes the train before any check, which needs a run
+   * - ``guard_stimulus-12``
+     - reset value of the registered A pulse 1
+     - a pulse is counted only in an open train, and no train is open in the
+       first cycle after reset
+   * - ``guard_stimulus-13``
+     - reset value of the registered B pulse 1
+     - as for ``guard_stimulus-12``
+   * - ``guard_stimulus-14``
+     - reset value of the registered shift pulse 1
+     - it closes a train in the first cycle after reset, when none is open
+   * - ``guard_stimulus-19``
+     - reset value of the load-window flag 1
+     - the first run start clears the flag, and no ring step comes before a
+       run starts
+   * - ``guard_stimulus-21``
+     - load-window flag set instead of cleared at a run start
+     - the run start also clears the share, so the expected selection is empty
+       either way until the first window start sets the flag again, except in
+       the cycle after the run start, when no ring step comes
+   * - ``guard_stimulus-36``
+     - reset value of the open-train flag 1
+     - the first run start closes the train, and a check needs a run
+   * - ``guard_stimulus-49``
+     - a train kept open at the first shift after it
+     - each later shift and the next capture start repeat the compare on the
+       same counts and setting, which has already been made. A train whose
+       compare an exit or a stop suppressed is followed by no shift in the
+       same run
 
 Coverage
 --------
@@ -1983,21 +2124,21 @@ feature is exercised:
      - ``0x3FDB``
 
 Each interval has 16 patterns at L = 200 and its own seed, drawn from a fixed
-generator. ``RETRY_LIMIT`` is 1 and ``STOP_ON_FAIL`` is set. The watchdogs
-are set as a key-on configuration would set them (``WDOG_QCH`` 4,096,
-``WDOG_OTP`` 1,024, ``WDOG_RESET`` 4,096 and ``WDOG_PROGRESS`` 4,096). The
-partition model declares three X sources per interval, each live in the
-captures of one interval only (not its first or last), so the masks differ
-between intervals. Each interval's mask base covers the X chains of its own
-captures and of the next interval's, which a retry of the interval unloads,
-plus four more chains. The override entries mask random chains of a pattern
-and keep the base word's masked chains. The partition has control points in
+generator. ``RETRY_LIMIT`` is 1 and ``STOP_ON_FAIL`` is set. The watchdogs are
+set as a key-on configuration would set them (``WDOG_QCH`` 4,096, ``WDOG_OTP``
+1,024, ``WDOG_RESET`` 4,096 and ``WDOG_PROGRESS`` 4,096). The partition model
+declares three X sources per interval, each live in the captures of one
+interval only (not its first or last), so the masks differ between intervals.
+Each interval's mask base covers the X chains of its own captures and, except
+in the last interval, those of the next interval's, which a retry of the
+interval unloads, plus four chains drawn at random. Each override entry sits
+on a random pattern and group, masks random chains of that group and keeps the
+chains that the base word masks there. The partition has control points in
 test-point groups 2 and 4 and an observe point in group 9. The guard campaign
 adds one stuck chain flop on a chain that interval 0 does not mask, and the
-model predicts a fail for it. The test-point words are those of the
-reference partition's first four interval records (see the reference
-partition's documentation), so every group is on in some interval and off in
-another.
+model predicts a fail for it. The test-point words are those of the reference
+partition's first four interval records (see the reference partition's
+documentation), so every group is on in some interval and off in another.
 
 Top-level test ``selffault_reference`` runs the reference run on the RTL,
 without and with the partition fault, and checks it against the model.

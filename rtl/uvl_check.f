@@ -27,4 +27,5 @@ rtl/check/uvl_cover_diag.sv
 rtl/check/uvl_cover_handshake.sv
 rtl/check/uvl_cover_compact.sv
 rtl/check/uvl_cover_misr.sv
+rtl/check/uvl_cover_stimulus.sv
 rtl/check/uvl_cover_binds.sv

@@ -10,3 +10,4 @@ bind uvl_diag uvl_cover_diag u_cover_diag (.*);
 bind uvl_handshake uvl_cover_handshake u_cover_handshake (.*);
 bind uvl_compact uvl_cover_compact u_cover_compact (.*);
 bind uvl_misr uvl_cover_misr u_cover_misr (.*);
+bind uvl_guard_stimulus uvl_cover_stimulus u_cover_stimulus (.*);

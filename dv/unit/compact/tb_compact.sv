@@ -452,6 +452,10 @@ module tb_compact;
   // Before the first sample after reset the unloaded registers are not
   // checked. The response register keeps its value through a reset, so a
   // power-on state that its parity bit does not match is planted instead.
+  // The stage 1 word and the tester level load at every edge, so their
+  // planted values stand for a power-on whose reset saw no clock edge, and
+  // they are held over the first edge after rst_n rises, which is the edge
+  // that would see such a value.
   task automatic check_quiet_after_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -460,7 +464,16 @@ module tb_compact;
     force dut.compact_chain_so_s0_q = forced_chain;
     @(negedge clk);
     release dut.compact_chain_so_s0_q;
-    rst_n = 1'b1;
+    rst_n        = 1'b1;
+
+    forced_space = dut.compact_space_s1_q ^ (MISR_W'(1) << $urandom_range(0, MISR_W - 1));
+    force dut.compact_space_s1_q = forced_space;
+    forced_tester = dut.compact_tester_s2_q ^
+        (NUM_CHANNELS'(1) << $urandom_range(0, NUM_CHANNELS - 1));
+    force dut.compact_tester_s2_q = forced_tester;
+    @(negedge clk);
+    release dut.compact_space_s1_q;
+    release dut.compact_tester_s2_q;
     repeat (DelayCycles + 8) cycle();
     if (compact_misr_data.check_error !== 1'b0) begin
       report_error("check error after reset before any sample");

@@ -16,6 +16,7 @@ module tb_guard;
   bind uvl_guard_log uvl_cover_guard u_cover_guard (.*);
   bind uvl_guard_health uvl_cover_health u_cover_health (.*);
   bind uvl_guard_count uvl_cover_count u_cover_count (.*);
+  bind uvl_guard_stimulus uvl_cover_stimulus u_cover_stimulus (.*);
   bind uvl_guard uvl_guard_check u_guard_check (.*);
 
   localparam int unsigned ClkHalfPeriod = 1562;
@@ -202,6 +203,7 @@ module tb_guard;
   localparam int unsigned TrainWait = 12;
 
   train_fault_e                 train_fault = TRAIN_CLEAN;
+  cap_cfg_t                     committed_capture = '0;
   bit                           train_fault_armed = 1'b0;
   bit                           train_start_seen = 1'b0;
   bit                           train_exit_seen = 1'b0;
@@ -243,7 +245,7 @@ module tb_guard;
 
   always @(posedge clk) begin
     train_start_seen    <= rst_n && occ_events.capture_start;
-    train_start_setting <= (cfg.len.mode == MODE_MFG) ? cfg.capture : record.head.capture;
+    train_start_setting <= (cfg.len.mode == MODE_MFG) ? cfg.capture : committed_capture;
     train_exit_seen     <= guard_seq.exit_run;
   end
 
@@ -660,10 +662,16 @@ module tb_guard;
       record.head.tp_word     = tp_words[record_interval];
       record.head.capture     = capture_settings[interval];
       record.head.low_toggle  = shares[interval];
+      committed_capture       = capture_settings[interval];
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
       seq_events.progress     = 1'b1;
       step();
+
+      // The store frees this record's stage in the interval's first window
+      // and shows the next record, so its capture setting is on the port
+      // while this interval's trains run
+      if (interval + 1 < plan.intervals) record.head.capture = capture_settings[interval+1];
       if (toggle_model) begin
         // The ring's step after the reseed is never held
         prpg_ctrl.step = 1'b1;
@@ -2312,12 +2320,18 @@ module tb_guard;
       if (fault == TRAIN_SWAPPED) capture_settings[1].b_first = 1'b1;
       stimulus_fault_case($sformatf("train fault %0d", fault), plan, CAUSE_COUNT, 1'b0);
     end
-    train_fault                 = TRAIN_CLEAN;
+
+    // The loop widens a B-first stagger, so the A-first one gets its own run
     capture_settings[1].b_first = 1'b0;
+    stimulus_given              = 1'b1;
+    train_fault                 = TRAIN_WIDE_STAGGER;
+    train_fault_window          = 5;
+    stimulus_fault_case("train fault wide stagger, A first", plan, CAUSE_COUNT, 1'b0);
+    train_fault  = TRAIN_CLEAN;
 
     // Manufacturing runs hold no group, and take CAPTURE
-    toggle_model                = 1'b1;
-    sticky_cause                = CAUSE_CONFIG_PAIR;
+    toggle_model = 1'b1;
+    sticky_cause = CAUSE_CONFIG_PAIR;
     manufacturing_case("manufacturing run, group held", 2, 3, 4, MFG_TOGGLE_HOLD);
     apply_reset(3);
     sticky_cause = CAUSE_COUNT;
