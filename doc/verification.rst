@@ -1354,22 +1354,25 @@ those rows, two at a time). Four of them first survived the unit tests and
 were killed once the tests were extended. ``tb_compact`` now plants a stage 1
 word and a tester level that their parity bits do not match at the first edge
 after reset (``compact-14``, ``compact-16``). ``tb_guard`` now shows the next
-record's capture setting on the store port from an interval's first window,
-as the store does (``guard_stimulus-34``), and adds an A-first wide-stagger
-run to its B-first ones (``guard_stimulus-54``). With those tests, 65 rows are
+record's capture setting on the store port from an interval's first window, as
+the store does (``guard_stimulus-34``), and adds an A-first wide-stagger run
+to its B-first ones (``guard_stimulus-54``). With those tests, 65 rows are
 killed by their unit test and 2 are proved equivalent by ``eqy``:
 ``compact-18`` (both sync words have four ones, so their parity bits are the
 same constant) and ``prpg-05`` (the extra pass of the loop writes past the
-last chain input). ``guard_stimulus-07`` (the reset value of the
-registered ring step) is proved equivalent under legal inputs, by PDR in
-about ten minutes. Its wrapper (``dv/mutants/eqy/uvl_stimulus_env.sv``)
-resets the unit in the first cycle and keeps every sequencer and clock
-controller event low until the first run start, as a legal run does.
+last chain input). ``guard_stimulus-07`` and ``guard_stimulus-09`` (the reset
+values of the registered ring step and record commit) are proved equivalent
+under legal inputs, by PDR in about ten minutes each. Their wrapper
+(``dv/mutants/eqy/uvl_stimulus_env.sv``) resets the unit in the first cycle
+and keeps every sequencer and clock controller event low until the first run
+start, as a legal run does.
 
 The survivors below have no proof and are reported by ``make mutants``. Each
 changes a value that, by our reading of the RTL, no legal run can see, for
-the reason given in its row. The same wrapper should serve their proofs, but
-none has been written or run.
+the reason given in its row. The same wrapper should serve their proofs. One
+was written and run for ``guard_stimulus-08`` and was still undecided when
+the runner's 20-minute limit stopped it, and none has been tried for the
+others.
 
 .. list-table::
    :header-rows: 1
@@ -1381,11 +1384,6 @@ none has been written or run.
      - reset value of the registered window start 1
      - it moves the pattern count and may set the load-window flag before any
        run, and the first run start resets both before any ring step
-   * - ``guard_stimulus-09``
-     - reset value of the registered record commit 1
-     - no window start comes with it, so the selector and the share stay, the
-       capture setting it loads is the reset value, and the reseed flag that
-       it sets masks a ring step that no run makes that early
    * - ``guard_stimulus-10``
      - reset value of the registered reseed step 1
      - it masks a ring step in the first cycle after reset, and no ring step
