@@ -66,10 +66,11 @@ Top-level ports
 
 All outputs are driven from flops, except ``part_clk_a`` and ``part_clk_b``,
 which are clock-gate outputs. ``tap_tdo`` and ``tap_tdo_en`` come from flops
-on the falling edge of ``tck``. ``chain_si`` has no reset value: every run
+on the falling edge of ``tck``. ``chain_si`` has no reset value. Every run
 loads all 512 bits before its first shift edge, and the partition reads them
-only at shift edges, so a reset value could never be seen. Until the first
-run it is unknown in a 4-state simulation.
+only at shift edges, so a reset value could never be seen. ``chain_si`` keeps
+its value while ``rst_n`` is asserted, and until the first run it is unknown
+in a 4-state simulation.
 
 .. list-table::
    :header-rows: 1
@@ -881,7 +882,11 @@ The safe state ends the run with cause 14 added, and the error is set.
 file, but until ``rst_n`` it clears only the diagnostic part of the log (the
 fail FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN``). ``RESULT``,
 ``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error pair keep
-their values, so ``START`` stays refused.
+their values, so ``START`` stays refused. The exit never ends in the safe
+state, so once a ``START`` has been accepted since ``rst_n``,
+``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` read 1 in it until ``rst_n``,
+whatever the sequencer reports. Both read 1 from the edge at which the
+self-check decides on the safe state, one edge before ``rh_req`` rises.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
 ``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in
@@ -1230,7 +1235,9 @@ and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
 ``STATUS.ISOLATED`` is 1 while the isolation sequence of a run is in
 progress, from its request after an accepted ``START`` until the exit or the
 quiesce cancel has ended. That is longer than the partition is clamped, which
-``clamp_en`` shows.
+``clamp_en`` shows. In the safe state that the self-check of `Exit`_ forces
+the exit never ends, so after an accepted ``START`` the bit stays 1 there
+until ``rst_n``.
 ``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
 shifted in, counted from 0. They are for progress display, and their values
 during a retry or re-run and after a run are not specified.
@@ -1288,7 +1295,11 @@ Every APB write, ``CTRL`` included, is refused unless ``apb_pprot[0]`` is 1
 and ``apb_pstrb`` is 4'b1111.
 
 A run is active from an accepted ``START`` until the isolation sequence has
-ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). ``START`` is refused while the log holds any
+ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). The safe state
+that the self-check of `Exit`_ forces is the one exception. Its exit never
+ends, and the run counts as active for the requests above only until
+``RESULT`` has left running, while ``STATUS.RUN_ACTIVE`` stays 1 until
+``rst_n`` once a ``START`` has been accepted. ``START`` is refused while the log holds any
 result, so software reads and clears the log before each run, and a BIST
 fault logged outside a run blocks starts until it is cleared
 (``STATUS.START_BLOCKED``).
@@ -1451,10 +1462,13 @@ Errors and classification
      - exit
 
 The compactor checks every register of its pipeline, from the response
-register to ``tester_so``, against a parity bit that travels with it, in
-every cycle of both modes. A mismatch is cause 13, and the check stays set
-until ``rst_n``, so a manufacturing run that meets one ends as a BIST fault
-with the reset handoff, as a BIST run does. A fault-free run never raises it.
+register to ``tester_so``, and the MISR checks the window tag of its
+snapshot, each against a parity bit that travels with the data, in every
+cycle of both modes. A mismatch is cause 13, so a manufacturing run that
+meets one ends as a BIST fault with the reset handoff, as a BIST run does.
+The check keeps its cause until ``rst_n``, and after such a fault
+``LOG_CLEAR`` logs the cause again and ``START`` stays blocked until the
+reset. A fault-free run never raises it.
 
 The progress watchdog counts ``clk`` cycles of a run without a progress
 event. The progress events are a shift slot, a manufacturing sync slot, a
@@ -1504,27 +1518,35 @@ start after the train, unless an exit or stop has been ordered by then. The
 train must have ``PULSES_A_M1 + 1`` pulses on ``part_clk_a`` and
 ``PULSES_B_M1 + 1`` on ``part_clk_b``, and the first pulse of the second
 domain must come ``STAGGER`` edges after the first pulse of the domain that
-``B_FIRST`` names, or one edge later when domain A is first and that edge is
-not a B edge (see `Capture window`_). Any other train is a BIST fault with
-cause 14. A train cut short by an abort, a droop or the exit is never
-checked, because no shift follows it in its run.
+``B_FIRST`` names. When domain A is first, the B train may also start one
+edge later, because domain B pulses only on B edges (see `Capture window`_).
+Any other train is a BIST fault with cause 14. A train cut short by an
+abort, a droop or the exit is never checked, because no shift follows it in
+its run.
 
-In BIST mode the groups held at each step of the ring are checked against
+The groups held at each step of the ring are checked in both modes against
 the selection of `Low-toggle shift`_, computed by the guard from its own
-interval count and the record's ``LOW_TOGGLE``. Every step of a load window
-but the last holds the pattern's groups, and the step after a reseed, the
-flush window and a manufacturing run hold none. Any other held group is a
-BIST fault with cause 15, also in a retry and a diagnostic re-run, which
-repeat the first attempt's selection.
+interval count and the record's ``LOW_TOGGLE``. In BIST mode every step of a
+load window but the last holds the pattern's groups, and the step after a
+reseed and the steps of the flush window hold none. A manufacturing run
+holds no group at any step. Any other held group is a BIST fault with cause
+15, also in a retry and a diagnostic re-run, which repeat the first
+attempt's selection.
 
 Both checks keep their cause until ``rst_n``, so after such a fault
-``LOG_CLEAR`` logs the cause again and ``START`` stays blocked until the
-reset.
+``LOG_CLEAR`` logs the cause again, the error stays set without a break (see
+below), and ``START`` stays blocked until the reset.
 
 The error outputs are a complementary pair from two flops: ``(0, 1)`` means
 no error, ``(1, 0)`` means error, and equal values mean the block itself is
 broken. The error is set as soon as any class other than pass or complete is
-recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``RESULT`` never
+recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``LOG_CLEAR``
+loads ``CAUSE`` with the causes found in the cycle of the clear, among them
+every cause that a check still holds, and the error with the same causes, so
+the clear leaves the error set exactly when it leaves ``CAUSE`` other than 0.
+A cause that is still held therefore keeps the error pair at ``(1, 0)`` and
+``STATUS.ERROR`` at 1 in every cycle, and a clear never lets the pair read
+``(0, 1)`` for a cycle while a check stays set. ``RESULT`` never
 reads pass or complete while the error is set: a run that ends with the error
 set and no cause, fail or intermittent interval to explain it, or with cause 0,
 neither a fail nor an intermittent interval and no other cause, is a BIST

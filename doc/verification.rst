@@ -52,9 +52,14 @@ to it and an unrelated ``tck``. It contains:
 * a record of ``chain_si`` at every shift edge, window by window, with the
   transitions per shift and per 64-chain group, for the low-toggle checks;
 * read access to the design's flops by hierarchical name through VPI, for the
-  injection tests only. The testbench build makes the flops public
-  (``--vpi`` and a Verilator configuration file in ``dv/top``), which changes
-  nothing in the design.
+  injection tests and the self-fault run only. The testbench build makes the
+  flops public (``--vpi`` and a Verilator configuration file in ``dv/top``),
+  which changes nothing in the design.
+
+The partition model captures 64 flops at a time. ``partition_selftest``
+compares it with a flop-by-flop reference that draws the same gates, on 160
+random configurations whose nets, test points, faults and X sources share
+flops, after every capture edge and every run of shifts.
 
 The OTP model also serves the override and diagnostic tables that the
 reference model places in the image, and its latency can be set per word, so
@@ -317,14 +322,14 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``multi_interval_xmask``, ``xmask_ovr_*``, ``xmask_table_*``,
        ``mfg_override``, ``mfg_x_unmasked``
    * - ``uvl_compact``: 512 to 64 into the MISR, 512 to 8 to the tester
-     - Datapath, Manufacturing mode
+     - Datapath, Manufacturing mode, Errors and classification
      - ``partition_fault``, ``alias_neighbour_chains``, ``mfg_fault*``,
-       ``mfg_compressed_*``
+       ``mfg_compressed_*``, ``parity_compact_*``
    * - ``uvl_misr``: signature per interval, per-pattern signature of a
        re-run, parity-predicted duplicate
      - Datapath, Diagnostics, Errors and classification
      - ``sig_each_interval``, ``diag_stuck``, ``diag_two_faults``,
-       ``inject_misr_bit``
+       ``inject_misr_bit``, ``parity_misr_snapshot_tag``
    * - ``uvl_store``: OTP reads, SECDED, uncorrectable words reported
      - Read port, SECDED code, Image format
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
@@ -334,14 +339,15 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``otp_stray_answer``, ``otp_header_ok_start``,
        ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
        (record word 11)
-   * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, retry,
-       classification, sticky log
+   * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, low-toggle
+       selection and capture-train checks, retry, classification, sticky log
      - Errors and classification, Retry
      - ``progress_timeout``, ``progress_fault_free``,
        ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
+       ``safe_state_status``, ``guard_pipeline_*``, ``check_*``, ``probe_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -410,7 +416,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - Dual-rail error output
      - Errors and classification
      - every run test (``expect_error_pair``), ``error_first_fail``,
-       ``log_sticky``; unequal rails in unit test ``guard``
+       ``log_sticky``, ``probe_sticky_*`` and ``probe_parity_idle`` (every
+       cycle through ``LOG_CLEAR``); unequal rails in unit test ``guard``
    * - A fault-free run matches the model's signature in every mode and
        interval
      - Datapath, Manufacturing mode
@@ -457,7 +464,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - Self-check or mismatch for 90% of the stuck-at faults of the
        sequencer, PRPG, compactor and MISR
      - none, a requirement on the self-checks
-     - ``make self-fault`` (missed)
+     - ``make self-fault`` (missed), ``selffault_reference`` (the campaign's
+       reference run on the RTL against the model)
    * - At most 16 cycles of capture overhead per pattern
      - Capture window
      - ``capture_sweep``, ``mfg_capture_sweep``
@@ -466,8 +474,9 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
        ``otp_prefetch_error``, ``tp_abort_launch_capture``,
        ``tp_otp_double_bit``, ``tp_word_double_bit``, ``tp_stuck_bit``,
-       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``progress_timeout``;
-       ``make formal`` (``abort``)
+       ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
+       ``progress_timeout``, ``parity_*``, ``guard_pipeline_toggle``,
+       ``probe_*``; ``make formal`` (``abort``)
    * - ``rst_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
      - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
@@ -519,9 +528,12 @@ Test plan
    * - Aborts and the 256-cycle bound
      - ``abort_quiesce``, ``abort_cancel`` (an ``ABORT`` while a deny's
        quiesce cancel wakes the ports is ignored), ``abort_takeover`` (clamp up, before
-       the first shift), ``abort_record_wait`` (the first window waiting for a late
-       record), ``abort_shift``, ``abort_launch_capture`` (between the launch
-       and capture pulses), ``abort_capture``, ``abort_flush``,
+       the first shift), ``abort_entry_sweep`` (an ``ABORT`` 0 to 24 cycles
+       after ``clamp_en`` rises, over the takeover and the settle before the
+       first shift, each run ending aborted), ``abort_record_wait`` (the
+       first window waiting for a late record), ``abort_shift``,
+       ``abort_launch_capture`` (between the launch and capture pulses),
+       ``abort_capture``, ``abort_flush``,
        ``abort_droop_pause``, ``abort_exit``, ``abort_random_*``,
        ``abort_bist_fault`` (an ``ABORT`` swept across an uncorrectable
        record word, logging the abort alone, both causes, or the fault alone
@@ -603,6 +615,8 @@ Test plan
        ``WDOG_PROGRESS`` of 63)
    * - Reset handoff
      - ``rh_ack_never``, ``rh_ack_stuck``
+   * - Safe state forced by the self-check
+     - ``safe_state_status`` (see `Safe state after a stuck sequencer`_)
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
        ``reset_apb_meets_rst_n`` (an APB read and write whose access phase
@@ -618,9 +632,9 @@ Test plan
        (``rst_n`` held in mid-run while the Q-channel, ``rh_ack``, droop,
        tester and OTP inputs move: safe outputs at every edge, nothing taken,
        a fresh run passes), ``mfg_reset_rst_n``, ``mfg_reset_rst_b_n`` and
-       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run). Since
-       ``chain_si`` lost its reset, these two tests check that it holds its
-       value through ``rst_n`` instead of reading 0.
+       ``mfg_reset_trst_n`` (each reset alone in a manufacturing run).
+       ``reset_rst_n_inputs`` and ``mfg_reset_rst_n`` require ``chain_si``,
+       which has no reset, to keep its value while ``rst_n`` is low.
    * - Log, error pair and status during and after a run
      - ``error_first_fail`` (the error pair set as soon as interval 0 is
        classed a fail, ``RESULT`` at running while the run goes on),
@@ -727,6 +741,16 @@ Test plan
        error set and ``rh_req`` within 256 cycles of the fault.
        ``inject_count_shifts`` flips a bit of the guard's own shift count,
        which must end as a BIST fault with the count mismatch cause.
+       ``parity_compact_*`` flip one bit of each register of the compactor
+       pipeline, or hold a stage 0 bit between samples, in a BIST and a
+       manufacturing run, and ``parity_misr_snapshot_tag`` flips a bit of the
+       MISR's snapshot tag. Each must end as a BIST fault with cause 13 and
+       ``rh_req`` within 256 cycles. ``guard_pipeline_toggle`` holds a bit of
+       the sequencer's low-toggle selection (cause 15, ``rh_req`` within 256
+       cycles) and ``guard_pipeline_capture`` a bit of its committed capture
+       setting (cause 14 at the next window's first shift). The legal corners
+       of these checks (``check_*``) and what follows a detection
+       (``probe_*``) are described with the self-fault campaign.
        ``inject_names`` fails by name when a register of the table has moved
    * - Compactor and MISR parity checks (cause 13)
      - ``parity_compact_chain``, ``parity_compact_tag``,
@@ -819,7 +843,11 @@ Test plan
        exit taken, and ``tp_mode`` low through the exit and 1000 functional
        cycles), ``tp_seq_upset`` (each bit of the sequencer's state register
        flipped in a window with a nonzero word, ending in a BIST fault or the
-       safe state with every monitor rule kept), ``tp_enable_access``
+       safe state with every monitor rule kept), ``tp_mode_stuck`` (the clock
+       controller's ``tp_mode`` flop held at 0 in mid-run, a BIST fault with
+       cause 19 and ``rh_req`` within 256 cycles, and held at 1 while idle,
+       cause 19 logged with no handoff, ``START`` refused and ``LOG_CLEAR``
+       emptying the log), ``tp_enable_access``
        (``TP_ENABLE`` from the owner while idle, refused from the other side
        and in a run, cleared when the other side takes ownership, and held
        through a manufacturing run from the TAP), ``tp_bist_ignores_register``
@@ -903,7 +931,7 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``c_abort_record``, ``c_abort_shift``, ``c_abort_capture``,
        ``c_abort_drain``, ``c_abort_halt``, ``c_abort_exit``,
        ``c_abort_cancel``
-     - ``abort_quiesce``, ``stress_abort_s2007`` (settle),
+     - ``abort_quiesce``, ``abort_entry_sweep`` (settle),
        ``abort_record_wait``, ``abort_shift``, ``abort_capture``,
        ``abort_retry_gap`` (drain), ``abort_bist_fault`` (halt),
        ``abort_exit``, ``abort_cancel``
@@ -937,11 +965,12 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
        ``retry_fail``
    * - Every cause bit of the sticky log
-     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 18 (19
-       properties). Cause 19 has no ``c_cause_*`` property. Its two
-       detections are covered by ``uvl_cover_health.c_tp_port_mismatch`` and
-       ``c_tp_outside_windows`` and its ``tp_mode`` check by
-       ``c_tp_mode_low_in_test`` and ``c_tp_mode_high_outside_test`` (below)
+     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 19 (20
+       properties, ``c_cause_test_point`` for cause 19). The two ``tp_en``
+       detections of cause 19 are also covered by
+       ``uvl_cover_health.c_tp_port_mismatch`` and ``c_tp_outside_windows``,
+       and its ``tp_mode`` check by ``c_tp_mode_low_in_test`` and
+       ``c_tp_mode_high_outside_test`` (below)
      - the abort, Q-channel, droop, OTP, reset, watchdog and injection
        tests (``inject_count_shifts``, ``record_index`` and
        ``progress_timeout`` for the count, record index and progress
@@ -955,6 +984,14 @@ tests that hit each property in ``build/coverage/covers.txt``.
    * - BIST fault with no run active
      - ``uvl_cover_guard.c_fault_outside_run``
      - ``reset_rst_b_n_idle``, unit test ``guard``
+   * - ``LOG_CLEAR`` while a check still holds its cause
+     - ``uvl_cover_guard.c_clear_with_held_cause``
+     - ``probe_sticky_parity``, ``probe_sticky_parity_mfg``,
+       ``probe_sticky_train_mfg``, ``probe_sticky_toggle``,
+       ``probe_sticky_tap_start``, ``probe_parity_idle``
+   * - Safe state forced after an accepted ``START``
+     - ``uvl_cover_guard.c_safe_hold``
+     - unit test ``guard`` (backstop cases)
    * - TAP request held through ``rst_n``
      - ``uvl_cover_handshake.c_request_through_reset``
      - ``tap_rst_n_held``, unit tests ``tap`` and ``wrap``
@@ -1123,9 +1160,10 @@ tests that hit each property in ``build/coverage/covers.txt``.
        functionally
      - ``uvl_cover_health.c_tp_mode_low_in_test``,
        ``c_tp_mode_high_outside_test``
-     - unit test ``guard`` (``tp_mode`` held low in a run, low for one
-       capture cycle, high outside a run held and for one cycle). No
-       top-level test forces ``tp_mode``.
+     - ``tp_mode_stuck`` (the clock controller's ``tp_mode`` flop held low
+       in mid-run and high while idle), unit test ``guard`` (``tp_mode`` held
+       low in a run, low for one capture cycle, high outside a run held and
+       for one cycle)
    * - Watchdog write below its minimum refused from a side that may write
      - ``uvl_cover_access.c_wdog_below_minimum_refused``
      - ``wdog_minimum_writes``, unit test ``access``
@@ -1187,12 +1225,15 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
      - ``inject_onehot_*`` (upset)
    * - 12 PRPG parity
      - ``inject_prpg_ring`` (upset)
-   * - 13 MISR parity
-     - ``inject_misr_bit`` (upset)
-   * - 14 count mismatch
-     - ``inject_count_shifts`` (upset)
-   * - 15 configuration copy
-     - ``inject_config_copy`` (upset)
+   * - 13 MISR or compactor parity
+     - ``inject_misr_bit``, ``parity_compact_*``, ``parity_misr_snapshot_tag``
+       (upset)
+   * - 14 count mismatch or capture train
+     - ``inject_count_shifts`` (upset), ``guard_pipeline_capture`` (held
+       capture setting)
+   * - 15 configuration copy or low-toggle selection
+     - ``inject_config_copy`` (upset), ``guard_pipeline_toggle`` (held
+       selection bit)
    * - 16 compare rails disagree
      - ``inject_compare_tree_a``, ``inject_compare_tree_b`` (stuck flop)
    * - 17 ``clk_b`` phase lost
@@ -1200,8 +1241,8 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
    * - 18 ``ABORT`` ending in a quiesce cancel
      - ``abort_quiesce``
    * - 19 test-point enable or mode
-     - ``tp_stuck_bit``, ``tp_stuck_all_ones`` (held ``tp_en`` flop). The
-       ``tp_mode`` check is raised in unit test ``guard`` only.
+     - ``tp_stuck_bit``, ``tp_stuck_all_ones`` (held ``tp_en`` flop),
+       ``tp_mode_stuck`` (held ``tp_mode`` flop)
 
 Unit tests
 ----------
@@ -1213,21 +1254,24 @@ Unit tests
      - What it shows
    * - ``prpg``
      - ring sequence against a polynomial model, reseed in mid-stream, phase
-       shifter, group hold, injection, parity prediction in every cycle
+       shifter (every ``chain_si`` bit once loaded after reset), group hold,
+       injection, parity prediction in every cycle
    * - ``xmask``
      - mask switch at the exact unload boundary, shadow load never leaking
        early, one-pattern intervals
    * - ``compact``
      - a single-chain error reaching exactly its three MISR inputs for every
        chain, masked random values leaving the output unchanged, tester
-       outputs, tag latency. Every parity-checked register is flipped for
-       one edge in each mode and must set the check error at the next edge
-       (within the delay line's length for its own registers), and a
-       power-on state that the parity bits do not match must set nothing
-       before the first sample
+       outputs, tag latency and no parity check error in legal traffic. One
+       bit of each of the 14 checked registers and parity bits is flipped
+       for one edge in each mode and must set the check error at the next
+       edge (within the delay line's length for its own registers), which is
+       kept until reset, and a power-on state that the parity bits do not
+       match must set nothing before the first sample
    * - ``misr``
      - folding against a polynomial model, interval restart, snapshot, a
-       forced MISR flop caught by the parity duplicate
+       forced MISR flop caught by the parity duplicate, the compactor's check
+       error and a wrong snapshot tag parity reported in both modes
    * - ``seq``
      - slot schedule and data per shift, tags, staging order, flush, record
        wait, retry, stop, exit and cancel, droop pause, every legal capture
@@ -1263,13 +1307,18 @@ Unit tests
        requests, an access in the first cycle after reset, watchdog writes
        one below and at each minimum, ``TP_ENABLE`` (16 bits kept, refused
        under the run lock and from the non-owner, from both sides in one
-       cycle, back to 0 when a side takes ownership) and ``TP_APPLIED``
+       cycle, back to 0 when a side takes ownership), ``TP_APPLIED``, and
+       the guard's safe state shown in ``STATUS.RUN_ACTIVE`` and
+       ``STATUS.ISOLATED`` without holding the run lock
    * - ``guard``
      - compare trees and class paths under forced faults, the configuration
        copy, counts, the stuck-index case, watchdogs, retry policy, retry
        counts of the log stuck at 0 (bounded per interval and per run),
        classification, backstop with a stuck sequencer or isolation unit
-       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused).
+       and the log it leaves (final result, cause 14, ``LOG_CLEAR`` refused,
+       ``log_t.safe_hold`` set after a ``START`` and clear without one). A
+       ``LOG_CLEAR`` after a train or selection fault logs the cause again
+       and the error pair never reads ``(0, 1)`` in any cycle after it.
        For the test points the testbench commits a word at each interval's
        first shift as the sequencer does and checks cause 19 for a port that
        differs from the commit, a commit that takes a wrong word, a word
@@ -1281,10 +1330,15 @@ Unit tests
        held fault comes back and a glitch does not. The low-toggle and
        capture-train checks see the testbench's own selection and trains,
        with the next record shown on the store port from an interval's first
-       window, and must log cause 15 for six kinds of selection fault and a
-       group held in a manufacturing run, and cause 14 for an extra A pulse
-       (in both modes), a missing B pulse, a swapped order and a wide stagger
-       in either order
+       window. They run through every legal capture setting and share
+       without a false alarm, and each fault in the held groups (a flipped
+       group, a held last or reseed step, a share one too high, a selector
+       that skips a step or runs on over a retry, a group held in a
+       manufacturing run) or in the trains (an extra A pulse in both modes, a
+       missing B pulse, the order swapped, a wider stagger in either order)
+       gives a BIST fault with exactly its cause, which comes back after
+       ``LOG_CLEAR`` until ``rst_n``. A train that the exit cuts short is not
+       checked
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset,
        ``rst_n`` swept in quarter ``clk`` periods over the cycle between the
@@ -1341,11 +1395,14 @@ the same shift as the rest of their file). The ``make mutants`` run of release
 Release 1.2 removed ``compact-01`` and ``compact-02``, whose lines (the stage
 1 enables) are gone, and drew 17 rows on the new checks (``compact-06`` to
 ``compact-12``, ``misr-06``, ``misr-07``, ``guard_stimulus-01`` to
-``guard_stimulus-06``, ``guard-03`` and ``guard-04``). A further 79 rows, one
-on every other new or changed line of the release that an operator of the
-list reaches, were then chosen line by line instead of drawn, so that every
-line of the new checks has a row. They follow a comment line at the end of
-the table, which now holds 178 rows. Lines that no operator reaches
+``guard_stimulus-06``, ``guard-03`` and ``guard-04``). The change that loads
+the error rails at ``LOG_CLEAR`` removed ``guard_rail-01``, whose line is gone,
+and added six rows on its lines (``guard_rail-02``, ``guard_rail-03``,
+``guard_log-02``, ``guard_log-03``, ``access_regs-08`` and
+``access_regs-09``). A further 79 rows, one on every other new or changed line
+of the release that an operator of the list reaches, were then chosen line by
+line instead of drawn, so that every line of the new checks has a row. They
+follow a comment line at the end of the table, which now holds 183 rows. Lines that no operator reaches
 (declarations, port connections, the narrower ``RISE_W`` and the unary parity
 reductions) have no row.
 
@@ -2045,7 +2102,18 @@ equals ``tp_en``), ``a_test_point_logged``, ``a_tp_mode_logged`` and
 ``a_test_point_cause_needs_fault`` in ``uvl_guard_check`` (a bad ``tp_en`` or
 ``tp_mode`` sets cause 19 three cycles later, and cause 19 never rises
 without one), and ``a_stale_from_sync`` in ``uvl_handshake_check`` (the
-``tck`` side takes the synchronized stale flag).
+``tck`` side takes the synchronized stale flag). The assertions of the
+parity, low-toggle and capture-train checks have none either: ``a_tag_parity``,
+``a_check_error_known``, ``a_no_check_error`` and ``a_check_error_sticky`` in
+``uvl_compact_check`` (the tag's parity bit agrees with the tag, and the
+check error is known, never rises in a legal run and holds once set),
+``a_snapshot_tag_parity_agrees`` and ``a_check_error_latched`` in
+``uvl_misr_check`` (the snapshot tag's parity flop agrees with it, and the
+compactor's check error sets the parity error), and ``a_stimulus_copies``,
+``a_toggle_error_held``, ``a_train_error_held``, ``a_toggle_error_logged``
+and ``a_train_error_logged`` in ``uvl_guard_check`` (each error is kept true
+and complemented, holds until ``rst_n`` and is in the log one cycle later as
+cause 15 or 14).
 
 Findings
 ~~~~~~~~
@@ -2587,7 +2655,14 @@ in 4,164 cycles. The same change added ``tp_commit`` to
 ``seq_guard_events``, so the two ``seq_guard_state`` rows now name
 ``seq_guard_events[6]``, and the known list's sequencer row, a mask-base bit
 that ``uvl_seq`` no longer carries, is now ``seq_prpg_ctrl[2]`` stuck at 1
-(a low-toggle hold on group 2), which ends as a mismatch.
+(a low-toggle hold on group 2), which then ended as a mismatch. The guard's
+copy of the low-toggle selection (cause 15) now catches that hold as a
+self-check error after 174 cycles, so the row expects one, and the list's
+mismatch is ``guard_isol_force[1]`` stuck at 1. That input is the
+sequencer's copy of the guard's ``force_safe``, so every test-point word
+stays off. Interval 0, whose word is ``0x0000``, passes, and interval 1
+fails on both attempts and stops the run at cycle 40,560 with ``RESULT`` at
+fail.
 ``selffault/safety`` passes since the guard counts the retry orders of each interval. Before that
 change the two guard gates left the error pair set, ``RESULT`` at running,
 ``clamp_en`` and ``scan_en`` high and no ``rh_req`` until the 200,000-cycle
@@ -2601,14 +2676,15 @@ on the shared machine, and the
 Legal runs under the self-checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The checks added for the campaign (parity of the compactor stages and the
-tester level, cause 13, the capture-train count, cause 14, and the guard's
-copy of the low-toggle selection, cause 15) are only useful if a legal run
-never trips them. The ``check_*`` tests drive the corners those checks see
-and require the model's log, with no BIST fault and none of causes 13, 14 and
-15. ``check_capture_bist`` gives every legal capture setting to an interval,
-16 intervals a run with short windows (``L`` 1 to 3, ``P`` 1 to 3), random
-low-toggle shares and an intermittent interval in every other run.
+The checks added for the campaign are only useful if a legal run never
+trips them. They are the parity checks of the compactor stages, the tester
+level and the snapshot tag (cause 13), the capture-train check (cause 14) and
+the guard's copy of the low-toggle selection (cause 15). The ``check_*``
+tests drive the corners those checks see and require the model's log, with
+no BIST fault and none of causes 13, 14 and 15. ``check_capture_bist``
+gives every legal capture setting to an interval, 16 intervals a run with
+short windows (``L`` 1 to 3, ``P`` 1 to 3), random low-toggle shares and an
+intermittent interval in every other run.
 ``check_capture_mfg`` runs every setting from the ``CAPTURE`` register in
 manufacturing mode with the tester attached. ``check_toggle_retry`` and
 ``check_toggle_diag`` put each share 0 to 7 into an interval that is retried,
@@ -2662,26 +2738,35 @@ an interval a second time, or a sync word on ``tester_so``.
        ``probe_sticky_train``, ``probe_sticky_train_mfg``,
        ``probe_sticky_toggle``
      - one fault of a check in a BIST or manufacturing run, then ``START``,
-       three rounds of ``LOG_CLEAR`` followed at once by ``START``,
-       ``trst_n`` and ``rst_n``
-     - BIST fault with the check's cause alone. ``START`` is refused every
-       time. Each ``LOG_CLEAR`` is accepted and the log shows BIST fault with
-       the same cause again, the other log registers 0 and
-       ``START_BLOCKED`` set, without touching the partition. ``trst_n``
+       eight rounds of ``LOG_CLEAR`` followed by ``START`` and ``STATUS``
+       reads back to back for 20 cycles, ``trst_n`` and ``rst_n``. Each
+       round starts the accesses one cycle later or in the other order, so
+       that together they reach every cycle from the second to the
+       seventeenth after the clear's access edge.
+     - BIST fault with the check's cause alone. The error pair reads
+       ``(1, 0)`` at every edge from the first one that shows the fault
+       until ``rst_n``. ``START`` is refused every time, and every ``STATUS``
+       read shows ``ERROR`` and ``START_BLOCKED``. Each ``LOG_CLEAR`` is
+       accepted and the log shows BIST fault with the same cause again, the
+       other log registers 0, without touching the partition. ``trst_n``
        changes nothing. After ``rst_n`` the log is empty and stays so, and
        the same run passes (or completes).
    * - ``probe_parity_idle``
      - a flip of the tester level with no run active, after a run that
        passed
      - BIST fault with cause 13, no clamp and no ``rh_req``, and the same
-       answers to ``LOG_CLEAR`` and ``START`` as above
+       answers to ``LOG_CLEAR`` and ``START`` and the same error pair as
+       above
    * - ``probe_sticky_tap_start``
      - cause 13 kept by a compactor flip, the block released, and a TAP
        ``START`` whose scan is swept against an APB ``LOG_CLEAR`` over 41
        edges, so that the clear lands before, on and after the edge that
-       serves the ``START`` (found from a TAP ``LOG_CLEAR`` alone)
+       serves the ``START`` (15 edges after Exit1-DR, found from the error
+       pair of a TAP ``LOG_CLEAR`` alone before row V1 of the design review
+       was fixed)
      - every ``START`` answered with ``ERROR`` and no ``q_reqn`` falling,
-       and the cause logged again after each clear
+       the cause logged again after each clear, and the error pair at
+       ``(1, 0)`` throughout
    * - ``probe_toggle_later_pattern``
      - the selection bit of one group held at 0 from ``START``, interval 0
        with share 0 and interval 1 with share 1
@@ -2749,7 +2834,7 @@ an interval a second time, or a sync word on ``tester_so``.
      - the model's log and diagnostics every time, because the order counts
        start again at ``START``
 
-All nineteen pass on this branch, each in under 5 s (``make
+All nineteen passed when they were added, each in under 5 s (``make
 build/results/top/probe_<name>``). Every detection reaches ``rh_req`` in 6 to
 10 cycles (``bist_fault_to_rh_req_cycles``), measured from the upset, from
 the first shift after a wrong train, or from the first shift of the window
@@ -2759,15 +2844,68 @@ droop pause and 524 across the record wait (``train_to_rh_req_cycles``),
 because the train is checked only at the next shift, as the specification's
 paragraph on capture trains says. The partition stays quiesced and clamped
 through the pause and the wait. In the stop case the wrong train is never
-checked and the run reads fail, which is not a wrong pass. After each
-``LOG_CLEAR`` the error pair reads ``(0, 1)`` for one cycle before the
-cause that the check logs again sets it. The specification allows this,
-since only ``LOG_CLEAR`` clears the error, but a safety manager that samples
-the pair in that cycle sees no error.
+checked and the run reads fail, which is not a wrong pass.
+
+A ``LOG_CLEAR`` that meets a cause still held by a check must leave the
+error pair at ``(1, 0)`` and ``STATUS.ERROR`` at 1 (row V1 of the design
+review). On the RTL of release 1.2 before that fix, the five
+``probe_sticky_*`` tests, ``probe_parity_idle`` and
+``probe_sticky_tap_start`` fail: the error pair reads ``(0, 1)`` in the cycle
+after the clear's access edge, and a ``STATUS`` read two cycles after that
+edge shows ``ERROR`` clear. ``START`` is refused throughout, also in that
+cycle. With the fix all seven pass, and the pair stays at ``(1, 0)`` from
+the fault to ``rst_n``. The bus reaches ``STATUS`` no earlier than two cycles after the
+clear's access edge, so the cycle right after it is covered by the error
+pair alone.
 
 Not run: a table wait or a diagnostic-word wait after a wrong train, and an
 APB ``LOG_CLEAR`` against a TAP ``START`` at other ``tck`` phases than the
 one the sweep uses.
+
+Safe state after a stuck sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``safe_state_status`` holds the sequencer's state register at its idle state
+from before ``START`` in a BIST run of two intervals of four patterns at
+L = 16, so the run is accepted and never started. The guard logs cause 14,
+its normal exit never comes, and its self-check takes the safe state by
+itself. The test reads ``STATUS`` back to back from ``START`` until the safe
+state has lasted 4,096 cycles. It runs twice, the second time with the
+reads one cycle later, so that between them every edge is read. It
+expects:
+
+* ``clamp_en`` high, ``q_reqn`` low, ``scan_en`` low, ``rh_req`` high, the
+  error pair at ``(1, 0)`` and no partition clock pulse at every edge from
+  the rise of ``rh_req``, and ``rh_req`` within 256 cycles of the first
+  edge with the error set;
+* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set, with ``OWNER`` 1, in
+  every read from the one whose access edge follows the rise of ``rh_req``
+  until ``rst_n``, and ``ERROR`` and ``START_BLOCKED`` from two cycles
+  later. The self-check decides an edge before ``rh_req`` rises, but the
+  specification does not say in which phase an APB access is served, and a
+  read served in its setup phase at the rise of ``rh_req`` answers with the
+  values from before the decision;
+* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14 alone, and
+  the same values after a ``LOG_CLEAR``, with ``START`` refused before and
+  after it;
+* a configuration write and ``RELEASE`` accepted, because the run counts as
+  active for requests only until ``RESULT`` has left running, and then
+  ``OWNER`` 0 with the other flags unchanged;
+* the reset values of the outputs at every edge of ``rst_n`` and the first
+  edge after it, the reset controller released, and ``RESULT``, ``CAUSE``
+  and ``STATUS`` 0 after it, with the register still held;
+* the same run without the fault ending as the model predicts.
+
+On the RTL of release 1.2 before the fix of row C1 of the design review the
+test fails on the two ``STATUS`` bits alone. Both read 1 in the first reads
+after ``START``, and 0 from about 130 cycles before ``rh_req`` rises until
+``rst_n``. With the fix the test passes, and both bits read 1 from the first
+read served after the rise of ``rh_req``. Before that they still read 0 for
+about 130 cycles, while ``q_reqn`` is low and ``clamp_en`` high. The text of
+Exit asks for them only from the self-check's decision, so the test prints
+them there and does not fail, although the definitions of both bits under
+Registers and Ownership and the run lock would have them at 1 from
+``START``.
 
 What is not run
 ---------------
