@@ -1424,59 +1424,83 @@ under legal inputs, by PDR in about ten minutes each. Their wrapper
 and keeps every sequencer and clock controller event low until the first run
 start, as a legal run does.
 
-The survivors below have no proof and are reported by ``make mutants``. Each
-changes a value that, by our reading of the RTL, no legal run can see, for
-the reason given in its row. The same wrapper should serve their proofs. One
-was written and run for ``guard_stimulus-08`` and was still undecided when
-the runner's 20-minute limit stopped it, and none has been tried for the
-others.
+Ten rows of ``uvl_guard_stimulus`` then still survived ``tb_guard``. Each
+changes a value that, by our reading of the RTL, never reaches the unit's
+errors in a legal run, for the reason given in its row below. An ``eqy`` proof
+with the same wrapper was written and run for ``guard_stimulus-08`` and was
+still undecided when the runner's 20-minute limit stopped it. Instead of
+proofs, the unit now has its own bound checker, ``uvl_guard_stimulus_check``,
+whose assertions state what its flags hold in every run: each registered
+event equals the event of the cycle before and is clear in the first cycle
+after ``rst_n`` (``a_events_clear_after_reset``, ``a_events_registered``), the
+load-window flag stays clear from ``rst_n`` and from a run start until the
+run's first window start (``a_load_window_after_window_start``), a train is
+open only after a capture start of the same run
+(``a_train_open_after_start``), and the registered shift pulse closes it
+(``a_train_closed_at_shift``). With the checker bound, the ten rows were run
+again on their own (``scripts/mutant_run.sh``, two at a time), and
+``tb_guard`` failed on each with the assertion named in the table. Of the 79
+rows, 75 are now killed by their unit test and 4 are proved equivalent, and
+none survives. The whole table has not been run again with ``make mutants``
+since.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Change
-     - Why no legal run sees it
+     - Why no legal run sees it at the errors
+     - Assertion that fails
    * - ``guard_stimulus-08``
      - reset value of the registered window start 1
      - it moves the pattern count and may set the load-window flag before any
        run, and the first run start resets both before any ring step
+     - ``a_events_clear_after_reset``
    * - ``guard_stimulus-10``
      - reset value of the registered reseed step 1
      - it masks a ring step in the first cycle after reset, and no ring step
        comes before a run starts
+     - ``a_events_clear_after_reset``
    * - ``guard_stimulus-11``
      - reset value of the registered capture start 1
      - it opens a train with the reset value of the committed setting, and the
        first run start closes the train before any check, which needs a run
+     - ``a_events_clear_after_reset``
    * - ``guard_stimulus-12``
      - reset value of the registered A pulse 1
      - a pulse is counted only in an open train, and no train is open in the
        first cycle after reset
+     - ``a_events_clear_after_reset``
    * - ``guard_stimulus-13``
      - reset value of the registered B pulse 1
      - as for ``guard_stimulus-12``
+     - ``a_events_clear_after_reset``
    * - ``guard_stimulus-14``
      - reset value of the registered shift pulse 1
      - it closes a train in the first cycle after reset, when none is open
+     - ``a_events_clear_after_reset``
    * - ``guard_stimulus-19``
      - reset value of the load-window flag 1
      - the first run start clears the flag, and no ring step comes before a
        run starts
+     - ``a_load_window_after_window_start``
    * - ``guard_stimulus-21``
      - load-window flag set instead of cleared at a run start
      - the run start also clears the share, so the expected selection is empty
        either way until the first window start sets the flag again, except in
        the cycle after the run start, when no ring step comes
+     - ``a_load_window_after_window_start``
    * - ``guard_stimulus-36``
      - reset value of the open-train flag 1
      - the first run start closes the train, and a check needs a run
+     - ``a_train_open_after_start``
    * - ``guard_stimulus-49``
      - a train kept open at the first shift after it
      - each later shift and the next capture start repeat the compare on the
        same counts and setting, which has already been made. A train whose
        compare an exit or a stop suppressed is followed by no shift in the
        same run
+     - ``a_train_closed_at_shift``
 
 Coverage
 --------
@@ -2114,6 +2138,14 @@ compactor's check error sets the parity error), and ``a_stimulus_copies``,
 and ``a_train_error_logged`` in ``uvl_guard_check`` (each error is kept true
 and complemented, holds until ``rst_n`` and is in the log one cycle later as
 cause 15 or 14).
+
+Nor do the five assertions of ``uvl_guard_stimulus_check``, which is bound to
+``uvl_guard_stimulus`` and described with the mutants (see `Mutants`_).
+They pass in the unit test ``guard`` and in these top-level tests:
+``guard_pipeline_toggle``, ``guard_pipeline_capture``,
+``probe_capture_interval``, ``probe_sticky_train``, ``probe_toggle_retry``,
+``selffault_reference``, ``bist_short`` and ``reset_rst_n_random_s41`` to
+``reset_rst_n_random_s44``. The rest of the list was not run with them.
 
 Findings
 ~~~~~~~~

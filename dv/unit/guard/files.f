@@ -13,6 +13,7 @@ rtl/uvl_guard_log.sv
 rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv
 rtl/check/uvl_guard_check.sv
+rtl/check/uvl_guard_stimulus_check.sv
 rtl/check/uvl_cover_guard.sv
 rtl/check/uvl_cover_health.sv
 rtl/check/uvl_cover_count.sv

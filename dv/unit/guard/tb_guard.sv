@@ -18,6 +18,7 @@ module tb_guard;
   bind uvl_guard_count uvl_cover_count u_cover_count (.*);
   bind uvl_guard_stimulus uvl_cover_stimulus u_cover_stimulus (.*);
   bind uvl_guard uvl_guard_check u_guard_check (.*);
+  bind uvl_guard_stimulus uvl_guard_stimulus_check u_guard_stimulus_check (.*);
 
   localparam int unsigned ClkHalfPeriod = 1562;
   localparam longint unsigned WatchdogCycles = 3_000_000;
