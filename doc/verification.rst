@@ -2144,7 +2144,10 @@ Nor do the five assertions of ``uvl_guard_stimulus_check``, which is bound to
 They pass in the unit test ``guard`` and in these top-level tests:
 ``guard_pipeline_toggle``, ``guard_pipeline_capture``,
 ``probe_capture_interval``, ``probe_sticky_train``, ``probe_toggle_retry``,
-``selffault_reference``, ``bist_short`` and ``reset_rst_n_random_s41`` to
+``probe_capture_droop``, ``probe_capture_stop_retry``,
+``selffault_reference``, ``bist_short``, ``retry_intermittent``,
+``droop_shift``, ``abort_capture``, ``mfg_abort_launch_capture``,
+``reset_rst_b_n`` and ``reset_rst_n_random_s41`` to
 ``reset_rst_n_random_s44``. The rest of the list was not run with them.
 
 Findings
