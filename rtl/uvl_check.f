@@ -12,6 +12,7 @@ rtl/check/uvl_seq_check.sv
 rtl/check/uvl_occ_check.sv
 rtl/check/uvl_isol_check.sv
 rtl/check/uvl_guard_check.sv
+rtl/check/uvl_guard_stimulus_check.sv
 rtl/check/uvl_diag_check.sv
 rtl/check/uvl_fifo_check.sv
 rtl/check/uvl_top_check.sv
@@ -27,4 +28,5 @@ rtl/check/uvl_cover_diag.sv
 rtl/check/uvl_cover_handshake.sv
 rtl/check/uvl_cover_compact.sv
 rtl/check/uvl_cover_misr.sv
+rtl/check/uvl_cover_stimulus.sv
 rtl/check/uvl_cover_binds.sv
