@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 54,051 cells and 9,146
+PDK (RVT cells). Synthesized whole, the block has 54,567 cells and 9,283
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -262,32 +262,29 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 54,051
+     - 54,567
    * - Flops after synthesis
-     - 9,146 (5,280 with an asynchronous reset to 0 or 1, and 3,866
+     - 9,283 (4,895 with an asynchronous reset to 0 or 1, and 4,388
        without one), and 2 clock gates
    * - Cell area after synthesis
-     - 7,763.7 um2
+     - 7,944.3 um2
    * - Instances at the floorplan
-     - 54,039 after 12 unused instances are removed, then 5,408 tie cells
+     - 54,558 after 9 unused instances are removed, then 5,031 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +1,061.1 ps (total negative slack 0)
+     - +1,062.3 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +0.3 ps
+     - +160.1 ps
    * - Worst hold slack, slow and fast corner
      - +30.3 ps and -11.5 ps
 
 The floorplan ties every constant input to its own tie cell, and it removes
-12 instances whose outputs have no load. The whole-block run took the SDC
-before the ``tp_en`` multicycle was cut from four cycles to three, a path
-from a flop straight to the port with several nanoseconds of slack either
-way.
+9 instances whose outputs have no load.
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``, so no RTL was changed for timing. The ten worst endpoints are all
 on ``clk``, start at ``apb_pprot[0]`` and end in the manufacturing mask
-registers of ``uvl_access`` (``access_xmask_mfg``), 18 logic levels at
-+1,061.1 ps. A path from a block input through one unit into another has no
+registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
++1,062.3 ps. A path from a block input through one unit into another has no
 flop in the first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
@@ -301,40 +298,40 @@ is decoded in ``uvl_access`` and decides in the same cycle whether
      - Slack (ps)
      - Endpoint
    * - ``uvl_access``
+     - ``uvl_store``
+     - 2,249.4
+     - ``u_table.diag_next_q``
+   * - ``uvl_access``
      - ``uvl_xmask``
-     - 2,246.4
-     - ``xmask_run_pattern_q``
+     - 2,256.5
+     - ``xmask_compact_mask``
    * - ``uvl_access``
      - ``uvl_diag``
-     - 2,258.3
+     - 2,263.6
      - ``u_fifo.fifo_entry_q``
-   * - ``uvl_seq``
-     - ``uvl_xmask``
-     - 2,270.9
-     - ``xmask_run_pattern_q``
+   * - ``uvl_access``
+     - ``uvl_seq``
+     - 2,269.4
+     - ``tp_en``
    * - ``uvl_access``
      - ``uvl_guard``
-     - 2,301.1
-     - ``u_watchdog.u_timer_ack.timer_count_q``
-   * - ``uvl_access``
-     - ``uvl_store``
-     - 2,302.5
-     - ``fetch_index_q``
-   * - ``uvl_access``
-     - ``uvl_seq``
-     - 2,316.4
-     - ``u_capture.scan_en_rise_q``
+     - 2,280.2
+     - ``u_watchdog.u_timer_qch.timer_count_q``
    * - ``uvl_store``
      - ``uvl_seq``
-     - 2,325.3
+     - 2,295.0
      - ``u_capture.scan_en_rise_q``
+   * - ``uvl_seq``
+     - ``uvl_xmask``
+     - 2,306.2
+     - ``xmask_run_pattern_q``
    * - ``uvl_occ``
      - ``uvl_isol``
-     - 2,356.8
+     - 2,365.0
      - ``wait_count_q``
 
 The other 34 pairs of units that have a path between them have more than
-2,371 ps of slack.
+2,379 ps of slack.
 
 The negative hold slack at the fast corner is found on 578 endpoints, and
 every one is a block output (every bit of ``chain_si``, ``apb_prdata``,

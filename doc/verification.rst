@@ -2328,7 +2328,7 @@ several faults share one process:
 * power-on reset, configuration over APB, ``START``, then the ports,
   ``RESULT`` and ``STATUS`` polled until the run has reached one of its two
   endings, with a cycle watchdog of 200,000 cycles from ``START`` (the
-  fault-free run takes 52,770).
+  fault-free run takes 52,704).
 
 The fault is present from power-on. Every process first runs the fault-free
 netlist, which must end as a pass with no harness error, or none of its
@@ -2389,7 +2389,7 @@ error pair at ``(0, 1)``), ``part_clk_a`` must pulse on every ``clk`` edge and
 ``part_clk_b`` on every B edge. By the end of the reset the reset controller
 must have released the partition reset and every port must be awake. A safe
 state that misses any of these is no ending. For example, the sequencer fault
-of the safety list at site 1085 raises the isolation entry before ``START``,
+of the safety list at site 1065 raises the isolation entry before ``START``,
 which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
 by itself, adds cause 14 and holds, so it ends in the safe state with
 ``RESULT`` at BIST fault.
