@@ -2262,7 +2262,7 @@ are collapsed by equivalence with the same gate rules as the reference
 partition flow (an AND input stuck-at-0 is the AND output stuck-at-0, an
 inverter input stuck-at-1 is its output stuck-at-0, and so on), which we apply
 ourselves on the Yosys netlist instead of through kyupy. Every class is
-counted once. The table gives the netlists of main at commit 432219b.
+counted once. The table gives the netlists of this release.
 
 .. list-table::
    :header-rows: 1
@@ -2274,35 +2274,35 @@ counted once. The table gives the netlists of main at commit 432219b.
      - Branches
      - Collapsed faults
    * - ``uvl_seq``
-     - 1,286
-     - 218
-     - 1,922
-     - 1,888
-     - 5,838
+     - 1,386
+     - 248
+     - 1,480
+     - 2,058
+     - 5,236
    * - ``uvl_prpg``
-     - 2,705
+     - 2,703
      - 577
-     - 2,846
-     - 4,653
-     - 14,072
+     - 2,844
+     - 4,140
+     - 13,042
    * - ``uvl_compact``
-     - 3,973
-     - 737
-     - 5,020
-     - 4,351
-     - 17,572
+     - 5,074
+     - 762
+     - 6,121
+     - 5,892
+     - 22,796
    * - ``uvl_misr``
-     - 567
-     - 150
-     - 653
-     - 932
-     - 3,022
+     - 589
+     - 151
+     - 677
+     - 954
+     - 3,110
    * - ``uvl_guard``
-     - 4,167
-     - 875
-     - 4,504
-     - 5,752
-     - 15,214
+     - 5,160
+     - 1,053
+     - 5,578
+     - 7,037
+     - 18,608
 
 The same script writes a testbench copy of the netlist with the unit's own
 module name and ports. Every site passes through a force point, and the copy
@@ -2445,7 +2445,7 @@ each one is listed with the command that reproduces it.
 Sampling
 ~~~~~~~~
 
-The four units hold about 40,000 collapsed faults, and a run of a fault that
+The four units hold about 44,000 collapsed faults, and a run of a fault that
 passes costs the whole reference run, so the campaign simulates a sample. It
 is stratified by unit, with a uniform sample of the same size from each of
 the four netlists (1,000 each of the 4,000, seed 1), and it runs in random
@@ -2502,14 +2502,18 @@ with that beginning.
 Results
 ~~~~~~~
 
-The final figures come from the design of main at commit 432219b, with the
-new constant tables, the guard's hardening and the fixes that the first two
-runs led to (commit 7cbf89b of this branch has the same RTL). The machine
-was shared and loaded, so a fault run took from seconds to minutes of wall
-time on the four cores the campaign had. The runs were stopped at a
-deadline after 624 of the 4,000 sampled faults, so the sample is
-well short of the 4,000 that the target needs. Its upper bound is below 90%
-all the same, so the target is missed.
+The figures below come from ``make self-fault`` on the netlists of this
+release, with the reference run above, 1,000 faults from each unit (seed 1)
+and six jobs on a machine that was also running unit layouts. The campaign
+took 90 minutes with its builds. It ran on the sources before the change of
+the guard's error rails and of ``STATUS`` in the safe state, which leaves
+the four netlists as they were (their fault lists are the same file), and
+the faults that it found in a safety class were run again on the final
+sources (below). The screen decided 291 sequencer faults, 15 compactor
+faults and 27 MISR faults, and the five of each unit that also ran at the
+top level all passed there. The PRPG skips the screen, because its
+fault-free replay differs from its recording after edge 4, so all of its
+faults ran at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -2523,113 +2527,143 @@ all the same, so the target is missed.
      - Did not end
      - Detected (95% interval)
    * - ``uvl_seq``
-     - 5,838
-     - 128
-     - 33
-     - 33
-     - 62
-     - 0
-     - 51.6% (43.0% to 60.0%)
+     - 5,236
+     - 1,000
+     - 520
+     - 81
+     - 395
+     - 4
+     - 60.1% (57.0% to 63.1%)
    * - ``uvl_prpg``
-     - 14,072
-     - 176
-     - 34
-     - 121
-     - 21
+     - 13,042
+     - 1,000
+     - 146
+     - 802
+     - 52
      - 0
-     - 88.1% (82.4% to 92.1%)
+     - 94.8% (93.2% to 96.0%)
    * - ``uvl_compact``
-     - 17,572
-     - 256
-     - 124
-     - 89
-     - 43
+     - 22,796
+     - 1,000
+     - 825
+     - 151
+     - 24
      - 0
-     - 83.2% (78.1% to 87.3%)
+     - 97.6% (96.5% to 98.4%)
    * - ``uvl_misr``
-     - 3,022
-     - 64
-     - 53
-     - 5
-     - 6
+     - 3,110
+     - 1,000
+     - 906
+     - 34
+     - 60
      - 0
-     - 90.6% (81.0% to 95.6%)
+     - 94.0% (92.4% to 95.3%)
    * - overall, weighted
-     - 40,504
-     - 624
-     - 244
-     - 248
-     - 132
-     - 0
-     - 80.9% (78.0% to 83.8%)
+     - 44,184
+     - 4,000
+     - 2,397
+     - 1,068
+     - 531
+     - 4
+     - 92.1% (91.3% to 92.8%)
 
+The lower bound of the overall interval is 91.3%, so the target is met.
+Weighted by collapsed faults, the compactor carries half of the figure.
+Averaged over the four units with equal weight, 86.6% (85.5% to 87.6%) of
+the sample is detected, and the sequencer alone stays at 60.1%.
 
-Two earlier runs, stopped the same way, gave 73.0% (69.0% to 77.0%, 511
-faults) on commit f14b494, before the tables and the guard's hardening, and
-81.6% (77.9% to 85.4%, 732 faults) on commit 6eef268, with both merged. The
-compactor and the MISR gained from the compactor's group parity feeding the
-MISR's parity prediction and from the snapshot's own parity, which turn most
-of their misses into self-check errors. All figures are from ``make
-self-fault`` (its script, ``dv/selffault/campaign.py``, on the five builds
-of each design). The final run had the replay screen turned off
-(``SELFFAULT_SCREEN=0``), because on the loaded machine a replay of the
-sequencer cost nearly as much as its top-level run.
+Of the 3,070 detections that ended in the exit with a detection cycle,
+``rh_req`` rose at most 17 cycles after it, and none later than 256 cycles.
+394 mismatches were found at the end of the last interval and have no
+detection cycle.
 
-The guard, with a partition fault present, ended 136 of its 136
-sampled faults of the final run with the fail or a self-check error reported
-(100.0%, 95% interval 97.3% to 100.0%). No guard fault ended as a wrong
-pass in any run.
+The first campaign with this reference run, on the netlists of release 1.1,
+was stopped after 2,974 of its 4,000 faults and gave an estimated 82.3%
+(81.1% to 83.5%): sequencer 57.0%, PRPG 90.2%, compactor 82.1% and MISR
+91.2%. Release 1.0's own run gave 80.9% (78.0% to 83.8%) on 624 faults. The
+compactor and the MISR gained most from the parity checks along their
+pipeline, and the PRPG lost the reset of its 512 chain-input flops, whose
+reset-pin faults no run could see.
 
-Most of the sequencer's misses are faults that a fault-free 64-pattern run
-does not excite:
+The undetected faults fall into these groups:
 
-* the X-mask base bits (``seq_xmask_base``) stuck-at-0 on chains that no
-  interval masks;
-* the low-toggle selection (``u_toggle``), which this run does not turn on;
-* the retry path, which a fault-free run never takes;
-* the capture-train pipeline (``u_capture.scan_en_rise_q``), where an early
-  scan-enable rise is redundant;
-* reset pins stuck-at-1 of flops whose power-up value is overwritten.
+* Sequencer (395 passed): the capture-setting arithmetic and scan-enable
+  schedule for settings that the run does not use (89), counter, tag and
+  record-pointer bits above 4 intervals of 16 patterns (53), the retry and
+  diagnostic re-run path, which a fault-free run never takes (44),
+  manufacturing-mode logic (40), reset pins (38 stuck at 1, 16 stuck at 0)
+  of flops that the run loads before it reads them, low-toggle terms for
+  start groups and shares that the run does not draw (33), event outputs
+  that only feed the progress watchdog or that the guard does not read (26),
+  the cancel, halt, pause and abort branches (17), the pattern, interval and
+  test-point fields of ``STATUS``, which the run does not compare (12), the
+  store handshake (9) and other window and state logic whose other gate
+  input masks the fault in this run (22). The guard checks the pulse counts
+  and the gap of each train, but not where the train sits after the last
+  shift or when scan enable rises, so a fault that only lengthens a capture
+  window passes.
+* PRPG (52 passed): the decompressor injection path (42), which BIST mode
+  gates off, ring reset pins stuck at 1 whose power-up value the reseed
+  overwrites (6), and seed parity branches stuck at the value that the bit
+  has in all four seeds (4).
+* Compactor (24 passed): the tester output path, which shows nothing in BIST
+  mode (7), group-parity outputs that the diagnostics unit reads only in a
+  re-run (6), reset pins stuck at 1 (4), tag bits above the run size (4), and
+  three stuck-at-1 faults on chain outputs and a column node that we did not
+  trace.
+* MISR (60 passed): reset pins stuck at 1 of flops that powered up at their
+  reset value (26), snapshot tag bits that no unit reads in a passing run
+  (20), the parity error flag stuck at no error, which stays latent until a
+  second fault (6), and snapshot bits stuck at the value that they have in
+  every compared signature (5), and reset pins stuck at 0 (3).
 
-The compactor's remaining misses are the hold path of its first pipeline
-stage, which stage 1 reads only in the cycle after the load, and the
-manufacturing output stage. The PRPG's are the manufacturing injection input
-and reset pins.
+Two sequencer faults that passed broke a rule that only the testbench
+checks: the apply strobe of the test-point word stuck at 1 changes
+``tp_en`` with ``scan_en`` low at the start of three intervals, and a sync
+strobe stuck at 1 in BIST mode is dropped by the compactor's mode gate and
+seen only by the bound checker (``a_sync_only_mfg``).
 
-Faults that did not end, over the three runs:
+The sequencer's four safety faults:
 
 .. list-table::
    :header-rows: 1
 
-   * - Net, stuck value
-     - f14b494
-     - 6eef268
-     - 432219b
-   * - ``u_window.shift_count_q[3]`` next-state logic in ``uvl_seq`` (sites
-       2762 and 1332)
-     - ``scan_en`` held high with no shift pulse and no cause, no handoff
-     - self-check error (cause 14), handoff completed
+   * - Net, stuck value (site)
+     - Campaign sources
+     - Final sources
+   * - ``cone of state_d[8]``, 0 (1520), and ``cone of state_d[0]`` into a
+       NAND of the same cone, 1 (1860)
+     - safe state after 4,164 cycles with BIST fault (causes 11 and 14), but
+       ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` clear
+     - self-check error in the safe state, both bits set
+   * - ``state_d[8]`` into the D pin of ``exit_q``, 0 (1614)
+     - safe state after 52,800 cycles with BIST fault (causes 7, 11 and 14)
+       and the mismatch, but ``STATUS.RUN_ACTIVE`` clear
+     - self-check error in the safe state
+   * - ``entry_q`` into ``seq_access_status[29]``, 1 (637)
+     - the register file refuses the configuration writes and ``START`` as
+       during a run, so no run starts, the partition is never clamped and no
+       error is raised
      - the same
-   * - ``seq_guard_state[4]`` or ``[5]`` into ``seq_guard_events[5]``, 1
-     - progress timeout, handoff completed, ``RESULT`` stays at running
-     - the same
-     - self-check error (cause 14), ``RESULT`` BIST fault
-   * - ``cone of state_d[6]`` in ``uvl_seq`` (site 1500), 0
-     - not in the sample
-     - configuration writes refused, BIST fault logged, partition left clamped
-       without the handoff
-     - ``START`` refused and a BIST fault logged, but ``clamp_en`` high with
-       no run and no handoff
-   * - ``guard_access_log[65]`` into a NAND of its own cone in ``uvl_guard``,
-       0
-     - not in the sample
-     - error pair set, partition left clamped, ``RESULT`` at running
-     - the same (both NAND gates with that input, sites 2235 and 2236)
 
-The lists of ``make test`` give these endings on the RTL of main at commit
-9b16528 (``make test``, ``selffault/known`` and ``selffault/safety``). Cycles
-count from ``START`` to the end of the exit, or to the first cycle in which
-the safe state was seen.
+The first three rows are in ``selffault/safety``. The fourth is a known
+issue, because it needs a check of the sequencer's status outside the
+sequencer.
+
+The guard campaign ran on the final sources, with the partition fault
+present. Of its 600 sampled faults (18,608 collapsed), 599 ended with the
+fail or a self-check error reported (99.8%, 95% interval 99.1% to 100.0%),
+and none ended as a wrong pass. The one that did not end is a NAND of the
+log stuck at 0 (cone of ``guard_access_log[178]``). Its run completes the
+exit and the handoff with the mismatch logged and the error pair set, but
+``RESULT`` stays at running, which is one of the run-tracking single points
+of the guard. Two campaign processes shared the guard's results, so 144
+faults ran twice, each time with the same outcome.
+
+The lists of ``make test`` give these endings on the final sources
+(``selffault/known`` and ``selffault/safety``). Cycles count from ``START``
+to the end of the exit, or to the first cycle in which the safe state was
+seen.
 
 .. list-table::
    :header-rows: 1
@@ -2638,75 +2672,55 @@ the safe state was seen.
      - Ending
      - Cycles
      - Result
-   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2813),
-       0
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2299), 0
      - exit, BIST fault (cause 14)
      - 976
      - pass
-   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 1328), 1
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 887), 1
      - exit, BIST fault (cause 14)
      - 960
      - pass
-   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 1212), 1
+   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 717), 1
      - exit, BIST fault (cause 14)
      - 960
      - pass
-   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 1219), 1
+   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 725), 1
      - exit, BIST fault (cause 14)
-     - 52,770
+     - 52,704
      - pass
-   * - safety, ``uvl_seq``, site 1085 (site 1500 in the table above), 0
+   * - safety, ``uvl_seq``, site 1065, 0
      - safe state, BIST fault (causes 7, 11 and 14), ``START`` refused
      - 4,164
      - pass
+   * - safety, ``uvl_seq``, sites 1520 (0) and 1860 (1)
+     - safe state, BIST fault (causes 11 and 14)
+     - 4,164
+     - pass
+   * - safety, ``uvl_seq``, site 1614, 0
+     - safe state, BIST fault (causes 7, 11 and 14) after the last interval
+     - 52,800
+     - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2220 and 2221), 0, with the partition fault
+       feeds in the log (sites 2515 and 2516), 0, with the partition fault
      - exit, BIST fault (causes 0 and 14)
-     - 27,822
+     - 27,558
      - pass
-   * - known, ``uvl_misr``, no fault, reset controller that never
-       acknowledges
+   * - known, ``uvl_misr``, no fault, reset controller that never acknowledges
      - safe state, ``RESULT`` running (cause 6)
-     - 118,272
+     - 56,760
      - pass
-   * - known, the other four rows
+   * - known, ``uvl_seq``, ``seq_prpg_ctrl[2]`` (site 495), 1
+     - exit, BIST fault (cause 15)
+     - 174
+     - pass
+   * - known, ``uvl_seq``, ``guard_isol_force[1]`` (site 432), 1
+     - exit, fail (mismatch in interval 1)
+     - 40,560
+     - pass
+   * - known, ``uvl_misr``, the other three rows
      - exit
-     - 960 to 52,770
+     - 960 to 52,704
      - pass
-
-For the site 1085 row the harness first waits 4,096 cycles for an exit,
-because ``RESULT`` has left running, so its cycle count holds that wait.
-``rh_req`` rose 120 cycles after the refused ``START``. The store-start
-change of ``uvl_seq`` moved this fault from site 1500 (the cone of
-``state_d[6]``) to site 1490, which the netlist now names after the cone of
-``u_capture.scan_en_rise_q[22]``. Both are a NAND of the OR of
-``seq_guard_state[3]``, ``[4]`` and ``[6]`` with a term of ``exit_q`` and
-``cancel_q`` that also feeds the ``decide_retry`` cone, and on the same RTL
-both runs ended with the same causes in the same cycles. The test-point
-word of ``uvl_seq`` moved it again, to site 1085 under the same label, found
-as the one NAND whose inputs are that OR and a term of the exit and cancel
-states, and the run still ends in the safe state with causes 7, 11 and 14
-in 4,164 cycles. The same change added ``tp_commit`` to
-``seq_guard_events``, so the two ``seq_guard_state`` rows now name
-``seq_guard_events[6]``, and the known list's sequencer row, a mask-base bit
-that ``uvl_seq`` no longer carries, is now ``seq_prpg_ctrl[2]`` stuck at 1
-(a low-toggle hold on group 2), which then ended as a mismatch. The guard's
-copy of the low-toggle selection (cause 15) now catches that hold as a
-self-check error after 174 cycles, so the row expects one, and the list's
-mismatch is ``guard_isol_force[1]`` stuck at 1. That input is the
-sequencer's copy of the guard's ``force_safe``, so every test-point word
-stays off. Interval 0, whose word is ``0x0000``, passes, and interval 1
-fails on both attempts and stops the run at cycle 40,560 with ``RESULT`` at
-fail.
-``selffault/safety`` passes since the guard counts the retry orders of each interval. Before that
-change the two guard gates left the error pair set, ``RESULT`` at running,
-``clamp_en`` and ``scan_en`` high and no ``rh_req`` until the 200,000-cycle
-watchdog. The netlist names the second NAND after a different cone with
-every guard change (``guard_access_log[83]`` on this commit), so the row
-gives its net as the label's beginning followed by ``*``, which takes every
-NAND that ``guard_access_log[65]`` feeds. The two lists took 43 s together
-on the shared machine, and the
-``uvl_guard`` harness adds one build of about four minutes to ``make test``.
 
 Legal runs under the self-checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
