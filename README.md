@@ -75,7 +75,8 @@ targets. This is release 1.2, and the `VERSION` register reads 1.2.
 - Guard: dual compare trees and two error rails with their own cause flops
   kept apart through synthesis, a complemented second copy of the cause path
   (check flops, compare valid, mode and sticky causes) that feeds rail B and
-  is cross-checked every cycle, a filter that refuses a stuck `LOG_CLEAR`, the
+  is cross-checked every cycle, a filter that refuses a stuck `LOG_CLEAR`, an
+  error pair that a `LOG_CLEAR` never drops while a check holds its cause, the
   complemented configuration copy, its own counts of shifts, patterns and
   intervals with over-length checks, the record index check, its own
   complemented copy of the low-toggle selection compared with the groups the
@@ -84,7 +85,7 @@ targets. This is release 1.2, and the `VERSION` register reads 1.2.
   above the block's own pauses and a pulse-gap timer, retry with the
   intermittent class and a bound on retry orders, the sticky log, one-hot
   state decoding in every control unit and its own path to the reset
-  handoff.
+  handoff, whose safe state `STATUS` shows as a run until `rst_n`.
 - Test points: 16 group enables (`tp_en`) committed per interval from word 11
   of its record, or from `TP_ENABLE` in manufacturing mode, at the first
   shift of the interval's first window, and `tp_mode` from the clock
@@ -203,11 +204,12 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
 | Stuck-at coverage, reference partition (7,854 flops, 211 test points), 4,096 patterns, of the 161,501 collapsed faults not proved undetectable | 94.59% (86.00% with the test points tied off) | at least 92% | `make fault-coverage` (`FAULT_TP=0` for the figure without) |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.52% (47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
-| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, 64 patterns at L = 200, uniform sample of 624 of 40,504 collapsed faults (4,000 asked), release 1.0 netlists | 80.9% (95% interval 78.0% to 83.8%); sequencer 51.6%, PRPG 88.1%, compactor 83.2%, MISR 90.6% | at least 90% | `make self-fault` |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 136 of 15,214, release 1.0 netlist | 100% (97.3% to 100%), no wrong pass | none | `make self-fault` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,184 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.3% to 92.8%); sequencer 60.1%, PRPG 94.8%, compactor 97.6%, MISR 94.0% | at least 90% (lower bound of the interval) | `make self-fault` |
+| Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 17 cycles over 3,070 runs, none later than 256 | at most 256 | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 18,608 | 99.8% (99.1% to 100.0%), no wrong pass | none | `make self-fault` |
 | Layout, unit by unit, 13 units | every unit routed with no DRC violation and no unrouted net; worst setup over the units +514.9 ps slow and +1,003.0 ps fast (`uvl_store`), worst hold +19.1 ps slow (`uvl_compact`) and +18.6 ps fast (`uvl_access`); 67,064 cells and 9,163 flops after layout (logic cells without tie, tap and filler cells), 9,396.6 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +589.1 ps slow and +1,282.4 ps fast, worst hold +20.3 ps slow and +19.8 ps fast, no unconstrained endpoint | no negative slack | `make pnr` (`make pnr-joined`) |
-| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,051 cells, 9,146 flops, 7,763.7 um2; worst setup +1,061.1 ps | no negative setup slack | `make synth` |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,567 cells, 9,283 flops, 7,944.3 um2; worst setup +1,062.3 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 45 min 11 s: format-check 7 s, lint 7 s, elab 66 s, test 1,855 s with formal (877 s) beside it, coverage 17 s, mutants 759 s for 84 rows; the machine also ran eight unit layouts and the 2-core run below (17 min 49 s for release 1.0 on a quieter machine) | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | 82 min: format-check 6 s, lint 5 s, elab 58 s, test 3,604 s with formal (850 s) beside it, coverage 13 s, mutants 1,234 s for 84 rows; the machine also ran unit layouts and the 8-core run above | passes within CI's 120 minutes | `.ci/run` |
@@ -231,33 +233,43 @@ known to fail, each with its reason; they run and are reported but do not fail
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
   start-from-X check in Icarus uses the platform models throughout.
-- The self-fault target is missed (`make self-fault`): 80.9% (95% interval
-  78.0% to 83.8%) of the stuck-at faults in the sequencer, PRPG, compactor
-  and MISR netlists raise a self-check error or a signature mismatch, against
-  at least 90%, on the third campaign of release 1.0 (73.0% and 81.6%
-  before). The sample is 624 faults instead of the 4,000 asked, and the
-  campaign has not been run on the netlists of this release, whose sequencer
-  gained the test-point word and lost the mask-base path. Most undetected
-  faults are in the sequencer and are not excited by a fault-free 64-pattern
-  run: the low-toggle selection, the retry path, the capture-train pipeline
-  and reset pins. The compactor's stage-0 hold path and the manufacturing
-  paths carry no check.
+- The self-fault target is met over the four netlists together, but not by
+  the sequencer alone (`make self-fault`). Weighted by collapsed faults,
+  92.1% (95% interval 91.3% to 92.8%) raise a self-check error or a
+  signature mismatch. The compactor carries half of that weight at 97.6%,
+  while the sequencer reaches 60.1% (57.0% to 63.1%), and the four units
+  averaged with equal weight reach 86.6%. Most of the sequencer's
+  undetected faults sit in logic that the 64-pattern reference run does not
+  use: capture settings, low-toggle shares, counter bits and manufacturing
+  paths outside the run, the retry and diagnostic re-run path, watchdog-only
+  events and reset pins of flops that are loaded before they are read. The
+  guard checks the pulses of each capture train, but not where the train
+  sits after the last shift, so a fault that only lengthens a capture window
+  passes. The campaign ran before the guard's error rails and `STATUS`
+  changed for the safe state, which leaves the four netlists as they were,
+  and its safety faults were run again on the final sources.
+- One sequencer fault of the campaign (`entry_q` into `seq_access_status`
+  stuck at 1) makes the register file see a run from power-on, so it refuses
+  the configuration writes and `START`. No run starts, the partition is never
+  clamped and `RESULT` stays at none, so nothing passes, but no error is
+  raised either, and software learns of it only from the refused writes. No
+  check compares the sequencer's run status with its state.
 - A fault that leaves the block in the safe state (clamped and quiesced,
   `rh_req` high, error set, held until `rst_n`) counts as a self-check error
   in the self-fault lists only when every property of the safe state holds
-  for 65,536 cycles and `rst_n` then returns every control output to its
+  for 16,384 cycles and `rst_n` then returns every control output to its
   reset value. The sequencer fault that raises the isolation entry with no
-  `START` (site 1085 of the list) ends this way. Site numbers and cone labels
+  `START` (site 1065 of the list) ends this way. Site numbers and cone labels
   of the self-fault lists move with every netlist change, so rows that name
-  them need checking after RTL changes. The self-fault runs do not check the
-  256-cycle bound to `rh_req`.
+  them need checking after RTL changes.
 - Single points left in the guard: the logic in front of each check flop
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
   stays latent until a second fault), and the run-tracking flags (a stuck one
   leaves `RESULT` at running or none, never pass). The test-point check
   compares the value of `tp_en` and `tp_mode`, not the cycle in which
-  `tp_en` changes; a change at the wrong moment with the right value is
+  `tp_en` changes; a change at the wrong moment with the right value (the
+  self-fault campaign found one sequencer fault that does this) is
   caught only by the bound checkers in simulation.
 - The test-point proof (`make formal`, `formal/tp`) is bounded at 72 steps
   (36 `clk` cycles) with one partition scan-enable stage. A full proof of its
@@ -285,7 +297,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   synchronized levels resolve consistently rests on the wrapper's structure
   (the answer and flag settle a cycle before the acknowledge rises), which
   the handshake proof and its checker check as a precondition.
-- The synthesized block has 54,051 cells and 9,146 flops (`make synth`),
+- The synthesized block has 54,567 cells and 9,283 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth.
