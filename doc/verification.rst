@@ -1560,7 +1560,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test``
-(``SEED=1``, 14 unit tests and 233 top-level tests, 456 count files) in the
+(``SEED=1``, 14 unit tests and 284 of the 285 top-level tests, 551 count files) in the
 ``.ci/run`` of this release.
 
 .. list-table::
@@ -1569,6 +1569,15 @@ The figures below were measured by ``make coverage`` after ``make test``
    * - File
      - Lines
      - Branches
+   * - ``rtl/uvl_table_pkg.sv``
+     - none
+     - none
+   * - ``rtl/uvl_pkg.sv``
+     - none
+     - none
+   * - ``rtl/uvl_tap_pkg.sv``
+     - none
+     - none
    * - ``rtl/wrap/uvl_clock_gate.sv``
      - 100.0% (1 of 1)
      - 100.0% (2 of 2)
@@ -1622,15 +1631,15 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (4 of 4)
    * - ``rtl/uvl_prpg.sv``
      - 100.0% (13 of 13)
-     - 100.0% (16 of 16)
+     - 100.0% (14 of 14)
    * - ``rtl/uvl_xmask.sv``
      - 100.0% (16 of 16)
      - 100.0% (18 of 18)
    * - ``rtl/uvl_compact.sv``
-     - 100.0% (23 of 23)
+     - 100.0% (24 of 24)
      - 100.0% (20 of 20)
    * - ``rtl/uvl_misr.sv``
-     - 100.0% (10 of 10)
+     - 100.0% (11 of 11)
      - 100.0% (14 of 14)
    * - ``rtl/uvl_store_secded.sv``
      - 100.0% (6 of 6)
@@ -1659,6 +1668,9 @@ The figures below were measured by ``make coverage`` after ``make test``
    * - ``rtl/uvl_guard_compare.sv``
      - 100.0% (18 of 18)
      - 100.0% (20 of 20)
+   * - ``rtl/uvl_guard_stimulus.sv``
+     - 100.0% (20 of 20)
+     - 100.0% (36 of 36)
    * - ``rtl/uvl_guard_count.sv``
      - 100.0% (35 of 35)
      - 100.0% (28 of 28)
@@ -1675,8 +1687,8 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (8 of 8)
      - 100.0% (6 of 6)
    * - ``rtl/uvl_guard_log.sv``
-     - 100.0% (59 of 59)
-     - 100.0% (28 of 28)
+     - 100.0% (61 of 61)
+     - 100.0% (30 of 30)
    * - ``rtl/uvl_guard_backstop.sv``
      - 100.0% (10 of 10)
      - 100.0% (16 of 16)
@@ -1686,9 +1698,12 @@ The figures below were measured by ``make coverage`` after ``make test``
    * - ``rtl/uvl_diag.sv``
      - 100.0% (16 of 16)
      - 100.0% (20 of 20)
+   * - ``rtl/uvl_top.sv``
+     - none
+     - none
    * - Total
-     - 99.4% (667 of 671)
-     - 100.0% (666 of 666)
+     - 99.4% (691 of 695)
+     - 100.0% (702 of 702)
 
 The package files and ``uvl_top.sv`` hold no points. Four points are
 missed, the two case items of ``is_mapped`` and ``is_config`` in
@@ -1698,7 +1713,9 @@ access runs them, but Verilator 5.052 places the counter after the
 left in the figures. Every branch is taken, the restart branch of
 ``uvl_store.sv`` that release 1.0 missed included.
 
-Every one of the 145 cover properties is hit, so ``make coverage`` passes.
+Every one of the 176 cover properties is hit, so ``make coverage`` passes.
+``partition_selftest`` runs only the testbench's partition model and leaves
+no counts, so ``make coverage`` leaves it out.
 
 Cost
 ~~~~
@@ -2959,8 +2976,9 @@ Registers and Ownership and the run lock would have them at 1 from
 What is not run
 ---------------
 
-The layout (``make pnr``) has finished for two units only, as the
-implementation document says. The model
+The layout (``make pnr``) of this release covers the units whose sources
+changed, and its joined timing was not run again, as the implementation
+document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
 test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
@@ -2979,10 +2997,9 @@ rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
 ``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
 (``otp_header_ok_start``).
 
-The figures of the self-fault campaign in this document come from release
-1.0, and no campaign has run on the present netlists. ``make coverage``,
-``make mutants`` and the ``make formal`` times are from the ``.ci/run`` of
-this release.
+The figures of the self-fault campaign come from the netlists of this
+release. ``make coverage``, ``make mutants`` and the ``make formal`` times
+are from the ``.ci/run`` of this release.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
