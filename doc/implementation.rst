@@ -288,7 +288,8 @@ registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
 flop in the first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
-``uvl_diag`` drops an entry, is the worst path of the joined timing below.
+``uvl_diag`` drops an entry, was the worst path of release 1.1's joined
+timing.
 
 .. list-table:: Least slack between units, register to register (``make synth``)
    :header-rows: 1
@@ -339,8 +340,8 @@ every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
 logic after it, while the -50 ps output minimum asks for 50 ps. With ideal
 clocks the launch flop sees no clock latency, so we take this figure as a
 reference only. The clock tree adds its latency to each of these paths, and
-the hold repair of the layout buffers what is left, so every unit and the
-joined timing have positive hold slack after layout (below).
+the hold repair of the layout buffers what is left, so every unit has
+positive hold slack after layout (below).
 
 Layout results
 --------------
@@ -402,23 +403,23 @@ the new multicycle, which is all of the final SDC that reaches its ports. ``make
      - 0
      - 155
    * - ``uvl_compact``
-     - 9,714
-     - 737
-     - 1,282.9
-     - 998.8 / 1,285.3
-     - 19.1 / 20.0
+     - 8,081
+     - 762
+     - 1,108.2
+     - 993.3 / 1,289.6
+     - 21.1 / 21.8
      - 0
      - 0
-     - 135
+     - 65
    * - ``uvl_guard``
-     - 4,800
-     - 976
-     - 801.3
-     - 689.8 / 1,161.1
-     - 61.7 / 25.7
+     - 5,620
+     - 1,088
+     - 932.3
+     - 720.8 / 1,169.5
+     - 63.7 / 25.9
      - 0
      - 0
-     - 50
+     - 58
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -429,23 +430,23 @@ the new multicycle, which is all of the final SDC that reaches its ports. ``make
      - 0
      - 42
    * - ``uvl_prpg``
-     - 4,490
+     - 3,958
      - 577
-     - 670.3
-     - 854.4 / 1,260.4
-     - 101.6 / 46.8
+     - 609.9
+     - 923.3 / 1,265.2
+     - 128.3 / 63.0
      - 0
      - 0
-     - 80
+     - 42
    * - ``uvl_seq``
-     - 1,681
-     - 252
-     - 246.0
-     - 916.8 / 1,262.0
-     - 66.1 / 30.0
+     - 1,601
+     - 248
+     - 236.3
+     - 696.8 / 1,191.9
+     - 69.4 / 31.2
      - 0
      - 0
-     - 32
+     - 14
    * - ``uvl_isol``
      - 1,064
      - 137
@@ -465,14 +466,14 @@ the new multicycle, which is all of the final SDC that reaches its ports. ``make
      - 0
      - 15
    * - ``uvl_misr``
-     - 1,015
-     - 150
-     - 157.5
-     - 1,160.3 / 1,377.2
-     - 91.6 / 41.8
+     - 1,038
+     - 151
+     - 161.1
+     - 1,113.8 / 1,377.8
+     - 92.1 / 41.8
      - 0
      - 0
-     - 30
+     - 14
    * - ``uvl_decomp``
      - 66
      - 9

@@ -1502,6 +1502,14 @@ since.
        same run
      - ``a_train_closed_at_shift``
 
+The whole table of 183 rows then ran in this release's ``.ci/run``
+(``make mutants``, eight at a time): 174 rows killed by their tests, 8
+proved equivalent (``occ-01``, ``guard_compare-01``, ``guard_backstop-01``,
+``guard_watchdog-01``, ``compact-18``, ``prpg-05``, ``guard_stimulus-07``
+and ``guard_stimulus-09``) and ``isol-03`` waived. The first run found the
+proof of ``guard_compare-01`` undecided, because its file list lacked the
+new stimulus unit of the guard, which it now reads.
+
 Coverage
 --------
 
@@ -1936,7 +1944,7 @@ Properties
 Every proof starts from reset with all other state free. The results and
 times below are from the ``make formal`` run of this release's ``.ci/run``
 on 8 cores, the proofs side by side and beside ``make test``, on a machine
-that also ran layouts. It took 877 s in all.
+that also ran a unit layout. It took 358 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -1948,11 +1956,11 @@ that also ran layouts. It took 877 s in all.
    * - ``occ``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 92 s
+     - 51 s
    * - ``isol``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 279 s
+     - 113 s
    * - ``abort``
      - prove, k-induction with ``smtbmc yices``, depth 4, with five lemmas
        (the backstop count stays below 128, its handoff flag equals ours,
@@ -1966,23 +1974,23 @@ that also ran layouts. It took 877 s in all.
        equal ours, and its accept and timeout flags imply our quiesced
        flag)
      - proved
-     - 11 s
+     - 4 s
    * - ``access``
      - prove, k-induction with ``smtbmc yices``, depth 4
      - proved
-     - 37 s
+     - 14 s
    * - ``handshake``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 42 s
+     - 17 s
    * - ``fifo``
      - prove, ``abc pdr`` (unbounded)
      - proved
-     - 15 s
+     - 7 s
    * - ``tp``
      - bounded, ``abc bmc3``, depth 72 steps (36 ``clk`` cycles)
      - proved to depth 72
-     - 400 s
+     - 152 s
 
 The abort proof shows that ``rh_req`` rises at most 130 cycles after the
 trigger through the guard's backstop alone (128 cycles of count, one cycle to
