@@ -346,24 +346,31 @@ positive hold slack after layout (below).
 Layout results
 --------------
 
-Every unit passes every rule of ``syn/pnr_check.py``, and so does the joined
-timing, so ``make pnr`` passes. The table gives the figures of
-``syn/pnr_report.tcl`` on each routed and extracted database. The units were
-laid out two to six at a time with two or three cores each, on a machine
-that also ran the test suite, and every unit was laid out again for this
-release. Every unit's layout comes from sources identical to this release's
-for that unit, with the same flow configuration. Two differences remain and
-change no unit's netlist or constraints: the layouts of ``uvl_prpg``,
-``uvl_xmask`` and ``uvl_compact`` read a package without the register-field
-types, which none of them uses, and every unit except ``uvl_guard`` was
-laid out before the SDC applied port delays by direction and, except
-``uvl_seq``, before the ``tp_en`` multicycle was cut to three cycles. Only
-``uvl_guard`` and ``uvl_seq`` have ports that either change reaches. Both
-were laid out again, ``uvl_guard`` with the final SDC and ``uvl_seq`` with
-the new multicycle, which is all of the final SDC that reaches its ports. ``make pnr-joined`` and
-``make pnr-check`` ran on this release's tree.
+Every unit passes every rule of ``syn/pnr_check.py``. The table gives the
+figures of ``syn/pnr_report.tcl`` on each routed and extracted database. Of
+the six units whose sources changed in this release, five (``uvl_compact``,
+``uvl_guard``, ``uvl_misr``, ``uvl_prpg`` and ``uvl_seq``) were laid out
+again from its final sources and SDC, one to three at a time with two cores
+each, on a machine that also ran the self-fault campaign and ``.ci/run``.
+The layout of ``uvl_access`` for this release, whose register file gained
+the version number and the safe-state bits of ``STATUS``, had not finished
+when these figures were taken. Its detailed routing was in its first
+optimization pass with 4,562 violations after 80 minutes, so its row is
+still release 1.1's. The other seven units have the same sources as in
+release 1.1, apart from package fields that none of them uses, so their
+rows are the layouts of release 1.1.
 
-.. list-table:: Routed units and joined timing (``make pnr``, ``syn/pnr_check.py``)
+The joined timing was not run for this release. It reads every unit's routed
+database from one build folder, and the databases of the seven unchanged
+units from release 1.1 were not kept. Laying them out again takes about 7.5
+hours of flow time (their rows below), which did not fit. The paths between
+units that this release added (the compactor's check error and tag parity
+into the MISR, the sequencer's PRPG control into the guard, and the guard's
+safe-state flag into the register file) are timed only by ``make synth``,
+with ideal clocks and no wires, where every path between two units has at
+least +2,249 ps of slack. Release 1.1's joined timing had +589.1 ps.
+
+.. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
 
    * - Unit
@@ -495,14 +502,12 @@ the new multicycle, which is all of the final SDC that reaches its ports. ``make
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps, about 15.8 hours for all units on the loaded machine (7.3 hours for
-release 1.0). Together the units have 67,064 cells, 9,163 flops and
-9,396.6 um2 of cells. The joined timing has no unconstrained endpoint apart
-from the two partition clock outputs and the first stages of the six
-synchronizers on asynchronous inputs. Its worst setup path is the APB path
-into the fail FIFO named above (ending at ``u_diag/u_fifo.fifo_entry_q``),
-at +589.1 ps with each unit's clock tree and parasitics and ideal wires
-between units.
+steps. Together the units have 65,662 cells, 9,297 flops and
+9,286.4 um2 of cells. Release 1.1's joined timing had no unconstrained
+endpoint apart from the two partition clock outputs and the first stages of
+the six synchronizers on asynchronous inputs, and its worst setup path was
+the APB path into the fail FIFO named above (ending at
+``u_diag/u_fifo.fifo_entry_q``).
 
 One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its
