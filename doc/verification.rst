@@ -2984,9 +2984,9 @@ Registers and Ownership and the run lock would have them at 1 from
 What is not run
 ---------------
 
-The layout (``make pnr``) of this release covers the units whose sources
-changed, and its joined timing was not run again, as the implementation
-document says. The model
+The layout (``make pnr``) of this release covers five of the six units whose
+sources changed, and its joined timing was not run again, as the
+implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
 test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
