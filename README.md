@@ -268,7 +268,9 @@ known to fail, each with its reason; they run and are reported but do not fail
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
   stays latent until a second fault), and the run-tracking flags (a stuck one
-  leaves `RESULT` at running or none, never pass). The test-point check
+  leaves `RESULT` at running or none, never pass, as one log gate of the
+  guard campaign does after a completed exit with the error set). The
+  test-point check
   compares the value of `tp_en` and `tp_mode`, not the cycle in which
   `tp_en` changes; a change at the wrong moment with the right value (the
   self-fault campaign found one sequencer fault that does this) is
