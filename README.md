@@ -198,7 +198,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (691 of 695) and 100.0% of branches (702 of 702) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 176 of 176 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 84 rows: 79 killed by tests, 4 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 183 rows: 174 killed by tests, 8 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
@@ -211,8 +211,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Joined timing of the routed units as `uvl_top` | not run for this release (release 1.1: worst setup +589.1 ps slow and +1,282.4 ps fast, worst hold +20.3 ps slow and +19.8 ps fast) | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,567 cells, 9,283 flops, 7,944.3 um2; worst setup +1,062.3 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores | 45 min 11 s: format-check 7 s, lint 7 s, elab 66 s, test 1,855 s with formal (877 s) beside it, coverage 17 s, mutants 759 s for 84 rows; the machine also ran eight unit layouts and the 2-core run below (17 min 49 s for release 1.0 on a quieter machine) | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | 82 min: format-check 6 s, lint 5 s, elab 58 s, test 3,604 s with formal (850 s) beside it, coverage 13 s, mutants 1,234 s for 84 rows; the machine also ran unit layouts and the 8-core run above | passes within CI's 120 minutes | `.ci/run` |
+| CI time on 8 cores | 42 min 42 s: format-check 4 s, lint 4 s, elab 37 s, test 961 s with formal (358 s) beside it, coverage 12 s, mutants 1,544 s for 183 rows; the machine also ran a unit layout | about 30 minutes | `.ci/run` |
+| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | not run for this release (82 min for release 1.1 with 84 mutant rows) | passes within CI's 120 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -325,12 +325,8 @@ known to fail, each with its reason; they run and are reported but do not fail
   although every access runs them.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
-- `.ci/run` pinned to two cores took 82 minutes, over the hour that a 2-core
-  run should take, on a machine that was running unit layouts at the same
-  time. `make mutants` was made faster for it without dropping a row (each
-  generated C++ file compiles on its own so a mutant misses the cache for
-  one file, the fast and slow precompiled headers no longer share a cache
-  entry, and one mutant runs per core): about 3,800 s estimated for the 75
-  rows of release 1.0 on two cores before, 1,234 s for 84 rows now. No row
-  needed a shorter test. The rest is `make test`, 3,604 s on two loaded
-  cores, which was not shortened.
+- `.ci/run` on eight cores took 42 min 42 s, over the half hour that CI aims
+  at, mostly because `make mutants` now runs 183 rows (1,544 s). It was not run
+  pinned to two cores for this release. Scaled from release 1.1's 2-core run
+  (82 minutes, 1,234 s of it for 84 mutant rows), it would take about 110
+  minutes, close to CI's 120-minute limit.
