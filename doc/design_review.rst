@@ -536,6 +536,7 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        safe state until ``rst_n`` whatever the sequencer reports. The run
        lock is unchanged, so ``LOG_CLEAR`` still clears the diagnostic part
        of the log there.
-     - ``top/safe_state_status``, ``unit/guard``, ``unit/access``. The
-       self-fault run that found it has not been repeated with the fix.
+     - ``top/safe_state_status``, ``unit/guard``, ``unit/access``, and
+       ``selffault/safety``, whose three sequencer faults that ended this
+       way in the campaign end as self-check errors with the fix.
 
