@@ -690,8 +690,15 @@ record in use or from ``TP_ENABLE``. A ``tp_en`` that differs from that copy,
 a ``tp_en`` that is not zero outside the span from the first commit to the
 exit's first step, or a ``tp_mode`` that differs from the clock controller's
 state (high exactly while the partition clocks are under test control) is a
-BIST fault with cause 19. Outside a run this is logged and blocks ``START``
-like any BIST fault seen without a run.
+BIST fault with cause 19. So is a change of ``tp_en`` at any edge other than
+these three: the commit edge of an interval's first window (one ``clk`` edge
+before the window's first shift edge, also in a retry and a re-run), the
+exit's first step, and the edge at which the self-check clears it in the
+safe state. The guard places the commit edge from its own count of shift
+pulses and windows, not from the sequencer's, so a word that is right but
+arrives early (during the last capture of the interval before) or late is
+caught. Outside a run this is logged and blocks ``START`` like any BIST
+fault seen without a run.
 
 Manufacturing mode
 ------------------
@@ -1030,6 +1037,13 @@ The registers are 32 bits wide at word addresses. APB has no wait states:
 reset. ``apb_pslverr`` is high in the access phase of a refused access, and a
 refused access changes nothing and returns read data 0. Read data of
 write-only fields is 0.
+
+An APB transfer is served in its setup phase. A read returns the value that
+the register holds in the setup-phase cycle, which the access phase then
+presents on ``apb_prdata``, and a write takes effect at the ``clk`` edge that
+ends the setup phase. A read of ``STATUS`` in the setup phase that follows a
+write therefore sees the write. A transfer whose access phase meets a reset
+is served in the first cycle after the reset ends.
 
 .. list-table::
    :header-rows: 1
@@ -1457,7 +1471,15 @@ Errors and classification
    * - 19
      - ``tp_en`` differs from the committed test-point word or is not zero
        outside the span from the first commit to the exit, or ``tp_mode``
-       differs from the clock controller's state (see `Test points`_)
+       differs from the clock controller's state, or ``tp_en`` changes in a
+       cycle other than a commit, the exit's first step or the safe state's
+       clear (see `Test points`_)
+     - BIST fault
+     - exit
+   * - 20
+     - the run status that the sequencer reports to the register file
+       (``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` as the sequencer
+       drives them) differs from its state
      - BIST fault
      - exit
 
@@ -1490,7 +1512,15 @@ is the 36-cycle hold after the flush window, which lets the last compare and
 a retry order reach the sequencer before the exit. Both are below the
 minimum ``WDOG_PROGRESS`` of 64.
 
-Bits 20 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
+The sequencer reports a run to the register file, which locks the
+configuration and refuses ``START`` while it does. The report must be high
+exactly while the sequencer's state is other than idle, one edge after the
+state leaves idle and one edge after it returns. The guard compares the two
+in every cycle, in a run and outside it, and a difference is a BIST fault
+with cause 20. A report stuck high with no run therefore sets the error and
+logs cause 20 instead of leaving the block refusing every write in silence.
+
+Bits 21 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
 either a quiesce cancel or the exit. An OTP single-bit error is corrected and
 counted and has no class. Every answered read counts, including one whose word

@@ -15,10 +15,10 @@ module uvl_guard_compare
 
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input seq_guard_t  seq_guard_events,
-    input seq_unload_t seq_unload_tag,
-    input store_seq_t  store_seq_record,
-    input misr_guard_t misr_guard_sig,
+    input seq_guard_t   seq_guard_events,
+    input seq_unload_t  seq_unload_tag,
+    input record_head_t store_guard_record,
+    input misr_guard_t  misr_guard_sig,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                  compare_valid_q1,
@@ -68,8 +68,8 @@ module uvl_guard_compare
       expected_pending_q     <= '0;
       expected_pending_inv_q <= '1;
     end else if (seq_guard_events.pending_load) begin
-      expected_pending_q     <= store_seq_record.head.signature;
-      expected_pending_inv_q <= ~store_seq_record.head.signature;
+      expected_pending_q     <= store_guard_record.signature;
+      expected_pending_inv_q <= ~store_guard_record.signature;
     end
   end
 
@@ -88,7 +88,7 @@ module uvl_guard_compare
     if (!rst_n) begin
       no_table_pending_q <= 1'b1;
     end else if (seq_guard_events.pending_load) begin
-      no_table_pending_q <= store_seq_record.head.diag_addr == '0;
+      no_table_pending_q <= store_guard_record.diag_addr == '0;
     end
   end
 

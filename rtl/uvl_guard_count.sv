@@ -13,12 +13,12 @@ module uvl_guard_count
 
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t       access_unit_cfg,
-    input cfg_len_t   access_guard_cfg_inv,
-    input seq_guard_t seq_guard_events,
-    input seq_prpg_t  seq_prpg_ctrl,
-    input store_seq_t store_seq_record,
-    input occ_guard_t occ_guard_events,
+    input cfg_t         access_unit_cfg,
+    input cfg_len_t     access_guard_cfg_inv,
+    input seq_guard_t   seq_guard_events,
+    input seq_prpg_t    seq_prpg_ctrl,
+    input record_head_t store_guard_record,
+    input occ_guard_t   occ_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Run state from the log
@@ -136,7 +136,7 @@ module uvl_guard_count
     if (!rst_n) begin
       count_record_index_q <= '0;
     end else if (seq_guard_events.load_commit) begin
-      count_record_index_q <= store_seq_record.head.index;
+      count_record_index_q <= store_guard_record.index;
     end
   end
 
@@ -354,7 +354,7 @@ module uvl_guard_count
       .access_unit_cfg            (access_unit_cfg),
       .seq_guard_events           (seq_guard_events),
       .seq_prpg_ctrl              (seq_prpg_ctrl),
-      .store_seq_record           (store_seq_record),
+      .store_guard_record         (store_guard_record),
       .occ_guard_events           (occ_guard_events),
       .count_bist_q               (count_bist_q),
       .count_shift_len_q          (count_shift_len_q),

@@ -23,7 +23,7 @@ module uvl_guard_health
     input occ_guard_t                   occ_guard_events,
     input store_guard_t                 store_guard_status,
     input cfg_t                         access_unit_cfg,
-    input store_seq_t                   store_seq_record,
+    input record_head_t                 store_guard_record,
     input seq_guard_t                   seq_guard_events,
     input guard_isol_t                  guard_isol_force,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -154,7 +154,7 @@ module uvl_guard_health
     end else begin
       health_tp_en_q <= tp_en;
       health_tp_source_q <= (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
-                                                                   : store_seq_record.head.tp_word;
+                                                                   : store_guard_record.tp_word;
       health_tp_commit_q <= seq_guard_events.tp_commit;
       health_tp_window_q <= ((seq_guard_state & SeqWordStates) != '0)
                           && isol_guard_state[IsolActiveBit];

@@ -15,11 +15,11 @@ module uvl_guard_stimulus
 
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t       access_unit_cfg,
-    input seq_guard_t seq_guard_events,
-    input seq_prpg_t  seq_prpg_ctrl,
-    input store_seq_t store_seq_record,
-    input occ_guard_t occ_guard_events,
+    input cfg_t         access_unit_cfg,
+    input seq_guard_t   seq_guard_events,
+    input seq_prpg_t    seq_prpg_ctrl,
+    input record_head_t store_guard_record,
+    input occ_guard_t   occ_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Own counts
@@ -75,13 +75,13 @@ module uvl_guard_stimulus
       toggle_hold_q1         <= seq_prpg_ctrl.hold_groups;
       toggle_window_start_q1 <= seq_guard_events.window_start;
       toggle_load_commit_q1  <= seq_guard_events.load_commit;
-      toggle_share_q1        <= store_seq_record.head.low_toggle;
+      toggle_share_q1        <= store_guard_record.low_toggle;
       toggle_reseed_step_q1  <= toggle_load_commit_q1;
       train_start_q1         <= occ_guard_events.capture_start;
       train_pulse_a_q1       <= occ_guard_events.capture_pulse_a;
       train_pulse_b_q1       <= occ_guard_events.capture_pulse_b;
       train_shift_q1         <= occ_guard_events.shift_pulse;
-      train_record_q1        <= store_seq_record.head.capture;
+      train_record_q1        <= store_guard_record.capture;
     end
   end
 

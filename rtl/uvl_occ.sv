@@ -342,6 +342,8 @@ module uvl_occ
   // Test-point mode
   // High only in the test states, so it rises after the takeover's off time
   // and falls with the first handback cycle, before any functional edge.
+  // force_safe already sends state_d to HALT. We repeat it here so that one
+  // fault in the next-state logic cannot keep tp_mode high in the safe state.
   logic tp_mode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

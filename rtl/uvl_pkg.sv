@@ -364,7 +364,7 @@ package uvl_pkg;
     requester_e requester;
   } cmd_t;
 
-  // Interval record fields that the sequencer and the guard read
+  // Interval record fields that the guard reads
   typedef struct packed {
     logic [INTERVAL_W-1:0] index;
     cap_cfg_t              capture;
@@ -375,6 +375,13 @@ package uvl_pkg;
     logic [TP_GROUPS-1:0]  tp_word;
     logic [MISR_W-1:0]     signature;
   } record_head_t;
+
+  // Interval record fields that the sequencer reads
+  typedef struct packed {
+    cap_cfg_t             capture;
+    logic [2:0]           low_toggle;
+    logic [TP_GROUPS-1:0] tp_word;
+  } record_seq_t;
 
   // Interval record as staged from OTP. The seed goes to uvl_prpg and the
   // mask base to uvl_xmask straight from the store.
@@ -410,7 +417,6 @@ package uvl_pkg;
     logic                  restart;
     logic                  stop;
     logic [INTERVAL_W-1:0] first_index;
-    logic [INTERVAL_W-1:0] last_index;
     logic                  release_stage;
     logic                  diag;
     unload_next_t          unload_next;
@@ -421,9 +427,9 @@ package uvl_pkg;
   // needs from OTP (its override entries, and its diagnostic word in a
   // diagnostic re-run) is staged.
   typedef struct packed {
-    logic         head_valid;
-    record_head_t head;
-    logic         unload_ready;
+    logic        head_valid;
+    record_seq_t head;
+    logic        unload_ready;
   } store_seq_t;
 
   // uvl_store -> uvl_guard

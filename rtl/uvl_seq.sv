@@ -15,12 +15,12 @@ module uvl_seq
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  store_seq_t                  store_seq_record,
     // Bundles that carry fields for other units or for status only
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                        access_unit_cfg,
     input  cmd_t                        access_unit_cmd,
     input  logic        [TP_GROUPS-1:0] access_unit_tp,
-    input  store_seq_t                  store_seq_record,
     input  occ_seq_t                    occ_seq_status,
     input  isol_seq_t                   isol_seq_status,
     input  guard_seq_t                  guard_seq_ctrl,
@@ -581,7 +581,6 @@ module uvl_seq
     seq_store_ctrl.restart        = store_restart_q;
     seq_store_ctrl.stop           = store_stop_q;
     seq_store_ctrl.first_index    = store_first_q;
-    seq_store_ctrl.last_index     = interval_last;
     seq_store_ctrl.release_stage  = store_release_q;
     seq_store_ctrl.diag           = window_store_diag;
     seq_store_ctrl.unload_next    = window_unload_next;

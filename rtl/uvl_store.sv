@@ -13,7 +13,7 @@ module uvl_store
     input logic rst_n,
 
     input seq_store_t  seq_store_ctrl,
-    // Only the mode and the pattern count are read
+    // Only the mode, the pattern count and the last interval are read
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_len_t    access_store_len,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +27,7 @@ module uvl_store
     input  logic                   otp_rerror,
 
     output store_seq_t                    store_seq_record,
+    output record_head_t                  store_guard_record,
     output logic         [    RING_W-1:0] store_prpg_seed,
     output logic         [NUM_CHAINS-1:0] store_xmask_base,
     output store_guard_t                  store_guard_status,
@@ -363,7 +364,7 @@ module uvl_store
       end
 
       if (cmd_start) begin
-        last_index_q <= seq_store_ctrl.last_index;
+        last_index_q <= access_store_len.interval_last;
       end
     end
   end
@@ -459,9 +460,14 @@ module uvl_store
   end
 
   assign store_seq_record.head_valid = stage_valid_q[head_stage_q];
-  assign store_seq_record.head       = stage_record_q[head_stage_q].fields;
-  assign store_prpg_seed             = stage_record_q[head_stage_q].seed;
-  assign store_xmask_base            = stage_record_q[head_stage_q].mask;
+  assign store_guard_record = stage_record_q[head_stage_q].fields;
+  assign store_seq_record.head = '{
+          capture: store_guard_record.capture,
+          low_toggle: store_guard_record.low_toggle,
+          tp_word: store_guard_record.tp_word
+      };
+  assign store_prpg_seed = stage_record_q[head_stage_q].seed;
+  assign store_xmask_base = stage_record_q[head_stage_q].mask;
 
   // Unload ready, registered toward the sequencer
   // Nothing is staged before the header is checked or after an error. With no

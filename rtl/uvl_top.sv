@@ -106,6 +106,7 @@ module uvl_top
 
   // Store bundles
   store_seq_t                     store_seq_record;
+  record_head_t                   store_guard_record;
   logic          [    RING_W-1:0] store_prpg_seed;
   logic          [NUM_CHAINS-1:0] store_xmask_base;
   store_guard_t                   store_guard_status;
@@ -258,6 +259,7 @@ module uvl_top
       .otp_rcheck        (otp_rcheck),
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
+      .store_guard_record(store_guard_record),
       .store_prpg_seed   (store_prpg_seed),
       .store_xmask_base  (store_xmask_base),
       .store_guard_status(store_guard_status),
@@ -318,7 +320,7 @@ module uvl_top
       .seq_guard_state     (seq_guard_state),
       .seq_unload_tag      (seq_unload_tag),
       .seq_prpg_ctrl       (seq_prpg_ctrl),
-      .store_seq_record    (store_seq_record),
+      .store_guard_record  (store_guard_record),
       .store_guard_status  (store_guard_status),
       .store_guard_state   (store_guard_state),
       .prpg_guard_parity   (prpg_guard_parity),

@@ -19,7 +19,7 @@ module uvl_guard_check
     input guard_isol_t                  guard_isol_force,
     input isol_guard_t                  isol_guard_status,
     input log_t                         guard_access_log,
-    input store_seq_t                   store_seq_record,
+    input record_head_t                 store_guard_record,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
@@ -337,7 +337,7 @@ module uvl_guard_check
   assign tp_window = ((seq_guard_state & TpStates) != '0)
                   && ((isol_guard_state & ISOL_ACTIVE) != '0);
   assign tp_source = (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
-                                                            : store_seq_record.head.tp_word;
+                                                            : store_guard_record.tp_word;
 
   always_comb begin
     if (!tp_window) begin

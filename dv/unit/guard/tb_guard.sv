@@ -69,7 +69,7 @@ module tb_guard;
   seq_state_e                   seq_state;
   seq_unload_t                  unload;
   seq_prpg_t                    prpg_ctrl;
-  store_seq_t                   record;
+  record_head_t                 record;
   store_guard_t                 store_status;
   store_state_e                 store_state;
   prpg_guard_t                  prpg_parity;
@@ -108,7 +108,7 @@ module tb_guard;
       .seq_guard_state     (seq_state),
       .seq_unload_tag      (unload),
       .seq_prpg_ctrl       (prpg_ctrl),
-      .store_seq_record    (record),
+      .store_guard_record  (record),
       .store_guard_status  (store_status),
       .store_guard_state   (store_state),
       .prpg_guard_parity   (prpg_parity),
@@ -659,13 +659,12 @@ module tb_guard;
 
     // Record commit at the first window of an interval
     if (loads && pattern == 0) begin
-      record.head_valid       = 1'b1;
-      record.head.index       = record_interval;
-      record.head.signature   = signatures[record_interval];
-      record.head.diag_addr   = plan.no_table[record_interval] ? 16'h0000 : 16'h0400;
-      record.head.tp_word     = tp_words[record_interval];
-      record.head.capture     = capture_settings[interval];
-      record.head.low_toggle  = shares[interval];
+      record.index            = record_interval;
+      record.signature        = signatures[record_interval];
+      record.diag_addr        = plan.no_table[record_interval] ? 16'h0000 : 16'h0400;
+      record.tp_word          = tp_words[record_interval];
+      record.capture          = capture_settings[interval];
+      record.low_toggle       = shares[interval];
       committed_capture       = capture_settings[interval];
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
@@ -675,7 +674,7 @@ module tb_guard;
       // The store frees this record's stage in the interval's first window
       // and shows the next record, so its capture setting is on the port
       // while this interval's trains run
-      if (interval + 1 < plan.intervals) record.head.capture = capture_settings[interval+1];
+      if (interval + 1 < plan.intervals) record.capture = capture_settings[interval+1];
       if (toggle_model) begin
         // The ring's step after the reseed is never held
         prpg_ctrl.step = 1'b1;
@@ -1500,9 +1499,8 @@ module tb_guard;
     word = TP_GROUPS'($urandom) | TP_GROUPS'(1);
     start_run();
     quiesce(8);
-    record.head_valid       = 1'b1;
-    record.head.index       = '0;
-    record.head.tp_word     = word;
+    record.index            = '0;
+    record.tp_word          = word;
     seq_events.load_commit  = 1'b1;
     seq_events.window_start = 1'b1;
     seq_events.progress     = 1'b1;

@@ -17,27 +17,29 @@ module seq_env
   localparam int DRAIN_LIMIT = 60;
 
   // DUT
-  logic                        rst_n;
-  cfg_t                        cfg;
-  cmd_t                        cmd;
-  store_seq_t                  store;
-  occ_seq_t                    occ;
-  isol_seq_t                   isol;
-  guard_seq_t                  guard;
-  seq_store_t                  to_store;
-  seq_prpg_t                   to_prpg;
-  logic                        to_decomp;
-  seq_tester_t                 to_tester;
-  seq_unload_t                 to_unload;
-  seq_xmask_t                  to_xmask;
-  seq_occ_t                    to_occ;
-  seq_isol_t                   to_isol;
-  seq_guard_t                  to_guard;
-  seq_state_e                  state;
-  status_t                     status;
-  logic        [TP_GROUPS-1:0] tp_mfg;
-  guard_isol_t                 force_safe;
-  logic        [TP_GROUPS-1:0] tp_en;
+  logic                         rst_n;
+  cfg_t                         cfg;
+  cmd_t                         cmd;
+  store_seq_t                   store;
+  // Record index of the head stage, which the store keeps for the guard
+  logic        [INTERVAL_W-1:0] head_index;
+  occ_seq_t                     occ;
+  isol_seq_t                    isol;
+  guard_seq_t                   guard;
+  seq_store_t                   to_store;
+  seq_prpg_t                    to_prpg;
+  logic                         to_decomp;
+  seq_tester_t                  to_tester;
+  seq_unload_t                  to_unload;
+  seq_xmask_t                   to_xmask;
+  seq_occ_t                     to_occ;
+  seq_isol_t                    to_isol;
+  seq_guard_t                   to_guard;
+  seq_state_e                   state;
+  status_t                      status;
+  logic        [ TP_GROUPS-1:0] tp_mfg;
+  guard_isol_t                  force_safe;
+  logic        [ TP_GROUPS-1:0] tp_en;
 
   uvl_seq #(
       .SCAN_EN_PART_STAGES(PART_STAGES)
@@ -157,7 +159,7 @@ module seq_env
         stage_q.delete();
         store_active = 1'b1;
         next_fetch   = int'(to_store.first_index);
-        last_fetch   = int'(to_store.last_index);
+        last_fetch   = int'(cfg.len.interval_last);
         fetch_wait   = fetch_min + ($urandom % (fetch_max - fetch_min + 1));
       end else if (to_store.restart) begin
         stage_q.delete();
@@ -182,12 +184,12 @@ module seq_env
       end
       store.head_valid <= (stage_q.size() > 0);
       if (stage_q.size() > 0) begin
-        store.head.index      <= 4'(stage_q[0]);
+        head_index            <= 4'(stage_q[0]);
         store.head.capture    <= rec_cap[stage_q[0]];
-        store.head.signature  <= {32'(stage_q[0]), 32'hFACE};
         store.head.tp_word    <= rec_tp[stage_q[0]];
         store.head.low_toggle <= rec_toggle[stage_q[0]];
       end else begin
+        head_index <= '0;
         store.head <= '0;
       end
     end
@@ -539,7 +541,7 @@ module seq_env
       if (to_prpg.reseed) begin
         if (run_mfg) fail("reseed in manufacturing mode");
         if (retry_seen_at >= 0 && e_now > retry_seen_at + 1) apply_retry();
-        ring_id     = int'(store.head.index);
+        ring_id     = int'(head_index);
         ring_index  = 0;
         reseed_edge = e_now;
         reseeds++;
@@ -547,8 +549,8 @@ module seq_env
         if (to_guard.load_commit !== 1'b1) fail("reseed without load_commit");
         if (ref_k != 0 || (ref_w % run_p) != 0 || ref_w >= run_i * run_p)
           fail($sformatf("reseed outside an interval start w=%0d k=%0d", ref_w, ref_k));
-        else if (int'(store.head.index) != ref_w / run_p)
-          fail($sformatf("reseed with record %0d for window %0d", store.head.index, ref_w));
+        else if (int'(head_index) != ref_w / run_p)
+          fail($sformatf("reseed with record %0d for window %0d", head_index, ref_w));
         if (commit_open) fail("reseed before the previous shadow load");
         commit_open = 1'b1;
       end
@@ -590,7 +592,7 @@ module seq_env
         if (run_mfg) commit_open = 1'b0;
         if (to_guard.pending_load !== 1'b1) fail("commit without pending_load");
         if (ref_k != 0) fail("shadow load inside a window");
-        if (!run_mfg && int'(store.head.index) != ring_id)
+        if (!run_mfg && int'(head_index) != ring_id)
           fail("shadow load while another record is the head");
       end
       if (run_mfg && (to_store.restart || to_store.release_stage || to_guard.load_commit))

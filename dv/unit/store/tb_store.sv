@@ -61,6 +61,7 @@ module tb_store;
   logic                           ctrl_release;
   logic                           ctrl_diag;
   unload_next_t                   ctrl_unload_next;
+  cfg_len_t                       store_len_cfg;
   cfg_len_t                       access_store_len;
   seq_unload_t                    seq_unload_tag;
   store_xmask_t                   store_xmask_stage;
@@ -72,6 +73,7 @@ module tb_store;
   logic         [OTP_CHECK_W-1:0] otp_rcheck;
   logic                           otp_rerror;
   store_seq_t                     store_seq_record;
+  record_head_t                   store_guard_record;
   logic         [     RING_W-1:0] store_prpg_seed;
   logic         [ NUM_CHAINS-1:0] store_xmask_base;
   store_guard_t                   store_guard_status;
@@ -90,6 +92,7 @@ module tb_store;
       .otp_rcheck        (otp_rcheck),
       .otp_rerror        (otp_rerror),
       .store_seq_record  (store_seq_record),
+      .store_guard_record(store_guard_record),
       .store_prpg_seed   (store_prpg_seed),
       .store_xmask_base  (store_xmask_base),
       .store_guard_status(store_guard_status),
@@ -106,11 +109,16 @@ module tb_store;
           restart: ctrl_restart,
           stop: ctrl_stop,
           first_index: ctrl_first,
-          last_index: ctrl_last,
           release_stage: ctrl_release,
           diag: ctrl_diag,
           unload_next: ctrl_unload_next
       };
+
+  // The last interval comes from the configuration, which a run never changes
+  always_comb begin
+    access_store_len               = store_len_cfg;
+    access_store_len.interval_last = ctrl_last;
+  end
 
   // SECDED encoder
   function automatic logic [OTP_CHECK_W-1:0] secded_check(input logic [OTP_DATA_W-1:0] data);
@@ -319,7 +327,7 @@ module tb_store;
     record_head_t                  head;
     logic         [NUM_CHAINS-1:0] mask;
     control = image[record_addr(index, 0)];
-    head    = store_seq_record.head;
+    head    = store_guard_record;
     for (int unsigned n = 0; n < 8; n++) begin
       mask[n*64+:64] = image[record_addr(index, 3+n)];
     end
@@ -341,6 +349,11 @@ module tb_store;
     end
     if (head.tp_word != image[record_addr(index, 11)][15:0]) begin
       report_error($sformatf("record %0d test-point word differs", index));
+    end
+    if (store_seq_record.head.capture != head.capture ||
+        store_seq_record.head.low_toggle != head.low_toggle ||
+        store_seq_record.head.tp_word != head.tp_word) begin
+      report_error($sformatf("record %0d fields toward the sequencer differ", index));
     end
   endtask
 
@@ -842,10 +855,10 @@ module tb_store;
 
   task automatic table_start(input int unsigned first, input int unsigned last,
                              input int unsigned patterns);
-    consumer_enable               = 1'b0;
-    access_store_len.pattern_last = 8'(patterns - 1);
-    diag_index_m                  = -1;
-    started_valid_m               = 1'b0;
+    consumer_enable            = 1'b0;
+    store_len_cfg.pattern_last = 8'(patterns - 1);
+    diag_index_m               = -1;
+    started_valid_m            = 1'b0;
     expect_tables(first, last, -1);
     clear_counts();
     ctrl_start <= 1'b1;
@@ -1090,14 +1103,14 @@ module tb_store;
     void'($urandom(seed));
     $display("tb_store seed %0d", seed);
     idle_ctrl();
-    ctrl_release                  = 1'b0;
-    ctrl_unload_next              = '0;
-    seq_unload_tag                = '0;
-    access_store_len              = '0;
-    access_store_len.mode         = MODE_BIST;
-    access_store_len.pattern_last = 8'd255;
-    otp_rvalid                    = 1'b0;
-    consumer_enable               = 1'b0;
+    ctrl_release               = 1'b0;
+    ctrl_unload_next           = '0;
+    seq_unload_tag             = '0;
+    store_len_cfg              = '0;
+    store_len_cfg.mode         = MODE_BIST;
+    store_len_cfg.pattern_last = 8'd255;
+    otp_rvalid                 = 1'b0;
+    consumer_enable            = 1'b0;
     clear_counts();
     build_image(16);
     apply_reset(5);
@@ -1290,15 +1303,15 @@ module tb_store;
     override_tests();
 
     // A start in manufacturing mode reads nothing
-    access_store_len.mode = MODE_MFG;
-    read_count            = 0;
+    store_len_cfg.mode = MODE_MFG;
+    read_count         = 0;
     send_start(0, 3);
     consumer_enable = 1'b0;
     settle(100);
     if (read_count != 0 || store_guard_state != STORE_IDLE) begin
       report_error("manufacturing start read from OTP");
     end
-    access_store_len.mode = MODE_BIST;
+    store_len_cfg.mode = MODE_BIST;
 
     settle(10);
     $display("%0d OTP reads", read_count);
