@@ -67,7 +67,8 @@ Record fetch
 
 A start in manufacturing mode (``cfg_len_t.mode``) is ignored, so such a run
 reads nothing and ``header_ok`` stays 0. On ``seq_store_t.start`` in BIST
-mode we latch ``last_index``, read the header at 0x0000
+mode we latch ``last_index`` from the configuration's ``interval_last``,
+which the run lock holds for the whole run, read the header at 0x0000
 and check magic, version and a record count above ``last_index``. Then
 records ``first_index`` to ``last_index`` are read in order, word 0 to word
 11 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
@@ -77,11 +78,13 @@ counter of its own and the index check compares against the tag.
 The staging buffer has two stages of one ``record_t`` each, in flops. A
 stage becomes busy when word 0 of a record is requested for it and valid when
 word 11 has been written without an error. The stage under the head pointer
-is presented in three parts: ``store_seq_t.head`` carries the fields that the
-sequencer and the guard read (``record_head_t``, with the test-point word
-``tp_word`` from bits [15:0] of word 11), while the seed goes straight to
-``uvl_prpg`` on ``store_prpg_seed`` and the mask base to ``uvl_xmask`` on
-``store_xmask_base``. All three hold until ``release_stage`` frees the stage
+is presented in four parts. ``store_guard_record`` carries the fields that
+the guard reads (``record_head_t``, with the test-point word ``tp_word`` from
+bits [15:0] of word 11), ``store_seq_t.head`` only the capture setting, the
+low-toggle share and the test-point word that the sequencer reads
+(``record_seq_t``), the seed goes straight to ``uvl_prpg`` on
+``store_prpg_seed`` and the mask base to ``uvl_xmask`` on
+``store_xmask_base``. All of them hold until ``release_stage`` frees the stage
 and moves the pointer. Word 0 of the next record is requested only into a stage that is not
 busy, so with a slow consumer at most two records are ahead.
 
