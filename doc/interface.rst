@@ -1253,15 +1253,17 @@ quiesce cancel has ended. That is longer than the partition is clamped, which
 the exit never ends, so after an accepted ``START`` the bit stays 1 there
 until ``rst_n``.
 
-A fault of the sequencer can be detected some time before the self-check
-decides on the safe state, because the self-check first gives the exit its
-own bound. In that time ``STATUS.RUN_ACTIVE`` reads 1, because ``RESULT``
-still reads running, and ``STATUS.ERROR`` reads 1 from the cycle after the
-detection. ``STATUS.ISOLATED`` shows the sequencer's own report there, which
-the fault can have cleared while the partition is still quiesced and
-clamped. Software must therefore judge the partition by ``RESULT`` and
-``STATUS.ERROR`` in that time, not by ``STATUS.ISOLATED``, which reads 1
-again from the decision on.
+A fault of the sequencer can be detected up to 256 cycles before the
+self-check decides on the safe state, because the self-check first gives the
+exit its own bound. In that time ``STATUS.ERROR`` reads 1 from the cycle in
+which the error pair turns to ``(1, 0)``, and ``RESULT`` reads running or
+BIST fault, never pass or complete. ``STATUS.RUN_ACTIVE`` and
+``STATUS.ISOLATED`` show the sequencer's own report there, which the fault
+can have cleared while the partition is still quiesced and clamped. A
+sequencer stuck in idle, for example, ends the run in the guard's view, so
+``RESULT`` reads BIST fault and both bits read 0 until the decision. Software
+must therefore judge the partition by ``RESULT`` and ``STATUS.ERROR`` in that
+time. From the decision on, both bits read 1 until ``rst_n``.
 ``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
 shifted in, counted from 0. They are for progress display, and their values
 during a retry or re-run and after a run are not specified.
