@@ -66,6 +66,8 @@ enum CauseBit : uint32_t {
   kCauseRailsDisagree = 1u << 16,
   kCauseClkBLost = 1u << 17,
   kCauseAbortQuiesce = 1u << 18,
+  kCauseTestPoint = 1u << 19,
+  kCauseRunStatus = 1u << 20,
 };
 
 // SECDED (72,64)

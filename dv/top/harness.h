@@ -188,6 +188,8 @@ class Harness {
   // From here on, partition-side protocol checks and design assertions are
   // notes, and the safety invariants stay errors
   void mark_upset();
+  // Back to strict checks, for a run after rst_n has cleared the upset
+  void clear_upset() { upset_cycle_ = 0; }
   std::vector<std::string> signals_in(const std::string& scope);
 
   // Run helpers

@@ -13,7 +13,6 @@ namespace {
 
 constexpr uint32_t kTpEnableAddr = 0x030;
 constexpr uint32_t kTpAppliedAddr = 0x074;
-constexpr uint32_t kCauseTestPoint = 1u << 19;
 constexpr uint16_t kAllGroups = 0xFFFF;
 const char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
 const char kSeqState[] = "top.uvl_top.u_seq.state_q";
