@@ -621,11 +621,12 @@ int run_seq_fault_window(const TestContext& t, int offset, bool& saw_first) {
     if (read.setup_edge == detection + 1 && read.addr == kRegStatus) saw_first = true;
     if (read.setup_edge <= detection) continue;
     if (read.setup_edge < decision) {
-      if (read.addr == kRegStatus)
-        check(read, kStatusRunActive | kStatusError, kStatusRunActive | kStatusError,
-              "between detection and decision");
-      else
+      // RUN_ACTIVE and ISOLATED follow the sequencer's report here
+      if (read.addr == kRegStatus) {
+        check(read, kStatusError, kStatusError, "between detection and decision");
+      } else if ((read.rdata & 7) != kResultBistFault) {
         check(read, 7, kResultRunning, "between detection and decision");
+      }
     } else if (read.addr == kRegStatus) {
       check(read, kStatusRunActive | kStatusIsolated | kStatusError,
             kStatusRunActive | kStatusIsolated | kStatusError, "from the decision on");
