@@ -217,7 +217,15 @@ endef
 
 ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(MODEL_RESULTS) $(EXTRA_RESULTS)
 
-test: $(ALL_RESULTS)
+# Start order under make -j: the self-fault harnesses and the top harness are
+# the longest chains, then the slowest lines and unit builds. The rest follow
+# in list order.
+UNIT_SLOW_NAMES := guard store tap access
+TEST_ORDER := $(EXTRA_RESULTS) $(filter $(TOP_SLOW_TESTS:%=$(RESULTS)/top/%),$(TOP_RESULTS)) \
+  $(filter $(UNIT_SLOW_NAMES:%=$(RESULTS)/unit/%),$(UNIT_RESULTS)) $(MODEL_RESULTS) $(TOP_RESULTS) \
+  $(UNIT_RESULTS)
+
+test: $(TEST_ORDER)
 	$(call summarize,$(ALL_RESULTS))
 
 test-unit: $(UNIT_RESULTS)

@@ -27,10 +27,15 @@ SELFFAULT_OPT ?= -O2
 SELFFAULT_PARAMS_uvl_seq := --parameter SCAN_EN_PART_STAGES=1
 
 # Same harness sources and flags as the top build, with the unit's RTL, its
-# checker and its bind taken out and the instrumented netlist put in
+# checker and its bind taken out and the instrumented netlist put in.
+# The harness's own objects are the same in every unit's build, so ccache,
+# where installed, compiles them once.
+SELFFAULT_CCACHE := $(shell command -v ccache 2> /dev/null)
 SELFFAULT_VL_FLAGS := --cc --exe --build --top-module uvl_top $(SELFFAULT_OPT) --assert --vpi \
   --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "$(SELFFAULT_OPT) -std=c++17 -I$(ABS_ROOT)/dv/top -I$(ABS_ROOT)/dv/model"
+  -MAKEFLAGS OPT_FAST=$(SELFFAULT_OPT) -MAKEFLAGS OPT_GLOBAL=$(SELFFAULT_OPT) \
+  $(if $(SELFFAULT_CCACHE),-MAKEFLAGS OBJCACHE=ccache) \
+  -CFLAGS "-std=c++17 -I$(ABS_ROOT)/dv/top -I$(ABS_ROOT)/dv/model"
 
 .PHONY: self-fault self-fault-build self-fault-netlists
 
@@ -101,12 +106,15 @@ self-fault: $(SELFFAULT_BINS)
 EXTRA_RESULTS += $(RESULTS)/selffault/known $(RESULTS)/selffault/safety
 
 # One build for both results, so that parallel jobs do not build the same
-# harness twice at once
+# harness twice at once. The first unit builds alone, so that the other two
+# find the harness objects in ccache.
+SELFFAULT_SUBMAKE = --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD)
+
 $(RESULTS)/selffault-build: FORCE
 	@mkdir -p $(@D) $(SELFFAULT_BUILD)
-	@if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) ROOT=$(ABS_ROOT) BUILD=$(ABS_BUILD) \
-	    $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
-	    $(SELFFAULT_BUILD)/uvl_guard/obj/Vuvl_top \
+	@if { $(MAKE) $(SELFFAULT_SUBMAKE) $(SELFFAULT_BUILD)/uvl_misr/obj/Vuvl_top && \
+	      $(MAKE) $(SELFFAULT_SUBMAKE) $(SELFFAULT_BUILD)/uvl_seq/obj/Vuvl_top \
+	        $(SELFFAULT_BUILD)/uvl_guard/obj/Vuvl_top; } \
 	    > $(SELFFAULT_BUILD)/build.log 2>&1; then echo pass > $@; else echo no-build > $@; fi
 
 $(RESULTS)/selffault/%: $(RESULTS)/selffault-build FORCE

@@ -16,11 +16,18 @@ TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
 # --vpi and inject.vlt let the injection tests upset the design's flops by name
 # in this testbench build only.
 # The coverage flags leave counts for make coverage, one file per harness.
+# -O2 is set through OPT_FAST and OPT_GLOBAL, not CFLAGS, so that the model's
+# run-once code (constructors, coverage and VPI registration) keeps the empty
+# OPT_SLOW. At -O2 that code costs about 20 CPU seconds of every build.
+# ccache, where installed, serves the harness objects to a later build of a
+# changed design.
 VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user $(TOP_ROOT)/dv/coverage/scope.vlt
+TOP_CCACHE := $(shell command -v ccache 2> /dev/null)
+TOP_VL_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 $(if $(TOP_CCACHE),-MAKEFLAGS OBJCACHE=ccache)
 TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
                 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
-                $(VL_COVERAGE_FLAGS) \
-                -CFLAGS "-O2 -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
+                $(VL_COVERAGE_FLAGS) $(TOP_VL_OPT) \
+                -CFLAGS "-std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
 
 # Test list, "name seed" per line. A line without a seed gets an argument that
 # the runner refuses, so it fails instead of running with a default.
@@ -32,6 +39,17 @@ ifeq ($(strip $(TOP_TESTS)),)
 TOP_TEST_LINES := missing_test_list:1
 TOP_TESTS := missing_test_list
 endif
+# Lines of over 2.5 CPU seconds, longest first, which make test starts ahead
+# of the others so that a parallel run does not end on one of them
+TOP_SLOW_TESTS := diag_abort_rerun_l1 check_abort_every_cycle_diag tap_tck_slow tap_rst_n_held \
+                  tap_ownership_random_s91 partition_selftest tap_tck_40mhz \
+                  tap_ownership_random_s90 tap_rst_n_mid_access check_abort_every_cycle \
+                  tap_same_cycle_start selffault_reference check_capture_mfg mfg_capture_sweep \
+                  tap_trst_mid_access mfg_compressed_l200 check_abort_train_mfg tap_refusal diag_cost \
+                  probe_sequence_settings probe_sticky_tap_start wdog_minimum_writes \
+                  probe_sticky_parity probe_sticky_parity_mfg probe_sticky_train probe_sticky_toggle \
+                  probe_sticky_train_mfg probe_parity_idle deny_answer_at_bound check_abort_train \
+                  inject_onehot_sweep check_droop_train abort_retry_gap
 $(foreach line,$(TOP_TEST_LINES),$(eval \
   TOP_ARGS_$(firstword $(subst :, ,$(line))) := +test=$(firstword $(subst :, ,$(line))) \
     +seed=$(lastword $(subst :, ,$(line))) +verilator+seed+$(lastword $(subst :, ,$(line))) \
