@@ -217,13 +217,18 @@ endef
 
 ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(MODEL_RESULTS) $(EXTRA_RESULTS)
 
-# Start order under make -j: the self-fault harnesses and the top harness are
-# the longest chains, then the slowest lines and unit builds. The rest follow
-# in list order.
-UNIT_SLOW_NAMES := guard store tap access
-TEST_ORDER := $(EXTRA_RESULTS) $(filter $(TOP_SLOW_TESTS:%=$(RESULTS)/top/%),$(TOP_RESULTS)) \
-  $(filter $(UNIT_SLOW_NAMES:%=$(RESULTS)/unit/%),$(UNIT_RESULTS)) $(MODEL_RESULTS) $(TOP_RESULTS) \
-  $(UNIT_RESULTS)
+# Start order under make -j: the harness builds and the guard bench, then the
+# self-fault lists, the slowest unit benches and the top-level lines longest
+# first, then the rest in list order. .WAIT holds the runs until the builds are
+# done, because make puts a job whose build is still running behind all others.
+TEST_BUILDS := $(if $(TOP_BIN),$(RESULTS)/top-build) \
+  $(if $(filter $(RESULTS)/selffault/%,$(EXTRA_RESULTS)),$(RESULTS)/selffault-build) \
+  $(filter $(RESULTS)/unit/guard,$(UNIT_RESULTS))
+UNIT_SLOW_NAMES := store tap access
+TEST_ORDER := $(TEST_BUILDS) .WAIT $(EXTRA_RESULTS) \
+  $(foreach name,$(UNIT_SLOW_NAMES),$(filter $(RESULTS)/unit/$(name),$(UNIT_RESULTS))) \
+  $(foreach name,$(TOP_SLOW_TESTS),$(filter $(RESULTS)/top/$(name),$(TOP_RESULTS))) \
+  $(MODEL_RESULTS) $(TOP_RESULTS) $(UNIT_RESULTS)
 
 test: $(TEST_ORDER)
 	$(call summarize,$(ALL_RESULTS))
