@@ -19,6 +19,7 @@ module uvl_guard
     input cmd_t                         access_unit_cmd,
     input seq_guard_t                   seq_guard_events,
     input seq_state_e                   seq_guard_state,
+    input status_t                      seq_access_status,
     input seq_unload_t                  seq_unload_tag,
     input seq_prpg_t                    seq_prpg_ctrl,
     input record_head_t                 store_guard_record,
@@ -72,6 +73,7 @@ module uvl_guard
   logic                  health_otp_bad_header_q;
   logic                  health_record_index_error_q;
   logic                  health_test_point_error_q;
+  logic                  health_run_status_error_q;
   logic                  health_onehot_error_inv_q;
   logic                  health_prpg_parity_error_inv_q;
   logic                  health_misr_parity_error_inv_q;
@@ -80,6 +82,7 @@ module uvl_guard
   logic                  health_otp_bad_header_inv_q;
   logic                  health_record_index_error_inv_q;
   logic                  health_test_point_error_inv_q;
+  logic                  health_run_status_error_inv_q;
 
   // Counts
   logic                  count_error_q;
@@ -95,6 +98,7 @@ module uvl_guard
   logic                  count_flush_seen_q;
   logic                  count_retry_wait_q;
   logic                  count_retry_pending_q;
+  logic                  count_tp_commit_edge;
 
   // Run state
   logic                  log_run_start;
@@ -172,6 +176,8 @@ module uvl_guard
       .store_guard_record             (store_guard_record),
       .seq_guard_events               (seq_guard_events),
       .guard_isol_force               (guard_isol_force),
+      .seq_access_status              (seq_access_status),
+      .count_tp_commit_edge           (count_tp_commit_edge),
       .access_unit_tp                 (access_unit_tp),
       .tp_en                          (tp_en),
       .tp_mode                        (tp_mode),
@@ -183,6 +189,7 @@ module uvl_guard
       .health_otp_bad_header_q        (health_otp_bad_header_q),
       .health_record_index_error_q    (health_record_index_error_q),
       .health_test_point_error_q      (health_test_point_error_q),
+      .health_run_status_error_q      (health_run_status_error_q),
       .health_onehot_error_inv_q      (health_onehot_error_inv_q),
       .health_prpg_parity_error_inv_q (health_prpg_parity_error_inv_q),
       .health_misr_parity_error_inv_q (health_misr_parity_error_inv_q),
@@ -190,7 +197,8 @@ module uvl_guard
       .health_otp_uncorrectable_inv_q (health_otp_uncorrectable_inv_q),
       .health_otp_bad_header_inv_q    (health_otp_bad_header_inv_q),
       .health_record_index_error_inv_q(health_record_index_error_inv_q),
-      .health_test_point_error_inv_q  (health_test_point_error_inv_q)
+      .health_test_point_error_inv_q  (health_test_point_error_inv_q),
+      .health_run_status_error_inv_q  (health_run_status_error_inv_q)
   );
 
   uvl_guard_count u_count (
@@ -223,7 +231,8 @@ module uvl_guard
       .count_train_error_inv_q (count_train_error_inv_q),
       .count_flush_seen_q      (count_flush_seen_q),
       .count_retry_wait_q      (count_retry_wait_q),
-      .count_retry_pending_q   (count_retry_pending_q)
+      .count_retry_pending_q   (count_retry_pending_q),
+      .count_tp_commit_edge    (count_tp_commit_edge)
   );
 
   // Causes from the checks
@@ -243,6 +252,7 @@ module uvl_guard
     check_cause[CAUSE_CONFIG_PAIR]       = count_config_error_q | count_toggle_error_q;
     check_cause[CAUSE_CLKB_PHASE]        = health_phase_error_q;
     check_cause[CAUSE_TEST_POINT]        = health_test_point_error_q;
+    check_cause[CAUSE_RUN_STATUS]        = health_run_status_error_q;
   end
 
   // Complemented copies, low for a cause
@@ -264,6 +274,7 @@ module uvl_guard
     check_cause_inv[CAUSE_CONFIG_PAIR] = count_config_error_inv_q & count_toggle_error_inv_q;
     check_cause_inv[CAUSE_CLKB_PHASE] = health_phase_error_inv_q;
     check_cause_inv[CAUSE_TEST_POINT] = health_test_point_error_inv_q;
+    check_cause_inv[CAUSE_RUN_STATUS] = health_run_status_error_inv_q;
   end
 
   // Safe state

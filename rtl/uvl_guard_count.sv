@@ -46,7 +46,8 @@ module uvl_guard_count
     output logic count_train_error_inv_q,
     output logic count_flush_seen_q,
     output logic count_retry_wait_q,
-    output logic count_retry_pending_q
+    output logic count_retry_pending_q,
+    output logic count_tp_commit_edge
 );
 
   localparam int unsigned INTERVAL_COUNT_W = INTERVAL_W + 1;
@@ -346,6 +347,74 @@ module uvl_guard_count
       count_index_error_inv_q <= !count_index_bad;
     end
   end
+
+  // Commit edges of the test-point word
+  // tp_en may take a new word only one edge before the first shift edge of an
+  // interval's first window, which is the cycle in which the clock
+  // controller's shift pulse of that edge is registered here. We place those
+  // pulses ourselves: windows from the clock controller's capture starts,
+  // P and I from the complemented copy, and a retry or re-run from our own
+  // order. The sequencer's retry start only marks the end of the abandoned
+  // window, whose slot in flight can still shift, and it is taken only while
+  // our order is open. The flush window, window I*P, commits nothing.
+  logic [ PATTERN_COUNT_W-1:0] count_tp_window_q;
+  logic [INTERVAL_COUNT_W-1:0] count_tp_interval_q;
+  logic                        count_tp_first_q;
+  logic                        count_tp_retry_q;
+  logic                        count_tp_retry_taken_q;
+  logic                        count_tp_retry_commit;
+  logic                        count_tp_window_last;
+
+  assign count_tp_retry_commit = count_tp_retry_q & count_tp_retry_taken_q;
+  assign count_tp_window_last  = (count_tp_window_q + 1'b1) == count_patterns_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_tp_window_q      <= '0;
+      count_tp_interval_q    <= '0;
+      count_tp_first_q       <= 1'b0;
+      count_tp_retry_q       <= 1'b0;
+      count_tp_retry_taken_q <= 1'b0;
+    end else if (log_run_start) begin
+      count_tp_window_q      <= '0;
+      count_tp_interval_q    <= '0;
+      count_tp_first_q       <= 1'b1;
+      count_tp_retry_q       <= 1'b0;
+      count_tp_retry_taken_q <= 1'b0;
+    end else begin
+      if (log_retry_q) begin
+        count_tp_retry_q       <= 1'b1;
+        count_tp_retry_taken_q <= 1'b0;
+      end else if (count_shift_pulse_q && count_tp_retry_commit) begin
+        count_tp_retry_q       <= 1'b0;
+        count_tp_retry_taken_q <= 1'b0;
+      end else if (count_retry_start_q && count_tp_retry_q) begin
+        count_tp_retry_taken_q <= 1'b1;
+      end
+      if (count_shift_pulse_q) begin
+        count_tp_first_q <= 1'b0;
+        if (count_tp_retry_commit) begin
+          count_tp_window_q   <= '0;
+          count_tp_interval_q <= {1'b0, log_retry_interval_q};
+        end
+      end else if (count_capture_start_q) begin
+        count_tp_first_q <= 1'b1;
+        if (count_tp_window_last) begin
+          count_tp_window_q <= '0;
+          if (count_tp_interval_q != '1) begin
+            count_tp_interval_q <= count_tp_interval_q + 1'b1;
+          end
+        end else if (count_tp_window_q != '1) begin
+          count_tp_window_q <= count_tp_window_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign count_tp_commit_edge = count_shift_pulse_q
+                              & (count_tp_retry_commit
+                                 | (count_tp_first_q & (count_tp_window_q == '0)
+                                    & (count_tp_interval_q < count_intervals_q)));
 
   // Low-toggle selection and capture trains
   uvl_guard_stimulus u_stimulus (

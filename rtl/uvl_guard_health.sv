@@ -1,11 +1,12 @@
-// State encoding, parity, clock phase, OTP error and test-point checks
+// State encoding, parity, clock phase, OTP error, test-point and run status
+// checks
 //
 // Every input is registered once and checked in the next stage, so each
 // error flop sees one short cone, and each error flop has a complemented twin
 // that feeds the second error rail. The checks run whether or not a run is
-// active, because a broken state machine, a lost clk_b phase or a test point
-// left enabled (tp_en or tp_mode) matters to the partition in functional
-// operation as well.
+// active, because a broken state machine, a lost clk_b phase, a test point
+// left enabled (tp_en or tp_mode) or a run status that locks the register
+// file matters to the partition in functional operation as well.
 module uvl_guard_health
   import uvl_pkg::*;
 (
@@ -26,7 +27,9 @@ module uvl_guard_health
     input record_head_t                 store_guard_record,
     input seq_guard_t                   seq_guard_events,
     input guard_isol_t                  guard_isol_force,
+    input status_t                      seq_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         count_tp_commit_edge,
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
     input logic                         tp_mode,
@@ -39,6 +42,7 @@ module uvl_guard_health
     output logic health_otp_bad_header_q,
     output logic health_record_index_error_q,
     output logic health_test_point_error_q,
+    output logic health_run_status_error_q,
     output logic health_onehot_error_inv_q,
     output logic health_prpg_parity_error_inv_q,
     output logic health_misr_parity_error_inv_q,
@@ -46,7 +50,8 @@ module uvl_guard_health
     output logic health_otp_uncorrectable_inv_q,
     output logic health_otp_bad_header_inv_q,
     output logic health_record_index_error_inv_q,
-    output logic health_test_point_error_inv_q
+    output logic health_test_point_error_inv_q,
+    output logic health_run_status_error_inv_q
 );
 
   // Registered inputs
@@ -175,7 +180,42 @@ module uvl_guard_health
 
   assign health_tp_expected = health_tp_commit_q ? health_tp_source_q : ~health_tp_word_inv_q;
   assign health_tp_mismatch = health_tp_window_q && (health_tp_en_q != health_tp_expected);
-  assign health_tp_outside = !health_tp_window_q && (health_tp_en_q != '0);
+  assign health_tp_outside  = !health_tp_window_q && (health_tp_en_q != '0);
+
+  // Test-point word changes
+  // The port may change only at three edges: the commit edge of an interval's
+  // first window, which uvl_guard_count places from its own counts, the exit's
+  // first step, where the sequencer's state leaves the window and halt
+  // states, and the edge after force_safe rises, where the sequencer drops the
+  // word with rh_req. The change flop and the three edge flags all describe
+  // the same edge, the one before the registered cycle.
+  logic health_tp_change_q;
+  logic health_tp_hold_q;
+  logic health_tp_safe_d2_q;
+  logic health_tp_safe_d3_q;
+  logic health_tp_exit_edge;
+  logic health_tp_safe_edge;
+  logic health_tp_change_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_tp_change_q  <= 1'b0;
+      health_tp_hold_q    <= 1'b0;
+      health_tp_safe_d2_q <= 1'b0;
+      health_tp_safe_d3_q <= 1'b0;
+    end else begin
+      health_tp_change_q  <= tp_en != health_tp_en_q;
+      health_tp_hold_q    <= (health_seq_state_q & SeqWordStates) != '0;
+      health_tp_safe_d2_q <= health_tp_safe_q;
+      health_tp_safe_d3_q <= health_tp_safe_d2_q;
+    end
+  end
+
+  assign health_tp_exit_edge = health_tp_hold_q && ((health_seq_state_q & SeqWordStates) == '0);
+  assign health_tp_safe_edge = health_tp_safe_d2_q && !health_tp_safe_d3_q;
+  assign health_tp_change_bad = health_tp_change_q
+                              && !(count_tp_commit_edge || health_tp_exit_edge
+                                   || health_tp_safe_edge);
 
   // Test-point mode
   // uvl_occ loads tp_mode from the same next state as its state register, so
@@ -189,9 +229,48 @@ module uvl_guard_health
       health_test_point_error_q     <= 1'b0;
       health_test_point_error_inv_q <= 1'b1;
     end else begin
-      health_test_point_error_q <= health_tp_mismatch || health_tp_outside || health_tp_mode_error;
+      health_test_point_error_q <= health_tp_mismatch || health_tp_outside || health_tp_mode_error
+          || health_tp_change_bad;
       health_test_point_error_inv_q <= !(health_tp_mismatch || health_tp_outside
-          || health_tp_mode_error);
+          || health_tp_mode_error || health_tp_change_bad);
+    end
+  end
+
+  // Run status
+  // The sequencer reports its run to the register file from two flops of its
+  // own, each loaded with "next state not idle" at the edge that loads its
+  // state register, so both equal "state not idle" in every cycle. We compare
+  // them with the state's idle bit, in a run or not. A report stuck high with
+  // no run would lock the configuration and refuse START in silence. The error
+  // holds until rst_n, because a report that fails only in a run is not seen
+  // again once the run has ended, so LOG_CLEAR logs it again and START stays
+  // blocked.
+  localparam int unsigned SeqIdleBit = $clog2(SEQ_IDLE);
+
+  logic health_status_run_q;
+  logic health_status_busy_q;
+  logic health_run_status_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_status_run_q  <= 1'b0;
+      health_status_busy_q <= 1'b0;
+    end else begin
+      health_status_run_q  <= seq_access_status.run_active;
+      health_status_busy_q <= seq_access_status.isol_busy;
+    end
+  end
+
+  assign health_run_status_bad = (health_status_run_q == health_seq_state_q[SeqIdleBit])
+                               || (health_status_busy_q == health_seq_state_q[SeqIdleBit]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_run_status_error_q     <= 1'b0;
+      health_run_status_error_inv_q <= 1'b1;
+    end else begin
+      health_run_status_error_q     <= health_run_status_error_q || health_run_status_bad;
+      health_run_status_error_inv_q <= health_run_status_error_inv_q && !health_run_status_bad;
     end
   end
 

@@ -201,6 +201,7 @@ package uvl_pkg;
   localparam int unsigned CAUSE_CLKB_PHASE = 17;
   localparam int unsigned CAUSE_ABORT_EARLY = 18;
   localparam int unsigned CAUSE_TEST_POINT = 19;
+  localparam int unsigned CAUSE_RUN_STATUS = 20;
 
   // Register fields, laid out as the register map gives them. ID and VERSION
   // are package constants, and CAUSE, SIG_LO, SIG_HI, FIFO_POP, MFG_MASK_n,

@@ -318,6 +318,7 @@ module uvl_top
       .access_unit_tp      (access_unit_tp),
       .seq_guard_events    (seq_guard_events),
       .seq_guard_state     (seq_guard_state),
+      .seq_access_status   (seq_access_status),
       .seq_unload_tag      (seq_unload_tag),
       .seq_prpg_ctrl       (seq_prpg_ctrl),
       .store_guard_record  (store_guard_record),

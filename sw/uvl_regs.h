@@ -158,6 +158,7 @@
 #define UVL_CAUSE_CLKB_PHASE         (1u << 17)
 #define UVL_CAUSE_ABORT_EARLY        (1u << 18)
 #define UVL_CAUSE_TEST_POINT         (1u << 19)
+#define UVL_CAUSE_RUN_STATUS         (1u << 20)
 
 /* CLASS_LO/HI: interval n in bits [4(n%8)+2 : 4(n%8)] */
 #define UVL_CLASS_SHIFT(n)        (4u * ((n) & 7u))

@@ -185,6 +185,7 @@ module uvl_abort_formal
       .access_unit_cmd     (cmd_q),
       .seq_guard_events    (seq_guard_events),
       .seq_guard_state     (seq_guard_state),
+      .seq_access_status   (seq_access_status),
       .seq_unload_tag      (seq_unload_tag),
       .seq_prpg_ctrl       (seq_prpg_ctrl),
       .store_guard_record  (store_guard_record),

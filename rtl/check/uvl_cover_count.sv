@@ -19,8 +19,15 @@ module uvl_cover_count
     input seq_prpg_t                        seq_prpg_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                             count_toggle_error_q,
-    input logic                             count_train_error_q
+    input logic                             count_train_error_q,
+    input logic                             count_tp_retry_commit,
+    input logic                             count_tp_commit_edge
 );
+
+  // Test-point commit edge placed at a retry's or re-run's first shift
+  c_tp_retry_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      count_shift_pulse_q && count_tp_retry_commit && count_tp_commit_edge);
 
   // A stuck top index bit repeats records 0 to 7 from the ninth interval on
   c_index_repeat :

@@ -2,24 +2,31 @@
 module uvl_cover_health
   import uvl_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     // Only the mode is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                 access_unit_cfg,
+    input cfg_t                       access_unit_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [          3:0] health_onehot_ok,
-    input logic                 health_prpg_parity_diff_q,
-    input logic                 health_misr_parity_q,
-    input logic                 health_tp_commit_q,
-    input logic                 health_tp_window_q,
-    input logic                 health_tp_safe_q,
-    input logic [TP_GROUPS-1:0] health_tp_source_q,
-    input logic [TP_GROUPS-1:0] health_tp_word_inv_q,
-    input logic                 health_tp_mismatch,
-    input logic                 health_tp_outside,
-    input logic                 health_tp_mode_q,
-    input logic                 health_tp_mode_error
+    input logic       [          3:0] health_onehot_ok,
+    input seq_state_e                 health_seq_state_q,
+    input logic                       health_tp_change_q,
+    input logic                       count_tp_commit_edge,
+    input logic                       health_tp_exit_edge,
+    input logic                       health_tp_safe_edge,
+    input logic                       health_tp_change_bad,
+    input logic                       health_run_status_bad,
+    input logic                       health_prpg_parity_diff_q,
+    input logic                       health_misr_parity_q,
+    input logic                       health_tp_commit_q,
+    input logic                       health_tp_window_q,
+    input logic                       health_tp_safe_q,
+    input logic       [TP_GROUPS-1:0] health_tp_source_q,
+    input logic       [TP_GROUPS-1:0] health_tp_word_inv_q,
+    input logic                       health_tp_mismatch,
+    input logic                       health_tp_outside,
+    input logic                       health_tp_mode_q,
+    input logic                       health_tp_mode_error
 );
 
   // Upsets seen by the health checks, one per checked unit
@@ -60,6 +67,24 @@ module uvl_cover_health
   c_tp_clear_safe :
   cover property (@(posedge clk) disable iff (!rst_n)
       tp_copy_held && health_tp_window_q && health_tp_safe_q);
+
+  // Test-point word changes at each of the three edges, and at another edge
+  c_tp_change_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_q && count_tp_commit_edge);
+  c_tp_change_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_q && health_tp_exit_edge);
+  c_tp_change_safe :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_q && health_tp_safe_edge);
+  c_tp_change_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_bad);
+
+  // Run status that differs from the sequencer's state, with no run and in one
+  c_run_status_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      health_run_status_bad && (health_seq_state_q == SEQ_IDLE));
+  c_run_status_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      health_run_status_bad && (health_seq_state_q != SEQ_IDLE));
 
   // Test-point mode low in TEST or CAPTURE, and high in any other state
   c_tp_mode_low_in_test :

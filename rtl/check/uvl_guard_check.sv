@@ -20,6 +20,7 @@ module uvl_guard_check
     input isol_guard_t                  isol_guard_status,
     input log_t                         guard_access_log,
     input record_head_t                 store_guard_record,
+    input status_t                      seq_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
@@ -378,12 +379,51 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_mode_bad |-> ##3 guard_access_log.cause[CAUSE_TEST_POINT]);
 
+  // A change of the word at an edge that the guard places itself is cause 19
+  // as well, so a rise of the cause needs a bad word, a bad mode or a change.
+  logic [TP_GROUPS-1:0] tp_en_prev_q;
+  logic                 tp_change;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_en_prev_q <= '0;
+    end else begin
+      tp_en_prev_q <= tp_en;
+    end
+  end
+
+  assign tp_change = tp_en != tp_en_prev_q;
+
   a_test_point_cause_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       guard_access_log.cause[CAUSE_TEST_POINT]
   ) |-> $past(
-      tp_bad || tp_mode_bad, 3
+      tp_bad || tp_mode_bad || tp_change, 3
   ));
+
+  // Run status
+  // Both bits that the sequencer reports to the register file equal "state not
+  // idle" in every cycle. Any difference is cause 20 three cycles later, the
+  // cause needs one, and its check flop holds until rst_n.
+  logic run_status_bad;
+
+  assign run_status_bad = (seq_access_status.run_active == seq_guard_state[0])
+                       || (seq_access_status.isol_busy == seq_guard_state[0]);
+
+  a_run_status_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_status_bad |-> ##3 guard_access_log.cause[CAUSE_RUN_STATUS]);
+
+  a_run_status_cause_needs_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      check_cause[CAUSE_RUN_STATUS]
+  ) |-> $past(
+      run_status_bad, 2
+  ));
+
+  a_run_status_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_cause[CAUSE_RUN_STATUS] |=> check_cause[CAUSE_RUN_STATUS]);
 
   // Low-toggle and train checks
   // Each error is kept true and complemented, holds until rst_n and is in

@@ -98,6 +98,20 @@ module tb_guard;
   assign tp_mode = tp_mode_forced ? tp_mode_level
                                   : (occ_state == OCC_TEST) || (occ_state == OCC_CAPTURE);
 
+  // Run status as the sequencer reports it to the register file: both bits
+  // are "state not idle", from flops loaded with the state register. A case
+  // can hold either bit at a level.
+  status_t access_status;
+  bit      status_stuck_run = 1'b0;
+  bit      status_stuck_busy = 1'b0;
+  logic    status_stuck_level = 1'b0;
+
+  always_comb begin
+    access_status            = '0;
+    access_status.run_active = status_stuck_run ? status_stuck_level : !seq_state[0];
+    access_status.isol_busy  = status_stuck_busy ? status_stuck_level : !seq_state[0];
+  end
+
   uvl_guard u_guard (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -106,6 +120,7 @@ module tb_guard;
       .access_unit_cmd     (cmd),
       .seq_guard_events    (seq_events),
       .seq_guard_state     (seq_state),
+      .seq_access_status   (access_status),
       .seq_unload_tag      (unload),
       .seq_prpg_ctrl       (prpg_ctrl),
       .store_guard_record  (record),
@@ -480,6 +495,23 @@ module tb_guard;
   bit                              tp_isol_first = 1'b0;
   bit                              tp_mode_glitch_armed = 1'b0;
 
+  // Test-point word changes at the wrong edge with the right word, the
+  // sequencer's commit strobe moved with it: before the first shift, at the
+  // second shift, in the flush window, at a shift of the window that a retry
+  // abandons, and at the second shift of a manufacturing run
+  typedef enum int {
+    TP_TIME_NONE,
+    TP_TIME_EARLY,
+    TP_TIME_LATE,
+    TP_TIME_FLUSH,
+    TP_TIME_ABANDONED
+  } tp_time_e;
+  tp_time_e tp_time_fault = TP_TIME_NONE;
+  int       tp_time_window = -1;
+  // Run status held at a level from this window on
+  int       status_fault_window = -1;
+  bit       status_fault_busy = 1'b0;
+
   typedef enum int {
     FAULT_NONE,
     FAULT_ABORT_WINDOWS,
@@ -669,6 +701,11 @@ module tb_guard;
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
       seq_events.progress     = 1'b1;
+      if (tp_time_fault == TP_TIME_EARLY && tp_time_window == int'(window)) begin
+        cause_cycle          = cycle + 1;
+        tp_port              = tp_words[record_interval];
+        seq_events.tp_commit = 1'b1;
+      end
       step();
 
       // The store frees this record's stage in the interval's first window
@@ -691,6 +728,13 @@ module tb_guard;
       steps(4);
     end
 
+    if (status_fault_window == int'(window)) begin
+      cause_cycle        = cycle + 1;
+      status_stuck_level = 1'b0;
+      status_stuck_run   = !status_fault_busy;
+      status_stuck_busy  = status_fault_busy;
+    end
+
     // Unload tag of the first shift
     if (unload_valid) begin
       unload.sample = 1'b1;
@@ -711,7 +755,19 @@ module tb_guard;
       occ_events.shift_pulse = 1'b1;
       seq_events.progress    = 1'b1;
       if (toggle_model) drive_ring_step(plan, window, shift);
-      if (shift == 0 && loads && pattern == 0) begin
+      if (tp_time_window == int'(window) && shift == 0
+          && (tp_time_fault == TP_TIME_FLUSH) && !loads) begin
+        cause_cycle          = cycle + 1;
+        record.tp_word       = tp_port ^ TP_GROUPS'(16'h8001);
+        tp_port              = record.tp_word;
+        seq_events.tp_commit = 1'b1;
+      end
+      if (tp_time_fault == TP_TIME_LATE && tp_time_window == int'(window) && shift == 1
+          && loads && pattern == 0) begin
+        cause_cycle = cycle + 1;
+      end
+      if (shift == ((tp_time_fault == TP_TIME_LATE && tp_time_window == int'(window)) ? 1 : 0)
+          && loads && pattern == 0) begin
         if (tp_commit_flip != '0) cause_cycle = cycle + 1;
         tp_port              = tp_words[record_interval] ^ tp_commit_flip;
         seq_events.tp_commit = 1'b1;
@@ -957,9 +1013,19 @@ module tb_guard;
         end
         // Window cut short at a slot boundary, then the retry's first window
         cut_shifts = $urandom_range(0, plan.shift_len - 1);
+        if (tp_time_fault == TP_TIME_ABANDONED && cut_shifts == 0) cut_shifts = 1;
         for (int unsigned shift = 0; shift < cut_shifts; shift++) begin
           occ_events.shift_pulse = 1'b1;
           seq_events.progress    = 1'b1;
+          if (tp_time_fault == TP_TIME_ABANDONED && shift == 0) begin
+            // The retried interval's word, shown at a shift of the abandoned
+            // window instead of the retry's first shift
+            tp_time_fault        = TP_TIME_NONE;
+            cause_cycle          = cycle + 1;
+            record.tp_word       = tp_words[retry_interval_seen];
+            tp_port              = record.tp_word;
+            seq_events.tp_commit = 1'b1;
+          end
           steps(2);
         end
         if (abort_before_retry_start) begin
@@ -1578,7 +1644,8 @@ module tb_guard;
     MFG_SHORT_FLUSH,
     MFG_TP_MISMATCH,
     MFG_TOGGLE_HOLD,
-    MFG_TRAIN_EXTRA
+    MFG_TRAIN_EXTRA,
+    MFG_TP_LATE
   } mfg_fault_e;
 
   task automatic manufacturing_case(input string name, input int unsigned intervals,
@@ -1592,7 +1659,7 @@ module tb_guard;
     if (fault == MFG_EXTRA_WINDOW) windows++;
     if (fault == MFG_MISSING_WINDOW) windows--;
     fault_expected = fault != MFG_CLEAN;
-    fault_cause = CAUSE_W'(1) << (fault == MFG_TP_MISMATCH ? CAUSE_TEST_POINT
+    fault_cause = CAUSE_W'(1) << ((fault == MFG_TP_MISMATCH || fault == MFG_TP_LATE) ? CAUSE_TEST_POINT
                                 : fault == MFG_TOGGLE_HOLD ? CAUSE_CONFIG_PAIR : CAUSE_COUNT);
     set_config(intervals, patterns, SHIFT_LEN_W'(shift_len), 3, 1'b1);
     tp_register     = tp_enable ? (TP_GROUPS'($urandom) | TP_GROUPS'(1)) : '0;
@@ -1628,7 +1695,8 @@ module tb_guard;
         end
         // TP_ENABLE is committed at every interval's first shift, and the
         // mismatch fault commits a word with one bit changed in interval 1
-        if (tp_enable && shift == 0 && window % patterns == 0 && window < intervals * patterns)
+        if (tp_enable && shift == ((fault == MFG_TP_LATE && window == 0) ? 1 : 0)
+            && window % patterns == 0 && window < intervals * patterns)
         begin
           tp_port = tp_register;
           if (fault == MFG_TP_MISMATCH && window == patterns) tp_port[3] = ~tp_port[3];
@@ -2376,6 +2444,205 @@ module tb_guard;
     apply_reset(3);
   endtask
 
+  // Test-point change time (cause 19) and run status (cause 20)
+  // Each fault case checks the cause in both copies of the cause path (the
+  // log's and the complemented second copy) and prints the cycles from the
+  // faulty cycle to the cause in the log and to exit_run.
+  longint unsigned cause_logged_cycle;
+  int              cause_watch = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && cause_watch >= 0 && guard_log.cause[cause_watch] && cause_logged_cycle == 0) begin
+      cause_logged_cycle <= cycle + 1;
+    end
+  end
+
+  task automatic expect_cause_copies(input string name, input int unsigned cause_bit);
+    expect_true(
+        u_guard.u_log.log_cause_q[cause_bit] && !u_guard.u_shadow.shadow_cause_inv_q[cause_bit],
+        $sformatf(
+        "%s: cause %0d in the log 0x%08h and the second copy 0x%08h",
+        name,
+        cause_bit,
+        u_guard.u_log.log_cause_q,
+        ~u_guard.u_shadow.shadow_cause_inv_q
+        ));
+  endtask
+
+  task automatic watch_cause(input int unsigned cause_bit);
+    cause_watch        = int'(cause_bit);
+    cause_logged_cycle = 0;
+  endtask
+
+  // A run with a test-point change at the wrong edge: cause 19 alone, the exit
+  // within ExitLatencyMax cycles
+  task automatic tp_time_case(input string name, input plan_t plan, input tp_time_e fault,
+                              input int window);
+    tp_time_fault  = fault;
+    tp_time_window = window;
+    clear_monitor();
+    watch_cause(CAUSE_TEST_POINT);
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    tp_time_fault  = TP_TIME_NONE;
+    tp_time_window = -1;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && (guard_log.cause & ~CAUSE_W'(1)) == (CAUSE_W'(1) << CAUSE_TEST_POINT)
+ && guard_log.cause[CAUSE_MISMATCH] == (fault == TP_TIME_ABANDONED) && safe_err_p
+                && !safe_err_n && guard_log.error,
+        $sformatf(
+        "%s: result %0d cause 0x%08h pair (%0b, %0b)",
+        name,
+        guard_log.result,
+        guard_log.cause,
+        safe_err_p,
+        safe_err_n
+        ));
+    expect_cause_copies(name, CAUSE_TEST_POINT);
+    expect_true(
+        exit_seen && exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
+        "%s: exit_run %0b, %0d cycles after the change", name, exit_seen, exit_cycle - cause_cycle
+        ));
+    expect_true(
+        cause_logged_cycle != 0 && cause_logged_cycle - cause_cycle <= 3, $sformatf(
+        "%s: cause logged %0d cycles after the change", name, cause_logged_cycle - cause_cycle));
+    $display("%s: cause 19 logged %0d cycles and exit_run %0d cycles after the change", name,
+             cause_logged_cycle - cause_cycle, exit_cycle - cause_cycle);
+    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    cause_watch = -1;
+    clear_log();
+  endtask
+
+  // Run status held at 1 with no run (the self-fault campaign's entry_q into
+  // seq_access_status stuck at 1) or a glitch of one cycle. Logged with no exit
+  // and no forced state, held through LOG_CLEAR until rst_n.
+  task automatic run_status_idle_case(input string name, input bit busy, input bit held);
+    clear_monitor();
+    step();
+    watch_cause(CAUSE_RUN_STATUS);
+    cause_cycle        = cycle + 1;
+    status_stuck_level = 1'b1;
+    status_stuck_run   = !busy;
+    status_stuck_busy  = busy;
+    step();
+    if (!held) begin
+      status_stuck_run  = 1'b0;
+      status_stuck_busy = 1'b0;
+    end
+    steps(8);
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_RUN_STATUS) && safe_err_p
+                && !safe_err_n && guard_log.error,
+        $sformatf(
+        "%s: result %0d cause 0x%08h pair (%0b, %0b)",
+        name,
+        guard_log.result,
+        guard_log.cause,
+        safe_err_p,
+        safe_err_n
+        ));
+    expect_cause_copies(name, CAUSE_RUN_STATUS);
+    expect_true(u_guard.check_cause[CAUSE_RUN_STATUS] && !u_guard.check_cause_inv[CAUSE_RUN_STATUS],
+                $sformatf("%s: check flop and its complemented twin set", name));
+    expect_true(
+        cause_logged_cycle != 0 && cause_logged_cycle - cause_cycle <= 3, $sformatf(
+        "%s: cause logged %0d cycles after the fault", name, cause_logged_cycle - cause_cycle));
+    $display("%s: cause 20 logged %0d cycles after the fault", name,
+             cause_logged_cycle - cause_cycle);
+    steps(int'(HandoffBound));
+    expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    status_stuck_run  = 1'b0;
+    status_stuck_busy = 1'b0;
+    cause_watch       = -1;
+    sticky_cause      = CAUSE_RUN_STATUS;
+    clear_log();
+    sticky_cause = -1;
+    expect_cause_copies($sformatf("%s, after LOG_CLEAR", name), CAUSE_RUN_STATUS);
+    apply_reset(3);
+    expect_true(
+        guard_log.result == RESULT_NONE && guard_log.cause == '0 && !safe_err_p && safe_err_n,
+        $sformatf("%s: rst_n clears the cause", name));
+  endtask
+
+  // A report that drops to 0 in the windows: cause 20 and the exit, held
+  // after the run through LOG_CLEAR until rst_n
+  task automatic run_status_run_case(input string name, input bit busy);
+    status_fault_window = 3;
+    status_fault_busy   = busy;
+    clear_monitor();
+    watch_cause(CAUSE_RUN_STATUS);
+    run_plan(clean_plan(4, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    status_fault_window = -1;
+    status_stuck_run    = 1'b0;
+    status_stuck_busy   = 1'b0;
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_RUN_STATUS) && safe_err_p
+                && !safe_err_n,
+        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_cause_copies(name, CAUSE_RUN_STATUS);
+    expect_true(
+        exit_seen && exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
+        "%s: exit_run %0b, %0d cycles after the fault", name, exit_seen, exit_cycle - cause_cycle));
+    $display("%s: cause 20 logged %0d cycles and exit_run %0d cycles after the fault", name,
+             cause_logged_cycle - cause_cycle, exit_cycle - cause_cycle);
+    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    cause_watch  = -1;
+    sticky_cause = CAUSE_RUN_STATUS;
+    clear_log();
+    sticky_cause = -1;
+    apply_reset(3);
+  endtask
+
+  task automatic tp_time_and_status_cases();
+    plan_t plan;
+    // Distinct words, so every commit changes the port
+    tp_enable      = 1'b1;
+    tp_words_given = 1'b1;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      tp_words[i] = TP_GROUPS'(16'h1111 * (i % 15 + 1)) ^ TP_GROUPS'(i << 12);
+    end
+
+    // Fault-free: commits at each interval's first shift, in retries, a
+    // re-run, one-pattern intervals and a re-run after the flush, and the
+    // clears at the exit
+    run_and_check("tp change time: clean run", clean_plan(4, 2, 3));
+    plan             = clean_plan(4, 3, 2);
+    plan.retry_limit = 2;
+    plan.diag_enable = 1'b1;
+    plan.mismatch[1] = 4'b0011;
+    plan.mismatch[2] = 4'b0111;
+    run_and_check("tp change time: retries and a re-run", plan);
+    plan             = clean_plan(3, 1, 2);
+    plan.retry_limit = 1;
+    plan.diag_enable = 1'b1;
+    plan.mismatch[2] = 4'b0011;
+    run_and_check("tp change time: P = 1, retry and re-run of the last interval", plan);
+    train_cut_case("tp change time: abort in a train", FAULT_ABORT_WINDOWS, RESULT_ABORTED,
+                   CAUSE_ABORT);
+    manufacturing_case("tp change time: manufacturing run", 3, 2, 3, MFG_CLEAN);
+
+    // The right word at the wrong edge
+    tp_time_case("tp change before the first shift", clean_plan(4, 2, 3), TP_TIME_EARLY, 4);
+    tp_time_case("tp change at the second shift", clean_plan(4, 2, 3), TP_TIME_LATE, 2);
+    tp_time_case("tp change in the flush window", clean_plan(3, 2, 3), TP_TIME_FLUSH, 6);
+    plan             = clean_plan(4, 3, 4);
+    plan.retry_limit = 1;
+    plan.mismatch[1] = 4'b0001;
+    tp_time_case("tp change in the window a retry abandons", plan, TP_TIME_ABANDONED, -1);
+    manufacturing_case("tp change at the second shift of a manufacturing run", 2, 3, 4,
+                       MFG_TP_LATE);
+    tp_words_given = 1'b0;
+    tp_enable      = 1'b0;
+
+    // Run status against the sequencer's state
+    run_status_idle_case("run status stuck at 1 with no run", 1'b1, 1'b1);
+    run_status_idle_case("run_active report high for one cycle with no run", 1'b0, 1'b0);
+    run_status_run_case("run_active report at 0 in a run", 1'b0);
+    run_status_run_case("isolated report at 0 in a run", 1'b1);
+  endtask
+
   function automatic plan_t random_plan();
     plan_t plan;
     plan = clean_plan($urandom_range(1, 16), $urandom_range(1, 3), $urandom_range(1, 5));
@@ -2697,6 +2964,8 @@ module tb_guard;
               CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
     tp_mode_idle_case("tp_mode stuck at 1 outside a run", 1'b1);
     tp_mode_idle_case("tp_mode high for one cycle outside a run", 1'b0);
+    tp_time_and_status_cases();
+    tp_enable        = 1'b1;
     tp_enable        = 1'b0;
 
     // Single stuck nodes on the compare valid, the log gate and the stop and
