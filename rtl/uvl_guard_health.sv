@@ -240,15 +240,14 @@ module uvl_guard_health
   // The sequencer reports its run to the register file from two flops of its
   // own, each loaded with "next state not idle" at the edge that loads its
   // state register, so both equal "state not idle" in every cycle. We compare
-  // them with the state's idle bit, in a run or not. A report stuck high with
+  // them with the state, in a run or not. A report stuck high with
   // no run would lock the configuration and refuse START in silence. The error
   // holds until rst_n, because a report that fails only in a run is not seen
   // again once the run has ended, so LOG_CLEAR logs it again and START stays
   // blocked.
-  localparam int unsigned SeqIdleBit = $clog2(SEQ_IDLE);
-
   logic health_status_run_q;
   logic health_status_busy_q;
+  logic health_status_expected;
   logic health_run_status_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,8 +260,9 @@ module uvl_guard_health
     end
   end
 
-  assign health_run_status_bad = (health_status_run_q == health_seq_state_q[SeqIdleBit])
-                               || (health_status_busy_q == health_seq_state_q[SeqIdleBit]);
+  assign health_status_expected = health_seq_state_q != SEQ_IDLE;
+  assign health_run_status_bad = (health_status_run_q != health_status_expected)
+                               || (health_status_busy_q != health_status_expected);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,13 +19,15 @@ reduction deep per stage.
    * - ``uvl_guard_compare``
      - expected signature registers and the two compare trees
    * - ``uvl_guard_count``
-     - shift, capture, compare and record-index counts, configuration pair
+     - shift, capture, compare and record-index counts, configuration pair,
+       commit edges of the test-point word
    * - ``uvl_guard_stimulus``
      - low-toggle selection and capture trains, inside ``uvl_guard_count``
    * - ``uvl_guard_watchdog``
      - four watchdogs, each a ``uvl_guard_timer``
    * - ``uvl_guard_health``
-     - one-hot states, PRPG and MISR parity, ``clk_b`` phase, OTP errors
+     - one-hot states, PRPG and MISR parity, ``clk_b`` phase, OTP errors,
+       test points, run status
    * - ``uvl_guard_log``
      - run tracking, retry policy, diagnostic re-run order, classification and
        log
@@ -324,6 +326,50 @@ clears ``tp_en`` one edge after ``force_safe``, without waiting for its own
 exit, and the copy clears on the same edge, so a sequencer that never reaches
 its exit still leaves a partition with no test point enabled.
 
+The port may also change only at three edges: the commit edge of an
+interval's first window, the exit's first step and the edge at which the
+sequencer drops the word after ``force_safe``. A change at any other edge is
+cause 19 as well, even with the right word. The commit strobe cannot place the
+commit edge, because a sequencer fault that moves the change moves the strobe
+with it, and the copy above then follows. ``uvl_guard_count`` therefore places
+the commit edges itself, as the registered shift pulses of ``uvl_occ`` that
+open an interval's first window:
+
+* A run starts with window 0 of interval 0, and the first shift pulse after
+  ``START`` or after a ``capture_start`` of ``uvl_occ`` opens a window.
+* Each ``capture_start`` counts one window, and ``P`` windows (from the
+  complemented copy) make one interval. Window 0 of intervals 0 to ``I - 1``
+  is a commit window. Window 0 of interval ``I`` is the flush window, which
+  keeps the last word.
+* A retry or re-run is taken from our own order. The sequencer takes it at its
+  next slot boundary, and the slot it decided before can still shift, so the
+  abandoned window's pulses are placed as above (a retry order that meets a
+  commit edge may come before or after it). Once our order is open, the
+  sequencer's ``retry_start`` marks the end of the abandoned window, and the
+  next shift pulse opens window 0 of the retried interval, which is a commit
+  window again. ``retry_start`` alone moves no change: a stray one only lets
+  the next shift pulse after our order pass, and a lost one makes the retry's
+  real commit a fault.
+
+The exit edge is the one at which the registered sequencer state leaves the
+window and halt states, which is where the sequencer's word flop clears, and
+the safe edge is the one after the first ``force_safe`` cycle. In a run
+without faults the word therefore changes only at edges that we allow, with
+retries, re-runs, record and override waits, droop pauses (which hold back a
+slot decision, never a decided shift), a manufacturing run (which commits the
+same ``TP_ENABLE`` at every interval) and an abort between launch and capture
+(no shift follows, the word is dropped at the exit's first step). The change
+is registered with the port, so the fault is cause 19 in both copies three
+cycles after the port showed it, like a wrong word, and ``exit_run`` rises
+with the log.
+
+For example, a sequencer whose commit comes at the last capture slot of the
+interval before, with the right word, changes the port in a cycle with no
+shift pulse, and cause 19 is logged three cycles later. One that commits at
+the second shift of the window fails at that shift, because only the first
+shift pulse after a capture counts. A commit in the flush window fails
+because our interval count has reached ``I``.
+
 ``tp_mode`` is checked beside the word. We register it with the clock
 controller's state and compare it with "the state is TEST or CAPTURE" in every
 cycle, in a run or not. uvl_occ loads both flops from the same next state, so
@@ -333,6 +379,34 @@ raises it, before a capture could turn the missing test points into a
 partition fail. Stuck at 1 while the clocks are functional, it is logged
 outside a run and blocks ``START``, and it comes back after every
 ``LOG_CLEAR`` until the fault is gone.
+
+Run status
+^^^^^^^^^^
+
+The sequencer reports its run to the register file on
+``seq_access_status.run_active`` and ``seq_access_status.isol_busy``, which
+lock the configuration and refuse ``START``. Each is a flop that loads "next
+state not idle" at the edge that loads the state register, so in a healthy
+block both equal "state not idle" in every cycle. ``uvl_guard_health``
+registers both bits with ``seq_guard_state`` and compares each with "state
+other than ``SEQ_IDLE``" in every cycle, in a run and outside it. A state
+with an extra hot bit is compared as the value it holds, so an upset that
+adds the idle bit to a window state is cause 11 alone, while one that adds a
+bit to the idle state, which the sequencer still reports as idle, is cause 11
+and cause 20. A difference is cause
+20 in both copies of the cause path, three cycles after the faulty cycle, and
+in a run ``exit_run`` follows with the log, so ``rh_req`` comes as for an abort
+at the same point. For example, the self-fault campaign's ``entry_q`` into
+``seq_access_status`` stuck at 1 no longer leaves the block refusing every
+write with no error: with no run it is logged as a BIST fault with cause 20
+and the error pair set, no exit and no forced state.
+
+The error flop and its complemented twin hold until ``rst_n``, like the
+train and selection checks. A report that fails only in a run (stuck at 0,
+say) matches the state again once the run has ended, and ``LOG_CLEAR`` would
+otherwise let the next ``START`` run a block whose run lock is broken. After
+the fault ``LOG_CLEAR`` logs cause 20 again and ``START`` stays blocked until
+the reset.
 
 Classification and retry
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -466,8 +540,8 @@ because whatever the cause flops hold in that cycle was logged before the
 clear. The error flop then loads the reduction of the rail's cause flop
 inputs (``rail_cause_d``) instead of a plain ``(0, 1)``, so it takes exactly
 the causes that the log's ``CAUSE`` register loads at the same edge. A check
-that holds its flag, such as the compactor parity, train or selection check,
-or a ``tp_mode`` stuck at 1, therefore keeps the pair at ``(1, 0)`` in every
+that holds its flag, such as the compactor parity, train, selection or run
+status check, or a ``tp_mode`` stuck at 1, therefore keeps the pair at ``(1, 0)`` in every
 cycle. A plain clear would let the pair read ``(0, 1)`` for the one cycle
 until the cause flops had taken the cause again, and a safety manager that
 sampled it then would see no error. The extra term is one OR (rail A) or AND
@@ -672,6 +746,10 @@ Choices where the specification is silent
 * The guard's view of the windows for ``tp_en`` needs both the sequencer's
   state and the isolation unit's active state, so a word left on the port
   once either has moved on is cause 19.
+* A ``tp_en`` change at an edge we do not allow is cause 19 for the cycle in
+  which it is seen, like the other test-point checks, so ``LOG_CLEAR`` clears
+  it once the fault has gone. The run status check (cause 20) holds its cause
+  until ``rst_n``.
 * An ``ABORT`` before every port is known to have accepted is held until the
   isolation unit either cancels the quiesce (cause 18) or raises the handoff
   request (cause 1), because an abort that meets the last accept in the

@@ -407,8 +407,8 @@ module uvl_guard_check
   // cause needs one, and its check flop holds until rst_n.
   logic run_status_bad;
 
-  assign run_status_bad = (seq_access_status.run_active == seq_guard_state[0])
-                       || (seq_access_status.isol_busy == seq_guard_state[0]);
+  assign run_status_bad = (seq_access_status.run_active != (seq_guard_state != SEQ_IDLE))
+                       || (seq_access_status.isol_busy != (seq_guard_state != SEQ_IDLE));
 
   a_run_status_logged :
   assert property (@(posedge clk) disable iff (!rst_n)

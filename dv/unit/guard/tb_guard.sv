@@ -108,8 +108,8 @@ module tb_guard;
 
   always_comb begin
     access_status            = '0;
-    access_status.run_active = status_stuck_run ? status_stuck_level : !seq_state[0];
-    access_status.isol_busy  = status_stuck_busy ? status_stuck_level : !seq_state[0];
+    access_status.run_active = status_stuck_run ? status_stuck_level : seq_state != SEQ_IDLE;
+    access_status.isol_busy  = status_stuck_busy ? status_stuck_level : seq_state != SEQ_IDLE;
   end
 
   uvl_guard u_guard (
