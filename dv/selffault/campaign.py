@@ -13,7 +13,6 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 BATCH = 8
-SETTLE_LIMIT = 4
 RUN_ARGS = ['+test=selffault', '+seed=1', '+verilator+seed+1', '+verilator+rand+reset+2']
 DETECTED = ('self-check', 'mismatch')
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -150,57 +149,69 @@ def recover(build, unit, guard, digest):
 
 
 def screen(build, unit, faults, digest, jobs):
-    """Faults whose unit outputs equal the fault-free run's at every clock
-    edge. The rest of the design then sees the fault-free run, so these
-    faults pass without a top-level run."""
+    """Faults whose unit outputs equal the fault-free run's at every recorded
+    clock edge. The rest of the design then sees the fault-free run, so these
+    faults pass without a top-level run. Returns the screened faults and the
+    reason the screen was refused, if it was."""
     folder = os.path.join(build, unit, 'runs')
     os.makedirs(folder, exist_ok=True)
     replay = os.path.join(build, unit, 'replay', 'Vuvl_selffault_replay')
     if not os.path.exists(replay):
-        print(f'{unit}: no replay build, every fault runs at the top level', flush=True)
-        return set()
+        return set(), f'{unit}: screen refused, there is no replay build'
+    reset_list = os.path.join(build, unit, 'reset-classes.txt')
+    if not os.path.exists(reset_list):
+        return set(), f'{unit}: screen refused, there is no list of the faults on a reset path'
+    reset = {int(line) for line in open(reset_list) if line.strip() and not line.startswith('#')}
 
-    # The fault-free run records the unit's inputs and outputs
+    # The fault-free run records the unit's flop state at its first clk edge
+    # and the unit's inputs and outputs at every clk edge
     trace = os.path.join(build, unit, f'fault-free-{digest}.trace')
     if not os.path.exists(trace):
         command = [os.path.join(build, unit, 'obj', 'Vuvl_top')] + RUN_ARGS + [
             '+selffault_fault=-2:0', f'+selffault_record={trace}.tmp']
         run = subprocess.run(command, cwd=folder, capture_output=True, text=True)
         if ' -2 0 passed ' not in run.stdout:
-            print(f'{unit}: the recording run did not pass, every fault runs at the top level', flush=True)
-            return set()
+            return set(), f'{unit}: screen refused, the recording run did not pass'
         os.replace(trace + '.tmp', trace)
+    edges = sum(1 for line in open(trace) if not line.startswith('state '))
 
+    # Every replay process first replays the fault-free netlist and refuses
+    # to screen unless it gives the recording at every edge
     def replay_batch(batch):
-        listing = os.path.join(folder, f'replay-{batch[0][0]}.list')
+        listing = os.path.join(folder, f'replay-{batch[0][0] if batch else "fault-free"}.list')
         with open(listing, 'w') as out:
             for fault in batch:
                 out.write(f'{fault[0]} {fault[1]} {fault[2]}\n')
         run = subprocess.run([replay, trace, listing], capture_output=True, text=True)
-        answer = {}
+        answer, refusal = {}, None
         for line in run.stdout.splitlines():
             fields = line.split()
-            if fields[:2] == ['replay', 'settle']:
-                answer['settle'] = int(fields[2])
-            elif fields[:1] == ['replay']:
-                answer[int(fields[1])] = fields[2]
-        return answer
+            if fields[:2] == ['replay', 'refused:']:
+                refusal = ' '.join(fields[2:])
+            elif fields[:2] == ['replay', 'fault-free']:
+                answer['fault-free'] = fields[2:] == ['same', str(edges)]
+            elif fields[:1] == ['replay'] and len(fields) == 4 and fields[2] == 'same' and fields[3] == str(edges):
+                answer[int(fields[1])] = 'same'
+        if run.returncode or not answer.get('fault-free'):
+            return None, refusal or f'the replay ended with status {run.returncode} ({run.stderr.strip()[-200:]})'
+        return answer, None
 
-    # The fault-free netlist must replay its own recording exactly once the
-    # top-level run's random power-up state is gone, which is within the
-    # first edges of the reset
-    check = replay_batch([(-1, -1, 0)])
-    if check.get(-1) != 'same' or check.get('settle', SETTLE_LIMIT + 1) > SETTLE_LIMIT:
-        print(f'{unit}: the fault-free replay differs from its recording after edge {SETTLE_LIMIT}, '
-              f'every fault runs at the top level', flush=True)
-        return set()
-    chunks = [faults[start:start + 64] for start in range(0, len(faults), 64)]
+    _, refusal = replay_batch([])
+    if refusal:
+        return set(), f'{unit}: screen refused, {refusal}'
+    candidates = [fault for fault in faults if fault[0] not in reset]
+    if len(candidates) < len(faults):
+        print(f'{unit}: {len(faults) - len(candidates)} faults on a reset path run at the top level', flush=True)
+    chunks = [candidates[start:start + 64] for start in range(0, len(candidates), 64)]
     same = set()
     with ThreadPoolExecutor(jobs) as pool:
-        for answer in pool.map(replay_batch, chunks):
-            same |= {index for index, verdict in answer.items() if verdict == 'same' and index != 'settle'}
-    print(f'{unit}: {len(same)} of {len(faults)} faults leave the unit outputs unchanged', flush=True)
-    return same
+        for answer, refusal in pool.map(replay_batch, chunks):
+            if refusal:
+                return set(), f'{unit}: screen refused, {refusal}'
+            same |= {index for index, verdict in answer.items() if verdict == 'same'}
+    print(f'{unit}: {len(same)} of {len(faults)} faults leave the unit outputs unchanged at all {edges} edges',
+          flush=True)
+    return same, None
 
 
 def running_elsewhere(build):
@@ -221,12 +232,19 @@ def run_faults(build, plan, guard, jobs, deadline, rng, use_screen=True):
     """Runs the planned faults that have no result yet, in random order, so
     that the faults run by the deadline are still a uniform sample."""
     work = []
+    problems = []
     busy = running_elsewhere(build)
     for unit, (faults, digest) in plan.items():
         done = read_results(result_path(build, unit, guard, digest))
         todo = [fault for fault in faults if fault[0] not in done and (unit, fault[0]) not in busy]
         if not guard and todo and use_screen:
-            same = screen(build, unit, todo, digest, jobs)
+            same, refusal = screen(build, unit, todo, digest, jobs)
+
+            # A refused screen is an error of the campaign, and every fault
+            # of the unit runs at the top level
+            if refusal:
+                print(refusal, flush=True)
+                problems.append(refusal)
 
             # A share of the screened faults still runs at the top level, to
             # check that the screen agrees with the full run
@@ -239,10 +257,11 @@ def run_faults(build, plan, guard, jobs, deadline, rng, use_screen=True):
                     if fault[0] in same:
                         results.write(f'{fault[0]}\tpassed\treplay: unit outputs as in the fault-free run\t\n')
             todo = [fault for fault in todo if fault[0] not in same]
+        elif not guard and todo:
+            print(f'{unit}: screen off, every fault runs at the top level', flush=True)
         rng.shuffle(todo)
         work += [(unit, todo[start:start + BATCH]) for start in range(0, len(todo), BATCH)]
     rng.shuffle(work)
-    problems = []
     kind = 'guard' if guard else 'bist'
 
     def job(unit, batch):

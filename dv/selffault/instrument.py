@@ -163,6 +163,34 @@ class Netlist:
         out = pins['Q' if cell_kind in FLOPS else 'Y'][0]
         return f'{label} -> {cell_kind.strip("$_")}.{reader[2]} of {self.bit_label(out)}'
 
+    def reset_sites(self):
+        """Sites in the fan-in of an asynchronous reset pin, through the reset
+        pins of the flops on the way."""
+        sites = set()
+        seen = set()
+        frontier = [(pins['R'][0], ('cell', number, 'R')) for number, (name, kind, pins) in enumerate(self.cells)
+                    if kind in FLOPS and FLOPS[kind] is not None]
+        while frontier:
+            bit, reader = frontier.pop()
+            if not isinstance(bit, int):
+                continue
+            if (bit, reader) in self.branch:
+                sites.add(self.branch[(bit, reader)])
+            if bit in seen:
+                continue
+            seen.add(bit)
+            if bit in self.stem:
+                sites.add(self.stem[bit])
+            driver = self.driver.get(bit)
+            if driver and driver[0] == 'cell':
+                name, kind, pins = self.cells[driver[1]]
+                if kind in FLOPS:
+                    following = ['R'] if 'R' in pins else []
+                else:
+                    following = [pin for pin in pins if pin != 'Y']
+                frontier += [(pins[pin][0], ('cell', driver[1], pin)) for pin in following]
+        return sites
+
     def collapse(self):
         classes = UnionFind()
         for number, (name, kind, pins) in enumerate(self.cells):
@@ -226,16 +254,6 @@ def emit(netlist, parameters, out):
     lines.append('  end')
     inputs = [port for port, info in netlist.ports.items() if info['direction'] == 'input' and port not in netlist.clock_ports]
     outputs = [port for port, info in netlist.ports.items() if info['direction'] == 'output']
-    clock = netlist.clock_ports[0]
-    lines.append('  int record_file = 0;')
-    lines.append('  initial begin')
-    lines.append('    string record_path;')
-    lines.append('    if (uvl_selffault_site() == -2 && $value$plusargs("selffault_record=%s", record_path))')
-    lines.append('      record_file = $fopen(record_path, "w");')
-    lines.append('  end')
-    lines.append('  final if (record_file != 0) $fclose(record_file);')
-    lines.append(f'  always @(posedge {clock})')
-    lines.append(f'    if (record_file != 0) $fwrite(record_file, "%h %h\\n", {{{", ".join(inputs)}}}, {{{", ".join(outputs)}}});')
     for bit in wires:
         if bit not in netlist.clock_bits:
             lines.append(f'  wire n{bit};')
@@ -281,6 +299,26 @@ def emit(netlist, parameters, out):
         }[kind]
         stem(pins['Y'][0], f'({expression})')
 
+    state = state_vector(netlist, '')
+
+    # The recording begins with the flop state at the first clk edge, where
+    # the replay starts. Flops without a reset, and flops whose reset has not
+    # yet taken effect, show their power-up value at the ports until loaded.
+    lines.append('  int record_file = 0;')
+    lines.append('  longint record_edges = 0;')
+    lines.append('  initial begin')
+    lines.append('    string record_path;')
+    lines.append('    if (uvl_selffault_site() == -2 && $value$plusargs("selffault_record=%s", record_path))')
+    lines.append('      record_file = $fopen(record_path, "w");')
+    lines.append('  end')
+    lines.append('  final if (record_file != 0) $fclose(record_file);')
+    lines.append(f'  always @(posedge {netlist.clock_ports[0]})')
+    lines.append('    if (record_file != 0) begin')
+    lines.append(f'      if (record_edges == 0) $fwrite(record_file, "state %h\\n", {state});')
+    lines.append('      record_edges <= record_edges + 1;')
+    lines.append(f'      $fwrite(record_file, "%h %h\\n", {{{", ".join(inputs)}}}, {{{", ".join(outputs)}}});')
+    lines.append('    end')
+
     for port, info in netlist.ports.items():
         if info['direction'] != 'output':
             continue
@@ -291,6 +329,15 @@ def emit(netlist, parameters, out):
     lines.append('endmodule')
     lines.append('// verilog_format: on')
     out.write('\n'.join(lines) + '\n')
+
+
+def flop_bits(netlist):
+    return [pins['Q'][0] for name, kind, pins in netlist.cells if kind in FLOPS]
+
+
+# Every flop of the unit, the first flop of the cell list in bit 0
+def state_vector(netlist, scope):
+    return '{' + ', '.join(f'{scope}q{bit}' for bit in reversed(flop_bits(netlist))) + '}'
 
 
 def emit_replay(netlist, out):
@@ -313,9 +360,12 @@ def emit_replay(netlist, out):
              '// verilog_format: off',
              'module uvl_selffault_replay (',
              f'    input wire {netlist.clock_ports[0]},',
+             '    input wire replay_load,',
+             f'    input wire [{len(flop_bits(netlist)) - 1}:0] replay_state,',
              f'    input wire [{in_width - 1}:0] replay_in,',
              f'    output wire [{out_width - 1}:0] replay_out',
              ');',
+             f'  always @(posedge replay_load) {state_vector(netlist, "u_unit.")} = replay_state;',
              f'  {netlist.unit} u_unit (',
              f'      .{netlist.clock_ports[0]}({netlist.clock_ports[0]}),']
     connections = [f'      .{port}(replay_in{in_slice[port]})' for port in inputs]
@@ -345,6 +395,7 @@ def main():
     parser.add_argument('--faults', required=True, help='collapsed fault list to write')
     parser.add_argument('--clock', action='append', default=[])
     parser.add_argument('--replay', help='replay wrapper to write')
+    parser.add_argument('--reset-classes', help='list of the fault classes on a reset path to write')
     parser.add_argument('--parameter', action='append', default=[], help='NAME=VALUE the netlist was built for')
     args = parser.parse_args()
 
@@ -365,6 +416,18 @@ def main():
         label = re.sub(r'\s+', ' ', netlist.site_label(site))
         text.write(f'{args.unit}\t{index}\t{site}\t{value}\t{len(members)}\t{label}\n')
     write_if_changed(args.faults, text.getvalue())
+
+    # A fault on a reset path can change the state before the first clk edge
+    # in the top-level run, so the replay, which starts from the fault-free
+    # state at that edge, cannot screen it
+    if args.reset_classes:
+        reset = netlist.reset_sites()
+        text = io.StringIO()
+        text.write('# index of every collapsed class with a member on a reset path\n')
+        for index, members in enumerate(classes):
+            if any(site in reset for site, value in members):
+                text.write(f'{index}\n')
+        write_if_changed(args.reset_classes, text.getvalue())
     stems = sum(1 for site in netlist.sites if site[0] == 'stem')
     print(f'{args.unit}: {len(netlist.cells)} cells, {stems} stems, {len(netlist.sites) - stems} branches, '
           f'{2 * len(netlist.sites)} faults, {len(classes)} collapsed')

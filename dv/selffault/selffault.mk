@@ -44,7 +44,7 @@ $(SELFFAULT_BUILD)/$(1)/netlist.json: $(ABS_ROOT)/dv/selffault/synth.tcl $(ABS_R
 $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv: $(SELFFAULT_BUILD)/$(1)/netlist.json $(ABS_ROOT)/dv/selffault/instrument.py
 	$(PYTHON) $(ABS_ROOT)/dv/selffault/instrument.py --json $$< --unit $(1) --clock clk \
 	  --netlist $$@ --faults $(SELFFAULT_BUILD)/$(1)/faults.tsv --replay $(SELFFAULT_BUILD)/$(1)/replay.sv \
-	  $(SELFFAULT_PARAMS_$(1))
+	  --reset-classes $(SELFFAULT_BUILD)/$(1)/reset-classes.txt $(SELFFAULT_PARAMS_$(1))
 
 # The unit alone, driven by the inputs recorded in a fault-free run
 $(SELFFAULT_BUILD)/$(1)/replay/Vuvl_selffault_replay: $(SELFFAULT_BUILD)/$(1)/$(1)_fault.sv \
@@ -88,13 +88,15 @@ self-fault-netlists: $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
 self-fault-build: $(SELFFAULT_BINS)
 
 # A uniform sample of the same size from each unit. With
-# SELFFAULT_MINUTES set, no batch starts after that time.
+# SELFFAULT_MINUTES set, no batch starts after that time. The campaign's own
+# status is kept past tee, so that its errors fail the target.
 self-fault: $(SELFFAULT_BINS)
-	cd $(ABS_ROOT) && $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
+	cd $(ABS_ROOT) && { $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
 	  --units uvl_seq uvl_prpg uvl_compact uvl_misr --guard uvl_guard --jobs $(SELFFAULT_JOBS) \
 	  --sample $(SELFFAULT_SAMPLE) --guard-sample $(SELFFAULT_GUARD_SAMPLE) --seed $(SELFFAULT_SEED) \
 	  --minutes $(SELFFAULT_MINUTES) $(if $(filter 0,$(SELFFAULT_SCREEN)),--no-screen) \
-	  2>&1 | tee $(SELFFAULT_BUILD)/campaign.log
+	  2>&1; echo $$? > $(SELFFAULT_BUILD)/campaign.status; } | tee $(SELFFAULT_BUILD)/campaign.log; \
+	exit $$(cat $(SELFFAULT_BUILD)/campaign.status)
 
 # Faults of known outcome through the same flow, and the safety faults the
 # campaign found, each with the class the specification asks for
