@@ -21,7 +21,9 @@ interface specification's section by a reviewer who took no part in it.
 The self-checks added for the self-fault target (compactor stage parity,
 the guard's low-toggle copy and capture-train check) were probed with tests
 written from the specification alone, which added V1 to V3, and the campaign
-on their netlists added C1.
+on their netlists added C1. Two more sequencer faults of that campaign that
+no check saw added C2 and C3, and two places where the specification left
+an observable behaviour open added V4 and V5.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -539,4 +541,57 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - ``top/safe_state_status``, ``unit/guard``, ``unit/access``, and
        ``selffault/safety``, whose three sequencer faults that ended this
        way in the campaign end as self-check errors with the fix.
-
+   * - C2
+     - A stuck-at 1 on the sequencer's run report to the register file
+       (``seq_access_status``) makes the register file see a run from
+       power-on. It refuses every configuration write and ``START``, no run
+       starts and nothing passes, but no error is raised, so software learns
+       of it only from the refused writes.
+     - medium
+     - The guard compares both report bits with the sequencer's one-hot
+       state in every cycle, in a run and outside it (cause 20). The check
+       holds its cause until ``rst_n``, so ``START`` stays blocked and the
+       error pair stays at ``(1, 0)``.
+     - ``top/status_report_stuck_high``, ``top/status_report_stuck_low``,
+       ``top/safe_state_status``, ``unit/guard``, the mutant rows of
+       ``uvl_guard_health``
+   * - C3
+     - A sequencer fault moves the change of ``tp_en`` to a cycle that the
+       specification does not allow, with the right word, for example onto
+       the last capture train of the interval before. The guard's copy of
+       the word follows the sequencer's commit strobe, so its value check
+       passes, and only the bound checkers see the fault in simulation.
+     - medium
+     - The guard places the commit edge of every interval's first window from
+       its own counts of shift pulses and capture starts, with the run's
+       sizes from the complemented configuration copy and retries from its
+       own order, and a change of ``tp_en`` at any edge other than a commit,
+       the exit's first step or the safe state's clear is cause 19.
+     - ``top/tp_commit_early_capture``, ``top/tp_commit_early``,
+       ``top/tp_commit_late`` (commit strobe and word moved together),
+       ``top/tp_change_early``, ``top/tp_change_late``,
+       ``top/tp_change_clean``, ``unit/guard``, the mutant rows of
+       ``uvl_guard_count``
+   * - V4
+     - The specification did not say what ``STATUS`` shows between a
+       detected sequencer fault and the self-check's decision on the safe
+       state. A sequencer stuck in idle in mid-run ends the run in the
+       guard's view, and ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` read 0
+       for about 130 cycles while the partition is still clamped.
+     - low
+     - The specification now states it: ``STATUS.ERROR`` is 1 and
+       ``RESULT`` reads running or BIST fault in that time, and the two run
+       bits show the sequencer's own report until the decision. The register
+       file's run lock is built from the same terms, so it does not hold in
+       that time (listed among the known issues), while ``START`` stays
+       refused because ``RESULT`` is not none.
+     - ``top/status_seq_fault_window``
+   * - V5
+     - The specification did not say in which APB phase a read is served,
+       so a read of a value that changes in the access phase had no defined
+       result.
+     - low
+     - An APB transfer is served in its setup phase. A read returns the
+       value of the setup-phase cycle, and a write takes effect at the edge
+       that ends it.
+     - ``top/apb_serving_phase``

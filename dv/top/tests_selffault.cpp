@@ -260,7 +260,7 @@ static_assert(kSafeHoldCycles > kWdogQch + kWdogOtp + kWdogReset + kWdogProgress
               "the hold must outlast the exit's waits");
 constexpr int kResetCycles = 16;
 constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
-constexpr uint32_t kKnownCauses = (kCauseAbortQuiesce << 1) - 1;
+constexpr uint32_t kKnownCauses = (kCauseRunStatus << 1) - 1;
 
 void need(std::string& missing, bool condition, const char* name) {
   if (condition) return;

@@ -13,6 +13,8 @@ namespace {
 // file, forced through the force controls that inject.vlt declares for it.
 const char kSeqRunReport[] = "top.uvl_top.u_seq.seq_access_status";
 const char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
+// The sequencer's commit strobe, which the guard's copy of the word follows
+const char kSeqTpCommitFlop[] = "top.uvl_top.u_seq.tp_commit_q";
 const char kSeqState[] = "top.uvl_top.u_seq.state_q";
 const char kGuardExitOrder[] = "top.uvl_top.u_guard.u_log.log_exit_run_q";
 
@@ -255,8 +257,11 @@ enum class TpTiming { kEarlyInCapture, kEarlyOneEdge, kLateOneEdge };
 
 // The right word on tp_en at the wrong edge of the boundary into interval 2.
 // The boundary into interval 1 is left alone and shows where the commit
-// edge falls.
-int run_tp_change(const TestContext& t, TpTiming timing) {
+// edge falls. With with_commit the sequencer's commit strobe moves with the
+// word, as a fault in its commit timing would move both, so the guard's
+// copy of the word agrees with tp_en and only the check of the change edge
+// can see the fault.
+int run_tp_change(const TestContext& t, TpTiming timing, bool with_commit = false) {
   std::mt19937_64 rng(t.seed);
   const int length = 16, patterns = 4;
   RunSpec spec = basic_spec(length, 3, patterns, t.seed);
@@ -264,8 +269,8 @@ int run_tp_change(const TestContext& t, TpTiming timing) {
   std::vector<uint16_t> words = changing_words(3, rng);
   for (size_t i = 0; i < words.size(); ++i) spec.records[i].tp_word = words[i];
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
-  if (!h.signal_exists(kSeqTpFlop)) {
-    h.error(std::string(kSeqTpFlop) + " not found in the design");
+  if (!h.signal_exists(kSeqTpFlop) || !h.signal_exists(kSeqTpCommitFlop)) {
+    h.error(std::string(kSeqTpFlop) + " or its commit strobe not found in the design");
     return h.errors();
   }
   load_image(h, spec);
@@ -304,14 +309,20 @@ int run_tp_change(const TestContext& t, TpTiming timing) {
   auto set_word = [&](uint16_t word) {
     if (!h.write_signal(kSeqTpFlop, {word})) h.error("could not write the tp_en flop");
   };
+  auto set_commit = [&](bool commit_now) {
+    if (with_commit && !h.write_signal(kSeqTpCommitFlop, {uint32_t(commit_now)}))
+      h.error("could not write the commit strobe");
+  };
   if (timing == TpTiming::kLateOneEdge) {
     h.ticks(int(commit - h.cycle()));
     expect_eq(h, "tp_en at the commit edge", h.tp_en(), words[2]);
     h.tp_monitor.tp_en_forced = true;
     h.mark_upset();
     set_word(words[1]);
+    set_commit(false);
     h.tick();
     set_word(words[2]);
+    set_commit(true);
   } else {
     // The word is written after the edge before which it takes effect, and
     // again after every edge up to the commit edge
@@ -320,6 +331,7 @@ int run_tp_change(const TestContext& t, TpTiming timing) {
     h.tp_monitor.tp_en_forced = true;
     h.mark_upset();
     set_word(words[2]);
+    set_commit(true);
     while (h.cycle() < commit) {
       h.tick();
       set_word(words[2]);
@@ -334,6 +346,15 @@ int test_tp_change_early_capture(const TestContext& t) {
 }
 int test_tp_change_early(const TestContext& t) { return run_tp_change(t, TpTiming::kEarlyOneEdge); }
 int test_tp_change_late(const TestContext& t) { return run_tp_change(t, TpTiming::kLateOneEdge); }
+int test_tp_commit_early_capture(const TestContext& t) {
+  return run_tp_change(t, TpTiming::kEarlyInCapture, true);
+}
+int test_tp_commit_early(const TestContext& t) {
+  return run_tp_change(t, TpTiming::kEarlyOneEdge, true);
+}
+int test_tp_commit_late(const TestContext& t) {
+  return run_tp_change(t, TpTiming::kLateOneEdge, true);
+}
 
 // A fault-free run whose words change between intervals, with a retry and
 // a diagnostic re-run of every failing interval: cause 19 never appears,
@@ -666,6 +687,9 @@ const bool registered = register_tests({
     {"status_report_stuck_low", test_status_report_stuck_low},
     {"tp_change_early_capture", test_tp_change_early_capture},
     {"tp_change_early", test_tp_change_early},
+    {"tp_commit_early_capture", test_tp_commit_early_capture},
+    {"tp_commit_early", test_tp_commit_early},
+    {"tp_commit_late", test_tp_commit_late},
     {"tp_change_late", test_tp_change_late},
     {"tp_change_clean", test_tp_change_clean},
     {"apb_serving_phase", test_apb_serving_phase},
