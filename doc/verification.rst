@@ -2371,11 +2371,21 @@ outputs at every rising ``clk`` edge, where the rest of the design samples
 them (``clk_b`` edges fall on ``clk`` edges). A build of the netlist alone
 (``dv/selffault/replay.cpp``) then replays the recorded inputs with the fault
 forced and compares the outputs edge by edge. A fault whose outputs never
-differ is counted as passed, and every other fault runs at the top level. The
-fault-free netlist must replay its own recording exactly, or the unit skips
-the screen. One in fifty of the screened faults (at least five per unit)
-still runs at the top level, and the campaign fails if any of them does not
-pass there.
+differ is counted as passed, and every other fault runs at the top level.
+The recording begins with the unit's flop state at the first ``clk`` edge,
+and the replay loads it after its first evaluation, because the top-level
+run starts from a random power-up state in which the reset reaches only some
+flops before that edge. The PRPG's chain-input flops, which have no reset,
+load a random ring value there and hold it until the first step of the run.
+Started from X in Icarus with the recorded inputs, the PRPG netlist keeps
+``chain_si`` unknown until that step and matches the recording from the
+next edge on, so no power-up value reaches a chain. The fault-free replay
+must match its recording at every edge from edge 0, started with every flop
+at 0 and again at 1, or the screen is refused and the campaign fails. Faults
+in the fan-in of an asynchronous reset always run at the top level, because
+they can change the state before the first edge. One in fifty of the
+screened faults (at least five per unit) still runs at the top level, and
+the campaign fails if any of them does not pass there.
 
 The interface specification allows a run two endings (Isolation, Exit). The
 normal one is the exit sequence, which ends with the handoff complete, the
@@ -2414,7 +2424,7 @@ error pair at ``(0, 1)``), ``part_clk_a`` must pulse on every ``clk`` edge and
 ``part_clk_b`` on every B edge. By the end of the reset the reset controller
 must have released the partition reset and every port must be awake. A safe
 state that misses any of these is no ending. For example, the sequencer fault
-of the safety list at site 1065 raises the isolation entry before ``START``,
+of the safety list at site 1057 raises the isolation entry before ``START``,
 which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
 by itself, adds cause 14 and holds, so it ends in the safe state with
 ``RESULT`` at BIST fault.
@@ -2656,12 +2666,12 @@ The sequencer's four safety faults:
    * - Net, stuck value (site)
      - Campaign sources
      - Final sources
-   * - ``cone of state_d[8]``, 0 (1520), and ``cone of state_d[0]`` into a
-       NAND of the same cone, 1 (1860)
+   * - ``cone of state_d[8]``, 0 (1512), and ``cone of state_d[0]`` into a
+       NAND of the same cone, 1 (1852)
      - safe state after 4,164 cycles with BIST fault (causes 11 and 14), but
        ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` clear
      - self-check error in the safe state, both bits set
-   * - ``state_d[8]`` into the D pin of ``exit_q``, 0 (1614)
+   * - ``state_d[8]`` into the D pin of ``exit_q``, 0 (1606)
      - safe state after 52,800 cycles with BIST fault (causes 7, 11 and 14)
        and the mismatch, but ``STATUS.RUN_ACTIVE`` clear
      - self-check error in the safe state
@@ -2713,15 +2723,15 @@ seen.
      - exit, BIST fault (cause 14)
      - 52,704
      - pass
-   * - safety, ``uvl_seq``, site 1065, 0
+   * - safety, ``uvl_seq``, site 1057, 0
      - safe state, BIST fault (causes 7, 11 and 14), ``START`` refused
      - 4,164
      - pass
-   * - safety, ``uvl_seq``, sites 1520 (0) and 1860 (1)
+   * - safety, ``uvl_seq``, sites 1512 (0) and 1852 (1)
      - safe state, BIST fault (causes 11 and 14)
      - 4,164
      - pass
-   * - safety, ``uvl_seq``, site 1614, 0
+   * - safety, ``uvl_seq``, site 1606, 0
      - safe state, BIST fault (causes 7, 11 and 14) after the last interval
      - 52,800
      - pass
