@@ -347,6 +347,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
        ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
+       ``tp_change_*``, ``tp_commit_*``, ``status_report_stuck_high``,
+       ``status_report_stuck_low``, ``status_seq_fault_window``,
        ``safe_state_status``, ``guard_pipeline_*``, ``check_*``, ``probe_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
@@ -359,7 +361,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``rh_ack_stuck``, ``droop_*``
    * - ``uvl_access``: APB and TAP views, run lock, ownership
      - Registers, Ownership and the run lock, TAP
-     - ``registers``, ``registers_mfg``, ``apb_refusal``, ``log_clear_end_race``,
+     - ``registers``, ``registers_mfg``, ``apb_refusal``, ``apb_serving_phase``,
+       ``log_clear_end_race``,
        ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``,
        ``tp_enable_access``, ``wdog_minimum_writes``
    * - ``uvl_diag``: re-run of a failing interval, fail FIFO
@@ -965,12 +968,14 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
        ``retry_fail``
    * - Every cause bit of the sticky log
-     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 19 (20
-       properties, ``c_cause_test_point`` for cause 19). The two ``tp_en``
+     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 20 (21
+       properties, ``c_cause_test_point`` for cause 19 and
+       ``c_cause_run_status`` for cause 20). The three ``tp_en``
        detections of cause 19 are also covered by
-       ``uvl_cover_health.c_tp_port_mismatch`` and ``c_tp_outside_windows``,
-       and its ``tp_mode`` check by ``c_tp_mode_low_in_test`` and
-       ``c_tp_mode_high_outside_test`` (below)
+       ``uvl_cover_health.c_tp_port_mismatch``, ``c_tp_outside_windows`` and
+       ``c_tp_change_bad``, its ``tp_mode`` check by
+       ``c_tp_mode_low_in_test`` and ``c_tp_mode_high_outside_test``, and
+       cause 20 by ``c_run_status_idle`` and ``c_run_status_run`` (below)
      - the abort, Q-channel, droop, OTP, reset, watchdog and injection
        tests (``inject_count_shifts``, ``record_index`` and
        ``progress_timeout`` for the count, record index and progress
@@ -1150,6 +1155,20 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``uvl_cover_health.c_tp_outside_windows``
      - ``tp_stuck_bit``, ``tp_stuck_all_ones``, ``tp_seq_upset``, unit test
        ``guard``
+   * - ``tp_en`` changing at each of its three allowed edges (commit, the
+       exit's first step, the safe state's clear), at a retry's commit, and
+       at an edge that is none of them
+     - ``uvl_cover_health.c_tp_change_commit``, ``c_tp_change_exit``,
+       ``c_tp_change_safe``, ``c_tp_change_bad``,
+       ``uvl_cover_count.c_tp_retry_commit``
+     - unit test ``guard`` (every one), and at the top level
+       ``tp_change_clean``, ``tp_retry_order``, ``tp_commit_*`` and
+       ``tp_change_*``
+   * - The sequencer's run report differing from its state, with no run and
+       in a run
+     - ``uvl_cover_health.c_run_status_idle``, ``c_run_status_run``
+     - ``status_report_stuck_high``, ``status_report_stuck_low``,
+       ``safe_state_status``, unit test ``guard``
    * - Guard's copy of a nonzero word cleared at the exit and in the safe
        state
      - ``uvl_cover_health.c_tp_clear_exit``, ``c_tp_clear_safe``

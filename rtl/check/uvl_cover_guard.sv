@@ -95,6 +95,8 @@ module uvl_cover_guard
   cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_ABORT_EARLY]);
   c_cause_test_point :
   cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_TEST_POINT]);
+  c_cause_run_status :
+  cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_RUN_STATUS]);
 
   // A BIST fault with no run active
   localparam logic [CAUSE_W-1:0] RunOnlyCauses = CAUSE_W'(
