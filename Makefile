@@ -98,37 +98,48 @@ export CCACHE_DIR ?= $(ABS_BUILD)/ccache
 export CCACHE_BASEDIR ?= $(ABS_ROOT)
 export CCACHE_NOHASHDIR ?= 1
 
+# $(1) is the unit, $(2) its build folder and $(3) extra Verilator flags
 define unit_build
 cd $(ABS_ROOT) && tb=dv/unit/$(1)/tb_$(1).sv && \
   if grep -q "tb_$(1)\.sv" dv/unit/$(1)/files.f; then tb=; fi && \
   if [ -f dv/unit/$(1)/main.cpp ]; then \
-    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) --top-module tb_$(1) \
-      --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
+    $(VERILATOR) --cc --exe --build $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) $(3) --top-module tb_$(1) \
+      --Mdir $(2)/obj -o $(2)/Vtb_$(1) \
       -f dv/unit/$(1)/files.f $$tb $(ABS_ROOT)/dv/unit/$(1)/main.cpp; \
   else \
-    $(VERILATOR) --binary $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) --top-module tb_$(1) \
-      --Mdir $(ABS_BUILD)/unit/$(1)/obj -o $(ABS_BUILD)/unit/$(1)/Vtb_$(1) \
+    $(VERILATOR) --binary $(VL_SIM_FLAGS) $(VL_UNIT_FLAGS) $(3) --top-module tb_$(1) \
+      --Mdir $(2)/obj -o $(2)/Vtb_$(1) \
       -f dv/unit/$(1)/files.f $$tb; \
   fi
 endef
 
 # Result files hold pass, fail, timeout or no-build.
+# $(1) is the unit, $(2) its build folder and $(3) extra Verilator flags
+define unit_result
+@mkdir -p $(@D) $(2)
+@rm -f $@
+@log=$(2); \
+if [ ! -f $(ROOT)/dv/unit/$(1)/files.f ]; then \
+  echo "missing dv/unit/$(1)/files.f" > $$log/build.log; echo no-build > $@; \
+elif ! ( $(call unit_build,$(1),$(2),$(3)) ) > $$log/build.log 2>&1; then \
+  echo no-build > $@; \
+else \
+  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) ./Vtb_$(1) $(VL_RUN_ARGS)) > $$log/run.log 2>&1 || rc=$$?; \
+  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
+  if [ $$rc -eq 124 ]; then echo timeout > $@; \
+  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
+  else echo fail > $@; fi; \
+fi; \
+echo "$(patsubst $(RESULTS)/%,%,$@): $$(cat $@) (logs in $$log)"
+endef
+
 $(RESULTS)/unit/%: FORCE
-	@mkdir -p $(@D) $(ABS_BUILD)/unit/$*
-	@rm -f $@
-	@log=$(ABS_BUILD)/unit/$*; \
-	if [ ! -f $(ROOT)/dv/unit/$*/files.f ]; then \
-	  echo "missing dv/unit/$*/files.f" > $$log/build.log; echo no-build > $@; \
-	elif ! ( $(call unit_build,$*) ) > $$log/build.log 2>&1; then \
-	  echo no-build > $@; \
-	else \
-	  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) ./Vtb_$* $(VL_RUN_ARGS)) > $$log/run.log 2>&1 || rc=$$?; \
-	  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
-	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
-	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
-	  else echo fail > $@; fi; \
-	fi; \
-	echo "unit/$*: $$(cat $@) (logs in $$log)"
+	$(call unit_result,$*,$(ABS_BUILD)/unit/$*)
+
+# One case of a unit testbench, as make mutants names it (unit/NAME:CASE in
+# the mutant table). The testbench's TestCase parameter keeps that case alone.
+$(RESULTS)/unit-case/%: FORCE
+	$(call unit_result,$(*D),$(ABS_BUILD)/unit-case/$(*D)-$(*F),-GTestCase='"$(*F)"')
 
 # Top-level tests
 # dv/top/top.mk sets TOP_TESTS, TOP_BIN and a rule that builds TOP_BIN, and may

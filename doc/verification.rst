@@ -1370,6 +1370,23 @@ rows were drawn once with ``shuf`` (``scripts/mutant_draw.sh``), three per
 unit, about half in control logic, and the table was committed before the
 first run.
 
+The test column names a whole unit testbench (``unit/guard``) or one case of
+it (``unit/guard:idle``). A case is one part of the testbench's sequence, and
+the testbench runs that part alone after its reset when its ``TestCase``
+parameter names it (``make test`` leaves the parameter empty and runs every
+case). We use a parameter rather than a plusarg so that Verilator drops the
+other cases, because they are most of the build. The whole ``tb_guard`` takes
+about 21 s of Verilator and 590,000 lines of C++, and its ``idle`` case about
+1 s and 12,000 lines. A row names a case only after a run in which that case
+failed on the mutant. The cases together make exactly the checks of the whole
+run (7,479 in ``tb_guard`` at seed 1).
+``tb_guard`` has the cases ``runs``, ``idle``, ``watchdogs``, ``forced``,
+``reset``, ``manufacturing``, ``test_points``, ``stuck``, ``rerun``,
+``rails``, ``stimulus`` and ``random``, and ``tb_compact`` has ``words``,
+``traffic``, ``manufacturing`` and ``flips``. ``make mutants`` starts the
+proofs first, then the rows that run a whole testbench, then the rows that run
+one case, so that no long row is left running alone at the end.
+
 A row whose status names an ``eqy`` script is proved equivalent instead of
 tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
 on the original and the mutated copy, and an undecided or failed proof counts

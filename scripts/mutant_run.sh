@@ -17,12 +17,17 @@ CCACHE_NOHASHDIR=1
 export CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
 
 # Unit, top-level or model test on a source tree, prints pass, fail, timeout
-# or no-build
+# or no-build. unit/NAME:CASE runs one case of a unit testbench.
 run_test() {
-  local root=$1 test=$2
-  $make -s --no-print-directory ROOT="$root" BUILD="$root/build" "$root/build/results/$test" \
+  local root=$1 test=$2 target
+  target=$test
+  if [[ $test == unit/*:* ]]; then
+    target=unit-case/${test#unit/}
+    target=${target/://}
+  fi
+  $make -s --no-print-directory ROOT="$root" BUILD="$root/build" "$root/build/results/$target" \
     > "$root.log" 2>&1 || true
-  cat "$root/build/results/$test" 2>/dev/null || echo no-build
+  cat "$root/build/results/$target" 2>/dev/null || echo no-build
 }
 
 # Equivalence proof of the mutant in root/rtl against rtl/, prints equivalent
@@ -58,10 +63,10 @@ run_mutant() {
     if [[ $status == equivalent:* ]]; then
       result=$(run_proof "$root" "${status#equivalent: }")
     else
-      case $(run_test "$root" "$test") in
+      result=$(run_test "$root" "$test")
+      case $result in
         pass) result=survived ;;
         fail) result=killed ;;
-        *) result=$(cat "$root/build/results/$test" 2>/dev/null || echo no-build) ;;
       esac
     fi
   fi
@@ -81,7 +86,7 @@ if [ -z "$rows" ]; then
 fi
 
 # Row checks
-bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^(unit|top|model)\/[A-Za-z0-9_]+$/ || ($8 != "active" \
+bad=$(awk -F'\t' 'NF != 8 || $7 !~ /^((unit|top|model)\/[A-Za-z0-9_]+|unit\/[A-Za-z0-9_]+:[A-Za-z0-9_]+)$/ || ($8 != "active" \
   && $8 !~ /^waived: ./ && $8 != "equivalent: dv/mutants/eqy/" $1 ".eqy")' <<< "$rows")
 [ -z "$bad" ] || { echo "mutants: malformed rows:"; echo "$bad"; exit 1; }
 waived=$(awk -F'\t' '$8 ~ /^waived/' <<< "$rows" | wc -l)
@@ -106,7 +111,11 @@ if grep -qv ': pass$' <<< "$baselines"; then
   exit 1
 fi
 
-cut -f1 <<< "$rows" | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {}
+# The slowest rows start first, so that none is left running alone at the
+# end: the proofs, then the rows that run a whole unit testbench, then the
+# rows that run one case
+awk -F'\t' '{ print ($8 ~ /^equivalent/ ? 0 : $7 ~ /:/ ? 2 : 1) "\t" NR "\t" $1 }' <<< "$rows" \
+  | sort -k1,1n -k2,2n | cut -f3 | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {}
 
 # Summary
 killed=0

@@ -12,7 +12,10 @@
 // check error must stay clear through all of that, and the last phase flips
 // one bit of each checked register in turn, in both modes, and expects the
 // error on the next edge and until reset.
-module tb_compact;
+// TestCase keeps one case of the sequence, or every case when empty
+module tb_compact #(
+    parameter string TestCase = ""
+);
   import uvl_pkg::*;
 
   bind uvl_compact uvl_compact_check u_compact_check (.*);
@@ -491,6 +494,10 @@ module tb_compact;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("tb_compact seed %0d", seed);
+    if (!(TestCase inside {"", "words", "traffic", "manufacturing", "flips"})) begin
+      $display("FAIL: no case %s", TestCase);
+      $fatal(1);
+    end
     rst_n               = 1'b0;
     xmask_compact_mask  = '0;
     access_compact_mode = MODE_BIST;
@@ -500,97 +507,105 @@ module tb_compact;
     rst_n = 1'b1;
 
     // Sample in the first cycle after reset
-    sample ('0, '0, 1'b1);
+    if (TestCase inside {"", "words"}) begin
+      sample ('0, '0, 1'b1);
 
-    // Columns are distinct and of weight three
-    for (int j = 0; j < NUM_CHAINS; j++) begin
-      if ($countones(column(j)) != 3) report_error($sformatf("column %0d weight", j));
-      foreach (columns_seen[k]) begin
-        if (columns_seen[k] == column(j)) report_error($sformatf("column %0d repeated", j));
+      // Columns are distinct and of weight three
+      for (int j = 0; j < NUM_CHAINS; j++) begin
+        if ($countones(column(j)) != 3) report_error($sformatf("column %0d weight", j));
+        foreach (columns_seen[k]) begin
+          if (columns_seen[k] == column(j)) report_error($sformatf("column %0d repeated", j));
+        end
+        columns_seen.push_back(column(j));
       end
-      columns_seen.push_back(column(j));
-    end
 
-    // A single-chain error reaches exactly its three MISR inputs
-    base_response = {16{$urandom}};
-    for (int j = 0; j < NUM_CHAINS; j++) begin
-      logic [63:0] reference;
-      sample (base_response, '0, 1'b1);
-      reference = compact_misr_data.data;
-      sample (base_response ^ (NUM_CHAINS'(1) << j), '0, 1'b1);
-      if ((compact_misr_data.data ^ reference) !== column(j)) begin
-        report_error($sformatf("chain %0d reached %h", j, compact_misr_data.data ^ reference));
+      // A single-chain error reaches exactly its three MISR inputs
+      base_response = {16{$urandom}};
+      for (int j = 0; j < NUM_CHAINS; j++) begin
+        logic [63:0] reference;
+        sample (base_response, '0, 1'b1);
+        reference = compact_misr_data.data;
+        sample (base_response ^ (NUM_CHAINS'(1) << j), '0, 1'b1);
+        if ((compact_misr_data.data ^ reference) !== column(j)) begin
+          report_error($sformatf("chain %0d reached %h", j, compact_misr_data.data ^ reference));
+        end
+        // Masked, the same error reaches nothing
+        x_mask = NUM_CHAINS'(1) << j;
+        sample (base_response ^ (NUM_CHAINS'(1) << j), x_mask, 1'b1);
+        if (compact_misr_data.data !== compact_model(base_response, x_mask)) begin
+          report_error($sformatf("masked chain %0d leaked", j));
+        end
       end
-      // Masked, the same error reaches nothing
-      x_mask = NUM_CHAINS'(1) << j;
-      sample (base_response ^ (NUM_CHAINS'(1) << j), x_mask, 1'b1);
-      if (compact_misr_data.data !== compact_model(base_response, x_mask)) begin
-        report_error($sformatf("masked chain %0d leaked", j));
-      end
-    end
 
-    // Random X-like values on masked chains leave the word unchanged
-    x_mask        = {16{$urandom}};
-    base_response = {16{$urandom}};
-    sample (base_response, x_mask, 1'b1);
-    begin
-      logic [63:0] reference;
-      reference = compact_misr_data.data;
-      for (int trial = 0; trial < 200; trial++) begin
-        sample ((base_response & ~x_mask) | ({16{$urandom}} & x_mask), x_mask, 1'b1);
-        if (compact_misr_data.data !== reference) begin
-          report_error("X-like values on masked chains changed the word");
+      // Random X-like values on masked chains leave the word unchanged
+      x_mask        = {16{$urandom}};
+      base_response = {16{$urandom}};
+      sample (base_response, x_mask, 1'b1);
+      begin
+        logic [63:0] reference;
+        reference = compact_misr_data.data;
+        for (int trial = 0; trial < 200; trial++) begin
+          sample ((base_response & ~x_mask) | ({16{$urandom}} & x_mask), x_mask, 1'b1);
+          if (compact_misr_data.data !== reference) begin
+            report_error("X-like values on masked chains changed the word");
+          end
         end
       end
     end
 
     // Back-to-back samples and random traffic
-    for (int index = 0; index < 20; index++) begin
-      seq_unload_tag.sample = 1'b1;
-      seq_unload_tag.tag    = win_tag_t'($urandom);
-      chain_so              = {16{$urandom}};
-      @(negedge clk);
-    end
-    drive_quiet();
-    cycle();
-    random_traffic(RandomSamples / 2);
+    if (TestCase inside {"", "traffic"}) begin
+      for (int index = 0; index < 20; index++) begin
+        seq_unload_tag.sample = 1'b1;
+        seq_unload_tag.tag    = win_tag_t'($urandom);
+        chain_so              = {16{$urandom}};
+        @(negedge clk);
+      end
+      drive_quiet();
+      cycle();
+      random_traffic(RandomSamples / 2);
 
-    // Resets in mid-traffic
-    for (int trial = 0; trial < 10; trial++) begin
-      fork
-        random_traffic($urandom_range(5, 60));
-        begin
-          repeat ($urandom_range(1, 100)) @(negedge clk);
-          #($urandom_range(1, 2 * ClkHalfPeriod - 1));
-          rst_n = 1'b0;
-          #($urandom_range(1, 4 * ClkHalfPeriod));
-          @(posedge clk);
-          @(negedge clk);
-          rst_n = 1'b1;
-        end
-      join
+      // Resets in mid-traffic
+      for (int trial = 0; trial < 10; trial++) begin
+        fork
+          random_traffic($urandom_range(5, 60));
+          begin
+            repeat ($urandom_range(1, 100)) @(negedge clk);
+            #($urandom_range(1, 2 * ClkHalfPeriod - 1));
+            rst_n = 1'b0;
+            #($urandom_range(1, 4 * ClkHalfPeriod));
+            @(posedge clk);
+            @(negedge clk);
+            rst_n = 1'b1;
+          end
+        join
+      end
+      random_traffic(RandomSamples / 2);
+      repeat (4) cycle();
     end
-    random_traffic(RandomSamples / 2);
-    repeat (4) cycle();
 
     // Manufacturing framing: one-slot windows, back-to-back windows with no
     // capture slot, and longer windows with up to four capture slots
-    mfg_run(3, 1, 1);
-    mfg_run(4, 3, 0);
-    for (int trial = 0; trial < 10; trial++) begin
-      mfg_run($urandom_range(2, 5), $urandom_range(1, 8), $urandom_range(0, 4));
+    if (TestCase inside {"", "manufacturing"}) begin
+      mfg_run(3, 1, 1);
+      mfg_run(4, 3, 0);
+      for (int trial = 0; trial < 10; trial++) begin
+        mfg_run($urandom_range(2, 5), $urandom_range(1, 8), $urandom_range(0, 4));
+      end
+      if (tester_value_count < 200) report_error("too few tester values checked");
     end
-    if (tester_value_count < 200) report_error("too few tester values checked");
 
     // Every checked register flipped in both modes
-    check_quiet_after_reset();
-    for (int round = 0; round < 2; round++) begin
-      for (int target = 0; target < REG_COUNT; target++) begin
-        check_flip(checked_reg_e'(target), MODE_BIST);
-        check_flip(checked_reg_e'(target), MODE_MFG);
+    if (TestCase inside {"", "flips"}) begin
+      check_quiet_after_reset();
+      for (int round = 0; round < 2; round++) begin
+        for (int target = 0; target < REG_COUNT; target++) begin
+          check_flip(checked_reg_e'(target), MODE_BIST);
+          check_flip(checked_reg_e'(target), MODE_MFG);
+        end
       end
+      random_traffic(100);
     end
-    random_traffic(100);
 
     $display("tb_compact: %0d words checked", word_check_count);
     if (word_check_count == 0) report_error("no word was checked");

@@ -11,7 +11,12 @@
 // tp_mode follows our clock-controller state unless a case forces it.
 // The last part forces the cause flops and reductions of one error rail at a
 // time.
-module tb_guard;
+// TestCase keeps one case of the sequence, or every case when empty. It is a
+// parameter rather than a plusarg so that Verilator drops the other cases,
+// which are most of the build time.
+module tb_guard #(
+    parameter string TestCase = ""
+);
   import uvl_pkg::*;
   bind uvl_guard_log uvl_cover_guard u_cover_guard (.*);
   bind uvl_guard_health uvl_cover_health u_cover_health (.*);
@@ -2409,463 +2414,495 @@ module tb_guard;
     end
     void'($urandom(seed));
     $display("tb_guard: seed %0d", seed);
+    if (!(TestCase inside {"", "runs", "idle", "watchdogs", "forced", "reset", "manufacturing",
+                           "test_points", "stuck", "rerun", "rails", "stimulus", "random"})) begin
+      $display("FAIL: no case %s", TestCase);
+      $fatal(1);
+    end
     drive_idle();
     set_config(2, 2, 4, 0, 1'b0);
     apply_reset(5);
 
     // Start in the first cycle after reset, clean run
-    cmd.start = 1'b1;
-    step();
-    seq_events.run_active = 1'b1;
-    expect_true(guard_log.result == RESULT_RUNNING, "running right after a start at reset release");
-    steps(3);
-    seq_events.run_active = 1'b0;
-    steps(4);
-    // That start had no run behind it, so a run that ends without a flush is a count fault
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT],
-                "a run that ends without its windows is a count fault");
-    clear_log();
+    if (TestCase inside {"", "runs"}) begin
+      cmd.start = 1'b1;
+      step();
+      seq_events.run_active = 1'b1;
+      expect_true(guard_log.result == RESULT_RUNNING,
+                  "running right after a start at reset release");
+      steps(3);
+      seq_events.run_active = 1'b0;
+      steps(4);
+      // That start had no run behind it, so a run that ends without a flush is a count fault
+      expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_COUNT],
+                  "a run that ends without its windows is a count fault");
+      clear_log();
 
-    run_and_check("clean run", clean_plan(3, 2, 4));
-    run_and_check("clean run 16 x 1", clean_plan(16, 1, 2));
+      run_and_check("clean run", clean_plan(3, 2, 4));
+      run_and_check("clean run 16 x 1", clean_plan(16, 1, 2));
 
-    plan             = clean_plan(4, 2, 3);
-    plan.mismatch[1] = 4'b0001;
-    run_and_check("mismatch without retries", plan);
+      plan             = clean_plan(4, 2, 3);
+      plan.mismatch[1] = 4'b0001;
+      run_and_check("mismatch without retries", plan);
 
-    plan.retry_limit = 2;
-    run_and_check("mismatch then match", plan);
+      plan.retry_limit = 2;
+      run_and_check("mismatch then match", plan);
 
-    plan.mismatch[2] = 4'b0111;
-    run_and_check("retries exhausted, continue", plan);
+      plan.mismatch[2] = 4'b0111;
+      run_and_check("retries exhausted, continue", plan);
 
-    plan.stop_on_fail = 1'b1;
-    run_and_check("retries exhausted, stop", plan);
+      plan.stop_on_fail = 1'b1;
+      run_and_check("retries exhausted, stop", plan);
 
-    plan             = clean_plan(3, 2, 3);
-    plan.retry_limit = 1;
-    plan.mismatch[2] = 4'b0001;
-    run_and_check("last interval retried after the flush", plan);
+      plan             = clean_plan(3, 2, 3);
+      plan.retry_limit = 1;
+      plan.mismatch[2] = 4'b0001;
+      run_and_check("last interval retried after the flush", plan);
 
-    // Stuck index bit 3 in a 16-interval run
-    plan             = clean_plan(16, 2, 2);
-    plan.index_stuck = 1'b1;
-    run_fault("stuck index", plan, FAULT_NONE, 0, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_RECORD_INDEX, 1'b1);
-    plan.tag_stuck = 1'b1;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RECORD_INDEX],
-                "stuck index with stuck tag: BIST fault with the index cause");
-    clear_log();
+      // Stuck index bit 3 in a 16-interval run
+      plan             = clean_plan(16, 2, 2);
+      plan.index_stuck = 1'b1;
+      run_fault("stuck index", plan, FAULT_NONE, 0, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_RECORD_INDEX, 1'b1);
+      plan.tag_stuck = 1'b1;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RECORD_INDEX],
+                  "stuck index with stuck tag: BIST fault with the index cause");
+      clear_log();
 
-    // Aborts and the other aborted causes
-    plan = clean_plan(4, 2, 3);
-    run_fault("abort in the windows", plan, FAULT_ABORT_WINDOWS, 3, RESULT_ABORTED,
-              CAUSE_W'(1) << CAUSE_ABORT, 1'b1);
-    run_fault("abort in quiesce", plan, FAULT_ABORT_QUIESCE, 0, RESULT_ABORTED,
-              CAUSE_W'(1) << CAUSE_ABORT_EARLY, 1'b1);
-    run_fault("deny", plan, FAULT_DENY, 0, RESULT_ABORTED, CAUSE_W'(1) << CAUSE_QDENY, 1'b1);
-    run_fault("droop abort", plan, FAULT_DROOP, 2, RESULT_ABORTED, CAUSE_W'(1) << CAUSE_DROOP,
-              1'b1);
-    run_fault("abort with a parity fault", plan, FAULT_ABORT_AND_PARITY, 2, RESULT_ABORTED,
-              (CAUSE_W'(1) << CAUSE_ABORT) | (CAUSE_W'(1) << CAUSE_PRPG_PARITY), 1'b1);
+      // Aborts and the other aborted causes
+      plan = clean_plan(4, 2, 3);
+      run_fault("abort in the windows", plan, FAULT_ABORT_WINDOWS, 3, RESULT_ABORTED,
+                CAUSE_W'(1) << CAUSE_ABORT, 1'b1);
+      run_fault("abort in quiesce", plan, FAULT_ABORT_QUIESCE, 0, RESULT_ABORTED,
+                CAUSE_W'(1) << CAUSE_ABORT_EARLY, 1'b1);
+      run_fault("deny", plan, FAULT_DENY, 0, RESULT_ABORTED, CAUSE_W'(1) << CAUSE_QDENY, 1'b1);
+      run_fault("droop abort", plan, FAULT_DROOP, 2, RESULT_ABORTED, CAUSE_W'(1) << CAUSE_DROOP,
+                1'b1);
+      run_fault("abort with a parity fault", plan, FAULT_ABORT_AND_PARITY, 2, RESULT_ABORTED,
+                (CAUSE_W'(1) << CAUSE_ABORT) | (CAUSE_W'(1) << CAUSE_PRPG_PARITY), 1'b1);
 
-    // BIST faults inside a run
-    run_fault("phase error in a run", plan, FAULT_PHASE, 2, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_CLKB_PHASE, 1'b1);
-    run_fault("configuration copy in a run", plan, FAULT_CONFIG, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_CONFIG_PAIR, 1'b1);
-    run_fault("short window", plan, FAULT_SHORT_WINDOW, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
-    run_fault("missing capture", plan, FAULT_MISSING_CAPTURE, 1, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
-    run_fault("run ends early", plan, FAULT_EARLY_END, 5, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
-    run_fault("extra pattern in an interval", plan, FAULT_EXTRA_WINDOW, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
-    run_fault("flush never reported", plan, FAULT_NO_FLUSH, 0, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
-    run_fault("window that never ends", plan, FAULT_RUNAWAY_SHIFT, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
-    run_fault("interval that never ends", plan, FAULT_RUNAWAY_CAPTURE, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
-    run_fault("progress strobes without pulses", plan, FAULT_NO_PULSES, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_TIMEOUT_PROGRESS, 1'b1);
-    expect_true(exit_cycle - cause_cycle <= GUARD_PULSE_CYCLES + ExitLatencyMax, $sformatf(
-                "progress strobes without pulses: exit %0d cycles after the stall began",
-                exit_cycle - cause_cycle
-                ));
+      // BIST faults inside a run
+      run_fault("phase error in a run", plan, FAULT_PHASE, 2, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_CLKB_PHASE, 1'b1);
+      run_fault("configuration copy in a run", plan, FAULT_CONFIG, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_CONFIG_PAIR, 1'b1);
+      run_fault("short window", plan, FAULT_SHORT_WINDOW, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+      run_fault("missing capture", plan, FAULT_MISSING_CAPTURE, 1, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+      run_fault("run ends early", plan, FAULT_EARLY_END, 5, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
+      run_fault("extra pattern in an interval", plan, FAULT_EXTRA_WINDOW, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+      run_fault("flush never reported", plan, FAULT_NO_FLUSH, 0, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b0);
+      run_fault("window that never ends", plan, FAULT_RUNAWAY_SHIFT, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+      run_fault("interval that never ends", plan, FAULT_RUNAWAY_CAPTURE, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+      run_fault("progress strobes without pulses", plan, FAULT_NO_PULSES, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_TIMEOUT_PROGRESS, 1'b1);
+      expect_true(exit_cycle - cause_cycle <= GUARD_PULSE_CYCLES + ExitLatencyMax, $sformatf(
+                  "progress strobes without pulses: exit %0d cycles after the stall began",
+                  exit_cycle - cause_cycle
+                  ));
 
-    // run_active left high after the handoff
-    stale_run_ended = 1'b0;
-    run_plan(plan, FAULT_NONE, STUCK_SEQ_ACTIVE, 0);
-    expect_true(stale_run_ended, "run_active left high after the handoff: RESULT leaves running");
-    expect_true(
-        guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT)
-                && safe_err_p && !safe_err_n,
-        $sformatf(
-        "run_active left high after the handoff: result %0d cause 0x%08h",
-        guard_log.result,
-        guard_log.cause
-        ));
-    expect_true(!force_seen, "run_active left high after the handoff: no forced state");
-    clear_log();
+      // run_active left high after the handoff
+      stale_run_ended = 1'b0;
+      run_plan(plan, FAULT_NONE, STUCK_SEQ_ACTIVE, 0);
+      expect_true(stale_run_ended, "run_active left high after the handoff: RESULT leaves running");
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_COUNT)
+                  && safe_err_p && !safe_err_n,
+          $sformatf(
+          "run_active left high after the handoff: result %0d cause 0x%08h",
+          guard_log.result,
+          guard_log.cause
+          ));
+      expect_true(!force_seen, "run_active left high after the handoff: no forced state");
+      clear_log();
 
-    run_fault("Q-channel timeout at wake-up", plan, FAULT_WAKE_TIMEOUT, 0, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_TIMEOUT_QCH, 1'b1);
-    plan.mismatch[1] = 4'b0001;
-    expected         = classify(plan);
-    run_plan(plan, FAULT_ABORT_IN_EXIT, STUCK_NONE, 0);
-    check_log("abort during the exit", expected, '1);
-    expect_true(!exit_seen, "abort during the exit: no exit_run");
-    clear_log();
-    plan.mismatch[1] = 4'b0000;
+      run_fault("Q-channel timeout at wake-up", plan, FAULT_WAKE_TIMEOUT, 0, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_TIMEOUT_QCH, 1'b1);
+      plan.mismatch[1] = 4'b0001;
+      expected         = classify(plan);
+      run_plan(plan, FAULT_ABORT_IN_EXIT, STUCK_NONE, 0);
+      check_log("abort during the exit", expected, '1);
+      expect_true(!exit_seen, "abort during the exit: no exit_run");
+      clear_log();
+      plan.mismatch[1] = 4'b0000;
 
-    // An abort after the flush is taken when a retry of the last interval reopens the run
-    plan.retry_limit = 1;
-    plan.mismatch[3] = 4'b0001;
-    run_plan(plan, FAULT_ABORT_IN_EXIT, STUCK_NONE, 0);
-    expect_true(
-        guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT]
-                && retry_strobes == 1 && exit_seen,
-        $sformatf("abort before a last-interval retry: result %0d", guard_log.result));
-    clear_log();
-    plan           = clean_plan(4, 2, 3);
+      // An abort after the flush is taken when a retry of the last interval reopens the run
+      plan.retry_limit = 1;
+      plan.mismatch[3] = 4'b0001;
+      run_plan(plan, FAULT_ABORT_IN_EXIT, STUCK_NONE, 0);
+      expect_true(
+          guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT]
+                  && retry_strobes == 1 && exit_seen,
+          $sformatf("abort before a last-interval retry: result %0d", guard_log.result));
+      clear_log();
+      plan           = clean_plan(4, 2, 3);
 
-    // Unload tag interval stuck, records and signatures consistent
-    plan           = clean_plan(16, 1, 2);
-    plan.tag_stuck = 1'b1;
-    run_fault("stuck tag interval", plan, FAULT_NONE, 0, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
-    plan = clean_plan(4, 2, 3);
+      // Unload tag interval stuck, records and signatures consistent
+      plan           = clean_plan(16, 1, 2);
+      plan.tag_stuck = 1'b1;
+      run_fault("stuck tag interval", plan, FAULT_NONE, 0, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_COUNT, 1'b1);
+      plan = clean_plan(4, 2, 3);
+    end
 
     // Faults outside a run
-    for (int unsigned state_input = 0; state_input < 4; state_input++) begin
-      step();
-      case (state_input)
-        0:       seq_state = seq_state_e'(9'b0_0001_0001);
-        1:       occ_state = occ_state_e'(6'b00_0000);
-        2:       isol_state = isol_state_e'(14'b00_0000_0110_0000);
-        default: store_state = store_state_e'(6'b11_0000);
-      endcase
-      idle_fault_case($sformatf("one-hot %0d", state_input), CAUSE_ONEHOT);
+    if (TestCase inside {"", "idle"}) begin
+      for (int unsigned state_input = 0; state_input < 4; state_input++) begin
+        step();
+        case (state_input)
+          0:       seq_state = seq_state_e'(9'b0_0001_0001);
+          1:       occ_state = occ_state_e'(6'b00_0000);
+          2:       isol_state = isol_state_e'(14'b00_0000_0110_0000);
+          default: store_state = store_state_e'(6'b11_0000);
+        endcase
+        idle_fault_case($sformatf("one-hot %0d", state_input), CAUSE_ONEHOT);
+      end
+      idle_fault_case("PRPG parity", CAUSE_PRPG_PARITY);
+      idle_fault_case("MISR parity", CAUSE_MISR_PARITY);
+      idle_fault_case("phase error outside a run", CAUSE_CLKB_PHASE);
+      idle_fault_case("OTP uncorrectable", CAUSE_OTP_UNCORRECTABLE);
+      idle_fault_case("OTP bad header", CAUSE_OTP_HEADER);
+      idle_fault_case("record index from the store", CAUSE_RECORD_INDEX);
+      idle_fault_case("configuration copy outside a run", CAUSE_CONFIG_PAIR);
     end
-    idle_fault_case("PRPG parity", CAUSE_PRPG_PARITY);
-    idle_fault_case("MISR parity", CAUSE_MISR_PARITY);
-    idle_fault_case("phase error outside a run", CAUSE_CLKB_PHASE);
-    idle_fault_case("OTP uncorrectable", CAUSE_OTP_UNCORRECTABLE);
-    idle_fault_case("OTP bad header", CAUSE_OTP_HEADER);
-    idle_fault_case("record index from the store", CAUSE_RECORD_INDEX);
-    idle_fault_case("configuration copy outside a run", CAUSE_CONFIG_PAIR);
 
     // Watchdogs
-    watchdog_case("Q-channel watchdog", WAIT_QCH, 37, CAUSE_TIMEOUT_QCH);
-    watchdog_case("OTP watchdog", WAIT_OTP, 23, CAUSE_TIMEOUT_OTP);
-    watchdog_case("reset acknowledge watchdog", WAIT_ACK, 51, CAUSE_TIMEOUT_ACK);
-    watchdog_case("progress watchdog", WAIT_PROGRESS, 45, CAUSE_TIMEOUT_PROGRESS);
-    progress_split_case(45, 20, 1'b0);
-    progress_split_case(45, 20, 1'b1);
-    progress_split_case(60, 1, 1'b1);
-    progress_slow_otp_case();
-    progress_mfg_slots_case();
+    if (TestCase inside {"", "watchdogs"}) begin
+      watchdog_case("Q-channel watchdog", WAIT_QCH, 37, CAUSE_TIMEOUT_QCH);
+      watchdog_case("OTP watchdog", WAIT_OTP, 23, CAUSE_TIMEOUT_OTP);
+      watchdog_case("reset acknowledge watchdog", WAIT_ACK, 51, CAUSE_TIMEOUT_ACK);
+      watchdog_case("progress watchdog", WAIT_PROGRESS, 45, CAUSE_TIMEOUT_PROGRESS);
+      progress_split_case(45, 20, 1'b0);
+      progress_split_case(45, 20, 1'b1);
+      progress_split_case(60, 1, 1'b1);
+      progress_slow_otp_case();
+      progress_mfg_slots_case();
+    end
 
     // Forced nodes on the compare trees and class paths
-    forced_node_case("tree A stuck equal", FORCE_TREE_A_EQUAL, 1'b1);
-    forced_node_case("tree A stuck unequal", FORCE_TREE_A_UNEQUAL, 1'b0);
-    forced_node_case("tree B stuck match", FORCE_TREE_B_MATCH, 1'b1);
-    forced_node_case("tree B stuck mismatch", FORCE_TREE_B_MISMATCH, 1'b0);
-    forced_node_case("path A stuck pass", FORCE_PATH_A_PASS, 1'b1);
-    forced_node_case("path B stuck pass", FORCE_PATH_B_PASS, 1'b1);
+    if (TestCase inside {"", "forced"}) begin
+      forced_node_case("tree A stuck equal", FORCE_TREE_A_EQUAL, 1'b1);
+      forced_node_case("tree A stuck unequal", FORCE_TREE_A_UNEQUAL, 1'b0);
+      forced_node_case("tree B stuck match", FORCE_TREE_B_MATCH, 1'b1);
+      forced_node_case("tree B stuck mismatch", FORCE_TREE_B_MISMATCH, 1'b0);
+      forced_node_case("path A stuck pass", FORCE_PATH_A_PASS, 1'b1);
+      forced_node_case("path B stuck pass", FORCE_PATH_B_PASS, 1'b1);
 
-    // Backstop
-    backstop_case("backstop, isol stuck", STUCK_ISOL, FAULT_ABORT_WINDOWS);
-    backstop_case("backstop, seq stuck", STUCK_SEQ, FAULT_PHASE);
-    backstop_case("backstop, seq ends the run without the exit", STUCK_SEQ_IDLE, FAULT_PHASE);
-    clamped_without_run_case();
+      // Backstop
+      backstop_case("backstop, isol stuck", STUCK_ISOL, FAULT_ABORT_WINDOWS);
+      backstop_case("backstop, seq stuck", STUCK_SEQ, FAULT_PHASE);
+      backstop_case("backstop, seq ends the run without the exit", STUCK_SEQ_IDLE, FAULT_PHASE);
+      clamped_without_run_case();
+    end
 
     // Reset in mid-run, then a start in the first cycle after it
-    plan = clean_plan(4, 2, 3);
-    set_config(4, 2, 3, 0, 1'b0);
-    start_run();
-    quiesce(4);
-    run_window(plan, 0, 1'b0, 3, 1'b1);
-    cmd.abort = 1'b1;
-    steps(3);
-    expect_true(guard_seq.exit_run && safe_err_p, "abort before the mid-run reset");
-    @(negedge clk);
-    rst_n = 1'b0;
-    #1;
-    expect_true(
-        !guard_seq.exit_run && !safe_err_p && safe_err_n && !guard_force.force_safe
-                && guard_log.result == RESULT_NONE && guard_log.cause == '0,
-        "outputs and log at their reset values while rst_n is low");
-    drive_idle();
-    set_config(4, 2, 3, 0, 1'b0);
-    steps(3);
-    rst_n = 1'b1;
-    clear_monitor();
-    cmd.start = 1'b1;
-    step();
-    seq_events.run_active = 1'b1;
-    quiesce(4);
-    // Windows driven one by one, because this start was issued by hand
-    flush_enable      = 1'b1;
-    abort_after_flush = 1'b0;
-    for (int unsigned window = 0; window <= 8; window++) begin
-      run_window(plan, window, window != 0, 3, window < 8);
+    if (TestCase inside {"", "reset"}) begin
+      plan = clean_plan(4, 2, 3);
+      set_config(4, 2, 3, 0, 1'b0);
+      start_run();
+      quiesce(4);
+      run_window(plan, 0, 1'b0, 3, 1'b1);
+      cmd.abort = 1'b1;
+      steps(3);
+      expect_true(guard_seq.exit_run && safe_err_p, "abort before the mid-run reset");
+      @(negedge clk);
+      rst_n = 1'b0;
+      #1;
+      expect_true(
+          !guard_seq.exit_run && !safe_err_p && safe_err_n && !guard_force.force_safe
+                  && guard_log.result == RESULT_NONE && guard_log.cause == '0,
+          "outputs and log at their reset values while rst_n is low");
+      drive_idle();
+      set_config(4, 2, 3, 0, 1'b0);
+      steps(3);
+      rst_n = 1'b1;
+      clear_monitor();
+      cmd.start = 1'b1;
+      step();
+      seq_events.run_active = 1'b1;
+      quiesce(4);
+      // Windows driven one by one, because this start was issued by hand
+      flush_enable      = 1'b1;
+      abort_after_flush = 1'b0;
+      for (int unsigned window = 0; window <= 8; window++) begin
+        run_window(plan, window, window != 0, 3, window < 8);
+      end
+      exit_sequence(STUCK_NONE);
+      expect_true(guard_log.result == RESULT_PASS && !safe_err_p && safe_err_n, $sformatf(
+                  "start right after reset: result %0d", guard_log.result));
+      clear_log();
     end
-    exit_sequence(STUCK_NONE);
-    expect_true(guard_log.result == RESULT_PASS && !safe_err_p && safe_err_n, $sformatf(
-                "start right after reset: result %0d", guard_log.result));
-    clear_log();
 
-    manufacturing_case("manufacturing run", 2, 3, 4, MFG_CLEAN);
-    manufacturing_case("manufacturing run 4 x 1", 4, 1, 2, MFG_CLEAN);
-    manufacturing_case("manufacturing run, window too many", 2, 3, 4, MFG_EXTRA_WINDOW);
-    manufacturing_case("manufacturing run, window too few", 3, 2, 3, MFG_MISSING_WINDOW);
-    manufacturing_case("manufacturing run, short flush", 2, 2, 3, MFG_SHORT_FLUSH);
+    if (TestCase inside {"", "manufacturing"}) begin
+      manufacturing_case("manufacturing run", 2, 3, 4, MFG_CLEAN);
+      manufacturing_case("manufacturing run 4 x 1", 4, 1, 2, MFG_CLEAN);
+      manufacturing_case("manufacturing run, window too many", 2, 3, 4, MFG_EXTRA_WINDOW);
+      manufacturing_case("manufacturing run, window too few", 3, 2, 3, MFG_MISSING_WINDOW);
+      manufacturing_case("manufacturing run, short flush", 2, 2, 3, MFG_SHORT_FLUSH);
+    end
 
     // Test points: commits in both modes, a port that differs from the
     // commit, a word outside the windows, and the clears at the exit and in
     // the safe state
-    tp_enable = 1'b1;
-    run_and_check("test-point words in a clean run", clean_plan(4, 2, 3));
-    plan             = clean_plan(4, 2, 3);
-    plan.retry_limit = 2;
-    plan.diag_enable = 1'b1;
-    plan.mismatch[1] = 4'b0011;
-    plan.mismatch[2] = 4'b0111;
-    run_and_check("test-point words with retries and a re-run", plan);
-    plan = clean_plan(4, 2, 3);
-    run_fault("test-point port bit flipped in a window", plan, FAULT_TP_FLIP, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
-    run_fault("test-point word differs from the record at its commit", plan, FAULT_TP_WRONG_COMMIT,
-              4, RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
-    manufacturing_case("manufacturing run with TP_ENABLE", 2, 3, 4, MFG_CLEAN);
-    manufacturing_case("manufacturing run, port differs from TP_ENABLE", 2, 3, 4, MFG_TP_MISMATCH);
+    if (TestCase inside {"", "test_points"}) begin
+      tp_enable = 1'b1;
+      run_and_check("test-point words in a clean run", clean_plan(4, 2, 3));
+      plan             = clean_plan(4, 2, 3);
+      plan.retry_limit = 2;
+      plan.diag_enable = 1'b1;
+      plan.mismatch[1] = 4'b0011;
+      plan.mismatch[2] = 4'b0111;
+      run_and_check("test-point words with retries and a re-run", plan);
+      plan = clean_plan(4, 2, 3);
+      run_fault("test-point port bit flipped in a window", plan, FAULT_TP_FLIP, 3,
+                RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+      run_fault("test-point word differs from the record at its commit", plan,
+                FAULT_TP_WRONG_COMMIT, 4, RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+      manufacturing_case("manufacturing run with TP_ENABLE", 2, 3, 4, MFG_CLEAN);
+      manufacturing_case("manufacturing run, port differs from TP_ENABLE", 2, 3, 4,
+                         MFG_TP_MISMATCH);
 
-    // A cleared copy turns the last run's word, shown before the next commit,
-    // into a mismatch
-    tp_words_given = 1'b1;
-    for (int i = 0; i < NUM_INTERVALS_MAX; i++) tp_words[i] = TP_GROUPS'($urandom) | TP_GROUPS'(1);
-    run_and_check("test-point words before a stale word", clean_plan(2, 2, 3));
-    run_fault("last run's test-point word before the commit", clean_plan(2, 2, 3), FAULT_TP_STALE,
-              0, RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+      // A cleared copy turns the last run's word, shown before the next commit,
+      // into a mismatch
+      tp_words_given = 1'b1;
+      for (int i = 0; i < NUM_INTERVALS_MAX; i++)
+      tp_words[i] = TP_GROUPS'($urandom) | TP_GROUPS'(1);
+      run_and_check("test-point words before a stale word", clean_plan(2, 2, 3));
+      run_fault("last run's test-point word before the commit", clean_plan(2, 2, 3), FAULT_TP_STALE,
+                0, RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
 
-    // A word left on the port when the sequencer takes its exit
-    tp_left_at_exit = 1'b1;
-    clear_monitor();
-    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
-    tp_left_at_exit = 1'b0;
-    expect_true(
-        guard_log.result == RESULT_BIST_FAULT
-                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
-        $sformatf(
-        "test-point word left at the exit: result %0d cause 0x%08h",
-        guard_log.result,
-        guard_log.cause
-        ));
-    clear_log();
+      // A word left on the port when the sequencer takes its exit
+      tp_left_at_exit = 1'b1;
+      clear_monitor();
+      run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+      tp_left_at_exit = 1'b0;
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT
+                  && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
+          $sformatf(
+          "test-point word left at the exit: result %0d cause 0x%08h",
+          guard_log.result,
+          guard_log.cause
+          ));
+      clear_log();
 
-    // The same word while uvl_isol has already left its active state
-    tp_isol_first = 1'b1;
-    clear_monitor();
-    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
-    tp_isol_first = 1'b0;
-    expect_true(
-        guard_log.result == RESULT_BIST_FAULT
-                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
-        $sformatf(
-        "test-point word after the isolation exit: result %0d cause 0x%08h",
-        guard_log.result,
-        guard_log.cause
-        ));
-    clear_log();
-    tp_words_given = 1'b0;
+      // The same word while uvl_isol has already left its active state
+      tp_isol_first = 1'b1;
+      clear_monitor();
+      run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+      tp_isol_first = 1'b0;
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT
+                  && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
+          $sformatf(
+          "test-point word after the isolation exit: result %0d cause 0x%08h",
+          guard_log.result,
+          guard_log.cause
+          ));
+      clear_log();
+      tp_words_given = 1'b0;
 
-    idle_fault_case("test-point word outside a run", CAUSE_TEST_POINT);
-    tp_safe_case("test-point word dropped in the safe state", 1'b1);
-    tp_safe_case("test-point word kept in the safe state", 1'b0);
+      idle_fault_case("test-point word outside a run", CAUSE_TEST_POINT);
+      tp_safe_case("test-point word dropped in the safe state", 1'b1);
+      tp_safe_case("test-point word kept in the safe state", 1'b0);
 
-    // tp_mode against the clock controller's state: stuck low in TEST in a
-    // run, low for one capture cycle, and high while the clocks are
-    // functional outside a run, held or for one cycle
-    plan = clean_plan(4, 2, 3);
-    run_fault("tp_mode stuck at 0 in TEST", plan, FAULT_TP_MODE_LOW, 3, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
-    run_fault("tp_mode low for one capture cycle", plan, FAULT_TP_MODE_GLITCH, 5, RESULT_BIST_FAULT,
-              CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
-    tp_mode_idle_case("tp_mode stuck at 1 outside a run", 1'b1);
-    tp_mode_idle_case("tp_mode high for one cycle outside a run", 1'b0);
-    tp_enable        = 1'b0;
+      // tp_mode against the clock controller's state: stuck low in TEST in a
+      // run, low for one capture cycle, and high while the clocks are
+      // functional outside a run, held or for one cycle
+      plan = clean_plan(4, 2, 3);
+      run_fault("tp_mode stuck at 0 in TEST", plan, FAULT_TP_MODE_LOW, 3, RESULT_BIST_FAULT,
+                CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+      run_fault("tp_mode low for one capture cycle", plan, FAULT_TP_MODE_GLITCH, 5,
+                RESULT_BIST_FAULT, CAUSE_W'(1) << CAUSE_TEST_POINT, 1'b1);
+      tp_mode_idle_case("tp_mode stuck at 1 outside a run", 1'b1);
+      tp_mode_idle_case("tp_mode high for one cycle outside a run", 1'b0);
+      tp_enable = 1'b0;
+    end
 
     // Single stuck nodes on the compare valid, the log gate and the stop and
     // exit flops: a run whose intervals mismatch must never end as a pass
-    plan             = clean_plan(2, 2, 3);
-    plan.mismatch[0] = 4'b0001;
-    // The second copy of the compare valid splits at the first compare, and
-    // rail B still counts the mismatch
-    $assertoff;
-    force u_guard.u_compare.compare_valid_q2 = 1'b0;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    release u_guard.u_compare.compare_valid_q2;
-    $asserton;
-    expect_true(
-        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
-                && !safe_err_n,
-        "compare valid stuck at 0: BIST fault with the rails cause");
-    clear_log();
+    if (TestCase inside {"", "stuck"}) begin
+      plan             = clean_plan(2, 2, 3);
+      plan.mismatch[0] = 4'b0001;
+      // The second copy of the compare valid splits at the first compare, and
+      // rail B still counts the mismatch
+      $assertoff;
+      force u_guard.u_compare.compare_valid_q2 = 1'b0;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      release u_guard.u_compare.compare_valid_q2;
+      $asserton;
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
+                  && !safe_err_n,
+          "compare valid stuck at 0: BIST fault with the rails cause");
+      clear_log();
 
-    $assertoff;
-    force u_guard.u_log.log_compare = 1'b0;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    release u_guard.u_log.log_compare;
-    $asserton;
-    expect_true(
-        guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
-                && !safe_err_n,
-        "log compare stuck at 0: BIST fault with the rails cause");
-    clear_log();
+      $assertoff;
+      force u_guard.u_log.log_compare = 1'b0;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      release u_guard.u_log.log_compare;
+      $asserton;
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RAILS] && safe_err_p
+                  && !safe_err_n,
+          "log compare stuck at 0: BIST fault with the rails cause");
+      clear_log();
 
-    // A passing run with a stuck compare valid ends as a BIST fault too
-    $assertoff;
-    force u_guard.u_compare.compare_valid_q1 = 1'b0;
-    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
-    release u_guard.u_compare.compare_valid_q1;
-    $asserton;
-    expect_true(guard_log.result == RESULT_BIST_FAULT && safe_err_p && !safe_err_n, $sformatf(
-                "first compare valid stuck at 0 in a clean run: result %0d", guard_log.result));
-    clear_log();
+      // A passing run with a stuck compare valid ends as a BIST fault too
+      $assertoff;
+      force u_guard.u_compare.compare_valid_q1 = 1'b0;
+      run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+      release u_guard.u_compare.compare_valid_q1;
+      $asserton;
+      expect_true(guard_log.result == RESULT_BIST_FAULT && safe_err_p && !safe_err_n, $sformatf(
+                  "first compare valid stuck at 0 in a clean run: result %0d", guard_log.result));
+      clear_log();
 
-    stuck_node_cases();
+      stuck_node_cases();
 
-    plan = clean_plan(4, 2, 3);
-    for (int i = 0; i < 4; i++) plan.mismatch[i] = 4'b1111;
-    force u_guard.u_log.log_stop_q = 1'b1;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    release u_guard.u_log.log_stop_q;
-    expect_true(guard_log.result != RESULT_PASS && safe_err_p, "stop stuck at 1: never a pass");
-    clear_log();
+      plan = clean_plan(4, 2, 3);
+      for (int i = 0; i < 4; i++) plan.mismatch[i] = 4'b1111;
+      force u_guard.u_log.log_stop_q = 1'b1;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      release u_guard.u_log.log_stop_q;
+      expect_true(guard_log.result != RESULT_PASS && safe_err_p, "stop stuck at 1: never a pass");
+      clear_log();
 
-    // The forced flop breaks the checker's exit-only-in-a-run rule by construction
-    $assertoff;
-    force u_guard.u_log.log_exit_run_q = 1'b1;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    release u_guard.u_log.log_exit_run_q;
-    $asserton;
-    expect_true(guard_log.result != RESULT_PASS && safe_err_p, "exit stuck at 1: never a pass");
-    clear_log();
+      // The forced flop breaks the checker's exit-only-in-a-run rule by construction
+      $assertoff;
+      force u_guard.u_log.log_exit_run_q = 1'b1;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      release u_guard.u_log.log_exit_run_q;
+      $asserton;
+      expect_true(guard_log.result != RESULT_PASS && safe_err_p, "exit stuck at 1: never a pass");
+      clear_log();
 
-    // An abort between the retry order and the retry start of the last interval
-    plan                     = clean_plan(4, 2, 3);
-    plan.retry_limit         = 1;
-    plan.mismatch[3]         = 4'b0001;
-    abort_before_retry_start = 1'b1;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    abort_before_retry_start = 1'b0;
-    expect_true(guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT],
-                "abort before the retry start of the last interval: aborted");
-    clear_log();
+      // An abort between the retry order and the retry start of the last interval
+      plan                     = clean_plan(4, 2, 3);
+      plan.retry_limit         = 1;
+      plan.mismatch[3]         = 4'b0001;
+      abort_before_retry_start = 1'b1;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      abort_before_retry_start = 1'b0;
+      expect_true(guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT],
+                  "abort before the retry start of the last interval: aborted");
+      clear_log();
 
-    // A start that the sequencer never takes ends at the progress timeout
-    set_config(2, 2, 4, 0, 1'b0);
-    clear_monitor();
-    step();
-    cmd.start = 1'b1;
-    step();
-    steps(4 * int'(cfg.wdog_progress));
-    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_TIMEOUT_PROGRESS],
-                "sequencer never active: BIST fault with the progress cause, not running");
-    clear_log();
+      // A start that the sequencer never takes ends at the progress timeout
+      set_config(2, 2, 4, 0, 1'b0);
+      clear_monitor();
+      step();
+      cmd.start = 1'b1;
+      step();
+      steps(4 * int'(cfg.wdog_progress));
+      expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_TIMEOUT_PROGRESS],
+                  "sequencer never active: BIST fault with the progress cause, not running");
+      clear_log();
+    end
 
     // Diagnostic re-runs
-    plan             = clean_plan(4, 2, 3);
-    plan.diag_enable = 1'b1;
-    plan.mismatch[1] = 4'b0001;
-    rerun_case("diagnostics: fail then re-run", plan);
-    plan.retry_limit = 2;
-    plan.mismatch[1] = 4'b0111;
-    plan.mismatch[2] = 4'b0001;
-    rerun_case("diagnostics: re-run after the retries, intermittent next", plan);
-    plan.no_table[1] = 1'b1;
-    rerun_case("diagnostics: no table, no re-run", plan);
-    plan.no_table[1]  = 1'b0;
-    plan.stop_on_fail = 1'b1;
-    rerun_case("diagnostics: STOP_ON_FAIL stops after the re-run", plan);
-    plan.no_table[1] = 1'b1;
-    rerun_case("diagnostics: STOP_ON_FAIL without a table stops at once", plan);
-    plan             = clean_plan(3, 2, 3);
-    plan.diag_enable = 1'b1;
-    plan.mismatch[2] = 4'b0001;
-    rerun_case("diagnostics: last interval re-run after the flush", plan);
-    plan.mismatch[0] = 4'b0001;
-    plan.mismatch[1] = 4'b0001;
-    rerun_case("diagnostics: every interval fails", plan);
-    plan.diag_enable = 1'b0;
-    rerun_case("diagnostics off: no re-run", plan);
+    if (TestCase inside {"", "rerun"}) begin
+      plan             = clean_plan(4, 2, 3);
+      plan.diag_enable = 1'b1;
+      plan.mismatch[1] = 4'b0001;
+      rerun_case("diagnostics: fail then re-run", plan);
+      plan.retry_limit = 2;
+      plan.mismatch[1] = 4'b0111;
+      plan.mismatch[2] = 4'b0001;
+      rerun_case("diagnostics: re-run after the retries, intermittent next", plan);
+      plan.no_table[1] = 1'b1;
+      rerun_case("diagnostics: no table, no re-run", plan);
+      plan.no_table[1]  = 1'b0;
+      plan.stop_on_fail = 1'b1;
+      rerun_case("diagnostics: STOP_ON_FAIL stops after the re-run", plan);
+      plan.no_table[1] = 1'b1;
+      rerun_case("diagnostics: STOP_ON_FAIL without a table stops at once", plan);
+      plan             = clean_plan(3, 2, 3);
+      plan.diag_enable = 1'b1;
+      plan.mismatch[2] = 4'b0001;
+      rerun_case("diagnostics: last interval re-run after the flush", plan);
+      plan.mismatch[0] = 4'b0001;
+      plan.mismatch[1] = 4'b0001;
+      rerun_case("diagnostics: every interval fails", plan);
+      plan.diag_enable = 1'b0;
+      rerun_case("diagnostics off: no re-run", plan);
 
-    // Compares of the abandoned windows after the retry start, P = 1, L = 1
-    abandoned_compare = 1'b1;
-    plan              = clean_plan(4, 1, 1);
-    plan.retry_limit  = 2;
-    plan.mismatch[2]  = 4'b0001;
-    run_and_check("abandoned compare after a retry start, P = 1, L = 1", plan);
-    plan.mismatch[0] = 4'b0011;
-    run_and_check("abandoned compares after two retries, P = 1, L = 1", plan);
-    plan             = clean_plan(3, 1, 1);
-    plan.diag_enable = 1'b1;
-    plan.mismatch[1] = 4'b0001;
-    rerun_case("abandoned compare after a re-run start, P = 1, L = 1", plan);
-    abandoned_compare = 1'b0;
+      // Compares of the abandoned windows after the retry start, P = 1, L = 1
+      abandoned_compare = 1'b1;
+      plan              = clean_plan(4, 1, 1);
+      plan.retry_limit  = 2;
+      plan.mismatch[2]  = 4'b0001;
+      run_and_check("abandoned compare after a retry start, P = 1, L = 1", plan);
+      plan.mismatch[0] = 4'b0011;
+      run_and_check("abandoned compares after two retries, P = 1, L = 1", plan);
+      plan             = clean_plan(3, 1, 1);
+      plan.diag_enable = 1'b1;
+      plan.mismatch[1] = 4'b0001;
+      rerun_case("abandoned compare after a re-run start, P = 1, L = 1", plan);
+      abandoned_compare = 1'b0;
 
-    // An abort in the re-run ends the run as in a normal window
-    plan              = clean_plan(4, 2, 3);
-    plan.diag_enable  = 1'b1;
-    plan.mismatch[1]  = 4'b0001;
-    abort_in_rerun    = 1'b1;
-    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
-    abort_in_rerun = 1'b0;
-    expect_true(
-        guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT]
-                && guard_log.cause[CAUSE_MISMATCH] && exit_seen && rerun_strobes == 1,
-        $sformatf(
-        "abort during the re-run: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
-    expect_true(
-        guard_log.interval_class[1] == RESULT_FAIL && guard_log.interval_class[0] == RESULT_PASS,
-        "abort during the re-run: classes kept");
-    clear_log();
+      // An abort in the re-run ends the run as in a normal window
+      plan              = clean_plan(4, 2, 3);
+      plan.diag_enable  = 1'b1;
+      plan.mismatch[1]  = 4'b0001;
+      abort_in_rerun    = 1'b1;
+      run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+      abort_in_rerun = 1'b0;
+      expect_true(
+          guard_log.result == RESULT_ABORTED && guard_log.cause[CAUSE_ABORT]
+                  && guard_log.cause[CAUSE_MISMATCH] && exit_seen && rerun_strobes == 1,
+          $sformatf(
+          "abort during the re-run: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
+      expect_true(
+          guard_log.interval_class[1] == RESULT_FAIL && guard_log.interval_class[0] == RESULT_PASS,
+          "abort during the re-run: classes kept");
+      clear_log();
+    end
 
     // Error rails, every cause flop and reduction of each rail
-    for (int rail = 0; rail < 2; rail++) begin
-      foreach (rail_causes[index]) begin
-        if (rail_causes[index] == CAUSE_ONEHOT) seq_state = SEQ_IDLE;
-        rail_case_idle(1'(rail), RAIL_CAUSE_BIT, 1'b0, rail_causes[index]);
-        rail_case_idle(1'(rail), RAIL_CAUSE_BIT, 1'b1, rail_causes[index]);
+    if (TestCase inside {"", "rails"}) begin
+      for (int rail = 0; rail < 2; rail++) begin
+        foreach (rail_causes[index]) begin
+          if (rail_causes[index] == CAUSE_ONEHOT) seq_state = SEQ_IDLE;
+          rail_case_idle(1'(rail), RAIL_CAUSE_BIT, 1'b0, rail_causes[index]);
+          rail_case_idle(1'(rail), RAIL_CAUSE_BIT, 1'b1, rail_causes[index]);
+        end
+        rail_case_idle(1'(rail), RAIL_REDUCTION, 1'b0, CAUSE_PRPG_PARITY);
+        rail_case_idle(1'(rail), RAIL_REDUCTION, 1'b1, CAUSE_PRPG_PARITY);
+        rail_case_run(1'(rail), RAIL_COMPARE_FLOP);
+        rail_case_run(1'(rail), RAIL_ABORT_FLOP);
       end
-      rail_case_idle(1'(rail), RAIL_REDUCTION, 1'b0, CAUSE_PRPG_PARITY);
-      rail_case_idle(1'(rail), RAIL_REDUCTION, 1'b1, CAUSE_PRPG_PARITY);
-      rail_case_run(1'(rail), RAIL_COMPARE_FLOP);
-      rail_case_run(1'(rail), RAIL_ABORT_FLOP);
     end
 
     // Low-toggle and capture-train checks
-    stimulus_sweep_case();
-    stimulus_fault_cases();
-    train_cut_case("abort in a train", FAULT_ABORT_WINDOWS, RESULT_ABORTED, CAUSE_ABORT);
-    train_cut_case("droop in a train", FAULT_DROOP, RESULT_ABORTED, CAUSE_DROOP);
-    train_cut_case("BIST fault in a train", FAULT_ABORT_AND_PARITY, RESULT_BIST_FAULT,
-                   CAUSE_PRPG_PARITY);
+    if (TestCase inside {"", "stimulus"}) begin
+      stimulus_sweep_case();
+      stimulus_fault_cases();
+      train_cut_case("abort in a train", FAULT_ABORT_WINDOWS, RESULT_ABORTED, CAUSE_ABORT);
+      train_cut_case("droop in a train", FAULT_DROOP, RESULT_ABORTED, CAUSE_DROOP);
+      train_cut_case("BIST fault in a train", FAULT_ABORT_AND_PARITY, RESULT_BIST_FAULT,
+                     CAUSE_PRPG_PARITY);
+    end
 
     // Random plans, every other one with ring steps and hold groups
-    for (int run = 0; run < RandomRuns; run++) begin
-      tp_enable    = run % 2 == 1;
-      toggle_model = run % 2 == 0;
-      run_and_check($sformatf("random run %0d", run), random_plan());
+    if (TestCase inside {"", "random"}) begin
+      for (int run = 0; run < RandomRuns; run++) begin
+        tp_enable    = run % 2 == 1;
+        toggle_model = run % 2 == 0;
+        run_and_check($sformatf("random run %0d", run), random_plan());
+      end
+      tp_enable    = 1'b0;
+      toggle_model = 1'b0;
+      expect_true(held_steps > 1000 && trains_drawn > 1000, $sformatf(
+                  "%0d held steps and %0d trains driven", held_steps, trains_drawn));
     end
-    tp_enable    = 1'b0;
-    toggle_model = 1'b0;
-    expect_true(held_steps > 1000 && trains_drawn > 1000, $sformatf(
-                "%0d held steps and %0d trains driven", held_steps, trains_drawn));
 
     $display("tb_guard: %0d checks, %0d errors", check_count, error_count);
     if (error_count != 0) begin
