@@ -1388,9 +1388,11 @@ proofs first, then the rows that run a whole testbench, then the rows that run
 one case, so that no long row is left running alone at the end.
 
 A row whose status names an ``eqy`` script is proved equivalent instead of
-tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
-on the original and the mutated copy, and an undecided or failed proof counts
-as a survivor. Four rows are proved this way: a domain-B train end moved by
+tested. The proof runs the ``sby`` strategy on the original and the mutated
+copy, with ``smtbmc`` (base case and induction, depth 5) or, where the script
+names it, PDR (``abc pdr``), which holds for every depth. An undecided or
+failed proof counts as a survivor. ``prpg-05`` uses PDR, because its base case
+at depth 5 took the solver over ten minutes on its own. Four rows are proved this way: a domain-B train end moved by
 one edge of the wrong parity in ``uvl_occ``, the reset value of a compare rail
 that the guard reads only with its valid bit, the reset value of the
 backstop's exit flag, which is read only together with a flag that a run must

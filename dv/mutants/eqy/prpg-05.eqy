@@ -15,7 +15,9 @@ prep -top uvl_prpg
 [partition *]
 merge *
 
-[strategy sby]
+# PDR rather than smtbmc at depth 5, because the base case alone takes the
+# solver over ten minutes on all 512 chain inputs, while PDR proves the
+# equivalence for every depth in about two minutes of CPU time
+[strategy pdr]
 use sby
-engine smtbmc
-depth 5
+engine abc pdr
