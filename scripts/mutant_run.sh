@@ -93,7 +93,8 @@ waived=$(awk -F'\t' '$8 ~ /^waived/' <<< "$rows" | wc -l)
 [ "$waived" -le 2 ] || { echo "mutants: $waived waived rows, at most 2 allowed"; exit 1; }
 
 # Each test must pass on the unmutated design first. The baselines also fill
-# the compile cache for the mutants of their unit.
+# the compile cache for the mutants of their unit. A proved row runs no test,
+# so its test needs no baseline.
 run_baseline() {
   local test=$1 base
   base=$out/baseline-${test//\//-}
@@ -104,7 +105,7 @@ run_baseline() {
   echo "baseline $test: $(run_test "$base" "$test")"
 }
 export -f run_baseline
-baselines=$(cut -f7 <<< "$rows" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {})
+baselines=$(awk -F'\t' '$8 !~ /^equivalent/ { print $7 }' <<< "$rows" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {})
 echo "$baselines"
 if grep -qv ': pass$' <<< "$baselines"; then
   echo "mutants: a baseline test does not pass"
