@@ -97,7 +97,7 @@ waived=$(awk -F'\t' '$8 ~ /^waived/' <<< "$rows" | wc -l)
 # so its test needs no baseline.
 run_baseline() {
   local test=$1 base
-  base=$out/baseline-${test//\//-}
+  base=$out/baseline-${test//[\/:]/-}
   rm -rf "$base"
   mkdir -p "$base"
   cp -r rtl "$base/rtl"
