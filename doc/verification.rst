@@ -1529,6 +1529,20 @@ and ``guard_stimulus-09``) and ``isol-03`` waived. The first run found the
 proof of ``guard_compare-01`` undecided, because its file list lacked the
 new stimulus unit of the guard, which it now reads.
 
+With the cases named in the table, ``make mutants`` ran the whole table on
+two cores (``taskset -c 0,1`` with ``MUTANT_JOBS=2``) in 2,473 s, while
+layouts loaded the other cores of the machine: 174 rows killed by their
+tests, 8 proved equivalent and ``isol-03`` waived. Its processes used 4,125 s
+of user and 605 s of system CPU time. The baselines took about 460 s, because
+each case compiles its own C++ from an empty cache, and the rows took the
+rest. The eight proofs are now over half of the rows' time (2,038 of 3,934
+s, most of it ``guard_stimulus-07`` and ``guard_stimulus-09`` at about ten
+minutes each), and a guard row that runs one case takes 5 to 15 s against
+about 30 s for the whole testbench. The proofs of ``guard_stimulus-07`` and
+``guard_stimulus-09`` had stopped reading their wrapper after the record port
+of ``uvl_guard_stimulus`` was renamed, and the wrapper now connects the new
+port.
+
 Coverage
 --------
 
