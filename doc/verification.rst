@@ -1389,10 +1389,29 @@ rows were drawn once with ``shuf`` (``scripts/mutant_draw.sh``), three per
 unit, about half in control logic, and the table was committed before the
 first run.
 
+The test column names a whole unit testbench (``unit/guard``) or one case of
+it (``unit/guard:idle``). A case is one part of the testbench's sequence, and
+the testbench runs that part alone after its reset when its ``TestCase``
+parameter names it (``make test`` leaves the parameter empty and runs every
+case). We use a parameter rather than a plusarg so that Verilator drops the
+other cases, because they are most of the build. The whole ``tb_guard`` takes
+about 21 s of Verilator and 590,000 lines of C++, and its ``idle`` case about
+1 s and 12,000 lines. A row names a case only after a run in which that case
+failed on the mutant. The cases together make exactly the checks of the whole
+run (7,479 in ``tb_guard`` at seed 1).
+``tb_guard`` has the cases ``runs``, ``idle``, ``watchdogs``, ``forced``,
+``reset``, ``manufacturing``, ``test_points``, ``stuck``, ``rerun``,
+``rails``, ``stimulus`` and ``random``, and ``tb_compact`` has ``words``,
+``traffic``, ``manufacturing`` and ``flips``. ``make mutants`` starts the
+proofs first, then the rows that run a whole testbench, then the rows that run
+one case, so that no long row is left running alone at the end.
+
 A row whose status names an ``eqy`` script is proved equivalent instead of
-tested. The proof runs the ``sby`` strategy (base case and induction, depth 5)
-on the original and the mutated copy, and an undecided or failed proof counts
-as a survivor. Four rows are proved this way: a domain-B train end moved by
+tested. The proof runs the ``sby`` strategy on the original and the mutated
+copy, with ``smtbmc`` (base case and induction, depth 5) or, where the script
+names it, PDR (``abc pdr``), which holds for every depth. An undecided or
+failed proof counts as a survivor. ``prpg-05`` uses PDR, because its base case
+at depth 5 took the solver over ten minutes on its own. Four rows are proved this way: a domain-B train end moved by
 one edge of the wrong parity in ``uvl_occ``, the reset value of a compare rail
 that the guard reads only with its valid bit, the reset value of the
 backstop's exit flag, which is read only together with a flag that a run must
@@ -1528,6 +1547,20 @@ proved equivalent (``occ-01``, ``guard_compare-01``, ``guard_backstop-01``,
 and ``guard_stimulus-09``) and ``isol-03`` waived. The first run found the
 proof of ``guard_compare-01`` undecided, because its file list lacked the
 new stimulus unit of the guard, which it now reads.
+
+With the cases named in the table, ``make mutants`` ran the whole table on
+two cores (``taskset -c 0,1`` with ``MUTANT_JOBS=2``) in 2,473 s, while
+layouts loaded the other cores of the machine: 174 rows killed by their
+tests, 8 proved equivalent and ``isol-03`` waived. Its processes used 4,125 s
+of user and 605 s of system CPU time. The baselines took about 460 s, because
+each case compiles its own C++ from an empty cache, and the rows took the
+rest. The eight proofs are now over half of the rows' time (2,038 of 3,934
+s, most of it ``guard_stimulus-07`` and ``guard_stimulus-09`` at about ten
+minutes each), and a guard row that runs one case takes 5 to 15 s against
+about 30 s for the whole testbench. The proofs of ``guard_stimulus-07`` and
+``guard_stimulus-09`` had stopped reading their wrapper after the record port
+of ``uvl_guard_stimulus`` was renamed, and the wrapper now connects the new
+port.
 
 Coverage
 --------
