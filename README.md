@@ -84,15 +84,18 @@ targets. This is release 1.2, and the `VERSION` register reads 1.2.
   capture train against the committed setting, four watchdogs with minimums
   above the block's own pauses and a pulse-gap timer, retry with the
   intermittent class and a bound on retry orders, the sticky log, one-hot
-  state decoding in every control unit and its own path to the reset
-  handoff, whose safe state `STATUS` shows as a run until `rst_n`.
+  state decoding in every control unit, a comparison of the run that the
+  sequencer reports to the register file with its state, and its own path
+  to the reset handoff, whose safe state `STATUS` shows as a run until
+  `rst_n`.
 - Test points: 16 group enables (`tp_en`) committed per interval from word 11
   of its record, or from `TP_ENABLE` in manufacturing mode, at the first
   shift of the interval's first window, and `tp_mode` from the clock
   controller, high only while the partition clocks are under test control.
   A test point acts only while both are high, so one stuck bit cannot touch a
   partition that runs functionally. The guard checks both outputs every
-  cycle, and its safe state clears `tp_en` without the sequencer. The
+  cycle, and the edge at which `tp_en` changes against its own count of
+  windows, and its safe state clears `tp_en` without the sequencer. The
   reference partition carries 211 points and meets both coverage targets.
 - Diagnostics: a failing interval re-run with a per-pattern signature and 32
   group parities compared with the OTP table, and a 16-entry fail FIFO with a
@@ -250,12 +253,14 @@ known to fail, each with its reason; they run and are reported but do not fail
   passes. The campaign ran before the guard's error rails and `STATUS`
   changed for the safe state, which leaves the four netlists as they were,
   and its safety faults were run again on the final sources.
-- One sequencer fault of the campaign (`entry_q` into `seq_access_status`
-  stuck at 1) makes the register file see a run from power-on, so it refuses
-  the configuration writes and `START`. No run starts, the partition is never
-  clamped and `RESULT` stays at none, so nothing passes, but no error is
-  raised either, and software learns of it only from the refused writes. No
-  check compares the sequencer's run status with its state.
+- Between a detected sequencer fault and the self-check's decision on the
+  safe state (up to 256 cycles, about 130 for a sequencer stuck in idle),
+  `STATUS.RUN_ACTIVE` and `STATUS.ISOLATED` show the sequencer's own report
+  and can read 0 while the partition is still clamped, as the interface
+  specification now says. The register file's run lock is built from the
+  same terms, so by its RTL a configuration write in that window would be
+  accepted (no test tries one). `START` stays refused, because `RESULT` is
+  not none, and the safe state follows.
 - A fault that leaves the block in the safe state (clamped and quiesced,
   `rh_req` high, error set, held until `rst_n`) counts as a self-check error
   in the self-fault lists only when every property of the safe state holds
@@ -270,11 +275,10 @@ known to fail, each with its reason; they run and are reported but do not fail
   stays latent until a second fault), and the run-tracking flags (a stuck one
   leaves `RESULT` at running or none, never pass, as one log gate of the
   guard campaign does after a completed exit with the error set). The
-  test-point check
-  compares the value of `tp_en` and `tp_mode`, not the cycle in which
-  `tp_en` changes; a change at the wrong moment with the right value (the
-  self-fault campaign found one sequencer fault that does this) is
-  caught only by the bound checkers in simulation.
+  check of the edge at which `tp_en` changes takes the exit's first step
+  from the sequencer's state and a retry's abandoned window from the
+  sequencer's retry start, so a fault there can move only those two
+  allowances.
 - The test-point proof (`make formal`, `formal/tp`) is bounded at 72 steps
   (36 `clk` cycles) with one partition scan-enable stage. A full proof of its
   properties other than the two timing ones (a change only with scan enable
@@ -289,11 +293,6 @@ known to fail, each with its reason; they run and are reported but do not fail
 - In the reference partition the domain B load points read a domain A flop
   (`cycle_q[0]`) over an ordinary timed path between the two synchronous
   domains.
-- `uvl_seq` still takes 108 bits of record fields that it does not read
-  (signature, index, override and diagnostic addresses), because the head
-  record bundle also feeds the guard, and it passes `interval_last` to the
-  store, which already has it. It has 451 port bits and is laid out at the
-  common utilization.
 - With the stale flag of the `tck` handshake now synchronized like the
   acknowledge, a TAP access that the `clk` side served before `rst_n` may
   answer with its own result or with `ERROR`, as the interface specification
