@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Pass check of finished layouts: routing, router DRC and per-corner timing."""
+"""Fingerprints of unit layouts, and the pass check of finished layouts."""
 
 import argparse
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -11,8 +12,143 @@ CORNERS = ("WC", "BC")
 NO_PATH = 1e20
 ROUTE_VIOLATIONS = re.compile(r"Number of violations\s*=\s*(\d+)")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", re.M)
+FINGERPRINT_KEYS = ("netlist", "sdc", "config")
+FINGERPRINT_FILE = "fingerprint.txt"
+CONFIG_FILE = "config.mk"
+# Files of a routed unit that the report, the joined timing and the
+# fingerprint read, and that make pnr keeps after the flow
+KEPT_RESULTS = (
+    "1_2_yosys.v",
+    "1_2_yosys.sdc",
+    CONFIG_FILE,
+    FINGERPRINT_FILE,
+    "6_final.odb",
+    "6_final.sdc",
+    "6_final.spef",
+    "6_final.v",
+    "unconstrained.txt",
+)
+ROUTED_RESULTS = ("6_final.odb", "6_final.sdc", "6_final.spef", "6_final.v")
 
 
+# Fingerprints
+# Yosys writes the source file and line of every object as an attribute, so
+# an edit that only moves lines (a new constant in the package) would change
+# the text. Attributes and comments are dropped, and what is left is the
+# mapped netlist with its cell and net names.
+def netlist_digest(path):
+    text = path.read_text()
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    text = re.sub(r"\(\*.*?\*\)", "", text, flags=re.S)
+    lines = (" ".join(line.split()) for line in text.splitlines())
+    return hashlib.sha256("\n".join(line for line in lines if line).encode()).hexdigest()
+
+
+# Comment lines of the SDC and the flow configuration are dropped, together
+# with their backslash continuations, which Tcl and make both honour.
+def script_digest(path):
+    kept = []
+    in_comment = False
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        if in_comment or stripped.startswith("#"):
+            in_comment = stripped.endswith("\\")
+            continue
+        if stripped:
+            kept.append(line.rstrip())
+    return hashlib.sha256("\n".join(kept).encode()).hexdigest()
+
+
+def fingerprint(netlist, sdc, config):
+    return {
+        "netlist": netlist_digest(netlist),
+        "sdc": script_digest(sdc),
+        "config": script_digest(config),
+    }
+
+
+def write_fingerprint(values, path=None):
+    text = "".join(f"{key} {values[key]}\n" for key in FINGERPRINT_KEYS)
+    if path is None:
+        sys.stdout.write(text)
+    else:
+        path.write_text(text)
+
+
+def read_fingerprint(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2 or fields[0] not in FINGERPRINT_KEYS:
+            raise ValueError(f"unparsed line in {path}: {line}")
+        values[fields[0]] = fields[1]
+    missing = [key for key in FINGERPRINT_KEYS if key not in values]
+    if missing:
+        raise ValueError(f"{path} lacks {' '.join(missing)}")
+    return values
+
+
+def unit_results(build, unit):
+    return build / "results" / "asap7" / "uvl" / unit
+
+
+def layout_fingerprint(build, unit):
+    """Fingerprint of the synthesis, SDC and configuration a layout was made from."""
+    results = unit_results(build, unit)
+    return fingerprint(results / "1_2_yosys.v", results / "1_2_yosys.sdc", results / CONFIG_FILE)
+
+
+def freshness(build, fresh, unit):
+    """State of a unit's layout against the current sources, and the reason.
+
+    current: routed, with a kept fingerprint equal to that of the sources.
+    resume: not finished, started from the current sources.
+    unknown: routed before fingerprints were kept.
+    stale or missing: anything else.
+    """
+    results = unit_results(build, unit)
+    fresh_file = fresh / f"{unit}.fingerprint"
+    if not fresh_file.is_file():
+        return "unknown", f"no fingerprint of the current sources ({fresh_file})"
+    now = read_fingerprint(fresh_file)
+    routed = all((results / name).is_file() for name in ROUTED_RESULTS)
+    stamp_file = results / FINGERPRINT_FILE
+
+    if stamp_file.is_file():
+        kept = read_fingerprint(stamp_file)
+        netlist = results / "1_2_yosys.v"
+        if not netlist.is_file() or netlist_digest(netlist) != kept["netlist"]:
+            return "stale", "kept fingerprint does not match the kept netlist"
+        changed = [key for key in FINGERPRINT_KEYS if kept[key] != now[key]]
+        if changed:
+            return "stale", f"{' and '.join(changed)} changed since the layout"
+        if not routed:
+            return "stale", "fingerprint kept but routed results missing"
+        return "current", "netlist, SDC and configuration as laid out"
+
+    # No fingerprint: unfinished, or laid out before fingerprints were kept
+    inputs = [results / name for name in ("1_2_yosys.v", "1_2_yosys.sdc", CONFIG_FILE)]
+    if inputs[2].is_file():
+        if all(path.is_file() for path in inputs) and layout_fingerprint(build, unit) == now:
+            return "resume", "unfinished, started from the current sources"
+        return "stale", "unfinished, started from other sources"
+    if routed:
+        known = {}
+        if inputs[0].is_file():
+            known["netlist"] = netlist_digest(inputs[0])
+        if inputs[1].is_file():
+            known["sdc"] = script_digest(inputs[1])
+        parts = [
+            f"{key} {'unknown' if key not in known else 'current' if known[key] == now[key] else 'changed'}"
+            for key in FINGERPRINT_KEYS
+        ]
+        return "unknown", f"routed without a fingerprint ({', '.join(parts)})"
+    if results.exists():
+        return "stale", "unfinished"
+    return "missing", "no layout"
+
+
+# Pass check
 def read_report(path):
     values = {}
     for line in path.read_text().splitlines():
@@ -40,16 +176,24 @@ def flow_minutes(logs):
     return round(seconds / 60)
 
 
-def check_unit(build, unit):
+def check_unit(build, fresh, unit):
     misses = []
+    state, reason = freshness(build, fresh, unit)
+    values = {"state": state}
+    if state != "current":
+        misses.append(f"layout {state}: {reason}")
+
     logs = build / "logs" / "asap7" / "uvl" / unit
     report_log = logs / "pnr_report.log"
     route_log = logs / "5_2_route.log"
     for path in (report_log, route_log):
         if not path.is_file():
-            return [f"{path} is missing"], {}
+            return misses + [f"{path} is missing"], values
+    final_odb = unit_results(build, unit) / "6_final.odb"
+    if final_odb.is_file() and report_log.stat().st_mtime < final_odb.stat().st_mtime:
+        misses.append(f"{report_log} is older than the layout")
 
-    values = read_report(report_log)
+    values.update(read_report(report_log))
     if "error" in values:
         misses.append(f"report error {values['error']}")
 
@@ -82,12 +226,28 @@ def check_unit(build, unit):
     return misses, values
 
 
-def check_joined(build):
-    report_log = build / "joined" / "pnr_joined.log"
-    if not report_log.is_file():
-        return [f"{report_log} is missing"], {}
-    values = read_report(report_log)
+# The joined timing is only as current as the layouts it read, so it keeps
+# their fingerprints and must match every unit's kept one.
+def check_joined(build, units):
+    joined = build / "joined"
+    report_log = joined / "pnr_joined.log"
+    read_file = joined / "units.txt"
+    for path in (report_log, read_file):
+        if not path.is_file():
+            return [f"{path} is missing"], {}
     misses = []
+    read = dict(line.split(maxsplit=1) for line in read_file.read_text().splitlines() if line.strip())
+    for unit in units:
+        stamp_file = unit_results(build, unit) / FINGERPRINT_FILE
+        kept = stamp_file.read_text().replace("\n", " ").strip() if stamp_file.is_file() else "none"
+        if unit not in read:
+            misses.append(f"{unit} was not read")
+        elif read[unit] == "none":
+            misses.append(f"{unit} was read without a fingerprint")
+        elif read[unit] != kept:
+            misses.append(f"{unit} was laid out again after the joined timing")
+
+    values = read_report(report_log)
     if "error" in values:
         misses.append(f"report error {values['error']}")
     for key in [f"{check}_ws_{corner}" for corner in CORNERS for check in ("setup", "hold")]:
@@ -102,23 +262,51 @@ def check_joined(build):
     return misses, values
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("build", type=Path)
-    parser.add_argument("units", nargs="+")
-    args = parser.parse_args()
-
+# Layouts from before fingerprints were kept
+# The netlist and SDC are checked against the current sources. The
+# configuration cannot be, so the caller names the file the layout ran with.
+def adopt(args):
     failed = False
-    header = "unit cells flops area_um2 setup_WC hold_WC setup_BC hold_BC drc unrouted minutes"
+    config_digest = script_digest(args.config)
+    for unit in args.units:
+        state, reason = freshness(args.build, args.fresh, unit)
+        if state == "current":
+            print(f"{unit}: current, left alone")
+            continue
+        if state != "unknown" or not (args.fresh / f"{unit}.fingerprint").is_file():
+            print(f"{unit}: not adopted, {state}: {reason}")
+            failed = True
+            continue
+        now = read_fingerprint(args.fresh / f"{unit}.fingerprint")
+        results = unit_results(args.build, unit)
+        known = {"config": config_digest}
+        for key, name, digest in (("netlist", "1_2_yosys.v", netlist_digest), ("sdc", "1_2_yosys.sdc", script_digest)):
+            if (results / name).is_file():
+                known[key] = digest(results / name)
+        changed = [key for key in FINGERPRINT_KEYS if known.get(key) != now[key]]
+        if changed:
+            print(f"{unit}: not adopted, {' and '.join(changed)} differ from the current sources")
+            failed = True
+            continue
+        (results / CONFIG_FILE).write_text(args.config.read_text())
+        write_fingerprint(layout_fingerprint(args.build, unit), results / FINGERPRINT_FILE)
+        print(f"{unit}: adopted with {args.config}")
+    return 1 if failed else 0
+
+
+def check(args):
+    failed = False
+    header = "unit layout cells flops area_um2 setup_WC hold_WC setup_BC hold_BC drc unrouted minutes"
     print(header)
     for unit in args.units:
         try:
-            misses, values = check_unit(args.build, unit)
+            misses, values = check_unit(args.build, args.fresh, unit)
         except (OSError, ValueError) as error:
             misses, values = [str(error)], {}
         row = [unit] + [
             str(values.get(key, "-"))
             for key in (
+                "state",
                 "cells",
                 "sequential",
                 "design_area_um2",
@@ -137,10 +325,10 @@ def main():
         failed = failed or bool(misses)
 
     try:
-        misses, values = check_joined(args.build)
+        misses, values = check_joined(args.build, args.units)
     except (OSError, ValueError) as error:
         misses, values = [str(error)], {}
-    row = ["joined", "-", "-", "-"] + [
+    row = ["joined", "-", "-", "-", "-"] + [
         str(values.get(f"{check}_ws_{corner}", "-")) for corner in CORNERS for check in ("setup", "hold")
     ]
     print(" ".join(row))
@@ -149,6 +337,49 @@ def main():
     failed = failed or bool(misses)
     print("pnr: FAIL" if failed else "pnr: PASS")
     return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    command = commands.add_parser("fingerprint", help="fingerprint of a netlist, SDC and configuration")
+    command.add_argument("netlist", type=Path)
+    command.add_argument("sdc", type=Path)
+    command.add_argument("config", type=Path)
+
+    command = commands.add_parser("state", help="state of one unit's layout")
+    command.add_argument("build", type=Path)
+    command.add_argument("fresh", type=Path)
+    command.add_argument("unit")
+
+    command = commands.add_parser("kept", help="names of the result files a layout keeps")
+
+    command = commands.add_parser("adopt", help="give routed units without one a fingerprint")
+    command.add_argument("build", type=Path)
+    command.add_argument("fresh", type=Path)
+    command.add_argument("config", type=Path)
+    command.add_argument("units", nargs="+")
+
+    command = commands.add_parser("check", help="pass check of the layouts and the joined timing")
+    command.add_argument("build", type=Path)
+    command.add_argument("fresh", type=Path)
+    command.add_argument("units", nargs="+")
+
+    args = parser.parse_args()
+    if args.command == "fingerprint":
+        write_fingerprint(fingerprint(args.netlist, args.sdc, args.config))
+        return 0
+    if args.command == "state":
+        state, reason = freshness(args.build, args.fresh, args.unit)
+        print(f"{state} {reason}")
+        return 0
+    if args.command == "kept":
+        print(" ".join(KEPT_RESULTS))
+        return 0
+    if args.command == "adopt":
+        return adopt(args)
+    return check(args)
 
 
 if __name__ == "__main__":
