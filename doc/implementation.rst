@@ -18,8 +18,8 @@ OpenROAD flow scripts installation. For each unit it runs the whole flow
 (synthesis, floorplan, placement, clock tree, global and detailed routing,
 extraction), in a build folder outside the sources (``build/pnr`` unless
 ``PNR_BUILD`` is given). Two units run at a time with two cores each
-(``PNR_JOBS``, ``PNR_CORES``), largest first. A unit that is already routed
-is not run again, only reported.
+(``PNR_JOBS``, ``PNR_CORES``), largest first. A unit whose layout still
+matches its sources is not run again, only reported.
 
 .. code-block:: sh
 
@@ -36,13 +36,170 @@ any logic outside the units), applies the same SDC and reports the slack of
 the whole block. ``syn/pnr_check.py`` reads these reports and the router's
 violation count and fails on any miss.
 
-A unit passes when every net is routed, the detailed router ends with no DRC
+A unit passes when its layout matches the current sources (see the next
+section), every net is routed, the detailed router ends with no DRC
 violation, no endpoint is unconstrained, and the worst setup and hold slack
 (recovery and removal included) are zero or more at the slow (``WC``, SS
 corner libraries) and the fast (``BC``, FF) corner. Two kinds of endpoint
 carry no timing by design and are counted apart: the partition clock outputs
 and the first stage of each synchronizer on an asynchronous input. The joined
 timing passes on the same slack and endpoint rules.
+
+Keeping layouts between releases
+--------------------------------
+
+A routed unit is kept from one release to the next for as long as it matches
+its sources, so a release lays out only the units it changed. We decide this
+on the synthesized netlist rather than on the source files. Every unit is
+synthesized from the whole file list and reads the package ``uvl_pkg``, and a
+release often adds a constant or a struct there that most units never use. A
+hash of the files would then call every layout stale, although most units
+map to exactly the same cells as before.
+
+Each layout therefore keeps a fingerprint of what it was made from, in three
+parts:
+
+.. list-table:: Layout fingerprint
+   :header-rows: 1
+
+   * - Part
+     - Taken from
+     - Left out of the hash
+   * - netlist
+     - ``1_2_yosys.v``, the output of the flow's synthesis, which the
+       floorplan step reads
+     - Yosys attributes and comments, because the attributes carry the
+       source file and line of every object and move with any edit above it
+   * - SDC
+     - ``1_2_yosys.sdc``, the copy of ``syn/uvl_top.sdc`` that the flow
+       takes at synthesis and every later step reads
+     - comment and blank lines
+   * - configuration
+     - a copy of ``syn/config.mk`` taken when the layout starts
+     - comment and blank lines
+
+The fingerprint of the current sources comes from the flow's own two Yosys
+steps, run on each unit from scratch in a separate build folder
+(``build/pnr-fresh``, ``PNR_FRESH``). A layout is current when its kept
+fingerprint equals that one in all three parts. Any other state fails
+``make pnr-check``, and ``make pnr`` acts on it as follows. The check makes
+these syntheses again every time it runs, which took 4 minutes for the 13
+units with ``make -j2 pnr-check``. It never writes into the layout build
+folder.
+
+.. list-table:: Layout states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - ``make pnr``
+   * - current
+     - routed, fingerprint equal to the sources'
+     - keeps it and does not call the flow, and runs the report again only
+       when it is older than the layout or the report scripts
+   * - resume
+     - not finished, started from the current sources
+     - calls the flow, which continues from its last finished step
+   * - stale
+     - fingerprint differs, or not finished and started from other sources
+     - removes the unit's results, logs and reports, and lays it out again
+   * - missing
+     - no layout
+     - lays it out
+   * - unknown
+     - routed, but no fingerprint kept
+     - refuses, until the layout is removed or adopted (below)
+
+The flow is never called on a current layout, because its makefile compares
+file dates and would start again from synthesis after any package edit.
+After the flow, the fingerprint is taken from the layout's own synthesis
+output and compared with that of the current sources. If they differ, or if
+``syn/config.mk`` was changed while the flow ran, the layout matches neither
+the old sources nor the new ones, so it is removed and the unit fails. The joined timing keeps the fingerprints of
+the units it read (``joined/units.txt``), and the check fails when a unit has
+been laid out again since.
+
+The versions of Yosys, OpenROAD and the platform files are not part of the
+fingerprint, so after an update of the flow installation the layout build
+folder must be removed. The core count (``PNR_CORES``) is left out as well,
+because it sets how many threads the tools use and not what they are given.
+
+A layout routed before fingerprints were kept is unknown. It can be adopted
+with ``make pnr-adopt PNR_ADOPT_CONFIG=FILE``, where ``FILE`` is the
+configuration that it ran with. The target gives a unit a fingerprint only
+when its kept netlist and SDC and the named configuration all match the
+current sources.
+
+We checked the criterion by synthesizing units from edited copies of the
+tree with the flow's two Yosys steps, as ``make pnr-fingerprints`` runs them.
+
+.. list-table:: Fingerprints after source edits
+   :header-rows: 1
+
+   * - Edit
+     - Units synthesized
+     - Fingerprint changed
+   * - none, the same sources synthesized again in other build folders,
+       with one and with two or three cores
+     - ``uvl_access``, ``uvl_compact``, ``uvl_decomp``, ``uvl_guard``,
+       ``uvl_misr``, ``uvl_reset_sync``, ``uvl_store``, ``uvl_xmask``
+     - none
+   * - a constant, a packed struct and a function added to ``uvl_pkg``
+     - all 13
+     - none
+   * - two comment lines added near the top of ``uvl_misr.sv``
+     - ``uvl_misr``
+     - none
+   * - one operand of the signature XOR inverted in ``uvl_misr.sv``
+     - ``uvl_misr``
+     - ``uvl_misr``
+   * - the reset value ``WDOG_OTP_RESET`` in ``uvl_pkg`` changed, which only
+       the register file reads
+     - ``uvl_access``, ``uvl_guard``
+     - ``uvl_access``
+   * - this release's last package change (cause 20 added), made after
+       four layouts had passed synthesis
+     - ``uvl_access``, ``uvl_compact``, ``uvl_store``, ``uvl_xmask``
+     - none
+   * - the injection of ``uvl_decomp`` inverted, and a comment of
+       ``syn/config.mk`` changed
+     - ``uvl_decomp``, ``uvl_reset_sync``
+     - ``uvl_decomp``, which ``make pnr`` laid out again while it kept
+       ``uvl_reset_sync``
+
+Files kept with a layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once a unit's flow has finished, ``make pnr`` deletes the intermediate
+databases of every step and the GDS, and keeps only what the report, the
+joined timing and the fingerprint read. The logs and reports of the flow are
+kept as well, because the check reads the router's violation count and the
+step times from them.
+
+.. list-table:: Files kept per unit in ``results/asap7/uvl/UNIT``
+   :header-rows: 1
+
+   * - File
+     - Read by
+   * - ``6_final.v``, ``6_final.spef``
+     - the joined timing
+   * - ``6_final.odb``, ``6_final.sdc``
+     - the unit report, with ``6_final.spef``
+   * - ``1_2_yosys.v``, ``1_2_yosys.sdc``, ``config.mk``,
+       ``fingerprint.txt``
+     - the freshness check
+   * - ``unconstrained.txt``
+     - written by the unit report
+
+The flow's logs (about 0.3 MB a unit) and its reports, mostly images of the
+placement and routing (about 9 MB a unit), stay in ``logs`` and ``reports``.
+The disk taken was measured on this release's layouts of two units. Of the
+183 MB that the flow wrote for ``uvl_compact`` (8,081 cells), 33 MB is kept,
+24 MB of it results (13 MB ``6_final.odb`` and 9 MB ``6_final.spef``). Of the
+169 MB for ``uvl_guard`` (5,693 cells), 30 MB is kept. The two smallest units
+keep 2 MB each. The kept results grow with the cell count, so we expect about
+220 MB of results and 100 MB of reports for all 13 units, a figure scaled
+from these two and not measured.
 
 Units and what stays untimed
 ----------------------------
@@ -346,29 +503,39 @@ positive hold slack after layout (below).
 Layout results
 --------------
 
-Every unit passes every rule of ``syn/pnr_check.py``. The table gives the
-figures of ``syn/pnr_report.tcl`` on each routed and extracted database. Of
-the six units whose sources changed in this release, five (``uvl_compact``,
-``uvl_guard``, ``uvl_misr``, ``uvl_prpg`` and ``uvl_seq``) were laid out
-again from its final sources and SDC, one to three at a time with two cores
-each, on a machine that also ran the self-fault campaign and ``.ci/run``.
-The layout of ``uvl_access`` for this release, whose register file gained
-the version number and the safe-state bits of ``STATUS``, had not finished
-when these figures were taken. Its detailed routing was in its first
-optimization pass with 4,562 violations after 80 minutes, so its row is
-still release 1.1's. The other seven units have the same sources as in
-release 1.1, apart from package fields that none of them uses, so their
-rows are the layouts of release 1.1.
+The table gives the figures of ``syn/pnr_report.tcl`` on each routed and
+extracted database. Every row passed every rule of ``syn/pnr_check.py`` as it
+stood before fingerprints were kept.
 
-The joined timing was not run for this release. It reads every unit's routed
-database from one build folder, and the databases of the seven unchanged
-units from release 1.1 were not kept. Laying them out again takes about 7.5
-hours of flow time (their rows below), which did not fit. The paths between
-units that this release added (the compactor's check error and tag parity
-into the MISR, the sequencer's PRPG control into the guard, and the guard's
+This release's layouts were all started again in one build folder, from the
+release's sources and SDC, one to three units at a time with two or three
+cores each, on a machine that also ran other jobs. They were started by the
+``make pnr`` that kept no fingerprint, so ``make pnr-check`` calls each
+finished one unknown until it is adopted. When these figures were taken,
+``uvl_compact`` and ``uvl_guard`` had finished. For both, the check found the
+kept netlist and SDC equal to those of the current sources, and the build
+folder was run with the release's ``syn/config.mk``. Their rows below are
+from this run. ``uvl_compact`` has the same cells, slack and DRC count as its
+earlier layout of this release, in 87 minutes of flow time instead of 65.
+``uvl_access``, ``uvl_xmask`` and ``uvl_store`` were still in detailed
+routing (after 2 hours, ``uvl_access`` had ended its first optimization pass
+with 4,562 violations, ``uvl_xmask`` its second with 857 and ``uvl_store``
+its third with 192), ``uvl_diag`` was being routed and the six smaller units
+had not started. Those rows are the earlier layouts: ``uvl_misr``,
+``uvl_prpg`` and ``uvl_seq`` from earlier in this release, and
+``uvl_access`` and the seven units whose sources did not change from
+release 1.1.
+
+The joined timing was not run for this release, because it needs every
+unit's routed database in one build folder. The paths between units that
+this release added (the compactor's check error and tag parity into the
+MISR, the sequencer's PRPG control into the guard, and the guard's
 safe-state flag into the register file) are timed only by ``make synth``,
 with ideal clocks and no wires, where every path between two units has at
-least +2,249 ps of slack. Release 1.1's joined timing had +589.1 ps.
+least +2,249 ps of slack. The sequencer's run status into the guard was added
+after those figures were taken and is timed only inside the routed
+``uvl_guard``, against the half-cycle budget of its input ports. Release
+1.1's joined timing had +589.1 ps.
 
 .. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
@@ -417,16 +584,16 @@ least +2,249 ps of slack. Release 1.1's joined timing had +589.1 ps.
      - 21.1 / 21.8
      - 0
      - 0
-     - 65
+     - 87
    * - ``uvl_guard``
-     - 5,620
-     - 1,088
-     - 932.3
-     - 720.8 / 1,169.5
-     - 63.7 / 25.9
+     - 5,693
+     - 1,114
+     - 947.5
+     - 721.4 / 1,178.0
+     - 70.5 / 29.6
      - 0
      - 0
-     - 58
+     - 64
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -502,8 +669,8 @@ least +2,249 ps of slack. Release 1.1's joined timing had +589.1 ps.
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps. Together the units have 65,662 cells, 9,297 flops and
-9,286.4 um2 of cells. Release 1.1's joined timing had no unconstrained
+steps. Together the rows have 65,735 cells, 9,323 flops and
+9,301.6 um2 of cells. Release 1.1's joined timing had no unconstrained
 endpoint apart from the two partition clock outputs and the first stages of
 the six synchronizers on asynchronous inputs, and its worst setup path was
 the APB path into the fail FIFO named above (ending at
