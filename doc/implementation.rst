@@ -512,19 +512,16 @@ release's sources and SDC, one to three units at a time with two or three
 cores each, on a machine that also ran other jobs. They were started by the
 ``make pnr`` that kept no fingerprint, so ``make pnr-check`` calls each
 finished one unknown until it is adopted. When these figures were taken,
-``uvl_compact`` and ``uvl_guard`` had finished. For both, the check found the
-kept netlist and SDC equal to those of the current sources, and the build
-folder was run with the release's ``syn/config.mk``. Their rows below are
-from this run. ``uvl_compact`` has the same cells, slack and DRC count as its
-earlier layout of this release, in 87 minutes of flow time instead of 65.
-``uvl_access``, ``uvl_xmask`` and ``uvl_store`` were still in detailed
-routing (after 2 hours, ``uvl_access`` had ended its first optimization pass
-with 4,562 violations, ``uvl_xmask`` its second with 857 and ``uvl_store``
-its third with 192), ``uvl_diag`` was being routed and the six smaller units
-had not started. Those rows are the earlier layouts: ``uvl_misr``,
-``uvl_prpg`` and ``uvl_seq`` from earlier in this release, and
-``uvl_access`` and the seven units whose sources did not change from
-release 1.1.
+``uvl_xmask``, ``uvl_store``, ``uvl_compact``, ``uvl_guard`` and
+``uvl_diag`` had finished, each with no router DRC violation and no unrouted
+net. For all five, the check found the kept netlist and SDC equal to those of
+the current sources, and the build folder was run with the release's
+``syn/config.mk``. Their rows below are from this run. ``uvl_access`` was
+still in detailed routing (after 2 hours it had ended its first optimization
+pass with 4,562 violations) and the seven smaller units had not finished.
+Those rows are the earlier layouts: ``uvl_misr``, ``uvl_prpg`` and
+``uvl_seq`` from earlier in this release, and ``uvl_access`` and the other
+four from release 1.1.
 
 The joined timing was not run for this release, because it needs every
 unit's routed database in one build folder. The paths between units that
@@ -566,16 +563,16 @@ after those figures were taken and is timed only inside the routed
      - 93.9 / 41.4
      - 0
      - 0
-     - 229
+     - 143
    * - ``uvl_store``
-     - 10,499
+     - 10,519
      - 2,072
-     - 1,583.1
-     - 514.9 / 1,003.0
-     - 44.7 / 30.9
+     - 1,581.8
+     - 661.4 / 1,103.6
+     - 37.6 / 28.7
      - 0
      - 0
-     - 155
+     - 133
    * - ``uvl_compact``
      - 8,081
      - 762
@@ -602,7 +599,7 @@ after those figures were taken and is timed only inside the routed
      - 81.4 / 36.9
      - 0
      - 0
-     - 42
+     - 50
    * - ``uvl_prpg``
      - 3,958
      - 577
@@ -669,8 +666,8 @@ after those figures were taken and is timed only inside the routed
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps. Together the rows have 65,735 cells, 9,323 flops and
-9,301.6 um2 of cells. Release 1.1's joined timing had no unconstrained
+steps. Together the rows have 65,755 cells, 9,323 flops and
+9,300.3 um2 of cells. Release 1.1's joined timing had no unconstrained
 endpoint apart from the two partition clock outputs and the first stages of
 the six synchronizers on asynchronous inputs, and its worst setup path was
 the APB path into the fail FIFO named above (ending at
