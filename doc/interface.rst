@@ -1061,8 +1061,8 @@ is served in the first cycle after the reset ends.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0002
-     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.2)
+     - 0x0001_0003
+     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.3)
    * - 0x008
      - ``CTRL``
      - WO

@@ -647,7 +647,7 @@ Test plan
        inputs, emptied by ``LOG_CLEAR`` but for ``OTP_STATUS``),
        ``status_during_run``
    * - Registers and ownership
-     - ``registers`` (``VERSION`` 1.2 among the reset values),
+     - ``registers`` (``VERSION`` 1.3 among the reset values),
        ``registers_mfg`` (reset values and read-back of the
        ``MFG_*`` registers, ``MFG_OVR_COUNT`` above 8 and the holes at
        ``0x18C + 16e`` refused, run lock, reset on a new owner),
@@ -1368,7 +1368,7 @@ Unit tests
      - the TAP controller bit by bit against the testbench's own state
        machine, IDCODE, BYPASS, Capture-IR, ``REG_ACCESS`` reads and writes,
        the poll rule and ``OVERRUN``, ``trst_n`` in mid-access, a request
-       held through ``rst_n``, the stable answer, ``VERSION`` 1.2, and no
+       held through ``rst_n``, the stable answer, ``VERSION`` 1.3, and no
        ``OVERRUN`` or ``BUSY`` on any access of the register checks
    * - ``decomp``
      - the decompressor and the ring generator on the manufacturing slot

@@ -263,7 +263,7 @@ int test_registers(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
   h.power_on_reset();
   expect_eq(h, "ID", h.read(kRegId), 0x55564C42);
-  expect_eq(h, "VERSION", h.read(kRegVersion), 0x00010002);
+  expect_eq(h, "VERSION", h.read(kRegVersion), 0x00010003);
   expect_eq(h, "STATUS", h.read(kRegStatus) & ~(3u << 18), 0);
   expect_eq(h, "MODE", h.read(kRegMode), 0);
   expect_eq(h, "RUN", h.read(kRegRun), 0x00C8FF0F);

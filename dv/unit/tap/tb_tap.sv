@@ -22,7 +22,7 @@ module tb_tap;
   localparam logic [4:0] InstrRegAccess = 5'h10;
   localparam logic [4:0] InstrBypass = 5'h1F;
   localparam logic [31:0] IdValue = 32'h5556_4C42;
-  localparam logic [31:0] VersionValue = 32'h0001_0002;
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrVersion = 12'h004;
   localparam logic [11:0] AddrCtrl = 12'h008;

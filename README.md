@@ -11,7 +11,7 @@ before the first shift and hands it to the reset controller at the end, and
 its self-checks are built to turn an internal fault into a reported BIST fault
 or a failing signature rather than a pass. Test points in the partition,
 switched per interval, bring the reference partition to both coverage
-targets. This is release 1.2, and the `VERSION` register reads 1.2.
+targets. This is release 1.3, and the `VERSION` register reads 1.3.
 
 ```
  APB ──────────────┐                                ┌── safe_err_p/n
