@@ -686,7 +686,10 @@ never sees a test point act, even with a ``tp_en`` bit stuck at 1.
 
 The block checks both outputs in every cycle, in a run and outside it. The
 guard keeps its own copy of the committed word, taken from word 11 of the
-record in use or from ``TP_ENABLE``. A ``tp_en`` that differs from that copy,
+record in use or from ``TP_ENABLE`` at the commit edge that the guard places
+itself (below), not at the sequencer's commit. A commit that the sequencer
+never makes therefore leaves ``tp_en`` on the word before against a new copy,
+unless the two words are equal. A ``tp_en`` that differs from that copy,
 a ``tp_en`` that is not zero outside the span from the first commit to the
 exit's first step, or a ``tp_mode`` that differs from the clock controller's
 state (high exactly while the partition clocks are under test control) is a
@@ -887,7 +890,12 @@ The safe state ends the run with cause 14 added, and the error is set.
 ``RESULT`` reads BIST fault within two cycles of it, or aborted when an
 ``ABORT`` started the exit. ``LOG_CLEAR`` is still accepted by the register
 file, but until ``rst_n`` it clears only the diagnostic part of the log (the
-fail FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN``). ``RESULT``,
+fail FIFO, ``DROPPED``, ``DIAG_RUN`` and ``DIAG_CLEAN``). The same holds
+while the self-check counts its 128 cycles after the run has ended, that is
+from the end of a run whose partition accepted the quiesce and has seen no
+``rh_req``, or from a Q-channel timeout of the entry's answer wait, until the
+self-check decides. A ``LOG_CLEAR`` there would otherwise clear the result
+and let a ``START`` restart the run history that the self-check counts from. ``RESULT``,
 ``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error pair keep
 their values, so ``START`` stays refused. The exit never ends in the safe
 state, so once a ``START`` has been accepted since ``rst_n``,
@@ -1257,13 +1265,19 @@ A fault of the sequencer can be detected up to 256 cycles before the
 self-check decides on the safe state, because the self-check first gives the
 exit its own bound. In that time ``STATUS.ERROR`` reads 1 from the cycle in
 which the error pair turns to ``(1, 0)``, and ``RESULT`` reads running or
-BIST fault, never pass or complete. ``STATUS.RUN_ACTIVE`` and
-``STATUS.ISOLATED`` show the sequencer's own report there, which the fault
-can have cleared while the partition is still quiesced and clamped. A
-sequencer stuck in idle, for example, ends the run in the guard's view, so
-``RESULT`` reads BIST fault and both bits read 0 until the decision. Software
-must therefore judge the partition by ``RESULT`` and ``STATUS.ERROR`` in that
-time. From the decision on, both bits read 1 until ``rst_n``.
+BIST fault, never pass or complete. ``STATUS.ISOLATED`` shows the
+sequencer's own report there, and ``STATUS.RUN_ACTIVE`` shows the run lock,
+which holds while ``RESULT`` reads running and otherwise follows the same
+report. The fault can have cleared the report while the partition is still
+quiesced and clamped. A sequencer stuck in idle, for example, ends the run in
+the guard's view, so ``RESULT`` reads BIST fault and both bits read 0 until
+the decision. Software must therefore judge the partition by ``RESULT`` and
+``STATUS.ERROR`` in that time. Once the run has ended with the partition
+still clamped and no ``rh_req`` raised, ``LOG_CLEAR`` clears only the
+diagnostic part of the log until the decision, as it does in the safe state
+(see `Exit`_), so ``RESULT``, ``CAUSE`` and ``STATUS.ERROR`` keep their
+values and ``START`` stays refused. From the decision on, both bits read 1
+until ``rst_n``.
 ``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
 shifted in, counted from 0. They are for progress display, and their values
 during a retry or re-run and after a run are not specified.
@@ -1526,11 +1540,14 @@ minimum ``WDOG_PROGRESS`` of 64.
 
 The sequencer reports a run to the register file, which locks the
 configuration and refuses ``START`` while it does. The report must be high
-exactly while the sequencer's state is other than idle, one edge after the
-state leaves idle and one edge after it returns. The guard compares the two
-in every cycle, in a run and outside it, and a difference is a BIST fault
-with cause 20. A report stuck high with no run therefore sets the error and
-logs cause 20 instead of leaving the block refusing every write in silence.
+exactly while the sequencer's state is other than idle. It rises at the edge
+at which the state leaves idle and falls at the edge at which the state
+returns. The guard compares the two in every cycle, in a run and outside it,
+and a difference is a BIST fault with cause 20. A report stuck high with no
+run therefore sets the error and logs cause 20 instead of leaving the block
+refusing every write in silence. Cause 20 is kept until ``rst_n``, because a
+report that fails only in a run is not seen again after it, so ``LOG_CLEAR``
+logs it again and ``START`` stays blocked.
 
 Bits 21 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
