@@ -3017,11 +3017,11 @@ expects:
 * ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set, with ``OWNER`` 1, in
   every read from the one whose access edge follows the rise of ``rh_req``
   until ``rst_n``, and ``ERROR`` and ``START_BLOCKED`` from two cycles
-  later. The self-check decides an edge before ``rh_req`` rises, but the
-  specification does not say in which phase an APB access is served, and a
-  read served in its setup phase at the rise of ``rh_req`` answers with the
-  values from before the decision;
-* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14 alone, and
+  later. The self-check decides an edge before ``rh_req`` rises, and an APB
+  read is served in its setup phase, so a read whose setup phase meets the
+  rise of ``rh_req`` answers with the values from before the decision;
+* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at causes 14 and 20 (a state
+  held at idle after ``START`` leaves the sequencer's run report high), and
   the same values after a ``LOG_CLEAR``, with ``START`` refused before and
   after it;
 * a configuration write and ``RELEASE`` accepted, because the run counts as
@@ -3037,11 +3037,10 @@ test fails on the two ``STATUS`` bits alone. Both read 1 in the first reads
 after ``START``, and 0 from about 130 cycles before ``rh_req`` rises until
 ``rst_n``. With the fix the test passes, and both bits read 1 from the first
 read served after the rise of ``rh_req``. Before that they still read 0 for
-about 130 cycles, while ``q_reqn`` is low and ``clamp_en`` high. The text of
-Exit asks for them only from the self-check's decision, so the test prints
-them there and does not fail, although the definitions of both bits under
-Registers and Ownership and the run lock would have them at 1 from
-``START``.
+about 130 cycles, while ``q_reqn`` is low and ``clamp_en`` high. The
+specification now says that both bits show the sequencer's report and the
+run lock between a detected sequencer fault and the decision, so the test
+prints them there and does not fail.
 
 What is not run
 ---------------
