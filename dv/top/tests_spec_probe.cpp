@@ -395,6 +395,73 @@ int test_spec_fault_window(const TestContext& t) {
   return errors;
 }
 
+// The sequencer's state stuck at idle near the end of a fault-free run, in
+// the flush window or in the hold after it, before the exit has started.
+// Every interval has passed by then, but the exit has not ended, so RESULT
+// must never read pass or complete. Polls RESULT until the block has held
+// rh_req high for a while, as the safe state does.
+int run_idle_at_end(const TestContext& t, bool in_hold) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 16, intervals = 2, patterns = 4;
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  if (h.signal_width(kSeqState) != kSeqStates) {
+    h.error("test setup: the sequencer's state not found");
+    return h.errors();
+  }
+  begin(h, spec);
+  const uint64_t last_window = uint64_t(intervals * patterns * length);
+  const uint64_t target = in_hold ? last_window + length : last_window + length / 2;
+  if (!h.wait_for([&] { return h.shifts_this_run >= target; }, 40000, "the flush window"))
+    return h.errors();
+  if (in_hold) h.ticks(8);
+  if (h.rh_req_rise_count || seq_idle(h)) {
+    h.error("test setup: the exit has started before the upset");
+    return h.errors();
+  }
+  h.mark_upset();
+  for (int bit = 0; bit < kSeqStates; ++bit)
+    if (!h.hold_bit(kSeqState, bit, bit == kSeqIdleBit))
+      h.error("could not hold the sequencer's state");
+  const uint64_t upset = h.cycle();
+  std::printf("state held at idle from cycle %llu, %llu shifts in the run\n",
+              (unsigned long long)upset, (unsigned long long)h.shifts_this_run);
+
+  const uint64_t limit = upset + uint64_t(spec.wdog_progress) + 2048;
+  uint32_t last = ~0u;
+  int passes = 0;
+  while (h.cycle() < limit && !(h.rh_req_rise_count && h.cycle() > h.rh_req_rise_cycle + 256)) {
+    uint64_t setup = h.cycle();
+    uint32_t result = h.read(kRegResult);
+    if (result != last)
+      std::printf("RESULT 0x%02x from the read set up after edge %llu\n", result,
+                  (unsigned long long)setup);
+    last = result;
+    if ((result & 7) == kResultPass || (result & 7) == kResultComplete) {
+      if (!passes++)
+        h.error("RESULT reads " + std::to_string(result & 7) + " at cycle " +
+                std::to_string(setup) + " with the exit not ended");
+    }
+  }
+  std::printf("rh_req rises %llu, first at %llu, rh_req %d, clamp_en %d\n",
+              (unsigned long long)h.rh_req_rise_count, (unsigned long long)h.rh_req_rise_cycle,
+              int(h.rh_req()), int(h.clamp_en()));
+  if (!h.rh_req_rise_count) h.error("no rh_req after the upset");
+  Log log = read_log(h);
+  print_log("at the end", log);
+  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "STATUS.ERROR", log.status & kStatusError, kStatusError);
+  expect_error_pair(h, true);
+  if (passes) h.error(std::to_string(passes) + " reads of pass or complete");
+  h.release_bits();
+  return h.errors();
+}
+
+int test_spec_idle_in_flush(const TestContext& t) { return run_idle_at_end(t, false); }
+int test_spec_idle_in_hold(const TestContext& t) { return run_idle_at_end(t, true); }
+
 // tp_en words: nonzero, each different from the one before
 std::vector<uint16_t> changing_words(int count, std::mt19937_64& rng) {
   std::vector<uint16_t> words;
@@ -447,6 +514,38 @@ bool tp_flops_found(Harness& h) {
   if (h.signal_exists(kSeqTpFlop) && h.signal_exists(kSeqTpCommitFlop)) return true;
   h.error(std::string("test setup: ") + kSeqTpFlop + " or its commit strobe not found");
   return false;
+}
+
+// Report bit held low in mid-window for a few cycles: cause 20 and the exit
+int run_report_in_run(const TestContext& t, int bit, int cycles) {
+  std::mt19937_64 rng(t.seed);
+  const int length = 16;
+  RunSpec spec = basic_spec(length, 2, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  ReportForce report(h);
+  if (!report.found()) return h.errors();
+  begin(h, spec);
+  if (!h.wait_for([&] { return h.shifts_this_run >= uint64_t(length + length / 2); }, 20000,
+                  "second window"))
+    return h.errors();
+  const uint64_t fault = h.cycle();
+  h.mark_upset();
+  std::printf("report bit %d held at 0 for %d cycles from cycle %llu\n", bit, cycles,
+              (unsigned long long)fault);
+  report.force(bit, false);
+  h.ticks(cycles);
+  report.release();
+  expect_fault_exit(h, kCauseRunStatus, fault);
+  return h.errors();
+}
+
+int test_spec_report_run_pulse_low(const TestContext& t) {
+  return run_report_in_run(t, kReportRunBit, 1);
+}
+int test_spec_report_isolated_low(const TestContext& t) {
+  return run_report_in_run(t, kReportIsolatedBit, 8);
 }
 
 // The commit of interval 0's word in its first replay (a retry, or with
@@ -654,7 +753,11 @@ const bool registered = register_tests({
     {"spec_report_pulse_clear", test_spec_report_pulse_clear},
     {"spec_report_late_rise", test_spec_report_late_rise},
     {"spec_report_late_fall", test_spec_report_late_fall},
+    {"spec_report_run_pulse_low", test_spec_report_run_pulse_low},
+    {"spec_report_isolated_low", test_spec_report_isolated_low},
     {"spec_fault_window", test_spec_fault_window},
+    {"spec_idle_in_flush", test_spec_idle_in_flush},
+    {"spec_idle_in_hold", test_spec_idle_in_hold},
     {"spec_tp_retry_late", test_spec_tp_retry_late},
     {"spec_tp_rerun_late", test_spec_tp_rerun_late},
     {"spec_tp_first_late", test_spec_tp_first_late},
