@@ -349,7 +349,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
        ``tp_change_*``, ``tp_commit_*``, ``status_report_stuck_high``,
        ``status_report_stuck_low``, ``status_seq_fault_window``,
-       ``safe_state_status``, ``guard_pipeline_*``, ``check_*``, ``probe_*``
+       ``safe_state_status``, ``spec_*``, ``guard_pipeline_*``, ``check_*``,
+       ``probe_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -1162,13 +1163,18 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``c_tp_change_safe``, ``c_tp_change_bad``,
        ``uvl_cover_count.c_tp_retry_commit``
      - unit test ``guard`` (every one), and at the top level
-       ``tp_change_clean``, ``tp_retry_order``, ``tp_commit_*`` and
-       ``tp_change_*``
+       ``tp_change_clean``, ``tp_retry_order``, ``tp_commit_*``,
+       ``tp_change_*``, ``spec_tp_first_early``, ``spec_tp_first_late``,
+       ``spec_tp_retry_late``, ``spec_tp_rerun_late`` and
+       ``spec_tp_safe_clear``
    * - The sequencer's run report differing from its state, with no run and
        in a run
      - ``uvl_cover_health.c_run_status_idle``, ``c_run_status_run``
      - ``status_report_stuck_high``, ``status_report_stuck_low``,
-       ``safe_state_status``, unit test ``guard``
+       ``safe_state_status``, the one-cycle and one-edge differences of
+       ``spec_report_*`` (with no run, in a run, at the state's leaving and
+       return, and the hold of cause 20 over a ``LOG_CLEAR``), unit test
+       ``guard``
    * - Guard's copy of a nonzero word cleared at the exit and in the safe
        state
      - ``uvl_cover_health.c_tp_clear_exit``, ``c_tp_clear_safe``
@@ -3020,8 +3026,9 @@ expects:
   later. The self-check decides an edge before ``rh_req`` rises, and an APB
   read is served in its setup phase, so a read whose setup phase meets the
   rise of ``rh_req`` answers with the values from before the decision;
-* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at causes 14 and 20 (a state
-  held at idle after ``START`` leaves the sequencer's run report high), and
+* ``RESULT`` at BIST fault with ``ERROR``, ``CAUSE`` at cause 14, with cause 20
+  allowed beside it (a state held at idle after ``START`` can leave the
+  sequencer's run report high), and
   the same values after a ``LOG_CLEAR``, with ``START`` refused before and
   after it;
 * a configuration write and ``RELEASE`` accepted, because the run counts as

@@ -90,16 +90,17 @@ std::string hex(uint32_t value) {
 
 // The log, STATUS and the error pair in the safe state, before and after a
 // LOG_CLEAR, which clears only the diagnostic part of the log there. APB
-// owns the block from its configuration writes. A state stuck at idle after
-// START also leaves the sequencer's run report high with its state idle,
-// which is cause 20.
+// owns the block from its configuration writes. Whether a state stuck at
+// idle after START also leaves the sequencer's run report high, which is
+// cause 20, depends on where the fault sits, so cause 20 may stand beside
+// cause 14.
 void expect_safe_log(Harness& h, const char* when) {
   Log log = read_log(h);
   std::printf("%s: RESULT 0x%02x CAUSE 0x%05x STATUS 0x%08x\n", when, log.result, log.cause,
               log.status);
   std::string where = std::string(" ") + when;
   expect_eq(h, ("RESULT" + where).c_str(), log.result, kResultBistFault | kResultError);
-  expect_eq(h, ("CAUSE" + where).c_str(), log.cause, kCauseCountMismatch | kCauseRunStatus);
+  expect_eq(h, ("CAUSE" + where).c_str(), log.cause & ~kCauseRunStatus, kCauseCountMismatch);
   expect_eq(h, ("STATUS flags" + where).c_str(), log.status & kStatusFlags,
             kStatusOwnerApb | kStatusRunActive | kStatusIsolated | kStatusError |
                 kStatusStartBlocked);

@@ -121,19 +121,29 @@ void expect_clear_and_run(Harness& h, RunSpec& spec) {
   h.ticks(64);
   Log log = read_log(h);
   print_log("after LOG_CLEAR", log);
-  expect_eq(h, "RESULT after LOG_CLEAR", log.result, 0);
-  expect_eq(h, "CAUSE after LOG_CLEAR", log.cause, 0);
-  expect_eq(h, "STATUS.ERROR after LOG_CLEAR", log.status & kStatusError, 0);
-  expect_error_pair(h, false);
+  expect_eq(h, "RESULT after LOG_CLEAR", log.result & 7, kResultBistFault);
+  expect_eq(h, "CAUSE after LOG_CLEAR", log.cause, kCauseRunStatus);
+  expect_eq(h, "STATUS.ERROR after LOG_CLEAR", log.status & kStatusError, kStatusError);
+  expect_error_pair(h, true);
+  if (!h.apb(true, kRegCtrl, kCtrlStart).slverr) h.error("START accepted with cause 20 held");
+  h.ticks(16);
+  expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
+
+  std::printf("--- rst_n, then a fault-free run\n");
   h.clear_upset();
-  std::printf("--- a fault-free run after the clear\n");
+  h.power_on_reset();
+  configure(h, spec);
+  log = read_log(h);
+  expect_eq(h, "CAUSE after rst_n", log.cause, 0);
+  expect_error_pair(h, false);
   RunPrediction p = run_and_check(h, spec, false);
   expect_eq(h, "model result", p.result, kResultPass);
 }
 
 // Report bit held against the idle state for a few cycles with no run.
-// With clear_after the report is right again before LOG_CLEAR, so the clear
-// must empty the log and a fault-free run must pass.
+// With clear_after the report is right again before LOG_CLEAR, which logs
+// cause 20 again because it holds until rst_n. After rst_n a fault-free run
+// must pass.
 int run_report_idle(const TestContext& t, int bit, int cycles, bool clear_after) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = basic_spec(16, 2, 4, t.seed);
@@ -178,7 +188,8 @@ int test_spec_report_isolated_idle(const TestContext& t) {
   return run_report_idle(t, kReportIsolatedBit, 8, false);
 }
 
-// The same one-cycle difference, then LOG_CLEAR with the report right again
+// The same one-cycle difference, then LOG_CLEAR with the report right again,
+// and rst_n
 int test_spec_report_pulse_clear(const TestContext& t) {
   return run_report_idle(t, kReportRunBit, 1, true);
 }
