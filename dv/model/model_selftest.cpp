@@ -873,6 +873,53 @@ void check_test_point_runs() {
 
 // X tracking
 
+// Commits that the sequencer leaves out, and what LOG_CLEAR leaves
+void check_missed_commit_and_log_clear() {
+  uvl::RunConfig cfg;
+  cfg.interval_last = 2;
+  cfg.pattern_last = 1;
+  cfg.shift_len = 6;
+  auto records = make_records(3);
+  records[0].tp_word = 0x0011;
+  records[1].tp_word = 0x0011;
+  records[2].tp_word = 0x0300;
+  uvl::PartitionConfig part;
+  part.length = 6;
+  part.logic_seed = 5;
+  uvl::good_signatures(cfg, records, part);
+  const uvl::RunPrediction run = uvl::predict(cfg, records, part);
+  check(run.window_words == std::vector<uint16_t>{0x11, 0x11, 0x11, 0x11, 0x300, 0x300, 0x300},
+        "window words with intervals 0 and 1 sharing a word");
+  check(uvl::missed_commit_cause(run, 0) == uvl::kCauseTestPoint, "missed first commit of a nonzero word");
+  check(uvl::missed_commit_cause(run, 2) == 0, "missed commit of the word already on tp_en");
+  check(uvl::missed_commit_cause(run, 4) == uvl::kCauseTestPoint, "missed commit of a new word");
+  check(uvl::missed_commit_cause(run, 7) == 0, "no window 7");
+
+  uvl::LogImage failed_run;
+  failed_run.result = uvl::kResultFail;
+  failed_run.cause = uvl::kCauseMismatch;
+  failed_run.error = true;
+  failed_run.diag_run = 0x1;
+  failed_run.fifo_count = 3;
+  failed_run.fifo_dropped = 2;
+  const uvl::LogImage clear = uvl::log_clear(failed_run, 0, false);
+  check(clear.result == uvl::kResultNone && clear.cause == 0 && !clear.error && clear.diag_run == 0 &&
+            clear.fifo_count == 0 && clear.fifo_dropped == 0,
+        "LOG_CLEAR after a failed run clears the whole log");
+  const uvl::LogImage held = uvl::log_clear(failed_run, uvl::kCauseRunStatus, false);
+  check(held.result == uvl::kResultBistFault && held.cause == uvl::kCauseRunStatus && held.error,
+        "LOG_CLEAR logs a held cause again");
+  uvl::LogImage stuck_idle;
+  stuck_idle.result = uvl::kResultBistFault;
+  stuck_idle.cause = uvl::kCauseCountMismatch;
+  stuck_idle.error = true;
+  stuck_idle.diag_clean = 0x2;
+  const uvl::LogImage kept = uvl::log_clear(stuck_idle, 0, true);
+  check(kept.result == uvl::kResultBistFault && kept.cause == uvl::kCauseCountMismatch && kept.error &&
+            kept.diag_clean == 0,
+        "LOG_CLEAR before the safe-state decision clears only the diagnostic part");
+}
+
 void check_x() {
   uvl::RunConfig cfg;
   cfg.interval_last = 1;
@@ -1684,6 +1731,7 @@ int main() {
   check_retry();
   check_test_point_gates();
   check_test_point_runs();
+  check_missed_commit_and_log_clear();
   check_x();
   check_scan();
   check_manufacturing();

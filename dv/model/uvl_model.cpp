@@ -381,6 +381,27 @@ uint16_t groups_always_on(const RunConfig& cfg, const std::vector<IntervalRecord
   return groups;
 }
 
+uint32_t missed_commit_cause(const RunPrediction& prediction, int window) {
+  if (window < 0 || static_cast<size_t>(window) >= prediction.window_words.size()) return 0;
+  const uint16_t copy = prediction.window_words[static_cast<size_t>(window)];
+  const uint16_t kept = window > 0 ? prediction.window_words[static_cast<size_t>(window - 1)] : 0;
+  if (copy == kept) return 0;
+  return kCauseTestPoint;
+}
+
+LogImage log_clear(const LogImage& log, uint32_t held_causes, bool diagnostic_only) {
+  LogImage cleared = log;
+  cleared.diag_run = 0;
+  cleared.diag_clean = 0;
+  cleared.fifo_count = 0;
+  cleared.fifo_dropped = 0;
+  if (diagnostic_only) return cleared;
+  cleared.cause = held_causes;
+  cleared.error = held_causes != 0;
+  cleared.result = held_causes ? kResultBistFault : kResultNone;
+  return cleared;
+}
+
 uint32_t fifo_head_register(const DiagEntry& entry) {
   return 1u | (static_cast<uint32_t>(entry.interval & 0xF) << 8) | (static_cast<uint32_t>(entry.pattern & 0xFF) << 16);
 }

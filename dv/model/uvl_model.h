@@ -415,6 +415,30 @@ TestCube fault_cube(const PartitionConfig& part, const Fault& fault, std::mt1993
 // stuck on shows as a mismatch in an interval that turns it off.
 uint16_t groups_always_on(const RunConfig& cfg, const std::vector<IntervalRecord>& records);
 
+// Test-point check when the sequencer leaves out the commit of a window. The
+// guard takes the window's word at its own commit edge while tp_en keeps the
+// word before (0 ahead of the run's first commit), so the check logs cause 19
+// unless the two words are equal. Windows count as in window_words.
+uint32_t missed_commit_cause(const RunPrediction& prediction, int window);
+
+// Log registers that LOG_CLEAR acts on
+struct LogImage {
+  int result = kResultNone;
+  uint32_t cause = 0;
+  bool error = false;
+  uint32_t diag_run = 0;
+  uint32_t diag_clean = 0;
+  int fifo_count = 0;
+  uint32_t fifo_dropped = 0;
+};
+
+// The log after an accepted LOG_CLEAR. A full clear loads CAUSE and the error
+// with the causes that a check still holds (held_causes), which log a BIST
+// fault again. With diagnostic_only, as in the safe state and from the end of
+// a run that left the partition clamped with no rh_req until the self-check
+// decides, only the fail FIFO, DROPPED, DIAG_RUN and DIAG_CLEAN are cleared.
+LogImage log_clear(const LogImage& log, uint32_t held_causes, bool diagnostic_only);
+
 // Register images of a prediction
 uint32_t class_register(const std::vector<int>& classes, int first_interval);
 uint32_t retries_register(const std::vector<int>& retries);
