@@ -287,7 +287,9 @@ seeds or variants in the list. Besides the named tests, the harness checks
 the shift and capture timing, the clock handover gaps, the exit order, the
 OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
 every cycle of every test, and the test-point monitor checks ``tp_en`` and
-``tp_mode``. ``dv/known_failures.txt`` lists no test at present.
+``tp_mode``. ``dv/known_failures.txt`` lists the three ``gap_*`` tests of
+`LOG_CLEAR before the decision and a left-out commit`_, which fail on this
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +351,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
        ``tp_change_*``, ``tp_commit_*``, ``status_report_stuck_high``,
        ``status_report_stuck_low``, ``status_seq_fault_window``,
-       ``safe_state_status``, ``guard_pipeline_*``, ``check_*``, ``probe_*``
+       ``safe_state_status``, ``guard_pipeline_*``, ``check_*``, ``probe_*``,
+       ``gap_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -3043,6 +3046,64 @@ them there and does not fail, although the definitions of both bits under
 Registers and Ownership and the run lock would have them at 1 from
 ``START``.
 
+LOG_CLEAR before the decision and a left-out commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run BIST runs at L = 16 with four patterns per interval. The
+expected log comes from the model's ``log_clear()`` and
+``missed_commit_cause()``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``gap_log_clear_seq_idle``
+     - the sequencer's state held at idle in the second window, then an APB
+       ``LOG_CLEAR`` and a ``START`` once ``RESULT`` reads BIST fault, at
+       four points from just after the run end to five edges before
+       ``rh_req`` rises
+     - ``RESULT``, ``CAUSE`` and ``STATUS.ERROR`` unchanged by the clear, the
+       error pair never back at ``(0, 1)``, ``START`` refused, ``rh_req``
+       within 256 cycles of the upset, then the safe state with cause 14
+   * - ``gap_log_clear_idle_report``
+     - the same, with the run and isolation bits of the sequencer's report
+       forced to 0 in the cycle of the upset
+     - the same
+   * - ``gap_log_clear_after_run``
+     - ``LOG_CLEAR`` after a run that ends in a fail, then ``START``
+     - the whole log cleared, the error pair at ``(0, 1)``, the second run
+       as the model predicts
+   * - ``gap_tp_commit_missed``
+     - three intervals with different test-point words, the sequencer's
+       commit strobe cleared and its word flop put back from the last shift
+       of interval 0 until three edges after the commit edge
+     - cause 19, ``RESULT`` at BIST fault and never pass or fail, ``rh_req``
+       within 256 cycles of the commit edge
+   * - ``gap_tp_commit_missed_equal``
+     - the same, with the words of intervals 0 and 1 equal
+     - no cause 19, and the log as the model predicts (pass)
+
+Without the forced report the guard also logs cause 20. We take it to come
+from the report falling an edge after the state, because the harness writes
+the state register after a clock edge. That cause is held until ``rst_n``,
+and a ``LOG_CLEAR`` then logs it again and keeps ``RESULT``,
+``STATUS.ERROR`` and the refusal of ``START`` whatever the clear does. ``gap_log_clear_seq_idle`` can therefore see only a change of
+the other cause bits, and ``gap_log_clear_idle_report`` covers the rest.
+
+On the RTL of release 1.3 the two controls pass and the other three fail.
+In ``gap_log_clear_seq_idle`` every clear drops cause 14 (``CAUSE`` 0x104000
+reads 0x100000). In ``gap_log_clear_idle_report`` every clear sets
+``RESULT`` and ``CAUSE`` to 0 and drops the error pair to ``(0, 1)``. After
+the first three clears ``STATUS.ERROR`` reads 0 and the ``START`` that
+follows is accepted, and the one 14 edges before the rise of ``rh_req``
+delays that rise to 260 cycles after the upset. In ``gap_tp_commit_missed``
+the guard logs no cause 19, ``tp_en`` keeps the word of interval 0 after the
+commit edge, and the run reads pass. The partition model has no test points
+there, so that wrong pass is what the missing check costs. Each test takes under 1 s
+(``make build/results/top/gap_<name>``).
+
 What is not run
 ---------------
 
@@ -3051,7 +3112,8 @@ sources changed, and its joined timing was not run again, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
+test-model``. ``dv/known_failures.txt`` lists the three ``gap_*`` tests
+named below under their own heading. In release 1.0 it
 listed ``progress_fault_free``, whose fault-free run with ``WDOG_PROGRESS``
 below 30 cycles ended with a progress timeout after its last shift, because
 the sequencer holds the exit for 36 cycles after the flush window. That was
