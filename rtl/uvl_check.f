@@ -21,6 +21,7 @@ rtl/check/uvl_cover_seq.sv
 rtl/check/uvl_cover_occ.sv
 rtl/check/uvl_cover_guard.sv
 rtl/check/uvl_cover_health.sv
+rtl/check/uvl_cover_backstop.sv
 rtl/check/uvl_cover_count.sv
 rtl/check/uvl_cover_access.sv
 rtl/check/uvl_cover_xmask.sv

@@ -174,7 +174,6 @@ module uvl_guard
       .store_guard_status             (store_guard_status),
       .access_unit_cfg                (access_unit_cfg),
       .store_guard_record             (store_guard_record),
-      .seq_guard_events               (seq_guard_events),
       .guard_isol_force               (guard_isol_force),
       .seq_access_status              (seq_access_status),
       .count_tp_commit_edge           (count_tp_commit_edge),
@@ -281,9 +280,12 @@ module uvl_guard
   // Once the backstop has forced the safe state, we hold it as a count fault
   // (cause 14) in both check copies, end the run for the log and refuse
   // LOG_CLEAR, so RESULT, CAUSE and the error pair keep explaining the clamped
-  // partition until rst_n and START stays refused.
+  // partition until rst_n and START stays refused. LOG_CLEAR is refused while
+  // the backstop counts as well, because a START after it would restart the
+  // run history that the count depends on.
   logic [CAUSE_W-1:0] check_safe_cause;
   logic [CAUSE_W-1:0] check_safe_cause_inv;
+  logic               backstop_armed;
   cmd_t               access_log_cmd;
 
   assign check_safe_cause = check_cause | (CAUSE_W'(guard_isol_force.force_safe) << CAUSE_COUNT);
@@ -291,8 +293,9 @@ module uvl_guard
                               & ~(CAUSE_W'(guard_isol_force.force_safe) << CAUSE_COUNT);
 
   always_comb begin
-    access_log_cmd           = access_unit_cmd;
-    access_log_cmd.log_clear = access_unit_cmd.log_clear & !guard_isol_force.force_safe;
+    access_log_cmd = access_unit_cmd;
+    access_log_cmd.log_clear = access_unit_cmd.log_clear & !guard_isol_force.force_safe
+                             & !backstop_armed;
   end
 
   uvl_guard_log u_log (
@@ -366,6 +369,7 @@ module uvl_guard
       .log_run_end      (log_run_end),
       .log_exit_run_q   (log_exit_run_q),
       .log_qch_timeout_q(log_qch_timeout_q),
+      .backstop_armed   (backstop_armed),
       .guard_isol_force (guard_isol_force)
   );
 

@@ -26,6 +26,7 @@ module uvl_guard_backstop
     input logic log_exit_run_q,
     input logic log_qch_timeout_q,
 
+    output logic        backstop_armed,
     output guard_isol_t guard_isol_force
 );
 
@@ -39,7 +40,6 @@ module uvl_guard_backstop
   logic                  backstop_qch_wait_q;
   logic                  backstop_answered_q;
   logic                  backstop_qch_answer;
-  logic                  backstop_armed;
   logic [BACKSTOP_W-1:0] backstop_count_q;
   logic                  backstop_force_q;
 

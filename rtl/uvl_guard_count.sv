@@ -349,14 +349,10 @@ module uvl_guard_count
   end
 
   // Commit edges of the test-point word
-  // tp_en may take a new word only one edge before the first shift edge of an
-  // interval's first window, which is the cycle in which the clock
-  // controller's shift pulse of that edge is registered here. We place those
-  // pulses ourselves: windows from the clock controller's capture starts,
-  // P and I from the complemented copy, and a retry or re-run from our own
-  // order. The sequencer's retry start only marks the end of the abandoned
-  // window, whose slot in flight can still shift, and it is taken only while
-  // our order is open. The flush window, window I*P, commits nothing.
+  // The edge is the registered shift pulse of an interval's first window,
+  // counted from capture starts and the complemented copy, or of a retry from
+  // our own order. The sequencer's retry start is taken only while that order
+  // is open, because the abandoned window's slot in flight can still shift.
   logic [ PATTERN_COUNT_W-1:0] count_tp_window_q;
   logic [INTERVAL_COUNT_W-1:0] count_tp_interval_q;
   logic                        count_tp_first_q;

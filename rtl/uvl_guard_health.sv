@@ -1,12 +1,12 @@
 // State encoding, parity, clock phase, OTP error, test-point and run status
 // checks
 //
-// Every input is registered once and checked in the next stage, so each
-// error flop sees one short cone, and each error flop has a complemented twin
-// that feeds the second error rail. The checks run whether or not a run is
-// active, because a broken state machine, a lost clk_b phase, a test point
-// left enabled (tp_en or tp_mode) or a run status that locks the register
-// file matters to the partition in functional operation as well.
+// We register the inputs once and check them in the next stage, so each error
+// flop sees a short cone. The commit edge from uvl_guard_count is the
+// exception, because it already marks the registered cycle. Every error flop
+// has a complemented twin for the second error rail, and the checks run in a
+// run and outside it, since a broken state machine, a lost clk_b phase, a test
+// point left enabled or a stuck run status matters in functional operation too.
 module uvl_guard_health
   import uvl_pkg::*;
 (
@@ -25,7 +25,6 @@ module uvl_guard_health
     input store_guard_t                 store_guard_status,
     input cfg_t                         access_unit_cfg,
     input record_head_t                 store_guard_record,
-    input seq_guard_t                   seq_guard_events,
     input guard_isol_t                  guard_isol_force,
     input status_t                      seq_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,17 +127,19 @@ module uvl_guard_health
   // Test-point word
   // The word may be nonzero only while the sequencer is in a window or in the
   // halt before its exit and the isolation unit holds the partition active.
-  // We keep our own complemented copy of the committed word, loaded at the
-  // sequencer's commit strobe from the store or TP_ENABLE, and compare the
-  // port with it. In the commit cycle the port already shows the new word, so
-  // that cycle compares with the source itself.
+  // Our complemented copy loads from the store or TP_ENABLE at our own commit
+  // edge, so a commit that the sequencer drops leaves the port on the old word
+  // against the new copy. An edge that meets the exit order loads nothing,
+  // because the sequencer takes no word once it has left its window states.
   localparam seq_state_e SeqWordStates = seq_state_e'(
       SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN | SEQ_HALT);
+  localparam seq_state_e SeqCommitStates = seq_state_e'(
+      SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN);
   localparam int unsigned IsolActiveBit = $clog2(ISOL_ACTIVE);
 
   logic [TP_GROUPS-1:0] health_tp_en_q;
   logic [TP_GROUPS-1:0] health_tp_source_q;
-  logic                 health_tp_commit_q;
+  logic                 health_tp_commit;
   logic                 health_tp_window_q;
   logic                 health_tp_safe_q;
   logic [TP_GROUPS-1:0] health_tp_word_inv_q;
@@ -152,7 +153,6 @@ module uvl_guard_health
     if (!rst_n) begin
       health_tp_en_q     <= '0;
       health_tp_source_q <= '0;
-      health_tp_commit_q <= 1'b0;
       health_tp_window_q <= 1'b0;
       health_tp_safe_q   <= 1'b0;
       health_tp_mode_q   <= 1'b0;
@@ -160,7 +160,6 @@ module uvl_guard_health
       health_tp_en_q <= tp_en;
       health_tp_source_q <= (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
                                                                    : store_guard_record.tp_word;
-      health_tp_commit_q <= seq_guard_events.tp_commit;
       health_tp_window_q <= ((seq_guard_state & SeqWordStates) != '0)
                           && isol_guard_state[IsolActiveBit];
       health_tp_safe_q <= guard_isol_force.force_safe;
@@ -168,51 +167,50 @@ module uvl_guard_health
     end
   end
 
+  assign health_tp_commit = count_tp_commit_edge && ((health_seq_state_q & SeqCommitStates) != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       health_tp_word_inv_q <= '1;
     end else if (!health_tp_window_q || health_tp_safe_q) begin
       health_tp_word_inv_q <= '1;
-    end else if (health_tp_commit_q) begin
+    end else if (health_tp_commit) begin
       health_tp_word_inv_q <= ~health_tp_source_q;
     end
   end
 
-  assign health_tp_expected = health_tp_commit_q ? health_tp_source_q : ~health_tp_word_inv_q;
+  assign health_tp_expected = health_tp_commit ? health_tp_source_q : ~health_tp_word_inv_q;
   assign health_tp_mismatch = health_tp_window_q && (health_tp_en_q != health_tp_expected);
   assign health_tp_outside  = !health_tp_window_q && (health_tp_en_q != '0);
 
   // Test-point word changes
-  // The port may change only at three edges: the commit edge of an interval's
-  // first window, which uvl_guard_count places from its own counts, the exit's
-  // first step, where the sequencer's state leaves the window and halt
-  // states, and the edge after force_safe rises, where the sequencer drops the
-  // word with rh_req. The change flop and the three edge flags all describe
-  // the same edge, the one before the registered cycle.
+  // The port may change only at our commit edge, at the exit's first step and
+  // one edge after force_safe rises. The change flop and the three edge flags
+  // all describe the edge before the registered cycle.
   logic health_tp_change_q;
   logic health_tp_hold_q;
-  logic health_tp_safe_d2_q;
-  logic health_tp_safe_d3_q;
+  logic health_tp_safe_q2;
+  logic health_tp_safe_q3;
   logic health_tp_exit_edge;
   logic health_tp_safe_edge;
   logic health_tp_change_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      health_tp_change_q  <= 1'b0;
-      health_tp_hold_q    <= 1'b0;
-      health_tp_safe_d2_q <= 1'b0;
-      health_tp_safe_d3_q <= 1'b0;
+      health_tp_change_q <= 1'b0;
+      health_tp_hold_q   <= 1'b0;
+      health_tp_safe_q2  <= 1'b0;
+      health_tp_safe_q3  <= 1'b0;
     end else begin
-      health_tp_change_q  <= tp_en != health_tp_en_q;
-      health_tp_hold_q    <= (health_seq_state_q & SeqWordStates) != '0;
-      health_tp_safe_d2_q <= health_tp_safe_q;
-      health_tp_safe_d3_q <= health_tp_safe_d2_q;
+      health_tp_change_q <= tp_en != health_tp_en_q;
+      health_tp_hold_q   <= (health_seq_state_q & SeqWordStates) != '0;
+      health_tp_safe_q2  <= health_tp_safe_q;
+      health_tp_safe_q3  <= health_tp_safe_q2;
     end
   end
 
   assign health_tp_exit_edge = health_tp_hold_q && ((health_seq_state_q & SeqWordStates) == '0);
-  assign health_tp_safe_edge = health_tp_safe_d2_q && !health_tp_safe_d3_q;
+  assign health_tp_safe_edge = health_tp_safe_q2 && !health_tp_safe_q3;
   assign health_tp_change_bad = health_tp_change_q
                               && !(count_tp_commit_edge || health_tp_exit_edge
                                    || health_tp_safe_edge);
@@ -237,14 +235,9 @@ module uvl_guard_health
   end
 
   // Run status
-  // The sequencer reports its run to the register file from two flops of its
-  // own, each loaded with "next state not idle" at the edge that loads its
-  // state register, so both equal "state not idle" in every cycle. We compare
-  // them with the state, in a run or not. A report stuck high with
-  // no run would lock the configuration and refuse START in silence. The error
+  // Both report flops must equal "state not idle" in every cycle. The error
   // holds until rst_n, because a report that fails only in a run is not seen
-  // again once the run has ended, so LOG_CLEAR logs it again and START stays
-  // blocked.
+  // again after it.
   logic health_status_run_q;
   logic health_status_busy_q;
   logic health_status_expected;

@@ -18,7 +18,8 @@ module uvl_cover_health
     input logic                       health_run_status_bad,
     input logic                       health_prpg_parity_diff_q,
     input logic                       health_misr_parity_q,
-    input logic                       health_tp_commit_q,
+    input logic                       health_tp_commit,
+    input logic       [TP_GROUPS-1:0] health_tp_en_q,
     input logic                       health_tp_window_q,
     input logic                       health_tp_safe_q,
     input logic       [TP_GROUPS-1:0] health_tp_source_q,
@@ -48,7 +49,7 @@ module uvl_cover_health
   logic tp_commit_word;
   logic tp_copy_held;
 
-  assign tp_commit_word = health_tp_commit_q && health_tp_window_q && (health_tp_source_q != '0);
+  assign tp_commit_word = health_tp_commit && health_tp_window_q && (health_tp_source_q != '0);
   assign tp_copy_held   = health_tp_word_inv_q != '1;
 
   c_tp_commit_bist :
@@ -77,6 +78,12 @@ module uvl_cover_health
   cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_q && health_tp_safe_edge);
   c_tp_change_bad :
   cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_bad);
+
+  // Commit edge with no change of the port, against a different word
+  c_tp_commit_missed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      health_tp_commit && health_tp_window_q && !health_tp_change_q
+      && (health_tp_en_q != health_tp_source_q));
 
   // Run status that differs from the sequencer's state, with no run and in one
   c_run_status_idle :

@@ -36,7 +36,9 @@ module uvl_guard_check
     input logic                         count_toggle_error_q,
     input logic                         count_toggle_error_inv_q,
     input logic                         count_train_error_q,
-    input logic                         count_train_error_inv_q
+    input logic                         count_train_error_inv_q,
+    input logic                         count_tp_commit_edge,
+    input logic                         backstop_armed
 );
 
   logic states_onehot;
@@ -106,11 +108,40 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       access_unit_cmd.log_clear |-> clear_run_q < 3'(GUARD_CLEAR_RUN_MAX));
 
+  // The log sees no LOG_CLEAR while the backstop counts or holds the safe
+  // state, so a stuck command is counted only from where it reaches the log
+  logic       clear_open;
+  logic [2:0] clear_open_run_q;
+
+  assign clear_open = access_unit_cmd.log_clear && !guard_isol_force.force_safe && !backstop_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_open_run_q <= '0;
+    end else if (!clear_open) begin
+      clear_open_run_q <= '0;
+    end else if (clear_open_run_q != '1) begin
+      clear_open_run_q <= clear_open_run_q + 1'b1;
+    end
+  end
+
   a_stuck_clear_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_unit_cmd.log_clear && clear_run_q >= 3'(GUARD_CLEAR_RUN_MAX)
-      && !guard_isol_force.force_safe
+      clear_open && clear_open_run_q >= 3'(GUARD_CLEAR_RUN_MAX)
       |-> ##2 guard_access_log.cause[CAUSE_RAILS] && safe_err_p && !safe_err_n);
+
+  // A LOG_CLEAR while the backstop counts or holds drops no cause and leaves
+  // a final result
+  a_clear_refused_backstop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.log_clear && (backstop_armed || guard_isol_force.force_safe)
+      |=> ((guard_access_log.cause & $past(
+      guard_access_log.cause
+  )) == $past(
+      guard_access_log.cause
+  )) && (($past(
+      guard_access_log.result
+  ) == RESULT_NONE) || (guard_access_log.result != RESULT_NONE)));
 
   // A LOG_CLEAR loads the error from the causes of its own cycle, as it
   // loads CAUSE, so a check that holds its cause keeps the pair at (1, 0) in
@@ -323,14 +354,24 @@ module uvl_guard_check
 
   // Test-point word
   // Our own model of the word that tp_en may show: zero outside the windows
-  // and the halt, the source at a commit, and the last commit in between.
-  // Every other word reaches the log as cause 19 three cycles later, and
-  // cause 19 is never logged without such a word or a wrong tp_mode.
+  // and the halt, the source at the guard's commit edge, and the last commit in
+  // between. The edge is known only in the cycle after the port shows the
+  // word, so the model runs one cycle behind the port. A commit edge that meets
+  // an exit order takes no word, as the sequencer takes none once it has left
+  // its window states.
   localparam seq_state_e TpStates = seq_state_e'(
       SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN | SEQ_HALT);
+  localparam seq_state_e TpCommitStates = seq_state_e'(
+      SEQ_SETTLE | SEQ_RECORD | SEQ_SHIFT | SEQ_CAPTURE | SEQ_DRAIN);
 
   logic                 tp_window;
   logic [TP_GROUPS-1:0] tp_source;
+  logic [TP_GROUPS-1:0] tp_en_prev_q;
+  logic [TP_GROUPS-1:0] tp_source_q;
+  logic                 tp_window_q;
+  logic                 tp_commit_state_q;
+  logic                 tp_safe_q;
+  logic                 tp_commit;
   logic [TP_GROUPS-1:0] tp_model_q;
   logic [TP_GROUPS-1:0] tp_allowed;
   logic                 tp_bad;
@@ -340,31 +381,49 @@ module uvl_guard_check
   assign tp_source = (access_unit_cfg.len.mode == MODE_MFG) ? access_unit_tp
                                                             : store_guard_record.tp_word;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_en_prev_q      <= '0;
+      tp_source_q       <= '0;
+      tp_window_q       <= 1'b0;
+      tp_commit_state_q <= 1'b0;
+      tp_safe_q         <= 1'b0;
+    end else begin
+      tp_en_prev_q      <= tp_en;
+      tp_source_q       <= tp_source;
+      tp_window_q       <= tp_window;
+      tp_commit_state_q <= (seq_guard_state & TpCommitStates) != '0;
+      tp_safe_q         <= guard_isol_force.force_safe;
+    end
+  end
+
+  assign tp_commit = count_tp_commit_edge && tp_commit_state_q;
+
   always_comb begin
-    if (!tp_window) begin
+    if (!tp_window_q) begin
       tp_allowed = '0;
-    end else if (seq_guard_events.tp_commit) begin
-      tp_allowed = tp_source;
+    end else if (tp_commit) begin
+      tp_allowed = tp_source_q;
     end else begin
       tp_allowed = tp_model_q;
     end
   end
 
-  assign tp_bad = tp_en != tp_allowed;
+  assign tp_bad = tp_en_prev_q != tp_allowed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tp_model_q <= '0;
-    end else if (!tp_window || guard_isol_force.force_safe) begin
+    end else if (!tp_window_q || tp_safe_q) begin
       tp_model_q <= '0;
-    end else if (seq_guard_events.tp_commit) begin
-      tp_model_q <= tp_source;
+    end else if (tp_commit) begin
+      tp_model_q <= tp_source_q;
     end
   end
 
   a_test_point_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_bad |-> ##3 guard_access_log.cause[CAUSE_TEST_POINT]);
+      tp_bad |-> ##2 guard_access_log.cause[CAUSE_TEST_POINT]);
 
   // Test-point mode
   // tp_mode must be high exactly while the clock controller is in TEST or
@@ -379,26 +438,50 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_mode_bad |-> ##3 guard_access_log.cause[CAUSE_TEST_POINT]);
 
-  // A change of the word at an edge that the guard places itself is cause 19
-  // as well, so a rise of the cause needs a bad word, a bad mode or a change.
-  logic [TP_GROUPS-1:0] tp_en_prev_q;
-  logic                 tp_change;
+  // Test-point word changes
+  // tp_en may change only at the guard's commit edge, at the exit's first step
+  // (the state leaves the window and halt states) and at the edge after
+  // force_safe rises. Any other change is cause 19, and cause 19 needs a wrong
+  // word, a wrong mode or such a change.
+  logic tp_change_q;
+  logic tp_hold_q;
+  logic tp_force_q1;
+  logic tp_force_q2;
+  logic tp_exit_edge_q;
+  logic tp_safe_edge_q;
+  logic tp_change_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tp_en_prev_q <= '0;
+      tp_change_q    <= 1'b0;
+      tp_hold_q      <= 1'b0;
+      tp_force_q1    <= 1'b0;
+      tp_force_q2    <= 1'b0;
+      tp_exit_edge_q <= 1'b0;
+      tp_safe_edge_q <= 1'b0;
     end else begin
-      tp_en_prev_q <= tp_en;
+      tp_change_q    <= tp_en != tp_en_prev_q;
+      tp_hold_q      <= (seq_guard_state & TpStates) != '0;
+      tp_force_q1    <= guard_isol_force.force_safe;
+      tp_force_q2    <= tp_force_q1;
+      tp_exit_edge_q <= tp_hold_q && ((seq_guard_state & TpStates) == '0);
+      tp_safe_edge_q <= tp_force_q1 && !tp_force_q2;
     end
   end
 
-  assign tp_change = tp_en != tp_en_prev_q;
+  assign tp_change_bad = tp_change_q && !(count_tp_commit_edge || tp_exit_edge_q || tp_safe_edge_q);
+
+  a_test_point_change_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_change_bad |-> ##2 guard_access_log.cause[CAUSE_TEST_POINT]);
 
   a_test_point_cause_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       guard_access_log.cause[CAUSE_TEST_POINT]
   ) |-> $past(
-      tp_bad || tp_mode_bad || tp_change, 3
+      tp_mode_bad, 3
+  ) || $past(
+      tp_bad || tp_change_bad, 2
   ));
 
   // Run status

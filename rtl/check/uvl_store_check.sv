@@ -13,6 +13,7 @@ module uvl_store_check
     input store_guard_t                  store_guard_status,
     input store_state_e                  store_guard_state,
     /* verilator lint_on UNUSEDSIGNAL */
+    input record_head_t                  store_guard_record,
     input logic         [    RING_W-1:0] store_prpg_seed,
     input logic         [NUM_CHAINS-1:0] store_xmask_base,
     input logic         [           1:0] stage_busy_q,
@@ -64,6 +65,8 @@ module uvl_store_check
       store_prpg_seed
   ) && $stable(
       store_xmask_base
+  ) && $stable(
+      store_guard_record
   ));
 
   a_release_needs_head :

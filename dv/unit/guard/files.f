@@ -16,6 +16,7 @@ rtl/check/uvl_guard_check.sv
 rtl/check/uvl_guard_stimulus_check.sv
 rtl/check/uvl_cover_guard.sv
 rtl/check/uvl_cover_health.sv
+rtl/check/uvl_cover_backstop.sv
 rtl/check/uvl_cover_count.sv
 rtl/check/uvl_cover_stimulus.sv
 dv/unit/guard/tb_guard.sv

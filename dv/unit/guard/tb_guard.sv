@@ -20,6 +20,7 @@ module tb_guard #(
   import uvl_pkg::*;
   bind uvl_guard_log uvl_cover_guard u_cover_guard (.*);
   bind uvl_guard_health uvl_cover_health u_cover_health (.*);
+  bind uvl_guard uvl_cover_backstop u_cover_backstop (.*);
   bind uvl_guard_count uvl_cover_count u_cover_count (.*);
   bind uvl_guard_stimulus uvl_cover_stimulus u_cover_stimulus (.*);
   bind uvl_guard uvl_guard_check u_guard_check (.*);
@@ -509,9 +510,14 @@ module tb_guard #(
     TP_TIME_EARLY,
     TP_TIME_LATE,
     TP_TIME_FLUSH,
-    TP_TIME_ABANDONED
+    TP_TIME_ABANDONED,
+    TP_TIME_LOST
   } tp_time_e;
   tp_time_e tp_time_fault = TP_TIME_NONE;
+  // Commits of the faulty window that pass before the lost one
+  int       tp_lost_pass = 0;
+  // Window whose commit edge meets an ABORT
+  int       tp_exit_window = -1;
   int       tp_time_window = -1;
   // Run status held at a level from this window on
   int       status_fault_window = -1;
@@ -770,6 +776,26 @@ module tb_guard #(
       if (tp_time_fault == TP_TIME_LATE && tp_time_window == int'(window) && shift == 1
           && loads && pattern == 0) begin
         cause_cycle = cycle + 1;
+      end
+      if (shift == 0 && loads && pattern == 0 && tp_exit_window == int'(window)) begin
+        // The sequencer takes the ABORT first, halts at the commit edge and
+        // shows no new word
+        cmd.abort      = 1'b1;
+        seq_state      = SEQ_HALT;
+        tp_exit_window = -1;
+        steps(8);
+        return;
+      end
+      if (shift == 0 && loads && pattern == 0 && tp_time_fault == TP_TIME_LOST
+          && tp_time_window == int'(window)) begin
+        // The sequencer drops both the strobe and the new word
+        if (tp_lost_pass == 0) begin
+          cause_cycle   = cycle + 1;
+          tp_time_fault = TP_TIME_NONE;
+          steps(2);
+          continue;
+        end
+        tp_lost_pass--;
       end
       if (shift == ((tp_time_fault == TP_TIME_LATE && tp_time_window == int'(window)) ? 1 : 0)
           && loads && pattern == 0) begin
@@ -1650,7 +1676,8 @@ module tb_guard #(
     MFG_TP_MISMATCH,
     MFG_TOGGLE_HOLD,
     MFG_TRAIN_EXTRA,
-    MFG_TP_LATE
+    MFG_TP_LATE,
+    MFG_TP_LOST
   } mfg_fault_e;
 
   task automatic manufacturing_case(input string name, input int unsigned intervals,
@@ -1664,7 +1691,7 @@ module tb_guard #(
     if (fault == MFG_EXTRA_WINDOW) windows++;
     if (fault == MFG_MISSING_WINDOW) windows--;
     fault_expected = fault != MFG_CLEAN;
-    fault_cause = CAUSE_W'(1) << ((fault == MFG_TP_MISMATCH || fault == MFG_TP_LATE) ? CAUSE_TEST_POINT
+    fault_cause = CAUSE_W'(1) << ((fault inside {MFG_TP_MISMATCH, MFG_TP_LATE, MFG_TP_LOST}) ? CAUSE_TEST_POINT
                                 : fault == MFG_TOGGLE_HOLD ? CAUSE_CONFIG_PAIR : CAUSE_COUNT);
     set_config(intervals, patterns, SHIFT_LEN_W'(shift_len), 3, 1'b1);
     tp_register     = tp_enable ? (TP_GROUPS'($urandom) | TP_GROUPS'(1)) : '0;
@@ -1700,8 +1727,10 @@ module tb_guard #(
         end
         // TP_ENABLE is committed at every interval's first shift, and the
         // mismatch fault commits a word with one bit changed in interval 1
+        // The lost fault drops the first commit, strobe and word
         if (tp_enable && shift == ((fault == MFG_TP_LATE && window == 0) ? 1 : 0)
-            && window % patterns == 0 && window < intervals * patterns)
+            && window % patterns == 0 && window < intervals * patterns
+            && !(fault == MFG_TP_LOST && window == 0))
         begin
           tp_port = tp_register;
           if (fault == MFG_TP_MISMATCH && window == patterns) tp_port[3] = ~tp_port[3];
@@ -2483,6 +2512,9 @@ module tb_guard #(
   // within ExitLatencyMax cycles
   task automatic tp_time_case(input string name, input plan_t plan, input tp_time_e fault,
                               input int window);
+    bit mismatched;
+    mismatched = 1'b0;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) if (plan.mismatch[i] != '0) mismatched = 1'b1;
     tp_time_fault  = fault;
     tp_time_window = window;
     clear_monitor();
@@ -2493,7 +2525,7 @@ module tb_guard #(
     expect_true(
         guard_log.result == RESULT_BIST_FAULT
                 && (guard_log.cause & ~CAUSE_W'(1)) == (CAUSE_W'(1) << CAUSE_TEST_POINT)
- && guard_log.cause[CAUSE_MISMATCH] == (fault == TP_TIME_ABANDONED) && safe_err_p
+ && guard_log.cause[CAUSE_MISMATCH] == mismatched && safe_err_p
                 && !safe_err_n && guard_log.error,
         $sformatf(
         "%s: result %0d cause 0x%08h pair (%0b, %0b)",
@@ -2648,6 +2680,120 @@ module tb_guard #(
     run_status_run_case("isolated report at 0 in a run", 1'b1);
   endtask
 
+  // An ABORT that meets a commit edge and that the sequencer takes first
+  // leaves the port on the word before, which must not be cause 19
+  task automatic tp_exit_at_commit_case(input string name, input int window);
+    plan_t   plan;
+    expect_t expected;
+    plan            = clean_plan(4, 2, 3);
+    expected        = classify(plan);
+    expected.result = RESULT_ABORTED;
+    expected.cause  = CAUSE_W'(1) << CAUSE_ABORT;
+    expected.error  = 1'b1;
+    tp_exit_window  = window;
+    clear_monitor();
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    tp_exit_window = -1;
+    check_log(name, expected, '1);
+    expect_true(exit_seen && !force_seen, $sformatf("%s: exit %0b", name, exit_seen));
+    clear_log();
+    apply_reset(3);
+  endtask
+
+  // Commit lost in the sequencer
+  // The sequencer drops both the commit strobe and the change of tp_en, so
+  // the port keeps the word before while the guard's copy takes the new one at
+  // its own commit edge. Every commit shown changes the port, so the fault
+  // must be cause 19 in both rails within three cycles, also at a retry's
+  // commit and at the first commit of a manufacturing run.
+  task automatic tp_commit_lost_cases();
+    plan_t plan;
+    tp_enable      = 1'b1;
+    tp_words_given = 1'b1;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      tp_words[i] = TP_GROUPS'(16'h1111 * (i % 15 + 1)) ^ TP_GROUPS'(i << 12);
+    end
+    run_and_check("tp commit kept: clean run", clean_plan(4, 2, 3));
+    tp_lost_pass = 0;
+    tp_time_case("tp commit lost at the third interval", clean_plan(4, 2, 3), TP_TIME_LOST, 4);
+    tp_lost_pass = 0;
+    tp_time_case("tp commit lost at the first interval", clean_plan(3, 2, 3), TP_TIME_LOST, 0);
+    plan             = clean_plan(4, 3, 4);
+    plan.retry_limit = 1;
+    plan.mismatch[1] = 4'b0001;
+    run_and_check("tp commit kept: retry", plan);
+    tp_lost_pass = 1;
+    tp_time_case("tp commit lost at a retry", plan, TP_TIME_LOST, 3);
+    tp_lost_pass = 0;
+    tp_exit_at_commit_case("ABORT at a commit edge, taken before the commit", 4);
+    tp_words_given = 1'b0;
+    manufacturing_case("tp commit lost at the first manufacturing interval", 2, 3, 4, MFG_TP_LOST);
+    tp_enable = 1'b0;
+  endtask
+
+  // LOG_CLEAR while the backstop counts
+  // The sequencer ends the run in the guard's view while the partition is
+  // still clamped and rh_req never rises, so the result is final and the
+  // register file's run lock has dropped. A LOG_CLEAR in the count must keep
+  // RESULT, CAUSE and the error pair, and the safe state must still come at the
+  // backstop's bound from the run end.
+  task automatic backstop_clear_case(input string name, input int unsigned clear_delay);
+    result_e                   result;
+    logic        [CAUSE_W-1:0] cause;
+    int unsigned               waited;
+    set_config(4, 2, 3, 0, 1'b0);
+    clear_monitor();
+    start_run();
+    quiesce(8);
+    steps(4);
+    seq_events.run_active = 1'b0;
+    seq_state             = SEQ_IDLE;
+    step();
+    waited = 1;
+    steps(clear_delay);
+    waited += clear_delay;
+    result = guard_log.result;
+    cause  = guard_log.cause;
+    expect_true(
+        result == RESULT_BIST_FAULT && cause != '0 && safe_err_p && !safe_err_n
+                && !guard_force.force_safe,
+        $sformatf(
+        "%s: result %0d cause 0x%08h pair (%0b, %0b) before the clear",
+        name,
+        result,
+        cause,
+        safe_err_p,
+        safe_err_n
+        ));
+    cmd.log_clear = 1'b1;
+    step();
+    waited++;
+    for (int unsigned wait_cycle = 0; wait_cycle < 3; wait_cycle++) begin
+      step();
+      waited++;
+      expect_true(safe_err_p && !safe_err_n, $sformatf(
+                  "%s: error pair (%0b, %0b) after the clear", name, safe_err_p, safe_err_n));
+    end
+    expect_true(
+        guard_log.result == result && guard_log.cause == cause && guard_log.error, $sformatf(
+        "%s: the clear changed result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    while (!guard_force.force_safe && waited < GUARD_BACKSTOP_CYCLES + 20) begin
+      step();
+      waited++;
+    end
+    expect_true(guard_force.force_safe, $sformatf("%s: safe state forced", name));
+    expect_true(waited >= GUARD_BACKSTOP_CYCLES && waited + 1 <= HandoffBound, $sformatf(
+                "%s: forced %0d cycles after the run end", name, waited));
+    $display("%s: force_safe %0d cycles after the run end", name, waited);
+    steps(4);
+    expect_safe_log(name);
+    isol_status.busy         = 1'b0;
+    isol_status.all_accepted = 1'b0;
+    isol_state               = ISOL_IDLE;
+    occ_state                = OCC_FUNCTIONAL;
+    apply_reset(3);
+  endtask
+
   function automatic plan_t random_plan();
     plan_t plan;
     plan = clean_plan($urandom_range(1, 16), $urandom_range(1, 3), $urandom_range(1, 5));
@@ -2682,7 +2828,8 @@ module tb_guard #(
     void'($urandom(seed));
     $display("tb_guard: seed %0d", seed);
     if (!(TestCase inside {"", "runs", "idle", "watchdogs", "forced", "reset", "manufacturing",
-                           "test_points", "stuck", "rerun", "rails", "stimulus", "random"})) begin
+                           "test_points", "stuck", "rerun", "rails", "stimulus", "random",
+                           "tp_commit_lost", "log_clear_backstop"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -2992,6 +3139,15 @@ module tb_guard #(
       tp_mode_idle_case("tp_mode high for one cycle outside a run", 1'b0);
       tp_time_and_status_cases();
       tp_enable = 1'b0;
+    end
+
+    if (TestCase inside {"", "tp_commit_lost"}) begin
+      tp_commit_lost_cases();
+    end
+
+    if (TestCase inside {"", "log_clear_backstop"}) begin
+      backstop_clear_case("LOG_CLEAR early in the backstop count", 8);
+      backstop_clear_case("LOG_CLEAR late in the backstop count", GUARD_BACKSTOP_CYCLES - 12);
     end
 
     // Single stuck nodes on the compare valid, the log gate and the stop and

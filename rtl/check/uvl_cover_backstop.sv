@@ -1,0 +1,23 @@
+// Backstop cover points
+module uvl_cover_backstop
+  import uvl_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    // Only a few fields of each bundle are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_t        access_unit_cmd,
+    input guard_isol_t guard_isol_force,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        backstop_armed
+);
+
+  // LOG_CLEAR refused while the backstop counts and in the safe state
+  c_log_clear_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.log_clear && backstop_armed && !guard_isol_force.force_safe);
+  c_log_clear_safe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.log_clear && guard_isol_force.force_safe);
+
+endmodule
