@@ -499,6 +499,7 @@ module tb_guard #(
   logic            [TP_GROUPS-1:0] tp_commit_flip = '0;
   bit                              tp_left_at_exit = 1'b0;
   bit                              tp_isol_first = 1'b0;
+  bit                              tp_drop_with_isol = 1'b0;
   bit                              tp_mode_glitch_armed = 1'b0;
 
   // Test-point word changes at the wrong edge with the right word, the
@@ -588,6 +589,7 @@ module tb_guard #(
       // uvl_isol starts the exit while the sequencer still shows its window
       // state and word
       isol_state = ISOL_SE_OFF;
+      if (tp_drop_with_isol) tp_port = '0;
       steps(3);
     end
     seq_state  = SEQ_EXIT;
@@ -3117,6 +3119,24 @@ module tb_guard #(
                   && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
           $sformatf(
           "test-point word after the isolation exit: result %0d cause 0x%08h",
+          guard_log.result,
+          guard_log.cause
+          ));
+      clear_log();
+
+      // The word dropped at that edge instead, which is not the exit's first
+      // step of the sequencer, so only the change check sees it
+      tp_isol_first     = 1'b1;
+      tp_drop_with_isol = 1'b1;
+      clear_monitor();
+      run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+      tp_isol_first     = 1'b0;
+      tp_drop_with_isol = 1'b0;
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT
+                  && guard_log.cause == (CAUSE_W'(1) << CAUSE_TEST_POINT) && guard_log.error,
+          $sformatf(
+          "test-point word dropped with the isolation exit: result %0d cause 0x%08h",
           guard_log.result,
           guard_log.cause
           ));
