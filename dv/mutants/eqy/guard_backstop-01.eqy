@@ -5,10 +5,10 @@
 # in-run flag needs its running flop, which resets with the same rst_n and is
 # set only by START. So the flag's reset value never reaches a guard output.
 #
-# The proof covers uvl_guard_backstop, whose only output is the forced safe
-# state. The wrapper gives it every input freely, except that the in-run
-# flag stays low until the first START after reset. The exit flag is left
-# unmatched. The difference lasts for any number of cycles before START, so
+# The proof covers uvl_guard_backstop, whose outputs are the forced safe state
+# and the arm that masks LOG_CLEAR. The wrapper gives it every input freely,
+# except that the in-run flag stays low until the first START after reset. The
+# exit flag is left unmatched. The difference lasts for any number of cycles before START, so
 # k-induction cannot bound it, and the proof runs PDR.
 
 [gold]
@@ -24,6 +24,7 @@ input log_running,
 input log_run_end,
 input log_exit_run_q,
 input log_qch_timeout_q,
+output backstop_armed,
 output [1:0] guard_isol_force
 );
 reg started_q;
@@ -39,6 +40,7 @@ uvl_guard_backstop u_backstop (
 .log_run_end(log_run_end),
 .log_exit_run_q(log_exit_run_q),
 .log_qch_timeout_q(log_qch_timeout_q),
+.backstop_armed(backstop_armed),
 .guard_isol_force(guard_isol_force)
 );
 endmodule
@@ -61,6 +63,7 @@ input log_running,
 input log_run_end,
 input log_exit_run_q,
 input log_qch_timeout_q,
+output backstop_armed,
 output [1:0] guard_isol_force
 );
 reg started_q;
@@ -76,6 +79,7 @@ uvl_guard_backstop u_backstop (
 .log_run_end(log_run_end),
 .log_exit_run_q(log_exit_run_q),
 .log_qch_timeout_q(log_qch_timeout_q),
+.backstop_armed(backstop_armed),
 .guard_isol_force(guard_isol_force)
 );
 endmodule
