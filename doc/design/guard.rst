@@ -41,7 +41,8 @@ reduction deep per stage.
      - ``LOG_CLEAR`` filter, one in the log, one in each rail and one in the
        second copy
    * - ``uvl_guard_backstop``
-     - own path to ``force_safe`` and ``hold_quiesce``
+     - own path to ``force_safe`` and ``hold_quiesce``, and the arm that masks
+       ``LOG_CLEAR``
 
 Signature compare
 ^^^^^^^^^^^^^^^^^
@@ -304,12 +305,12 @@ Test points
 
 The health checks also watch ``tp_en``, so that a stuck bit is a BIST fault
 and never a silent change of the capture. We keep our own complemented copy
-of the committed word. It loads at the sequencer's ``tp_commit`` strobe, from
-``head.tp_word`` of the store's record in BIST mode and from ``TP_ENABLE`` in
-manufacturing mode, and it is cleared when the run leaves its windows and when
-the backstop forces the safe state. The windows, as the guard sees them, are
-the sequencer's settle, record, shift, capture, drain and halt states while
-the isolation unit is in its active state.
+of the committed word. It loads at the commit edge that ``uvl_guard_count``
+places (below), from ``head.tp_word`` of the store's record in BIST mode and
+from ``TP_ENABLE`` in manufacturing mode, and it is cleared when the run
+leaves its windows and when the backstop forces the safe state. The windows,
+as the guard sees them, are the sequencer's settle, record, shift, capture,
+drain and halt states while the isolation unit is in its active state.
 
 Inside the windows the port must equal the copy. In the commit cycle the port
 already shows the new word, so that cycle compares with the source itself.
@@ -317,6 +318,19 @@ Outside the windows the port must be zero. Either fault is cause 19 in both
 copies of the cause path, three cycles after the port showed the word, and a
 run takes the exit as for any other BIST fault. Outside a run it is logged as
 a BIST fault with no exit, like the other health checks.
+
+The copy does not use the sequencer's ``tp_commit`` strobe, because a fault
+that drops the commit (``tp_apply`` or ``tp_pending_q`` stuck at 0 in
+``uvl_seq``) drops the strobe and the change of ``tp_en`` together. With a
+copy that followed the strobe, the port and the copy would both keep the
+word before, and the fault would show only as a failing signature, so a good
+part would be binned as failing. With our own edge the copy takes the new
+word and the port does not, which is cause 19 unless the two words are equal.
+A commit edge loads the copy only if the sequencer was still in one of its
+window states other than halt in the cycle that the edge describes, because
+the sequencer takes no word once it has taken an exit order. An ``ABORT`` that
+meets a commit edge and is taken first therefore leaves the port and the copy
+on the word before.
 
 For example, take ``tp_en[5]`` stuck at 1 in a BIST run. The first interval
 whose word has bit 5 clear raises cause 19 at its commit. If every word has
@@ -331,9 +345,9 @@ interval's first window, the exit's first step and the edge at which the
 sequencer drops the word after ``force_safe``. A change at any other edge is
 cause 19 as well, even with the right word. The commit strobe cannot place the
 commit edge, because a sequencer fault that moves the change moves the strobe
-with it, and the copy above then follows. ``uvl_guard_count`` therefore places
-the commit edges itself, as the registered shift pulses of ``uvl_occ`` that
-open an interval's first window:
+with it. ``uvl_guard_count`` therefore places the commit edges itself, as the
+registered shift pulses of ``uvl_occ`` that open an interval's first window,
+and the same edges load the copy above:
 
 * A run starts with window 0 of interval 0, and the first shift pulse after
   ``START`` or after a ``capture_start`` of ``uvl_occ`` opens a window.
@@ -695,10 +709,26 @@ While ``force_safe`` is set, ``uvl_guard`` ORs cause 14 into the check causes
 and clears it in their complemented copy, ends the run for the log, and masks
 ``LOG_CLEAR`` to the log, both rails and the second copy. ``RESULT`` leaves
 running two cycles later, and the register file then refuses ``START``
-because the log holds a result. The mask is one gate ahead of all four clear
-filters, like the command input they already share. A stuck 1 there is
-refused as a stuck clear and a stuck 0 only keeps the error set. The
-diagnostic part of the log in ``uvl_diag`` still clears on ``LOG_CLEAR``.
+because the log holds a result.
+
+The same mask applies while the backstop is armed and counting. Take a
+sequencer stuck in idle after its partition has accepted the quiesce. The log
+ends the run with a BIST fault while the partition is still clamped, and the
+run lock drops with ``RESULT`` leaving running. Without the mask, a
+``LOG_CLEAR`` there would clear ``RESULT``, ``CAUSE`` and the error pair, and
+a ``START`` after it would clear the run history that the backstop counts
+from, so the safe state would come only from the progress watchdog of the new
+run. With the mask the log keeps its result until the backstop decides, and
+``START`` stays refused. The exit of a healthy block is not changed. The arm
+is high in an exit that ``exit_run`` orders, from the order until
+``handoff_request`` rises, but ``RESULT`` reads running for all of that time,
+because the log ends the run only once the sequencer is idle after the
+handoff, so the register file's run lock already refuses ``LOG_CLEAR``.
+
+The mask is one gate ahead of all four clear filters, like the command input
+they already share. A stuck 1 there is refused as a stuck clear and a stuck 0
+only keeps the error set. The diagnostic part of the log in ``uvl_diag``
+still clears on ``LOG_CLEAR``, in the count as in the safe state.
 
 ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` come from the sequencer's run
 flag and entry request, which a broken sequencer can drop while the backstop
