@@ -23,7 +23,8 @@ the guard's low-toggle copy and capture-train check) were probed with tests
 written from the specification alone, which added V1 to V3, and the campaign
 on their netlists added C1. Two more sequencer faults of that campaign that
 no check saw added C2 and C3, and two places where the specification left
-an observable behaviour open added V4 and V5.
+an observable behaviour open added V4 and V5. A code review of those
+changes, with tests written from the specification, added C4 and C5.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -553,8 +554,9 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        holds its cause until ``rst_n``, so ``START`` stays blocked and the
        error pair stays at ``(1, 0)``.
      - ``top/status_report_stuck_high``, ``top/status_report_stuck_low``,
-       ``top/safe_state_status``, ``unit/guard``, the mutant rows of
-       ``uvl_guard_health``
+       ``top/safe_state_status``, ``top/spec_report_*`` (one-cycle and
+       one-edge differences, and the hold over a ``LOG_CLEAR``),
+       ``unit/guard``, the mutant rows of ``uvl_guard_health``
    * - C3
      - A sequencer fault moves the change of ``tp_en`` to a cycle that the
        specification does not allow, with the right word, for example onto
@@ -570,8 +572,10 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - ``top/tp_commit_early_capture``, ``top/tp_commit_early``,
        ``top/tp_commit_late`` (commit strobe and word moved together),
        ``top/tp_change_early``, ``top/tp_change_late``,
-       ``top/tp_change_clean``, ``unit/guard``, the mutant rows of
-       ``uvl_guard_count``
+       ``top/tp_change_clean``, ``top/spec_tp_first_early``,
+       ``top/spec_tp_first_late``, ``top/spec_tp_retry_late``,
+       ``top/spec_tp_rerun_late``, ``top/spec_tp_safe_clear``,
+       ``unit/guard``, the mutant rows of ``uvl_guard_count``
    * - V4
      - The specification did not say what ``STATUS`` shows between a
        detected sequencer fault and the self-check's decision on the safe
@@ -581,11 +585,12 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - low
      - The specification now states it: ``STATUS.ERROR`` is 1 and
        ``RESULT`` reads running or BIST fault in that time, and the two run
-       bits show the sequencer's own report until the decision. The register
-       file's run lock is built from the same terms, so it does not hold in
-       that time (listed among the known issues), while ``START`` stays
-       refused because ``RESULT`` is not none.
-     - ``top/status_seq_fault_window``
+       bits show the sequencer's own report and the run lock until the
+       decision. The run lock does not hold in that time, so a configuration
+       write is accepted there (listed among the known issues). ``LOG_CLEAR``
+       is taken up by row C4.
+     - ``top/status_seq_fault_window``, ``top/spec_fault_window``,
+       ``top/spec_idle_in_flush``, ``top/spec_idle_in_hold``
    * - V5
      - The specification did not say in which APB phase a read is served,
        so a read of a value that changes in the access phase had no defined
@@ -595,3 +600,37 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        value of the setup-phase cycle, and a write takes effect at the edge
        that ends it.
      - ``top/apb_serving_phase``
+   * - C4
+     - A sequencer fault that sends its state to idle in mid-run ends the run
+       in the guard's view while the partition is still clamped. The run lock
+       has dropped, because ``RESULT`` has left running and the report is 0,
+       so a ``LOG_CLEAR`` before the safe-state decision is accepted and
+       clears ``RESULT``, ``CAUSE`` and the error pair. A ``START`` is then
+       accepted, its run start clears the backstop's run history, and
+       ``rh_req`` rose 260 cycles after the fault in a test, past the bound
+       of 256.
+     - high
+     - The guard keeps ``LOG_CLEAR`` from its log, both error rails and the
+       second copy while the backstop counts, as it does in the safe state,
+       so ``LOG_CLEAR`` clears only the diagnostic part of the log there.
+       The backstop is armed in a normal exit only before ``rh_req`` rises,
+       while ``RESULT`` reads running and the run lock refuses the clear.
+     - ``top/gap_log_clear_seq_idle``, ``top/gap_log_clear_idle_report``,
+       ``top/gap_log_clear_after_run`` (a clear after a normal run),
+       ``unit/guard:log_clear_backstop``, the mutant rows of ``uvl_guard``
+   * - C5
+     - The guard's copy of the committed test-point word followed the
+       sequencer's commit strobe. A fault that loses the strobe together with
+       the change of ``tp_en`` (the sequencer's apply term stuck at 0) leaves
+       the word of the interval before on the port and in the copy alike,
+       so no cause 19 is raised. In a top-level test whose partition model
+       has no test points in the groups concerned, the run read pass.
+     - medium
+     - The guard loads its copy at the commit edge that it places itself, so
+       a commit that never happens leaves ``tp_en`` on the old word against
+       the new copy, which is cause 19. A commit edge that meets an exit
+       order loads nothing, because the sequencer takes no word once it has
+       left its window states.
+     - ``top/gap_tp_commit_missed``, ``top/gap_tp_commit_missed_equal`` (no
+       cause with equal words), ``unit/guard:tp_commit_lost``, the mutant
+       rows of ``uvl_guard_health``

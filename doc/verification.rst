@@ -287,9 +287,7 @@ seeds or variants in the list. Besides the named tests, the harness checks
 the shift and capture timing, the clock handover gaps, the exit order, the
 OTP port protocol, the Q-channel rules and the quiesce and clamp invariant in
 every cycle of every test, and the test-point monitor checks ``tp_en`` and
-``tp_mode``. ``dv/known_failures.txt`` lists the three ``gap_*`` tests of
-`LOG_CLEAR before the decision and a left-out commit`_, which fail on this
-RTL.
+``tp_mode``. ``dv/known_failures.txt`` lists no test at present.
 
 .. list-table::
    :header-rows: 1
@@ -1177,6 +1175,17 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``spec_report_*`` (with no run, in a run, at the state's leaving and
        return, and the hold of cause 20 over a ``LOG_CLEAR``), unit test
        ``guard``
+   * - A commit edge of the guard at which ``tp_en`` keeps a word other
+       than the new one (a commit that the sequencer left out)
+     - ``uvl_cover_health.c_tp_commit_missed``
+     - ``gap_tp_commit_missed``, unit test ``guard`` (``tp_commit_lost`` and
+       the late-commit cases)
+   * - ``LOG_CLEAR`` kept from the log while the backstop counts, and in the
+       safe state
+     - ``uvl_cover_backstop.c_log_clear_armed``, ``c_log_clear_safe``
+     - ``gap_log_clear_seq_idle``, ``gap_log_clear_idle_report``,
+       ``safe_state_status`` (the safe state), unit test ``guard``
+       (``log_clear_backstop``)
    * - Guard's copy of a nonzero word cleared at the exit and in the safe
        state
      - ``uvl_cover_health.c_tp_clear_exit``, ``c_tp_clear_safe``
@@ -3090,24 +3099,25 @@ expected log comes from the model's ``log_clear()`` and
      - the same, with the words of intervals 0 and 1 equal
      - no cause 19, and the log as the model predicts (pass)
 
-Without the forced report the guard also logs cause 20. We take it to come
-from the report falling an edge after the state, because the harness writes
-the state register after a clock edge. That cause is held until ``rst_n``,
-and a ``LOG_CLEAR`` then logs it again and keeps ``RESULT``,
-``STATUS.ERROR`` and the refusal of ``START`` whatever the clear does. ``gap_log_clear_seq_idle`` can therefore see only a change of
-the other cause bits, and ``gap_log_clear_idle_report`` covers the rest.
+Without the forced report the guard also logs cause 20, which is held until
+``rst_n``, so a ``LOG_CLEAR`` logs it again and keeps ``RESULT``,
+``STATUS.ERROR`` and the refusal of ``START`` whatever else the clear does.
+``gap_log_clear_seq_idle`` can therefore see only a change of the other
+cause bits, and ``gap_log_clear_idle_report`` covers the rest.
 
-On the RTL of release 1.3 the two controls pass and the other three fail.
-In ``gap_log_clear_seq_idle`` every clear drops cause 14 (``CAUSE`` 0x104000
-reads 0x100000). In ``gap_log_clear_idle_report`` every clear sets
-``RESULT`` and ``CAUSE`` to 0 and drops the error pair to ``(0, 1)``. After
-the first three clears ``STATUS.ERROR`` reads 0 and the ``START`` that
-follows is accepted, and the one 14 edges before the rise of ``rh_req``
-delays that rise to 260 cycles after the upset. In ``gap_tp_commit_missed``
-the guard logs no cause 19, ``tp_en`` keeps the word of interval 0 after the
-commit edge, and the run reads pass. The partition model has no test points
-there, so that wrong pass is what the missing check costs. Each test takes under 1 s
-(``make build/results/top/gap_<name>``).
+Before the fixes of rows C4 and C5 of the design review, the two controls
+passed and the other three failed. In ``gap_log_clear_seq_idle`` every clear
+dropped cause 14 (``CAUSE`` 0x104000 read 0x100000). In
+``gap_log_clear_idle_report`` every clear set ``RESULT`` and ``CAUSE`` to 0
+and dropped the error pair to ``(0, 1)``. After the first three clears
+``STATUS.ERROR`` read 0 and the ``START`` that followed was accepted, and the
+clear 14 edges before the rise of ``rh_req`` delayed that rise to 260 cycles
+after the upset. In ``gap_tp_commit_missed`` the guard logged no cause 19,
+``tp_en`` kept the word of interval 0 after the commit edge, and the run read
+pass. The partition model has no test points there, so that wrong pass is
+what the missing check cost. With the fixes all five pass, and in
+``gap_tp_commit_missed`` ``rh_req`` rises seven cycles after the commit
+edge that was left out. Each test takes under 1 s.
 
 What is not run
 ---------------
@@ -3117,8 +3127,7 @@ sources changed, and its joined timing was not run again, as the
 implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
-test-model``. ``dv/known_failures.txt`` lists the three ``gap_*`` tests
-named below under their own heading. In release 1.0 it
+test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
 listed ``progress_fault_free``, whose fault-free run with ``WDOG_PROGRESS``
 below 30 cycles ended with a progress timeout after its last shift, because
 the sequencer holds the exit for 36 cycles after the flush window. That was

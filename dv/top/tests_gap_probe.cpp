@@ -349,8 +349,12 @@ int run_missed_commit(const TestContext& t, bool equal_words) {
   h.tp_monitor.tp_en_forced = true;
   h.mark_upset();
   uint64_t strobe_cleared = 0, word_restored = 0;
+  uint32_t tp_after = ~0u;
   std::vector<uint32_t> value;
   while (h.cycle() < commit + 3) {
+    // The port two cycles after the commit edge, before a cause 19 can
+    // start the exit, whose first step clears it
+    if (h.cycle() == commit + 2) tp_after = h.tp_en();
     h.tick();
     if (h.read_signal(kSeqTpCommitFlop, value) && value[0]) {
       if (!h.write_signal(kSeqTpCommitFlop, {0u})) h.error("could not clear the commit strobe");
@@ -369,7 +373,7 @@ int run_missed_commit(const TestContext& t, bool equal_words) {
   if (!equal_words && word_restored != commit)
     h.error("test setup: the sequencer's word did not arrive at the commit edge");
   h.ticks(2);
-  expect_eq(h, "tp_en after the left-out commit", h.tp_en(), words[0]);
+  expect_eq(h, "tp_en after the left-out commit", tp_after, words[0]);
 
   // RESULT from here to the end of the exit, and the first rise of rh_req
   uint32_t result = kResultRunning, wrong_result = 0;

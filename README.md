@@ -255,12 +255,13 @@ known to fail, each with its reason; they run and are reported but do not fail
   and its safety faults were run again on the final sources.
 - Between a detected sequencer fault and the self-check's decision on the
   safe state (up to 256 cycles, about 130 for a sequencer stuck in idle),
-  `STATUS.RUN_ACTIVE` and `STATUS.ISOLATED` show the sequencer's own report
-  and can read 0 while the partition is still clamped, as the interface
-  specification now says. The register file's run lock is built from the
-  same terms, so by its RTL a configuration write in that window would be
-  accepted (no test tries one). `START` stays refused, because `RESULT` is
-  not none, and the safe state follows.
+  `STATUS.RUN_ACTIVE` and `STATUS.ISOLATED` follow the sequencer's own
+  report and can read 0 while the partition is still clamped, as the
+  interface specification says. The register file's run lock is built from
+  the same terms, so by its RTL a configuration write in that window would
+  be accepted (no test tries one). `LOG_CLEAR` clears only the diagnostic
+  part of the log there, so `RESULT` keeps its BIST fault, `START` stays
+  refused, and the safe state follows.
 - A fault that leaves the block in the safe state (clamped and quiesced,
   `rh_req` high, error set, held until `rst_n`) counts as a self-check error
   in the self-fault lists only when every property of the safe state holds
@@ -278,7 +279,10 @@ known to fail, each with its reason; they run and are reported but do not fail
   check of the edge at which `tp_en` changes takes the exit's first step
   from the sequencer's state and a retry's abandoned window from the
   sequencer's retry start, so a fault there can move only those two
-  allowances.
+  allowances. The guard's own commit edge loads its copy of the word only
+  while the sequencer's state is in its window states, so a sequencer fault
+  that leaves them at a commit edge can also skip that load. A commit left
+  out between two equal words changes nothing and is not seen.
 - The test-point proof (`make formal`, `formal/tp`) is bounded at 72 steps
   (36 `clk` cycles) with one partition scan-enable stage. A full proof of its
   properties other than the two timing ones (a change only with scan enable
