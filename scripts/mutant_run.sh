@@ -104,18 +104,31 @@ run_baseline() {
   ln -s "$PWD/dv" "$base/dv"
   echo "baseline $test: $(run_test "$base" "$test")"
 }
-export -f run_baseline
-baselines=$(awk -F'\t' '$8 !~ /^equivalent/ { print $7 }' <<< "$rows" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {})
-echo "$baselines"
-if grep -qv ': pass$' <<< "$baselines"; then
+
+# The proofs need no baseline, so they share the first pool with the
+# baselines and keep both cores busy until the last baseline ends
+run_first() {
+  case $1 in
+    proof\ *) run_mutant "${1#proof }" ;;
+    *) run_baseline "${1#baseline }" ;;
+  esac
+}
+export -f run_baseline run_first
+first=$(
+  awk -F'\t' '$8 ~ /^equivalent/ { print "proof " $1 }' <<< "$rows"
+  awk -F'\t' '$8 !~ /^equivalent/ { print ($7 ~ /:/ ? 1 : 0) "\tbaseline " $7 }' <<< "$rows" \
+    | sort -u | sort -k1,1n -s | cut -f2
+)
+first=$(xargs -P "$jobs" -I{} bash -c 'run_first "$1"' _ {} <<< "$first")
+echo "$first"
+if grep '^baseline ' <<< "$first" | grep -qv ': pass$'; then
   echo "mutants: a baseline test does not pass"
   exit 1
 fi
 
-# The slowest rows start first, so that none is left running alone at the
-# end: the proofs, then the rows that run a whole unit testbench, then the
-# rows that run one case
-awk -F'\t' '{ print ($8 ~ /^equivalent/ ? 0 : $7 ~ /:/ ? 2 : 1) "\t" NR "\t" $1 }' <<< "$rows" \
+# Then the rows that run a whole unit testbench, which take longest, and the
+# rows that run one case, so that none is left running alone at the end
+awk -F'\t' '$8 !~ /^equivalent/ { print ($7 ~ /:/ ? 1 : 0) "\t" NR "\t" $1 }' <<< "$rows" \
   | sort -k1,1n -k2,2n | cut -f3 | xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {}
 
 # Summary

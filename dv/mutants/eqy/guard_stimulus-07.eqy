@@ -7,6 +7,9 @@
 # controller event low until the first run start, as a legal run does. The
 # step, the count and the signals they drive are left unmatched, and the
 # proof runs PDR because the difference can last any number of cycles.
+# ABC first merges every register pair that signal correspondence (scorr)
+# proves equal from reset, which leaves 74 of the 329 registers to PDR and
+# cuts the proof from about nine minutes to seconds.
 
 [gold]
 read_slang gold/uvl_table_pkg.sv gold/uvl_pkg.sv gold/uvl_guard_stimulus.sv dv/mutants/eqy/uvl_stimulus_env.sv --top uvl_stimulus_env
@@ -42,4 +45,4 @@ merge *
 
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr

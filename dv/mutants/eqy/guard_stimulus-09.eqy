@@ -6,7 +6,9 @@
 # no run makes that early. The wrapper (uvl_stimulus_env.sv) resets the unit
 # in the first cycle and holds every sequencer and clock controller event low
 # until the first run start, as a legal run does. The commit, the reseed flag
-# and the signals they drive are left unmatched, and the proof runs PDR.
+# and the signals they drive are left unmatched, and the proof runs PDR,
+# after signal correspondence (scorr) has merged the register pairs that it
+# proves equal from reset, as for guard_stimulus-07.
 
 [gold]
 read_slang gold/uvl_table_pkg.sv gold/uvl_pkg.sv gold/uvl_guard_stimulus.sv dv/mutants/eqy/uvl_stimulus_env.sv --top uvl_stimulus_env
@@ -48,4 +50,4 @@ merge *
 
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr

@@ -16,8 +16,9 @@ prep -top uvl_prpg
 merge *
 
 # PDR rather than smtbmc at depth 5, because the base case alone takes the
-# solver over ten minutes on all 512 chain inputs, while PDR proves the
-# equivalence for every depth in about two minutes of CPU time
+# solver over ten minutes on all 512 chain inputs. PDR proves the equivalence
+# for every depth, and signal correspondence (scorr) in front of it halves its
+# time by merging the register pairs that it proves equal from reset.
 [strategy pdr]
 use sby
-engine abc pdr
+engine abc scorr; pdr
