@@ -1402,16 +1402,38 @@ run (7,479 in ``tb_guard`` at seed 1).
 ``tb_guard`` has the cases ``runs``, ``idle``, ``watchdogs``, ``forced``,
 ``reset``, ``manufacturing``, ``test_points``, ``stuck``, ``rerun``,
 ``rails``, ``stimulus`` and ``random``, and ``tb_compact`` has ``words``,
-``traffic``, ``manufacturing`` and ``flips``. ``make mutants`` starts the
-proofs first, then the rows that run a whole testbench, then the rows that run
-one case, so that no long row is left running alone at the end.
+``traffic``, ``manufacturing`` and ``flips``. ``make mutants`` runs the
+proofs in the same pool as the baselines, because a proved row needs no
+baseline, and then the rows that run a whole testbench ahead of the rows that
+run one case, so that no long row is left running alone at the end.
 
 A row whose status names an ``eqy`` script is proved equivalent instead of
-tested. The proof runs the ``sby`` strategy on the original and the mutated
-copy, with ``smtbmc`` (base case and induction, depth 5) or, where the script
-names it, PDR (``abc pdr``), which holds for every depth. An undecided or
-failed proof counts as a survivor. ``prpg-05`` uses PDR, because its base case
-at depth 5 took the solver over ten minutes on its own. Four rows are proved this way: a domain-B train end moved by
+tested. The proof compares the original and the mutated copy with the engine
+that its script names, and every engine used proves the equivalence for
+every depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Rows
+   * - ``smtbmc``, base case and induction at depth 5
+     - ``occ-01``
+   * - Yosys's own SAT induction (``eqy`` strategy ``sat``), depth 5 on each
+       of the unit's 306 partitions
+     - ``compact-18``
+   * - Yosys's own SAT induction, depth 2 on the whole guard
+     - ``guard_compare-01``
+   * - PDR (``abc pdr``)
+     - ``guard_backstop-01``, ``guard_watchdog-01``
+   * - signal correspondence, then PDR (``abc scorr; pdr``)
+     - ``prpg-05``, ``guard_stimulus-07``, ``guard_stimulus-09``
+
+Signal correspondence merges the register pairs of the two copies that it
+proves equal from reset, so PDR works only on the few registers that the
+mutant reaches. An undecided or failed proof counts as a survivor.
+``prpg-05`` uses PDR, because its base case at depth 5 took the solver over
+ten minutes on its own. Four rows are proved this way: a domain-B train end moved by
 one edge of the wrong parity in ``uvl_occ``, the reset value of a compare rail
 that the guard reads only with its valid bit, the reset value of the
 backstop's exit flag, which is read only together with a flag that a run must
@@ -1561,6 +1583,84 @@ about 30 s for the whole testbench. The proofs of ``guard_stimulus-07`` and
 ``guard_stimulus-09`` had stopped reading their wrapper after the record port
 of ``uvl_guard_stimulus`` was renamed, and the wrapper now connects the new
 port.
+
+The table has since grown to 201 rows with the rows of the run-report and
+change-edge checks. We then moved the slow proofs to faster engines, each still
+a proof for every depth, and timed each proof alone with ``eqy`` pinned to
+core 0 or core 1 while the other of the two ran another proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Engine before
+     - Time before
+     - Engine now
+     - Time now
+   * - ``occ-01``
+     - ``smtbmc``, depth 5
+     - 5 s
+     - unchanged
+     - 5 s
+   * - ``guard_backstop-01``
+     - ``abc pdr``
+     - 1 s
+     - unchanged
+     - 1 s
+   * - ``guard_watchdog-01``
+     - ``abc pdr``
+     - 23 s
+     - unchanged
+     - 23 s
+   * - ``guard_compare-01``
+     - ``smtbmc``, depth 5
+     - 210 s
+     - ``sat``, depth 2
+     - 39 s
+   * - ``compact-18``
+     - ``smtbmc``, depth 5
+     - about 400 s (earlier run)
+     - ``sat``, depth 5
+     - 45 s
+   * - ``prpg-05``
+     - ``abc pdr``
+     - 95 s
+     - ``abc scorr; pdr``
+     - 51 s
+   * - ``guard_stimulus-07``
+     - ``abc pdr``
+     - 537 s
+     - ``abc scorr; pdr``
+     - 7 s
+   * - ``guard_stimulus-09``
+     - ``abc pdr``
+     - about 600 s (earlier run)
+     - ``abc scorr; pdr``
+     - 7 s
+
+The earlier run is the two-core ``make mutants`` above, and those two rows
+were not timed alone with the old engine. Signal correspondence did not help
+everywhere. In front of PDR it left ``guard_watchdog-01`` and
+``guard_compare-01`` undecided after ten minutes each, so the first keeps plain
+PDR and the second uses SAT induction. To check that the new proofs still find a
+difference, each new proof file was run on a copy of the RTL with a change
+that does reach an output, and each reported the designs not equivalent:
+``guard_stimulus-04`` under the proof of ``guard_stimulus-07``, ``compact-17``
+under that of ``compact-18``, ``prpg-02`` under that of ``prpg-05``, and the
+rail B flop loaded with the inverted mismatch under that of
+``guard_compare-01``. The proof of ``guard_stimulus-09`` uses the engine of
+``guard_stimulus-07`` and was not run on such a copy.
+
+With these proofs, ``make mutants`` ran the whole table on two cores
+(``taskset -c 0,1`` with ``MUTANT_JOBS=2``), from an empty build folder and an
+empty compile cache, while layouts and the self-fault campaign loaded the
+other six cores. It took 1,254 s and printed
+``201 mutants, 200 killed, 0 problems``, which is 192 rows killed by their
+tests, 8 proved equivalent and ``isol-03`` waived. No row changed its result.
+Its processes used 1,869 s of user and 607 s of system CPU time. The proofs and
+the baselines shared the first 454 s, and the rows took the other 797 s.
+``.ci/run`` itself was not run on two cores with these changes, so its time
+there is not measured.
 
 Coverage
 --------
