@@ -1653,13 +1653,17 @@ rail B flop loaded with the inverted mismatch under that of
 
 With these proofs, ``make mutants`` ran the whole table on two cores
 (``taskset -c 0,1`` with ``MUTANT_JOBS=2``), from an empty build folder and an
-empty compile cache, while layouts and the self-fault campaign loaded the
-other six cores. It took 1,254 s and printed
+empty compile cache, while layouts and other runs loaded the other six cores
+(load average about 23). It took 1,254 s and printed
 ``201 mutants, 200 killed, 0 problems``, which is 192 rows killed by their
 tests, 8 proved equivalent and ``isol-03`` waived. No row changed its result.
 Its processes used 1,869 s of user and 607 s of system CPU time. The proofs and
 the baselines shared the first 454 s, and the rows took the other 797 s.
-``.ci/run`` itself was not run on two cores with these changes, so its time
+The baseline of ``tb_tap`` alone took 116 s. In ``.ci/run``, ``make test``
+fills the same compile cache first, and a whole testbench built from the
+main tree then hits it for every object (``tb_xmask`` in 4 s after its 34 s
+baseline in this run), so the twelve baselines of whole testbenches should
+take less there than here. ``.ci/run`` itself was not run on two cores with these changes, so its time
 there is not measured.
 
 Coverage
