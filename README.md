@@ -87,15 +87,18 @@ targets. This is release 1.3, and the `VERSION` register reads 1.3.
   state decoding in every control unit, a comparison of the run that the
   sequencer reports to the register file with its state, and its own path
   to the reset handoff, whose safe state `STATUS` shows as a run until
-  `rst_n`.
+  `rst_n`. From a clamped run's end to that safe state, and in it,
+  `LOG_CLEAR` clears only the diagnostic part of the log.
 - Test points: 16 group enables (`tp_en`) committed per interval from word 11
   of its record, or from `TP_ENABLE` in manufacturing mode, at the first
   shift of the interval's first window, and `tp_mode` from the clock
   controller, high only while the partition clocks are under test control.
   A test point acts only while both are high, so one stuck bit cannot touch a
   partition that runs functionally. The guard checks both outputs every
-  cycle, and the edge at which `tp_en` changes against its own count of
-  windows, and its safe state clears `tp_en` without the sequencer. The
+  cycle against its own copy of the word, which it loads at a commit edge
+  placed from its own count of windows, checks the edge at which `tp_en`
+  changes against the same count, and its safe state clears `tp_en` without
+  the sequencer. The
   reference partition carries 211 points and meets both coverage targets.
 - Diagnostics: a failing interval re-run with a per-pattern signature and 32
   group parities compared with the OTP table, and a 16-entry fail FIFO with a
