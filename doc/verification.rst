@@ -2698,7 +2698,11 @@ was. A single fault is reproduced with::
 ``uvl_misr``. One of them is the fault-free netlist with a reset controller
 that never acknowledges, which must end in the safe state with cause 6 and
 ``RESULT`` at running. No row of that list shows the did-not-end class,
-because no fault of a correct block is known to end that way.
+because no fault of a correct block is known to end that way. The
+sequencer's safe-state input held at 1 (``guard_isol_force[1]``) drops the
+test-point word of interval 1, and since the guard loads its copy at its own
+commit edge (row C5 of the design review) that ends as cause 19 instead of
+the signature mismatch that the list expected before.
 ``selffault/safety`` (``dv/selffault/safety.tsv``) runs the safety faults
 the campaign has found and expects each to end in a self-check error, in
 either ending. Its guard row runs on the ``uvl_guard`` build with the
@@ -2880,28 +2884,28 @@ seen.
      - Ending
      - Cycles
      - Result
-   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2299), 0
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2291), 0
      - exit, BIST fault (cause 14)
      - 976
      - pass
-   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 887), 1
+   * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 879), 1
+     - exit, BIST fault (cause 19)
+     - 168
+     - pass
+   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 709), 1
      - exit, BIST fault (cause 14)
      - 960
      - pass
-   * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 717), 1
-     - exit, BIST fault (cause 14)
-     - 960
-     - pass
-   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 725), 1
+   * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 717), 1
      - exit, BIST fault (cause 14)
      - 52,704
      - pass
    * - safety, ``uvl_seq``, site 1057, 0
-     - safe state, BIST fault (causes 7, 11 and 14), ``START`` refused
+     - safe state, BIST fault (causes 7, 11, 14 and 20), ``START`` refused
      - 4,164
      - pass
    * - safety, ``uvl_seq``, sites 1512 (0) and 1852 (1)
-     - safe state, BIST fault (causes 11 and 14)
+     - safe state, BIST fault (causes 11, 14 and 20)
      - 4,164
      - pass
    * - safety, ``uvl_seq``, site 1606, 0
@@ -2909,7 +2913,7 @@ seen.
      - 52,800
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2515 and 2516), 0, with the partition fault
+       feeds in the log (sites 2589 and 2590), 0, with the partition fault
      - exit, BIST fault (causes 0 and 14)
      - 27,558
      - pass
@@ -2917,13 +2921,13 @@ seen.
      - safe state, ``RESULT`` running (cause 6)
      - 56,760
      - pass
-   * - known, ``uvl_seq``, ``seq_prpg_ctrl[2]`` (site 495), 1
+   * - known, ``uvl_seq``, ``seq_prpg_ctrl[2]`` (site 487), 1
      - exit, BIST fault (cause 15)
      - 174
      - pass
-   * - known, ``uvl_seq``, ``guard_isol_force[1]`` (site 432), 1
-     - exit, fail (mismatch in interval 1)
-     - 40,560
+   * - known, ``uvl_seq``, ``guard_isol_force[1]`` (site 424), 1
+     - exit, BIST fault (cause 19) in interval 1
+     - 13,040
      - pass
    * - known, ``uvl_misr``, the other three rows
      - exit
