@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 54,567 cells and 9,283
+PDK (RVT cells). Synthesized whole, the block has 55,424 cells and 9,305
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -419,18 +419,18 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 54,567
+     - 55,424
    * - Flops after synthesis
-     - 9,283 (4,895 with an asynchronous reset to 0 or 1, and 4,388
+     - 9,305 (4,917 with an asynchronous reset to 0 or 1, and 4,388
        without one), and 2 clock gates
    * - Cell area after synthesis
-     - 7,944.3 um2
+     - 8,005.5 um2
    * - Instances at the floorplan
-     - 54,558 after 9 unused instances are removed, then 5,031 tie cells
+     - 55,415 after 9 unused instances are removed, then 5,045 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +1,062.3 ps (total negative slack 0)
+     - +1,055.0 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +160.1 ps
+     - +147.1 ps
    * - Worst hold slack, slow and fast corner
      - +30.3 ps and -11.5 ps
 
@@ -441,7 +441,7 @@ Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``, so no RTL was changed for timing. The ten worst endpoints are all
 on ``clk``, start at ``apb_pprot[0]`` and end in the manufacturing mask
 registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
-+1,062.3 ps. A path from a block input through one unit into another has no
++1,055.0 ps. A path from a block input through one unit into another has no
 flop in the first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
@@ -456,40 +456,40 @@ timing.
      - Slack (ps)
      - Endpoint
    * - ``uvl_access``
-     - ``uvl_store``
-     - 2,249.4
-     - ``u_table.diag_next_q``
-   * - ``uvl_access``
      - ``uvl_xmask``
-     - 2,256.5
-     - ``xmask_compact_mask``
+     - 2,231.8
+     - ``xmask_run_pattern_q``
    * - ``uvl_access``
-     - ``uvl_diag``
-     - 2,263.6
-     - ``u_fifo.fifo_entry_q``
-   * - ``uvl_access``
-     - ``uvl_seq``
-     - 2,269.4
-     - ``tp_en``
-   * - ``uvl_access``
-     - ``uvl_guard``
-     - 2,280.2
-     - ``u_watchdog.u_timer_qch.timer_count_q``
-   * - ``uvl_store``
-     - ``uvl_seq``
-     - 2,295.0
-     - ``u_capture.scan_en_rise_q``
+     - ``uvl_store``
+     - 2,259.4
+     - ``store_guard_state``
    * - ``uvl_seq``
      - ``uvl_xmask``
-     - 2,306.2
+     - 2,279.8
      - ``xmask_run_pattern_q``
-   * - ``uvl_occ``
-     - ``uvl_isol``
-     - 2,365.0
-     - ``wait_count_q``
+   * - ``uvl_access``
+     - ``uvl_guard``
+     - 2,281.2
+     - ``u_watchdog.u_timer_qch.timer_count_q``
+   * - ``uvl_access``
+     - ``uvl_diag``
+     - 2,292.6
+     - ``u_fifo.fifo_entry_q``
+   * - ``uvl_guard``
+     - ``uvl_access``
+     - 2,292.7
+     - ``access_xmask_mfg``
+   * - ``uvl_access``
+     - ``uvl_seq``
+     - 2,310.0
+     - ``tp_en``
+   * - ``uvl_store``
+     - ``uvl_seq``
+     - 2,343.5
+     - ``u_capture.scan_en_rise_q``
 
 The other 34 pairs of units that have a path between them have more than
-2,379 ps of slack.
+2,366 ps of slack.
 
 The negative hold slack at the fast corner is found on 578 endpoints, and
 every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
@@ -712,7 +712,8 @@ half cycle, then held low for eight ``clk`` cycles with the other inputs
 idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``safe_err_p``, ``safe_err_n``, ``part_clk_a``, ``part_clk_b``,
 ``tap_tdo_en`` and ``apb_pready`` are sampled a quarter period after every
-``clk`` edge for 400 cycles and must be 0 or 1.
+``clk`` edge for 400 cycles and must be 0 or 1, and so must ``tp_en`` and
+``tp_mode``.
 
 The netlist checks ran on the release's sources. The failing run with the
 platform's sequential models was on an earlier netlist of 51,901 cells and
@@ -726,7 +727,7 @@ platform's sequential models was on an earlier netlist of 51,901 cells and
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 54,051 cells, 9,146 flops, 7,763.7 um2
+     - 55,424 cells, 9,305 flops, 8,005.5 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X

@@ -215,14 +215,14 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 18,608 | 99.8% (99.1% to 100.0%), no wrong pass | none | `make self-fault` |
 | Layout, unit by unit, 13 units (five changed units laid out again for this release, `uvl_access` and the seven unchanged units from release 1.1) | every unit routed with no DRC violation and no unrouted net; worst setup over the units +514.9 ps slow (`uvl_store`) and +1,003.0 ps fast (`uvl_store`), worst hold +20.2 ps slow (`uvl_decomp`) and +18.6 ps fast (`uvl_access`); 65,662 cells and 9,297 flops after layout (logic cells without tie, tap and filler cells), 9,286.4 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | not run for this release (release 1.1: worst setup +589.1 ps slow and +1,282.4 ps fast, worst hold +20.3 ps slow and +19.8 ps fast) | no negative slack | `make pnr` (`make pnr-joined`) |
-| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 54,567 cells, 9,283 flops, 7,944.3 um2; worst setup +1,062.3 ps | no negative setup slack | `make synth` |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,424 cells, 9,305 flops, 8,005.5 um2; worst setup +1,055.0 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 42 min 42 s: format-check 4 s, lint 4 s, elab 37 s, test 961 s with formal (358 s) beside it, coverage 12 s, mutants 1,544 s for 183 rows; the machine also ran a unit layout | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | not run for this release (82 min for release 1.1 with 84 mutant rows) | passes within CI's 120 minutes | `.ci/run` |
 
 ## Known issues
 
-- The block is laid out unit by unit (`make pnr`), because at 54,567 cells
+- The block is laid out unit by unit (`make pnr`), because at 55,424 cells
   it is past the 40,000 cells up to which the flow takes it whole. The joined
   timing reads every routed unit with its own clock tree and parasitics, but
   the wires between units are ideal, the clock trees of different units are
@@ -307,7 +307,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   synchronized levels resolve consistently rests on the wrapper's structure
   (the answer and flag settle a cycle before the acknowledge rises), which
   the handshake proof and its checker check as a precondition.
-- The synthesized block has 54,567 cells and 9,283 flops (`make synth`),
+- The synthesized block has 55,424 cells and 9,305 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth.
