@@ -1680,8 +1680,18 @@ The baseline of ``tb_tap`` alone took 116 s. In ``.ci/run``, ``make test``
 fills the same compile cache first, and a whole testbench built from the
 main tree then hits it for every object (``tb_xmask`` in 4 s after its 34 s
 baseline in this run), so the twelve baselines of whole testbenches should
-take less there than here. ``.ci/run`` itself was not run on two cores with these changes, so its time
-there is not measured.
+take less there than here.
+
+The fixes of rows C4 and C5 of the design review added five rows for their
+new lines: ``guard-07`` and ``guard-08`` on the ``LOG_CLEAR`` mask, killed by
+the guard bench's case ``log_clear_backstop``, and ``guard_health-15`` to
+``guard_health-17`` on the copy's commit edge, killed by ``tp_commit_lost``.
+Each was run alone on a one-row table before it went in, with the rows of
+``uvl_guard_health`` and ``uvl_guard_backstop`` whose lines moved. The proof
+of ``guard_backstop-01`` now compares the backstop's arm output as well, and
+``guard_health-07`` (the safe-state edge of the change check) survived the
+new copy until the guard bench gained a case in which a word is dropped as
+the isolation exit starts, which only the change check sees.
 
 Coverage
 --------
