@@ -111,7 +111,11 @@ folder.
      - refuses, until the layout is removed or adopted (below)
 
 The flow is never called on a current layout, because its makefile compares
-file dates and would start again from synthesis after any package edit.
+file dates and would start again from synthesis after any package edit. The
+same holds for a resumed layout: a checkout that touches any source file
+while a layout is unfinished makes the flow start that unit again from
+synthesis, so a layout build should run on a copy of the sources that is
+left alone until it ends.
 After the flow, the fingerprint is taken from the layout's own synthesis
 output and compared with that of the current sources. If they differ, or if
 ``syn/config.mk`` was changed while the flow ran, the layout matches neither
@@ -445,7 +449,7 @@ registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
 flop in the first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
-``uvl_diag`` drops an entry, was the worst path of release 1.1's joined
+``uvl_diag`` drops an entry, is again the worst path of the joined
 timing.
 
 .. list-table:: Least slack between units, register to register (``make synth``)
@@ -504,35 +508,21 @@ Layout results
 --------------
 
 The table gives the figures of ``syn/pnr_report.tcl`` on each routed and
-extracted database. Every row passed every rule of ``syn/pnr_check.py`` as it
-stood before fingerprints were kept.
+extracted database, as ``make pnr`` printed them for this release's sources.
+Every unit was laid out again from those sources in one build folder, up to
+six at a time with two cores each (four for ``uvl_access``), on a machine
+that also ran the self-fault campaign and CI. Each layout's fingerprint
+matches the synthesis of the current sources, so ``make pnr`` passes with
+every unit current and the joined timing run on them.
 
-This release's layouts were all started again in one build folder, from the
-release's sources and SDC, one to three units at a time with two or three
-cores each, on a machine that also ran other jobs. They were started by the
-``make pnr`` that kept no fingerprint, so ``make pnr-check`` calls each
-finished one unknown until it is adopted. When these figures were taken,
-``uvl_xmask``, ``uvl_store``, ``uvl_compact``, ``uvl_guard`` and
-``uvl_diag`` had finished, each with no router DRC violation and no unrouted
-net. For all five, the check found the kept netlist and SDC equal to those of
-the current sources, and the build folder was run with the release's
-``syn/config.mk``. Their rows below are from this run. ``uvl_access`` was
-still in detailed routing (after 2 hours it had ended its first optimization
-pass with 4,562 violations) and the seven smaller units had not finished.
-Those rows are the earlier layouts: ``uvl_misr``, ``uvl_prpg`` and
-``uvl_seq`` from earlier in this release, and ``uvl_access`` and the other
-four from release 1.1.
-
-The joined timing was not run for this release, because it needs every
-unit's routed database in one build folder. The paths between units that
-this release added (the compactor's check error and tag parity into the
-MISR, the sequencer's PRPG control into the guard, and the guard's
-safe-state flag into the register file) are timed only by ``make synth``,
-with ideal clocks and no wires, where every path between two units has at
-least +2,249 ps of slack. The sequencer's run status into the guard was added
-after those figures were taken and is timed only inside the routed
-``uvl_guard``, against the half-cycle budget of its input ports. Release
-1.1's joined timing had +589.1 ps.
+The joined timing reads the 13 routed units as ``uvl_top``. Its worst setup
+path at the slow corner has +551.5 ps, from ``apb_pwrite`` through the
+register decode of ``uvl_access`` into an entry of the fail FIFO in
+``uvl_diag``, the same path as in release 1.1. The worst hold slack is
++20.3 ps at the slow corner and +21.2 ps at the fast one, and the worst setup
+slack at the fast corner is +1,283.9 ps. Its only unconstrained endpoints
+are the two partition clock outputs and the first stages of the six
+synchronizers on asynchronous inputs.
 
 .. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
@@ -547,14 +537,14 @@ after those figures were taken and is timed only inside the routed
      - Unrouted nets
      - Flow time (min)
    * - ``uvl_access``
-     - 11,420
+     - 11,490
      - 1,630
-     - 1,588.8
-     - 600.1 / 1,138.7
-     - 31.0 / 18.6
+     - 1,633.3
+     - 558.8 / 1,099.8
+     - 35.5 / 21.3
      - 0
      - 0
-     - 169
+     - 95
    * - ``uvl_xmask``
      - 16,472
      - 1,569
@@ -563,7 +553,7 @@ after those figures were taken and is timed only inside the routed
      - 93.9 / 41.4
      - 0
      - 0
-     - 143
+     - 89
    * - ``uvl_store``
      - 10,519
      - 2,072
@@ -572,7 +562,7 @@ after those figures were taken and is timed only inside the routed
      - 37.6 / 28.7
      - 0
      - 0
-     - 133
+     - 100
    * - ``uvl_compact``
      - 8,081
      - 762
@@ -581,16 +571,16 @@ after those figures were taken and is timed only inside the routed
      - 21.1 / 21.8
      - 0
      - 0
-     - 87
+     - 70
    * - ``uvl_guard``
-     - 5,693
-     - 1,114
-     - 947.5
-     - 721.4 / 1,178.0
-     - 70.5 / 29.6
+     - 5,675
+     - 1,113
+     - 944.0
+     - 727.3 / 1,181.1
+     - 63.2 / 25.3
      - 0
      - 0
-     - 64
+     - 48
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -599,7 +589,7 @@ after those figures were taken and is timed only inside the routed
      - 81.4 / 36.9
      - 0
      - 0
-     - 50
+     - 44
    * - ``uvl_prpg``
      - 3,958
      - 577
@@ -608,16 +598,16 @@ after those figures were taken and is timed only inside the routed
      - 128.3 / 63.0
      - 0
      - 0
-     - 42
+     - 39
    * - ``uvl_seq``
-     - 1,601
+     - 1,599
      - 248
-     - 236.3
-     - 696.8 / 1,191.9
-     - 69.4 / 31.2
+     - 236.7
+     - 792.6 / 1,229.3
+     - 65.8 / 30.1
      - 0
      - 0
-     - 14
+     - 19
    * - ``uvl_isol``
      - 1,064
      - 137
@@ -626,7 +616,7 @@ after those figures were taken and is timed only inside the routed
      - 61.0 / 27.8
      - 0
      - 0
-     - 7
+     - 16
    * - ``uvl_occ``
      - 450
      - 62
@@ -635,7 +625,7 @@ after those figures were taken and is timed only inside the routed
      - 47.6 / 20.6
      - 0
      - 0
-     - 15
+     - 12
    * - ``uvl_misr``
      - 1,038
      - 151
@@ -644,7 +634,7 @@ after those figures were taken and is timed only inside the routed
      - 92.1 / 41.8
      - 0
      - 0
-     - 14
+     - 13
    * - ``uvl_decomp``
      - 66
      - 9
@@ -653,7 +643,7 @@ after those figures were taken and is timed only inside the routed
      - 20.2 / 33.5
      - 0
      - 0
-     - 2
+     - 6
    * - ``uvl_reset_sync``
      - 9
      - 2
@@ -666,12 +656,8 @@ after those figures were taken and is timed only inside the routed
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps. Together the rows have 65,755 cells, 9,323 flops and
-9,300.3 um2 of cells. Release 1.1's joined timing had no unconstrained
-endpoint apart from the two partition clock outputs and the first stages of
-the six synchronizers on asynchronous inputs, and its worst setup path was
-the APB path into the fail FIFO named above (ending at
-``u_diag/u_fifo.fifo_entry_q``).
+steps, on a loaded machine. Together the rows have 65,805 cells, 9,322 flops
+and 9,341.7 um2 of cells, and 554 minutes of flow time.
 
 One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its

@@ -213,8 +213,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,184 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.3% to 92.8%); sequencer 60.1%, PRPG 94.8%, compactor 97.6%, MISR 94.0% | at least 90% (lower bound of the interval) | `make self-fault` |
 | Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 17 cycles over 3,070 runs, none later than 256 | at most 256 | `make self-fault` |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 18,608 | 99.8% (99.1% to 100.0%), no wrong pass | none | `make self-fault` |
-| Layout, unit by unit, 13 units (five changed units laid out again for this release, `uvl_access` and the seven unchanged units from release 1.1) | every unit routed with no DRC violation and no unrouted net; worst setup over the units +514.9 ps slow (`uvl_store`) and +1,003.0 ps fast (`uvl_store`), worst hold +20.2 ps slow (`uvl_decomp`) and +18.6 ps fast (`uvl_access`); 65,662 cells and 9,297 flops after layout (logic cells without tie, tap and filler cells), 9,286.4 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
-| Joined timing of the routed units as `uvl_top` | not run for this release (release 1.1: worst setup +589.1 ps slow and +1,282.4 ps fast, worst hold +20.3 ps slow and +19.8 ps fast) | no negative slack | `make pnr` (`make pnr-joined`) |
+| Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,077.2 ps fast (`uvl_diag`), worst hold +20.2 ps slow (`uvl_decomp`) and +20.6 ps fast (`uvl_occ`); 65,805 cells and 9,322 flops after layout (logic cells without tie, tap and filler cells), 9,341.7 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Joined timing of the routed units as `uvl_top` | worst setup +551.5 ps slow and +1,283.9 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,424 cells, 9,305 flops, 8,005.5 um2; worst setup +1,055.0 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores | 42 min 42 s: format-check 4 s, lint 4 s, elab 37 s, test 961 s with formal (358 s) beside it, coverage 12 s, mutants 1,544 s for 183 rows; the machine also ran a unit layout | about 30 minutes | `.ci/run` |
@@ -228,15 +228,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   the wires between units are ideal, the clock trees of different units are
   not balanced against each other, and each unit places its own pins (see
   [the implementation](doc/implementation.rst)).
-- `make pnr` has not passed whole for this release. Five of the six units
-  whose sources changed were laid out again and pass. The layout of
-  `uvl_access` had not finished routing at the time of the figures, so its
-  row is release 1.1's. The other seven units keep their layouts of release
-  1.1, whose sources they share. The joined timing was not run, because the
-  routed databases of those seven units were not kept and laying them out
-  again takes about 7.5 hours of flow time. The
-  paths between units that this release added are timed only by `make synth`
-  with ideal clocks and no wires, at +2,249 ps or more between any two units.
 - The netlist top-level test runs the platform's combinational cell models
   with our own models of the four flop and clock-gate cells, because Verilator
   5.052 updates the platform's flop models within the clock edge. The
