@@ -2485,8 +2485,8 @@ counted once. The table gives the netlists of this release.
      - 1,386
      - 248
      - 1,480
-     - 2,058
-     - 5,236
+     - 2,050
+     - 5,220
    * - ``uvl_prpg``
      - 2,703
      - 577
@@ -2506,11 +2506,11 @@ counted once. The table gives the netlists of this release.
      - 954
      - 3,110
    * - ``uvl_guard``
-     - 5,160
-     - 1,053
-     - 5,578
-     - 7,037
-     - 18,608
+     - 5,299
+     - 1,081
+     - 5,718
+     - 7,303
+     - 19,418
 
 The same script writes a testbench copy of the netlist with the unit's own
 module name and ports. Every site passes through a force point, and the copy
@@ -2724,18 +2724,14 @@ with that beginning.
 Results
 ~~~~~~~
 
-The figures below come from ``make self-fault`` on the netlists of this
-release, with the reference run above, 1,000 faults from each unit (seed 1)
-and six jobs on a machine that was also running unit layouts. The campaign
-took 90 minutes with its builds. It ran on the sources before the change of
-the guard's error rails and of ``STATUS`` in the safe state, which leaves
-the four netlists as they were (their fault lists are the same file), and
-the faults that it found in a safety class were run again on the final
-sources (below). The screen decided 291 sequencer faults, 15 compactor
-faults and 27 MISR faults, and the five of each unit that also ran at the
-top level all passed there. The PRPG skips the screen, because its
-fault-free replay differs from its recording after edge 4, so all of its
-faults ran at the top level.
+The figures below come from ``make self-fault`` on the final netlists of
+this release, with the reference run above, 1,000 faults from each unit
+(seed 1) and five jobs on six cores of a machine that was also running unit
+layouts and CI. The campaign took about 85 minutes, of which 25 went to the
+builds. The screen decided 265 sequencer faults, 47 PRPG faults, 11
+compactor faults and 23 MISR faults, and the five of each unit that also ran
+at the top level all passed there. It now runs for the PRPG as well, because
+the replay starts from the flop state recorded at the first edge.
 
 .. list-table::
    :header-rows: 1
@@ -2749,55 +2745,62 @@ faults ran at the top level.
      - Did not end
      - Detected (95% interval)
    * - ``uvl_seq``
-     - 5,236
+     - 5,220
      - 1,000
-     - 520
-     - 81
-     - 395
-     - 4
-     - 60.1% (57.0% to 63.1%)
+     - 535
+     - 71
+     - 394
+     - 0
+     - 60.6% (57.5% to 63.6%)
    * - ``uvl_prpg``
      - 13,042
      - 1,000
-     - 146
+     - 145
      - 802
-     - 52
+     - 53
      - 0
-     - 94.8% (93.2% to 96.0%)
+     - 94.7% (93.1% to 95.9%)
    * - ``uvl_compact``
      - 22,796
      - 1,000
-     - 825
-     - 151
+     - 824
+     - 152
      - 24
      - 0
      - 97.6% (96.5% to 98.4%)
    * - ``uvl_misr``
      - 3,110
      - 1,000
-     - 906
+     - 905
      - 34
-     - 60
+     - 61
      - 0
-     - 94.0% (92.4% to 95.3%)
+     - 93.9% (92.2% to 95.2%)
    * - overall, weighted
-     - 44,184
+     - 44,168
      - 4,000
-     - 2,397
-     - 1,068
-     - 531
-     - 4
-     - 92.1% (91.3% to 92.8%)
+     - 2,409
+     - 1,059
+     - 532
+     - 0
+     - 92.1% (91.4% to 92.9%)
 
-The lower bound of the overall interval is 91.3%, so the target is met.
+The lower bound of the overall interval is 91.4%, so the target is met.
 Weighted by collapsed faults, the compactor carries half of the figure.
-Averaged over the four units with equal weight, 86.6% (85.5% to 87.6%) of
-the sample is detected, and the sequencer alone stays at 60.1%.
+Averaged over the four units with equal weight, 86.7% (85.6% to 87.7%) of
+the sample is detected, and the sequencer alone stays at 60.6%. No fault of
+the sample ended without the run's end or in a safety class.
 
-Of the 3,070 detections that ended in the exit with a detection cycle,
-``rh_req`` rose at most 17 cycles after it, and none later than 256 cycles.
-394 mismatches were found at the end of the last interval and have no
+Of the 3,095 detections that ended in the exit with a detection cycle,
+``rh_req`` rose at most 11 cycles after it, and none later than 256 cycles.
+368 mismatches were found at the end of the last interval and have no
 detection cycle.
+
+Release 1.2's campaign on its own netlists gave 92.1% (91.3% to 92.8%),
+with the sequencer at 60.1%. It ran without the PRPG screen and before the
+guard's run-report check, its commit check at its own edge and the
+sequencer's narrower record port, so its sequencer netlist had 5,236
+collapsed faults.
 
 The first campaign with this reference run, on the netlists of release 1.1,
 was stopped after 2,974 of its 4,000 faults and gave an estimated 82.3%
@@ -2807,7 +2810,9 @@ compactor and the MISR gained most from the parity checks along their
 pipeline, and the PRPG lost the reset of its 512 chain-input flops, whose
 reset-pin faults no run could see.
 
-The undetected faults fall into these groups:
+The undetected faults of release 1.2's campaign fell into the groups below.
+This campaign's 532 were not sorted again, so the groups and counts are
+those of release 1.2's 531.
 
 * Sequencer (395 passed): the capture-setting arithmetic and scan-enable
   schedule for settings that the run does not use (89), counter, tag and
@@ -2839,48 +2844,49 @@ The undetected faults fall into these groups:
   second fault (6), and snapshot bits stuck at the value that they have in
   every compared signature (5), and reset pins stuck at 0 (3).
 
-Two sequencer faults that passed broke a rule that only the testbench
-checks: the apply strobe of the test-point word stuck at 1 changes
+In release 1.2's campaign, two sequencer faults that passed broke a rule
+that only the testbench checks: the apply strobe of the test-point word stuck at 1 changes
 ``tp_en`` with ``scan_en`` low at the start of three intervals, and a sync
 strobe stuck at 1 in BIST mode is dropped by the compactor's mode gate and
 seen only by the bound checker (``a_sync_only_mfg``).
 
-The sequencer's four safety faults:
+Release 1.2's campaign found four sequencer faults in a safety class. Three
+ended in the safe state with ``STATUS.RUN_ACTIVE`` or ``STATUS.ISOLATED``
+clear, and they are in ``selffault/safety``, where they now end as self-check
+errors with both bits set. The fourth, ``entry_q`` into the run report
+(``seq_access_status[29]``) stuck at 1, made the register file refuse every
+write and ``START`` with no error. The guard's run-report check now logs it
+as cause 20 (row C2 of the design review, ``top/status_report_stuck_high``).
+This campaign found no fault in a safety class.
 
-.. list-table::
-   :header-rows: 1
+The guard campaign ran on the final guard netlist, with the partition fault
+present. Of its 600 sampled faults (19,418 collapsed), 594 ended with the
+fail (487) or a self-check error (107) reported (99.0%, 95% interval 97.8%
+to 99.5%). The other six are all in the guard's log:
 
-   * - Net, stuck value (site)
-     - Campaign sources
-     - Final sources
-   * - ``cone of state_d[8]``, 0 (1512), and ``cone of state_d[0]`` into a
-       NAND of the same cone, 1 (1852)
-     - safe state after 4,164 cycles with BIST fault (causes 11 and 14), but
-       ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` clear
-     - self-check error in the safe state, both bits set
-   * - ``state_d[8]`` into the D pin of ``exit_q``, 0 (1606)
-     - safe state after 52,800 cycles with BIST fault (causes 7, 11 and 14)
-       and the mismatch, but ``STATUS.RUN_ACTIVE`` clear
-     - self-check error in the safe state
-   * - ``entry_q`` into ``seq_access_status[29]``, 1 (637)
-     - the register file refuses the configuration writes and ``START`` as
-       during a run, so no run starts, the partition is never clamped and no
-       error is raised
-     - the same
+* two wrong passes, ``u_log.log_ending_q`` into a NOR of the cone of
+  ``u_log.log_logged_q`` stuck at 1, and ``u_log.u_rail_b.rail_cause_d[1]``
+  into an AND of the cone of ``safe_err_n`` stuck at 0. In both, ``RESULT``
+  reads pass from power-up with the error pair clear, so the register file
+  refuses ``START`` (an error response at cycle 24) and no run starts. The
+  campaign counts a ``RESULT`` of pass as a wrong pass, whatever the answer
+  to ``START`` was;
+* three runs that complete the exit and the handoff with the error pair set
+  but leave ``RESULT`` at running (``rst_n`` into the reset pin of
+  ``u_log.log_ending_q`` stuck at 0, the cone of ``u_log.log_ending_q`` stuck
+  at 1, and the cone of ``u_count.count_retries_q[1]`` into an AND of that
+  cone stuck at 0);
+* ``guard_access_log[178]`` stuck at 0, which release 1.2's campaign also
+  drew. ``RESULT`` reads aborted with no cause about 100 cycles into the run
+  while the run goes on, and the harness gives up 4,096 cycles later with the
+  partition still clamped and no ``rh_req``. Release 1.2's campaign saw this
+  fault complete the exit with ``RESULT`` at running, and we have not yet
+  found out which of the two the run reaches when it is not cut short.
 
-The first three rows are in ``selffault/safety``. The fourth is a known
-issue, because it needs a check of the sequencer's status outside the
-sequencer.
-
-The guard campaign ran on the final sources, with the partition fault
-present. Of its 600 sampled faults (18,608 collapsed), 599 ended with the
-fail or a self-check error reported (99.8%, 95% interval 99.1% to 100.0%),
-and none ended as a wrong pass. The one that did not end is a NAND of the
-log stuck at 0 (cone of ``guard_access_log[178]``). Its run completes the
-exit and the handoff with the mismatch logged and the error pair set, but
-``RESULT`` stays at running, which is one of the run-tracking single points
-of the guard. Two campaign processes shared the guard's results, so 144
-faults ran twice, each time with the same outcome.
+Release 1.2's guard campaign drew 600 of the 18,608 faults of its netlist
+and saw 599 reported and no wrong pass. These faults are the run-tracking
+single points named among the known issues, and the two wrong passes show
+that such a fault can also make ``RESULT`` read pass before any run.
 
 The lists of ``make test`` give these endings on the final sources
 (``selffault/known`` and ``selffault/safety``). Cycles count from ``START``
