@@ -1751,8 +1751,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` after ``make test``
-(``SEED=1``, 14 unit tests and 284 of the 285 top-level tests, 551 count files) in the
-``.ci/run`` of this release.
+(``SEED=1``, 14 unit tests and 315 of the 316 top-level tests, 597 count files) in
+the two-core ``.ci/run`` of this release.
 
 .. list-table::
    :header-rows: 1
@@ -1863,11 +1863,11 @@ The figures below were measured by ``make coverage`` after ``make test``
      - 100.0% (20 of 20)
      - 100.0% (36 of 36)
    * - ``rtl/uvl_guard_count.sv``
-     - 100.0% (35 of 35)
-     - 100.0% (28 of 28)
+     - 100.0% (43 of 43)
+     - 100.0% (34 of 34)
    * - ``rtl/uvl_guard_health.sv``
-     - 100.0% (9 of 9)
-     - 100.0% (16 of 16)
+     - 100.0% (12 of 12)
+     - 100.0% (22 of 22)
    * - ``rtl/uvl_guard_clear.sv``
      - 100.0% (10 of 10)
      - 100.0% (8 of 8)
@@ -1892,11 +1892,10 @@ The figures below were measured by ``make coverage`` after ``make test``
    * - ``rtl/uvl_top.sv``
      - none
      - none
-   * - Total
-     - 99.4% (691 of 695)
-     - 100.0% (702 of 702)
 
-The package files and ``uvl_top.sv`` hold no points. Four points are
+In all, 99.4% of lines (702 of 706) and 100.0% of branches (714 of 714)
+are covered, with 9 exclusions. The package files and ``uvl_top.sv`` hold
+no points. Four points are
 missed, the two case items of ``is_mapped`` and ``is_config`` in
 ``uvl_access_regs.sv`` each, whose body is a ``return``. Every register
 access runs them, but Verilator 5.052 places the counter after the
@@ -1904,7 +1903,7 @@ access runs them, but Verilator 5.052 places the counter after the
 left in the figures. Every branch is taken, the restart branch of
 ``uvl_store.sv`` that release 1.0 missed included.
 
-Every one of the 176 cover properties is hit, so ``make coverage`` passes.
+Every one of the 187 cover properties is hit, so ``make coverage`` passes.
 ``partition_selftest`` runs only the testbench's partition model and leaves
 no counts, so ``make coverage`` leaves it out.
 

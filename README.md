@@ -200,19 +200,19 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 304 passed, 0 failed, no known failure (14 unit tests, 285 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 7 exclusions | 99.4% of lines (691 of 695) and 100.0% of branches (702 of 702) | at least 90% each | `make coverage` |
-| Cover properties of the test plan | 176 of 176 hit | every one hit | `make coverage` |
+| Tests | 335 passed, 0 failed, no known failure (14 unit tests, 316 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.4% of lines (702 of 706) and 100.0% of branches (714 of 714) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 187 of 187 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 183 rows: 174 killed by tests, 8 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 206 rows: 197 killed by tests, 8 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
 | Stuck-at coverage, reference partition (7,854 flops, 211 test points), 4,096 patterns, of the 161,501 collapsed faults not proved undetectable | 94.59% (86.00% with the test points tied off) | at least 92% | `make fault-coverage` (`FAULT_TP=0` for the figure without) |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.52% (47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
-| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,184 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.3% to 92.8%); sequencer 60.1%, PRPG 94.8%, compactor 97.6%, MISR 94.0% | at least 90% (lower bound of the interval) | `make self-fault` |
-| Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 17 cycles over 3,070 runs, none later than 256 | at most 256 | `make self-fault` |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 18,608 | 99.8% (99.1% to 100.0%), no wrong pass | none | `make self-fault` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,168 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.4% to 92.9%); sequencer 60.6%, PRPG 94.7%, compactor 97.6%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` |
+| Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,095 runs, none later than 256 | at most 256 | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 19,418 | 99.0% (97.8% to 99.5%); 2 wrong passes (`RESULT` reads pass from power-up and `START` is refused) and 4 runs that do not end, all in the guard's log | none | `make self-fault` |
 | Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,077.2 ps fast (`uvl_diag`), worst hold +20.2 ps slow (`uvl_decomp`) and +20.6 ps fast (`uvl_occ`); 65,805 cells and 9,322 flops after layout (logic cells without tie, tap and filler cells), 9,341.7 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +551.5 ps slow and +1,283.9 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,424 cells, 9,305 flops, 8,005.5 um2; worst setup +1,055.0 ps | no negative setup slack | `make synth` |
@@ -234,19 +234,18 @@ known to fail, each with its reason; they run and are reported but do not fail
   start-from-X check in Icarus uses the platform models throughout.
 - The self-fault target is met over the four netlists together, but not by
   the sequencer alone (`make self-fault`). Weighted by collapsed faults,
-  92.1% (95% interval 91.3% to 92.8%) raise a self-check error or a
+  92.1% (95% interval 91.4% to 92.9%) raise a self-check error or a
   signature mismatch. The compactor carries half of that weight at 97.6%,
-  while the sequencer reaches 60.1% (57.0% to 63.1%), and the four units
-  averaged with equal weight reach 86.6%. Most of the sequencer's
+  while the sequencer reaches 60.6% (57.5% to 63.6%), and the four units
+  averaged with equal weight reach 86.7%. Most of the sequencer's
   undetected faults sit in logic that the 64-pattern reference run does not
   use: capture settings, low-toggle shares, counter bits and manufacturing
   paths outside the run, the retry and diagnostic re-run path, watchdog-only
   events and reset pins of flops that are loaded before they are read. The
   guard checks the pulses of each capture train, but not where the train
   sits after the last shift, so a fault that only lengthens a capture window
-  passes. The campaign ran before the guard's error rails and `STATUS`
-  changed for the safe state, which leaves the four netlists as they were,
-  and its safety faults were run again on the final sources.
+  passes. The groups of undetected faults were sorted for release 1.2's
+  campaign and not again for this one.
 - Between a detected sequencer fault and the self-check's decision on the
   safe state (up to 256 cycles, about 130 for a sequencer stuck in idle),
   `STATUS.RUN_ACTIVE` and `STATUS.ISOLATED` follow the sequencer's own
@@ -267,9 +266,17 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Single points left in the guard: the logic in front of each check flop
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
-  stays latent until a second fault), and the run-tracking flags (a stuck one
-  leaves `RESULT` at running or none, never pass, as one log gate of the
-  guard campaign does after a completed exit with the error set). The
+  stays latent until a second fault), and the run-tracking flags of the log
+  (three faults of the guard campaign leave `RESULT` at running after a
+  completed exit with the error set). Two log
+  faults of the guard campaign (a NOR input of the logged flag stuck at 1,
+  and an AND input of rail B's `safe_err_n` stuck at 0) make `RESULT` read
+  pass from power-up with the error pair clear. The register file then
+  refuses `START`, so no run starts, but software that reads `RESULT`
+  without checking the answer to `START` would take it for a pass. A third,
+  `guard_access_log[178]` stuck at 0, makes `RESULT` read aborted with no
+  cause early in a run that goes on, and the campaign's harness stops
+  watching with the partition still clamped. The
   check of the edge at which `tp_en` changes takes the exit's first step
   from the sequencer's state and a retry's abandoned window from the
   sequencer's retry start, so a fault there can move only those two
@@ -322,8 +329,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   although every access runs them.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
-- `.ci/run` on eight cores took 42 min 42 s, over the half hour that CI aims
-  at, mostly because `make mutants` now runs 183 rows (1,544 s). It was not run
-  pinned to two cores for this release. Scaled from release 1.1's 2-core run
-  (82 minutes, 1,234 s of it for 84 mutant rows), it would take about 110
-  minutes, close to CI's 120-minute limit.
+- `.ci/run` on eight cores took CI8_FIGURE, against the half hour that CI
+  aims at. Pinned to two cores it took 33 min 49 s, most of it `make test`
+  (932 s) and `make mutants` (1,067 s for 206 rows).
