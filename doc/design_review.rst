@@ -23,8 +23,9 @@ the guard's low-toggle copy and capture-train check) were probed with tests
 written from the specification alone, which added V1 to V3, and the campaign
 on their netlists added C1. Two more sequencer faults of that campaign that
 no check saw added C2 and C3, and two places where the specification left
-an observable behaviour open added V4 and V5. A code review of those
-changes, with tests written from the specification, added C4 and C5.
+an observable behaviour open added V4 and V5, and the self-fault flow's
+skipped PRPG screen added V6. A code review of those changes, with tests
+written from the specification, added C4 and C5.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -600,6 +601,24 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        value of the setup-phase cycle, and a write takes effect at the edge
        that ends it.
      - ``top/apb_serving_phase``
+   * - V6
+     - The self-fault campaign's replay screen of the PRPG was skipped,
+       because the fault-free replay of the PRPG netlist differed from its
+       top-level recording from edge 4 on. The top-level run starts from a
+       random power-up state in which the reset reaches only some flops
+       before the first edge, and the PRPG's chain-input flops have no reset,
+       while the replay started from reset values. Every PRPG fault then ran
+       at the top level.
+     - low
+     - The recording begins with the unit's flop state at the first ``clk``
+       edge, which the replay loads. Started from X in Icarus with the
+       recorded inputs, the PRPG netlist keeps ``chain_si`` unknown until the
+       first step of the run and matches the recording after it, so no
+       power-up value of those flops reaches a chain. The fault-free replay
+       must match its recording at every edge, started with every flop at 0
+       and at 1, or the screen is refused and the campaign fails.
+     - ``make self-fault`` (the screen decided 47 PRPG faults, and the five
+       that also ran at the top level passed there)
    * - C4
      - A sequencer fault that sends its state to idle in mid-run ends the run
        in the guard's view while the partition is still clamped. The run lock

@@ -3245,9 +3245,8 @@ edge that was left out. Each test takes under 1 s.
 What is not run
 ---------------
 
-The layout (``make pnr``) of this release covers five of the six units whose
-sources changed, and its joined timing was not run again, as the
-implementation document says. The model
+Every unit was laid out again for this release and the joined timing was
+run on them (``make pnr``), as the implementation document says. The model
 side of the manufacturing tests (streams, expected outputs, X marking, the
 fault's predicted slots) and the tester model are also checked by ``make
 test-model``. ``dv/known_failures.txt`` lists no test. In release 1.0 it
@@ -3266,9 +3265,9 @@ rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
 ``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
 (``otp_header_ok_start``).
 
-The figures of the self-fault campaign come from the netlists of this
+The figures of the self-fault campaign come from the final netlists of this
 release. ``make coverage``, ``make mutants`` and the ``make formal`` times
-are from the ``.ci/run`` of this release.
+are from the two-core ``.ci/run`` of this release.
 
 The measured figures of these tests are printed by ``make -f dv/top/top.mk
 top-metrics`` after a test run. One diagnostic re-run of an interval of 16
