@@ -1693,6 +1693,13 @@ of ``guard_backstop-01`` now compares the backstop's arm output as well, and
 new copy until the guard bench gained a case in which a word is dropped as
 the isolation exit starts, which only the change check sees.
 
+In the two-core ``.ci/run`` of this release (``taskset -c 0,1``, a clean
+clone and an empty ``HOME``, with layouts and the self-fault campaign on the
+other six cores), ``make mutants`` took 1,067 s for the 206 rows and printed
+``206 mutants, 205 killed, 0 problems``, which is 197 rows killed by their
+tests, 8 proved equivalent and ``isol-03`` waived. The whole ``.ci/run``
+took 33 min 49 s there.
+
 Coverage
 --------
 

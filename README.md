@@ -217,8 +217,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Joined timing of the routed units as `uvl_top` | worst setup +551.5 ps slow and +1,283.9 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,424 cells, 9,305 flops, 8,005.5 um2; worst setup +1,055.0 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores | 42 min 42 s: format-check 4 s, lint 4 s, elab 37 s, test 961 s with formal (358 s) beside it, coverage 12 s, mutants 1,544 s for 183 rows; the machine also ran a unit layout | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2) | not run for this release (82 min for release 1.1 with 84 mutant rows) | passes within CI's 120 minutes | `.ci/run` |
+| CI time on 8 cores, clean clone, empty `HOME` | CI8_ROW | about 30 minutes | `.ci/run` |
+| CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | 33 min 49 s: format-check 3 s, lint 2 s, elab 19 s, test 932 s with formal (317 s) beside it, coverage 6 s, mutants 1,067 s for 206 rows; the other six cores ran layouts and the self-fault campaign | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
 
