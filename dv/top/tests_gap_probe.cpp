@@ -3,35 +3,14 @@
 #include <string>
 #include <vector>
 
+#include "seq_probe.h"
 #include "tests.h"
 
 namespace uvl {
 
 namespace {
 
-// Design names, all flops that inject.vlt makes writable
-const char kSeqState[] = "top.uvl_top.u_seq.state_q";
-const char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
-const char kSeqTpCommitFlop[] = "top.uvl_top.u_seq.tp_commit_q";
-const char kSeqRunReport[] = "top.uvl_top.u_seq.seq_access_status";
-constexpr int kSeqStateWidth = 10;
-
-// status_t: run_active, isol_busy, interval (4), pattern (8), tp_applied (16)
-constexpr int kReportWidth = 30;
 constexpr uint32_t kReportRunBits = 3u << (kReportWidth - 2);
-
-constexpr uint32_t kStatusRunActive = 1u << 2;
-constexpr uint32_t kStatusIsolated = 1u << 3;
-constexpr uint32_t kStatusError = 1u << 16;
-constexpr uint32_t kResultError = 1u << 4;
-constexpr uint64_t kHandoffBound = 256;
-constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
 
 bool pair_says_error(Harness& h) { return h.safe_err_p() && !h.safe_err_n(); }
 

@@ -4,46 +4,12 @@
 #include <string>
 #include <vector>
 
+#include "seq_probe.h"
 #include "tests.h"
 
 namespace uvl {
 
 namespace {
-
-// Design names, for injection only
-const char kSeqRunReport[] = "top.uvl_top.u_seq.seq_access_status";
-const char kSeqState[] = "top.uvl_top.u_seq.state_q";
-const char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
-const char kSeqTpCommitFlop[] = "top.uvl_top.u_seq.tp_commit_q";
-const char kGuardExitOrder[] = "top.uvl_top.u_guard.u_log.log_exit_run_q";
-
-// status_t: run_active, isol_busy, interval (4), pattern (8), tp_applied (16)
-constexpr int kReportWidth = 30;
-constexpr int kReportRunBit = 29;
-constexpr int kReportIsolatedBit = 28;
-constexpr int kSeqStates = 10;
-constexpr int kSeqIdleBit = 0;
-
-constexpr uint32_t kStatusRunActive = 1u << 2;
-constexpr uint32_t kStatusIsolated = 1u << 3;
-constexpr uint32_t kStatusError = 1u << 16;
-constexpr uint32_t kStatusStartBlocked = 1u << 17;
-constexpr uint64_t kHandoffBound = 256;
-constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
-
-bool bit_of_signal(Harness& h, const char* path, int bit) {
-  std::vector<uint32_t> words;
-  if (!h.read_signal(path, words) || size_t(bit / 32) >= words.size()) return false;
-  return words[size_t(bit / 32)] >> (bit % 32) & 1;
-}
-
-bool seq_idle(Harness& h) { return bit_of_signal(h, kSeqState, kSeqIdleBit); }
 
 // One bit of the sequencer's report to the register file, forced through
 // the port's force controls
@@ -53,7 +19,7 @@ class ReportForce {
 
   bool found() {
     if (h_.signal_width(kSeqRunReport) == kReportWidth && h_.signal_exists(enable_path()) &&
-        h_.signal_exists(value_path()) && h_.signal_width(kSeqState) == kSeqStates)
+        h_.signal_exists(value_path()) && h_.signal_width(kSeqState) == kSeqStateWidth)
       return true;
     h_.error(std::string("test setup: ") + kSeqRunReport +
              " with its force controls, or the sequencer's state, not found");
@@ -305,7 +271,7 @@ int run_fault_window(const TestContext& t, int offset, WindowFindings& found) {
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  if (h.signal_width(kSeqState) != kSeqStates || !h.signal_exists(kGuardExitOrder)) {
+  if (h.signal_width(kSeqState) != kSeqStateWidth || !h.signal_exists(kGuardExitOrder)) {
     h.error("test setup: the sequencer's state or the guard's exit order not found");
     return h.errors();
   }
@@ -315,7 +281,7 @@ int run_fault_window(const TestContext& t, int offset, WindowFindings& found) {
     return h.errors();
 
   h.mark_upset();
-  for (int bit = 0; bit < kSeqStates; ++bit)
+  for (int bit = 0; bit < kSeqStateWidth; ++bit)
     if (!h.hold_bit(kSeqState, bit, bit == kSeqIdleBit))
       h.error("could not hold the sequencer's state");
   const uint64_t upset = h.cycle();
@@ -418,7 +384,7 @@ int run_idle_at_end(const TestContext& t, bool in_hold) {
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  if (h.signal_width(kSeqState) != kSeqStates) {
+  if (h.signal_width(kSeqState) != kSeqStateWidth) {
     h.error("test setup: the sequencer's state not found");
     return h.errors();
   }
@@ -433,7 +399,7 @@ int run_idle_at_end(const TestContext& t, bool in_hold) {
     return h.errors();
   }
   h.mark_upset();
-  for (int bit = 0; bit < kSeqStates; ++bit)
+  for (int bit = 0; bit < kSeqStateWidth; ++bit)
     if (!h.hold_bit(kSeqState, bit, bit == kSeqIdleBit))
       h.error("could not hold the sequencer's state");
   const uint64_t upset = h.cycle();
@@ -697,7 +663,7 @@ int test_spec_tp_safe_clear(const TestContext& t) {
   for (size_t i = 0; i < words.size(); ++i) spec.records[i].tp_word = words[i];
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  if (h.signal_width(kSeqState) != kSeqStates) {
+  if (h.signal_width(kSeqState) != kSeqStateWidth) {
     h.error("test setup: the sequencer's state not found");
     return h.errors();
   }
@@ -714,7 +680,7 @@ int test_spec_tp_safe_clear(const TestContext& t) {
     return h.errors();
   }
   h.mark_upset();
-  for (int bit = 0; bit < kSeqStates; ++bit)
+  for (int bit = 0; bit < kSeqStateWidth; ++bit)
     if (!h.hold_bit(kSeqState, bit, state[0] >> bit & 1))
       h.error("could not hold the sequencer's state");
   std::vector<TpChange> changes;

@@ -3,45 +3,15 @@
 #include <string>
 #include <vector>
 
+#include "seq_probe.h"
 #include "tests.h"
 
 namespace uvl {
 
 namespace {
 
-// Design names. The report is the sequencer's status port to the register
-// file, forced through the force controls that inject.vlt declares for it.
-const char kSeqRunReport[] = "top.uvl_top.u_seq.seq_access_status";
-const char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
-// The sequencer's commit strobe, which the guard's copy of the word follows
-const char kSeqTpCommitFlop[] = "top.uvl_top.u_seq.tp_commit_q";
-const char kSeqState[] = "top.uvl_top.u_seq.state_q";
-const char kGuardExitOrder[] = "top.uvl_top.u_guard.u_log.log_exit_run_q";
-
-// status_t: run_active, isol_busy, interval (4), pattern (8), tp_applied (16)
-constexpr int kReportWidth = 30;
-constexpr int kReportRunBit = kReportWidth - 1;
-
 constexpr uint32_t kTpEnableAddr = 0x030;
 constexpr uint32_t kTpAppliedAddr = 0x074;
-constexpr uint32_t kStatusRunActive = 1u << 2;
-constexpr uint32_t kStatusIsolated = 1u << 3;
-constexpr uint32_t kStatusError = 1u << 16;
-constexpr uint32_t kResultError = 1u << 4;
-constexpr uint64_t kHandoffBound = 256;
-constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
-
-bool bit_of_signal(Harness& h, const char* path, int bit) {
-  std::vector<uint32_t> words;
-  if (!h.read_signal(path, words) || size_t(bit / 32) >= words.size()) return false;
-  return words[size_t(bit / 32)] >> (bit % 32) & 1;
-}
 
 // The run bit of the sequencer's report, held through the port's force
 // enable and value until released
@@ -560,7 +530,7 @@ int run_seq_fault_window(const TestContext& t, int offset, bool& saw_first) {
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  if (h.signal_width(kSeqState) != 10 || !h.signal_exists(kGuardExitOrder)) {
+  if (h.signal_width(kSeqState) != kSeqStateWidth || !h.signal_exists(kGuardExitOrder)) {
     h.error("test setup: the sequencer's state or the guard's exit order not found");
     return h.errors();
   }

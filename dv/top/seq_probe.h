@@ -1,0 +1,53 @@
+// Names and helpers shared by the tests that force the sequencer's state and reports
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+
+namespace uvl {
+
+// Design names, for injection only
+inline constexpr char kSeqRunReport[] = "top.uvl_top.u_seq.seq_access_status";
+inline constexpr char kSeqState[] = "top.uvl_top.u_seq.state_q";
+inline constexpr char kSeqTpFlop[] = "top.uvl_top.u_seq.tp_en_q";
+inline constexpr char kSeqTpCommitFlop[] = "top.uvl_top.u_seq.tp_commit_q";
+inline constexpr char kGuardExitOrder[] = "top.uvl_top.u_guard.u_log.log_exit_run_q";
+
+// status_t: run_active, isol_busy, interval (4), pattern (8), tp_applied (16)
+inline constexpr int kReportWidth = 30;
+inline constexpr int kReportRunBit = kReportWidth - 1;
+inline constexpr int kReportIsolatedBit = kReportWidth - 2;
+inline constexpr int kSeqStateWidth = 10;
+inline constexpr int kSeqIdleBit = 0;
+
+// Register fields
+inline constexpr uint32_t kStatusRunActive = 1u << 2;
+inline constexpr uint32_t kStatusIsolated = 1u << 3;
+inline constexpr uint32_t kStatusError = 1u << 16;
+inline constexpr uint32_t kStatusStartBlocked = 1u << 17;
+inline constexpr uint32_t kResultError = 1u << 4;
+
+// From an abort or a BIST fault to rh_req
+inline constexpr uint64_t kHandoffBound = 256;
+inline constexpr uint32_t kAbortCauses =
+    kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
+
+inline std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+inline bool bit_of_signal(Harness& h, const char* path, int bit) {
+  std::vector<uint32_t> words;
+  if (!h.read_signal(path, words) || size_t(bit / 32) >= words.size()) return false;
+  return words[size_t(bit / 32)] >> (bit % 32) & 1;
+}
+
+inline bool seq_idle(Harness& h) { return bit_of_signal(h, kSeqState, kSeqIdleBit); }
+
+}  // namespace uvl
