@@ -1698,7 +1698,9 @@ clone and an empty ``HOME``, with layouts and the self-fault campaign on the
 other six cores), ``make mutants`` took 1,067 s for the 206 rows and printed
 ``206 mutants, 205 killed, 0 problems``, which is 197 rows killed by their
 tests, 8 proved equivalent and ``isol-03`` waived. The whole ``.ci/run``
-took 33 min 49 s there.
+took 33 min 49 s there. On all eight cores of an otherwise idle machine,
+from a clean clone with an empty ``HOME``, ``make mutants`` took 243 s and
+the whole ``.ci/run`` 8 min 52 s, with the same result.
 
 Coverage
 --------

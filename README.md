@@ -217,7 +217,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Joined timing of the routed units as `uvl_top` | worst setup +551.5 ps slow and +1,283.9 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,424 cells, 9,305 flops, 8,005.5 um2; worst setup +1,055.0 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores, clean clone, empty `HOME` | CI8_ROW | about 30 minutes | `.ci/run` |
+| CI time on 8 cores, clean clone, empty `HOME` | 8 min 52 s: format-check 2 s, lint 2 s, elab 16 s, test 263 s with formal (190 s) beside it, coverage 6 s, mutants 243 s for 206 rows, on an otherwise idle machine | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | 33 min 49 s: format-check 3 s, lint 2 s, elab 19 s, test 932 s with formal (317 s) beside it, coverage 6 s, mutants 1,067 s for 206 rows; the other six cores ran layouts and the self-fault campaign | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
@@ -329,6 +329,3 @@ known to fail, each with its reason; they run and are reported but do not fail
   although every access runs them.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
-- `.ci/run` on eight cores took CI8_FIGURE, against the half hour that CI
-  aims at. Pinned to two cores it took 33 min 49 s, most of it `make test`
-  (932 s) and `make mutants` (1,067 s for 206 rows).
