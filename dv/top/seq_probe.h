@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -49,5 +50,53 @@ inline bool bit_of_signal(Harness& h, const char* path, int bit) {
 }
 
 inline bool seq_idle(Harness& h) { return bit_of_signal(h, kSeqState, kSeqIdleBit); }
+
+// Bits of the sequencer's report to the register file, forced through the
+// port's force controls until released
+class ReportForce {
+ public:
+  explicit ReportForce(Harness& h) : h_(h) {}
+
+  bool found() {
+    if (h_.signal_width(kSeqRunReport) == kReportWidth && h_.signal_exists(enable_path()) &&
+        h_.signal_exists(value_path()) && h_.signal_width(kSeqState) == kSeqStateWidth)
+      return true;
+    h_.error(std::string("test setup: ") + kSeqRunReport +
+             " with its force controls, or the sequencer's state, not found");
+    return false;
+  }
+
+  bool value(int bit) { return bit_of_signal(h_, kSeqRunReport, bit); }
+
+  bool force(int bit, bool level) { return force_bits(1u << bit, level); }
+
+  bool force_bits(uint32_t select, bool level) {
+    bool done = h_.write_signal(value_path(), {level ? select : 0u}) &&
+                h_.write_signal(enable_path(), {select});
+    if (!done) h_.error("could not force the sequencer's report");
+    return done;
+  }
+
+  void release() {
+    if (!h_.write_signal(enable_path(), {0u})) h_.error("could not release the report");
+  }
+
+ private:
+  static std::string enable_path() { return std::string(kSeqRunReport) + "__VforceEn"; }
+  static std::string value_path() { return std::string(kSeqRunReport) + "__VforceVal"; }
+
+  Harness& h_;
+};
+
+// tp_en words: nonzero, each different from the one before
+inline std::vector<uint16_t> changing_words(int count, std::mt19937_64& rng) {
+  std::vector<uint16_t> words;
+  while (int(words.size()) < count) {
+    uint16_t word = uint16_t(rng());
+    if (!word || (!words.empty() && word == words.back())) continue;
+    words.push_back(word);
+  }
+  return words;
+}
 
 }  // namespace uvl

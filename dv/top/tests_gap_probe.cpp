@@ -56,18 +56,7 @@ bool hold_seq_idle(Harness& h, bool idle_report) {
       return false;
     }
   if (!idle_report) return true;
-  const std::string report(kSeqRunReport);
-  if (!h.write_signal(report + "__VforceVal", {0u}) ||
-      !h.write_signal(report + "__VforceEn", {kReportRunBits})) {
-    h.error("could not force the sequencer's run report");
-    return false;
-  }
-  return true;
-}
-
-void release_report(Harness& h) {
-  if (!h.write_signal(std::string(kSeqRunReport) + "__VforceEn", {0u}))
-    h.error("could not release the run report");
+  return ReportForce(h).force_bits(kReportRunBits, false);
 }
 
 // With clear_at zero the run has no LOG_CLEAR and gives the timing. Otherwise
@@ -195,7 +184,7 @@ int run_idle_fault(const TestContext& t, bool idle_report, uint64_t clear_at, Id
   if (pair_dropped)
     h.error("error pair back at (0, 1) at cycle " + std::to_string(pair_dropped));
   h.release_bits();
-  if (idle_report) release_report(h);
+  if (idle_report) ReportForce(h).release();
   return h.errors();
 }
 
@@ -267,17 +256,6 @@ int test_gap_log_clear_after_run(const TestContext& t) {
   expect_idle_outputs(h);
   if (!h.handoff_done) h.error("reset handoff of the second run did not complete");
   return h.errors();
-}
-
-// tp_en words: nonzero, each different from the one before
-std::vector<uint16_t> changing_words(int count, std::mt19937_64& rng) {
-  std::vector<uint16_t> words;
-  while (int(words.size()) < count) {
-    uint16_t word = uint16_t(rng());
-    if (!word || (!words.empty() && word == words.back())) continue;
-    words.push_back(word);
-  }
-  return words;
 }
 
 // Interval 1's commit left out by the sequencer: from the last shift of

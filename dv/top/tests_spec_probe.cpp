@@ -11,40 +11,6 @@ namespace uvl {
 
 namespace {
 
-// One bit of the sequencer's report to the register file, forced through
-// the port's force controls
-class ReportForce {
- public:
-  explicit ReportForce(Harness& h) : h_(h) {}
-
-  bool found() {
-    if (h_.signal_width(kSeqRunReport) == kReportWidth && h_.signal_exists(enable_path()) &&
-        h_.signal_exists(value_path()) && h_.signal_width(kSeqState) == kSeqStateWidth)
-      return true;
-    h_.error(std::string("test setup: ") + kSeqRunReport +
-             " with its force controls, or the sequencer's state, not found");
-    return false;
-  }
-
-  bool force(int bit, bool level) {
-    uint32_t select = 1u << bit;
-    bool done = h_.write_signal(value_path(), {level ? select : 0u}) &&
-                h_.write_signal(enable_path(), {select});
-    if (!done) h_.error("could not force the sequencer's report");
-    return done;
-  }
-
-  void release() {
-    if (!h_.write_signal(enable_path(), {0u})) h_.error("could not release the report");
-  }
-
- private:
-  static std::string enable_path() { return std::string(kSeqRunReport) + "__VforceEn"; }
-  static std::string value_path() { return std::string(kSeqRunReport) + "__VforceVal"; }
-
-  Harness& h_;
-};
-
 // First cycle with the error pair at (1, 0), and any later return to (0, 1)
 struct PairWatch {
   uint64_t set_cycle = 0;
@@ -438,17 +404,6 @@ int run_idle_at_end(const TestContext& t, bool in_hold) {
 
 int test_spec_idle_in_flush(const TestContext& t) { return run_idle_at_end(t, false); }
 int test_spec_idle_in_hold(const TestContext& t) { return run_idle_at_end(t, true); }
-
-// tp_en words: nonzero, each different from the one before
-std::vector<uint16_t> changing_words(int count, std::mt19937_64& rng) {
-  std::vector<uint16_t> words;
-  while (int(words.size()) < count) {
-    uint16_t word = uint16_t(rng());
-    if (!word || (!words.empty() && word == words.back())) continue;
-    words.push_back(word);
-  }
-  return words;
-}
 
 // A BIST fault in a run: the exit within 256 cycles, then the log
 void expect_fault_exit(Harness& h, uint32_t cause, uint64_t fault_cycle) {

@@ -13,42 +13,6 @@ namespace {
 constexpr uint32_t kTpEnableAddr = 0x030;
 constexpr uint32_t kTpAppliedAddr = 0x074;
 
-// The run bit of the sequencer's report, held through the port's force
-// enable and value until released
-class RunReport {
- public:
-  explicit RunReport(Harness& h) : h_(h) {}
-
-  bool found() {
-    if (h_.signal_width(kSeqRunReport) == kReportWidth && h_.signal_exists(enable_path()) &&
-        h_.signal_exists(value_path()))
-      return true;
-    h_.error(std::string(kSeqRunReport) + " with its force controls not found as a " +
-             std::to_string(kReportWidth) + "-bit port");
-    return false;
-  }
-
-  bool value() { return bit_of_signal(h_, kSeqRunReport, kReportRunBit); }
-
-  bool force(bool level) {
-    std::vector<uint32_t> select{1u << (kReportRunBit % 32)};
-    std::vector<uint32_t> forced{level ? select[0] : 0u};
-    bool done = h_.write_signal(value_path(), forced) && h_.write_signal(enable_path(), select);
-    if (!done) h_.error("could not force the sequencer's run report");
-    return done;
-  }
-
-  void release() {
-    if (!h_.write_signal(enable_path(), {0u})) h_.error("could not release the run report");
-  }
-
- private:
-  static std::string enable_path() { return std::string(kSeqRunReport) + "__VforceEn"; }
-  static std::string value_path() { return std::string(kSeqRunReport) + "__VforceVal"; }
-
-  Harness& h_;
-};
-
 // Error pair from its first (1, 0) on: it must never read (0, 1) again
 class ErrorPairWatch {
  public:
@@ -116,12 +80,12 @@ int test_status_report_stuck_high(const TestContext& t) {
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  RunReport report(h);
+  ReportForce report(h);
   if (!report.found()) return h.errors();
   load_image(h, spec);
 
   h.mark_upset();
-  report.force(true);
+  report.force(kReportRunBit, true);
   h.power_on_reset();
   ErrorPairWatch watch(h);
   h.ticks(64);
@@ -182,31 +146,20 @@ int test_status_report_stuck_low(const TestContext& t) {
   make_records(spec, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
-  RunReport report(h);
+  ReportForce report(h);
   if (!report.found()) return h.errors();
   begin(h, spec);
   if (!h.wait_for([&] { return h.shifts_this_run >= uint64_t(length + length / 2); }, 20000,
                   "second window"))
     return h.errors();
-  expect_eq(h, "run report in the run", report.value(), 1);
+  expect_eq(h, "run report in the run", report.value(kReportRunBit), 1);
   h.mark_upset();
-  report.force(false);
+  report.force(kReportRunBit, false);
   expect_bist_fault_exit(h, kCauseRunStatus, h.cycle());
   report.release();
   h.ticks(64);
   expect_eq(h, "RESULT after the release", h.read(kRegResult) & 7, kResultBistFault);
   return h.errors();
-}
-
-// tp_en words: nonzero, each different from the one before
-std::vector<uint16_t> changing_words(int count, std::mt19937_64& rng) {
-  std::vector<uint16_t> words;
-  while (int(words.size()) < count) {
-    uint16_t word = uint16_t(rng());
-    if (!word || (!words.empty() && word == words.back())) continue;
-    words.push_back(word);
-  }
-  return words;
 }
 
 // The commit edge of interval i's first window, one edge before its first
