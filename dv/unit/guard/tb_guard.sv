@@ -2634,14 +2634,18 @@ module tb_guard #(
     apply_reset(3);
   endtask
 
-  task automatic tp_time_and_status_cases();
-    plan_t plan;
-    // Distinct words, so every commit changes the port
+  // Distinct words, so every commit changes the port
+  task automatic use_distinct_tp_words();
     tp_enable      = 1'b1;
     tp_words_given = 1'b1;
     for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
       tp_words[i] = TP_GROUPS'(16'h1111 * (i % 15 + 1)) ^ TP_GROUPS'(i << 12);
     end
+  endtask
+
+  task automatic tp_time_and_status_cases();
+    plan_t plan;
+    use_distinct_tp_words();
 
     // Fault-free: commits at each interval's first shift, in retries, a
     // re-run, one-pattern intervals and a re-run after the flush, and the
@@ -2710,11 +2714,7 @@ module tb_guard #(
   // commit and at the first commit of a manufacturing run.
   task automatic tp_commit_lost_cases();
     plan_t plan;
-    tp_enable      = 1'b1;
-    tp_words_given = 1'b1;
-    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
-      tp_words[i] = TP_GROUPS'(16'h1111 * (i % 15 + 1)) ^ TP_GROUPS'(i << 12);
-    end
+    use_distinct_tp_words();
     run_and_check("tp commit kept: clean run", clean_plan(4, 2, 3));
     tp_lost_pass = 0;
     tp_time_case("tp commit lost at the third interval", clean_plan(4, 2, 3), TP_TIME_LOST, 4);
