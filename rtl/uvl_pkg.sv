@@ -88,7 +88,7 @@ package uvl_pkg;
 
   // Identification
   localparam logic [31:0] UVL_ID = 32'h5556_4C42;
-  localparam logic [31:0] UVL_VERSION = 32'h0001_0003;
+  localparam logic [31:0] UVL_VERSION = 32'h0001_0004;
   localparam logic [31:0] TAP_IDCODE = 32'h1554_2001;
 
   // Register map, byte addresses
@@ -150,6 +150,7 @@ package uvl_pkg;
   localparam int unsigned GUARD_CLEAR_RUN_MAX = 3;
   localparam int unsigned GUARD_RELEASE_CYCLES = 16;
   localparam int unsigned GUARD_PULSE_CYCLES = 1024;
+  localparam int unsigned GUARD_IDLE_CYCLES = 32;
 
   // Modes and owners
   typedef enum logic {
@@ -169,15 +170,19 @@ package uvl_pkg;
   } requester_e;
 
   // Run result and interval class codes
-  typedef enum logic [2:0] {
-    RESULT_NONE         = 3'd0,
-    RESULT_PASS         = 3'd1,
-    RESULT_INTERMITTENT = 3'd2,
-    RESULT_FAIL         = 3'd3,
-    RESULT_BIST_FAULT   = 3'd4,
-    RESULT_ABORTED      = 3'd5,
-    RESULT_COMPLETE     = 3'd6,
-    RESULT_RUNNING      = 3'd7
+  // Pass, intermittent and complete each differ from every other code in at
+  // least two bits, so one stuck bit between the log and the register file
+  // cannot turn a fail, a fault, a running or an empty log into one of them.
+  // The eight codes not listed are never driven and read as a broken log.
+  typedef enum logic [3:0] {
+    RESULT_NONE         = 4'h0,
+    RESULT_FAIL         = 4'h1,
+    RESULT_BIST_FAULT   = 4'h2,
+    RESULT_ABORTED      = 4'h4,
+    RESULT_RUNNING      = 4'h7,
+    RESULT_COMPLETE     = 4'hB,
+    RESULT_INTERMITTENT = 4'hD,
+    RESULT_PASS         = 4'hE
   } result_e;
 
   // Cause bits of the sticky log
@@ -202,6 +207,7 @@ package uvl_pkg;
   localparam int unsigned CAUSE_ABORT_EARLY = 18;
   localparam int unsigned CAUSE_TEST_POINT = 19;
   localparam int unsigned CAUSE_RUN_STATUS = 20;
+  localparam int unsigned CAUSE_RUN_RECORD = 21;
 
   // Register fields, laid out as the register map gives them. ID and VERSION
   // are package constants, and CAUSE, SIG_LO, SIG_HI, FIFO_POP, MFG_MASK_n,
@@ -273,15 +279,11 @@ package uvl_pkg;
   typedef struct packed {
     logic [31:5] reserved_31_5;
     logic        error;
-    logic        reserved_3;
     result_e     result;
   } reg_result_t;
 
   // CLASS_LO holds intervals 0 to 7, CLASS_HI intervals 8 to 15
-  typedef struct packed {
-    logic    reserved;
-    result_e code;
-  } reg_class_entry_t;
+  typedef struct packed {result_e code;} reg_class_entry_t;
 
   typedef struct packed {reg_class_entry_t [NUM_INTERVALS_MAX/2-1:0] interval;} reg_class_t;
 
@@ -690,13 +692,15 @@ package uvl_pkg;
   // uvl_access -> uvl_diag, pop of the FIFO head by a read of FIFO_POP
   typedef struct packed {logic pop;} access_diag_t;
 
-  // Sticky log, read through uvl_access. safe_hold comes first so that the
-  // bit numbers of the other fields, which the self-fault lists name, stay.
+  // Sticky log, read through uvl_access. run_lock and safe_hold come first
+  // so that the bit numbers of the retries and below, which the self-fault
+  // lists name, stay.
   typedef struct packed {
+    logic                                      run_lock;
     logic                                      safe_hold;
     result_e                                   result;
     logic [CAUSE_W-1:0]                        cause;
-    logic [NUM_INTERVALS_MAX-1:0][2:0]         interval_class;
+    result_e [NUM_INTERVALS_MAX-1:0]           interval_class;
     logic [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] interval_retries;
     logic [MISR_W-1:0]                         signature;
     logic                                      error;
