@@ -701,7 +701,9 @@ safe state. The guard places the commit edge from its own count of shift
 pulses and windows, not from the sequencer's, so a word that is right but
 arrives early (during the last capture of the interval before) or late is
 caught. Outside a run this is logged and blocks ``START`` like any BIST
-fault seen without a run.
+fault seen without a run. Every part of cause 19 is kept until ``rst_n``, the
+change check included, so after such a fault ``LOG_CLEAR`` logs it again, the
+error stays set and ``START`` stays blocked until the reset.
 
 Manufacturing mode
 ------------------
@@ -897,11 +899,18 @@ from the end of a run whose partition accepted the quiesce and has seen no
 self-check decides. A ``LOG_CLEAR`` there would otherwise clear the result
 and let a ``START`` restart the run history that the self-check counts from. ``RESULT``,
 ``CAUSE``, the other log registers, ``STATUS.ERROR`` and the error pair keep
-their values, so ``START`` stays refused. The exit never ends in the safe
+their values, so ``START`` stays refused. In the same span, from the end of
+such a run until the decision and then in the safe state until ``rst_n``,
+the run counts as active for every other request of `Ownership and the run
+lock`_, so configuration writes, ``TP_ENABLE`` among them, ``START`` and
+``RELEASE`` are refused as in a run. The register file takes this lock from
+the self-check's own count and safe hold as well as from the sequencer's
+report, so a faulty report cannot open it. The exit never ends in the safe
 state, so once a ``START`` has been accepted since ``rst_n``,
-``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` read 1 in it until ``rst_n``,
-whatever the sequencer reports. Both read 1 from the edge at which the
-self-check decides on the safe state, one edge before ``rh_req`` rises.
+``STATUS.ISOLATED`` reads 1 in it until ``rst_n``, whatever the sequencer
+reports, from the edge at which the self-check decides on the safe state,
+one edge before ``rh_req`` rises. ``STATUS.RUN_ACTIVE`` shows the run lock
+and reads 1 through the whole span.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
 ``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in
@@ -1069,8 +1078,8 @@ is served in the first cycle after the reset ends.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0003
-     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.3)
+     - 0x0001_0004
+     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.4)
    * - 0x008
      - ``CTRL``
      - WO
@@ -1135,8 +1144,7 @@ is served in the first cycle after the reset ends.
      - ``RESULT``
      - RO
      - 0
-     - [2:0] run result (0 none, 1 pass, 2 intermittent, 3 fail, 4 BIST
-       fault, 5 aborted, 6 complete, 7 running), [4] ``ERROR``
+     - [3:0] run result (see `Result codes`_), [4] ``ERROR``
    * - 0x044
      - ``CAUSE``
      - RO
@@ -1146,7 +1154,7 @@ is served in the first cycle after the reset ends.
      - ``CLASS_LO``
      - RO
      - 0
-     - interval ``n`` (0 to 7) class in bits [4n+2:4n], codes as ``RESULT``
+     - interval ``n`` (0 to 7) class in bits [4n+3:4n], codes as ``RESULT``
    * - 0x04C
      - ``CLASS_HI``
      - RO
@@ -1266,18 +1274,19 @@ self-check decides on the safe state, because the self-check first gives the
 exit its own bound. In that time ``STATUS.ERROR`` reads 1 from the cycle in
 which the error pair turns to ``(1, 0)``, and ``RESULT`` reads running or
 BIST fault, never pass or complete. ``STATUS.ISOLATED`` shows the
-sequencer's own report there, and ``STATUS.RUN_ACTIVE`` shows the run lock,
-which holds while ``RESULT`` reads running and otherwise follows the same
-report. The fault can have cleared the report while the partition is still
-quiesced and clamped. A sequencer stuck in idle, for example, ends the run in
-the guard's view, so ``RESULT`` reads BIST fault and both bits read 0 until
-the decision. Software must therefore judge the partition by ``RESULT`` and
-``STATUS.ERROR`` in that time. Once the run has ended with the partition
-still clamped and no ``rh_req`` raised, ``LOG_CLEAR`` clears only the
-diagnostic part of the log until the decision, as it does in the safe state
-(see `Exit`_), so ``RESULT``, ``CAUSE`` and ``STATUS.ERROR`` keep their
-values and ``START`` stays refused. From the decision on, both bits read 1
-until ``rst_n``.
+sequencer's own report there, and the fault can have cleared the report
+while the partition is still quiesced and clamped. A sequencer stuck in
+idle, for example, ends the run in the guard's view, so ``RESULT`` reads
+BIST fault and ``STATUS.ISOLATED`` reads 0 until the decision. Software must
+therefore judge the partition by ``RESULT`` and ``STATUS.ERROR`` in that
+time. ``STATUS.RUN_ACTIVE`` shows the run lock, which holds while ``RESULT``
+reads running and, once the run has ended with the partition still clamped
+and no ``rh_req`` raised, while the self-check counts towards its decision.
+``LOG_CLEAR`` then clears only the diagnostic part of the log until the
+decision, as it does in the safe state (see `Exit`_), so ``RESULT``,
+``CAUSE`` and ``STATUS.ERROR`` keep their values, and configuration writes
+and ``START`` are refused. From the decision on, both bits read 1 until
+``rst_n``.
 ``STATUS.INTERVAL`` and ``STATUS.PATTERN`` give the interval and pattern being
 shifted in, counted from 0. They are for progress display, and their values
 during a retry or re-run and after a run are not specified.
@@ -1335,11 +1344,11 @@ Every APB write, ``CTRL`` included, is refused unless ``apb_pprot[0]`` is 1
 and ``apb_pstrb`` is 4'b1111.
 
 A run is active from an accepted ``START`` until the isolation sequence has
-ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). The safe state
-that the self-check of `Exit`_ forces is the one exception. Its exit never
-ends, and the run counts as active for the requests above only until
-``RESULT`` has left running, while ``STATUS.RUN_ACTIVE`` stays 1 until
-``rst_n`` once a ``START`` has been accepted. ``START`` is refused while the log holds any
+ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). It also counts
+as active while the self-check of `Exit`_ counts towards the safe state after
+the end of a run whose partition is still clamped, and in that safe state
+until ``rst_n``. ``LOG_CLEAR`` is the exception there: it is accepted and
+clears only the diagnostic part of the log (see `Exit`_). ``START`` is refused while the log holds any
 result, so software reads and clears the log before each run, and a BIST
 fault logged outside a run blocks starts until it is cleared
 (``STATUS.START_BLOCKED``).
@@ -1508,6 +1517,12 @@ Errors and classification
        drives them) differs from its state
      - BIST fault
      - exit
+   * - 21
+     - the log's record of the run is broken: its two forms of the run-ended
+       record disagree, or ``RESULT`` would read running while the sequencer
+       and the isolation unit have both been idle for 32 cycles
+     - BIST fault
+     - exit
 
 The compactor checks every register of its pipeline, from the response
 register to ``tester_so``, and the MISR checks the window tag of its
@@ -1549,7 +1564,7 @@ refusing every write in silence. Cause 20 is kept until ``rst_n``, because a
 report that fails only in a run is not seen again after it, so ``LOG_CLEAR``
 logs it again and ``START`` stays blocked.
 
-Bits 21 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
+Bits 22 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
 either a quiesce cancel or the exit. An OTP single-bit error is corrected and
 counted and has no class. Every answered read counts, including one whose word
@@ -1561,7 +1576,7 @@ functionally.
 
 The run result is the worst class seen: aborted, then BIST fault, then fail,
 then intermittent, then pass. A manufacturing run with no cause ends as
-complete. ``RESULT`` reads 7 (running) from ``START`` until the exit has
+complete. ``RESULT`` reads running from ``START`` until the exit has
 ended. A pass needs every interval's signature to match and the block's own
 counts of shift pulses, patterns and intervals to agree with the
 configuration. The count check works from the configuration's complemented
@@ -1623,6 +1638,61 @@ with ``DIAG_EN``, its re-run is a BIST fault with cause 14, and so is a run
 that orders more than four retries and re-runs per configured interval. The
 retry rules never do either, so the block takes the exit instead of keeping
 the partition clamped through further attempts.
+
+Result codes
+~~~~~~~~~~~~
+
+``RESULT`` and each interval's field of ``CLASS_LO`` and ``CLASS_HI`` use
+these four-bit codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Result or class
+   * - 0x0
+     - none (the log is clear, or the interval was not classified)
+   * - 0x1
+     - fail
+   * - 0x2
+     - BIST fault
+   * - 0x4
+     - aborted
+   * - 0x7
+     - running
+   * - 0xB
+     - complete
+   * - 0xD
+     - intermittent
+   * - 0xE
+     - pass
+
+Pass, intermittent and complete each differ from every other code in at
+least two bits, so a bit stuck between the log and the register is never
+read as one of them. The other eight values are never driven, and software
+must take any of them as a broken log, as it would a BIST fault. An
+interval's class is none, pass, intermittent, fail or BIST fault.
+
+``RESULT`` reads pass, intermittent or complete only from a record of a run
+that ended. The guard sets the record at the edge at which ``RESULT`` leaves
+running at the end of a run, and keeps it in two forms built apart, a flag
+and its complement on the guard's second copy of the cause path. ``START``,
+a ``LOG_CLEAR`` that clears the result and ``rst_n`` clear both. Where the
+classes and causes would give pass, intermittent or complete but the record
+is not held in both forms, ``RESULT`` reads BIST fault. A disagreement of the
+two forms in any cycle is a BIST fault with cause 21. No single stuck-at
+fault in the guard's log, its error rails or the ``RESULT`` bits of its
+output to the register file therefore makes ``RESULT`` read pass,
+intermittent or complete before a run, after ``LOG_CLEAR`` or during a run.
+
+``RESULT`` leaves running within a bound of the run's end whatever the log's
+own run flags show. A cycle in which ``RESULT`` would read running while the
+sequencer's state and the isolation unit's state have both been idle for the
+32 cycles before it is a BIST fault with cause 21, and ``RESULT`` reads BIST
+fault and the error is set at most two cycles later. A fault-free run leaves
+running within a few cycles of both units going idle, so it never meets this
+check. Seen with no run in progress, it is logged like any BIST fault
+outside a run. Cause 21 is kept until ``rst_n``, like causes 19 and 20.
 
 Reset of one domain
 -------------------
