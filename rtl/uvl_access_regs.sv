@@ -142,18 +142,34 @@ module uvl_access_regs
 
   localparam cfg_t CfgReset = cfg_reset_value();
 
-  // Run lock
+  // Run in progress
   // The guard settles the result a few cycles after the sequencer ends the
-  // run, so the lock holds until the result leaves running. A result that has
+  // run, so the run lasts until the result leaves running. A result that has
   // left running is final, and the guard gives one only after the isolation
   // unit has finished, so a sequencer that still reports its run active then
-  // is broken and no longer holds the lock.
-  function automatic logic run_locked;
+  // is broken and no longer holds the run.
+  function automatic logic run_in_progress;
     input logic run_pending;
     input logic seq_run_active;
     input result_e result;
     return run_pending || (result == RESULT_RUNNING) || (seq_run_active && (result == RESULT_NONE));
   endfunction
+
+  // Run lock
+  // The guard's own lock covers the self-check's count after a faulty run's
+  // end and its safe state, where the sequencer's report may have dropped.
+  // Either view holds the lock, so one broken report cannot open it.
+  // Only the result and the guard's lock bits of the log are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic run_locked;
+    input logic run_pending;
+    input logic seq_run_active;
+    input log_t log;
+    logic guard_locked;
+    guard_locked = log.run_lock || log.safe_hold;
+    return run_in_progress(run_pending, seq_run_active, log.result) || guard_locked;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Manufacturing mask and override words
   function automatic logic is_mfg_mask(input logic [WordAddrW-1:0] word);
@@ -268,62 +284,59 @@ module uvl_access_regs
     reg_fifo_status_t                  fifo_status_reg;
     reg_fifo_head_t                    fifo_head_reg;
 
-    // The guard's safe state shows the run in STATUS but takes no part in the
-    // lock, so LOG_CLEAR still reaches the diagnostic part of the log there.
-    status_reg = '0;
-    status_reg.owner = state.owner;
-    status_reg.run_active = run_locked(state.run_pending, views.status.run_active,
-                                       views.log.result) | views.log.safe_hold;
-    status_reg.isolated = views.status.isol_busy | views.log.safe_hold;
-    status_reg.interval = views.status.interval;
-    status_reg.pattern = views.status.pattern;
-    status_reg.error = views.log.error;
+    status_reg               = '0;
+    status_reg.owner         = state.owner;
+    status_reg.run_active    = run_locked(state.run_pending, views.status.run_active, views.log);
+    status_reg.isolated      = views.status.isol_busy | views.log.safe_hold;
+    status_reg.interval      = views.status.interval;
+    status_reg.pattern       = views.status.pattern;
+    status_reg.error         = views.log.error;
     status_reg.start_blocked = views.log.result != RESULT_NONE;
 
-    mode_reg = '0;
-    mode_reg.mode = state.cfg.len.mode;
-    mode_reg.diag_enable = state.cfg.diag_enable;
-    mode_reg.stop_on_fail = state.cfg.stop_on_fail;
-    mode_reg.retry_limit = state.cfg.retry_limit;
+    mode_reg                 = '0;
+    mode_reg.mode            = state.cfg.len.mode;
+    mode_reg.diag_enable     = state.cfg.diag_enable;
+    mode_reg.stop_on_fail    = state.cfg.stop_on_fail;
+    mode_reg.retry_limit     = state.cfg.retry_limit;
 
-    run_reg = '0;
-    run_reg.interval_last = state.cfg.len.interval_last;
-    run_reg.pattern_last = state.cfg.len.pattern_last;
-    run_reg.shift_len = state.cfg.len.shift_len;
+    run_reg                  = '0;
+    run_reg.interval_last    = state.cfg.len.interval_last;
+    run_reg.pattern_last     = state.cfg.len.pattern_last;
+    run_reg.shift_len        = state.cfg.len.shift_len;
 
-    capture_reg = '0;
-    capture_reg.pulses_a_m1 = state.cfg.capture.pulses_a_m1;
-    capture_reg.pulses_b_m1 = state.cfg.capture.pulses_b_m1;
-    capture_reg.b_first = state.cfg.capture.b_first;
-    capture_reg.stagger = state.cfg.capture.stagger;
+    capture_reg              = '0;
+    capture_reg.pulses_a_m1  = state.cfg.capture.pulses_a_m1;
+    capture_reg.pulses_b_m1  = state.cfg.capture.pulses_b_m1;
+    capture_reg.b_first      = state.cfg.capture.b_first;
+    capture_reg.stagger      = state.cfg.capture.stagger;
 
-    droop_reg = '0;
-    droop_reg.resume = state.cfg.droop_resume;
-    droop_reg.limit = state.cfg.droop_limit;
+    droop_reg                = '0;
+    droop_reg.resume         = state.cfg.droop_resume;
+    droop_reg.limit          = state.cfg.droop_limit;
 
-    result_reg = '0;
-    result_reg.result = views.log.result;
-    result_reg.error = views.log.error;
+    result_reg               = '0;
+    result_reg.result        = views.log.result;
+    result_reg.error         = views.log.error;
 
-    class_reg = '0;
-    retries_reg.interval = views.log.interval_retries;
+    class_reg                = '0;
+    retries_reg.interval     = views.log.interval_retries;
 
-    otp_status_reg = '0;
+    otp_status_reg           = '0;
     otp_status_reg.corrected = views.store.corrected_count;
     otp_status_reg.header_ok = views.store.header_ok;
 
-    diag_run_reg.rerun = views.diag.rerun;
-    diag_run_reg.no_table = views.diag.no_table;
+    diag_run_reg.rerun       = views.diag.rerun;
+    diag_run_reg.no_table    = views.diag.no_table;
 
-    diag_clean_reg = '0;
-    diag_clean_reg.clean = views.diag.clean;
+    diag_clean_reg           = '0;
+    diag_clean_reg.clean     = views.diag.clean;
 
-    fifo_status_reg = '0;
-    fifo_status_reg.count = views.diag.count;
-    fifo_status_reg.dropped = views.diag.dropped;
+    fifo_status_reg          = '0;
+    fifo_status_reg.count    = views.diag.count;
+    fifo_status_reg.dropped  = views.diag.dropped;
 
-    fifo_head_reg = '0;
-    fifo_head_reg.valid = views.diag.head_valid;
+    fifo_head_reg            = '0;
+    fifo_head_reg.valid      = views.diag.head_valid;
     if (views.diag.head_valid) begin
       fifo_head_reg.interval = views.diag.head.interval;
       fifo_head_reg.pattern  = views.diag.head.pattern;
@@ -364,13 +377,13 @@ module uvl_access_regs
       WordCause:      data = views.log.cause;
       WordClassLo: begin
         for (int unsigned n = 0; n < ClassHalf; n++) begin
-          class_reg.interval[n].code = result_e'(views.log.interval_class[n]);
+          class_reg.interval[n].code = views.log.interval_class[n];
         end
         data = class_reg;
       end
       WordClassHi: begin
         for (int unsigned n = 0; n < ClassHalf; n++) begin
-          class_reg.interval[n].code = result_e'(views.log.interval_class[n+ClassHalf]);
+          class_reg.interval[n].code = views.log.interval_class[n+ClassHalf];
         end
         data = class_reg;
       end
@@ -522,6 +535,8 @@ module uvl_access_regs
   logic          [ WordAddrW-1:0] req_word;
   owner_e                         req_side;
   logic                           run_active;
+  logic                           run_clear_locked;
+  logic                           req_config;
   logic                           may_own;
   settings_t                      settings_base;
   settings_t                      settings_written;
@@ -560,14 +575,24 @@ module uvl_access_regs
   assign req_word     = word_of(req_addr);
   assign req_side     = (req_requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
   assign may_own      = (owner_q == req_side) || (owner_q == OWNER_NONE);
+  assign req_config   = is_config(req_word);
   assign ctrl_reg     = req_wdata;
+
+  // Run lock of this request
+  // LOG_CLEAR waits only for the run itself. In the guard's own lock the
+  // guard clears just the diagnostic part of the log, so the result and the
+  // error survive there.
+  always_comb begin
+    run_active = run_locked(run_pending_q, seq_access_status.run_active, guard_access_log);
+    run_clear_locked =
+        run_in_progress(run_pending_q, seq_access_status.run_active, guard_access_log.result);
+  end
 
   // A claim returns every configuration register to its reset value before
   // the write itself is applied
   always_comb begin
-    run_active = run_locked(run_pending_q, seq_access_status.run_active, guard_access_log.result);
     settings_base.cfg = cfg_q;
-    settings_base.tp = tp_q;
+    settings_base.tp  = tp_q;
     if (owner_q == OWNER_NONE) begin
       settings_base.cfg = CfgReset;
       settings_base.tp  = '0;
@@ -592,7 +617,7 @@ module uvl_access_regs
       rsp_error = !is_mapped(req_word);
       rsp_rdata = read_view(state_q, mfg_q, views, req_word);
       pop       = (req_word == WordFifoPop) && diag_access_status.head_valid;
-    end else if (req_valid && is_config(req_word)) begin
+    end else if (req_valid && req_config) begin
       if (may_own && !run_active && config_legal) begin
         state_served.cfg     = settings_written.cfg;
         state_served.tp      = settings_written.tp;
@@ -634,7 +659,7 @@ module uvl_access_regs
           rsp_error = 1'b1;
         end
       end else if (ctrl_reg.log_clear) begin
-        if (((req_requester == REQUESTER_APB) || may_own) && !run_active) begin
+        if (((req_requester == REQUESTER_APB) || may_own) && !run_clear_locked) begin
           cmd_served.log_clear = 1'b1;
         end else begin
           rsp_error = 1'b1;

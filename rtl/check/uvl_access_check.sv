@@ -145,7 +145,8 @@ module uvl_access_check
   assign served_error = apb_regs_valid ? apb_regs_error : regs_handshake_rsp.error;
   assign run_locked   = access_unit_cmd.start
       || (seq_access_status.run_active && guard_access_log.result == RESULT_NONE)
-      || guard_access_log.result == RESULT_RUNNING;
+      || guard_access_log.result == RESULT_RUNNING
+      || guard_access_log.run_lock || guard_access_log.safe_hold;
 
   assign config_word = served_addr[APB_ADDR_W-1:2] inside {
       REG_MODE[APB_ADDR_W-1:2], REG_RUN[APB_ADDR_W-1:2], REG_CAPTURE[APB_ADDR_W-1:2],
@@ -190,15 +191,62 @@ module uvl_access_check
       access_unit_tp
   ));
 
-  // The guard's safe state reads as a run in STATUS, the lock aside
+  // The guard's own lock refuses configuration writes, START and RELEASE
+  // whatever the sequencer reports, and shows in STATUS.RUN_ACTIVE
   logic served_status_read;
+  logic served_ctrl_write;
 
   assign served_status_read = served && !served_write
       && (served_addr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]);
+  assign served_ctrl_write = served && served_write
+      && (served_addr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2]);
 
+  a_guard_lock_refuses_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served && served_write && config_word && guard_access_log.run_lock |-> served_error);
+
+  a_guard_lock_refuses_start :
+  assert property (@(posedge clk) disable iff (!rst_n) access_unit_cmd.start |-> $past(
+      !guard_access_log.run_lock && !guard_access_log.safe_hold
+  ));
+
+  a_guard_lock_refuses_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_ctrl_write && (served_wdata == 32'h4) && guard_access_log.run_lock |-> served_error);
+
+  a_guard_lock_holds_config :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_access_log.run_lock |=> $stable(
+      access_unit_cfg
+  ) && $stable(
+      access_guard_cfg_inv
+  ) && $stable(
+      access_xmask_mfg
+  ) && $stable(
+      access_unit_tp
+  ));
+
+  a_guard_lock_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_status_read && guard_access_log.run_lock |-> u_regs.rsp_rdata[2]);
+
+  // The guard's safe state reads as a run and as isolated in STATUS
   a_safe_hold_status :
   assert property (@(posedge clk) disable iff (!rst_n)
       served_status_read && guard_access_log.safe_hold |-> u_regs.rsp_rdata[3:2] == 2'b11);
+
+  // LOG_CLEAR keeps its own rule under the guard's lock: with the run itself
+  // over, it is accepted from APB, the owner, or either side while unowned
+  logic run_itself;
+
+  assign run_itself = u_regs.run_pending_q
+      || (seq_access_status.run_active && guard_access_log.result == RESULT_NONE)
+      || guard_access_log.result == RESULT_RUNNING;
+
+  a_log_clear_beside_guard_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      served_ctrl_write && (served_wdata == 32'h8) && !run_itself
+      && (served_side == OWNER_APB || owner == served_side || owner == OWNER_NONE)
+      |-> !served_error);
 
   // A watchdog write below its minimum is refused
   logic served_wdog_short;

@@ -21,12 +21,16 @@ module uvl_cover_access
     input logic       [APB_ADDR_W-1:0] req_addr,
     input logic                        rsp_error,
     input logic                        run_active,
+    input logic                        run_pending_q,
     input logic                        may_own,
+    input logic                        req_config,
+    input logic                        config_legal,
     // Only some bits and fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic       [APB_DATA_W-1:0] req_wdata,
     input cmd_t                        cmd_served,
-    input status_t                     seq_access_status
+    input status_t                     seq_access_status,
+    input log_t                        guard_access_log
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -80,6 +84,20 @@ module uvl_cover_access
   c_tp_refused_non_owner :
   cover property (@(posedge clk) disable iff (!rst_n)
       req_tp_write && rsp_error && !may_own && !run_active);
+
+  // The guard's lock alone, with the sequencer's report low and RESULT not
+  // running, refuses a legal write from a side that may own the block
+  logic guard_lock_alone;
+
+  assign guard_lock_alone = guard_access_log.run_lock && !run_pending_q
+      && !seq_access_status.run_active && (guard_access_log.result != RESULT_RUNNING);
+
+  c_config_refused_guard_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_write && req_config && rsp_error && may_own && config_legal
+      && guard_lock_alone);
+  c_log_clear_in_guard_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_served.log_clear && guard_lock_alone);
 
   // FIFO popped while the run goes on
   c_pop_live :
