@@ -5,7 +5,8 @@
 // register model written from the register map predicts every answer, the
 // configuration and its complement, the manufacturing registers, every command
 // pulse and every FIFO pop. Small models of the sequencer and the guard log
-// answer START, ABORT and LOG_CLEAR. A TAP request that meets an APB request
+// answer START, ABORT and LOG_CLEAR, and the log model holds the guard's run
+// lock for a while after some runs. A TAP request that meets an APB request
 // is served in the next cycle against the state APB left.
 module tb_access;
   timeunit 1ps; timeprecision 1ps;
@@ -40,6 +41,17 @@ module tb_access;
       $fatal(1);
     end
   endtask
+
+  // RESULT and class codes
+  localparam logic [3:0] ResultNone = 4'h0;
+  localparam logic [3:0] ResultFail = 4'h1;
+  localparam logic [3:0] ResultBistFault = 4'h2;
+  localparam logic [3:0] ResultAborted = 4'h4;
+  localparam logic [3:0] ResultRunning = 4'h7;
+  localparam logic [3:0] ResultComplete = 4'hB;
+  localparam logic [3:0] ResultIntermittent = 4'hD;
+  localparam logic [3:0] ResultPass = 4'hE;
+  localparam logic [15:0] ResultCodesDefined = 16'h6897;
 
   // Register model
   localparam int unsigned OwnerNone = 0;
@@ -79,11 +91,12 @@ module tb_access;
     bit          isol_busy;
     logic [3:0]  interval;
     logic [7:0]  pattern;
-    logic [2:0]  result;
+    logic [3:0]  result;
     bit          error;
+    bit          run_lock;
     bit          safe_hold;
     logic [31:0] cause;
-    logic [47:0] class_bits;
+    logic [63:0] class_bits;
     logic [31:0] retries;
     logic [63:0] signature;
     logic [15:0] corrected;
@@ -136,24 +149,26 @@ module tb_access;
                                        output logic [31:0] rdata, output bit pop);
     int unsigned       self;
     bit                active;
+    bit                clear_locked;
     bit                may_own;
     bit                legal;
     bit                config_reg;
     logic        [9:0] word;
     model_cfg_t        base;
-    self    = tap ? OwnerTap : OwnerApb;
-    active  = model.lock || env.run_active;
-    may_own = (model.owner == self) || (model.owner == OwnerNone);
-    word    = addr[11:2];
-    error   = 1'b0;
-    rdata   = '0;
-    pop     = 1'b0;
-    base    = (model.owner == OwnerNone) ? cfg_reset() : model.cfg;
+    self         = tap ? OwnerTap : OwnerApb;
+    active       = run_locked(model, env);
+    clear_locked = run_itself(model, env);
+    may_own      = (model.owner == self) || (model.owner == OwnerNone);
+    word         = addr[11:2];
+    error        = 1'b0;
+    rdata        = '0;
+    pop          = 1'b0;
+    base         = (model.owner == OwnerNone) ? cfg_reset() : model.cfg;
 
     if (!write) begin
       case (word)
         10'h000: rdata = 32'h5556_4C42;
-        10'h001: rdata = 32'h0001_0003;
+        10'h001: rdata = 32'h0001_0004;
         10'h002: rdata = '0;
         10'h003:
         rdata = {
@@ -164,7 +179,7 @@ module tb_access;
           env.pattern,
           env.interval,
           env.isol_busy | env.safe_hold,
-          active | env.safe_hold,
+          active,
           2'(model.owner)
         };
         10'h004: rdata = model.cfg.mode;
@@ -176,14 +191,10 @@ module tb_access;
         10'h00A: rdata = model.cfg.wdog_reset;
         10'h00B: rdata = model.cfg.wdog_progress;
         10'h00C: rdata = model.cfg.tp_enable;
-        10'h010: rdata = {27'b0, env.error, 1'b0, env.result};
+        10'h010: rdata = {27'b0, env.error, env.result};
         10'h011: rdata = env.cause;
-        10'h012: begin
-          for (int n = 0; n < 8; n++) rdata[4*n+:3] = env.class_bits[3*n+:3];
-        end
-        10'h013: begin
-          for (int n = 0; n < 8; n++) rdata[4*n+:3] = env.class_bits[24+3*n+:3];
-        end
+        10'h012: rdata = env.class_bits[31:0];
+        10'h013: rdata = env.class_bits[63:32];
         10'h014: rdata = env.retries;
         10'h015: rdata = env.signature[31:0];
         10'h016: rdata = env.signature[63:32];
@@ -323,12 +334,23 @@ module tb_access;
         error = 1'b1;
       end
     end else if (wdata == 32'h8) begin
-      if ((!tap || may_own) && !active) begin
+      if ((!tap || may_own) && !clear_locked) begin
         model.cmd_clear = 1'b1;
       end else begin
         error = 1'b1;
       end
     end
+  endfunction
+
+  // The run itself lasts from an accepted START until RESULT has left
+  // running. For every request but LOG_CLEAR the run also counts as active
+  // while the guard holds its own lock or the safe state.
+  function automatic bit run_itself(input model_t model, input env_t env);
+    return model.lock || env.run_active || env.result == ResultRunning;
+  endfunction
+
+  function automatic bit run_locked(input model_t model, input env_t env);
+    return run_itself(model, env) || env.run_lock || env.safe_hold;
   endfunction
 
   // Lock update at the end of a cycle
@@ -346,20 +368,48 @@ module tb_access;
   endfunction
 
   // Sequencer and guard log models
+  // A directed case can hold the log view, with no run in progress
+  typedef struct {
+    bit          enable;
+    logic [3:0]  result;
+    bit          error;
+    bit          run_lock;
+    bit          safe_hold;
+    logic [63:0] class_bits;
+  } hold_t;
+
   typedef struct {
     env_t        env;
     int unsigned run_left;
     int unsigned rise_delay;
     bit          starting;
+    int unsigned lock_left;
+    bit          safe_allowed;
+    hold_t       hold;
   } world_t;
 
   function automatic void world_reset(ref world_t world);
     world.env.run_active = 1'b0;
-    world.env.result     = 3'd0;
+    world.env.result     = ResultNone;
     world.env.error      = 1'b0;
+    world.env.run_lock   = 1'b0;
     world.env.safe_hold  = 1'b0;
     world.run_left       = 0;
     world.starting       = 1'b0;
+    world.lock_left      = 0;
+  endfunction
+
+  function automatic logic [3:0] random_end_result();
+    logic [3:0] codes[6];
+    codes = '{
+        ResultPass,
+        ResultIntermittent,
+        ResultFail,
+        ResultBistFault,
+        ResultAborted,
+        ResultComplete
+    };
+    return codes[$urandom_range(0, 5)];
   endfunction
 
   // Next cycle's environment from the commands seen in this cycle
@@ -368,7 +418,7 @@ module tb_access;
     world.env.interval      = 4'($urandom());
     world.env.pattern       = 8'($urandom());
     world.env.cause         = $urandom();
-    world.env.class_bits    = 48'({$urandom(), $urandom()});
+    world.env.class_bits    = {$urandom(), $urandom()};
     world.env.retries       = $urandom();
     world.env.signature     = {$urandom(), $urandom()};
     world.env.corrected     = 16'($urandom());
@@ -383,13 +433,11 @@ module tb_access;
     world.env.head_pattern  = 8'($urandom());
     world.env.head_groups   = $urandom();
     world.env.tp_applied    = 16'($urandom());
-    // The safe state shows in STATUS and leaves the lock alone
-    world.env.safe_hold     = $urandom_range(0, 7) == 0;
     if (world.starting) begin
       if (world.rise_delay == 0) begin
         world.starting       = 1'b0;
         world.env.run_active = 1'b1;
-        world.env.result     = 3'd7;
+        world.env.result     = ResultRunning;
         world.run_left       = $urandom_range(2, 40);
       end else begin
         world.rise_delay--;
@@ -400,26 +448,56 @@ module tb_access;
       end
       if (world.run_left == 0) begin
         world.env.run_active = 1'b0;
-        world.env.result     = 3'($urandom_range(1, 6));
-        world.env.error      = world.env.result > 1;
+        world.env.result     = random_end_result();
+        world.env.error      = world.env.result != ResultPass;
+        // Now and then the sequencer's report drops early and the guard's
+        // self-check counts before it decides, holding its own lock
+        if ($urandom_range(0, 3) == 0) begin
+          world.env.run_lock = 1'b1;
+          world.env.result   = ResultBistFault;
+          world.env.error    = 1'b1;
+          world.lock_left    = $urandom_range(1, 150);
+        end
       end else begin
         world.run_left--;
+      end
+    end else if (world.env.run_lock && !world.env.safe_hold) begin
+      // The decision, rarely the safe state, which lasts until reset
+      if (world.lock_left == 0) begin
+        if (world.safe_allowed && $urandom_range(0, 63) == 0) begin
+          world.env.safe_hold = 1'b1;
+        end else begin
+          world.env.run_lock = 1'b0;
+        end
+      end else begin
+        world.lock_left--;
       end
     end
     if (cmd.start) begin
       world.starting   = 1'b1;
       world.rise_delay = $urandom_range(0, 2);
     end
-    if (cmd.log_clear) begin
-      world.env.result = 3'd0;
+    // Under its own lock the guard clears only the diagnostic part of the log
+    if (cmd.log_clear && !world.env.run_lock) begin
+      world.env.result = ResultNone;
       world.env.error  = 1'b0;
     end
     // A BIST fault logged outside a run now and then
     if (!world.env.run_active && !world.starting && world.env.result == 0 && $urandom_range(
             0, 999
         ) == 0) begin
-      world.env.result = 3'd4;
+      world.env.result = ResultBistFault;
       world.env.error  = 1'b1;
+    end
+    if (world.hold.enable) begin
+      world.env.run_active = 1'b0;
+      world.starting       = 1'b0;
+      world.lock_left      = 0;
+      world.env.result     = world.hold.result;
+      world.env.error      = world.hold.error;
+      world.env.run_lock   = world.hold.run_lock;
+      world.env.safe_hold  = world.hold.safe_hold;
+      world.env.class_bits = world.hold.class_bits;
     end
   endfunction
 
@@ -438,11 +516,12 @@ module tb_access;
     log.result = result_e'(env.result);
     log.cause  = env.cause;
     for (int n = 0; n < 16; n++) begin
-      log.interval_class[n]   = env.class_bits[3*n+:3];
+      log.interval_class[n]   = result_e'(env.class_bits[4*n+:4]);
       log.interval_retries[n] = env.retries[2*n+:2];
     end
     log.signature = env.signature;
     log.error     = env.error;
+    log.run_lock  = env.run_lock;
     log.safe_hold = env.safe_hold;
     return log;
   endfunction
@@ -548,6 +627,15 @@ module tb_access;
   int unsigned                    count_tp_refused_owner;
   int unsigned                    count_tp_cleared_by_take;
   int unsigned                    count_tp_applied_read;
+  int unsigned                    count_guard_config       [2];
+  int unsigned                    count_guard_tp           [2];
+  int unsigned                    count_guard_start        [2];
+  int unsigned                    count_guard_release      [2];
+  int unsigned                    count_guard_clear        [2];
+  int unsigned                    count_guard_status;
+  int unsigned                    count_safe_refused;
+  logic          [          15:0] result_codes_read = '0;
+  logic          [          15:0] class_codes_read = '0;
 
   //--------------------------------------------------------------------------
   // APB bench
@@ -811,8 +899,26 @@ module tb_access;
     end
   endfunction
 
-  // Watchdog minimums and TP_ENABLE, classified on the model state model_before the
-  // access
+  // Configuration words and their legal values, for the tallies
+  function automatic bit is_config_word(input logic [9:0] word);
+    return (word >= 10'h004 && word <= 10'h00C) || (word >= 10'h040 && word <= 10'h050) ||
+        (word >= 10'h060 && word <= 10'h07F && word[1:0] != 2'd3);
+  endfunction
+
+  function automatic bit config_legal(input logic [9:0] word, input logic [31:0] wdata);
+    case (word)
+      10'h005:                   return (wdata[23:16] >= 1) && (wdata[23:16] <= 200);
+      10'h006:                   return wdata[7:5] != 3'd7;
+      10'h007:                   return wdata[31:16] != 0;
+      10'h008, 10'h009, 10'h00A: return wdata[15:0] >= 16;
+      10'h00B:                   return wdata[15:0] >= 64;
+      10'h050:                   return wdata[3:0] <= 8;
+      default:                   return 1'b1;
+    endcase
+  endfunction
+
+  // Watchdog minimums, TP_ENABLE, the guard's lock and the codes read,
+  // classified on the model state before the access
   function automatic void tally_new(input model_t model_before, input model_t model_after,
                                     input bit tap, input bit write, input logic [11:0] addr,
                                     input logic [31:0] wdata, input bit bus_ok, input bit error,
@@ -820,15 +926,49 @@ module tb_access;
     int unsigned self;
     bit          active;
     bit          may_own;
+    bit          guard_alone;
+    bit          config_ok;
     int unsigned minimum;
-    self    = tap ? OwnerTap : OwnerApb;
-    active  = model_before.lock || env.run_active;
-    may_own = (model_before.owner == self) || (model_before.owner == OwnerNone);
+    self        = tap ? OwnerTap : OwnerApb;
+    active      = run_locked(model_before, env);
+    may_own     = (model_before.owner == self) || (model_before.owner == OwnerNone);
+    config_ok   = is_config_word(addr[11:2]) && may_own && config_legal(addr[11:2], wdata);
+    // The guard's lock with the sequencer's report low and RESULT not running
+    guard_alone = env.run_lock && !run_itself(model_before, env);
     if (!write && addr[11:2] == 10'h01D) begin
       count_tp_applied_read++;
     end
+    if (!write && !error && addr[11:2] == 10'h003 && env.run_lock) begin
+      count_guard_status++;
+    end
+    if (!write && !error && addr[11:2] == 10'h010) begin
+      result_codes_read[env.result] = 1'b1;
+    end
+    if (!write && !error && (addr[11:2] == 10'h012 || addr[11:2] == 10'h013)) begin
+      for (int n = 0; n < 8; n++) begin
+        class_codes_read[env.class_bits[32*addr[2]+4*n+:4]] = 1'b1;
+      end
+    end
     if (!write || !bus_ok) begin
       return;
+    end
+    if (guard_alone && error) begin
+      if (addr[11:2] == 10'h00C && may_own) begin
+        count_guard_tp[tap]++;
+      end else if (config_ok) begin
+        count_guard_config[tap]++;
+      end else if (addr[11:2] == 10'h002 && wdata == 32'h1 && may_own && env.result == 0) begin
+        count_guard_start[tap]++;
+      end else if (addr[11:2] == 10'h002 && wdata == 32'h4 &&
+                   (!tap || model_before.owner == self)) begin
+        count_guard_release[tap]++;
+      end
+    end
+    if (guard_alone && !error && addr[11:2] == 10'h002 && wdata == 32'h8) begin
+      count_guard_clear[tap]++;
+    end
+    if (env.safe_hold && error && config_ok) begin
+      count_safe_refused++;
     end
     if (addr[11:2] == 10'h00C) begin
       if (!error) begin
@@ -1174,6 +1314,47 @@ module tb_access;
     return d;
   endfunction
 
+  // A log view with no run in progress
+  function automatic hold_t make_hold(input logic [3:0] result, input bit error, input bit run_lock,
+                                      input bit safe_hold);
+    hold_t hold;
+    hold.enable     = 1'b1;
+    hold.result     = result;
+    hold.error      = error;
+    hold.run_lock   = run_lock;
+    hold.safe_hold  = safe_hold;
+    hold.class_bits = {$urandom(), $urandom()};
+    return hold;
+  endfunction
+
+  // Every configuration register once, with legal values
+  function automatic void push_config_writes(ref transfer_t queue[$], input logic [31:0] salt);
+    queue.push_back(make(1'b1, 12'h010, 32'h0000_0031 ^ (salt & 32'h6)));
+    queue.push_back(make(1'b1, 12'h014, 32'h0040_0305 ^ (salt & 32'h0300_0F00)));
+    queue.push_back(make(1'b1, 12'h018, 32'h0000_00B5 ^ (salt & 32'h0000_001F)));
+    queue.push_back(make(1'b1, 12'h01C, 32'h0200_0123 ^ (salt & 32'h00F0_0F00)));
+    queue.push_back(make(1'b1, 12'h020, 32'h0000_0100 | (salt & 32'h0000_0F0F)));
+    queue.push_back(make(1'b1, 12'h024, 32'h0000_0200 | (salt & 32'h0000_0F0F)));
+    queue.push_back(make(1'b1, 12'h028, 32'h0000_0300 | (salt & 32'h0000_0F0F)));
+    queue.push_back(make(1'b1, 12'h02C, 32'h0000_0400 | (salt & 32'h0000_0F0F)));
+    queue.push_back(make(1'b1, 12'h030, 32'h0000_5A5A ^ (salt & 32'h0000_FFFF)));
+    queue.push_back(make(1'b1, 12'h100 + 12'(4 * (salt % 16)), salt | 32'h1));
+    queue.push_back(make(1'b1, 12'h140, 32'(1 + salt % 8)));
+    queue.push_back(make(1'b1, 12'h190, 32'h0000_2345 ^ (salt & 32'h0000_0FFF)));
+    queue.push_back(make(1'b1, 12'h194, ~salt));
+    queue.push_back(make(1'b1, 12'h198, salt ^ 32'h8000_0001));
+  endfunction
+
+  // Reads of the configuration and of STATUS
+  function automatic void push_config_reads(ref transfer_t queue[$]);
+    for (int unsigned a = 4; a < 13; a++) begin
+      queue.push_back(make(1'b0, 12'(4 * a), 32'h0));
+    end
+    queue.push_back(make(1'b0, 12'h140, 32'h0));
+    queue.push_back(make(1'b0, 12'h194, 32'h0));
+    queue.push_back(make(1'b0, 12'h00C, 32'h0));
+  endfunction
+
   initial begin
     transfer_t none;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1196,6 +1377,10 @@ module tb_access;
     world_reset(apb_world);
     model_reset(dual_model);
     world_reset(dual_world);
+    apb_world.safe_allowed  = 1'b1;
+    dual_world.safe_allowed = 1'b0;
+    apb_world.hold.enable   = 1'b0;
+    dual_world.hold.enable  = 1'b0;
 
     // Reset values and access types, with a read in the first cycle after reset
     for (int unsigned a = 0; a < 1024; a++) begin
@@ -1273,7 +1458,7 @@ module tb_access;
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h2));
     apb_wait_idle();
 
-    // A take returns TP_ENABLE to 0 model_before its own write
+    // A take returns TP_ENABLE to 0 before its own write
     repeat (60) @(posedge clk);
     apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
     apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_1234));
@@ -1285,6 +1470,65 @@ module tb_access;
     apb_queue.push_back(make(1'b1, 12'h030, 32'h0000_00F0));
     apb_queue.push_back(make(1'b0, 12'h030, 32'h0));
     apb_wait_idle();
+
+    // The guard's own lock with the sequencer idle and the log clear refuses
+    // every configuration write, START and RELEASE, and still takes
+    // LOG_CLEAR and ABORT. The block is owned by APB first, so that the lock
+    // is the one reason for each refusal.
+    apb_reset(2, 1'b0);
+    apb_queue.push_back(make(1'b1, 12'h010, 32'h0000_0001));
+    apb_wait_idle();
+    apb_world.hold = make_hold(ResultNone, 1'b0, 1'b1, 1'b0);
+    repeat (2) @(posedge clk);
+    push_config_writes(apb_queue, $urandom());
+    push_config_reads(apb_queue);
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h2));
+    apb_queue.push_back(make(1'b0, 12'h00C, 32'h0));
+    apb_wait_idle();
+
+    // The same with a BIST fault logged, and in the safe state
+    apb_world.hold = make_hold(ResultBistFault, 1'b1, 1'b1, 1'b0);
+    repeat (2) @(posedge clk);
+    push_config_writes(apb_queue, $urandom());
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
+    apb_queue.push_back(make(1'b0, 12'h040, 32'h0));
+    apb_wait_idle();
+    apb_world.hold = make_hold(ResultBistFault, 1'b1, 1'b1, 1'b1);
+    repeat (2) @(posedge clk);
+    push_config_writes(apb_queue, $urandom());
+    push_config_reads(apb_queue);
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h8));
+    apb_wait_idle();
+
+    // Once the guard lets go the same requests are accepted
+    apb_world.hold = make_hold(ResultNone, 1'b0, 1'b0, 1'b0);
+    repeat (2) @(posedge clk);
+    push_config_writes(apb_queue, $urandom());
+    push_config_reads(apb_queue);
+    apb_queue.push_back(make(1'b1, AddrCtrl, 32'h4));
+    apb_wait_idle();
+
+    // RESULT, STATUS.START_BLOCKED and CLASS show every code, and START is
+    // refused for any of them but 0
+    for (int unsigned code = 0; code < 16; code++) begin
+      apb_world.hold = make_hold(4'(code), 1'($urandom()), 1'b0, 1'b0);
+      repeat (2) @(posedge clk);
+      apb_queue.push_back(make(1'b0, 12'h040, 32'h0));
+      apb_queue.push_back(make(1'b0, 12'h00C, 32'h0));
+      apb_queue.push_back(make(1'b0, 12'h048, 32'h0));
+      apb_queue.push_back(make(1'b0, 12'h04C, 32'h0));
+      if (code != 0) begin
+        apb_queue.push_back(make(1'b1, AddrCtrl, 32'h1));
+      end
+      apb_wait_idle();
+    end
+    apb_world.hold.enable = 1'b0;
+    apb_reset(2, 1'b0);
 
     // Access phase that meets reset, and transfers right after reset
     for (int unsigned trial = 0; trial < 20; trial++) begin
@@ -1372,6 +1616,46 @@ module tb_access;
     dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
     dual_wait_idle();
     repeat (80) @(posedge clk);
+
+    // The guard's own lock against the TAP port, TAP owning the block
+    while (dual_world.env.run_active || dual_world.starting || dual_world.env.run_lock ||
+           dual_model.lock) begin
+      @(posedge clk);
+    end
+    dual_world.hold = make_hold(ResultNone, 1'b0, 1'b0, 1'b0);
+    repeat (2) @(posedge clk);
+    dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+    dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, 12'h010, 32'h0000_0004)));
+    dual_wait_idle();
+    dual_world.hold = make_hold(ResultNone, 1'b0, 1'b1, 1'b0);
+    repeat (2) @(posedge clk);
+    begin
+      transfer_t tap_requests[$];
+      push_config_writes(tap_requests, $urandom());
+      push_config_reads(tap_requests);
+      foreach (tap_requests[i]) begin
+        dual_queue.push_back(dual_pair(1'b0, none, 1'b1, tap_requests[i]));
+      end
+      dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, AddrCtrl, 32'h1)));
+      dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, AddrCtrl, 32'h4)));
+      dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, AddrCtrl, 32'h8)));
+      dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, AddrCtrl, 32'h2)));
+      dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b0, 12'h00C, 32'h0)));
+      // APB may release a TAP owner, but not under the lock
+      dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h4), 1'b0, none));
+      dual_queue.push_back(dual_pair(1'b1, make(1'b1, AddrCtrl, 32'h8), 1'b0, none));
+      dual_wait_idle();
+      dual_world.hold = make_hold(ResultNone, 1'b0, 1'b0, 1'b0);
+      repeat (2) @(posedge clk);
+      foreach (tap_requests[i]) begin
+        dual_queue.push_back(dual_pair(1'b0, none, 1'b1, tap_requests[i]));
+      end
+      dual_queue.push_back(dual_pair(1'b0, none, 1'b1, make(1'b1, AddrCtrl, 32'h4)));
+      dual_wait_idle();
+    end
+    dual_world.hold.enable = 1'b0;
+    repeat (2) @(posedge clk);
+
     for (int unsigned n = 0; n < RandomTransfers; n++) begin
       dual_queue.push_back(
           dual_pair(
@@ -1398,13 +1682,31 @@ module tb_access;
              count_tp_write, count_tp_refused_lock, count_tp_refused_owner);
     $display("TP_ENABLE cleared by a take %0d, TP_APPLIED reads %0d", count_tp_cleared_by_take,
              count_tp_applied_read);
+    $display("guard lock alone, APB and TAP: configuration refused %0d %0d, TP_ENABLE %0d %0d",
+             count_guard_config[0], count_guard_config[1], count_guard_tp[0], count_guard_tp[1]);
+    $display("START refused %0d %0d, RELEASE refused %0d %0d, LOG_CLEAR accepted %0d %0d",
+             count_guard_start[0], count_guard_start[1], count_guard_release[0],
+             count_guard_release[1], count_guard_clear[0], count_guard_clear[1]);
+    $display("STATUS reads under the guard lock %0d, refused in the safe state %0d",
+             count_guard_status, count_safe_refused);
+    $display("RESULT codes read %04x, class codes read %04x", result_codes_read, class_codes_read);
     if (count_start == 0 || count_start_refused_log == 0 || count_same_start == 0 ||
         count_take_reset == 0 || count_reset_meet == 0 || count_accepted_write == 0 ||
         count_mfg_write == 0 || count_pop == 0 || count_pop_refused == 0 ||
         count_tap_waited == 0 || count_wdog_short == 0 || count_wdog_at_minimum == 0 ||
         count_tp_write == 0 || count_tp_refused_lock == 0 || count_tp_refused_owner == 0 ||
-        count_tp_cleared_by_take == 0 || count_tp_applied_read == 0) begin
+        count_tp_cleared_by_take == 0 || count_tp_applied_read == 0 ||
+        count_guard_status == 0 || count_safe_refused == 0 || result_codes_read != '1 ||
+        (class_codes_read & ResultCodesDefined) != ResultCodesDefined) begin
       report_error("a directed case never happened");
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (count_guard_config[side] == 0 || count_guard_tp[side] == 0 ||
+          count_guard_start[side] == 0 || count_guard_release[side] == 0 ||
+          count_guard_clear[side] == 0) begin
+        report_error($sformatf(
+                     "a guard lock case never happened on the %s side", side ? "TAP" : "APB"));
+      end
     end
     if (error_count != 0) begin
       $display("FAIL: %0d errors", error_count);

@@ -5,8 +5,9 @@
 // and tap_tdo against the model. The directed cases cover the instruction
 // capture, IDCODE, BYPASS, the TMS reset, REG_ACCESS reads and writes with the
 // refusal rules from both sides, the manufacturing and FIFO registers, OVERRUN,
-// trst_n in mid-access and a request held through rst_n. Small sequencer, log
-// and fail FIFO models answer the commands and the pops.
+// trst_n in mid-access and a request held through rst_n, the guard's own run
+// lock, and the RESULT and CLASS codes. Small sequencer, log and fail FIFO
+// models answer the commands and the pops.
 module tb_tap;
   timeunit 1ps; timeprecision 1ps;
   import uvl_pkg::*;
@@ -22,15 +23,23 @@ module tb_tap;
   localparam logic [4:0] InstrRegAccess = 5'h10;
   localparam logic [4:0] InstrBypass = 5'h1F;
   localparam logic [31:0] IdValue = 32'h5556_4C42;
-  localparam logic [31:0] VersionValue = 32'h0001_0003;
+  localparam logic [31:0] VersionValue = 32'h0001_0004;
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrVersion = 12'h004;
   localparam logic [11:0] AddrCtrl = 12'h008;
   localparam logic [11:0] AddrStatus = 12'h00C;
   localparam logic [11:0] AddrMode = 12'h010;
   localparam logic [11:0] AddrRun = 12'h014;
+  localparam logic [11:0] AddrCapture = 12'h018;
   localparam logic [11:0] AddrDroop = 12'h01C;
+  localparam logic [11:0] AddrWdogQch = 12'h020;
+  localparam logic [11:0] AddrWdogOtp = 12'h024;
+  localparam logic [11:0] AddrWdogReset = 12'h028;
+  localparam logic [11:0] AddrWdogProgress = 12'h02C;
+  localparam logic [11:0] AddrTpEnable = 12'h030;
   localparam logic [11:0] AddrResult = 12'h040;
+  localparam logic [11:0] AddrClassLo = 12'h048;
+  localparam logic [11:0] AddrClassHi = 12'h04C;
   localparam logic [11:0] AddrDiagRun = 12'h060;
   localparam logic [11:0] AddrDiagClean = 12'h064;
   localparam logic [11:0] AddrFifoStatus = 12'h068;
@@ -161,12 +170,17 @@ module tb_tap;
   bit          run_end_request = 1'b0;
   int unsigned abort_left = 0;
   result_e     result = RESULT_NONE;
+  // A directed case can hold the log's error, classes and the guard's lock
+  bit          log_held = 1'b0;
+  bit          log_held_error = 1'b0;
+  bit          guard_lock = 1'b0;
+  result_e     log_class              [16];
   int unsigned start_count = 0;
   int unsigned start_tap_count = 0;
   int unsigned abort_count = 0;
   int unsigned abort_apb_count = 0;
   int unsigned clear_count = 0;
-  fail_entry_t fifo                   [$];
+  fail_entry_t fifo                   [ $];
   int unsigned pop_count = 0;
 
   always @(posedge clk) begin
@@ -225,8 +239,12 @@ module tb_tap;
     env_status.pattern <= '0;
     env_log <= '0;
     env_log.result <= result;
-    env_log.error         <= (result != RESULT_NONE) && (result != RESULT_PASS) &&
-        (result != RESULT_RUNNING);
+    env_log.error         <= log_held ? log_held_error : (result != RESULT_NONE) &&
+        (result != RESULT_PASS) && (result != RESULT_RUNNING);
+    env_log.run_lock <= guard_lock;
+    for (int n = 0; n < 16; n++) begin
+      env_log.interval_class[n] <= log_held ? log_class[n] : RESULT_NONE;
+    end
   end
 
   always_comb begin
@@ -640,7 +658,7 @@ module tb_tap;
     apb_expect("APB ABORT in a run", 1'b1, AddrCtrl, CtrlAbort, 1'b0, 0);
     check_eq("ABORT from APB", 64'(abort_apb_count), 1);
     repeat (20) @(posedge clk);
-    tap_expect("RESULT aborted", 1'b0, AddrResult, '0, 1'b0, 32'h15);
+    tap_expect("RESULT aborted", 1'b0, AddrResult, '0, 1'b0, 32'h14);
     tap_expect("TAP START with the log set", 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
     tap_expect("TAP LOG_CLEAR as owner", 1'b1, AddrCtrl, CtrlLogClear, 1'b0, 0);
     tap_expect("TAP RELEASE as owner", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
@@ -887,6 +905,152 @@ module tb_tap;
     check_eq("access after rst_n", 64'(status), 64'(VersionValue));
   endtask
 
+  // The guard's own lock, with the sequencer idle and the log clear, refuses
+  // every configuration write, START and RELEASE from either side and leaves
+  // the configuration alone. LOG_CLEAR and ABORT are still taken, and
+  // STATUS.RUN_ACTIVE reads 1.
+  task automatic case_guard_lock();
+    logic        [11:0] config_addr [10];
+    logic        [31:0] config_value[10];
+    int unsigned        starts;
+    int unsigned        clears;
+    int unsigned        aborts;
+    config_addr = '{
+        AddrMode,
+        AddrRun,
+        AddrCapture,
+        AddrDroop,
+        AddrWdogQch,
+        AddrWdogOtp,
+        AddrWdogReset,
+        AddrWdogProgress,
+        AddrTpEnable,
+        AddrMfgCount
+    };
+    config_value = '{
+        32'h0000_0011,
+        32'h0020_0301,
+        32'h0000_0025,
+        32'h0100_0010,
+        32'd100,
+        32'd200,
+        32'd300,
+        32'd400,
+        32'h0000_C33C,
+        32'd5
+    };
+    starts = start_count;
+    clears = clear_count;
+    aborts = abort_count;
+
+    // TAP owns the block
+    tap_expect("TAP MODE write before the lock", 1'b1, AddrMode, 32'h0000_0004, 1'b0, 0);
+    expect_owner("before the guard lock", 2);
+    guard_lock = 1'b1;
+    repeat (2) @(posedge clk);
+    foreach (config_addr[i]) begin
+      tap_expect($sformatf("TAP write 0x%03x under the guard lock", config_addr[i]), 1'b1,
+                 config_addr[i], config_value[i], 1'b1, 0);
+    end
+    tap_expect("TAP MFG mask under the guard lock", 1'b1, AddrMfgMask3, 32'h1234_5678, 1'b1, 0);
+    tap_expect("TAP MFG SEL under the guard lock", 1'b1, AddrMfgSel2, 32'h0000_1001, 1'b1, 0);
+    tap_expect("TAP START under the guard lock", 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
+    tap_expect("TAP RELEASE under the guard lock", 1'b1, AddrCtrl, CtrlRelease, 1'b1, 0);
+    tap_expect("TAP STATUS under the guard lock", 1'b0, AddrStatus, '0, 1'b0, 32'h6);
+    tap_expect("TAP LOG_CLEAR under the guard lock", 1'b1, AddrCtrl, CtrlLogClear, 1'b0, 0);
+    tap_expect("TAP ABORT under the guard lock", 1'b1, AddrCtrl, CtrlAbort, 1'b0, 0);
+    apb_expect("APB RELEASE under the guard lock", 1'b1, AddrCtrl, CtrlRelease, 1'b1, 0);
+    apb_expect("APB START under the guard lock", 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
+    apb_expect("APB STATUS under the guard lock", 1'b0, AddrStatus, '0, 1'b0, 32'h6);
+    check_eq("no START under the guard lock", 64'(start_count - starts), 0);
+    check_eq("LOG_CLEAR under the guard lock", 64'(clear_count - clears), 1);
+    check_eq("ABORT under the guard lock", 64'(abort_count - aborts), 1);
+    tap_expect("TAP MODE kept", 1'b0, AddrMode, '0, 1'b0, 32'h0000_0004);
+    tap_expect("TAP RUN kept", 1'b0, AddrRun, '0, 1'b0, RunReset);
+    tap_expect("TAP TP_ENABLE kept", 1'b0, AddrTpEnable, '0, 1'b0, 0);
+    tap_expect("TAP MFG mask kept", 1'b0, AddrMfgMask3, '0, 1'b0, 0);
+    check_eq("configuration outputs kept", 64'(access_unit_cfg.len.shift_len), 200);
+    guard_lock = 1'b0;
+    repeat (2) @(posedge clk);
+    tap_expect("TAP STATUS after the guard lock", 1'b0, AddrStatus, '0, 1'b0, 32'h2);
+    tap_expect("TAP TP_ENABLE after the guard lock", 1'b1, AddrTpEnable, 32'h0000_C33C, 1'b0, 0);
+    tap_expect("TAP TP_ENABLE read", 1'b0, AddrTpEnable, '0, 1'b0, 32'h0000_C33C);
+    tap_expect("TAP RELEASE after the guard lock", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
+
+    // APB owns the block
+    apb_expect("APB MODE write before the lock", 1'b1, AddrMode, 32'h0000_0002, 1'b0, 0);
+    guard_lock = 1'b1;
+    repeat (2) @(posedge clk);
+    foreach (config_addr[i]) begin
+      apb_expect($sformatf("APB write 0x%03x under the guard lock", config_addr[i]), 1'b1,
+                 config_addr[i], config_value[i], 1'b1, 0);
+    end
+    apb_expect("APB START under the guard lock", 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
+    apb_expect("APB RELEASE under the guard lock", 1'b1, AddrCtrl, CtrlRelease, 1'b1, 0);
+    apb_expect("APB LOG_CLEAR under the guard lock", 1'b1, AddrCtrl, CtrlLogClear, 1'b0, 0);
+    apb_expect("APB STATUS under the guard lock", 1'b0, AddrStatus, '0, 1'b0, 32'h5);
+    apb_expect("APB MODE kept", 1'b0, AddrMode, '0, 1'b0, 32'h0000_0002);
+    check_eq("no START under the guard lock", 64'(start_count - starts), 0);
+    guard_lock = 1'b0;
+    repeat (2) @(posedge clk);
+    apb_expect("APB RELEASE after the guard lock", 1'b1, AddrCtrl, CtrlRelease, 1'b0, 0);
+    expect_owner("after the guard lock", 0);
+  endtask
+
+  // RESULT and CLASS show the log's codes, and STATUS.START_BLOCKED and the
+  // START refusal follow any code but 0
+  task automatic case_result_codes();
+    result_e           codes  [8];
+    logic        [4:0] words  [8];
+    int unsigned       starts;
+    codes = '{
+        RESULT_NONE,
+        RESULT_FAIL,
+        RESULT_BIST_FAULT,
+        RESULT_ABORTED,
+        RESULT_RUNNING,
+        RESULT_COMPLETE,
+        RESULT_INTERMITTENT,
+        RESULT_PASS
+    };
+    // Expected RESULT words with ERROR set, from the code table
+    words = '{5'h10, 5'h11, 5'h12, 5'h14, 5'h17, 5'h1B, 5'h1D, 5'h1E};
+    starts = start_count;
+    log_held = 1'b1;
+    log_held_error = 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      log_class[n] = codes[n%8];
+    end
+    log_class[8]  = RESULT_PASS;
+    log_class[15] = RESULT_INTERMITTENT;
+    foreach (codes[i]) begin
+      result = codes[i];
+      repeat (2) @(posedge clk);
+      tap_expect($sformatf("TAP RESULT code %0d", i), 1'b0, AddrResult, '0, 1'b0, 32'(words[i]));
+      apb_expect($sformatf("APB RESULT code %0d", i), 1'b0, AddrResult, '0, 1'b0, 32'(words[i]));
+      tap_expect($sformatf("TAP STATUS code %0d", i), 1'b0, AddrStatus, '0, 1'b0,
+                 (i == 0) ? 32'h0001_0000 : (i == 4) ? 32'h0003_0004 : 32'h0003_0000);
+      if (i != 0) begin
+        tap_expect($sformatf("TAP START with code %0d", i), 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
+        apb_expect($sformatf("APB START with code %0d", i), 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
+      end
+    end
+    // Intervals 0 to 7 hold none, fail, BIST fault, aborted, running,
+    // complete, intermittent and pass, intervals 8 to 15 the same with pass
+    // in 8 and intermittent in 15
+    tap_expect("TAP CLASS_LO", 1'b0, AddrClassLo, '0, 1'b0, 32'hEDB7_4210);
+    tap_expect("TAP CLASS_HI", 1'b0, AddrClassHi, '0, 1'b0, 32'hDDB7_421E);
+    apb_expect("APB CLASS_LO", 1'b0, AddrClassLo, '0, 1'b0, 32'hEDB7_4210);
+    apb_expect("APB CLASS_HI", 1'b0, AddrClassHi, '0, 1'b0, 32'hDDB7_421E);
+    check_eq("no START with a code logged", 64'(start_count - starts), 0);
+    log_held = 1'b0;
+    result   = RESULT_NONE;
+    repeat (2) @(posedge clk);
+    tap_expect("TAP RESULT cleared", 1'b0, AddrResult, '0, 1'b0, 0);
+    tap_expect("TAP CLASS_LO cleared", 1'b0, AddrClassLo, '0, 1'b0, 0);
+    expect_owner("after the code reads", 0);
+  endtask
+
   // trst_n alone clears the TAP side, an access in flight runs once or not at all
   task automatic case_trst_mid_access(input int unsigned delay);
     logic           [ 4:0] ir;
@@ -961,6 +1125,8 @@ module tb_tap;
     case_poll_rule();
     case_update_stop();
     case_rst_n_held();
+    case_guard_lock();
+    case_result_codes();
     for (int unsigned trial = 0; trial < 12; trial++) begin
       case_trst_mid_access($urandom_range(0, 8) * 2 * tck_half + $urandom_range(0, 2 * tck_half));
     end
