@@ -40,7 +40,7 @@
 
 /* Fixed values */
 #define UVL_ID_VALUE              0x55564C42u
-#define UVL_VERSION_VALUE         0x00010003u
+#define UVL_VERSION_VALUE         0x00010004u
 #define UVL_VERSION_MAJOR(v)      (((v) >> 16) & 0xFFFFu)
 #define UVL_VERSION_MINOR(v)      ((v) & 0xFFFFu)
 
@@ -124,18 +124,21 @@
 #define UVL_TP_WORD_MASK              (0xFFFFu << UVL_TP_WORD_SHIFT)
 #define UVL_TP_GROUP(g)               (1u << (g))
 
-/* RESULT and per-interval class codes */
+/* RESULT and per-interval class codes. Pass, intermittent and complete are
+   two bits away from every other code. The eight values not listed are never
+   driven, so read one as a broken log (a BIST fault). */
 #define UVL_RESULT_CODE_SHIFT     0
-#define UVL_RESULT_CODE_MASK      (0x7u << UVL_RESULT_CODE_SHIFT)
+#define UVL_RESULT_CODE_MASK      (0xFu << UVL_RESULT_CODE_SHIFT)
 #define UVL_RESULT_ERROR          (1u << 4)
-#define UVL_RESULT_NONE           0u
-#define UVL_RESULT_PASS           1u
-#define UVL_RESULT_INTERMITTENT   2u
-#define UVL_RESULT_FAIL           3u
-#define UVL_RESULT_BIST_FAULT     4u
-#define UVL_RESULT_ABORTED        5u
-#define UVL_RESULT_COMPLETE       6u
-#define UVL_RESULT_RUNNING        7u
+#define UVL_RESULT_NONE           0x0u
+#define UVL_RESULT_FAIL           0x1u
+#define UVL_RESULT_BIST_FAULT     0x2u
+#define UVL_RESULT_ABORTED        0x4u
+#define UVL_RESULT_RUNNING        0x7u
+#define UVL_RESULT_COMPLETE       0xBu
+#define UVL_RESULT_INTERMITTENT   0xDu
+#define UVL_RESULT_PASS           0xEu
+#define UVL_RESULT_CODE(v)        (((v) & UVL_RESULT_CODE_MASK) >> UVL_RESULT_CODE_SHIFT)
 
 /* CAUSE bits */
 #define UVL_CAUSE_MISMATCH           (1u << 0)
@@ -159,10 +162,12 @@
 #define UVL_CAUSE_ABORT_EARLY        (1u << 18)
 #define UVL_CAUSE_TEST_POINT         (1u << 19)
 #define UVL_CAUSE_RUN_STATUS         (1u << 20)
+#define UVL_CAUSE_RUN_RECORD         (1u << 21)
 
-/* CLASS_LO/HI: interval n in bits [4(n%8)+2 : 4(n%8)] */
+/* CLASS_LO/HI: interval n in bits [4(n%8)+3 : 4(n%8)], codes as RESULT */
 #define UVL_CLASS_SHIFT(n)        (4u * ((n) & 7u))
-#define UVL_CLASS_MASK(n)         (0x7u << UVL_CLASS_SHIFT(n))
+#define UVL_CLASS_MASK(n)         (0xFu << UVL_CLASS_SHIFT(n))
+#define UVL_CLASS_CODE(v, n)      (((v) & UVL_CLASS_MASK(n)) >> UVL_CLASS_SHIFT(n))
 /* RETRIES: interval n in bits [2n+1 : 2n] */
 #define UVL_RETRIES_SHIFT(n)      (2u * (n))
 #define UVL_RETRIES_MASK(n)       (0x3u << UVL_RETRIES_SHIFT(n))

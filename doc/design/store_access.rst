@@ -281,7 +281,7 @@ cycle, which is the same as the TAP request arriving one cycle later.
    * - owner
      - none
      - take on configuration write or ``START`` while unowned, ``RELEASE``
-   * - run lock
+   * - run pending (``run_pending_q``)
      - 0
      - set by an accepted ``START``, cleared once ``run_active`` or a running
        result is seen
@@ -289,18 +289,33 @@ cycle, which is the same as the TAP request arriving one cycle later.
      - 0
      - a TAP request that met an APB request, cleared when it is served
 
-The run is active while the run lock or ``seq_access_status.run_active`` is
-high, or while the guard's result reads running, which covers the cycles the
-guard takes to settle the result after the sequencer has ended the run. The
-lock covers the cycles between the accepted ``START`` and the sequencer's
-``run_active``, so no second ``START`` or configuration write can slip in,
-and ``STATUS.RUN_ACTIVE`` reads 1 from the accepted ``START`` on. The
-guard's ``log_t.safe_hold`` sets ``STATUS.RUN_ACTIVE`` and
-``STATUS.ISOLATED`` in its forced safe state but takes no part in the run
-lock. ``START``
-also needs ``guard_access_log.result`` to be 0 as the guard shows it in that
+The run lock is built from two views. The run itself (``run_in_progress``)
+lasts while the pending flag is set, while the guard's result reads running,
+or while ``seq_access_status.run_active`` is high with the result still 0.
+The pending flag covers the cycles between the accepted ``START`` and the
+sequencer's ``run_active``, so no second ``START`` or configuration write can
+slip in, and the running result covers the cycles the guard takes to settle
+the result after the sequencer has ended the run. The guard adds its own
+view, ``log_t.run_lock`` (high while its self-check counts after a run's end
+and in the safe state) and ``log_t.safe_hold``. The lock (``run_locked``) is
+the OR of all of them, so a sequencer whose report drops early, or a stuck
+bit in one of the two views, cannot open it while the other view still
+holds. It refuses configuration writes, ``TP_ENABLE`` among them, ``START``
+and ``RELEASE``, lets ``ABORT`` through as a pulse, and is what
+``STATUS.RUN_ACTIVE`` shows. For example, a sequencer that falls to idle in
+mid-run ends the run in the guard's view, so the result reads BIST fault and
+the sequencer's report is low, but a ``RUN`` write is still refused on
+``run_lock`` alone until the self-check decides.
+
+``LOG_CLEAR`` is the exception and waits only for the run itself
+(``run_clear_locked``). Under the guard's lock it is accepted, and the guard
+then clears only the diagnostic part of the log, so ``RESULT``, ``CAUSE`` and
+``STATUS.ERROR`` keep their values and ``START`` stays refused. ``START`` also
+needs ``guard_access_log.result`` to be 0 as the guard shows it in that
 cycle, so a ``START`` in the same cycle as the other side's ``LOG_CLEAR`` is
 refused. ``ABORT`` with no run active is accepted and sends no pulse.
+``STATUS.ISOLATED`` is the isolation unit's report ORed with
+``log_t.safe_hold``.
 ``CTRL`` written with 0 is accepted and does nothing, and a write with more
 than one of its 32 bits set is refused. Reserved bits of a configuration
 write are dropped, and the legality checks look at the fields only, so an
@@ -329,6 +344,9 @@ word (``CAUSE``, ``SIG_LO``, ``FIFO_POP``, the masks) have no struct.
 
 Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
 ``requester`` names the side whose ``START`` or ``ABORT`` was accepted.
+``RESULT`` and the ``CLASS`` nibbles are the log's 4-bit ``result_e`` codes
+as they are, so the register file decodes no code other than 0 (for
+``STATUS.START_BLOCKED`` and ``START``) and running (for the lock).
 ``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0. The ``MFG_*``
 registers drive ``access_xmask_mfg`` straight from their flops.
 
@@ -474,10 +492,18 @@ cases write each watchdog one below and exactly at its minimum, write
 ``TP_ENABLE`` with reserved bits set, under the run lock, from the side that
 does not own the block and from both sides in one cycle, and take ownership
 over a nonzero ``TP_ENABLE``, and random traffic reads ``TP_APPLIED`` against
-a random word. Its
-two-port bench sends APB and TAP requests in the same cycle and in
-consecutive cycles, so a TAP request waits behind APB, and its model serves
-the TAP one cycle later. Both start from random state, reset in mid-traffic
+a random word. The log model holds the guard's lock for up to 150 cycles
+after a quarter of the runs, with a BIST fault logged, and now and then moves
+on to the safe state until reset. Directed cases hold the guard's lock with
+the sequencer idle and the log clear, and write every configuration
+register, ``START``, ``RELEASE``, ``LOG_CLEAR`` and ``ABORT`` from APB and
+from the TAP port. APB repeats the configuration writes, ``RELEASE`` and
+``LOG_CLEAR`` with a BIST fault logged and in the safe state, and both sides
+repeat the configuration writes once the lock has dropped. Further cases
+read ``RESULT``, ``STATUS`` and both ``CLASS`` registers with each of the 16
+values of the 4-bit code. Its two-port bench sends APB and TAP requests in
+the same cycle and in consecutive cycles, so a TAP request waits behind APB,
+and its model serves the TAP one cycle later. Both start from random state, reset in mid-traffic
 and access in the first cycle after reset.
 
 ``dv/unit/tap`` drives ``uvl_access`` bit by bit from a JTAG driver with its
@@ -489,7 +515,10 @@ sides, the manufacturing and FIFO registers with the ``FIFO_POP`` ownership
 rule, ``OVERRUN`` with ``clk`` stopped, the poll rule with an access that
 completes between the capture and the update, ``tck`` stopped low in
 Update-DR for a write and for a ``START`` met by ``rst_n``, a request held
-through ``rst_n``, the two edges in Test-Logic-Reset after ``trst_n``,
+through ``rst_n``, the guard's lock against each configuration register,
+``START``, ``RELEASE``, ``LOG_CLEAR`` and ``ABORT`` from both sides, every
+defined ``RESULT`` and ``CLASS`` code against the code table, the two edges
+in Test-Logic-Reset after ``trst_n``,
 ``trst_n`` at rest and in mid-access at random delays, and ``tck`` at 40 MHz,
 250 MHz and 8 MHz. At 250 MHz an access takes more than the two idle
 cycles, so each scan that starts an access waits 100 ns, and the bench
