@@ -1091,7 +1091,7 @@ is served in the first cycle after the reset ends.
      - 0
      - [1:0] ``OWNER`` (0 none, 1 APB, 2 TAP), [2] ``RUN_ACTIVE``, [3]
        ``ISOLATED``, [7:4] ``INTERVAL``, [15:8] ``PATTERN``, [16] ``ERROR``,
-       [17] ``START_BLOCKED`` (``RESULT`` is not 0)
+       [17] ``START_BLOCKED`` (``RESULT`` is not 0, or ``ERROR`` is 1)
    * - 0x010
      - ``MODE``
      - RW
@@ -1318,7 +1318,7 @@ therefore never mix the two sides' settings.
      - refused
    * - ``START``
      - requester is the owner or the block is unowned, no run is active, and
-       ``RESULT`` is 0 (the log is clear)
+       ``RESULT`` is 0 and ``STATUS.ERROR`` is 0 (the log is clear)
      - refused
    * - ``ABORT``
      - from APB always, or from the TAP if it is the owner. With no run
@@ -1348,10 +1348,12 @@ ended and ``RESULT`` has left running (``STATUS.RUN_ACTIVE``). It also counts
 as active while the self-check of `Exit`_ counts towards the safe state after
 the end of a run whose partition is still clamped, and in that safe state
 until ``rst_n``. ``LOG_CLEAR`` is the exception there: it is accepted and
-clears only the diagnostic part of the log (see `Exit`_). ``START`` is refused while the log holds any
-result, so software reads and clears the log before each run, and a BIST
-fault logged outside a run blocks starts until it is cleared
-(``STATUS.START_BLOCKED``).
+clears only the diagnostic part of the log (see `Exit`_). ``START`` is
+refused while the log holds any result or the error, so software reads and
+clears the log before each run, and a BIST fault logged outside a run blocks
+starts until it is cleared (``STATUS.START_BLOCKED``). The error counts as
+well as the result because fail and none differ in one bit of their codes,
+and a fail must not be lost to a ``START`` behind one stuck bit.
 
 TAP
 ~~~

@@ -171,6 +171,16 @@ module uvl_access_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // START needs a clear log
+  // The error counts as well as the result, because fail and none differ in
+  // one bit, so a stuck result bit alone must not let a START overwrite a fail.
+  // Only the result and error bits of the log are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic log_blocks_start(input log_t log);
+    return (log.result != RESULT_NONE) || log.error;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Manufacturing mask and override words
   function automatic logic is_mfg_mask(input logic [WordAddrW-1:0] word);
     return (word >= MaskWordFirst) && (word < MaskWordFirst + WordAddrW'(MaskWords));
@@ -291,7 +301,7 @@ module uvl_access_regs
     status_reg.interval      = views.status.interval;
     status_reg.pattern       = views.status.pattern;
     status_reg.error         = views.log.error;
-    status_reg.start_blocked = views.log.result != RESULT_NONE;
+    status_reg.start_blocked = log_blocks_start(views.log);
 
     mode_reg                 = '0;
     mode_reg.mode            = state.cfg.len.mode;
@@ -632,7 +642,7 @@ module uvl_access_regs
       if ((req_wdata & (req_wdata - 1'b1)) != '0) begin
         rsp_error = 1'b1;
       end else if (ctrl_reg.start) begin
-        if (may_own && !run_active && (guard_access_log.result == RESULT_NONE)) begin
+        if (may_own && !run_active && !log_blocks_start(guard_access_log)) begin
           state_served.cfg         = settings_base.cfg;
           state_served.tp          = settings_base.tp;
           state_served.cfg_inv     = ~settings_base.cfg.len;

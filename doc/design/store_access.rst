@@ -347,7 +347,9 @@ Commands leave through ``access_unit_cmd`` as registered one-cycle pulses.
 ``RESULT`` and the ``CLASS`` nibbles are the log's 4-bit ``result_e`` codes
 as they are, so the register file decodes no code other than 0 (for
 ``STATUS.START_BLOCKED`` and ``START``) and running (for the lock).
-``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0. The ``MFG_*``
+``STATUS.START_BLOCKED`` is 1 while ``RESULT`` is not 0 or the log's error
+is set, so a stuck result bit that turns a fail into none still blocks a
+``START`` that would overwrite it. The ``MFG_*``
 registers drive ``access_xmask_mfg`` straight from their flops.
 
 Diagnostic views

@@ -108,7 +108,7 @@ module uvl_access_check
 
   a_start_needs_clear_log :
   assert property (@(posedge clk) disable iff (!rst_n) access_unit_cmd.start |-> $past(
-      guard_access_log.result == RESULT_NONE
+      guard_access_log.result == RESULT_NONE && !guard_access_log.error
   ));
 
   a_start_outside_run :

@@ -997,8 +997,8 @@ module tb_tap;
     expect_owner("after the guard lock", 0);
   endtask
 
-  // RESULT and CLASS show the log's codes, and STATUS.START_BLOCKED and the
-  // START refusal follow any code but 0
+  // RESULT and CLASS show the log's codes. ERROR is held throughout, so
+  // STATUS.START_BLOCKED and the START refusal hold for every code, 0 included
   task automatic case_result_codes();
     result_e           codes  [8];
     logic        [4:0] words  [8];
@@ -1029,11 +1029,9 @@ module tb_tap;
       tap_expect($sformatf("TAP RESULT code %0d", i), 1'b0, AddrResult, '0, 1'b0, 32'(words[i]));
       apb_expect($sformatf("APB RESULT code %0d", i), 1'b0, AddrResult, '0, 1'b0, 32'(words[i]));
       tap_expect($sformatf("TAP STATUS code %0d", i), 1'b0, AddrStatus, '0, 1'b0,
-                 (i == 0) ? 32'h0001_0000 : (i == 4) ? 32'h0003_0004 : 32'h0003_0000);
-      if (i != 0) begin
-        tap_expect($sformatf("TAP START with code %0d", i), 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
-        apb_expect($sformatf("APB START with code %0d", i), 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
-      end
+                 (i == 4) ? 32'h0003_0004 : 32'h0003_0000);
+      tap_expect($sformatf("TAP START with code %0d", i), 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
+      apb_expect($sformatf("APB START with code %0d", i), 1'b1, AddrCtrl, CtrlStart, 1'b1, 0);
     end
     // Intervals 0 to 7 hold none, fail, BIST fault, aborted, running,
     // complete, intermittent and pass, intervals 8 to 15 the same with pass
