@@ -44,82 +44,94 @@ module uvl_guard
 );
 
   // Compare
-  logic                  compare_valid_q1;
-  logic [INTERVAL_W-1:0] compare_interval_q1;
-  logic [    MISR_W-1:0] compare_signature_q1;
-  logic                  compare_valid_q2;
-  logic [INTERVAL_W-1:0] compare_interval_q2;
-  logic                  compare_rail_a_pass_q2;
-  logic                  compare_rail_b_fail_q2;
-  logic                  compare_diag_q2;
-  logic                  compare_no_table_q2;
+  logic                     compare_valid_q1;
+  logic    [INTERVAL_W-1:0] compare_interval_q1;
+  logic    [    MISR_W-1:0] compare_signature_q1;
+  logic                     compare_valid_q2;
+  logic    [INTERVAL_W-1:0] compare_interval_q2;
+  logic                     compare_rail_a_pass_q2;
+  logic                     compare_rail_b_fail_q2;
+  logic                     compare_diag_q2;
+  logic                     compare_no_table_q2;
 
   // Watchdogs
-  logic                  watchdog_qch_expired_q;
-  logic                  watchdog_otp_expired_q;
-  logic                  watchdog_ack_expired_q;
-  logic                  watchdog_progress_expired_q;
-  logic                  watchdog_qch_expired_inv_q;
-  logic                  watchdog_otp_expired_inv_q;
-  logic                  watchdog_ack_expired_inv_q;
-  logic                  watchdog_progress_expired_inv_q;
+  logic                     watchdog_qch_expired_q;
+  logic                     watchdog_otp_expired_q;
+  logic                     watchdog_ack_expired_q;
+  logic                     watchdog_progress_expired_q;
+  logic                     watchdog_qch_expired_inv_q;
+  logic                     watchdog_otp_expired_inv_q;
+  logic                     watchdog_ack_expired_inv_q;
+  logic                     watchdog_progress_expired_inv_q;
 
   // Health
-  logic                  health_onehot_error_q;
-  logic                  health_prpg_parity_error_q;
-  logic                  health_misr_parity_error_q;
-  logic                  health_phase_error_q;
-  logic                  health_otp_uncorrectable_q;
-  logic                  health_otp_bad_header_q;
-  logic                  health_record_index_error_q;
-  logic                  health_test_point_error_q;
-  logic                  health_run_status_error_q;
-  logic                  health_onehot_error_inv_q;
-  logic                  health_prpg_parity_error_inv_q;
-  logic                  health_misr_parity_error_inv_q;
-  logic                  health_phase_error_inv_q;
-  logic                  health_otp_uncorrectable_inv_q;
-  logic                  health_otp_bad_header_inv_q;
-  logic                  health_record_index_error_inv_q;
-  logic                  health_test_point_error_inv_q;
-  logic                  health_run_status_error_inv_q;
+  logic                     health_onehot_error_q;
+  logic                     health_prpg_parity_error_q;
+  logic                     health_misr_parity_error_q;
+  logic                     health_phase_error_q;
+  logic                     health_otp_uncorrectable_q;
+  logic                     health_otp_bad_header_q;
+  logic                     health_record_index_error_q;
+  logic                     health_test_point_error_q;
+  logic                     health_run_status_error_q;
+  logic                     health_idle_error_q;
+  logic                     health_onehot_error_inv_q;
+  logic                     health_prpg_parity_error_inv_q;
+  logic                     health_misr_parity_error_inv_q;
+  logic                     health_phase_error_inv_q;
+  logic                     health_otp_uncorrectable_inv_q;
+  logic                     health_otp_bad_header_inv_q;
+  logic                     health_record_index_error_inv_q;
+  logic                     health_test_point_error_inv_q;
+  logic                     health_run_status_error_inv_q;
+  logic                     health_idle_error_inv_q;
 
   // Counts
-  logic                  count_error_q;
-  logic                  count_index_error_q;
-  logic                  count_config_error_q;
-  logic                  count_error_inv_q;
-  logic                  count_index_error_inv_q;
-  logic                  count_config_error_inv_q;
-  logic                  count_toggle_error_q;
-  logic                  count_toggle_error_inv_q;
-  logic                  count_train_error_q;
-  logic                  count_train_error_inv_q;
-  logic                  count_flush_seen_q;
-  logic                  count_retry_wait_q;
-  logic                  count_retry_pending_q;
-  logic                  count_tp_commit_edge;
+  logic                     count_error_q;
+  logic                     count_index_error_q;
+  logic                     count_config_error_q;
+  logic                     count_error_inv_q;
+  logic                     count_index_error_inv_q;
+  logic                     count_config_error_inv_q;
+  logic                     count_toggle_error_q;
+  logic                     count_toggle_error_inv_q;
+  logic                     count_train_error_q;
+  logic                     count_train_error_inv_q;
+  logic                     count_flush_seen_q;
+  logic                     count_retry_wait_q;
+  logic                     count_retry_pending_q;
+  logic                     count_tp_commit_edge;
 
   // Run state
-  logic                  log_run_start;
-  logic                  log_in_run;
-  logic                  log_run_end;
-  logic                  log_exit_run_q;
-  logic                  log_stop_q;
-  logic                  log_retry_q;
-  logic [INTERVAL_W-1:0] log_retry_interval_q;
-  logic                  log_qch_timeout_q;
-  logic [   CAUSE_W-1:0] log_cause_new;
-  logic [   CAUSE_W-1:0] log_cause_q;
-  logic                  log_mode_bist;
+  logic                     log_run_start;
+  logic                     log_in_run;
+  logic                     log_run_end;
+  logic                     log_run_stale;
+  logic                     log_exit_run_q;
+  logic                     log_stop_q;
+  logic                     log_retry_q;
+  logic    [INTERVAL_W-1:0] log_retry_interval_q;
+  logic                     log_qch_timeout_q;
+  logic    [   CAUSE_W-1:0] log_cause_new;
+  logic    [   CAUSE_W-1:0] log_cause_q;
+  logic                     log_mode_bist;
+  logic                     log_record_q;
+  result_e                  log_result_class;
 
   // Second copy
-  logic                  shadow_compare_fail;
-  logic [   CAUSE_W-1:0] shadow_cause_inv_q;
-  logic                  shadow_split_q;
+  logic                     shadow_compare_fail;
+  logic    [   CAUSE_W-1:0] shadow_cause_inv_q;
+  logic                     shadow_split_q;
+  logic                     shadow_record_inv_q;
+  logic    [           2:0] shadow_result_low;
+  logic                     shadow_record_error_q;
+  logic                     shadow_record_error_inv_q;
 
-  logic [   CAUSE_W-1:0] check_cause;
-  logic [   CAUSE_W-1:0] check_cause_inv;
+  // Backstop
+  logic                     backstop_run_lock_q;
+
+  logic    [   CAUSE_W-1:0] check_cause;
+  logic    [   CAUSE_W-1:0] check_cause_inv;
 
   uvl_guard_compare u_compare (
       .clk                   (clk),
@@ -180,6 +192,7 @@ module uvl_guard
       .access_unit_tp                 (access_unit_tp),
       .tp_en                          (tp_en),
       .tp_mode                        (tp_mode),
+      .log_result_class               (log_result_class),
       .health_onehot_error_q          (health_onehot_error_q),
       .health_prpg_parity_error_q     (health_prpg_parity_error_q),
       .health_misr_parity_error_q     (health_misr_parity_error_q),
@@ -189,6 +202,7 @@ module uvl_guard
       .health_record_index_error_q    (health_record_index_error_q),
       .health_test_point_error_q      (health_test_point_error_q),
       .health_run_status_error_q      (health_run_status_error_q),
+      .health_idle_error_q            (health_idle_error_q),
       .health_onehot_error_inv_q      (health_onehot_error_inv_q),
       .health_prpg_parity_error_inv_q (health_prpg_parity_error_inv_q),
       .health_misr_parity_error_inv_q (health_misr_parity_error_inv_q),
@@ -197,7 +211,8 @@ module uvl_guard
       .health_otp_bad_header_inv_q    (health_otp_bad_header_inv_q),
       .health_record_index_error_inv_q(health_record_index_error_inv_q),
       .health_test_point_error_inv_q  (health_test_point_error_inv_q),
-      .health_run_status_error_inv_q  (health_run_status_error_inv_q)
+      .health_run_status_error_inv_q  (health_run_status_error_inv_q),
+      .health_idle_error_inv_q        (health_idle_error_inv_q)
   );
 
   uvl_guard_count u_count (
@@ -252,11 +267,12 @@ module uvl_guard
     check_cause[CAUSE_CLKB_PHASE]        = health_phase_error_q;
     check_cause[CAUSE_TEST_POINT]        = health_test_point_error_q;
     check_cause[CAUSE_RUN_STATUS]        = health_run_status_error_q;
+    check_cause[CAUSE_RUN_RECORD]        = shadow_record_error_q | health_idle_error_q;
   end
 
   // Complemented copies, low for a cause
-  // Causes 10, 14 and 15 have two checks each, so their copies are the AND of
-  // both complements.
+  // Causes 10, 14, 15 and 21 have two checks each, so their copies are the
+  // AND of both complements.
   always_comb begin
     check_cause_inv = '1;
     check_cause_inv[CAUSE_TIMEOUT_QCH] = watchdog_qch_expired_inv_q;
@@ -274,6 +290,7 @@ module uvl_guard
     check_cause_inv[CAUSE_CLKB_PHASE] = health_phase_error_inv_q;
     check_cause_inv[CAUSE_TEST_POINT] = health_test_point_error_inv_q;
     check_cause_inv[CAUSE_RUN_STATUS] = health_run_status_error_inv_q;
+    check_cause_inv[CAUSE_RUN_RECORD] = shadow_record_error_inv_q & health_idle_error_inv_q;
   end
 
   // Safe state
@@ -322,10 +339,15 @@ module uvl_guard
       .shadow_compare_fail   (shadow_compare_fail),
       .shadow_cause_inv_q    (shadow_cause_inv_q),
       .shadow_split_q        (shadow_split_q),
+      .shadow_record_inv_q   (shadow_record_inv_q),
+      .shadow_result_low     (shadow_result_low),
       .backstop_log_safe     (guard_isol_force.force_safe),
+      .backstop_run_lock_q   (backstop_run_lock_q),
+      .health_idle_error_q   (health_idle_error_q),
       .log_run_start         (log_run_start),
       .log_in_run            (log_in_run),
       .log_run_end           (log_run_end),
+      .log_run_stale         (log_run_stale),
       .log_exit_run_q        (log_exit_run_q),
       .log_stop_q            (log_stop_q),
       .log_retry_q           (log_retry_q),
@@ -334,6 +356,8 @@ module uvl_guard
       .log_cause_new         (log_cause_new),
       .log_cause_q           (log_cause_q),
       .log_mode_bist         (log_mode_bist),
+      .log_record_q          (log_record_q),
+      .log_result_class      (log_result_class),
       .guard_seq_ctrl        (guard_seq_ctrl),
       .guard_diag_ctrl       (guard_diag_ctrl),
       .guard_access_log      (guard_access_log),
@@ -342,35 +366,46 @@ module uvl_guard
   );
 
   uvl_guard_shadow u_shadow (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .access_guard_cfg_inv  (access_guard_cfg_inv),
-      .access_unit_cmd       (access_log_cmd),
-      .misr_guard_sig        (misr_guard_sig),
-      .compare_rail_b_fail_q2(compare_rail_b_fail_q2),
-      .check_cause_inv       (check_safe_cause_inv),
-      .check_cause           (check_safe_cause),
-      .compare_valid_q1      (compare_valid_q1),
-      .compare_valid_q2      (compare_valid_q2),
-      .log_cause_new         (log_cause_new),
-      .log_cause_q           (log_cause_q),
-      .log_mode_bist         (log_mode_bist),
-      .shadow_compare_fail   (shadow_compare_fail),
-      .shadow_cause_inv_q    (shadow_cause_inv_q),
-      .shadow_split_q        (shadow_split_q)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .access_guard_cfg_inv     (access_guard_cfg_inv),
+      .access_unit_cmd          (access_log_cmd),
+      .misr_guard_sig           (misr_guard_sig),
+      .seq_guard_events         (seq_guard_events),
+      .compare_rail_b_fail_q2   (compare_rail_b_fail_q2),
+      .check_cause_inv          (check_safe_cause_inv),
+      .check_cause              (check_safe_cause),
+      .compare_valid_q1         (compare_valid_q1),
+      .compare_valid_q2         (compare_valid_q2),
+      .log_cause_new            (log_cause_new),
+      .log_cause_q              (log_cause_q),
+      .log_mode_bist            (log_mode_bist),
+      .log_run_stale            (log_run_stale),
+      .backstop_log_safe        (guard_isol_force.force_safe),
+      .log_record_q             (log_record_q),
+      .log_result_class         (log_result_class),
+      .health_idle_error_inv_q  (health_idle_error_inv_q),
+      .shadow_compare_fail      (shadow_compare_fail),
+      .shadow_cause_inv_q       (shadow_cause_inv_q),
+      .shadow_split_q           (shadow_split_q),
+      .shadow_record_inv_q      (shadow_record_inv_q),
+      .shadow_result_low        (shadow_result_low),
+      .shadow_record_error_q    (shadow_record_error_q),
+      .shadow_record_error_inv_q(shadow_record_error_inv_q)
   );
 
   uvl_guard_backstop u_backstop (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .isol_guard_status(isol_guard_status),
-      .log_run_start    (log_run_start),
-      .log_in_run       (log_in_run),
-      .log_run_end      (log_run_end),
-      .log_exit_run_q   (log_exit_run_q),
-      .log_qch_timeout_q(log_qch_timeout_q),
-      .backstop_armed   (backstop_armed),
-      .guard_isol_force (guard_isol_force)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .isol_guard_status  (isol_guard_status),
+      .log_run_start      (log_run_start),
+      .log_in_run         (log_in_run),
+      .log_run_end        (log_run_end),
+      .log_exit_run_q     (log_exit_run_q),
+      .log_qch_timeout_q  (log_qch_timeout_q),
+      .backstop_armed     (backstop_armed),
+      .backstop_run_lock_q(backstop_run_lock_q),
+      .guard_isol_force   (guard_isol_force)
   );
 
 endmodule

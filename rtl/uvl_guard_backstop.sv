@@ -8,7 +8,8 @@
 // counts as well, because a sequencer with a broken state can drop its run
 // flag without ever ordering the exit. A Q-channel timeout counts only while
 // the entry's answer wait is in force, because the one of a cancel's wake wait
-// ends the run without clamp or handoff.
+// ends the run without clamp or handoff. The register file holds its run lock
+// while we count and in the safe state.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -27,6 +28,7 @@ module uvl_guard_backstop
     input logic log_qch_timeout_q,
 
     output logic        backstop_armed,
+    output logic        backstop_run_lock_q,
     output guard_isol_t guard_isol_force
 );
 
@@ -119,6 +121,18 @@ module uvl_guard_backstop
       backstop_force_q <= 1'b0;
     end else if (backstop_armed && backstop_count_q == BACKSTOP_LAST) begin
       backstop_force_q <= 1'b1;
+    end
+  end
+
+  // Run lock through the count and the safe state
+  // The arm rises with the run end in the log, one edge before RESULT leaves
+  // running, so the registered lock takes over from the running code at the
+  // same edge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backstop_run_lock_q <= 1'b0;
+    end else begin
+      backstop_run_lock_q <= backstop_armed || backstop_force_q;
     end
   end
 

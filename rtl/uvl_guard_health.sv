@@ -1,5 +1,5 @@
-// State encoding, parity, clock phase, OTP error, test-point and run status
-// checks
+// State encoding, parity, clock phase, OTP error, test-point, run status and
+// idle running checks
 //
 // We register the inputs once and check them in the next stage, so each error
 // flop sees a short cone. The commit edge from uvl_guard_count is the
@@ -7,6 +7,8 @@
 // has a complemented twin for the second error rail, and the checks run in a
 // run and outside it, since a broken state machine, a lost clk_b phase, a test
 // point left enabled or a stuck run status matters in functional operation too.
+// The idle check counts cycles in which the log would show running while the
+// sequencer and the isolation unit are both idle.
 module uvl_guard_health
   import uvl_pkg::*;
 (
@@ -32,6 +34,7 @@ module uvl_guard_health
     input logic         [TP_GROUPS-1:0] access_unit_tp,
     input logic         [TP_GROUPS-1:0] tp_en,
     input logic                         tp_mode,
+    input result_e                      log_result_class,
 
     output logic health_onehot_error_q,
     output logic health_prpg_parity_error_q,
@@ -42,6 +45,7 @@ module uvl_guard_health
     output logic health_record_index_error_q,
     output logic health_test_point_error_q,
     output logic health_run_status_error_q,
+    output logic health_idle_error_q,
     output logic health_onehot_error_inv_q,
     output logic health_prpg_parity_error_inv_q,
     output logic health_misr_parity_error_inv_q,
@@ -50,7 +54,8 @@ module uvl_guard_health
     output logic health_otp_bad_header_inv_q,
     output logic health_record_index_error_inv_q,
     output logic health_test_point_error_inv_q,
-    output logic health_run_status_error_inv_q
+    output logic health_run_status_error_inv_q,
+    output logic health_idle_error_inv_q
 );
 
   // Registered inputs
@@ -215,6 +220,20 @@ module uvl_guard_health
                               && !(count_tp_commit_edge || health_tp_exit_edge
                                    || health_tp_safe_edge);
 
+  // A change at a wrong edge is seen once, so its cause holds until rst_n
+  logic health_tp_change_held_q;
+  logic health_tp_change_held_inv_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_tp_change_held_q     <= 1'b0;
+      health_tp_change_held_inv_q <= 1'b1;
+    end else begin
+      health_tp_change_held_q     <= health_tp_change_held_q || health_tp_change_bad;
+      health_tp_change_held_inv_q <= health_tp_change_held_inv_q && !health_tp_change_bad;
+    end
+  end
+
   // Test-point mode
   // uvl_occ loads tp_mode from the same next state as its state register, so
   // the two agree in every cycle, in a run or not. The safe state takes both
@@ -228,9 +247,9 @@ module uvl_guard_health
       health_test_point_error_inv_q <= 1'b1;
     end else begin
       health_test_point_error_q <= health_tp_mismatch || health_tp_outside || health_tp_mode_error
-          || health_tp_change_bad;
+          || health_tp_change_bad || health_tp_change_held_q;
       health_test_point_error_inv_q <= !(health_tp_mismatch || health_tp_outside
-          || health_tp_mode_error || health_tp_change_bad);
+          || health_tp_mode_error || health_tp_change_bad) && health_tp_change_held_inv_q;
     end
   end
 
@@ -264,6 +283,42 @@ module uvl_guard_health
     end else begin
       health_run_status_error_q     <= health_run_status_error_q || health_run_status_bad;
       health_run_status_error_inv_q <= health_run_status_error_inv_q && !health_run_status_bad;
+    end
+  end
+
+  // Running while idle
+  // A run ends in the log within a few cycles of both units going idle. If
+  // the log still shows running after GUARD_IDLE_CYCLES such cycles in a row,
+  // its run tracking is broken, and the flag takes RESULT out of running in
+  // uvl_guard_shadow. It holds until rst_n, like the run status check.
+  localparam int unsigned IdleCountW = $clog2(GUARD_IDLE_CYCLES);
+  localparam logic [IdleCountW-1:0] IdleCountLast = IdleCountW'(GUARD_IDLE_CYCLES - 1);
+
+  logic                  health_idle_running;
+  logic                  health_idle_bad;
+  logic [IdleCountW-1:0] health_idle_count_q;
+
+  assign health_idle_running = (log_result_class == RESULT_RUNNING)
+                             && (seq_guard_state == SEQ_IDLE) && (isol_guard_state == ISOL_IDLE);
+  assign health_idle_bad = health_idle_running && (health_idle_count_q == IdleCountLast);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_idle_count_q <= '0;
+    end else if (!health_idle_running) begin
+      health_idle_count_q <= '0;
+    end else if (health_idle_count_q != IdleCountLast) begin
+      health_idle_count_q <= health_idle_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      health_idle_error_q     <= 1'b0;
+      health_idle_error_inv_q <= 1'b1;
+    end else begin
+      health_idle_error_q     <= health_idle_error_q || health_idle_bad;
+      health_idle_error_inv_q <= health_idle_error_inv_q && !health_idle_bad;
     end
   end
 

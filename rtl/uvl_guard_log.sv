@@ -7,7 +7,9 @@
 // complementary or copies that split are a rails fault, so a stuck node turns
 // a mismatch or a BIST fault into a BIST fault and never into a pass. A cause
 // in a run holds exit_run to the run's end, and a final fail with DIAG_EN is
-// re-run once through the retry order with its compares ignored.
+// re-run once through the retry order with its compares ignored. RESULT shows
+// a pass, intermittent or complete code only while both forms of the run
+// record are set, our own here and the complemented one in uvl_guard_shadow.
 module uvl_guard_log
   import uvl_pkg::*;
 (
@@ -44,20 +46,27 @@ module uvl_guard_log
     input logic               shadow_compare_fail,
     input logic [CAUSE_W-1:0] shadow_cause_inv_q,
     input logic               shadow_split_q,
+    input logic               shadow_record_inv_q,
+    input logic [        2:0] shadow_result_low,
     input logic               backstop_log_safe,
+    input logic               backstop_run_lock_q,
+    input logic               health_idle_error_q,
 
     // Run state for the counts and the backstop
-    output logic                  log_run_start,
-    output logic                  log_in_run,
-    output logic                  log_run_end,
-    output logic                  log_exit_run_q,
-    output logic                  log_stop_q,
-    output logic                  log_retry_q,
-    output logic [INTERVAL_W-1:0] log_retry_interval_q,
-    output logic                  log_qch_timeout_q,
-    output logic [   CAUSE_W-1:0] log_cause_new,
-    output logic [   CAUSE_W-1:0] log_cause_q,
-    output logic                  log_mode_bist,
+    output logic                     log_run_start,
+    output logic                     log_in_run,
+    output logic                     log_run_end,
+    output logic                     log_run_stale,
+    output logic                     log_exit_run_q,
+    output logic                     log_stop_q,
+    output logic                     log_retry_q,
+    output logic    [INTERVAL_W-1:0] log_retry_interval_q,
+    output logic                     log_qch_timeout_q,
+    output logic    [   CAUSE_W-1:0] log_cause_new,
+    output logic    [   CAUSE_W-1:0] log_cause_q,
+    output logic                     log_mode_bist,
+    output logic                     log_record_q,
+    output result_e                  log_result_class,
 
     output guard_seq_t  guard_seq_ctrl,
     output guard_diag_t guard_diag_ctrl,
@@ -85,7 +94,6 @@ module uvl_guard_log
   mode_e                                        log_mode_q;
   logic                                         log_isol_busy_seen_q;
   logic    [        RELEASE_W-1:0]              log_release_count_q;
-  logic                                         log_run_stale;
   logic                                         log_isol_finished;
   logic                                         log_started_q;
 
@@ -129,7 +137,7 @@ module uvl_guard_log
   logic                                         log_clear;
   logic                                         log_clear_stuck_q;
   logic    [          CAUSE_W-1:0]              log_cause_view;
-  logic    [NUM_INTERVALS_MAX-1:0][        2:0] log_class_q;
+  result_e [NUM_INTERVALS_MAX-1:0]              log_class_q;
   logic    [NUM_INTERVALS_MAX-1:0][RETRY_W-1:0] log_retries_q;
   logic    [           MISR_W-1:0]              log_signature_q;
   logic                                         log_logged_q;
@@ -137,6 +145,8 @@ module uvl_guard_log
   logic                                         log_any_intermittent_q;
   logic                                         log_err_p_q;
   logic                                         log_err_n_q;
+  logic                                         log_record_start_q;
+  logic                                         log_result_good;
   result_e                                      log_result;
 
   // Registered status
@@ -524,30 +534,64 @@ module uvl_guard_log
   // Run result, worst class first
   always_comb begin
     if (log_running_q) begin
-      log_result = RESULT_RUNNING;
+      log_result_class = RESULT_RUNNING;
     end else if (!log_logged_q) begin
-      log_result = RESULT_NONE;
+      log_result_class = RESULT_NONE;
     end else if ((log_cause_view & CAUSE_ABORTED_MASK) != '0) begin
-      log_result = RESULT_ABORTED;
+      log_result_class = RESULT_ABORTED;
     end else if ((log_cause_view & CAUSE_BIST_MASK) != '0) begin
-      log_result = RESULT_BIST_FAULT;
+      log_result_class = RESULT_BIST_FAULT;
     end else if (log_any_fail_q) begin
-      log_result = RESULT_FAIL;
+      log_result_class = RESULT_FAIL;
     end else if (log_any_intermittent_q) begin
-      log_result = RESULT_INTERMITTENT;
+      log_result_class = RESULT_INTERMITTENT;
     end else if (log_mode_q == MODE_MFG) begin
-      log_result = RESULT_COMPLETE;
+      log_result_class = RESULT_COMPLETE;
     end else begin
-      log_result = RESULT_PASS;
+      log_result_class = RESULT_PASS;
     end
   end
 
-  assign guard_access_log.result           = log_result;
-  assign guard_access_log.cause            = log_cause_view;
-  assign guard_access_log.interval_class   = log_class_q;
+  // Run record, first form
+  // The record is set at the edge at which RESULT leaves running, and only for
+  // a run whose START this form has seen. The second form in uvl_guard_shadow
+  // follows the run with flops of its own, so a stuck running or ending flop
+  // here sets at most this form, and the two then disagree (cause 21).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_record_start_q <= 1'b0;
+      log_record_q       <= 1'b0;
+    end else if (log_run_start) begin
+      log_record_start_q <= 1'b1;
+      log_record_q       <= 1'b0;
+    end else if (log_record_start_q && log_ending_q) begin
+      log_record_start_q <= 1'b0;
+      log_record_q       <= 1'b1;
+    end else if (log_clear) begin
+      log_record_q <= 1'b0;
+    end
+  end
+
+  // Only bit 3 of the code is built here. A good code has bit 3 set and two
+  // of bits [2:0], which uvl_guard_shadow gates with its own AND of the two
+  // forms, so neither one stuck net of that gating nor one stuck result bit
+  // towards the register file makes a good code from any other class.
+  assign log_result_good = log_result_class[3] && log_record_q && !shadow_record_inv_q;
+  assign log_result = result_e'({log_result_good, shadow_result_low});
+
+  assign guard_access_log.result = log_result;
+  assign guard_access_log.cause = log_cause_view;
+  assign guard_access_log.interval_class = log_class_q;
   assign guard_access_log.interval_retries = log_retries_q;
-  assign guard_access_log.signature        = log_signature_q;
-  assign guard_access_log.error            = log_err_p_q | !log_err_n_q;
-  assign guard_access_log.safe_hold        = backstop_log_safe & log_started_q;
+  assign guard_access_log.signature = log_signature_q;
+  assign guard_access_log.error = log_err_p_q | !log_err_n_q;
+  assign guard_access_log.safe_hold = backstop_log_safe & log_started_q;
+
+  // Run lock of the register file, on our own flops
+  // The backstop's term holds from the run end through the count and the safe
+  // state. Our running flag repeats RESULT's running code ahead of the output
+  // bits, so a stuck RESULT bit cannot open the lock in a run, and it stops
+  // where the idle check has taken RESULT out of running.
+  assign guard_access_log.run_lock = backstop_run_lock_q | (log_running_q & !health_idle_error_q);
 
 endmodule

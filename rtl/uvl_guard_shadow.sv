@@ -20,6 +20,7 @@ module uvl_guard_shadow
     input cfg_len_t    access_guard_cfg_inv,
     input cmd_t        access_unit_cmd,
     input misr_guard_t misr_guard_sig,
+    input seq_guard_t  seq_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Tree B root and the complemented check flops
@@ -34,9 +35,20 @@ module uvl_guard_shadow
     input logic [CAUSE_W-1:0] log_cause_q,
     input logic               log_mode_bist,
 
+    // Run end and the log's form of the run record
+    input logic    log_run_stale,
+    input logic    backstop_log_safe,
+    input logic    log_record_q,
+    input result_e log_result_class,
+    input logic    health_idle_error_inv_q,
+
     output logic               shadow_compare_fail,
     output logic [CAUSE_W-1:0] shadow_cause_inv_q,
-    output logic               shadow_split_q
+    output logic               shadow_split_q,
+    output logic               shadow_record_inv_q,
+    output logic [        2:0] shadow_result_low,
+    output logic               shadow_record_error_q,
+    output logic               shadow_record_error_inv_q
 );
 
   // Compare valid, low for a compare
@@ -54,6 +66,17 @@ module uvl_guard_shadow
   logic               shadow_cause_split;
   logic               shadow_valid_split;
   logic               shadow_mode_split;
+
+  // Run tracking and record, complemented
+  logic               shadow_run_idle_q;
+  logic               shadow_running_inv_q;
+  logic               shadow_run_seen_inv_q;
+  logic               shadow_ending_inv_q;
+  logic               shadow_in_run;
+  logic               shadow_run_end;
+  logic               shadow_record_start_inv_q;
+  logic               shadow_record_split;
+  logic               shadow_result_good;
 
   // Compare valid
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,6 +139,92 @@ module uvl_guard_shadow
     end else begin
       shadow_split_q <= shadow_check_split || shadow_cause_split || shadow_valid_split
                      || shadow_mode_split;
+    end
+  end
+
+  // Run tracking
+  // The same rules as the log's, on our own registered run_active and our own
+  // flops, so the run ends here at the same edge in a healthy block. The
+  // progress timeout comes from the complemented check flop.
+  assign shadow_in_run = !shadow_running_inv_q && shadow_ending_inv_q;
+  assign shadow_run_end = shadow_in_run
+                        && ((!shadow_run_seen_inv_q && shadow_run_idle_q)
+                            || (shadow_run_seen_inv_q && !check_cause_inv[CAUSE_TIMEOUT_PROGRESS])
+                            || log_run_stale || backstop_log_safe);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_run_idle_q <= 1'b1;
+    end else begin
+      shadow_run_idle_q <= !seq_guard_events.run_active;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_running_inv_q  <= 1'b1;
+      shadow_run_seen_inv_q <= 1'b1;
+      shadow_ending_inv_q   <= 1'b1;
+    end else if (access_unit_cmd.start) begin
+      shadow_running_inv_q  <= 1'b0;
+      shadow_run_seen_inv_q <= 1'b1;
+      shadow_ending_inv_q   <= 1'b1;
+    end else if (!shadow_ending_inv_q) begin
+      shadow_running_inv_q  <= 1'b1;
+      shadow_run_seen_inv_q <= 1'b1;
+      shadow_ending_inv_q   <= 1'b1;
+    end else begin
+      if (!shadow_running_inv_q && !shadow_run_idle_q) begin
+        shadow_run_seen_inv_q <= 1'b0;
+      end
+      if (shadow_run_end) begin
+        shadow_ending_inv_q <= 1'b0;
+      end
+    end
+  end
+
+  // Run record, second form, low when set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_record_start_inv_q <= 1'b1;
+      shadow_record_inv_q       <= 1'b1;
+    end else if (access_unit_cmd.start) begin
+      shadow_record_start_inv_q <= 1'b0;
+      shadow_record_inv_q       <= 1'b1;
+    end else if (!shadow_record_start_inv_q && !shadow_ending_inv_q) begin
+      shadow_record_start_inv_q <= 1'b1;
+      shadow_record_inv_q       <= 1'b0;
+    end else if (shadow_clear) begin
+      shadow_record_inv_q <= 1'b1;
+    end
+  end
+
+  // Forms that disagree are cause 21, held until rst_n
+  assign shadow_record_split = log_record_q == shadow_record_inv_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_record_error_q     <= 1'b0;
+      shadow_record_error_inv_q <= 1'b1;
+    end else begin
+      shadow_record_error_q     <= shadow_record_error_q || shadow_record_split;
+      shadow_record_error_inv_q <= shadow_record_error_inv_q && !shadow_record_split;
+    end
+  end
+
+  // Bits [2:0] of RESULT
+  // A good class shows its own bits only with both forms set, and BIST fault
+  // otherwise. The idle check turns a running code into BIST fault here,
+  // apart from the log's running and ending flops, which it checks.
+  assign shadow_result_good = log_result_class[3] && !shadow_record_inv_q && log_record_q;
+
+  always_comb begin
+    if (!health_idle_error_inv_q && (log_result_class == RESULT_RUNNING)) begin
+      shadow_result_low = RESULT_BIST_FAULT[2:0];
+    end else if (log_result_class[3] && !shadow_result_good) begin
+      shadow_result_low = RESULT_BIST_FAULT[2:0];
+    end else begin
+      shadow_result_low = log_result_class[2:0];
     end
   end
 

@@ -1,4 +1,4 @@
-// Backstop cover points
+// Backstop and run record cover points
 module uvl_cover_backstop
   import uvl_pkg::*;
 (
@@ -9,7 +9,8 @@ module uvl_cover_backstop
     input cmd_t        access_unit_cmd,
     input guard_isol_t guard_isol_force,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        backstop_armed
+    input logic        backstop_armed,
+    input logic        shadow_record_error_q
 );
 
   // LOG_CLEAR refused while the backstop counts and in the safe state
@@ -19,5 +20,9 @@ module uvl_cover_backstop
   c_log_clear_safe :
   cover property (@(posedge clk) disable iff (!rst_n)
       access_unit_cmd.log_clear && guard_isol_force.force_safe);
+
+  // The two forms of the run record disagree
+  c_record_split :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(shadow_record_error_q));
 
 endmodule

@@ -20,7 +20,14 @@ module uvl_cover_guard
     input logic                      log_running_q,
     input logic                      log_rerun_q,
     input logic                      log_abort_taken,
-    input result_e                   log_result
+    input result_e                   log_result,
+    // Only bit 3 of the class is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input result_e                   log_result_class,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      log_record_q,
+    input logic                      shadow_record_inv_q,
+    input logic                      backstop_log_safe
 );
 
   // Run results
@@ -97,6 +104,25 @@ module uvl_cover_guard
   cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_TEST_POINT]);
   c_cause_run_status :
   cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_RUN_STATUS]);
+  c_cause_run_record :
+  cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_RUN_RECORD]);
+
+  // A class that would read good without both forms of the run record, and a
+  // clear while cause 21 holds
+  c_good_class_without_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_result_class[3] && !(log_record_q && !shadow_record_inv_q));
+  c_clear_with_run_record :
+  cover property (@(posedge clk) disable iff (!rst_n) log_clear && check_cause[CAUSE_RUN_RECORD]);
+
+  // The guard's run lock after RESULT has left running, in the backstop's
+  // count and in the safe state
+  c_run_lock_counting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.run_lock && log_result != RESULT_RUNNING && !backstop_log_safe);
+  c_run_lock_safe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.run_lock && log_result != RESULT_RUNNING && backstop_log_safe);
 
   // A BIST fault with no run active
   localparam logic [CAUSE_W-1:0] RunOnlyCauses = CAUSE_W'(

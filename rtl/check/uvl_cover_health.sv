@@ -27,7 +27,10 @@ module uvl_cover_health
     input logic                       health_tp_mismatch,
     input logic                       health_tp_outside,
     input logic                       health_tp_mode_q,
-    input logic                       health_tp_mode_error
+    input logic                       health_tp_mode_error,
+    input logic                       health_tp_change_held_q,
+    input logic                       health_idle_running,
+    input logic                       health_idle_bad
 );
 
   // Upsets seen by the health checks, one per checked unit
@@ -79,6 +82,11 @@ module uvl_cover_health
   c_tp_change_bad :
   cover property (@(posedge clk) disable iff (!rst_n) health_tp_change_bad);
 
+  // A change at a wrong edge still held after the port has settled
+  c_tp_change_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      health_tp_change_held_q && !health_tp_change_bad && !health_tp_change_q);
+
   // Commit edge with no change of the port, against a different word
   c_tp_commit_missed :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -98,5 +106,12 @@ module uvl_cover_health
   cover property (@(posedge clk) disable iff (!rst_n) health_tp_mode_error && !health_tp_mode_q);
   c_tp_mode_high_outside_test :
   cover property (@(posedge clk) disable iff (!rst_n) health_tp_mode_error && health_tp_mode_q);
+
+  // Running while both units are idle: a fault-free cycle of it, and the check
+  // firing
+  c_idle_running :
+  cover property (@(posedge clk) disable iff (!rst_n) health_idle_running);
+  c_idle_running_error :
+  cover property (@(posedge clk) disable iff (!rst_n) health_idle_bad);
 
 endmodule

@@ -38,7 +38,12 @@ module uvl_guard_check
     input logic                         count_train_error_q,
     input logic                         count_train_error_inv_q,
     input logic                         count_tp_commit_edge,
-    input logic                         backstop_armed
+    input logic                         backstop_armed,
+    input logic                         log_record_q,
+    input result_e                      log_result_class,
+    input logic                         shadow_record_inv_q,
+    input logic                         shadow_record_error_q,
+    input logic                         health_idle_error_q
 );
 
   logic states_onehot;
@@ -475,6 +480,21 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_change_bad |-> ##2 guard_access_log.cause[CAUSE_TEST_POINT]);
 
+  // A change at a wrong edge keeps its cause until rst_n
+  logic tp_change_fault_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_change_fault_q <= 1'b0;
+    end else if (tp_change_bad) begin
+      tp_change_fault_q <= 1'b1;
+    end
+  end
+
+  a_test_point_change_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_change_fault_q |-> check_cause[CAUSE_TEST_POINT] && !check_cause_inv[CAUSE_TEST_POINT]);
+
   a_test_point_cause_needs_fault :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       guard_access_log.cause[CAUSE_TEST_POINT]
@@ -582,9 +602,106 @@ module uvl_guard_check
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_seq_ctrl.retry_diag |-> guard_seq_ctrl.retry);
 
+  // The idle check takes RESULT out of running whatever the log's run flags
+  // show, so in a run RESULT reads running until it fires
   a_result_running_in_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_in_run |-> guard_access_log.result == RESULT_RUNNING);
+      log_in_run && !health_idle_error_q |-> guard_access_log.result == RESULT_RUNNING);
+
+  // Result codes
+  // A working log drives only the eight codes of the package, and a good code
+  // only with both forms of the run record set
+  a_result_code_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.result inside {RESULT_NONE, RESULT_FAIL, RESULT_BIST_FAULT, RESULT_ABORTED,
+                                      RESULT_RUNNING, RESULT_COMPLETE, RESULT_INTERMITTENT,
+                                      RESULT_PASS});
+
+  a_good_result_needs_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.result inside {RESULT_PASS, RESULT_INTERMITTENT, RESULT_COMPLETE}
+      |-> log_record_q && !shadow_record_inv_q);
+
+  a_good_class_without_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_result_class[3] && !(log_record_q && !shadow_record_inv_q)
+      |-> guard_access_log.result == RESULT_BIST_FAULT);
+
+  // Run record
+  // Both forms are clear from START, agree in every cycle and are set at the
+  // edge at which RESULT leaves running for a run that has ended in the log.
+  a_record_forms_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) log_record_q != shadow_record_inv_q);
+
+  a_record_cleared_by_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_unit_cmd.start |=> !log_record_q && shadow_record_inv_q);
+
+  a_record_set_at_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.result == RESULT_RUNNING && !access_unit_cmd.start
+      ##1 guard_access_log.result != RESULT_RUNNING && !health_idle_error_q
+      |-> log_record_q && !shadow_record_inv_q);
+
+  a_record_split_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_record_q == shadow_record_inv_q |=> shadow_record_error_q ##1 guard_access_log.cause[
+      CAUSE_RUN_RECORD]);
+
+  a_record_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_cause[CAUSE_RUN_RECORD] |=> check_cause[CAUSE_RUN_RECORD]);
+
+  // Running while both units are idle
+  // RESULT leaves running after at most GUARD_IDLE_CYCLES cycles in which it
+  // reads running with the sequencer and the isolation unit idle, the cause is
+  // logged one cycle later and the error pair one cycle after that.
+  logic       idle_running;
+  logic [5:0] idle_running_q;
+
+  assign idle_running = guard_access_log.result == RESULT_RUNNING && seq_guard_state == SEQ_IDLE
+                     && isol_guard_state == ISOL_IDLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_running_q <= '0;
+    end else if (!idle_running) begin
+      idle_running_q <= '0;
+    end else if (idle_running_q != '1) begin
+      idle_running_q <= idle_running_q + 1'b1;
+    end
+  end
+
+  a_idle_running_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_running |-> idle_running_q < 6'(GUARD_IDLE_CYCLES));
+
+  a_idle_error_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      health_idle_error_q |-> guard_access_log.result != RESULT_RUNNING
+      ##1 guard_access_log.cause[CAUSE_RUN_RECORD] ##1 safe_err_p && !safe_err_n);
+
+  a_idle_error_needs_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      health_idle_error_q
+  ) |-> $past(
+      log_result_class == RESULT_RUNNING && seq_guard_state == SEQ_IDLE
+      && isol_guard_state == ISOL_IDLE
+  ));
+
+  // Run lock
+  // The guard's lock term holds from the cycle after the backstop arms until
+  // the arm drops, in the safe state until rst_n, and otherwise only while
+  // RESULT reads running.
+  a_run_lock_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      backstop_armed || guard_isol_force.force_safe |=> guard_access_log.run_lock);
+
+  a_run_lock_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      guard_access_log.run_lock |-> guard_access_log.result == RESULT_RUNNING || $past(
+      backstop_armed || guard_isol_force.force_safe
+  ));
 
   // The active expected value never switches under a compare
   a_switch_apart_from_compare :

@@ -424,7 +424,7 @@ module tb_guard #(
   typedef struct {
     result_e          result;
     bit [CAUSE_W-1:0] cause;
-    bit [2:0]         interval_class[NUM_INTERVALS_MAX];
+    bit [3:0]         interval_class[NUM_INTERVALS_MAX];
     bit [RETRY_W-1:0] retries[NUM_INTERVALS_MAX];
     bit               error;
     int unsigned      retries_total;
