@@ -27,22 +27,22 @@ reduction deep per stage.
      - four watchdogs, each a ``uvl_guard_timer``
    * - ``uvl_guard_health``
      - one-hot states, PRPG and MISR parity, ``clk_b`` phase, OTP errors,
-       test points, run status
+       test points, run status, running with both units idle
    * - ``uvl_guard_log``
-     - run tracking, retry policy, diagnostic re-run order, classification and
-       log
+     - run tracking, retry policy, diagnostic re-run order, classification,
+       log, first form of the run record, bit 3 of ``RESULT``
    * - ``uvl_guard_rail``
      - one error rail (cause flops, reduction and error flop), instantiated
        twice
    * - ``uvl_guard_shadow``
-     - second copy of the cause path for rail B, and the cross-check of the
-       two copies
+     - second copy of the cause path for rail B, the cross-check of the two
+       copies, second form of the run record, bits [2:0] of ``RESULT``
    * - ``uvl_guard_clear``
      - ``LOG_CLEAR`` filter, one in the log, one in each rail and one in the
        second copy
    * - ``uvl_guard_backstop``
-     - own path to ``force_safe`` and ``hold_quiesce``, and the arm that masks
-       ``LOG_CLEAR``
+     - own path to ``force_safe`` and ``hold_quiesce``, the arm that masks
+       ``LOG_CLEAR``, and the guard's term of the run lock
 
 Signature compare
 ^^^^^^^^^^^^^^^^^
@@ -377,6 +377,13 @@ is registered with the port, so the fault is cause 19 in both copies three
 cycles after the port showed it, like a wrong word, and ``exit_run`` rises
 with the log.
 
+A change happens at one edge, so once the port has settled nothing would show
+the fault again. Its error is therefore kept in a flop of its own, with a
+complemented twin, until ``rst_n``, like the run status check below. A
+``LOG_CLEAR`` logs cause 19 again, the error pair stays at ``(1, 0)`` and
+``START`` stays blocked. The word and ``tp_mode`` checks are not held,
+because they report for as long as the port is wrong.
+
 For example, a sequencer whose commit comes at the last capture slot of the
 interval before, with the right word, changes the port in a cycle with no
 shift pulse, and cause 19 is logged three cycles later. One that commits at
@@ -519,6 +526,116 @@ until the run ends. ``qch_timeout`` is held with it after a Q-channel
 timeout. A ``LOG_CLEAR`` returns the log to result none and the error pair to
 ``(0, 1)``, except that a cause detected in the same cycle, a held check
 among them, is kept in both.
+
+Run record
+^^^^^^^^^^
+
+The class that ``RESULT`` shows is decided from the log's flags, and a flag
+stuck at the wrong value could make it read pass with no run behind it. With
+``log_logged_q`` stuck at 1, for example, the class is pass from power-up
+with the error pair clear. ``RESULT`` therefore reads pass, intermittent or
+complete only while a positive record says that a run has ended. The record
+is kept in two forms that are built apart:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Flop
+     - Set
+     - Cleared
+   * - first, true
+     - ``log_record_q`` in ``uvl_guard_log``
+     - at the edge at which the log's running flag falls, if
+       ``log_record_start_q`` is set
+     - ``START``, a ``LOG_CLEAR`` that the log's filter takes, ``rst_n``
+   * - second, complemented (0 when set)
+     - ``shadow_record_inv_q`` in ``uvl_guard_shadow``
+     - at the edge at which the second copy's own run ends, if
+       ``shadow_record_start_inv_q`` is low
+     - ``START``, a ``LOG_CLEAR`` that the second copy's filter takes,
+       ``rst_n``
+
+Each form has its own start flop, which ``START`` sets and the form clears
+when it is set, so a form is set at most once per ``START`` and only at the
+end of a run that it saw begin. The second form does not look at the log's
+run flags. ``uvl_guard_shadow`` registers ``run_active`` itself, keeps
+complemented running, run-seen and ending flops, and ends the run by the
+log's rules: ``run_active`` low after having been high, the progress timeout
+(from the complemented check flop) when it never rose, the release bound of
+``GUARD_RELEASE_CYCLES``, or ``force_safe``. In a healthy block both forms are
+set at the edge at which ``RESULT`` leaves running. A running or ending flop of
+the log that is stuck sets at most the first form, or leaves only the second
+to be set.
+
+The two forms are compared in every cycle. A difference sets
+``shadow_record_error_q`` and its complemented twin, which hold until
+``rst_n`` and carry cause 21 into both copies of the cause path, as the run
+status check carries cause 20. ``CAUSE`` shows it two cycles after the forms
+split, and a ``LOG_CLEAR`` logs it again.
+
+``RESULT`` is built in two halves. Bit 3 is set only in the three good codes
+(``0xB``, ``0xD``, ``0xE``), and so is a pattern of exactly two ones in bits
+[2:0]. The log drives bit 3 as the class's bit 3 AND both forms.
+``uvl_guard_shadow`` drives bits [2:0] with an AND of its own: the class's
+bits when the class is good and both forms are set, ``010`` (BIST fault) when
+the class is good without them, and the class's bits otherwise. A good class
+without the record therefore reads ``0x2``. No single stuck net of the two
+gates, and no single stuck bit of ``log_t.result`` on its way to the register
+file, makes a good code out of any other class, because the two halves come
+from separate gates in modules that synthesis keeps apart and every other
+code differs from each good one in at least two bits.
+
+For example, with ``log_logged_q`` stuck at 1 no form is set, so ``RESULT``
+reads ``0x2`` from power-up, with no cause and the error pair clear, and
+``START`` is refused. A clean run sets both forms and reads pass, which is
+its right result, and a ``LOG_CLEAR`` brings back ``0x2``. With
+``log_ending_q`` stuck at 1 the log ends the run one cycle after ``START`` and
+sets the first form alone. ``RESULT`` reads ``0x2`` instead of pass from that
+edge, and cause 21 follows two cycles later while the run goes on.
+
+Running with both units idle
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A healthy run ends in the log within a few cycles of the sequencer and the
+isolation unit going idle. If the log's run tracking is broken, for example
+with ``log_ending_q`` held in reset, ``RESULT`` would stay at running after
+a handoff that has already released the partition, and the register file's
+lock would never open. ``uvl_guard_health`` counts the cycles in which the
+log's class reads running while ``seq_guard_state`` is ``SEQ_IDLE`` and
+``isol_guard_state`` is ``ISOL_IDLE``, and restarts at any other cycle. The
+edge that closes the 32nd such cycle in a row (``GUARD_IDLE_CYCLES``) sets
+``health_idle_error_q`` and its complemented twin, which hold until
+``rst_n`` and carry cause 21. The twin turns a running class into BIST
+fault in ``uvl_guard_shadow``'s half of ``RESULT``, a path that passes
+through neither ``log_running_q`` nor ``log_ending_q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Seen
+   * - ``t``
+     - first cycle with both units idle and the class at running
+   * - ``t + 31``
+     - 32nd such cycle, the flag is set at its closing edge
+   * - ``t + 32``
+     - ``RESULT`` reads BIST fault
+   * - ``t + 33``
+     - ``CAUSE`` bit 21
+   * - ``t + 34``
+     - error pair ``(1, 0)``
+
+The log's own flags can still show the run then, so ``exit_run`` rises with
+cause 21. An idle sequencer ignores it, and the backstop stays unarmed
+because the run has already seen ``rh_req``, or no port ever accepted, so
+there is no handoff. With no run at all (``log_running_q`` stuck at 1 from
+power-up) the fault is logged 32 cycles after ``rst_n`` like any BIST fault
+outside a run.
+
+A sequencer that never leaves idle after ``START`` meets the check as well,
+32 cycles after ``START``. ``RESULT`` reads BIST fault with cause 21 from
+there, and the progress watchdog still ends the run in the log with cause 7.
 
 Error rails
 ^^^^^^^^^^^
@@ -664,19 +781,23 @@ What stays single
        missing, rails fault) in ``log_cause_new``
      - the abort causes are not a fail or a BIST fault, and the others are
        second checks behind a copy that is already duplicated
-   * - ``shadow_split_q``, the end-of-run check and the clear filters' stuck
-       flags
+   * - ``shadow_split_q``, the comparison of the two record forms, the
+       idle count, the end-of-run check and the clear filters' stuck flags
      - each checks a copy against another, so its own fault is latent until
        a second fault occurs
    * - the compare strobe from ``uvl_misr``, the expected signature source
        ``head.signature`` and the compare interval
      - they lie outside the guard or are checked by the counts (cause 14)
-   * - the encoding of ``RESULT`` towards the register file
-     - a stuck result bit can misread a class, but the error pair, which the
-       safety manager reads, does not pass through it
-   * - run tracking (``log_in_run``, ``log_running_q``)
-     - a stuck flag leaves ``RESULT`` at running or none, never at pass, and
-       rail B still reports a mismatch on its own
+   * - the class decision in front of the record (cause view, fail and
+       intermittent flags, run mode)
+     - a stuck node there can misread one class for another, the flags are
+       backed by the end-of-run check against the error pair, and the error
+       pair, which the safety manager reads, does not pass through it
+   * - the run end terms that both record forms take (``START``,
+       ``log_run_stale``, ``force_safe``)
+     - stuck at 1 each of them also logs cause 14 or keeps the log at
+       running for the idle check, and stuck at 0 each only matters together
+       with the sequencer fault that it ends
 
 Backstop
 ^^^^^^^^
@@ -730,15 +851,48 @@ they already share. A stuck 1 there is refused as a stuck clear and a stuck 0
 only keeps the error set. The diagnostic part of the log in ``uvl_diag``
 still clears on ``LOG_CLEAR``, in the count as in the safe state.
 
-``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` come from the sequencer's run
-flag and entry request, which a broken sequencer can drop while the backstop
-holds the partition clamped. The log therefore keeps a flag of its own that
-any ``START`` since ``rst_n`` sets, and sends ``log_t.safe_hold`` (the flag
-AND ``force_safe``) to the register file, which ORs it into both bits of
-``STATUS``. It does not enter the run lock, because the lock ends with
-``RESULT`` leaving running, and ``LOG_CLEAR`` must still reach the
-diagnostic part of the log. A safe state forced with no ``START`` since
-``rst_n`` leaves both bits as the sequencer reports them.
+``STATUS.ISOLATED`` comes from the sequencer's entry request, which a broken
+sequencer can drop while the backstop holds the partition clamped. The log
+therefore keeps a flag of its own that any ``START`` since ``rst_n`` sets,
+and sends ``log_t.safe_hold`` (the flag AND ``force_safe``) to the register
+file, which ORs it into ``STATUS``. A safe state forced with no ``START``
+since ``rst_n`` leaves the bit as the sequencer reports it.
+
+Run lock
+^^^^^^^^
+
+The register file locks the configuration, ``TP_ENABLE``, ``START`` and
+``RELEASE`` (and makes ``ABORT`` do nothing) while the sequencer reports a
+run or ``RESULT`` reads running. Both can drop while a broken sequencer has
+left the partition clamped, and ``RESULT`` leaves running at the run end
+that starts the backstop's count. We therefore send our own term on
+``log_t.run_lock``, which the register file ORs into its lock. It is the OR
+of two terms, each from our own flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - High
+   * - ``backstop_run_lock_q``, registered ``backstop_armed`` OR
+       ``force_safe``
+     - from the edge at which ``RESULT`` leaves running at the end of a run
+       that was clamped and has seen no ``rh_req``, through the count, and in
+       the safe state until ``rst_n``
+   * - ``log_running_q`` while ``health_idle_error_q`` is low
+     - while the log's class reads running
+
+The arm rises one edge before ``RESULT`` leaves running, because it follows
+the log's ending flop, so the registered term takes over at the same edge and
+the lock has no gap. The second term repeats ``RESULT``'s running code ahead
+of the output bits. One stuck bit of ``RESULT`` turns running into ``0x3``,
+``0x5``, ``0x6`` or ``0xF``, which the register file does not take for
+running, and without the term a run would lose its lock. In a healthy block,
+outside the backstop's window, ``run_lock`` is high exactly while ``RESULT``
+reads running, so it changes nothing there. ``STATUS.RUN_ACTIVE`` shows the
+lock. ``LOG_CLEAR`` keeps its own rule in the register file, and the mask
+above limits it to the diagnostic part of the log while we count and in the
+safe state.
 
 The safe state clamps the partition and holds every ``q_reqn`` low, so it
 must only ever be forced on a partition that its own run has quiesced. The
@@ -768,7 +922,12 @@ Choices where the specification is silent
   intermittent.
 * If ``run_active`` never rises after ``START``, the progress watchdog logs
   cause 7 and that timeout also ends the run, so ``RESULT`` and the run lock
-  do not stay at running.
+  do not stay at running. If the sequencer's state stays idle as well, the
+  idle check has logged cause 21 before that.
+* A good class with neither form of the run record set reads BIST fault and
+  logs no cause, because the forms agree. This is the state of a log whose
+  logged flag is stuck at 1, and the error pair stays as the causes leave
+  it.
 * A BIST run that ends with no cause and no fail must have classified every
   configured interval (counted from the complemented copy) as pass or
   intermittent, or cause 14 is logged. This turns a stuck compare valid, or a
@@ -776,10 +935,9 @@ Choices where the specification is silent
 * The guard's view of the windows for ``tp_en`` needs both the sequencer's
   state and the isolation unit's active state, so a word left on the port
   once either has moved on is cause 19.
-* A ``tp_en`` change at an edge we do not allow is cause 19 for the cycle in
-  which it is seen, like the other test-point checks, so ``LOG_CLEAR`` clears
-  it once the fault has gone. The run status check (cause 20) holds its cause
-  until ``rst_n``.
+* Of the test-point checks only the change check holds cause 19 until
+  ``rst_n``. A wrong word or ``tp_mode`` is reported for as long as it lasts,
+  so ``LOG_CLEAR`` clears it once the fault has gone.
 * An ``ABORT`` before every port is known to have accepted is held until the
   isolation unit either cancels the quiesce (cause 18) or raises the handoff
   request (cause 1), because an abort that meets the last accept in the

@@ -166,6 +166,9 @@ module tb_guard #(
   longint unsigned        stop_cycle;
   longint unsigned        rerun_compare_cycle;
   longint unsigned        last_order_cycle;
+  bit                     good_seen;
+  bit                     lock_differs_seen;
+  bit                     lock_open_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -193,20 +196,31 @@ module tb_guard #(
       end
       if (safe_err_p == safe_err_n) pair_bad_seen <= 1'b1;
       if (!safe_err_p && safe_err_n) pair_clear_seen <= 1'b1;
+      if (guard_log.result inside {RESULT_PASS, RESULT_INTERMITTENT, RESULT_COMPLETE}) begin
+        good_seen <= 1'b1;
+      end
+      // The register file's lock follows the running code outside the
+      // backstop's window, and no run is left unlocked while the sequencer is
+      // out of idle
+      if (guard_log.run_lock != (guard_log.result == RESULT_RUNNING)) lock_differs_seen <= 1'b1;
+      if (seq_state != SEQ_IDLE && !guard_log.run_lock) lock_open_seen <= 1'b1;
     end
   end
 
   task automatic clear_monitor();
-    retry_seen      = 1'b0;
-    retry_strobes   = 0;
-    rerun_ordered   = 1'b0;
-    rerun_strobes   = 0;
-    no_table_seen   = '0;
-    exit_seen       = 1'b0;
-    stop_seen       = 1'b0;
-    force_seen      = 1'b0;
-    pair_bad_seen   = 1'b0;
-    pair_clear_seen = 1'b0;
+    retry_seen        = 1'b0;
+    retry_strobes     = 0;
+    rerun_ordered     = 1'b0;
+    rerun_strobes     = 0;
+    no_table_seen     = '0;
+    exit_seen         = 1'b0;
+    stop_seen         = 1'b0;
+    force_seen        = 1'b0;
+    pair_bad_seen     = 1'b0;
+    pair_clear_seen   = 1'b0;
+    good_seen         = 1'b0;
+    lock_differs_seen = 1'b0;
+    lock_open_seen    = 1'b0;
   endtask
 
   // Clock-controller trains
@@ -1187,6 +1201,18 @@ module tb_guard #(
     clear_monitor();
   endtask
 
+  // A tp_en change at an edge that is not allowed keeps cause 19 until rst_n,
+  // so LOG_CLEAR logs it again and only the reset clears it
+  task automatic clear_held_test_point();
+    sticky_cause = CAUSE_TEST_POINT;
+    clear_log();
+    sticky_cause = -1;
+    apply_reset(3);
+    expect_true(
+        guard_log.result == RESULT_NONE && guard_log.cause == '0 && !safe_err_p && safe_err_n,
+        "rst_n clears the held test-point cause");
+  endtask
+
   function automatic plan_t clean_plan(input int unsigned intervals, input int unsigned patterns,
                                        input int unsigned shift_len);
     plan_t plan;
@@ -1212,6 +1238,8 @@ module tb_guard #(
     check_classes(name, expected);
     expect_true(!exit_seen, $sformatf("%s: no exit_run in a run without a cause", name));
     expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    expect_true(!lock_differs_seen && !lock_open_seen, $sformatf(
+                "%s: run lock differs from the running code", name));
     clear_log();
   endtask
 
@@ -1235,7 +1263,8 @@ module tb_guard #(
                   "%s: exit_run %0d cycles after the cause", name, exit_cycle - cause_cycle));
     end
     expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
-    clear_log();
+    if (fault inside {FAULT_TP_FLIP, FAULT_TP_STALE}) clear_held_test_point();
+    else clear_log();
   endtask
 
   // Watchdog on one wait, exactly at the limit and one cycle over it
@@ -1459,7 +1488,9 @@ module tb_guard #(
     expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
     steps(int'(HandoffBound));
     expect_true(!force_seen, $sformatf("%s: no forced state later either", name));
-    clear_log();
+    // The word set and dropped outside the windows changed the port twice
+    if (cause_bit == CAUSE_TEST_POINT) clear_held_test_point();
+    else clear_log();
   endtask
 
   // Signature faults with a forced internal node
@@ -1515,7 +1546,9 @@ module tb_guard #(
                 "%s: safe_hold %0b in the safe state", name, guard_log.safe_hold));
     expect_true(result == RESULT_BIST_FAULT || result == RESULT_ABORTED, $sformatf(
                 "%s: result %0d in the safe state", name, result));
-    expect_true(cause[CAUSE_COUNT], $sformatf("%s: cause 0x%08h in the safe state", name, cause));
+    expect_true(cause[CAUSE_COUNT] && !cause[CAUSE_RUN_RECORD], $sformatf(
+                "%s: cause 0x%08h in the safe state", name, cause));
+    expect_true(guard_log.run_lock, $sformatf("%s: run lock in the safe state", name));
     expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf(
                 "%s: error set in the safe state", name));
     step();
@@ -1797,7 +1830,8 @@ module tb_guard #(
       expect_true(!exit_seen, $sformatf("%s: no exit_run", name));
     end
     expect_true(!pair_bad_seen, $sformatf("%s: error pair stayed complementary", name));
-    clear_log();
+    if (fault == MFG_TP_LATE) clear_held_test_point();
+    else clear_log();
   endtask
 
   // Error rails
@@ -1917,11 +1951,16 @@ module tb_guard #(
       CAUSE_OTP_HEADER:        store_status.bad_header = 1'b1;
       CAUSE_RECORD_INDEX:      store_status.index_error = 1'b1;
       CAUSE_CONFIG_PAIR:       cfg_inv.shift_len[3] = ~cfg_inv.shift_len[3];
-      CAUSE_TEST_POINT:        tp_port = TP_GROUPS'(16'h0100);
+      // tp_mode high for one cycle, because a change of tp_en would hold
+      // cause 19 until rst_n
+      CAUSE_TEST_POINT: begin
+        tp_mode_forced = 1'b1;
+        tp_mode_level  = 1'b1;
+      end
       default:                 ;
     endcase
     step();
-    tp_port                    = '0;
+    tp_mode_forced             = 1'b0;
     prpg_parity.parity_actual  = 1'b0;
     misr_sig.parity_error      = 1'b0;
     occ_events.phase_error     = 1'b0;
@@ -2549,7 +2588,9 @@ module tb_guard #(
              cause_logged_cycle - cause_cycle, exit_cycle - cause_cycle);
     expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
     cause_watch = -1;
-    clear_log();
+    // A lost commit changes nothing at a wrong edge, every other fault does
+    if (fault == TP_TIME_LOST) clear_log();
+    else clear_held_test_point();
   endtask
 
   // Run status held at 1 with no run (the self-fault campaign's entry_q into
@@ -2752,8 +2793,12 @@ module tb_guard #(
     seq_state             = SEQ_IDLE;
     step();
     waited = 1;
-    steps(clear_delay);
-    waited += clear_delay;
+    for (int unsigned wait_cycle = 0; wait_cycle < clear_delay; wait_cycle++) begin
+      step();
+      waited++;
+      expect_true(guard_log.result == RESULT_RUNNING || guard_log.run_lock, $sformatf(
+                  "%s: run lock open %0d cycles after the run end", name, waited));
+    end
     result = guard_log.result;
     cause  = guard_log.cause;
     expect_true(
@@ -2782,6 +2827,9 @@ module tb_guard #(
     while (!guard_force.force_safe && waited < GUARD_BACKSTOP_CYCLES + 20) begin
       step();
       waited++;
+      expect_true(
+          guard_log.run_lock && guard_log.result != RESULT_RUNNING, $sformatf(
+          "%s: run lock %0b result %0d in the count", name, guard_log.run_lock, guard_log.result));
     end
     expect_true(guard_force.force_safe, $sformatf("%s: safe state forced", name));
     expect_true(waited >= GUARD_BACKSTOP_CYCLES && waited + 1 <= HandoffBound, $sformatf(
@@ -2793,6 +2841,270 @@ module tb_guard #(
     isol_status.all_accepted = 1'b0;
     isol_state               = ISOL_IDLE;
     occ_state                = OCC_FUNCTIONAL;
+    apply_reset(3);
+  endtask
+
+  // Run record and idle check
+  // RESULT may read pass, intermittent or complete only with both forms of
+  // the run record set, and must leave running at most GUARD_IDLE_CYCLES + 2
+  // cycles after the sequencer and the isolation unit have both gone idle.
+  // already is the number of cycles that both units have been idle, with
+  // RESULT running, at the call.
+  task automatic idle_bound_check(input string name, input int unsigned already);
+    int unsigned waited;
+    waited = already;
+    while (guard_log.result == RESULT_RUNNING && waited < GUARD_IDLE_CYCLES + 8) begin
+      step();
+      waited++;
+    end
+    $display("%s: RESULT left running %0d cycles after both units were idle", name, waited);
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "%s: result %0d after the idle bound", name, guard_log.result));
+    expect_true(waited >= GUARD_IDLE_CYCLES && waited <= GUARD_IDLE_CYCLES + 2, $sformatf(
+                "%s: RESULT left running %0d cycles after both units were idle", name, waited));
+    step();
+    expect_true(guard_log.cause[CAUSE_RUN_RECORD], $sformatf(
+                "%s: cause 0x%08h one cycle later", name, guard_log.cause));
+    step();
+    expect_true(safe_err_p && !safe_err_n && guard_log.error, $sformatf(
+                "%s: error pair (%0b, %0b) two cycles later", name, safe_err_p, safe_err_n));
+  endtask
+
+  // Cause 21 is held until rst_n: LOG_CLEAR logs it again with the pair kept
+  // set, RESULT stays other than none, and only the reset clears it
+  task automatic held_run_record_clear(input string name);
+    sticky_cause = CAUSE_RUN_RECORD;
+    clear_log();
+    sticky_cause = -1;
+    expect_true(guard_log.result != RESULT_NONE, $sformatf("%s: START still blocked", name));
+    apply_reset(3);
+    expect_true(
+        guard_log.result == RESULT_NONE && guard_log.cause == '0 && !safe_err_p && safe_err_n,
+        $sformatf("%s: rst_n clears cause 21", name));
+  endtask
+
+  typedef enum int {
+    RECORD_NONE,
+    RECORD_A_SET,
+    RECORD_B_SET,
+    RECORD_A_LOST,
+    RECORD_B_LOST
+  } record_fault_e;
+
+  task automatic force_record(input record_fault_e fault);
+    case (fault)
+      RECORD_A_SET:  force u_guard.u_log.log_record_q = 1'b1;
+      RECORD_B_SET:  force u_guard.u_shadow.shadow_record_inv_q = 1'b0;
+      RECORD_A_LOST: force u_guard.u_log.log_record_q = 1'b0;
+      RECORD_B_LOST: force u_guard.u_shadow.shadow_record_inv_q = 1'b1;
+      default:       ;
+    endcase
+  endtask
+
+  task automatic release_record();
+    release u_guard.u_log.log_record_q;
+    release u_guard.u_shadow.shadow_record_inv_q;
+  endtask
+
+  // One form set with no run: cause 21 and BIST fault with no exit, held
+  // after the forced value has gone
+  task automatic record_set_idle_case(input string name, input record_fault_e fault);
+    $assertoff;
+    apply_reset(3);
+    step();
+    force_record(fault);
+    steps(4);
+    release_record();
+    steps(4);
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_RUN_RECORD) && safe_err_p
+                && !safe_err_n && !good_seen,
+        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    held_run_record_clear(name);
+    $asserton;
+  endtask
+
+  // One form lost through a clean run: the run never reads pass
+  task automatic record_lost_run_case(input string name, input record_fault_e fault);
+    $assertoff;
+    apply_reset(3);
+    force_record(fault);
+    run_plan(clean_plan(3, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    steps(4);
+    release_record();
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT && guard_log.cause == (CAUSE_W'(1) << CAUSE_RUN_RECORD)
+                && safe_err_p && !safe_err_n && !good_seen,
+        $sformatf(
+        "%s: result %0d cause 0x%08h, a good code seen %0b",
+        name,
+        guard_log.result,
+        guard_log.cause,
+        good_seen
+        ));
+    held_run_record_clear(name);
+    $asserton;
+  endtask
+
+  // One bit of RESULT towards the register file, or one gate of a good code,
+  // stuck before any run, in a failing run and after it: never a good code,
+  // and the run lock holds while the sequencer is out of idle
+  typedef enum int {
+    RESULT_NODE_BIT,
+    RESULT_NODE_GOOD_A,
+    RESULT_NODE_GOOD_B
+  } result_node_e;
+
+  task automatic force_result_node(input result_node_e node, input int unsigned bit_index,
+                                   input bit level);
+    case (node)
+      RESULT_NODE_GOOD_A: force u_guard.u_log.log_result_good = 1'b1;
+      RESULT_NODE_GOOD_B: force u_guard.u_shadow.shadow_result_good = 1'b1;
+      default:
+      case (bit_index)
+        0:       force u_guard.u_log.log_result[0] = level;
+        1:       force u_guard.u_log.log_result[1] = level;
+        2:       force u_guard.u_log.log_result[2] = level;
+        default: force u_guard.u_log.log_result[3] = level;
+      endcase
+    endcase
+  endtask
+
+  task automatic release_result_nodes();
+    release u_guard.u_log.log_result_good;
+    release u_guard.u_shadow.shadow_result_good;
+    release u_guard.u_log.log_result[0];
+    release u_guard.u_log.log_result[1];
+    release u_guard.u_log.log_result[2];
+    release u_guard.u_log.log_result[3];
+  endtask
+
+  task automatic result_node_case(input result_node_e node, input int unsigned bit_index,
+                                  input bit level);
+    string name;
+    plan_t plan;
+    name = $sformatf("RESULT node %0d bit %0d stuck at %0b", node, bit_index, level);
+    $assertoff;
+    apply_reset(3);
+    force_result_node(node, bit_index, level);
+    steps(4);
+    if (node == RESULT_NODE_BIT) begin
+      expect_true(guard_log.result[bit_index] == level, $sformatf("%s: not applied", name));
+    end
+    plan             = clean_plan(3, 2, 3);
+    plan.mismatch[1] = 4'b0001;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    steps(4);
+    expect_true(!good_seen, $sformatf("%s: a good code read", name));
+    expect_true(!lock_open_seen, $sformatf("%s: run lock open in the run", name));
+    step();
+    cmd.log_clear = 1'b1;
+    steps(4);
+    expect_true(!good_seen, $sformatf("%s: a good code read after LOG_CLEAR", name));
+    release_result_nodes();
+    apply_reset(3);
+    $asserton;
+  endtask
+
+  task automatic run_record_cases();
+    plan_t plan;
+
+    // Logged flag stuck at 1 from reset: no good code before a run or after
+    // LOG_CLEAR, and a clean run still reads pass
+    $assertoff;
+    apply_reset(3);
+    force u_guard.u_log.log_logged_q = 1'b1;
+    steps(4);
+    expect_true(guard_log.result == RESULT_BIST_FAULT && !good_seen, $sformatf(
+                "logged flag stuck at 1: result %0d before any run", guard_log.result));
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    expect_true(guard_log.result == RESULT_PASS, $sformatf(
+                "logged flag stuck at 1: result %0d after a clean run", guard_log.result));
+    step();
+    cmd.log_clear = 1'b1;
+    steps(4);
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause == '0, $sformatf(
+                "logged flag stuck at 1: result %0d cause 0x%08h after LOG_CLEAR",
+                guard_log.result,
+                guard_log.cause
+                ));
+    release u_guard.u_log.log_logged_q;
+    apply_reset(3);
+    $asserton;
+
+    // Ending flop stuck at 1 from reset: the log ends the run at once, the
+    // second form does not, and no cycle reads a good code
+    $assertoff;
+    apply_reset(3);
+    force u_guard.u_log.log_ending_q = 1'b1;
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    steps(4);
+    expect_true(
+        !good_seen && guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RUN_RECORD]
+                && safe_err_p && !safe_err_n,
+        $sformatf(
+        "ending flop stuck at 1: result %0d cause 0x%08h, a good code seen %0b",
+        guard_log.result,
+        guard_log.cause,
+        good_seen
+        ));
+    release u_guard.u_log.log_ending_q;
+    apply_reset(3);
+    $asserton;
+
+    // Ending flop stuck at 0, the self-fault campaign's reset pin: the run
+    // never ends in the log, and RESULT leaves running at the idle bound
+    $assertoff;
+    apply_reset(3);
+    force u_guard.u_log.log_ending_q = 1'b0;
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    // exit_sequence leaves both units idle for six cycles
+    idle_bound_check("ending flop stuck at 0", 6);
+    expect_true(!good_seen && !force_seen, "ending flop stuck at 0: no good code, no forced state");
+    held_run_record_clear("ending flop stuck at 0");
+    release u_guard.u_log.log_ending_q;
+    apply_reset(3);
+    run_and_check("clean run after the ending flop is released", clean_plan(2, 2, 3));
+    $asserton;
+
+    // Running flag stuck at 1 from reset, with no run: logged like any BIST
+    // fault outside a run
+    $assertoff;
+    apply_reset(3);
+    force u_guard.u_log.log_running_q = 1'b1;
+    step();
+    idle_bound_check("running flag stuck at 1", 1);
+    steps(int'(HandoffBound));
+    expect_true(!force_seen && !good_seen, "running flag stuck at 1: no forced state");
+    release u_guard.u_log.log_running_q;
+    held_run_record_clear("running flag stuck at 1");
+    $asserton;
+
+    // Each form alone
+    record_set_idle_case("first form set with no run", RECORD_A_SET);
+    record_set_idle_case("second form set with no run", RECORD_B_SET);
+    record_lost_run_case("first form lost in a clean run", RECORD_A_LOST);
+    record_lost_run_case("second form lost in a clean run", RECORD_B_LOST);
+
+    // RESULT bits and the good-code gates
+    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+      result_node_case(RESULT_NODE_BIT, bit_index, 1'b0);
+      result_node_case(RESULT_NODE_BIT, bit_index, 1'b1);
+    end
+    result_node_case(RESULT_NODE_GOOD_A, 0, 1'b1);
+    result_node_case(RESULT_NODE_GOOD_B, 0, 1'b1);
+
+    // Fault-free runs never raise cause 21: a quiesce cancel, a diagnostic
+    // re-run, a manufacturing run and a wake-up timeout after the handoff
+    plan = clean_plan(3, 2, 3);
+    run_fault("no idle fault in a quiesce cancel", plan, FAULT_ABORT_QUIESCE, 0, RESULT_ABORTED,
+              CAUSE_W'(1) << CAUSE_ABORT_EARLY, 1'b1);
+    plan.diag_enable = 1'b1;
+    plan.mismatch[1] = 4'b0001;
+    rerun_case("no idle fault in a diagnostic re-run", plan);
+    manufacturing_case("no idle fault in a manufacturing run", 2, 2, 3, MFG_CLEAN);
     apply_reset(3);
   endtask
 
@@ -2831,7 +3143,7 @@ module tb_guard #(
     $display("tb_guard: seed %0d", seed);
     if (!(TestCase inside {"", "runs", "idle", "watchdogs", "forced", "reset", "manufacturing",
                            "test_points", "stuck", "rerun", "rails", "stimulus", "random",
-                           "tp_commit_lost", "log_clear_backstop"})) begin
+                           "tp_commit_lost", "log_clear_backstop", "run_record"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -3107,7 +3419,8 @@ module tb_guard #(
           guard_log.result,
           guard_log.cause
           ));
-      clear_log();
+      // The word is dropped only after the exit's first step
+      clear_held_test_point();
 
       // The same word while uvl_isol has already left its active state
       tp_isol_first = 1'b1;
@@ -3140,7 +3453,7 @@ module tb_guard #(
           guard_log.result,
           guard_log.cause
           ));
-      clear_log();
+      clear_held_test_point();
       tp_words_given = 1'b0;
 
       idle_fault_case("test-point word outside a run", CAUSE_TEST_POINT);
@@ -3163,6 +3476,10 @@ module tb_guard #(
 
     if (TestCase inside {"", "tp_commit_lost"}) begin
       tp_commit_lost_cases();
+    end
+
+    if (TestCase inside {"", "run_record"}) begin
+      run_record_cases();
     end
 
     if (TestCase inside {"", "log_clear_backstop"}) begin
@@ -3239,16 +3556,23 @@ module tb_guard #(
                   "abort before the retry start of the last interval: aborted");
       clear_log();
 
-      // A start that the sequencer never takes ends at the progress timeout
+      // A start that the sequencer never takes leaves both units idle, so
+      // RESULT leaves running at the idle bound with cause 21, and the run
+      // still ends at the progress timeout
       set_config(2, 2, 4, 0, 1'b0);
       clear_monitor();
       step();
       cmd.start = 1'b1;
       step();
+      idle_bound_check("sequencer never active", 0);
       steps(4 * int'(cfg.wdog_progress));
-      expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_TIMEOUT_PROGRESS],
-                  "sequencer never active: BIST fault with the progress cause, not running");
-      clear_log();
+      expect_true(
+          guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_TIMEOUT_PROGRESS]
+                  && guard_log.cause[CAUSE_RUN_RECORD],
+          $sformatf(
+          "sequencer never active: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
+      expect_true(!force_seen, "sequencer never active: no forced safe state");
+      held_run_record_clear("sequencer never active");
     end
 
     // Diagnostic re-runs
