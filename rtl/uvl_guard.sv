@@ -126,6 +126,7 @@ module uvl_guard
   logic    [           2:0] shadow_result_low;
   logic                     shadow_record_error_q;
   logic                     shadow_record_error_inv_q;
+  logic                     shadow_exit_inv_q;
 
   // Backstop
   logic                     backstop_run_lock_q;
@@ -341,6 +342,7 @@ module uvl_guard
       .shadow_split_q        (shadow_split_q),
       .shadow_record_inv_q   (shadow_record_inv_q),
       .shadow_result_low     (shadow_result_low),
+      .shadow_exit_inv_q     (shadow_exit_inv_q),
       .backstop_log_safe     (guard_isol_force.force_safe),
       .backstop_run_lock_q   (backstop_run_lock_q),
       .health_idle_error_q   (health_idle_error_q),
@@ -391,7 +393,8 @@ module uvl_guard
       .shadow_record_inv_q      (shadow_record_inv_q),
       .shadow_result_low        (shadow_result_low),
       .shadow_record_error_q    (shadow_record_error_q),
-      .shadow_record_error_inv_q(shadow_record_error_inv_q)
+      .shadow_record_error_inv_q(shadow_record_error_inv_q),
+      .shadow_exit_inv_q        (shadow_exit_inv_q)
   );
 
   uvl_guard_backstop u_backstop (

@@ -124,15 +124,17 @@ module uvl_guard_backstop
     end
   end
 
-  // Run lock through the count and the safe state
+  // Run lock through the isolation sequence, the count and the safe state
   // The arm rises with the run end in the log, one edge before RESULT leaves
   // running, so the registered lock takes over from the running code at the
-  // same edge.
+  // same edge. The isolation unit's busy flag covers a run that the log ends
+  // while the quiesce is still going on, before the arm can rise. In a
+  // healthy exit it falls two edges before RESULT leaves running.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       backstop_run_lock_q <= 1'b0;
     end else begin
-      backstop_run_lock_q <= backstop_armed || backstop_force_q;
+      backstop_run_lock_q <= backstop_armed || backstop_force_q || isol_guard_status.busy;
     end
   end
 

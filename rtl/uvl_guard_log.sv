@@ -48,6 +48,7 @@ module uvl_guard_log
     input logic               shadow_split_q,
     input logic               shadow_record_inv_q,
     input logic [        2:0] shadow_result_low,
+    input logic               shadow_exit_inv_q,
     input logic               backstop_log_safe,
     input logic               backstop_run_lock_q,
     input logic               health_idle_error_q,
@@ -425,7 +426,7 @@ module uvl_guard_log
     end
   end
 
-  assign guard_seq_ctrl.exit_run       = log_exit_run_q;
+  assign guard_seq_ctrl.exit_run       = log_exit_run_q | !shadow_exit_inv_q;
   assign guard_seq_ctrl.retry          = log_retry_q;
   assign guard_seq_ctrl.retry_diag     = log_retry_q & log_retry_diag_q;
   assign guard_seq_ctrl.retry_interval = log_retry_interval_q;

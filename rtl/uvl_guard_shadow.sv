@@ -48,7 +48,8 @@ module uvl_guard_shadow
     output logic               shadow_record_inv_q,
     output logic [        2:0] shadow_result_low,
     output logic               shadow_record_error_q,
-    output logic               shadow_record_error_inv_q
+    output logic               shadow_record_error_inv_q,
+    output logic               shadow_exit_inv_q
 );
 
   // Compare valid, low for a compare
@@ -209,6 +210,19 @@ module uvl_guard_shadow
     end else begin
       shadow_record_error_q     <= shadow_record_error_q || shadow_record_split;
       shadow_record_error_inv_q <= shadow_record_error_inv_q && !shadow_record_split;
+    end
+  end
+
+  // Exit order for forms that split in a run
+  // A log whose ending flop has stuck at 1 has stopped tracking the run and
+  // orders no exit, so we order it while our own tracking shows the run.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_exit_inv_q <= 1'b1;
+    end else if (access_unit_cmd.start || !shadow_in_run) begin
+      shadow_exit_inv_q <= 1'b1;
+    end else if (shadow_record_split) begin
+      shadow_exit_inv_q <= 1'b0;
     end
   end
 

@@ -586,13 +586,24 @@ file, makes a good code out of any other class, because the two halves come
 from separate gates in modules that synthesis keeps apart and every other
 code differs from each good one in at least two bits.
 
+Cause 21 from the forms asks for the exit in a run like any BIST fault. The
+log cannot order it once its ending flop has stuck at 1, because it no
+longer sees the run, so ``uvl_guard_shadow`` orders it too. Its exit flop
+(``shadow_exit_inv_q``, low for the order) is set one edge after the forms
+split while its own tracking shows the run, is cleared by ``START`` and the
+end of its run, and is ORed into ``guard_seq_t.exit_run``. A healthy block
+never sets it.
+
 For example, with ``log_logged_q`` stuck at 1 no form is set, so ``RESULT``
 reads ``0x2`` from power-up, with no cause and the error pair clear, and
 ``START`` is refused. A clean run sets both forms and reads pass, which is
-its right result, and a ``LOG_CLEAR`` brings back ``0x2``. With
-``log_ending_q`` stuck at 1 the log ends the run one cycle after ``START`` and
-sets the first form alone. ``RESULT`` reads ``0x2`` instead of pass from that
-edge, and cause 21 follows two cycles later while the run goes on.
+its right result, and a ``LOG_CLEAR`` brings back ``0x2``. If
+``log_ending_q`` sticks at 1 in the middle of a run, the log ends the run at
+the next edge and sets the first form alone. ``RESULT`` reads ``0x2`` instead
+of pass from that edge, cause 21 follows two cycles later, and the second
+copy's exit order takes the run to the handoff. Stuck from power-up, the same
+flop sets ``log_logged_q``, so ``RESULT`` reads ``0x2`` and ``START`` is
+refused.
 
 Running with both units idle
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -875,16 +886,20 @@ of two terms, each from our own flops:
    * - Term
      - High
    * - ``backstop_run_lock_q``, registered ``backstop_armed`` OR
-       ``force_safe``
-     - from the edge at which ``RESULT`` leaves running at the end of a run
-       that was clamped and has seen no ``rh_req``, through the count, and in
-       the safe state until ``rst_n``
+       ``force_safe`` OR ``isol_guard_status.busy``
+     - while the isolation unit is busy, from the edge at which ``RESULT``
+       leaves running at the end of a run that was clamped and has seen no
+       ``rh_req``, through the count, and in the safe state until ``rst_n``
    * - ``log_running_q`` while ``health_idle_error_q`` is low
      - while the log's class reads running
 
 The arm rises one edge before ``RESULT`` leaves running, because it follows
 the log's ending flop, so the registered term takes over at the same edge and
-the lock has no gap. The second term repeats ``RESULT``'s running code ahead
+the lock has no gap. A run that the log ends while the quiesce is still going
+on (a sequencer that drops ``run_active`` right after ``START``, say) cannot
+arm the count before every port has accepted, and the isolation unit's busy
+flag holds the lock until then. In a healthy exit that flag falls two edges
+before ``RESULT`` leaves running. The second term repeats ``RESULT``'s running code ahead
 of the output bits. One stuck bit of ``RESULT`` turns running into ``0x3``,
 ``0x5``, ``0x6`` or ``0xF``, which the register file does not take for
 running, and without the term a run would lose its lock. In a healthy block,

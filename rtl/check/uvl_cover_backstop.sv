@@ -10,7 +10,8 @@ module uvl_cover_backstop
     input guard_isol_t guard_isol_force,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        backstop_armed,
-    input logic        shadow_record_error_q
+    input logic        shadow_record_error_q,
+    input logic        shadow_exit_inv_q
 );
 
   // LOG_CLEAR refused while the backstop counts and in the safe state
@@ -24,5 +25,9 @@ module uvl_cover_backstop
   // The two forms of the run record disagree
   c_record_split :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(shadow_record_error_q));
+
+  // The second copy orders the exit for forms that split in a run
+  c_record_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(shadow_exit_inv_q));
 
 endmodule

@@ -43,6 +43,7 @@ module uvl_guard_check
     input result_e                      log_result_class,
     input logic                         shadow_record_inv_q,
     input logic                         shadow_record_error_q,
+    input logic                         shadow_exit_inv_q,
     input logic                         health_idle_error_q
 );
 
@@ -648,6 +649,18 @@ module uvl_guard_check
       log_record_q == shadow_record_inv_q |=> shadow_record_error_q ##1 guard_access_log.cause[
       CAUSE_RUN_RECORD]);
 
+  // The second copy orders the exit only after the forms split
+  a_record_exit_after_split :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      shadow_exit_inv_q
+  ) |-> $past(
+      log_record_q == shadow_record_inv_q
+  ));
+
+  a_record_exit_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !shadow_exit_inv_q |-> guard_seq_ctrl.exit_run);
+
   a_record_error_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_cause[CAUSE_RUN_RECORD] |=> check_cause[CAUSE_RUN_RECORD]);
@@ -690,17 +703,18 @@ module uvl_guard_check
   ));
 
   // Run lock
-  // The guard's lock term holds from the cycle after the backstop arms until
-  // the arm drops, in the safe state until rst_n, and otherwise only while
-  // RESULT reads running.
+  // The guard's lock term holds from the cycle after the backstop arms or the
+  // isolation unit turns busy until both drop, in the safe state until
+  // rst_n, and otherwise only while RESULT reads running.
   a_run_lock_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      backstop_armed || guard_isol_force.force_safe |=> guard_access_log.run_lock);
+      backstop_armed || guard_isol_force.force_safe || isol_guard_status.busy
+      |=> guard_access_log.run_lock);
 
   a_run_lock_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_access_log.run_lock |-> guard_access_log.result == RESULT_RUNNING || $past(
-      backstop_armed || guard_isol_force.force_safe
+      backstop_armed || guard_isol_force.force_safe || isol_guard_status.busy
   ));
 
   // The active expected value never switches under a compare

@@ -536,6 +536,8 @@ module tb_guard #(
   int       tp_time_window = -1;
   // Run status held at a level from this window on
   int       status_fault_window = -1;
+  // The log's ending flop held at 1 from this window on
+  int       ending_fault_window = -1;
   bit       status_fault_busy = 1'b0;
 
   typedef enum int {
@@ -755,6 +757,10 @@ module tb_guard #(
       steps(4);
     end
 
+    if (ending_fault_window == int'(window)) begin
+      cause_cycle = cycle + 1;
+      force u_guard.u_log.log_ending_q = 1'b1;
+    end
     if (status_fault_window == int'(window)) begin
       cause_cycle        = cycle + 1;
       status_stuck_level = 1'b0;
@@ -3034,25 +3040,45 @@ module tb_guard #(
     apply_reset(3);
     $asserton;
 
-    // Ending flop stuck at 1 from reset: the log ends the run at once, the
-    // second form does not, and no cycle reads a good code
-    $assertoff;
-    apply_reset(3);
-    force u_guard.u_log.log_ending_q = 1'b1;
-    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
-    steps(4);
-    expect_true(
-        !good_seen && guard_log.result == RESULT_BIST_FAULT && guard_log.cause[CAUSE_RUN_RECORD]
-                && safe_err_p && !safe_err_n,
-        $sformatf(
-        "ending flop stuck at 1: result %0d cause 0x%08h, a good code seen %0b",
-        guard_log.result,
-        guard_log.cause,
-        good_seen
-        ));
-    release u_guard.u_log.log_ending_q;
-    apply_reset(3);
-    $asserton;
+    // Ending flop stuck at 1 from reset and from the third window: the log
+    // ends the run at once and the second form does not, so no cycle reads a
+    // good code, and the second copy orders the exit that the log no longer
+    // gives, so the run ends with the handoff and no forced state
+    for (int from_window = -1; from_window <= 2; from_window += 3) begin
+      $assertoff;
+      apply_reset(3);
+      if (from_window < 0) force u_guard.u_log.log_ending_q = 1'b1;
+      ending_fault_window = from_window;
+      run_plan(clean_plan(4, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+      ending_fault_window = -1;
+      steps(4);
+      expect_true(
+          !good_seen && guard_log.result == RESULT_BIST_FAULT
+                  && guard_log.cause[CAUSE_RUN_RECORD] && safe_err_p && !safe_err_n,
+          $sformatf(
+          "ending flop stuck at 1 from window %0d: result %0d cause 0x%08h, a good code seen %0b",
+          from_window,
+          guard_log.result,
+          guard_log.cause,
+          good_seen
+          ));
+      expect_true(exit_seen && !force_seen, $sformatf(
+                  "ending flop stuck at 1 from window %0d: exit %0b, forced state %0b",
+                  from_window,
+                  exit_seen,
+                  force_seen
+                  ));
+      if (from_window >= 0) begin
+        expect_true(exit_cycle - cause_cycle <= ExitLatencyMax, $sformatf(
+                    "ending flop stuck at 1 from window %0d: exit_run %0d cycles after the fault",
+                    from_window,
+                    exit_cycle - cause_cycle
+                    ));
+      end
+      release u_guard.u_log.log_ending_q;
+      apply_reset(3);
+      $asserton;
+    end
 
     // Ending flop stuck at 0, the self-fault campaign's reset pin: the run
     // never ends in the log, and RESULT leaves running at the idle bound
