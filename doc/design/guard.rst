@@ -845,8 +845,10 @@ because the log holds a result.
 
 The same mask applies while the backstop is armed and counting. Take a
 sequencer stuck in idle after its partition has accepted the quiesce. The log
-ends the run with a BIST fault while the partition is still clamped, and the
-run lock drops with ``RESULT`` leaving running. Without the mask, a
+ends the run with a BIST fault while the partition is still clamped.
+``RESULT`` leaves running, and from there only our own term holds the run
+lock (see `Run lock`_), which the register file does not apply to
+``LOG_CLEAR``. Without the mask, a
 ``LOG_CLEAR`` there would clear ``RESULT``, ``CAUSE`` and the error pair, and
 a ``START`` after it would clear the run history that the backstop counts
 from, so the safe state would come only from the progress watchdog of the new
