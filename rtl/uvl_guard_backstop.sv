@@ -9,7 +9,8 @@
 // flag without ever ordering the exit. A Q-channel timeout counts only while
 // the entry's answer wait is in force, because the one of a cancel's wake wait
 // ends the run without clamp or handoff. The register file holds its run lock
-// while we count and in the safe state.
+// on our term while the isolation unit is busy, while we count and in the safe
+// state.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (

@@ -147,7 +147,9 @@ module uvl_guard_log
   logic                                         log_err_p_q;
   logic                                         log_err_n_q;
   logic                                         log_record_start_q;
+  logic                                         log_record_both;
   logic                                         log_result_good;
+  logic                                         log_running_lock;
   result_e                                      log_result;
 
   // Registered status
@@ -577,22 +579,24 @@ module uvl_guard_log
   // of bits [2:0], which uvl_guard_shadow gates with its own AND of the two
   // forms, so neither one stuck net of that gating nor one stuck result bit
   // towards the register file makes a good code from any other class.
-  assign log_result_good = log_result_class[3] && log_record_q && !shadow_record_inv_q;
-  assign log_result = result_e'({log_result_good, shadow_result_low});
-
-  assign guard_access_log.result = log_result;
-  assign guard_access_log.cause = log_cause_view;
-  assign guard_access_log.interval_class = log_class_q;
-  assign guard_access_log.interval_retries = log_retries_q;
-  assign guard_access_log.signature = log_signature_q;
-  assign guard_access_log.error = log_err_p_q | !log_err_n_q;
-  assign guard_access_log.safe_hold = backstop_log_safe & log_started_q;
+  assign log_record_both                   = log_record_q && !shadow_record_inv_q;
+  assign log_result_good                   = log_result_class[3] && log_record_both;
+  assign log_result                        = result_e'({log_result_good, shadow_result_low});
 
   // Run lock of the register file, on our own flops
   // The backstop's term holds from the run end through the count and the safe
   // state. Our running flag repeats RESULT's running code ahead of the output
   // bits, so a stuck RESULT bit cannot open the lock in a run, and it stops
   // where the idle check has taken RESULT out of running.
-  assign guard_access_log.run_lock = backstop_run_lock_q | (log_running_q & !health_idle_error_q);
+  assign log_running_lock                  = log_running_q & !health_idle_error_q;
+
+  assign guard_access_log.result           = log_result;
+  assign guard_access_log.cause            = log_cause_view;
+  assign guard_access_log.interval_class   = log_class_q;
+  assign guard_access_log.interval_retries = log_retries_q;
+  assign guard_access_log.signature        = log_signature_q;
+  assign guard_access_log.error            = log_err_p_q | !log_err_n_q;
+  assign guard_access_log.safe_hold        = backstop_log_safe & log_started_q;
+  assign guard_access_log.run_lock         = backstop_run_lock_q | log_running_lock;
 
 endmodule

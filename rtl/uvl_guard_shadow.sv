@@ -7,7 +7,10 @@
 // and a sticky cause vector with its own LOG_CLEAR filter. Rail B takes its
 // compare fail from this copy, so a stuck node on the log's side still leaves
 // rail B reporting. Every cycle both copies are compared, and any difference
-// is raised as a split, which the log records as the rails cause.
+// is raised as a split, which the log records as the rails cause. We also keep
+// the second form of the run record, complemented, with our own view of the
+// run, gate bits [2:0] of RESULT with it, and order the exit if the two forms
+// split in a run.
 (* keep_hierarchy *)
 module uvl_guard_shadow
   import uvl_pkg::*;
