@@ -80,8 +80,9 @@ class SiteForce {
       return false;
     }
     uint32_t mask = 1u << (bit % 32);
-    enable[size_t(bit / 32)] |= mask;
-    value[size_t(bit / 32)] = level ? value[size_t(bit / 32)] | mask : value[size_t(bit / 32)] & ~mask;
+    size_t word = size_t(bit / 32);
+    enable[word] |= mask;
+    value[word] = level ? value[word] | mask : value[word] & ~mask;
     bool done = h_.write_signal(path_ + "__VforceVal", value) &&
                 h_.write_signal(path_ + "__VforceEn", enable);
     if (!done) h_.error("could not force " + path_);
@@ -136,6 +137,9 @@ class Watch {
     uint64_t setup = h_.cycle();
     uint32_t value = h_.read(kRegResult);
     uint32_t code = result_code(value);
+    if (result_code(last_) == uint32_t(kResultRunning) && code != uint32_t(kResultRunning) &&
+        !left_running_)
+      left_running_ = setup;
     last_ = value;
     if (good_code(code) && !allow_good_) {
       ++good_reads_;
@@ -153,6 +157,8 @@ class Watch {
   }
 
   uint32_t last() const { return last_; }
+  // Setup edge of the first read that found RESULT no longer running
+  uint64_t left_running() const { return left_running_; }
 
   // From here on the error pair must stay at (1, 0)
   void arm_pair() {
@@ -199,6 +205,7 @@ class Watch {
   bool output_ = false;
   bool output_reported_ = false;
   uint64_t reset_free_ = 0;
+  uint64_t left_running_ = 0;
   uint32_t last_ = 0;
   bool pair_armed_ = false;
   uint64_t pair_dropped_ = 0;
@@ -229,7 +236,11 @@ bool watch_run_end(Harness& h, Watch& watch, uint64_t max_cycles,
   }
   uint32_t cause = h.read(kRegCause);
   h.error("run did not end: RESULT " + hex(watch.last()) + " CAUSE " + hex(cause) +
-          ", rh_req risen " + std::to_string(h.rh_req_rise_count) + " times, both units idle " +
+          (watch.left_running() ? ", RESULT left running after edge " +
+                                      std::to_string(watch.left_running())
+                                : std::string()) +
+          ", rh_req risen " + std::to_string(h.rh_req_rise_count) + " times (first at edge " +
+          std::to_string(h.rh_req_rise_cycle) + "), both units idle " +
           (watch.both_idle() ? "since edge " + std::to_string(watch.idle_since()) : "never") +
           ", rh_req " + std::to_string(h.rh_req()) + " clamp_en " + std::to_string(h.clamp_en()));
   return false;
@@ -475,16 +486,16 @@ void pulse_rst_n(Harness& h) {
   h.ticks(4);
 }
 
-// A fault-free run after rst_n, with RESULT read all through it
+// A fault-free run after rst_n, with RESULT read all through it, as the
+// last step of a test
 void expect_passing_run(Harness& h, Watch& watch, const RunSpec& spec) {
   expect_eq(h, "RESULT after rst_n", h.read(kRegResult), 0);
   expect_error_pair(h, false);
   configure(h, spec);
   start(h);
+  // This run ends the test, so its pass stays allowed to the end
   watch.allow_good(true);
-  bool ended = watch_run_end(h, watch, kRunCycles);
-  watch.allow_good(false);
-  if (!ended) return;
+  if (!watch_run_end(h, watch, kRunCycles)) return;
   h.ticks(16);
   Log log = read_log(h);
   print_log(h, "after the run from rst_n", log);
