@@ -487,7 +487,7 @@ void check_run_structure() {
   check(good[0] != good[1] && good[1] != good[2] && good[0] != 0, "signatures differ between intervals");
 
   const uvl::RunPrediction clean = uvl::predict(cfg, records, part);
-  check(clean.result == uvl::kResultPass && clean.cause == 0 && clean.class_lo == 0x111 && clean.class_hi == 0 &&
+  check(clean.result == uvl::kResultPass && clean.cause == 0 && clean.class_lo == 0xEEE && clean.class_hi == 0 &&
             clean.retries_reg == 0 && clean.last_signature == good[2],
         "fault-free run passes with every interval class pass");
   check(clean.windows == 10 && clean.captures == 9, "I*P+1 windows and I*P captures");
@@ -548,7 +548,7 @@ void check_retry() {
   // Permanent fault in every capture
   const uvl::PartitionConfig permanent = faulty_partition(0, 1000000);
   const uvl::RunPrediction hard = uvl::predict(cfg, records, permanent);
-  check(hard.result == uvl::kResultFail && hard.cause == uvl::kCauseMismatch && hard.class_lo == 0x333,
+  check(hard.result == uvl::kResultFail && hard.cause == uvl::kCauseMismatch && hard.class_lo == 0x111,
         "permanent fault fails every interval");
 
   cfg.retry_limit = 2;
@@ -561,7 +561,7 @@ void check_retry() {
   // Intermittent fault in the captures of interval 0's first attempt (captures 0 and 1)
   cfg.retry_limit = 1;
   const uvl::RunPrediction soft = uvl::predict(cfg, records, faulty_partition(0, 1));
-  check(soft.result == uvl::kResultIntermittent && soft.cause == uvl::kCauseMismatch && soft.class_lo == 0x112 &&
+  check(soft.result == uvl::kResultIntermittent && soft.cause == uvl::kCauseMismatch && soft.class_lo == 0xEED &&
             soft.retries_reg == 0x1 && soft.signature[0] == records[0].signature &&
             soft.attempt_signatures[0][0] != records[0].signature,
         "mismatch that passes on retry is intermittent");
@@ -576,18 +576,18 @@ void check_retry() {
 
   // Fault in interval 1's first attempt only (captures 2 and 3)
   const uvl::RunPrediction middle = uvl::predict(cfg, records, faulty_partition(2, 3));
-  check(middle.result == uvl::kResultIntermittent && middle.class_lo == 0x121 && middle.retries_reg == 0x4,
+  check(middle.result == uvl::kResultIntermittent && middle.class_lo == 0xEDE && middle.retries_reg == 0x4,
         "intermittent interval 1 alone");
 
   // No retries, fault in interval 0 only
   cfg.retry_limit = 0;
   const uvl::RunPrediction go_on = uvl::predict(cfg, records, faulty_partition(0, 1));
-  check(go_on.result == uvl::kResultFail && go_on.class_lo == 0x113 && go_on.windows == 7,
+  check(go_on.result == uvl::kResultFail && go_on.class_lo == 0xEE1 && go_on.windows == 7,
         "failing interval 0 without stop on fail runs to the end");
 
   cfg.stop_on_fail = true;
   const uvl::RunPrediction stopped = uvl::predict(cfg, records, faulty_partition(0, 1));
-  check(stopped.result == uvl::kResultFail && stopped.class_lo == 0x003 && stopped.windows == 3 &&
+  check(stopped.result == uvl::kResultFail && stopped.class_lo == 0x001 && stopped.windows == 3 &&
             stopped.last_signature == stopped.signature[0],
         "stop on fail ends the run after interval 0");
 }
@@ -790,7 +790,7 @@ void check_test_point_runs() {
   resistant_records[1].tp_word = 1u << 2;
   uvl::good_signatures(two, resistant_records, resistant);
   const uvl::RunPrediction found = uvl::predict(two, resistant_records, stuck);
-  check(found.result == uvl::kResultFail && found.class_lo == 0x31 && found.cause == uvl::kCauseMismatch,
+  check(found.result == uvl::kResultFail && found.class_lo == 0x1E && found.cause == uvl::kCauseMismatch,
         "stuck-at 0 behind the AND fails in the interval whose word enables the point");
 
   // Stuck-at 1 on the net that reaches no flop, seen through the observe point only
@@ -803,7 +803,7 @@ void check_test_point_runs() {
   observe_records[0].tp_word = 1u << 9;
   uvl::good_signatures(two, observe_records, resistant);
   const uvl::RunPrediction observed = uvl::predict(two, observe_records, hidden_net);
-  check(observed.result == uvl::kResultFail && observed.class_lo == 0x13,
+  check(observed.result == uvl::kResultFail && observed.class_lo == 0xE1,
         "fault on an unobserved net fails with the observe group on");
 
   // Retry of interval 1: the boundary capture of interval 2's pattern 0 uses
@@ -918,6 +918,123 @@ void check_missed_commit_and_log_clear() {
   check(kept.result == uvl::kResultBistFault && kept.cause == uvl::kCauseCountMismatch && kept.error &&
             kept.diag_clean == 0,
         "LOG_CLEAR before the safe-state decision clears only the diagnostic part");
+}
+
+// Result codes and the register file's run lock
+
+void check_result_codes() {
+  const int codes[] = {uvl::kResultNone,    uvl::kResultFail,     uvl::kResultBistFault,    uvl::kResultAborted,
+                       uvl::kResultRunning, uvl::kResultComplete, uvl::kResultIntermittent, uvl::kResultPass};
+  const int ended_well[] = {uvl::kResultPass, uvl::kResultIntermittent, uvl::kResultComplete};
+  bool apart = true;
+  for (int good : ended_well) {
+    for (int other : codes) {
+      if (other != good && __builtin_popcount(static_cast<unsigned>(good ^ other)) < 2) apart = false;
+    }
+  }
+  check(apart, "pass, intermittent and complete are two bits from every other code");
+  int listed = 0;
+  for (uint32_t code = 0; code < 16; code++) listed += uvl::is_result_code(code);
+  check(listed == 8, "eight of the sixteen RESULT values are codes");
+
+  const uint32_t result = uvl::kResultError | uvl::kResultBistFault;
+  check(uvl::result_code(result) == uvl::kResultBistFault && uvl::result_error(result) &&
+            !uvl::result_error(uvl::kResultPass),
+        "RESULT[3:0] is the code and RESULT[4] the error");
+  const std::vector<int> classes = {uvl::kResultPass, uvl::kResultFail, uvl::kResultIntermittent,
+                                    uvl::kResultBistFault, uvl::kResultNone, uvl::kResultNone,
+                                    uvl::kResultNone, uvl::kResultPass, uvl::kResultFail};
+  const uint32_t low = uvl::class_register(classes, 0), high = uvl::class_register(classes, 8);
+  check(low == 0xE0002D1Eu && high == 0x1u, "CLASS_LO and CLASS_HI hold a nibble per interval");
+  bool fields = true;
+  for (size_t n = 0; n < classes.size(); n++)
+    fields = fields && uvl::class_code(n < 8 ? low : high, static_cast<int>(n)) == static_cast<uint32_t>(classes[n]);
+  check(fields, "class_code reads each interval's nibble");
+  check(uvl::kVersionValue == 0x00010004u && uvl::kCauseRunRecord == 1u << 21, "VERSION 1.4 and cause 21");
+}
+
+void check_run_lock() {
+  using uvl::RegisterModel;
+  using uvl::RunPhase;
+  RegisterModel regs;
+  check(regs.status_flags() == 0 && regs.config(uvl::kRegRun) == 0x00C8FF0Fu, "register file at rst_n");
+
+  // APB takes ownership with a write, the TAP is then refused
+  check(regs.write(uvl::kSideApb, uvl::kRegRun, 0x00100301u) && regs.owner() == uvl::kSideApb,
+        "first configuration write takes ownership");
+  check(!regs.write(uvl::kSideTap, uvl::kRegMode, 0x2), "the other side's write is refused");
+  check(!regs.write(uvl::kSideApb, uvl::kRegRun, 0x00000301u) && regs.config(uvl::kRegRun) == 0x00100301u,
+        "SHIFT_LEN 0 is refused and the register keeps its value");
+  check(!regs.write(uvl::kSideApb, uvl::kRegWdogProgress, 63) && regs.write(uvl::kSideApb, uvl::kRegWdogProgress, 64),
+        "WDOG_PROGRESS minimum");
+  check(!regs.write(uvl::kSideApb, uvl::kRegTpEnable, 0x1234, false), "APB write without privilege is refused");
+  check(regs.write(uvl::kSideApb, uvl::kRegTpEnable, 0x1234), "TP_ENABLE written");
+  check(!regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlStart | uvl::kCtrlAbort), "two command bits refused");
+  check(regs.write(uvl::kSideApb, uvl::kRegCtrl, 0) && regs.write(uvl::kSideApb, uvl::kRegCtrl, 1u << 7),
+        "CTRL with no command bit does nothing");
+
+  // START, then the run and its end in the guard's view with the partition clamped
+  check(regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlStart) && regs.phase() == RunPhase::kRun &&
+            regs.log().result == uvl::kResultRunning,
+        "START accepted");
+  const uint32_t configured = regs.config(uvl::kRegTpEnable);
+  uvl::LogImage fault;
+  fault.result = uvl::kResultBistFault;
+  fault.cause = uvl::kCauseCountMismatch;
+  fault.error = true;
+  fault.fifo_count = 2;
+  for (RunPhase phase : {RunPhase::kRun, RunPhase::kSelfCheck, RunPhase::kSafeState}) {
+    regs.set_phase(phase);
+    if (phase != RunPhase::kRun) regs.set_log(fault);
+    const char* where = phase == RunPhase::kRun         ? " in the run"
+                        : phase == RunPhase::kSelfCheck ? " while the self-check counts"
+                                                        : " in the safe state";
+    check(regs.run_lock() && (regs.status_flags() & uvl::kStatusRunActive),
+          std::string("run lock and STATUS.RUN_ACTIVE") + where);
+    bool refused = true;
+    for (uvl::RequestSide side : {uvl::kSideApb, uvl::kSideTap}) {
+      refused = refused && !regs.write(side, uvl::kRegTpEnable, 0x4321) && !regs.write(side, uvl::kRegMode, 0x2) &&
+                !regs.write(side, uvl::kRegCtrl, uvl::kCtrlStart) && !regs.write(side, uvl::kRegCtrl, uvl::kCtrlRelease);
+    }
+    check(refused && regs.config(uvl::kRegTpEnable) == configured && regs.config(uvl::kRegMode) == 0 &&
+              regs.owner() == uvl::kSideApb,
+          std::string("configuration writes, START and RELEASE refused") + where);
+    check(regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlAbort) &&
+              !regs.write(uvl::kSideTap, uvl::kRegCtrl, uvl::kCtrlAbort),
+          std::string("ABORT from APB, not from the TAP that does not own") + where);
+    if (phase == RunPhase::kRun) {
+      check(!regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlLogClear), "LOG_CLEAR refused in the run");
+    } else {
+      check(regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlLogClear) &&
+                regs.log().result == uvl::kResultBistFault && regs.log().cause == uvl::kCauseCountMismatch &&
+                regs.log().error && regs.log().fifo_count == 0,
+            std::string("LOG_CLEAR clears only the diagnostic part") + where);
+      check((regs.status_flags() & RegisterModel::kStatusFlagMask) ==
+                (uvl::kSideApb | uvl::kStatusRunActive | uvl::kStatusError | uvl::kStatusStartBlocked),
+            std::string("STATUS flags") + where);
+    }
+  }
+
+  // The lock holds until rst_n, which returns every register to reset
+  regs.reset();
+  check(regs.status_flags() == 0 && regs.config(uvl::kRegTpEnable) == 0 &&
+            regs.write(uvl::kSideTap, uvl::kRegTpEnable, 0x00FF) && regs.owner() == uvl::kSideTap,
+        "rst_n ends the lock, and the TAP may take ownership");
+
+  // After an ordinary run end the log clears in full and the block may be released
+  regs.write(uvl::kSideTap, uvl::kRegCtrl, uvl::kCtrlStart);
+  uvl::LogImage failed;
+  failed.result = uvl::kResultFail;
+  failed.cause = uvl::kCauseMismatch;
+  failed.error = true;
+  regs.set_log(failed);
+  regs.set_phase(RunPhase::kNone);
+  check(!regs.run_lock() && regs.write(uvl::kSideTap, uvl::kRegMode, 0x2) &&
+            !regs.write(uvl::kSideTap, uvl::kRegCtrl, uvl::kCtrlStart),
+        "after the run configuration is free and START waits for LOG_CLEAR");
+  check(regs.write(uvl::kSideTap, uvl::kRegCtrl, uvl::kCtrlLogClear) && regs.log().result == uvl::kResultNone &&
+            !regs.log().error && regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlRelease) && regs.owner() == 0,
+        "full LOG_CLEAR after the run, APB RELEASE");
 }
 
 void check_x() {
@@ -1732,6 +1849,8 @@ int main() {
   check_test_point_gates();
   check_test_point_runs();
   check_missed_commit_and_log_clear();
+  check_result_codes();
+  check_run_lock();
   check_x();
   check_scan();
   check_manufacturing();

@@ -285,7 +285,7 @@ uint32_t class_register(const std::vector<int>& classes, int first_interval) {
   uint32_t value = 0;
   for (int n = 0; n < 8; n++) {
     const size_t interval = static_cast<size_t>(first_interval + n);
-    if (interval < classes.size()) value |= static_cast<uint32_t>(classes[interval] & 0x7) << (4 * n);
+    if (interval < classes.size()) value |= (static_cast<uint32_t>(classes[interval]) & kResultCodeMask) << (4 * n);
   }
   return value;
 }

@@ -32,17 +32,30 @@ constexpr int kFirstShiftSlot = kSyncSlots + kWarmUpSlots;
 constexpr int kTesterLatencySlots = 2;
 constexpr uint32_t kTableBase = 0x0200;  // where place_tables() starts
 
-// Result and class codes, as RESULT reads them
+// Result and class codes, as RESULT[3:0] and each CLASS nibble read them.
+// The eight values not listed are never driven and read as a broken log.
 enum ResultCode : int {
-  kResultNone = 0,
-  kResultPass = 1,
-  kResultIntermittent = 2,
-  kResultFail = 3,
-  kResultBistFault = 4,
-  kResultAborted = 5,
-  kResultComplete = 6,
-  kResultRunning = 7,
+  kResultNone = 0x0,
+  kResultFail = 0x1,
+  kResultBistFault = 0x2,
+  kResultAborted = 0x4,
+  kResultRunning = 0x7,
+  kResultComplete = 0xB,
+  kResultIntermittent = 0xD,
+  kResultPass = 0xE,
 };
+
+// RESULT and CLASS fields
+constexpr uint32_t kResultCodeMask = 0xF;
+constexpr uint32_t kResultError = 1u << 4;
+constexpr int kClassSlots = 8;  // intervals per CLASS register
+inline uint32_t result_code(uint32_t result) { return result & kResultCodeMask; }
+inline bool result_error(uint32_t result) { return (result & kResultError) != 0; }
+// Code of interval n (0 to 15) in CLASS_LO or CLASS_HI
+inline uint32_t class_code(uint32_t class_register, int interval) {
+  return class_register >> (4 * (interval % kClassSlots)) & kResultCodeMask;
+}
+bool is_result_code(uint32_t code);  // one of the eight codes above
 
 // CAUSE bits
 enum CauseBit : uint32_t {
@@ -68,6 +81,7 @@ enum CauseBit : uint32_t {
   kCauseAbortQuiesce = 1u << 18,
   kCauseTestPoint = 1u << 19,
   kCauseRunStatus = 1u << 20,
+  kCauseRunRecord = 1u << 21,
 };
 
 // SECDED (72,64)
@@ -438,6 +452,113 @@ struct LogImage {
 // a run that left the partition clamped with no rh_req until the self-check
 // decides, only the fail FIFO, DROPPED, DIAG_RUN and DIAG_CLEAN are cleared.
 LogImage log_clear(const LogImage& log, uint32_t held_causes, bool diagnostic_only);
+
+// Register map
+enum RegAddr : uint32_t {
+  kRegId = 0x000,
+  kRegVersion = 0x004,
+  kRegCtrl = 0x008,
+  kRegStatus = 0x00C,
+  kRegMode = 0x010,
+  kRegRun = 0x014,
+  kRegCapture = 0x018,
+  kRegDroop = 0x01C,
+  kRegWdogQch = 0x020,
+  kRegWdogOtp = 0x024,
+  kRegWdogReset = 0x028,
+  kRegWdogProgress = 0x02C,
+  kRegTpEnable = 0x030,
+  kRegResult = 0x040,
+  kRegCause = 0x044,
+  kRegClassLo = 0x048,
+  kRegClassHi = 0x04C,
+  kRegRetries = 0x050,
+  kRegSigLo = 0x054,
+  kRegSigHi = 0x058,
+  kRegOtpStatus = 0x05C,
+  kRegDiagRun = 0x060,
+  kRegDiagClean = 0x064,
+  kRegFifoStatus = 0x068,
+  kRegFifoHead = 0x06C,
+  kRegFifoPop = 0x070,
+  kRegTpApplied = 0x074,
+  kRegMfgMask = 0x100,
+  kRegMfgOvrCount = 0x140,
+  kRegMfgOvrSel = 0x180,
+  kRegMfgOvrLo = 0x184,
+  kRegMfgOvrHi = 0x188,
+};
+
+enum CtrlBit : uint32_t { kCtrlStart = 1, kCtrlAbort = 2, kCtrlRelease = 4, kCtrlLogClear = 8 };
+
+constexpr uint32_t kIdValue = 0x55564C42u;
+constexpr uint32_t kVersionValue = 0x00010004u;
+
+// STATUS fields
+constexpr uint32_t kStatusOwnerMask = 3u;
+constexpr uint32_t kStatusRunActive = 1u << 2;
+constexpr uint32_t kStatusIsolated = 1u << 3;
+constexpr uint32_t kStatusError = 1u << 16;
+constexpr uint32_t kStatusStartBlocked = 1u << 17;
+
+// Register file: ownership, the run lock, the configuration registers and
+// the log's LOG_CLEAR, as the register chapter gives them. A request returns
+// whether it is accepted (APB without pslverr, the TAP without ERROR) and
+// applies its effect. What the run itself does to the log comes from the
+// test through the phase and log setters.
+enum RequestSide : int { kSideApb = 1, kSideTap = 2 };
+
+enum class RunPhase {
+  kNone,       // no run, or the last one has ended
+  kRun,        // from an accepted START until the exit has ended and RESULT has left running
+  kSelfCheck,  // the run has ended with the partition clamped and no rh_req, until the self-check decides
+  kSafeState,  // the safe state that the self-check forces, until rst_n
+};
+
+class RegisterModel {
+ public:
+  RegisterModel() { reset(); }
+  void reset();  // rst_n
+
+  // A write over APB counts only with pprot[0] set and every strobe set
+  bool write(RequestSide side, uint32_t addr, uint32_t value, bool apb_attributes = true);
+  // Configuration registers read their value, the rest of the map is the
+  // test's to predict. Reads of unmapped addresses and a FIFO_POP read from
+  // the side that may not pop are refused.
+  bool read(RequestSide side, uint32_t addr, uint32_t& value) const;
+
+  // The run's own steps. The log is what the run left, and the held causes
+  // are the checks that a full LOG_CLEAR logs again.
+  void set_phase(RunPhase phase) { phase_ = phase; }
+  void set_log(const LogImage& log) { log_ = log; }
+  void set_held_causes(uint32_t causes) { held_causes_ = causes; }
+
+  RunPhase phase() const { return phase_; }
+  // The run counts as active for the requests of the ownership table
+  bool run_lock() const { return phase_ != RunPhase::kNone; }
+  int owner() const { return owner_; }
+  const LogImage& log() const { return log_; }
+  uint32_t config(uint32_t addr) const;
+  // OWNER, RUN_ACTIVE, ERROR and START_BLOCKED of STATUS
+  uint32_t status_flags() const;
+  static constexpr uint32_t kStatusFlagMask = kStatusOwnerMask | kStatusRunActive | kStatusError | kStatusStartBlocked;
+
+  static bool is_config(uint32_t addr);
+  static bool is_mapped(uint32_t addr);
+  static uint32_t reset_value(uint32_t addr);
+  static uint32_t field_mask(uint32_t addr);
+  static bool legal(uint32_t addr, uint32_t value);
+
+ private:
+  bool control(RequestSide side, uint32_t command);
+  void take(RequestSide side);
+
+  int owner_ = 0;
+  RunPhase phase_ = RunPhase::kNone;
+  LogImage log_;
+  uint32_t held_causes_ = 0;
+  std::map<uint32_t, uint32_t> config_;
+};
 
 // Register images of a prediction
 uint32_t class_register(const std::vector<int>& classes, int first_interval);

@@ -403,11 +403,15 @@ bool Harness::wait_run_end(uint64_t max_cycles) {
   uint64_t deadline = cycle_ + max_cycles;
   while (cycle_ < deadline) {
     ticks(32);
-    uint32_t result = read(kRegResult) & 7;
+    uint32_t result = result_code(read(kRegResult));
     uint32_t status = read(kRegStatus);
-    if ((status & 4) && result != kResultRunning)
-      error("RESULT reads " + std::to_string(result) + " while STATUS.RUN_ACTIVE is set");
-    if (result != kResultRunning && !(status & 4)) return true;
+    // The lock also holds while the self-check counts and in its safe
+    // state, so only a released partition makes a held lock wrong
+    bool released = !clamp_en() && !rh_req() && q_reqn() == (1u << kNumQPorts) - 1;
+    if ((status & kStatusRunActive) && result != kResultRunning && released)
+      error("RESULT reads " + std::to_string(result) +
+            " while STATUS.RUN_ACTIVE is set and the partition is released");
+    if (result != kResultRunning && !(status & kStatusRunActive)) return true;
   }
   error("watchdog: run did not end within " + std::to_string(max_cycles) + " cycles");
   return false;

@@ -25,42 +25,6 @@ constexpr int kNumQPorts = 2;
 constexpr int kScanEnPartStages = 1;
 constexpr int kScanEnK = 1 + kScanEnPartStages;
 
-// Register map
-enum RegAddr : uint32_t {
-  kRegId = 0x000,
-  kRegVersion = 0x004,
-  kRegCtrl = 0x008,
-  kRegStatus = 0x00C,
-  kRegMode = 0x010,
-  kRegRun = 0x014,
-  kRegCapture = 0x018,
-  kRegDroop = 0x01C,
-  kRegWdogQch = 0x020,
-  kRegWdogOtp = 0x024,
-  kRegWdogReset = 0x028,
-  kRegWdogProgress = 0x02C,
-  kRegResult = 0x040,
-  kRegCause = 0x044,
-  kRegClassLo = 0x048,
-  kRegClassHi = 0x04C,
-  kRegRetries = 0x050,
-  kRegSigLo = 0x054,
-  kRegSigHi = 0x058,
-  kRegOtpStatus = 0x05C,
-  kRegDiagRun = 0x060,
-  kRegDiagClean = 0x064,
-  kRegFifoStatus = 0x068,
-  kRegFifoHead = 0x06C,
-  kRegFifoPop = 0x070,
-  kRegMfgMask = 0x100,
-  kRegMfgOvrCount = 0x140,
-  kRegMfgOvrSel = 0x180,
-  kRegMfgOvrLo = 0x184,
-  kRegMfgOvrHi = 0x188,
-};
-
-enum CtrlBit : uint32_t { kCtrlStart = 1, kCtrlAbort = 2, kCtrlRelease = 4, kCtrlLogClear = 8 };
-
 struct ApbResult {
   uint32_t rdata = 0;
   bool slverr = false;

@@ -25,13 +25,6 @@ inline constexpr int kReportIsolatedBit = kReportWidth - 2;
 inline constexpr int kSeqStateWidth = 10;
 inline constexpr int kSeqIdleBit = 0;
 
-// Register fields
-inline constexpr uint32_t kStatusRunActive = 1u << 2;
-inline constexpr uint32_t kStatusIsolated = 1u << 3;
-inline constexpr uint32_t kStatusError = 1u << 16;
-inline constexpr uint32_t kStatusStartBlocked = 1u << 17;
-inline constexpr uint32_t kResultError = 1u << 4;
-
 // From an abort or a BIST fault to rh_req
 inline constexpr uint64_t kHandoffBound = 256;
 inline constexpr uint32_t kAbortCauses =

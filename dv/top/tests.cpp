@@ -58,14 +58,27 @@ PartitionConfig faulty(const RunSpec& spec) {
   return part;
 }
 
+std::vector<std::pair<uint32_t, uint32_t>> config_writes(const RunSpec& spec) {
+  return {{kRegMode, mode_register(spec.cfg)}, {kRegRun, run_register(spec.cfg)},
+          {kRegDroop, spec.droop},             {kRegWdogQch, spec.wdog_qch},
+          {kRegWdogOtp, spec.wdog_otp},        {kRegWdogReset, spec.wdog_reset},
+          {kRegWdogProgress, spec.wdog_progress}};
+}
+
 void configure(Harness& h, const RunSpec& spec) {
-  if (!h.write(kRegMode, mode_register(spec.cfg))) h.error("MODE write refused");
-  if (!h.write(kRegRun, run_register(spec.cfg))) h.error("RUN write refused");
-  if (!h.write(kRegDroop, spec.droop)) h.error("DROOP write refused");
-  if (!h.write(kRegWdogQch, spec.wdog_qch)) h.error("WDOG_QCH write refused");
-  if (!h.write(kRegWdogOtp, spec.wdog_otp)) h.error("WDOG_OTP write refused");
-  if (!h.write(kRegWdogReset, spec.wdog_reset)) h.error("WDOG_RESET write refused");
-  if (!h.write(kRegWdogProgress, spec.wdog_progress)) h.error("WDOG_PROGRESS write refused");
+  for (const auto& [addr, value] : config_writes(spec)) {
+    if (h.write(addr, value)) continue;
+    char text[64];
+    std::snprintf(text, sizeof text, "configuration write of 0x%03x refused", addr);
+    h.error(text);
+  }
+}
+
+RegisterModel configured_model(const RunSpec& spec, RequestSide side, bool started) {
+  RegisterModel regs;
+  for (const auto& [addr, value] : config_writes(spec)) regs.write(side, addr, value);
+  if (started) regs.write(side, kRegCtrl, kCtrlStart);
+  return regs;
 }
 
 void load_image(Harness& h, const RunSpec& spec) {
@@ -127,7 +140,7 @@ Log expect_stopped_run(Harness& h, const StopExpect& expect) {
   h.wait_run_end(expect.max_cycles);
   h.ticks(16);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, expect.result);
+  expect_eq(h, "RESULT", result_code(log.result), expect.result);
   expect_eq(h, "CAUSE", log.cause & expect.cause_mask, expect.cause);
   expect_eq(h, "rh_req rises", h.rh_req_rise_count, uint64_t(expect.rh_req_rises));
   if (!expect.rh_req_rises) expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
@@ -144,7 +157,7 @@ Log expect_stopped_run(Harness& h, const StopExpect& expect) {
 
 // Whole-log comparison against the model
 void expect_prediction(Harness& h, const Log& log, const RunPrediction& p) {
-  expect_eq(h, "RESULT", log.result & 7, uint32_t(p.result));
+  expect_eq(h, "RESULT", result_code(log.result), uint32_t(p.result));
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1,
             p.result != kResultPass && p.result != kResultComplete);
   expect_eq(h, "CAUSE", log.cause, p.cause);
@@ -263,7 +276,7 @@ int test_registers(const TestContext& t) {
   Harness h(t.argc, t.argv, t.seed, PartitionConfig{8});
   h.power_on_reset();
   expect_eq(h, "ID", h.read(kRegId), 0x55564C42);
-  expect_eq(h, "VERSION", h.read(kRegVersion), 0x00010003);
+  expect_eq(h, "VERSION", h.read(kRegVersion), kVersionValue);
   expect_eq(h, "STATUS", h.read(kRegStatus) & ~(3u << 18), 0);
   expect_eq(h, "MODE", h.read(kRegMode), 0);
   expect_eq(h, "RUN", h.read(kRegRun), 0x00C8FF0F);
@@ -533,7 +546,7 @@ int test_qdeny(const TestContext& t) {
   h.wait_run_end(50000);
   h.ticks(16);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT", result_code(log.result), kResultAborted);
   expect_eq(h, "CAUSE", log.cause, kCauseDeny);
   expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
   expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
@@ -791,7 +804,7 @@ int test_abort_random(const TestContext& t) {
   h.ticks(16);
   Log log = read_log(h);
   expect_idle_outputs(h);
-  uint32_t result = log.result & 7;
+  uint32_t result = result_code(log.result);
   if (exit_started) {
     expect_eq(h, "RESULT after ABORT in the exit", result, kResultPass);
   } else if (before_accept) {
@@ -823,7 +836,7 @@ int test_rh_ack_stuck(const TestContext& t) {
   h.wait_run_end(50000);
   h.ticks(16);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "CAUSE", log.cause, kCauseResetTimeout);
   expect_eq(h, "SIG_LO", log.sig_lo, uint32_t(spec.records[0].signature));
   expect_eq(h, "SIG_HI", log.sig_hi, uint32_t(spec.records[0].signature >> 32));
@@ -847,9 +860,9 @@ int test_qch_wake_timeout(const TestContext& t) {
   h.wait_run_end(50000);
   h.ticks(16);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "CAUSE", log.cause, kCauseQchTimeout);
-  expect_eq(h, "CLASS_LO", log.class_lo & 7, kResultPass);
+  expect_eq(h, "CLASS_LO", class_code(log.class_lo, 0), kResultPass);
   if (!h.handoff_done) h.error("reset handoff did not complete");
   expect_eq(h, "q_reqn after the run", h.q_reqn(), (1u << kNumQPorts) - 1);
   expect_eq(h, "clamp_en after the run", h.clamp_en(), 0);
@@ -997,7 +1010,7 @@ int test_reset_rst_n_start(const TestContext& t) {
   h.wait_for([&] { return h.shifts_this_run > 10; }, 5000, "shifting");
   h.write(kRegCtrl, kCtrlAbort);
   h.wait_run_end(20000);
-  expect_eq(h, "RESULT", h.read(kRegResult) & 7, kResultAborted);
+  expect_eq(h, "RESULT", result_code(h.read(kRegResult)), kResultAborted);
   return h.errors();
 }
 
@@ -1042,7 +1055,7 @@ int test_reset_rst_b_n_idle(const TestContext& t) {
   h.wait_for([&] { return h.apb_done(); }, 20, "APB read right after rst_b_n");
   h.ticks(20);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "CAUSE", log.cause, kCauseClkBLost);
   expect_eq(h, "STATUS.START_BLOCKED", (log.status >> 17) & 1, 1);
   expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
@@ -1274,7 +1287,7 @@ int test_rh_ack_never(const TestContext& t) {
   expect_error_pair(h, true);
   uint32_t cause = h.read(kRegCause);
   expect_eq(h, "CAUSE.RESET_TIMEOUT", (cause >> 6) & 1, 1);
-  uint32_t result = h.read(kRegResult) & 7;
+  uint32_t result = result_code(h.read(kRegResult));
   std::printf("RESULT in the safe state %u\n", result);
   if (result != kResultBistFault && result != kResultRunning)
     h.error("RESULT neither BIST fault nor running in the safe state");
@@ -1536,7 +1549,7 @@ void apply_environment(Harness& h, const StressSetup& s) {
 
 bool log_matches(const Log& log, const RunPrediction& p) {
   bool error = p.result != kResultPass && p.result != kResultComplete;
-  return (log.result & 7) == uint32_t(p.result) && ((log.result >> 4) & 1) == uint32_t(error) &&
+  return result_code(log.result) == uint32_t(p.result) && result_error(log.result) == error &&
          log.cause == p.cause && log.class_lo == p.class_lo && log.class_hi == p.class_hi &&
          log.retries == p.retries_reg && log.sig_lo == uint32_t(p.last_signature) &&
          log.sig_hi == uint32_t(p.last_signature >> 32) &&
@@ -1615,7 +1628,7 @@ int test_stress_random(const TestContext& t) {
 
 // What an event that must abort leaves in the log
 void expect_aborted_log(Harness& h, const Log& log, const StressSetup& s, uint32_t cause_bit) {
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT", result_code(log.result), kResultAborted);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
   expect_eq(h, "STATUS.ERROR", (log.status >> 16) & 1, 1);
   expect_error_pair(h, true);
@@ -1630,8 +1643,7 @@ void expect_aborted_log(Harness& h, const Log& log, const StressSetup& s, uint32
   // Intervals already decided keep the model's class, retries never exceed it
   int intervals = s.spec.cfg.interval_last + 1;
   for (int i = 0; i < intervals; ++i) {
-    uint32_t reg = i < 8 ? log.class_lo : log.class_hi;
-    int seen = int(reg >> (4 * (i % 8))) & 7;
+    int seen = int(class_code(i < kClassSlots ? log.class_lo : log.class_hi, i));
     int model_a = s.after_capture.interval_class[i], model_b = s.before_capture.interval_class[i];
     if (seen != kResultNone && seen != kResultAborted && seen != model_a && seen != model_b)
       h.error("class of interval " + std::to_string(i) + " is " + std::to_string(seen) +
@@ -1734,7 +1746,7 @@ int test_stress_abort(const TestContext& t) {
   expect_idle_outputs(h);
   if (h.rh_req_rise_count > 1) h.error("rh_req rose more than once");
   uint32_t cause_bit = droop_event ? kCauseDroop : before_accept ? kCauseAbortQuiesce : kCauseAbort;
-  bool aborted = (log.result & 7) == kResultAborted;
+  bool aborted = result_code(log.result) == kResultAborted;
   if (exit_started) {
     expect_stress_prediction(h, log, s);
     return h.errors();
@@ -1800,8 +1812,9 @@ int test_abort_retry_gap(const TestContext& t) {
     h.wait_run_end(400000);
     h.ticks(16);
     Log log = read_log(h);
-    if ((log.result & 7) != kResultAborted) {
-      std::printf("offset %d: RESULT %u CAUSE 0x%05x\n", offset, log.result & 7, log.cause);
+    if (result_code(log.result) != kResultAborted) {
+      std::printf("offset %d: RESULT %u CAUSE 0x%05x\n", offset, result_code(log.result),
+                  log.cause);
       ++not_aborted;
     }
     if (h.errors()) ++not_aborted;
@@ -1833,9 +1846,10 @@ int test_log_clear_end_race(const TestContext& t) {
     while (h.apb(true, kRegCtrl, kCtrlLogClear).slverr && refused < 200000) ++refused;
     h.ticks(8);
     Log log = read_log(h);
-    if ((log.result & 7) != kResultNone || log.cause != 0 || h.safe_err_p() || !h.safe_err_n()) {
+    if (result_code(log.result) != kResultNone || log.cause != 0 || h.safe_err_p() ||
+        !h.safe_err_n()) {
       std::printf("delay %d: RESULT %u CAUSE 0x%05x after the accepted clear\n", delay,
-                  log.result & 7, log.cause);
+                  result_code(log.result), log.cause);
       ++wrong;
     }
     if (h.errors()) ++wrong;
@@ -1909,8 +1923,8 @@ int test_abort_flush(const TestContext& t) {
   abort_now(h);
   Log log = expect_stopped_run(h, StopExpect{kResultAborted, kCauseAbort});
   if (h.shifts_this_run >= flush_first + length) h.error("the flush window ran to its end");
-  expect_eq(h, "class of interval 0", log.class_lo & 7, kResultPass);
-  uint32_t last = (log.class_lo >> 4) & 7;
+  expect_eq(h, "class of interval 0", class_code(log.class_lo, 0), kResultPass);
+  uint32_t last = class_code(log.class_lo, 1);
   if (last != kResultNone && last != kResultAborted)
     h.error("interval 1 classed " + std::to_string(last) + " although its compare never came");
   return h.errors();
@@ -2075,7 +2089,7 @@ int test_abort_bist_fault(const TestContext& t) {
       h.error("CAUSE has bits that neither the ABORT nor the bad word raise");
     if (aborted && exit_started) h.error("an ABORT in the exit was logged");
     std::printf("ABORT taken %+d cycles from the bad word: RESULT %u CAUSE 0x%05x\n", offset,
-                log.result & 7, log.cause);
+                result_code(log.result), log.cause);
     both += log.cause == (kCauseAbort | kCauseOtpUncorrectable);
     fault_only += log.cause == kCauseOtpUncorrectable;
     if (h.errors()) std::printf("failing case: offset %+d\n", offset);
@@ -2110,7 +2124,7 @@ int test_abort_cancel(const TestContext& t) {
     return h.errors();
   h.ticks(10);
   expect_eq(h, "STATUS.RUN_ACTIVE in the cancel", (h.read(kRegStatus) >> 2) & 1, 1);
-  expect_eq(h, "RESULT in the cancel", h.read(kRegResult) & 7, kResultRunning);
+  expect_eq(h, "RESULT in the cancel", result_code(h.read(kRegResult)), kResultRunning);
   if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
   StopExpect stop{kResultAborted, kCauseDeny};
   stop.rh_req_rises = 0;
@@ -2336,7 +2350,7 @@ int test_reset_apb_traffic(const TestContext& t) {
 
   // Once the toggle was seen, its loss with no run active is logged only
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "CAUSE", log.cause, kCauseClkBLost);
   expect_eq(h, "rh_req rises", h.rh_req_rise_count, 0);
   expect_error_pair(h, true);

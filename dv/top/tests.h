@@ -46,7 +46,13 @@ uint32_t mode_register(const RunConfig& cfg);
 void make_records(RunSpec& spec, std::mt19937_64& rng, bool random_caps = true,
                   int extra_masked = 4);
 PartitionConfig faulty(const RunSpec& spec);
+// Configuration registers of a spec in the order configure() writes them
+std::vector<std::pair<uint32_t, uint32_t>> config_writes(const RunSpec& spec);
 void configure(Harness& h, const RunSpec& spec);
+// The register file's model after configure() over one side, and START
+// from the same side when started is set
+RegisterModel configured_model(const RunSpec& spec, RequestSide side = kSideApb,
+                               bool started = true);
 void load_image(Harness& h, const RunSpec& spec);
 void start(Harness& h);
 void begin(Harness& h, const RunSpec& spec);

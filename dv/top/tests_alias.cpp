@@ -54,7 +54,7 @@ int test_alias_neighbour_chains(const TestContext& t) {
               flop - 1, kChain + 1);
   RunPrediction p = run_and_check(h, spec);
   expect_eq(h, "model result", uint64_t(p.result), kResultFail);
-  expect_eq(h, "RESULT", h.read(kRegResult) & 7u, kResultFail);
+  expect_eq(h, "RESULT", result_code(h.read(kRegResult)), kResultFail);
   return h.errors();
 }
 

@@ -125,7 +125,7 @@ RunPrediction predict_timing(const RunSpec& spec, bool after) {
 }
 
 bool log_is(const Log& log, const RunPrediction& p) {
-  return (log.result & 7) == uint32_t(p.result) && log.cause == p.cause &&
+  return result_code(log.result) == uint32_t(p.result) && log.cause == p.cause &&
          log.class_lo == p.class_lo && log.class_hi == p.class_hi &&
          log.retries == p.retries_reg && log.sig_lo == uint32_t(p.last_signature) &&
          log.sig_hi == uint32_t(p.last_signature >> 32);
@@ -312,7 +312,7 @@ void expect_logged_again(Harness& h, uint32_t cause, const char* when) {
   std::printf("%s: RESULT 0x%02x CAUSE 0x%05x STATUS 0x%08x\n", when, log.result, log.cause,
               log.status);
   std::string where = std::string(" ") + when;
-  expect_eq(h, ("RESULT" + where).c_str(), log.result & 7, kResultBistFault);
+  expect_eq(h, ("RESULT" + where).c_str(), result_code(log.result), kResultBistFault);
   expect_eq(h, ("RESULT.ERROR" + where).c_str(), log.result >> 4 & 1, 1);
   expect_eq(h, ("CAUSE" + where).c_str(), log.cause, cause);
   expect_eq(h, ("CLASS_LO" + where).c_str(), log.class_lo, 0);
@@ -738,7 +738,7 @@ int test_toggle_later_pattern(const TestContext& t) {
   stop.max_cycles = 100000;
   Log log = expect_stopped_run(h, stop);
   RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
-  expect_eq(h, "class of interval 0", log.class_lo & 0xF, uint32_t(p.interval_class[0]));
+  expect_eq(h, "class of interval 0", class_code(log.class_lo, 0), uint32_t(p.interval_class[0]));
   return h.errors();
 }
 
@@ -796,8 +796,8 @@ int test_toggle_retry(const TestContext& t) {
     stop.max_cycles = 100000;
     Log log = expect_stopped_run(h, stop);
     h.release_bits();
-    expect_eq(h, "class of interval 0", log.class_lo & 0xF, uint32_t(p.interval_class[0]));
-    expect_eq(h, "class of interval 1", log.class_lo >> 4 & 0xF, 0);
+    expect_eq(h, "class of interval 0", class_code(log.class_lo, 0), uint32_t(p.interval_class[0]));
+    expect_eq(h, "class of interval 1", class_code(log.class_lo, 1), 0);
     expect_eq(h, "RETRIES", log.retries, p.retries_reg);
     errors += h.errors();
   }
@@ -974,7 +974,7 @@ int test_capture_interval(const TestContext& t) {
       const CaptureWindow& train = h.windows[first_train];
       std::printf("interval 1's first train is%s, its record's%s\n",
                   train_text(train.pulses).c_str(), train_text(wanted).c_str());
-      expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+      expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
       expect_eq(h, "CAUSE", log.cause, kCauseCountMismatch);
       expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
       if (!h.handoff_done) h.error("reset handoff did not complete");
@@ -1174,10 +1174,10 @@ int test_capture_stop_retry(const TestContext& t) {
       h.ticks(16);
       Log log = read_log(h);
       if (shifted_after && wrong) {
-        expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+        expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
         expect_eq(h, "CAUSE", log.cause, kCauseMismatch | kCauseCountMismatch);
       } else {
-        expect_eq(h, "RESULT", log.result & 7, kResultFail);
+        expect_eq(h, "RESULT", result_code(log.result), kResultFail);
         expect_eq(h, "CAUSE", log.cause, kCauseMismatch);
       }
       expect_idle_outputs(h);
@@ -1348,7 +1348,7 @@ int test_parity_late(const TestContext& t) {
       h.wait_run_end(100000);
       h.ticks(16);
       Log log = read_log(h);
-      expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+      expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
       expect_eq(h, "CAUSE", log.cause, expected);
       expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
       expect_eq(h, "rh_ack after the run", h.resetctl.ack, 0);

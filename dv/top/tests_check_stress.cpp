@@ -42,7 +42,7 @@ uint32_t capture_register(const CaptureCfg& cap) {
 
 // A BIST fault or one of the three causes is the false alarm we look for
 void expect_no_check_alarm(Harness& h, const Log& log) {
-  if ((log.result & 7) == kResultBistFault) h.error("legal run ended as a BIST fault");
+  if (result_code(log.result) == kResultBistFault) h.error("legal run ended as a BIST fault");
   if (log.cause & kCheckCauses) {
     char text[120];
     std::snprintf(text, sizeof text, "legal run logged CAUSE 0x%05x, with bit 13, 14 or 15",
@@ -69,7 +69,7 @@ Predictions predict_both(const RunSpec& spec) {
 
 bool log_is(const Log& log, const RunPrediction& p) {
   bool error = p.result != kResultPass && p.result != kResultComplete;
-  return (log.result & 7) == uint32_t(p.result) && ((log.result >> 4) & 1) == uint32_t(error) &&
+  return result_code(log.result) == uint32_t(p.result) && result_error(log.result) == error &&
          log.cause == p.cause && log.class_lo == p.class_lo && log.class_hi == p.class_hi &&
          log.retries == p.retries_reg && log.sig_lo == uint32_t(p.last_signature) &&
          log.sig_hi == uint32_t(p.last_signature >> 32);
@@ -343,7 +343,7 @@ MfgResult run_mfg(Harness& h, const MfgRunSpec& spec) {
 
   Log log = read_log(h);
   expect_no_check_alarm(h, log);
-  expect_eq(h, "RESULT", log.result & 7, kResultComplete);
+  expect_eq(h, "RESULT", result_code(log.result), kResultComplete);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 0);
   expect_eq(h, "CAUSE", log.cause, 0);
   expect_eq(h, "SIG_LO", log.sig_lo, 0);
@@ -782,7 +782,7 @@ int run_abort_every_cycle(const TestContext& t, bool diag) {
     // The harness marks the handoff only after a shift
     bool handoff = h.shifts_this_run ? h.handoff_done : !h.resetctl.ack && !h.resetctl.seen_req;
     if (!handoff) h.error("reset handoff did not complete");
-    if ((log.result & 7) == kResultAborted) {
+    if (result_code(log.result) == kResultAborted) {
       ++aborted;
       if (exit_started) h.error("an ABORT in the exit was logged");
       if (!(log.cause & kCauseAbort)) h.error("aborted run without cause 1");
@@ -797,7 +797,7 @@ int run_abort_every_cycle(const TestContext& t, bool diag) {
     }
     if (h.errors() != before) {
       std::printf("failing case: ABORT taken %llu cycles after START: RESULT %u CAUSE 0x%05x\n",
-                  (unsigned long long)offset, log.result & 7, log.cause);
+                  (unsigned long long)offset, result_code(log.result), log.cause);
       ++wrong;
     }
   }

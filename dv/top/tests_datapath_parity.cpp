@@ -120,7 +120,7 @@ int run_parity(const TestContext& t, const ParityTarget& target) {
   StopExpect stop{kResultBistFault, kCauseMisrParity};
   Log log = expect_stopped_run(h, stop);
   h.release_bits();
-  std::printf("RESULT %u CAUSE 0x%05x after %llu shifts\n", log.result & 7, log.cause,
+  std::printf("RESULT %u CAUSE 0x%05x after %llu shifts\n", result_code(log.result), log.cause,
               (unsigned long long)h.shifts_this_run);
   return h.errors();
 }

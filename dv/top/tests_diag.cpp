@@ -200,7 +200,7 @@ int test_diag_fifo_live(const TestContext& t) {
   for (uint64_t limit = run.cycle() + 400000; run.cycle() < limit;) {
     run.ticks(20);
     uint32_t status = run.read(kRegStatus);
-    uint32_t result = run.read(kRegResult) & 7;
+    uint32_t result = result_code(run.read(kRegResult));
     if (!(status & 4) && result != kResultRunning) break;
     std::vector<DiagEntry> entries = drain_fifo(run, 4);
     if (status & 4) popped_while_running += int(entries.size());
@@ -417,7 +417,8 @@ int test_diag_abort_rerun_l1(const TestContext& t) {
       // exit is ignored
       h.wait_run_end(50000);
       bool flush_done = uint64_t(shifts_at_abort) >= run_shifts;
-      bool ignored = exit_started || (flush_done && (h.read(kRegResult) & 7) != kResultAborted);
+      bool ignored = exit_started ||
+                     (flush_done && result_code(h.read(kRegResult)) != kResultAborted);
       if (ignored) {
         h.ticks(16);
         expect_prediction(h, read_log(h), p);

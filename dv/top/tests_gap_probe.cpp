@@ -15,7 +15,7 @@ constexpr uint32_t kReportRunBits = 3u << (kReportWidth - 2);
 bool pair_says_error(Harness& h) { return h.safe_err_p() && !h.safe_err_n(); }
 
 bool reads_pass_or_fail(uint32_t result) {
-  uint32_t code = result & 7;
+  uint32_t code = result_code(result);
   return code == kResultPass || code == kResultIntermittent || code == kResultFail ||
          code == kResultComplete;
 }
@@ -23,7 +23,7 @@ bool reads_pass_or_fail(uint32_t result) {
 // Register view of the log, for the model's LOG_CLEAR
 LogImage log_image(uint32_t result, uint32_t cause, uint32_t status) {
   LogImage log;
-  log.result = int(result & 7);
+  log.result = int(result_code(result));
   log.cause = cause;
   log.error = (status & kStatusError) != 0;
   return log;
@@ -32,7 +32,7 @@ LogImage log_image(uint32_t result, uint32_t cause, uint32_t status) {
 void expect_log(Harness& h, const char* when, uint32_t result, uint32_t cause, uint32_t status,
                 const LogImage& expected) {
   std::string prefix(when);
-  expect_eq(h, (prefix + ": RESULT").c_str(), result & 7, uint32_t(expected.result));
+  expect_eq(h, (prefix + ": RESULT").c_str(), result_code(result), uint32_t(expected.result));
   expect_eq(h, (prefix + ": CAUSE").c_str(), cause, expected.cause);
   expect_eq(h, (prefix + ": STATUS.ERROR").c_str(), (status >> 16) & 1, expected.error);
 }
@@ -98,7 +98,7 @@ int run_idle_fault(const TestContext& t, bool idle_report, uint64_t clear_at, Id
   while (!h.rh_req_rise_count && h.cycle() < seen.upset + 512) {
     uint64_t setup = h.cycle();
     result = h.read(kRegResult);
-    if ((result & 7) != kResultRunning) {
+    if (result_code(result) != kResultRunning) {
       seen.ended = setup;
       break;
     }
@@ -107,7 +107,7 @@ int run_idle_fault(const TestContext& t, bool idle_report, uint64_t clear_at, Id
     h.error("test setup: RESULT still " + hex(result) + " at rh_req or 512 cycles after the upset");
     return h.errors();
   }
-  expect_eq(h, "RESULT at the run end", result & 7, kResultBistFault);
+  expect_eq(h, "RESULT at the run end", result_code(result), kResultBistFault);
   expect_eq(h, "clamp_en at the run end", h.clamp_en(), 1);
 
   uint32_t cause_before = 0, status_before = 0, result_after = 0, cause_after = 0,
@@ -156,14 +156,23 @@ int run_idle_fault(const TestContext& t, bool idle_report, uint64_t clear_at, Id
     if (seen.clear_setup + 1 >= seen.rise - 1)
       h.error("test setup: LOG_CLEAR at edge " + std::to_string(seen.clear_setup + 1) +
               " not before the decision at edge " + std::to_string(seen.rise - 1));
-    if (clear.slverr) h.error("LOG_CLEAR refused between the run end and the decision");
-    LogImage expected =
-        log_clear(log_image(result, cause_before, status_before), 0, /*diagnostic_only=*/true);
+    // The run lock holds while the self-check counts, and LOG_CLEAR clears
+    // only the diagnostic part of the log there
+    RegisterModel regs = configured_model(spec);
+    regs.set_phase(RunPhase::kSelfCheck);
+    regs.set_log(log_image(result, cause_before, status_before));
+    expect_eq(h, "STATUS flags before LOG_CLEAR", status_before & RegisterModel::kStatusFlagMask,
+              regs.status_flags());
+    expect_eq(h, "LOG_CLEAR accepted between the run end and the decision", !clear.slverr,
+              regs.write(kSideApb, kRegCtrl, kCtrlLogClear));
     expect_log(h, "after LOG_CLEAR", result_after, cause_after & cause_before, status_after,
-               expected);
+               regs.log());
+    expect_eq(h, "STATUS flags after LOG_CLEAR", status_after & RegisterModel::kStatusFlagMask,
+              regs.status_flags());
     if (cause_after & ~cause_before)
       std::printf("causes added after the clear 0x%06x\n", cause_after & ~cause_before);
-    if (!restart.slverr) h.error("START accepted after LOG_CLEAR before the decision");
+    expect_eq(h, "START accepted after LOG_CLEAR before the decision", !restart.slverr,
+              regs.write(kSideApb, kRegCtrl, kCtrlStart));
     expect_eq(h, "q_reqn falls after the START", h.quiesce_count, quiesces);
   }
 
@@ -174,7 +183,7 @@ int run_idle_fault(const TestContext& t, bool idle_report, uint64_t clear_at, Id
   if (!h.rh_req() || !h.clamp_en())
     h.error("test setup: no safe state (rh_req " + std::to_string(h.rh_req()) + ", clamp_en " +
             std::to_string(h.clamp_en()) + ")");
-  expect_eq(h, "RESULT in the safe state", log.result & (7 | kResultError),
+  expect_eq(h, "RESULT in the safe state", log.result & (kResultCodeMask | kResultError),
             kResultBistFault | kResultError);
   expect_eq(h, "CAUSE bit 14", log.cause & kCauseCountMismatch, kCauseCountMismatch);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
@@ -342,7 +351,7 @@ int run_missed_commit(const TestContext& t, bool equal_words) {
       wrong_result = result;
       wrong_setup = setup;
     }
-    if ((result & 7) != kResultRunning && !h.rh_req() && !h.clamp_en() &&
+    if (result_code(result) != kResultRunning && !h.rh_req() && !h.clamp_en() &&
         h.q_reqn() == (1u << kNumQPorts) - 1)
       break;
     h.ticks(8);
@@ -352,7 +361,7 @@ int run_missed_commit(const TestContext& t, bool equal_words) {
   std::printf("RESULT 0x%02x CAUSE 0x%06x STATUS 0x%08x, rh_req rises %llu, first at %llu\n",
               log.result, log.cause, log.status, (unsigned long long)h.rh_req_rise_count,
               (unsigned long long)h.rh_req_rise_cycle);
-  if ((log.result & 7) == kResultRunning) {
+  if (result_code(log.result) == kResultRunning) {
     h.error("the run did not end");
     return h.errors();
   }
@@ -361,7 +370,8 @@ int run_missed_commit(const TestContext& t, bool equal_words) {
     if (wrong_setup)
       h.error("RESULT read " + hex(wrong_result) + " with setup after edge " +
               std::to_string(wrong_setup) + " after a left-out commit of a new word");
-    expect_eq(h, "RESULT", log.result & (7 | kResultError), kResultBistFault | kResultError);
+    expect_eq(h, "RESULT", log.result & (kResultCodeMask | kResultError),
+              kResultBistFault | kResultError);
     expect_eq(h, "CAUSE bit 19", log.cause & kCauseTestPoint, expected_cause);
     expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
     expect_eq(h, "STATUS.ERROR", (log.status >> 16) & 1, 1);

@@ -73,7 +73,7 @@ int test_guard_pipeline_toggle(const TestContext& t) {
   stop.max_cycles = 100000;
   Log log = expect_stopped_run(h, stop);
   h.release_bits();
-  std::printf("RESULT %u CAUSE 0x%05x\n", log.result & 7, log.cause);
+  std::printf("RESULT %u CAUSE 0x%05x\n", result_code(log.result), log.cause);
   return h.errors();
 }
 
@@ -114,7 +114,7 @@ int test_guard_pipeline_capture(const TestContext& t) {
   stop.max_cycles = 100000;
   Log log = expect_stopped_run(h, stop);
   h.release_bits();
-  std::printf("RESULT %u CAUSE 0x%05x\n", log.result & 7, log.cause);
+  std::printf("RESULT %u CAUSE 0x%05x\n", result_code(log.result), log.cause);
   return h.errors();
 }
 

@@ -120,8 +120,8 @@ int run_inject(const TestContext& t, const InjectTarget& target, int chosen_bit)
     if (!h.wait_for([&] { return h.rh_req(); }, 2000, "rh_req after the upset")) {
       Log log = read_log(h);
       std::printf("RESULT %u CAUSE 0x%05x STATUS 0x%08x clamp_en %d scan_en %d q_reqn %x\n",
-                  log.result & 7, log.cause, log.status, int(h.clamp_en()), int(h.scan_en()),
-                  unsigned(h.q_reqn()));
+                  result_code(log.result), log.cause, log.status, int(h.clamp_en()),
+                  int(h.scan_en()), unsigned(h.q_reqn()));
       return h.errors();
     }
   }
@@ -136,16 +136,16 @@ int run_inject(const TestContext& t, const InjectTarget& target, int chosen_bit)
   for (int n = 0; n < 100 && !ended; ++n) {
     h.ticks(200);
     uint32_t status = h.read(kRegStatus);
-    ended = !(status & 4) && (h.read(kRegResult) & 7) != kResultRunning;
+    ended = !(status & 4) && result_code(h.read(kRegResult)) != kResultRunning;
   }
   h.release_bits();
   h.ticks(16);
   Log log = read_log(h);
-  std::printf("RESULT %u CAUSE 0x%05x\n", log.result & 7, log.cause);
+  std::printf("RESULT %u CAUSE 0x%05x\n", result_code(log.result), log.cause);
   if (!(log.cause & target.cause)) h.error("CAUSE lacks the expected cause bit");
   expect_error_pair(h, true);
   if (ended) {
-    expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+    expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
     if (!h.handoff_done) h.error("reset handoff did not complete");
     expect_idle_outputs(h);
   } else {
@@ -154,7 +154,7 @@ int run_inject(const TestContext& t, const InjectTarget& target, int chosen_bit)
     expect_eq(h, "clamp_en in the safe state", h.clamp_en(), 1);
     expect_eq(h, "scan_en in the safe state", h.scan_en(), 0);
     expect_eq(h, "q_reqn in the safe state", h.q_reqn(), 0);
-    if ((log.result & 7) != kResultBistFault && (log.result & 7) != kResultRunning)
+    if (result_code(log.result) != kResultBistFault && result_code(log.result) != kResultRunning)
       h.error("RESULT neither BIST fault nor running in the safe state");
   }
   return h.errors();
@@ -222,7 +222,7 @@ int test_inject_count(const TestContext& t) {
   StopExpect stop{kResultBistFault, target->cause, target->cause};
   stop.max_cycles = 100000;
   Log log = expect_stopped_run(h, stop);
-  std::printf("RESULT %u CAUSE 0x%05x after %llu shifts\n", log.result & 7, log.cause,
+  std::printf("RESULT %u CAUSE 0x%05x after %llu shifts\n", result_code(log.result), log.cause,
               (unsigned long long)h.shifts_this_run);
   return h.errors();
 }

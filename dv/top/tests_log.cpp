@@ -58,7 +58,7 @@ int test_error_first_fail(const TestContext& t) {
   // Poll CLASS_LO until interval 0 reads fail
   uint64_t class_cycle = 0;
   for (int n = 0; n < 400 && !class_cycle; ++n)
-    if ((h.read(kRegClassLo) & 7) == kResultFail) class_cycle = h.cycle();
+    if (class_code(h.read(kRegClassLo), 0) == kResultFail) class_cycle = h.cycle();
   if (!class_cycle) {
     h.error("CLASS_LO never showed interval 0 as a fail");
     return h.errors();
@@ -71,7 +71,7 @@ int test_error_first_fail(const TestContext& t) {
     h.error("test setup: interval 0 classed too close to the end of the run");
   expect_error_pair(h, true);
   Log live = read_log(h);
-  expect_eq(h, "RESULT during the run", live.result & 7, kResultRunning);
+  expect_eq(h, "RESULT during the run", result_code(live.result), kResultRunning);
   expect_eq(h, "RESULT.ERROR during the run", (live.result >> 4) & 1, 1);
   expect_eq(h, "STATUS.ERROR during the run", (live.status >> 16) & 1, 1);
   expect_eq(h, "STATUS.RUN_ACTIVE during the run", (live.status >> 2) & 1, 1);

@@ -118,7 +118,7 @@ Log read_mfg_log(Harness& h) {
 
 // A complete manufacturing run: nothing but RESULT complete, no error
 void expect_complete_log(Harness& h, const Log& log) {
-  expect_eq(h, "RESULT", log.result & 7, kResultComplete);
+  expect_eq(h, "RESULT", result_code(log.result), kResultComplete);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 0);
   expect_eq(h, "CAUSE", log.cause, 0);
   expect_eq(h, "CLASS_LO", log.class_lo, 0);

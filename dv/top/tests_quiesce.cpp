@@ -16,7 +16,8 @@ constexpr uint32_t kWdogQch = 200;
 void expect_functional_after(Harness& h) {
   h.ticks(int(4 * kSafeStateCycles));
   expect_idle_outputs(h);
-  if ((h.read(kRegResult) & 7) == kResultRunning) h.error("RESULT reads running after the run");
+  if (result_code(h.read(kRegResult)) == kResultRunning)
+    h.error("RESULT reads running after the run");
   expect_eq(h, "STATUS.RUN_ACTIVE after the run", (h.read(kRegStatus) >> 2) & 1, 0);
 }
 
@@ -140,7 +141,7 @@ int test_deny_answer_at_bound(const TestContext& t) {
     Log log = read_log(h);
     bool timeout = (log.cause & kCauseQchTimeout) != 0;
     std::printf("accept latency %d: %s\n", latency, timeout ? "timeout exit" : "cancel");
-    expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+    expect_eq(h, "RESULT", result_code(log.result), kResultAborted);
     expect_eq(h, "CAUSE", log.cause, kCauseDeny | (timeout ? kCauseQchTimeout : 0));
     expect_eq(h, "rh_req rises", h.rh_req_rise_count, timeout ? 1 : 0);
     expect_eq(h, "clamp_en rises", h.clamp_rise_count, timeout ? 1 : 0);

@@ -260,7 +260,7 @@ static_assert(kSafeHoldCycles > kWdogQch + kWdogOtp + kWdogReset + kWdogProgress
               "the hold must outlast the exit's waits");
 constexpr int kResetCycles = 16;
 constexpr uint32_t kAbortCauses = kCauseAbort | kCauseDeny | kCauseDroop | kCauseAbortQuiesce;
-constexpr uint32_t kKnownCauses = (kCauseRunStatus << 1) - 1;
+constexpr uint32_t kKnownCauses = (kCauseRunRecord << 1) - 1;
 
 void need(std::string& missing, bool condition, const char* name) {
   if (condition) return;
@@ -295,7 +295,7 @@ std::string safe_state_pulses(Harness& h, uint64_t pulse_a, uint64_t pulse_b) {
 // never ends, RESULT at running.
 std::string safe_state_log(const Log& log, bool started, bool acknowledged) {
   std::string missing;
-  uint32_t result = log.result & 7;
+  uint32_t result = result_code(log.result);
   bool forced = (log.cause & kCauseCountMismatch) && result == kResultBistFault;
   bool stalled = started && !acknowledged && (log.cause & kCauseResetTimeout) &&
                  result == kResultRunning;
@@ -303,7 +303,10 @@ std::string safe_state_log(const Log& log, bool started, bool acknowledged) {
   need(missing, (log.status >> 16) & 1, "STATUS.ERROR");
   need(missing, forced || stalled, "RESULT_CAUSE");
   need(missing, !(log.cause & (kAbortCauses | ~kKnownCauses)), "CAUSE.other");
-  need(missing, bool(log.status & 4) == started, "STATUS.RUN_ACTIVE");
+  // The run lock holds in the safe state until rst_n, also after a refused START
+  RegisterModel regs;
+  regs.set_phase(RunPhase::kSafeState);
+  need(missing, bool(log.status & kStatusRunActive) == regs.run_lock(), "STATUS.RUN_ACTIVE");
   if (started) need(missing, log.status & 8, "STATUS.ISOLATED");
   return missing;
 }
@@ -374,7 +377,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   while (!exited && !safe && h.cycle() - start_cycle < kWatchdogCycles) {
     watch.ticks(64);
     uint32_t status = h.read(kRegStatus);
-    ended = !(status & 4) && (h.read(kRegResult) & 7) != kResultRunning;
+    ended = !(status & 4) && result_code(h.read(kRegResult)) != kResultRunning;
 
     // The exit ends when the reset controller drops rh_ack
     if (ended)
@@ -424,7 +427,7 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
 
   h.ticks(16);
   Outcome outcome{"", "none", read_log(h), h.cycle() - start_cycle, 0, false, false};
-  uint32_t result = outcome.log.result & 7;
+  uint32_t result = result_code(outcome.log.result);
   bool error_pair = h.safe_err_p() && !h.safe_err_n();
   bool shifted = h.shifts_this_run > 0;
   outcome.clamp = h.clamp_en();
@@ -474,11 +477,11 @@ void print_outcome(const SiteFault& fault, const Outcome& outcome) {
       "selffault %ld %d %d %s ending %s result %u cause 0x%05x error %u class 0x%08x%08x "
       "status 0x%05x cycles %llu hold %llu rh_req_at %lld rh_gap %lld clamp %d handoff %d "
       "harness_errors %d missing %s\n",
-      fault.index, fault.site, fault.value, outcome.kind, outcome.ending, outcome.log.result & 7,
-      outcome.log.cause, (outcome.log.status >> 16) & 1, outcome.log.class_hi,
-      outcome.log.class_lo, outcome.log.status & 0x3FFFF, (unsigned long long)outcome.cycles,
-      (unsigned long long)outcome.hold, outcome.rh_req_at, outcome.handoff_gap, int(outcome.clamp),
-      int(outcome.handoff), outcome.errors,
+      fault.index, fault.site, fault.value, outcome.kind, outcome.ending,
+      result_code(outcome.log.result), outcome.log.cause, (outcome.log.status >> 16) & 1,
+      outcome.log.class_hi, outcome.log.class_lo, outcome.log.status & 0x3FFFF,
+      (unsigned long long)outcome.cycles, (unsigned long long)outcome.hold, outcome.rh_req_at,
+      outcome.handoff_gap, int(outcome.clamp), int(outcome.handoff), outcome.errors,
       outcome.missing.empty() ? "-" : outcome.missing.c_str());
   std::fflush(stdout);
 }

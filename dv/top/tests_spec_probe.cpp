@@ -33,7 +33,7 @@ void print_log(const char* when, const Log& log) {
 void expect_idle_fault(Harness& h, uint32_t cause) {
   Log log = read_log(h);
   print_log("after the fault", log);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
   expect_eq(h, "CAUSE bit", log.cause & cause, cause);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
@@ -53,7 +53,7 @@ void expect_clear_and_run(Harness& h, RunSpec& spec) {
   h.ticks(64);
   Log log = read_log(h);
   print_log("after LOG_CLEAR", log);
-  expect_eq(h, "RESULT after LOG_CLEAR", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT after LOG_CLEAR", result_code(log.result), kResultBistFault);
   expect_eq(h, "CAUSE after LOG_CLEAR", log.cause, kCauseRunStatus);
   expect_eq(h, "STATUS.ERROR after LOG_CLEAR", log.status & kStatusError, kStatusError);
   expect_error_pair(h, true);
@@ -159,7 +159,7 @@ int test_spec_report_late_rise(const TestContext& t) {
   h.ticks(16);
   Log log = read_log(h);
   print_log("after the run", log);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "CAUSE bit 20", log.cause & kCauseRunStatus, kCauseRunStatus);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
   expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
@@ -205,7 +205,7 @@ int test_spec_report_late_fall(const TestContext& t) {
   print_log("1024 cycles later", log);
   std::printf("rh_req rises %llu, rh_req %d, clamp_en %d\n",
               (unsigned long long)h.rh_req_rise_count, int(h.rh_req()), int(h.clamp_en()));
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
   expect_eq(h, "CAUSE bit 20", log.cause & kCauseRunStatus, kCauseRunStatus);
   expect_eq(h, "CAUSE mismatch", log.cause & kCauseMismatch, 0);
@@ -217,8 +217,9 @@ int test_spec_report_late_fall(const TestContext& t) {
 }
 
 // STATUS and RESULT from a sequencer stuck in idle in mid-run to the safe
-// state. Reads alternate between STATUS and RESULT from offset cycles after
-// the upset, so four runs read each at every edge.
+// state: ISOLATED follows the idle sequencer's report and RUN_ACTIVE stays 1.
+// Reads alternate between STATUS and RESULT from offset cycles after the
+// upset, so four runs read each at every edge.
 struct WindowRead {
   uint64_t setup_edge;
   uint32_t addr;
@@ -290,6 +291,10 @@ int run_fault_window(const TestContext& t, int offset, WindowFindings& found) {
       h.error(std::string(read.addr == kRegStatus ? "STATUS " : "RESULT ") + hex(read.rdata) +
               " read with setup after edge " + std::to_string(read.setup_edge) + ": " + rule);
   };
+  // STATUS.ISOLATED shows the sequencer's report until the decision, and
+  // STATUS.RUN_ACTIVE the run lock, which holds from START to rst_n
+  const RegisterModel regs = configured_model(spec);
+  const uint32_t lock = regs.status_flags() & kStatusRunActive;
   bool result_fault_seen = false;
   uint32_t last_result = kResultRunning;
   for (const WindowRead& read : reads) {
@@ -298,10 +303,12 @@ int run_fault_window(const TestContext& t, int offset, WindowFindings& found) {
       if (read.setup_edge == pair.set_cycle) found.status_at_pair_set = true;
       if (read.setup_edge >= pair.set_cycle && !(read.rdata & kStatusError))
         complain(read, "STATUS.ERROR 0 with the error pair at (1, 0)");
-      if (read.setup_edge > report_low && (read.rdata & (kStatusRunActive | kStatusIsolated)))
-        complain(read, "RUN_ACTIVE or ISOLATED set before the decision with the sequencer idle");
+      if (read.setup_edge > report_low && (read.rdata & kStatusIsolated))
+        complain(read, "ISOLATED set before the decision with the sequencer idle");
+      if ((read.rdata & kStatusRunActive) != lock)
+        complain(read, "RUN_ACTIVE not the run lock's before the decision");
     } else if (read.setup_edge > detection) {
-      uint32_t result = read.rdata & 7;
+      uint32_t result = result_code(read.rdata);
       if (result != kResultRunning && result != kResultBistFault)
         complain(read, "RESULT neither running nor BIST fault");
       if (result_fault_seen && result != kResultBistFault)
@@ -382,9 +389,9 @@ int run_idle_at_end(const TestContext& t, bool in_hold) {
       std::printf("RESULT 0x%02x from the read set up after edge %llu\n", result,
                   (unsigned long long)setup);
     last = result;
-    if ((result & 7) == kResultPass || (result & 7) == kResultComplete) {
+    if (result_code(result) == kResultPass || result_code(result) == kResultComplete) {
       if (!passes++)
-        h.error("RESULT reads " + std::to_string(result & 7) + " at cycle " +
+        h.error("RESULT reads " + std::to_string(result_code(result)) + " at cycle " +
                 std::to_string(setup) + " with the exit not ended");
     }
   }
@@ -394,7 +401,7 @@ int run_idle_at_end(const TestContext& t, bool in_hold) {
   if (!h.rh_req_rise_count) h.error("no rh_req after the upset");
   Log log = read_log(h);
   print_log("at the end", log);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "STATUS.ERROR", log.status & kStatusError, kStatusError);
   expect_error_pair(h, true);
   if (passes) h.error(std::to_string(passes) + " reads of pass or complete");
@@ -418,7 +425,7 @@ void expect_fault_exit(Harness& h, uint32_t cause, uint64_t fault_cycle) {
   h.ticks(256);
   Log log = read_log(h);
   print_log("after the exit", log);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
   expect_eq(h, "CAUSE bit", log.cause & cause, cause);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
@@ -670,7 +677,7 @@ int test_spec_tp_safe_clear(const TestContext& t) {
 
   Log log = read_log(h);
   print_log("in the safe state", log);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT", result_code(log.result), kResultAborted);
   expect_eq(h, "CAUSE bit 1", log.cause & kCauseAbort, kCauseAbort);
   expect_eq(h, "CAUSE bit 14", log.cause & kCauseCountMismatch, kCauseCountMismatch);
   expect_eq(h, "CAUSE bit 19", log.cause & kCauseTestPoint, 0);

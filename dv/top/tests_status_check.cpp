@@ -10,9 +10,6 @@ namespace uvl {
 
 namespace {
 
-constexpr uint32_t kTpEnableAddr = 0x030;
-constexpr uint32_t kTpAppliedAddr = 0x074;
-
 // Error pair from its first (1, 0) on: it must never read (0, 1) again
 class ErrorPairWatch {
  public:
@@ -42,7 +39,7 @@ bool wait_exit_end(Harness& h, uint64_t max_cycles) {
   uint64_t deadline = h.cycle() + max_cycles;
   while (h.cycle() < deadline) {
     h.ticks(64);
-    if ((h.read(kRegResult) & 7) != kResultRunning && !h.rh_req() && !h.clamp_en() &&
+    if (result_code(h.read(kRegResult)) != kResultRunning && !h.rh_req() && !h.clamp_en() &&
         h.q_reqn() == (1u << kNumQPorts) - 1)
       return true;
   }
@@ -60,7 +57,7 @@ void expect_bist_fault_exit(Harness& h, uint32_t cause, uint64_t fault_cycle) {
   h.ticks(16);
   Log log = read_log(h);
   std::printf("RESULT 0x%02x CAUSE 0x%06x STATUS 0x%08x\n", log.result, log.cause, log.status);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
   expect_eq(h, "CAUSE bit", log.cause & cause, cause);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
@@ -92,7 +89,7 @@ int test_status_report_stuck_high(const TestContext& t) {
   Log log = read_log(h);
   std::printf("report held at 1: RESULT 0x%02x CAUSE 0x%06x STATUS 0x%08x\n", log.result,
               log.cause, log.status);
-  expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+  expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, 1);
   expect_eq(h, "CAUSE bit 20", log.cause & kCauseRunStatus, kCauseRunStatus);
   expect_eq(h, "STATUS.ERROR", (log.status >> 16) & 1, 1);
@@ -158,7 +155,7 @@ int test_status_report_stuck_low(const TestContext& t) {
   expect_bist_fault_exit(h, kCauseRunStatus, h.cycle());
   report.release();
   h.ticks(64);
-  expect_eq(h, "RESULT after the release", h.read(kRegResult) & 7, kResultBistFault);
+  expect_eq(h, "RESULT after the release", result_code(h.read(kRegResult)), kResultBistFault);
   return h.errors();
 }
 
@@ -314,7 +311,7 @@ int test_tp_change_clean(const TestContext& t) {
   h.tp_monitor.changes.clear();
   start(h);
   uint64_t deadline = h.cycle() + 400000;
-  while ((h.read(kRegResult) & 7) == kResultRunning && h.cycle() < deadline) {
+  while (result_code(h.read(kRegResult)) == kResultRunning && h.cycle() < deadline) {
     if (h.read(kRegCause) & kCauseTestPoint) {
       h.error("cause 19 logged at cycle " + std::to_string(h.cycle()));
       break;
@@ -379,7 +376,7 @@ struct ServedRead {
 
 ServedRead read_tp_applied(Harness& h) {
   ServedRead read{h.cycle(), h.tp_en(), 0, {}};
-  h.start_apb(false, kTpAppliedAddr, 0);
+  h.start_apb(false, kRegTpApplied, 0);
   h.tick();
   read.port_in_access = h.tp_en();
   while (!h.apb_done()) h.tick();
@@ -407,8 +404,8 @@ int test_apb_serving_phase(const TestContext& t) {
   if (!h.write(kRegMode, mode | 4)) h.error("MODE write refused");
   expect_eq(h, "MODE read after its write", h.read(kRegMode), mode | 4);
   if (!h.write(kRegMode, mode)) h.error("MODE write refused");
-  if (!h.write(kTpEnableAddr, 0x1234)) h.error("TP_ENABLE write refused");
-  expect_eq(h, "TP_ENABLE read after its write", h.read(kTpEnableAddr), 0x1234);
+  if (!h.write(kRegTpEnable, 0x1234)) h.error("TP_ENABLE write refused");
+  expect_eq(h, "TP_ENABLE read after its write", h.read(kRegTpEnable), 0x1234);
 
   // START, then STATUS and RESULT back to back
   expect_eq(h, "STATUS.RUN_ACTIVE before START", h.read(kRegStatus) & kStatusRunActive, 0);
@@ -428,7 +425,7 @@ int test_apb_serving_phase(const TestContext& t) {
             kStatusRunActive);
   expect_eq(h, "STATUS.ISOLATED right after START", status.rdata & kStatusIsolated,
             kStatusIsolated);
-  expect_eq(h, "RESULT right after START", result.rdata & 7, kResultRunning);
+  expect_eq(h, "RESULT right after START", result_code(result.rdata), kResultRunning);
 
   // TP_APPLIED around the commit edges into intervals 1 and 2. Shift edges
   // fall on B edges, so back-to-back reads have one parity against every
@@ -468,8 +465,9 @@ int test_apb_serving_phase(const TestContext& t) {
 }
 
 // STATUS and RESULT from a sequencer fault (its state register stuck at
-// idle in mid-run) to the safe state and beyond. Reads alternate between STATUS and RESULT from
-// offset cycles after the upset, so four runs read each at every edge.
+// idle in mid-run) to the safe state and beyond. STATUS.RUN_ACTIVE reads 1
+// in every read. Reads alternate between STATUS and RESULT from offset
+// cycles after the upset, so four runs read each at every edge.
 struct FaultWindowRead {
   uint64_t setup_edge;
   uint32_t addr;
@@ -555,6 +553,10 @@ int run_seq_fault_window(const TestContext& t, int offset, bool& saw_first) {
               " read with setup after edge " + std::to_string(read.setup_edge) + " " + when +
               ", expected " + hex(expected) + " in " + hex(mask));
   };
+  // The run lock holds from START to rst_n whatever the sequencer reports,
+  // through the run's end in the guard's view and the self-check's count
+  const RegisterModel regs = configured_model(spec);
+  const uint32_t lock = regs.status_flags() & kStatusRunActive;
   uint32_t last = ~0u;
   for (const FaultWindowRead& read : reads) {
     if (read.addr == kRegStatus && read.rdata != last) {
@@ -563,19 +565,21 @@ int run_seq_fault_window(const TestContext& t, int offset, bool& saw_first) {
       last = read.rdata;
     }
     if (read.setup_edge == detection + 1 && read.addr == kRegStatus) saw_first = true;
+    if (read.addr == kRegStatus) check(read, kStatusRunActive, lock, "from the upset on");
     if (read.setup_edge <= detection) continue;
     if (read.setup_edge < decision) {
-      // RUN_ACTIVE and ISOLATED follow the sequencer's report here
+      // ISOLATED follows the sequencer's report here
       if (read.addr == kRegStatus) {
         check(read, kStatusError, kStatusError, "between detection and decision");
-      } else if ((read.rdata & 7) != kResultBistFault) {
-        check(read, 7, kResultRunning, "between detection and decision");
+      } else if (result_code(read.rdata) != kResultBistFault) {
+        check(read, kResultCodeMask, kResultRunning, "between detection and decision");
       }
     } else if (read.addr == kRegStatus) {
       check(read, kStatusRunActive | kStatusIsolated | kStatusError,
             kStatusRunActive | kStatusIsolated | kStatusError, "from the decision on");
     } else if (read.setup_edge >= decision + 2) {
-      check(read, 7 | kResultError, kResultBistFault | kResultError, "in the safe state");
+      check(read, kResultCodeMask | kResultError, kResultBistFault | kResultError,
+            "in the safe state");
     }
   }
   if (wrong) h.error(std::to_string(wrong) + " reads wrong");

@@ -35,7 +35,7 @@ int test_abort_cancel_bist_fault(const TestContext& t) {
       h.ticks(40);
       if (h.q_reqn() != 0 || !h.qport[0].acceptn) h.error("test setup: the ports already answered");
     }
-    expect_eq(h, "RESULT before the ABORT", h.read(kRegResult) & 7, kResultRunning);
+    expect_eq(h, "RESULT before the ABORT", result_code(h.read(kRegResult)), kResultRunning);
     if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
     StopExpect stop{kResultBistFault, kCauseBadHeader};
     stop.rh_req_rises = 0;
@@ -323,7 +323,7 @@ int test_qch_wake_slow(const TestContext& t) {
   h.ticks(100);
   if (h.qport[1].acceptn) h.error("test setup: port 1 woke early");
   expect_eq(h, "STATUS.RUN_ACTIVE while port 1 wakes", (h.read(kRegStatus) >> 2) & 1, 1);
-  expect_eq(h, "RESULT while port 1 wakes", h.read(kRegResult) & 7, kResultRunning);
+  expect_eq(h, "RESULT while port 1 wakes", result_code(h.read(kRegResult)), kResultRunning);
   if (h.write(kRegCtrl, kCtrlStart)) h.error("START accepted while port 1 wakes");
   if (h.write(kRegMode, 0)) h.error("MODE write accepted while port 1 wakes");
   if (!h.wait_for([&] { return h.qport[1].acceptn; }, 1000, "port 1 awake")) return h.errors();
@@ -514,7 +514,7 @@ int test_qdeny_no_wake(const TestContext& t) {
   h.wait_run_end(20000);
   h.ticks(16);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT", result_code(log.result), kResultAborted);
   expect_eq(h, "CAUSE", log.cause, kCauseDeny | kCauseQchTimeout);
   expect_error_pair(h, true);
 

@@ -27,10 +27,8 @@ struct TestContext {
   uint64_t seed;
 };
 
-constexpr uint32_t kIdValue = 0x55564C42;
 constexpr uint32_t kRunReset = 0x00C8FF0F;
 constexpr uint32_t kUnmapped = 0x034;
-constexpr uint32_t kStatusRunActive = 1u << 2;
 constexpr int kAllPortsAwake = (1 << kNumQPorts) - 1;
 
 struct TapSpec {
@@ -129,10 +127,12 @@ void tap_configure(Harness& h, Jtag& jtag, const TapSpec& spec) {
 bool tap_wait_run_end(Harness& h, Jtag& jtag, uint64_t max_cycles) {
   uint64_t deadline = h.cycle() + max_cycles;
   while (h.cycle() < deadline) {
-    uint32_t result = jtag.read(kRegResult) & 7;
+    uint32_t result = result_code(jtag.read(kRegResult));
     uint32_t status = jtag.read(kRegStatus);
-    if ((status & kStatusRunActive) && result != kResultRunning)
-      h.error("RESULT reads " + std::to_string(result) + " while STATUS.RUN_ACTIVE is set");
+    bool released = !h.clamp_en() && !h.rh_req() && h.q_reqn() == kAllPortsAwake;
+    if ((status & kStatusRunActive) && result != kResultRunning && released)
+      h.error("RESULT reads " + std::to_string(result) +
+              " while STATUS.RUN_ACTIVE is set and the partition is released");
     if (result != kResultRunning && !(status & kStatusRunActive)) return true;
     jtag.idle(16);
   }
@@ -164,7 +164,7 @@ void expect_error_pair(Harness& h, bool error) {
 
 void expect_prediction(Harness& h, const Log& log, const RunPrediction& p) {
   bool error = p.result != kResultPass && p.result != kResultComplete;
-  expect_eq(h, "RESULT", log.result & 7, uint32_t(p.result));
+  expect_eq(h, "RESULT", result_code(log.result), uint32_t(p.result));
   expect_eq(h, "RESULT.ERROR", (log.result >> 4) & 1, error);
   expect_eq(h, "CAUSE", log.cause, p.cause);
   expect_eq(h, "CLASS_LO", log.class_lo, p.class_lo);
@@ -437,12 +437,13 @@ int test_tap_refusal(const TestContext& t) {
   tap_refused("LOG_CLEAR during its own run", true, kRegCtrl, kCtrlLogClear);
   tap_refused("MODE write during its own run", true, kRegMode, 0);
   tap_refused("START during its own run", true, kRegCtrl, kCtrlStart);
-  expect_eq(h, "RESULT during the run", tap_accepted("read of RESULT", false, kRegResult, 0) & 7,
+  expect_eq(h, "RESULT during the run",
+            result_code(tap_accepted("read of RESULT", false, kRegResult, 0)),
             kResultRunning);
   apb_accepted("ABORT during the TAP's run", kRegCtrl, kCtrlAbort);
   tap_wait_run_end(h, jtag, 200000);
   Log log = tap_read_log(jtag);
-  expect_eq(h, "RESULT after APB ABORT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT after APB ABORT", result_code(log.result), kResultAborted);
   expect_eq(h, "CAUSE after APB ABORT in the windows", log.cause, kCauseAbort);
   expect_error_pair(h, true);
   expect_idle_outputs(h);
@@ -910,7 +911,7 @@ int test_tap_first_after_reset(const TestContext& t) {
   TapCapture status = collect_answer(h, jtag);
   expect_eq(h, "STATUS read right after rst_b_n, ERROR", status.error, 0);
   h.ticks(100);
-  expect_eq(h, "RESULT after rst_b_n alone, over the TAP", jtag.read(kRegResult) & 7,
+  expect_eq(h, "RESULT after rst_b_n alone, over the TAP", result_code(jtag.read(kRegResult)),
             kResultBistFault);
   expect_eq(h, "CAUSE after rst_b_n alone, over the TAP", jtag.read(kRegCause), kCauseClkBLost);
   return h.errors();
@@ -1096,7 +1097,7 @@ int test_tap_same_cycle_start(const TestContext& t) {
           h.error("APB read of RESULT could not be placed at offset " + std::to_string(offset));
           return -1;
         }
-        uint32_t seen = h.apb_last().rdata & 7;
+        uint32_t seen = result_code(h.apb_last().rdata);
         if (start) {
           wait_quiesce(h, 400);
           abort_and_wait(h);
@@ -1141,8 +1142,8 @@ int test_tap_same_cycle_start(const TestContext& t) {
       std::printf("phase %d skew %+d: APB edge %lld, TAP edge %lld, PSLVERR %d, TAP ERROR %d, "
                   "OWNER %u, RESULT %u\n",
                   phase, skew, (long long)apb_edge, (long long)tap_edge, apb_refused,
-                  answer.error, owner, result & 7);
-      expect_eq(h, "RESULT while the winner's run is active", result & 7, kResultRunning);
+                  answer.error, owner, result_code(result));
+      expect_eq(h, "RESULT while the winner's run is active", result_code(result), kResultRunning);
       if (skew <= 0) {
         // APB first or in the same edge: APB owns and starts, the TAP is refused
         expect_eq(h, "APB PSLVERR", apb_refused, 0);
@@ -1154,7 +1155,7 @@ int test_tap_same_cycle_start(const TestContext& t) {
         expect_eq(h, "STATUS.OWNER", owner, 2);
       }
       abort_and_wait(h);
-      expect_eq(h, "RESULT after ABORT", h.read(kRegResult) & 7, kResultAborted);
+      expect_eq(h, "RESULT after ABORT", result_code(h.read(kRegResult)), kResultAborted);
       ++contests;
       if (h.errors() != errors_before)
         std::printf("failing case: phase %d skew %+d\n", phase, skew);
@@ -1343,7 +1344,7 @@ int test_tap_ownership_random(const TestContext& t) {
             request(aborter, true, kRegCtrl, kCtrlAbort, 1, 0xF, nullptr), true);
       h.wait_run_end(200000);
       expect_eq(h, "op " + std::to_string(op) + " RESULT after the abort",
-                h.read(kRegResult) & 7, kResultAborted);
+                result_code(h.read(kRegResult)), kResultAborted);
       model.log_held = true;
     }
   }

@@ -11,9 +11,6 @@ namespace uvl {
 
 namespace {
 
-constexpr uint32_t kRegTpEnable = 0x030;
-constexpr uint32_t kRegTpApplied = 0x074;
-
 // Groups of the points declared below
 constexpr int kControlGroup = 2;
 constexpr int kSecondControlGroup = 4;
@@ -194,7 +191,8 @@ int test_tp_control_fault(const TestContext& t) {
     good_signatures(enabled.cfg, enabled.records, enabled.part);
     RunPrediction hidden = predict(spec.cfg, spec.records, faulty(spec));
     RunPrediction shown = predict(enabled.cfg, enabled.records, faulty(enabled));
-    found = hidden.result == kResultPass && shown.result == kResultFail && shown.class_lo == 0x31;
+    found = hidden.result == kResultPass && shown.result == kResultFail &&
+            shown.class_lo == class_register({kResultPass, kResultFail}, 0);
   }
   if (!found) return setup_error("no net placement that passes without the word and fails with it");
   std::printf("net of 12 flops into chain %d flop %d, control point group %d forcing 10, data chain %d flop %d\n",
@@ -341,8 +339,9 @@ int test_tp_diag_rerun(const TestContext& t) {
     place_tables(spec.records);
     spec.faults = {{Fault::STUCK0, 0, 0, 0, 1 << 30, net}};
     model = predict(spec.cfg, spec.records, faulty(spec));
-    found = model.result == kResultFail && model.class_lo == 0x31 && model.diag_run == 0x2 &&
-            model.diag_pushes.size() >= 2;
+    found = model.result == kResultFail &&
+            model.class_lo == class_register({kResultPass, kResultFail}, 0) &&
+            model.diag_run == 0x2 && model.diag_pushes.size() >= 2;
   }
   if (!found) return setup_error("no net placement that fails interval 1 in at least two patterns");
 

@@ -369,7 +369,7 @@ int test_tp_qdeny(const TestContext& t) {
   h.wait_run_end(50000);
   h.ticks(16);
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 7, kResultAborted);
+  expect_eq(h, "RESULT", result_code(log.result), kResultAborted);
   expect_eq(h, "CAUSE", log.cause, kCauseDeny);
   expect_eq(h, "clamp_en rises", h.clamp_rise_count, 0);
   expect_eq(h, "tp_en changes", h.tp_monitor.changes.size(), 0);
@@ -434,11 +434,11 @@ HeldRun finish_faulted_run(Harness& h) {
   for (int n = 0; n < 100 && !run.ended; ++n) {
     h.ticks(200);
     uint32_t status = h.read(kRegStatus);
-    run.ended = !(status & 4) && (h.read(kRegResult) & 7) != kResultRunning;
+    run.ended = !(status & 4) && result_code(h.read(kRegResult)) != kResultRunning;
   }
   h.ticks(16);
   run.log = read_log(h);
-  std::printf("RESULT %u CAUSE 0x%05x, %s\n", run.log.result & 7, run.log.cause,
+  std::printf("RESULT %u CAUSE 0x%05x, %s\n", result_code(run.log.result), run.log.cause,
               run.ended ? "the exit ended" : "the block holds the safe state");
   return run;
 }
@@ -447,7 +447,7 @@ void expect_fault_end(Harness& h, const HeldRun& run, uint32_t cause, bool safe_
   if (!(run.log.cause & cause)) h.error("CAUSE lacks the expected bit");
   expect_error_pair(h, true);
   if (run.ended) {
-    expect_eq(h, "RESULT", run.log.result & 7, kResultBistFault);
+    expect_eq(h, "RESULT", result_code(run.log.result), kResultBistFault);
     if (!h.handoff_done) h.error("reset handoff did not complete");
     expect_idle_outputs(h);
   } else if (!safe_state_allowed) {
@@ -495,7 +495,7 @@ int test_tp_stuck_bit(const TestContext& t) {
       if (cycles > 256) h.error("BIST fault to rh_req over 256 cycles");
     }
     HeldRun run = finish_faulted_run(h);
-    expect_eq(h, "RESULT", run.log.result & 7, kResultBistFault);
+    expect_eq(h, "RESULT", result_code(run.log.result), kResultBistFault);
     expect_fault_end(h, run, kCauseTestPoint, false);
     h.ticks(500);
     h.release_bits();
@@ -562,7 +562,7 @@ int test_tp_mode_stuck(const TestContext& t) {
     expect_eq(h, "rh_req with no run", h.rh_req(), 0);
     expect_eq(h, "clamp_en with no run", h.clamp_en(), 0);
     Log log = read_log(h);
-    expect_eq(h, "RESULT", log.result & 7, kResultBistFault);
+    expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
     if (!(log.cause & kCauseTestPoint)) h.error("CAUSE lacks bit 19");
     expect_error_pair(h, true);
     expect_eq(h, "STATUS.START_BLOCKED", (h.read(kRegStatus) >> 17) & 1, 1);
@@ -572,7 +572,7 @@ int test_tp_mode_stuck(const TestContext& t) {
     h.ticks(8);
     if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
     h.ticks(8);
-    expect_eq(h, "RESULT after LOG_CLEAR", h.read(kRegResult) & 7, 0);
+    expect_eq(h, "RESULT after LOG_CLEAR", result_code(h.read(kRegResult)), 0);
     expect_error_pair(h, false);
     errors += h.errors();
   }
@@ -614,7 +614,7 @@ int test_tp_stuck_all_ones(const TestContext& t) {
       hold_all();
       h.ticks(100);
       Log log = read_log(h);
-      expect_eq(h, "RESULT of the fault while idle", log.result & 7, kResultBistFault);
+      expect_eq(h, "RESULT of the fault while idle", result_code(log.result), kResultBistFault);
       if (!(log.cause & kCauseTestPoint)) h.error("CAUSE lacks bit 19");
       expect_error_pair(h, true);
       if (!h.apb(true, kRegCtrl, kCtrlStart).slverr) h.error("START accepted after the fault");
@@ -629,7 +629,7 @@ int test_tp_stuck_all_ones(const TestContext& t) {
       uint64_t fault_cycle = h.cycle();
       HeldRun run = finish_faulted_run(h);
       if (moment == 1) {
-        expect_eq(h, "RESULT", run.log.result & 7, kResultBistFault);
+        expect_eq(h, "RESULT", result_code(run.log.result), kResultBistFault);
         if (!(run.log.cause & kCauseTestPoint)) h.error("CAUSE lacks bit 19");
         expect_eq(h, "clamp_en rises in the cancelled quiesce", h.clamp_rise_count, 0);
         expect_eq(h, "rh_req rises in the cancelled quiesce", h.rh_req_rise_count, 0);
