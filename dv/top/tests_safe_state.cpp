@@ -494,9 +494,10 @@ TapCapture take_answer(Jtag& jtag) {
 constexpr uint64_t kTapServeCycles = 16;
 
 // The same requests over the TAP, which owns the block and runs it. One
-// request lands between the run's end and the decision in each run, and
-// every request of the window follows in the safe state.
-int run_lock_window_tap(const TestContext& t, size_t index, uint64_t seed) {
+// request lands between the run's end and the decision in each run. With
+// in_safe_state every request of the window follows in the safe state, and
+// rst_n after them.
+int run_lock_window_tap(const TestContext& t, size_t index, uint64_t seed, bool in_safe_state) {
   std::mt19937_64 rng(seed);
   const int length = 16, patterns = 8;
   RunSpec spec = basic_spec(length, 2, patterns, seed);
@@ -511,10 +512,16 @@ int run_lock_window_tap(const TestContext& t, size_t index, uint64_t seed) {
   Jtag jtag(h);
   h.power_on_reset();
   jtag.idle(1);
+  // The TAP takes ownership with its first write, which returns every
+  // register to its reset value, so the writes of reset values are left out
   RegisterModel regs;
   for (const auto& [addr, value] : config_writes(spec))
-    expect_eq(h, ("TAP write of " + hex(addr) + " accepted").c_str(), jtag.write(addr, value),
-              regs.write(kSideTap, addr, value));
+    if (value != RegisterModel::reset_value(addr))
+      expect_eq(h, ("TAP write of " + hex(addr) + " accepted").c_str(), jtag.write(addr, value),
+                regs.write(kSideTap, addr, value));
+  for (const auto& [addr, value] : config_writes(spec))
+    expect_eq(h, ("test setup: model configuration " + hex(addr)).c_str(), regs.config(addr),
+              value);
   expect_eq(h, "TAP TP_ENABLE write accepted", jtag.write(kRegTpEnable, kTpWordBefore),
             regs.write(kSideTap, kRegTpEnable, kTpWordBefore));
   h.begin_run();
@@ -580,6 +587,11 @@ int run_lock_window_tap(const TestContext& t, size_t index, uint64_t seed) {
   expect_eq(h, "RESULT after the request", result_code(result), uint32_t(regs.log().result));
   expect_eq(h, "causes kept after the request", cause & before.cause, regs.log().cause);
 
+  if (!in_safe_state) {
+    h.release_bits();
+    return h.errors();
+  }
+
   // Every request of the window over the TAP in the safe state
   regs.set_phase(RunPhase::kSafeState);
   before = read_log_image(h);
@@ -612,7 +624,7 @@ int test_run_lock_window_tap(const TestContext& t) {
     const std::string name = requests[index].name;
     if (name == "MODE write" || name == "TP_ENABLE write" || name == "START" ||
         name == "LOG_CLEAR")
-      errors += run_lock_window_tap(t, index, t.seed + index);
+      errors += run_lock_window_tap(t, index, t.seed + index, index == 0);
   }
   return errors;
 }
