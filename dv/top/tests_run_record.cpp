@@ -42,8 +42,6 @@ constexpr uint64_t kResetSyncEdges = 2;
 // How long a test waits past that bound before it calls the run unended
 constexpr uint64_t kUnendedWait = 4096;
 
-uint32_t result_code(uint32_t result) { return result & 0xF; }
-
 bool good_code(uint32_t code) {
   return code == uint32_t(kResultPass) || code == uint32_t(kResultIntermittent) ||
          code == uint32_t(kResultComplete);
@@ -439,7 +437,7 @@ int test_run_record_rail_b_cause_bits(const TestContext& t) {
 
 Log expect_run_record_fault(Harness& h, Watch& watch, const char* what) {
   Log log = expect_handoff_end(h, watch, what);
-  expect_eq(h, "RESULT", log.result & (0xF | kResultError), kResultBistFault | kResultError);
+  expect_eq(h, "RESULT", log.result & (kResultCodeMask | kResultError), kResultBistFault | kResultError);
   expect_eq(h, "CAUSE bit 21", log.cause & kCauseRunRecord, kCauseRunRecord);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
   expect_eq(h, "STATUS.ERROR", log.status & kStatusError, kStatusError);
@@ -682,7 +680,7 @@ int test_run_record_tp_change_held(const TestContext& t) {
   metric("bist_fault_to_rh_req_cycles", cycles);
   if (cycles > (long long)kHandoffBound) h.error("BIST fault to rh_req over 256 cycles");
   Log log = expect_handoff_end(h, watch, "after the run");
-  expect_eq(h, "RESULT", log.result & (0xF | kResultError), kResultBistFault | kResultError);
+  expect_eq(h, "RESULT", log.result & (kResultCodeMask | kResultError), kResultBistFault | kResultError);
   expect_eq(h, "CAUSE bit 19", log.cause & kCauseTestPoint, kCauseTestPoint);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
   expect_error_pair(h, true);
@@ -709,7 +707,7 @@ Log wait_idle_fault(Harness& h, Watch& watch, const char* what) {
   h.ticks(4);
   Log log = read_log(h);
   print_log(h, what, log);
-  expect_eq(h, "RESULT", log.result & (0xF | kResultError), kResultBistFault | kResultError);
+  expect_eq(h, "RESULT", log.result & (kResultCodeMask | kResultError), kResultBistFault | kResultError);
   expect_eq(h, "CAUSE bit 21", log.cause & kCauseRunRecord, kCauseRunRecord);
   expect_eq(h, "abort causes", log.cause & kAbortCauses, 0);
   expect_eq(h, "STATUS.START_BLOCKED", log.status & kStatusStartBlocked, kStatusStartBlocked);
