@@ -157,6 +157,15 @@ class Watch {
   uint32_t last() const { return last_; }
   // Setup edge of the first read that found RESULT no longer running
   uint64_t left_running() const { return left_running_; }
+  void new_run() {
+    left_running_ = 0;
+    late_reported_ = false;
+  }
+  void print_end() const {
+    std::printf("both units idle from edge %llu, RESULT no longer running at the read after edge "
+                "%llu\n",
+                (unsigned long long)idle_since_, (unsigned long long)left_running_);
+  }
 
   // From here on the error pair must stay at (1, 0)
   void arm_pair() {
@@ -493,7 +502,9 @@ void expect_passing_run(Harness& h, Watch& watch, const RunSpec& spec) {
   start(h);
   // This run ends the test, so its pass stays allowed to the end
   watch.allow_good(true);
+  watch.new_run();
   if (!watch_run_end(h, watch, kRunCycles)) return;
+  watch.print_end();
   h.ticks(16);
   Log log = read_log(h);
   print_log(h, "after the run from rst_n", log);
@@ -520,9 +531,10 @@ int test_run_record_ending_reset_pin(const TestContext& t) {
   for (int run = 0; run < 2; ++run) {
     std::printf("--- %s run with the ending flop held at 0\n", run ? "second" : "first");
     configure(h, spec);
+    watch.new_run();
     start(h);
     if (!watch_run_end(h, watch, kRunCycles)) return h.errors();
-    std::printf("both units idle from edge %llu\n", (unsigned long long)watch.idle_since());
+    watch.print_end();
     Log log = expect_run_record_fault(h, watch, "after the run");
     expect_cause_kept(h, watch, log, kCauseRunRecord, "after LOG_CLEAR");
     pulse_rst_n(h);
@@ -562,6 +574,7 @@ int run_ending_high(const TestContext& t, bool from_power_up) {
   if (!ending.hold_all(true)) return h.errors();
   std::printf("ending flop held at 1 from edge %llu\n", (unsigned long long)h.cycle());
   if (!watch_run_end(h, watch, kRunCycles)) return h.errors();
+  watch.print_end();
   Log log = expect_handoff_end(h, watch, "after the run");
   if (result_code(log.result) == uint32_t(kResultNone))
     h.error("the run left RESULT 0 with a fail to report");
@@ -739,6 +752,7 @@ int run_form_stuck(const TestContext& t, const char* path, bool level, bool set)
     configure(h, spec);
     start(h);
     if (!watch_run_end(h, watch, kRunCycles)) return h.errors();
+    watch.print_end();
     log = expect_run_record_fault(h, watch, "after the run");
   }
   expect_cause_kept(h, watch, log, kCauseRunRecord, "after LOG_CLEAR");
