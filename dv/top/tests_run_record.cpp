@@ -384,6 +384,33 @@ int test_run_record_logged_stuck(const TestContext& t) {
   return h.errors();
 }
 
+// The same flag held at 1 from the edge after an accepted START, through a
+// partition fault run that a log held from power-up never reaches
+
+int test_run_record_logged_in_run(const TestContext& t) {
+  RunSpec spec = fail_spec(t.seed);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  if (!expect_model_result(h, spec, kResultFail)) return h.errors();
+  Watch watch(h);
+  SiteForce logged(h, kLogLogged);
+  if (!watch.found() || !logged.found()) return h.errors();
+  watch.watch_output();
+  begin(h, spec);
+  h.mark_upset();
+  if (!logged.hold_all(true)) return h.errors();
+  std::printf("logged flag held at 1 from edge %llu\n", (unsigned long long)h.cycle());
+  if (!watch_run_end(h, watch, kRunCycles)) return h.errors();
+  watch.print_end();
+  Log log = expect_handoff_end(h, watch, "after the run");
+  if (result_code(log.result) == uint32_t(kResultNone))
+    h.error("the run left RESULT 0 with a fail to report");
+  if (h.apb(true, kRegCtrl, kCtrlLogClear).slverr) h.error("LOG_CLEAR refused after the run");
+  h.ticks(4);
+  check_idle_log(h, watch, "after LOG_CLEAR");
+  return h.errors();
+}
+
 // F2: rail B's error flop and cause flops held from power-up, each alone.
 // The case line says whether the error pair read clear with a result in the
 // log, the campaign's wrong pass 2.
@@ -815,6 +842,7 @@ int test_run_record_running_idle(const TestContext& t) {
 
 const bool registered = register_tests({
     {"run_record_logged_stuck", test_run_record_logged_stuck},
+    {"run_record_logged_in_run", test_run_record_logged_in_run},
     {"run_record_rail_b_error", test_run_record_rail_b_error},
     {"run_record_rail_b_cause_bits", test_run_record_rail_b_cause_bits},
     {"run_record_ending_reset_pin", test_run_record_ending_reset_pin},
