@@ -369,7 +369,7 @@ CaseEnd run_power_up_case(Harness& h, const RunSpec& spec, SiteForce& site, int 
   return end;
 }
 
-// F1: the log's logged flag held at 1 from power-up
+// The log's logged flag held at 1 from power-up
 
 int test_run_record_logged_stuck(const TestContext& t) {
   RunSpec spec = fail_spec(t.seed);
@@ -411,9 +411,9 @@ int test_run_record_logged_in_run(const TestContext& t) {
   return h.errors();
 }
 
-// F2: rail B's error flop and cause flops held from power-up, each alone.
+// Rail B's error flop and cause flops held from power-up, each alone.
 // The case line says whether the error pair read clear with a result in the
-// log, the campaign's wrong pass 2.
+// log, as in the self-fault campaign's second wrong pass.
 
 struct RailCase {
   const char* path;
@@ -464,7 +464,7 @@ int test_run_record_rail_b_cause_bits(const TestContext& t) {
   return run_rail_cases(t, cases);
 }
 
-// F3: the log's ending flop held at 0 through a passing run, as its reset
+// The log's ending flop held at 0 through a passing run, as its reset
 // pin stuck in reset would. RESULT must leave running within the bound after
 // both units are idle and read BIST fault with cause 21, which LOG_CLEAR
 // logs again and which blocks START until rst_n. A second run with the fault
@@ -575,7 +575,7 @@ int test_run_record_ending_reset_pin(const TestContext& t) {
   return h.errors();
 }
 
-// F4: the ending flop held at 1, from power-up and from the second window,
+// The ending flop held at 1, from power-up and from the second window,
 // through a partition fault run
 
 int run_ending_high(const TestContext& t, bool from_power_up) {
@@ -611,7 +611,7 @@ int run_ending_high(const TestContext& t, bool from_power_up) {
 int test_run_record_ending_high_power_up(const TestContext& t) { return run_ending_high(t, true); }
 int test_run_record_ending_high_mid_run(const TestContext& t) { return run_ending_high(t, false); }
 
-// F5: each RESULT bit of the guard's output to the register file held at 0
+// Each RESULT bit of the guard's output to the register file held at 0
 // and at 1 from the START of a partition fault run. Between the RESULT
 // reads, a configuration write of DROOP's own value and a START are tried
 // all through the run. Both must be refused until the isolation sequence has
@@ -674,11 +674,11 @@ int test_run_record_result_field(const TestContext& t) {
   return errors;
 }
 
-// F6: tp_en changed in mid-interval, at an edge that is no commit. The run
+// tp_en changed in mid-interval, at an edge that is no commit. The run
 // ends as a BIST fault with cause 19, which LOG_CLEAR logs again, with the
-// error pair held and START refused, until rst_n. The change also leaves
-// tp_en unequal to the guard's copy of the word, so the other part of cause
-// 19 fires in the same cycle and this test cannot tell the two apart.
+// error pair held and START refused, until rst_n. The change can also leave
+// tp_en unequal to the guard's copy of the word, another part of cause 19,
+// so this test does not tell the parts apart.
 
 int test_run_record_tp_change_held(const TestContext& t) {
   RunSpec spec = pass_spec(t.seed);
@@ -734,7 +734,7 @@ int test_run_record_tp_change_held(const TestContext& t) {
   return h.errors();
 }
 
-// F7: each form of the run-ended record held alone. Held set from
+// Each form of the run-ended record held alone. Held set from
 // power-up it disagrees with the other form at once, which is logged with no
 // run and no handoff. Held clear through a passing run it disagrees at the
 // run's end. Either way RESULT reads BIST fault with cause 21, never a good
