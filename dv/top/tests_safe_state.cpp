@@ -629,10 +629,83 @@ int test_run_lock_window_tap(const TestContext& t) {
   return errors;
 }
 
+// TP_ENABLE writes back to back from START, with the sequencer's state
+// stuck at idle from before START, until the safe state has held for 64
+// cycles. The run lock holds in every cycle of that span, from the run
+// itself through the run's end in the guard's view and the self-check's
+// count to the safe state, so every write is refused. Each write has its own
+// value, so an accepted one shows in TP_ENABLE. Two runs start the writes on
+// alternate edges, which are marked in edges_reached, counted from START.
+int run_writes_from_start(const TestContext& t, int offset, uint64_t& edges_reached) {
+  std::vector<int64_t> accepted_at;
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = basic_spec(16, 2, 4, t.seed);
+  make_records(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  if (h.signal_width(kSeqState) != kSeqStateWidth) {
+    h.error(std::string("test setup: ") + kSeqState + " not found");
+    return h.errors();
+  }
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  RegisterModel regs = configured_model(spec, kSideApb, false);
+  expect_eq(h, "TP_ENABLE write accepted", h.write(kRegTpEnable, kTpWordBefore),
+            regs.write(kSideApb, kRegTpEnable, kTpWordBefore));
+  if (!hold_seq_idle(h)) return h.errors();
+  h.begin_run();
+  expect_eq(h, "START accepted", h.write(kRegCtrl, kCtrlStart),
+            regs.write(kSideApb, kRegCtrl, kCtrlStart));
+  const uint64_t start_edge = h.cycle();
+  h.ticks(offset);
+
+  uint32_t word = 1;
+  while (!h.rh_req_rise_count || h.cycle() < h.rh_req_rise_cycle + 64) {
+    if (h.cycle() > start_edge + 8192) {
+      h.error("no rh_req within 8192 cycles of START");
+      return h.errors();
+    }
+    if (h.rh_req_rise_count) regs.set_phase(RunPhase::kSafeState);
+    const bool expected = regs.write(kSideApb, kRegTpEnable, word);
+    ApbResult answer = h.apb(true, kRegTpEnable, word);
+    const int64_t edge = int64_t(h.cycle()) - int64_t(start_edge);
+    edges_reached |= edge < 64 ? uint64_t(1) << edge : 0;
+    if (!answer.slverr != expected) accepted_at.push_back(edge);
+    ++word;
+  }
+  std::printf("writes from %d cycles after START, rh_req %llu cycles after START\n", offset,
+              (unsigned long long)(h.rh_req_rise_cycle - start_edge));
+  if (!accepted_at.empty()) {
+    std::string edges;
+    for (int64_t edge : accepted_at) edges += " " + std::to_string(edge);
+    h.error(std::to_string(accepted_at.size()) +
+            " TP_ENABLE writes answered against the model, access edges after START:" + edges);
+  }
+  expect_eq(h, "TP_ENABLE after the writes", h.read(kRegTpEnable), regs.config(kRegTpEnable));
+  h.release_bits();
+  return h.errors();
+}
+
+int test_run_lock_from_start(const TestContext& t) {
+  int errors = 0;
+  uint64_t edges_reached = 0;
+  for (int offset = 0; offset < 2; ++offset) {
+    std::printf("--- writes from %d cycles after START\n", offset);
+    errors += run_writes_from_start(t, offset, edges_reached);
+  }
+  if (edges_reached != ~uint64_t(0) << 2) {
+    std::printf("ERROR: test setup: writes did not reach every edge from 2 to 63 after START\n");
+    ++errors;
+  }
+  return errors;
+}
+
 const bool registered = register_tests({
     {"safe_state_status", test_safe_state_status},
     {"run_lock_window_apb", test_run_lock_window_apb},
     {"run_lock_window_tap", test_run_lock_window_tap},
+    {"run_lock_from_start", test_run_lock_from_start},
 });
 
 }  // namespace
