@@ -701,9 +701,13 @@ safe state. The guard places the commit edge from its own count of shift
 pulses and windows, not from the sequencer's, so a word that is right but
 arrives early (during the last capture of the interval before) or late is
 caught. Outside a run this is logged and blocks ``START`` like any BIST
-fault seen without a run. Every part of cause 19 is kept until ``rst_n``, the
-change check included, so after such a fault ``LOG_CLEAR`` logs it again, the
-error stays set and ``START`` stays blocked until the reset.
+fault seen without a run. The change check keeps its cause until ``rst_n``,
+because a change at a wrong edge is seen in one cycle only, so after it
+``LOG_CLEAR`` logs cause 19 again, the error stays set and ``START`` stays
+blocked until the reset. The other parts of cause 19 compare levels in every
+cycle, so they log the cause again after a ``LOG_CLEAR`` for as long as the
+difference lasts, and one that has gone (a ``tp_mode`` that was stuck for a
+while, say) is cleared by it.
 
 Manufacturing mode
 ------------------
@@ -1694,7 +1698,8 @@ sequencer's state and the isolation unit's state have both been idle for the
 fault and the error is set at most two cycles later. A fault-free run leaves
 running within a few cycles of both units going idle, so it never meets this
 check. Seen with no run in progress, it is logged like any BIST fault
-outside a run. Cause 21 is kept until ``rst_n``, like causes 19 and 20.
+outside a run. Cause 21 is kept until ``rst_n``, like cause 20 and the
+change check of cause 19.
 
 Reset of one domain
 -------------------
