@@ -231,9 +231,11 @@ int test_tp_observe_fault(const TestContext& t) {
   };
   const uint16_t others = uint16_t(0xFFFF & ~(1u << kObserveGroup));
   const Case cases[] = {
-      {"observe group on in interval 0", {uint16_t(1u << kObserveGroup), 0}, kResultFail, 0x13},
-      {"every word zero", {0, 0}, kResultPass, 0x11},
-      {"every other group on in interval 0", {others, 0}, kResultPass, 0x11},
+      {"observe group on in interval 0", {uint16_t(1u << kObserveGroup), 0}, kResultFail,
+       class_register({kResultFail, kResultPass}, 0)},
+      {"every word zero", {0, 0}, kResultPass, class_register({kResultPass, kResultPass}, 0)},
+      {"every other group on in interval 0", {others, 0}, kResultPass,
+       class_register({kResultPass, kResultPass}, 0)},
   };
   int errors = 0;
   for (const Case& c : cases) {
@@ -426,7 +428,7 @@ int test_tp_mfg(const TestContext& t) {
   if (!tester.mismatches().empty()) h.error("tester_so mismatches, see the tester report");
 
   Log log = read_log(h);
-  expect_eq(h, "RESULT", log.result & 0x17, kResultComplete);
+  expect_eq(h, "RESULT", log.result & (kResultCodeMask | kResultError), kResultComplete);
   expect_eq(h, "CAUSE", log.cause, 0);
   expect_error_pair(h, false);
   expect_eq(h, "shift pulses", h.shifts_this_run, uint64_t(13 * length));
