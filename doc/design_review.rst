@@ -25,7 +25,12 @@ on their netlists added C1. Two more sequencer faults of that campaign that
 no check saw added C2 and C3, and two places where the specification left
 an observable behaviour open added V4 and V5, and the self-fault flow's
 skipped PRPG screen added V6. A code review of those changes, with tests
-written from the specification, added C4 and C5.
+written from the specification, added C4 and C5. The guard campaign of the
+next release drew six stuck-at faults in the guard's log that ended in a
+wrong pass or a log left at running (G2 to G4), and the known issue of the
+run lock in the fault window became G5. Tests written from the specification
+for their fixes added G6 and G7, a probe of a stuck result bit added G8, and
+the test-point change check that a ``LOG_CLEAR`` could drop added G9.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -339,6 +344,103 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        re-run is a count fault (cause 14), and the exit follows.
      - ``unit/guard`` (the retry count cases, which failed on the earlier
        design)
+   * - G2
+     - In the guard's gate netlist, the ending flag's input to the logged
+       flag stuck at 1, or an input of rail B's error cone stuck at 0, sets
+       the logged flag with no run and no cause. ``RESULT`` read pass from
+       power-up with the error pair clear. The register file refused
+       ``START``, but software that reads ``RESULT`` alone took it for a pass.
+     - high
+     - ``RESULT`` reads pass, intermittent or complete only from a record of
+       an ended run held in two forms, a flag in the log and its complement
+       in the second copy, each set only for a run whose ``START`` it saw
+       itself. Bit 3 of a good code comes from one form and the pattern of
+       bits 2 to 0 from the other, and the two forms must agree in every
+       cycle (cause 21). With the logged flag stuck, ``RESULT`` reads BIST
+       fault.
+     - ``top/run_record_logged_stuck``, ``top/run_record_logged_in_run``,
+       ``top/run_record_rail_b_error``, ``top/run_record_rail_b_cause_bits``,
+       ``top/run_record_form_a_set``, ``top/run_record_form_b_set``,
+       ``unit/guard:run_record``, ``selffault/guard_log``, the guard campaign
+       of ``make self-fault``
+   * - G3
+     - The ending flag's reset pin stuck at 0, its cone stuck at 1, or the
+       retry count's input to that cone stuck at 0 left ``RESULT`` at running
+       after a completed exit and handoff with the error set. The progress
+       watchdog later added cause 7, and ``START`` stayed refused until
+       ``rst_n`` with no result to read.
+     - medium
+     - A cycle in which ``RESULT`` would read running while the sequencer
+       and the isolation unit have both been idle for 32 cycles is a BIST
+       fault with cause 21, kept until ``rst_n``. The check counts on flops
+       of its own and turns the running code into BIST fault in the second
+       copy, apart from the log's running and ending flags.
+     - ``top/run_record_ending_reset_pin``,
+       ``top/run_record_ending_high_power_up``,
+       ``top/run_record_running_idle``, ``unit/guard:run_record``,
+       ``selffault/guard_log``
+   * - G4
+     - A bit of the three-bit ``RESULT`` code stuck at 0 between the guard
+       and the register file made running read aborted early in a run. The
+       run lock, which looked for the running code, dropped while the
+       partition was still shifting, and at the end the fail code read pass
+       with the error set.
+     - high
+     - ``RESULT`` and the interval classes use four-bit codes in which pass,
+       intermittent and complete differ from every other code in at least two
+       bits. The guard gives the register file a run lock of its own, from
+       its running flag, its backstop count and its safe hold.
+     - ``top/run_record_result_field``, ``unit/tap`` (every code through the
+       TAP), ``unit/access``, ``selffault/guard_log``
+   * - G5
+     - Between a detected sequencer fault and the safe-state decision, and
+       in the safe state, the run lock followed the sequencer's report and
+       ``RESULT``. A sequencer held in idle dropped both, so a configuration
+       write, a ``TP_ENABLE`` write, ``RELEASE`` or a ``START`` would have been
+       accepted while the partition was still clamped.
+     - medium
+     - The register file also locks on the guard's own view, its backstop
+       count, its safe hold and the isolation unit's busy flag, so one
+       faulty report cannot open the lock. ``STATUS.RUN_ACTIVE`` shows the
+       lock through the whole window.
+     - ``top/run_lock_window_apb``, ``top/run_lock_window_tap``,
+       ``top/run_lock_from_start``, ``top/safe_state_status``,
+       ``unit/access``, ``unit/tap``
+   * - G6
+     - A test written for G5 held the sequencer in idle from before
+       ``START`` and wrote ``TP_ENABLE`` in every cycle. Writes served 6 to 9
+       cycles after ``START`` were accepted, because the guard's lock began
+       only with the backstop's count and the run had already ended in the
+       guard's view.
+     - medium
+     - The guard's lock also holds while the isolation unit is busy.
+     - ``top/run_lock_from_start``, ``top/safe_state_status``
+   * - G7
+     - With the ending flag held at 1 from the second window, the log ends
+       the run at once in its own view, so no exit is ordered. The sequencer
+       kept shifting until the backstop's safe state, and the handoff never
+       completed.
+     - medium
+     - The second copy orders the exit when the two forms of the run record
+       split while it sees a run in progress.
+     - ``top/run_record_ending_high_mid_run``, ``unit/guard:run_record``
+   * - G8
+     - A stuck bit 0 of ``RESULT`` turns fail into none, so ``START`` was
+       accepted and a new run overwrote the failing result, although the
+       error pair stayed set. Fail and none are one bit apart in any
+       four-bit code that keeps the pass codes two bits from the rest.
+     - medium
+     - ``START`` is refused, and ``STATUS.START_BLOCKED`` reads 1, while the
+       error is set as well as while ``RESULT`` is not 0.
+     - ``top/run_record_result_none_error``, ``unit/tap``
+   * - G9
+     - The test-point change check saw a change at a wrong edge in one cycle
+       only, so a ``LOG_CLEAR`` after it cleared cause 19 and let ``START``
+       run again on a block whose ``tp_en`` path had failed.
+     - low
+     - The change check keeps its cause until ``rst_n``. The level checks of
+       cause 19 log it again for as long as the difference lasts.
+     - ``top/run_record_tp_change_held``, ``unit/guard``
    * - I3
      - The backstop has forced the safe state (the sequencer stuck after an
        exit order, say). ``LOG_CLEAR`` cleared ``RESULT``, ``CAUSE`` and the
