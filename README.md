@@ -11,7 +11,10 @@ before the first shift and hands it to the reset controller at the end, and
 its self-checks are built to turn an internal fault into a reported BIST fault
 or a failing signature rather than a pass. Test points in the partition,
 switched per interval, bring the reference partition to both coverage
-targets. This is release 1.3, and the `VERSION` register reads 1.3.
+targets. This is release 1.4, and the `VERSION` register reads 1.4.
+Release 1.4 changed the encoding of `RESULT` and of the interval classes in
+`CLASS_LO` and `CLASS_HI` to four-bit codes (see the register header), so
+software written for earlier releases must be rebuilt against it.
 
 ```
  APB ──────────────┐                                ┌── safe_err_p/n
@@ -88,7 +91,14 @@ targets. This is release 1.3, and the `VERSION` register reads 1.3.
   sequencer reports to the register file with its state, and its own path
   to the reset handoff, whose safe state `STATUS` shows as a run until
   `rst_n`. From a clamped run's end to that safe state, and in it,
-  `LOG_CLEAR` clears only the diagnostic part of the log.
+  `LOG_CLEAR` clears only the diagnostic part of the log, and the register
+  file refuses configuration writes and `START` on the guard's own lock.
+- Result log: four-bit codes in which pass, intermittent and complete are
+  two bits from every other code, a record of the ended run kept in two
+  forms (the log's flag and its complement in the second copy) without
+  which no pass code is shown, a bound of 32 idle cycles on a `RESULT` left
+  at running, and `START` refused while the error is set as well as while
+  `RESULT` is not 0.
 - Test points: 16 group enables (`tp_en`) committed per interval from word 11
   of its record, or from `TP_ENABLE` in manufacturing mode, at the first
   shift of the interval's first window, and `tp_mode` from the clock
@@ -246,15 +256,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   sits after the last shift, so a fault that only lengthens a capture window
   passes. The groups of undetected faults were sorted for release 1.2's
   campaign and not again for this one.
-- Between a detected sequencer fault and the self-check's decision on the
-  safe state (up to 256 cycles, about 130 for a sequencer stuck in idle),
-  `STATUS.RUN_ACTIVE` and `STATUS.ISOLATED` follow the sequencer's own
-  report and can read 0 while the partition is still clamped, as the
-  interface specification says. The register file's run lock is built from
-  the same terms, so by its RTL a configuration write in that window would
-  be accepted (no test tries one). `LOG_CLEAR` clears only the diagnostic
-  part of the log there, so `RESULT` keeps its BIST fault, `START` stays
-  refused, and the safe state follows.
 - A fault that leaves the block in the safe state (clamped and quiesced,
   `rh_req` high, error set, held until `rst_n`) counts as a self-check error
   in the self-fault lists only when every property of the safe state holds
