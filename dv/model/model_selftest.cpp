@@ -1035,6 +1035,15 @@ void check_run_lock() {
   check(regs.write(uvl::kSideTap, uvl::kRegCtrl, uvl::kCtrlLogClear) && regs.log().result == uvl::kResultNone &&
             !regs.log().error && regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlRelease) && regs.owner() == 0,
         "full LOG_CLEAR after the run, APB RELEASE");
+
+  // A fail read as none through a stuck result bit still blocks START by its error
+  uvl::LogImage lost;
+  lost.cause = uvl::kCauseMismatch;
+  lost.error = true;
+  regs.set_log(lost);
+  check((regs.status_flags() & uvl::kStatusStartBlocked) && !regs.write(uvl::kSideApb, uvl::kRegCtrl, uvl::kCtrlStart) &&
+            regs.phase() == RunPhase::kNone && regs.owner() == 0,
+        "RESULT none with the error set blocks START");
 }
 
 void check_x() {

@@ -536,6 +536,8 @@ class RegisterModel {
   RunPhase phase() const { return phase_; }
   // The run counts as active for the requests of the ownership table
   bool run_lock() const { return phase_ != RunPhase::kNone; }
+  // START is refused while RESULT is not 0 or the error is set
+  bool start_blocked() const;
   int owner() const { return owner_; }
   const LogImage& log() const { return log_; }
   uint32_t config(uint32_t addr) const;

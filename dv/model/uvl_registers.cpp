@@ -156,9 +156,12 @@ uint32_t RegisterModel::status_flags() const {
   uint32_t status = static_cast<uint32_t>(owner_);
   if (run_lock()) status |= kStatusRunActive;
   if (log_.error) status |= kStatusError;
-  if (log_.result != kResultNone) status |= kStatusStartBlocked;
+  if (start_blocked()) status |= kStatusStartBlocked;
   return status;
 }
+
+// A stuck result bit can turn a fail into none, so the error counts as well
+bool RegisterModel::start_blocked() const { return log_.result != kResultNone || log_.error; }
 
 // A side takes ownership with its first accepted configuration write or
 // START, and every configuration register returns to its reset value
@@ -195,7 +198,7 @@ bool RegisterModel::control(RequestSide side, uint32_t command) {
   const bool owner_or_free = owner_ == 0 || owner_ == side;
   switch (command) {
     case kCtrlStart:
-      if (!owner_or_free || run_lock() || log_.result != kResultNone) return false;
+      if (!owner_or_free || run_lock() || start_blocked()) return false;
       take(side);
       phase_ = RunPhase::kRun;
       log_.result = kResultRunning;

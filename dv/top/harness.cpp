@@ -776,7 +776,12 @@ void Harness::check_invariants() {
   const uint8_t all_ones = (1u << kNumQPorts) - 1;
   uint8_t reqn = top_->q_reqn;
   if (top_->tap_tdo_en && !tap_hook) error("tap_tdo_en high");
-  if (rst_n_ && top_->safe_err_p == top_->safe_err_n) error("safe_err_p equals safe_err_n");
+  if (rst_n_ && top_->safe_err_p == top_->safe_err_n) {
+    if (equal_error_pair_expected)
+      ++equal_error_pair_cycles;
+    else
+      error("safe_err_p equals safe_err_n");
+  }
   if (!rst_n_ && top_->apb_pready) error("apb_pready high in reset");
   if (reqn != 0 && reqn != all_ones) error("q_reqn ports differ");
   if (top_->scan_en && !top_->clamp_en) error("scan_en high without clamp_en");

@@ -181,6 +181,10 @@ class Harness {
   bool clamp_on_timeout_with_deny = false;
   uint64_t reset_release_limit = 0;  // WDOG_RESET when a test holds rh_ack high
   bool qch_timeout_clamp = false;  // a test whose ports may answer after WDOG_QCH
+  // A test that holds a rail B flop expects the equal error pair, the sign of
+  // a broken block, so its cycles are counted instead of reported
+  bool equal_error_pair_expected = false;
+  uint64_t equal_error_pair_cycles = 0;
   uint64_t cycle_limit = 6000000;
   bool trace = false;
 

@@ -413,7 +413,10 @@ int test_run_record_logged_in_run(const TestContext& t) {
 
 // Rail B's error flop and cause flops held from power-up, each alone.
 // The case line says whether the error pair read clear with a result in the
-// log, as in the self-fault campaign's second wrong pass.
+// log, as in the self-fault campaign's second wrong pass. A held rail B flop
+// can make the two outputs equal, which is the specified sign of a broken
+// block, so the harness counts those cycles for the case line instead of
+// failing on them.
 
 struct RailCase {
   const char* path;
@@ -423,7 +426,7 @@ struct RailCase {
 
 int run_rail_cases(const TestContext& t, const std::vector<RailCase>& cases) {
   RunSpec spec = fail_spec(t.seed);
-  int errors = 0, good_at_power_up = 0, clear_pair_with_result = 0;
+  int errors = 0, good_at_power_up = 0, clear_pair_with_result = 0, equal_pair_cases = 0;
   for (const RailCase& one : cases) {
     std::string name = std::string(one.path).substr(std::string(one.path).rfind('.') + 1) +
                        (one.bit < 0 ? "" : "[" + std::to_string(one.bit) + "]");
@@ -431,22 +434,25 @@ int run_rail_cases(const TestContext& t, const std::vector<RailCase>& cases) {
                 int(one.level));
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
+    h.equal_error_pair_expected = true;
     if (!expect_model_result(h, spec, kResultFail)) return h.errors();
     SiteForce site(h, one.path);
     CaseEnd end = run_power_up_case(h, spec, site, one.bit, one.level);
     if (good_code(result_code(end.power_up))) ++good_at_power_up;
     if (end.pair_clear_at_power_up && result_code(end.power_up)) ++clear_pair_with_result;
+    if (h.equal_error_pair_cycles) ++equal_pair_cases;
     std::printf("case %s at %d: RESULT 0x%02x after power-up with the pair %s, 0x%02x after "
-                "LOG_CLEAR, run %s, 0x%02x after it%s\n",
+                "LOG_CLEAR, run %s, 0x%02x after it, equal pair in %llu cycles%s\n",
                 name.c_str(), int(one.level), end.power_up,
                 end.pair_clear_at_power_up ? "clear" : "set", end.cleared,
                 end.ran ? "started" : "not started", end.final_result,
+                (unsigned long long)h.equal_error_pair_cycles,
                 h.errors() ? " (failing case)" : "");
     errors += h.errors();
   }
   std::printf("%zu cases, %d with a good code after power-up, %d with a result and the pair "
-              "clear after power-up\n",
-              cases.size(), good_at_power_up, clear_pair_with_result);
+              "clear after power-up, %d with an equal pair\n",
+              cases.size(), good_at_power_up, clear_pair_with_result, equal_pair_cases);
   return errors;
 }
 
@@ -674,6 +680,82 @@ int test_run_record_result_field(const TestContext& t) {
   return errors;
 }
 
+// Bit 0 of the RESULT field of the guard's output to the register file held
+// at 0 from the START of a partition fault run. The fail then reads none with
+// the error set (0x10), which must still block START, because a START there
+// would overwrite the fail. The register model gives STATUS and the answer to
+// START from the log that the held bit leaves.
+
+int test_run_record_none_with_error(const TestContext& t) {
+  RunSpec spec = fail_spec(t.seed);
+  const RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.strict_timing = false;
+  if (!expect_model_result(h, spec, kResultFail)) return h.errors();
+  Watch watch(h);
+  SiteForce field(h, kGuardLog);
+  if (!watch.found() || !field.found()) return h.errors();
+  if (field.width() != kLogWidth) {
+    h.error("test setup: " + std::string(kGuardLog) + " is " + std::to_string(field.width()) +
+            " bits, log_t is " + std::to_string(kLogWidth));
+    return h.errors();
+  }
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.mark_upset();
+  if (!field.hold_bit(kLogResultBit, false)) return h.errors();
+  std::printf("RESULT bit 0 of the guard's output held at 0 from edge %llu\n",
+              (unsigned long long)h.cycle());
+  if (!h.wait_for([&] { return h.shifts_this_run > 0; }, kRunCycles, "first shift"))
+    return h.errors();
+  if (!watch_run_end(h, watch, kRunCycles)) return h.errors();
+  watch.print_end();
+  Log log = expect_handoff_end(h, watch, "after the run");
+
+  // The model's log with the held bit applied
+  RegisterModel regs = configured_model(spec);
+  regs.set_phase(RunPhase::kNone);
+  LogImage held;
+  held.result = p.result & ~1;
+  held.cause = p.cause;
+  held.error = p.result != kResultPass && p.result != kResultComplete;
+  regs.set_log(held);
+  const uint32_t expected_result = uint32_t(held.result) | (held.error ? kResultError : 0);
+  expect_eq(h, "RESULT", log.result, expected_result);
+  expect_eq(h, "CAUSE", log.cause, p.cause);
+  expect_eq(h, "STATUS flags", log.status & RegisterModel::kStatusFlagMask, regs.status_flags());
+  expect_eq(h, "STATUS.START_BLOCKED", log.status & kStatusStartBlocked, kStatusStartBlocked);
+  expect_error_pair(h, held.error);
+
+  const uint64_t quiesces = h.quiesce_count;
+  const bool model_accepts = regs.write(kSideApb, kRegCtrl, kCtrlStart);
+  const bool accepted = !h.apb(true, kRegCtrl, kCtrlStart).slverr;
+  expect_eq(h, "START accepted", accepted, model_accepts);
+  if (accepted) h.error("START accepted with RESULT " + hex(log.result));
+  h.ticks(8);
+  expect_eq(h, "q_reqn falls after the START", h.quiesce_count, quiesces);
+  Log after = read_log(h);
+  print_log(h, "after the START", after);
+  expect_eq(h, "RESULT after the START", after.result, expected_result);
+  expect_eq(h, "STATUS flags after the START", after.status & RegisterModel::kStatusFlagMask,
+            regs.status_flags());
+
+  // LOG_CLEAR empties the log, and the model then lets START through
+  if (h.apb(true, kRegCtrl, kCtrlLogClear).slverr) h.error("LOG_CLEAR refused after the run");
+  regs.write(kSideApb, kRegCtrl, kCtrlLogClear);
+  h.ticks(4);
+  Log cleared = read_log(h);
+  print_log(h, "after LOG_CLEAR", cleared);
+  expect_eq(h, "RESULT after LOG_CLEAR", cleared.result,
+            uint32_t(regs.log().result) | (regs.log().error ? kResultError : 0));
+  expect_eq(h, "STATUS flags after LOG_CLEAR", cleared.status & RegisterModel::kStatusFlagMask,
+            regs.status_flags());
+  field.release();
+  return h.errors();
+}
+
 // tp_en changed in mid-interval, at an edge that is no commit. The run
 // ends as a BIST fault with cause 19, which LOG_CLEAR logs again, with the
 // error pair held and START refused, until rst_n. The change can also leave
@@ -849,6 +931,7 @@ const bool registered = register_tests({
     {"run_record_ending_high_power_up", test_run_record_ending_high_power_up},
     {"run_record_ending_high_mid_run", test_run_record_ending_high_mid_run},
     {"run_record_result_field", test_run_record_result_field},
+    {"run_record_none_with_error", test_run_record_none_with_error},
     {"run_record_tp_change_held", test_run_record_tp_change_held},
     {"run_record_form_a_set", test_run_record_form_a_set},
     {"run_record_form_a_clear", test_run_record_form_a_clear},
