@@ -350,7 +350,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``tp_change_*``, ``tp_commit_*``, ``status_report_stuck_high``,
        ``status_report_stuck_low``, ``status_seq_fault_window``,
        ``safe_state_status``, ``spec_*``, ``gap_*``, ``guard_pipeline_*``,
-       ``check_*``, ``probe_*``
+       ``check_*``, ``probe_*``, ``run_record_*``
    * - ``uvl_isol``: quiesce, clamp order, scan enable, reset handoff, droop
        pause
      - Isolation (Entry, Quiesce cancel, Exit, Droop)
@@ -365,7 +365,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``registers``, ``registers_mfg``, ``apb_refusal``, ``apb_serving_phase``,
        ``log_clear_end_race``,
        ``tap_refusal``, ``tap_ownership_random*``, ``tap_same_cycle_start``,
-       ``tp_enable_access``, ``wdog_minimum_writes``
+       ``tp_enable_access``, ``wdog_minimum_writes``, ``run_lock_*``,
+       ``run_record_result_field``, ``run_record_none_with_error``
    * - ``uvl_diag``: re-run of a failing interval, fail FIFO
      - Diagnostics
      - ``diag_*``
@@ -621,6 +622,72 @@ Test plan
      - ``rh_ack_never``, ``rh_ack_stuck``
    * - Safe state forced by the self-check
      - ``safe_state_status`` (see `Safe state after a stuck sequencer`_)
+   * - Run lock from a sequencer fault to ``rst_n``
+     - ``run_lock_window_apb`` (the sequencer's state held at idle in a run
+       that APB owns, and a ``MODE`` write, a ``TP_ENABLE`` write, ``START``,
+       ``RELEASE``, ``ABORT``, ``LOG_CLEAR`` and ``START`` again first between
+       the run's end in the guard's view and the self-check's decision, then
+       in the safe state, then after ``rst_n``, each answer, ``STATUS``,
+       the configuration and the log as the register model gives them),
+       ``run_lock_window_tap`` (the ``MODE`` write, the ``TP_ENABLE`` write,
+       ``START`` and ``LOG_CLEAR`` over the TAP, which owns the block, one
+       request in each run between the run's end and the decision, and the
+       whole list in the safe state in the first run),
+       ``run_lock_from_start`` (``TP_ENABLE`` writes back to back from
+       ``START``, with the sequencer's state held at idle from before it,
+       until the safe state has held for 64 cycles, each write starting on
+       every edge from 2 to 63 after ``START`` across two runs, and every
+       write refused)
+   * - Stuck-at faults of the guard's log, its error rails and its
+       ``RESULT`` output to the register file
+     - Each site is held through VPI, and no read of ``RESULT`` and no
+       cycle of the guard's ``RESULT`` output (where it is not the held
+       site) may show pass, intermittent or complete, before a run, after
+       ``LOG_CLEAR``, in a run or after it, until the site is released.
+       ``run_record_logged_stuck``
+       (the log's logged flag held at 1 from power-up, then ``LOG_CLEAR``
+       and a partition fault run, a log holding a result blocking
+       ``START``), ``run_record_logged_in_run`` (the same flag held at 1
+       from the edge after ``START``, a run that must end with the handoff
+       complete and ``RESULT`` other than none),
+       ``run_record_rail_b_error`` (rail B's error flop and its whole cause
+       register each held at 0 and at 1 from power-up),
+       ``run_record_rail_b_cause_bits`` (each of the 32 rail B cause bits
+       held at 0 and at 1, 64 cases). A held rail B flop may make the two
+       error outputs equal, which the specification names the sign of a
+       broken block, so these two tests count the cycles of an equal pair
+       instead of failing on them, and every other test fails on the first
+       one. ``run_record_ending_reset_pin`` (the log's ending flop held at 0
+       through two passing runs, as a reset pin stuck in reset would hold
+       it: ``RESULT`` must leave running within 34 cycles of both units
+       going idle and read BIST fault with cause 21, kept until ``rst_n``),
+       ``run_record_ending_high_power_up`` and
+       ``run_record_ending_high_mid_run`` (the same flop held at 1 from
+       power-up, and from the second window of a partition fault run, which
+       must end in the exit with the handoff complete),
+       ``run_record_result_field`` (each bit of the guard's ``RESULT``
+       output held at 0 and at 1 from ``START`` through a partition fault
+       run, with ``DROOP`` writes and ``START`` tried and refused all through
+       the run, ``CAUSE`` and the error as the model predicts),
+       ``run_record_none_with_error`` (bit 0 of that output held at 0
+       through a partition fault run, so the fail reads none with the error
+       set, 0x10: ``STATUS.START_BLOCKED`` must read 1 and ``START`` must be
+       refused, as the register model predicts, until ``LOG_CLEAR``),
+       ``run_record_tp_change_held`` (the sequencer's ``tp_en`` flop
+       written through VPI in mid-interval, a
+       BIST fault with cause 19 that ``LOG_CLEAR`` logs again, with the
+       error pair held and ``START`` refused until ``rst_n``),
+       ``run_record_form_a_set``, ``run_record_form_a_clear``,
+       ``run_record_form_b_set`` and ``run_record_form_b_clear`` (each form
+       of the run-ended record held alone, set from power-up, which is
+       logged as cause 21 with no run and no handoff, or clear through a
+       passing run, which ends with cause 21, kept until ``rst_n``),
+       ``run_record_running_idle`` (the log's running flag held at 1 from
+       power-up, cause 21 within the idle bound with no quiesce or handoff,
+       kept until ``rst_n``). ``run_record_tp_change_held``,
+       ``run_record_ending_reset_pin``, ``run_record_form_*`` and
+       ``run_record_running_idle`` then assert ``rst_n``, with any held
+       site released, and finish with a run that must pass.
    * - Resets of one domain, and an access in the first cycle after
      - ``reset_rst_n``, ``reset_rst_n_start``, ``reset_rst_n_random_*``,
        ``reset_apb_meets_rst_n`` (an APB read and write whose access phase
@@ -969,9 +1036,10 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``bist_l200``, ``inject_compare_tree_*``, ``partition_fault``,
        ``retry_fail``
    * - Every cause bit of the sticky log
-     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 20 (21
-       properties, ``c_cause_test_point`` for cause 19 and
-       ``c_cause_run_status`` for cause 20). The three ``tp_en``
+     - ``uvl_cover_guard.c_cause_*``, one per cause from 0 to 21 (22
+       properties, ``c_cause_test_point`` for cause 19,
+       ``c_cause_run_status`` for cause 20 and ``c_cause_run_record`` for
+       cause 21). The three ``tp_en``
        detections of cause 19 are also covered by
        ``uvl_cover_health.c_tp_port_mismatch``, ``c_tp_outside_windows`` and
        ``c_tp_change_bad``, its ``tp_mode`` check by
@@ -1209,13 +1277,60 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``c_tp_refused_non_owner``
      - ``tp_enable_access`` (all three), ``tp_mfg`` (the first two), unit
        test ``access``
+   * - Cause 21 logged, and a ``LOG_CLEAR`` while it is held
+     - ``uvl_cover_guard.c_cause_run_record``, ``c_clear_with_run_record``
+     - ``run_record_form_*``, ``run_record_running_idle``,
+       ``run_record_ending_reset_pin``, ``run_record_ending_high_mid_run``
+       (the first only), unit test ``guard``
+   * - A class that would read pass, intermittent or complete without both
+       forms of the run-ended record
+     - ``uvl_cover_guard.c_good_class_without_record``
+     - ``run_record_logged_stuck``, ``run_record_logged_in_run``,
+       ``run_record_ending_high_power_up``, ``run_record_form_a_clear``,
+       ``run_record_form_b_clear``
+   * - The two forms of the run-ended record disagreeing, and the guard's
+       second copy ordering the exit for them in a run
+     - ``uvl_cover_backstop.c_record_split``, ``c_record_exit``
+     - ``run_record_form_*``, ``run_record_ending_reset_pin`` and
+       ``run_record_ending_high_mid_run`` (the first),
+       ``run_record_ending_high_mid_run`` (the second)
+   * - ``RESULT`` running while the sequencer and the isolation unit are
+       both idle, in a cycle of a fault-free run and past the 32-cycle bound
+     - ``uvl_cover_health.c_idle_running``, ``c_idle_running_error``
+     - nearly every run test (the first), ``run_record_running_idle`` and
+       ``run_record_ending_reset_pin`` (the second), unit test ``guard``
+   * - The guard's run lock held after ``RESULT`` has left running, while
+       the self-check counts and in the safe state
+     - ``uvl_cover_guard.c_run_lock_counting``, ``c_run_lock_safe``
+     - ``run_lock_*``, ``safe_state_status``, ``status_seq_fault_window``,
+       ``gap_log_clear_seq_idle``, ``gap_log_clear_idle_report``,
+       ``spec_fault_window``, ``spec_idle_in_flush``, ``spec_idle_in_hold``,
+       ``run_record_ending_high_mid_run`` (the first only),
+       ``spec_tp_safe_clear`` (the second only), unit test ``guard``
+   * - A legal configuration write from a side that may own the block, and
+       a ``LOG_CLEAR``, under the guard's run lock alone (the sequencer's
+       report low and ``RESULT`` no longer running)
+     - ``uvl_cover_access.c_config_refused_guard_lock``,
+       ``c_log_clear_in_guard_lock``
+     - ``run_lock_window_apb``, ``run_lock_window_tap``,
+       ``safe_state_status``, ``run_lock_from_start`` (the first),
+       ``gap_log_clear_seq_idle`` and ``gap_log_clear_idle_report`` (the
+       second), unit tests ``access`` and ``tap``
+   * - A ``tp_en`` change at a wrong edge still held by the check after the
+       port has settled
+     - ``uvl_cover_health.c_tp_change_held``
+     - ``run_record_tp_change_held``, ``tp_change_early``,
+       ``tp_change_early_capture``, ``tp_change_late``, ``tp_commit_*``,
+       ``tp_stuck_bit``, ``tp_stuck_all_ones``, ``tp_seq_upset``,
+       ``spec_tp_first_early``, ``spec_tp_first_late``,
+       ``spec_tp_retry_late``, ``spec_tp_rerun_late``, unit test ``guard``
 
 Result classes and causes
 -------------------------
 
 Every code of ``RESULT`` and every bit of ``CAUSE`` is raised by a
-top-level test. The causes in bits 11 to 16 and 19 have no stimulus at the
-ports, because they report a fault inside the block. The top-level tests
+top-level test. The causes in bits 11 to 16 and 19 to 21 have no stimulus
+at the ports, because they report a fault inside the block. The top-level tests
 raise them by upsetting or holding a flop through VPI in the testbench
 build. The other reasons
 for cause 16 (the two copies of the guard's cause path disagreeing, a
@@ -1279,6 +1394,12 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
    * - 19 test-point enable or mode
      - ``tp_stuck_bit``, ``tp_stuck_all_ones`` (held ``tp_en`` flop),
        ``tp_mode_stuck`` (held ``tp_mode`` flop)
+   * - 20 run status
+     - ``status_report_stuck_high``, ``status_report_stuck_low`` (held
+       report)
+   * - 21 run record
+     - ``run_record_form_*`` (held record form), ``run_record_running_idle``
+       and ``run_record_ending_reset_pin`` (held log flags)
 
 Unit tests
 ----------
@@ -2600,9 +2721,9 @@ The properties are:
   that stops there never ends;
 * no abort cause, because these runs issue no ``ABORT`` and see no deny or
   droop;
-* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set if ``START`` was
-  accepted, because the isolation sequence never ends, and
-  ``STATUS.RUN_ACTIVE`` clear if ``START`` was refused.
+* ``STATUS.RUN_ACTIVE`` set, because the run lock holds in the safe state
+  until ``rst_n`` even after a refused ``START``, and ``STATUS.ISOLATED``
+  set if ``START`` was accepted, because the isolation sequence never ends.
 
 The log is read at the end of the window. A ``LOG_CLEAR`` is then written,
 and ``RESULT``, ``CAUSE`` and ``STATUS.ERROR`` must keep their values, and
