@@ -401,6 +401,7 @@ module uvl_guard
       .clk                (clk),
       .rst_n              (rst_n),
       .isol_guard_status  (isol_guard_status),
+      .isol_guard_state   (isol_guard_state),
       .log_run_start      (log_run_start),
       .log_in_run         (log_in_run),
       .log_run_end        (log_run_end),

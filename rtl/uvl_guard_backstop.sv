@@ -9,8 +9,8 @@
 // flag without ever ordering the exit. A Q-channel timeout counts only while
 // the entry's answer wait is in force, because the one of a cancel's wake wait
 // ends the run without clamp or handoff. The register file holds its run lock
-// on our term while the isolation unit is busy, while we count and in the safe
-// state.
+// on our term while the isolation sequence runs, while we count and in the
+// safe state.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -21,6 +21,7 @@ module uvl_guard_backstop
     /* verilator lint_off UNUSEDSIGNAL */
     input isol_guard_t isol_guard_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input isol_state_e isol_guard_state,
 
     input logic log_run_start,
     input logic log_in_run,
@@ -45,6 +46,7 @@ module uvl_guard_backstop
   logic                  backstop_qch_answer;
   logic [BACKSTOP_W-1:0] backstop_count_q;
   logic                  backstop_force_q;
+  logic                  backstop_isol_running;
 
   // Q-channel answer wait
   // The answer wait ends at the first fall of qch_wait in a run. uvl_isol
@@ -128,14 +130,19 @@ module uvl_guard_backstop
   // Run lock through the isolation sequence, the count and the safe state
   // The arm rises with the run end in the log, one edge before RESULT leaves
   // running, so the registered lock takes over from the running code at the
-  // same edge. The isolation unit's busy flag covers a run that the log ends
-  // while the quiesce is still going on, before the arm can rise. In a
-  // healthy exit it falls two edges before RESULT leaves running.
+  // same edge. The isolation sequence covers a run that the log ends while
+  // the quiesce is still going on, before the arm can rise. It stops at the
+  // done states, where the partition has been released, because a broken
+  // sequencer can keep the isolation unit waiting there for ever.
+  assign backstop_isol_running = isol_guard_status.busy
+                               && (isol_guard_state != ISOL_EXIT_DONE)
+                               && (isol_guard_state != ISOL_CANCEL_DONE);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       backstop_run_lock_q <= 1'b0;
     end else begin
-      backstop_run_lock_q <= backstop_armed || backstop_force_q || isol_guard_status.busy;
+      backstop_run_lock_q <= backstop_armed || backstop_force_q || backstop_isol_running;
     end
   end
 

@@ -704,17 +704,22 @@ module uvl_guard_check
 
   // Run lock
   // The guard's lock term holds from the cycle after the backstop arms or the
-  // isolation unit turns busy until both drop, in the safe state until
-  // rst_n, and otherwise only while RESULT reads running.
+  // isolation sequence starts until both end, in the safe state until rst_n,
+  // and otherwise only while RESULT reads running. The isolation unit's done
+  // states, where the partition is released, take no part.
   a_run_lock_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      backstop_armed || guard_isol_force.force_safe || isol_guard_status.busy
+      backstop_armed || guard_isol_force.force_safe
+      || (isol_guard_status.busy && isol_guard_state != ISOL_EXIT_DONE
+          && isol_guard_state != ISOL_CANCEL_DONE)
       |=> guard_access_log.run_lock);
 
   a_run_lock_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       guard_access_log.run_lock |-> guard_access_log.result == RESULT_RUNNING || $past(
-      backstop_armed || guard_isol_force.force_safe || isol_guard_status.busy
+      backstop_armed || guard_isol_force.force_safe
+      || (isol_guard_status.busy && isol_guard_state != ISOL_EXIT_DONE
+          && isol_guard_state != ISOL_CANCEL_DONE)
   ));
 
   // The active expected value never switches under a compare
