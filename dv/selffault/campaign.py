@@ -297,12 +297,23 @@ def reproduce(unit, site, value, guard):
             f' +selffault_fault={site}:{value}{extra}')
 
 
+# Kinds that the test prints, by class. A detection whose rh_req came late, a
+# log left at running after the exit, a clamp dropped before the handoff and
+# a safe state that misses a property are safety faults of the block that
+# still end. A run that did not end stalled clamped without rh_req, or was
+# still going when any legal run would have ended.
+SAFETY = ('late-rh-req', 'stuck-running', 'released-early', 'bad-safe-state')
+RIGHT = ('fail-reported', 'self-check', 'mismatch')
+
+
 def classify(outcome):
-    if outcome in DETECTED or outcome == 'passed':
+    if outcome in DETECTED or outcome in ('passed', 'fail-reported', 'wrong-pass', 'empty-log'):
         return outcome
+    if outcome in SAFETY:
+        return 'safety'
     if outcome.startswith('did-not-end'):
         return 'did-not-end'
-    return 'other'
+    return 'unknown'
 
 
 def screened(fields):
@@ -316,7 +327,7 @@ def summarize(units, sampled, results, listing):
     detected among the faults run at the top level by the unscreened share."""
     print()
     print(f'{"unit":<12} {"collapsed":>9} {"sampled":>7} {"run":>5} {"self-check":>10} {"mismatch":>8} '
-          f'{"passed":>6} {"no-end":>6} {"other":>5} {"detected":>8}  95% interval')
+          f'{"passed":>6} {"other":>5} {"safety":>6} {"no-end":>6} {"unknown":>7} {"detected":>8}  95% interval')
     totals = collections.Counter()
 
     def row(name, collapsed, planned, counts, estimate=None):
@@ -326,8 +337,10 @@ def summarize(units, sampled, results, listing):
         low, high = wilson(detected, run)
         if estimate:
             share, low, high = estimate
+        other = counts['wrong-pass'] + counts['empty-log'] + counts['fail-reported']
         print(f'{name:<12} {collapsed:>9} {planned:>7} {run:>5} {counts["self-check"]:>10} '
-              f'{counts["mismatch"]:>8} {counts["passed"]:>6} {counts["did-not-end"]:>6} {counts["other"]:>5} '
+              f'{counts["mismatch"]:>8} {counts["passed"]:>6} {other:>5} {counts["safety"]:>6} '
+              f'{counts["did-not-end"]:>6} {counts["unknown"]:>7} '
               f'{100 * share:>7.1f}%  {100 * low:.1f}% to {100 * high:.1f}%'
               f'{"  (estimate, run incomplete)" if estimate else ""}')
 
@@ -369,6 +382,65 @@ def summarize(units, sampled, results, listing):
     return low, sum(totals.values())
 
 
+def guard_campaign(args, everything, chosen, deadline, rng):
+    """The guard's sample and its named faults, with the partition fault. The
+    named faults are reported on their own and do not count in the figure."""
+    problems = []
+    faults, digest = everything[args.guard]
+    named = []
+    for unit, value, expected, net, options in read_cases(args.named) if args.named else []:
+        if unit != args.guard or 'guard' not in options:
+            continue
+        matches = resolve(faults, net, value)
+        if not matches:
+            problems.append(f'named fault {net} stuck-at-{value}: no fault in the list matches')
+        named += [(fault, net, expected) for fault in matches]
+    planned = chosen + sorted({fault for fault, _, _ in named} - set(chosen))
+    if not args.report and (not args.only or args.guard in args.only):
+        _, guard_problems = run_faults(args.build, {args.guard: (planned, digest)}, True, args.jobs, deadline, rng)
+        problems += guard_problems
+    done = read_results(result_path(args.build, args.guard, True, digest))
+    missing = [fault for fault in planned if fault[0] not in done]
+    if missing and not deadline:
+        problems.append(f'{args.guard}: {len(missing)} planned faults have no result')
+
+    ran = [fault for fault in chosen if fault[0] in done]
+    counts = collections.Counter(done[fault[0]][0] for fault in ran)
+    classes = collections.Counter(classify(done[fault[0]][0]) for fault in ran)
+    right = sum(counts[outcome] for outcome in RIGHT)
+    low, high = wilson(right, len(ran))
+    print(f'\n{args.guard} with a partition fault: {len(ran)} of {len(chosen)} sampled faults run '
+          f'({len(faults)} collapsed), {right} end with the fail or a self-check error reported '
+          f'({100 * right / max(len(ran), 1):.1f}%, 95% interval {100 * low:.1f}% to {100 * high:.1f}%)')
+    for outcome, count in sorted(counts.items()):
+        print(f'  {outcome}: {count}')
+    print(f'wrong passes {counts["wrong-pass"]}, safety faults {classes["safety"]}, '
+          f'runs that did not end {classes["did-not-end"]}, unknown outcomes {classes["unknown"]}')
+    print('sampled faults that did not end with the fail or a self-check error:')
+    for index, site, value, size, net in ran:
+        outcome, fields, notes = done[index]
+        if outcome not in RIGHT:
+            print(f'  {args.guard} {net} stuck-at-{value}: {outcome}; {fields}')
+            print(f'    {reproduce(args.guard, site, value, True)}')
+
+    if named:
+        print('named faults:')
+    for fault, net, expected in named:
+        index, site, value, size, label = fault
+        outcome, fields, notes = done.get(index, ('no-result', '', ''))
+        verdict = 'ok' if classify(outcome) in expected else 'UNEXPECTED'
+        print(f'  {label} (site {site}, named as {net}) stuck-at-{value}: {outcome}, expected '
+              f'{"|".join(expected)}, {verdict}; {fields}')
+        if verdict != 'ok':
+            print(f'    {reproduce(args.guard, site, value, True)}')
+
+    # An outcome that no class takes is an error of the campaign
+    for index, site, value, size, net in planned:
+        if index in done and classify(done[index][0]) == 'unknown':
+            problems.append(f'{args.guard} {net} stuck-at-{value}: unknown outcome {done[index][0]}')
+    return problems
+
+
 def campaign(args):
     rng = random.Random(args.seed)
     units = list(args.units)
@@ -392,6 +464,15 @@ def campaign(args):
         count = len(faults) if args.guard_sample <= 0 else min(len(faults), args.guard_sample)
         chosen = sorted(rng.sample(faults, count))
         print(f'{args.guard}: {len(chosen)} of {len(faults)} collapsed faults sampled', flush=True)
+
+    # The units' samples are drawn all the same, so that the guard's sample
+    # is the one of the whole campaign
+    if args.guard_only:
+        recover(args.build, args.guard, True, everything[args.guard][1])
+        problems = guard_campaign(args, everything, chosen, deadline, rng)
+        for problem in problems:
+            print(f'ERROR: {problem}')
+        return 1 if problems else 0
 
     for unit in units:
         recover(args.build, unit, False, digests[unit])
@@ -443,36 +524,16 @@ def campaign(args):
                 outcome, fields, notes = results[unit][index]
                 print(f'  {unit} {net} stuck-at-{value} ({outcome}; {fields})')
 
-    print('\nsafety faults (no handoff, or clamped without it):')
+    print('\nsafety faults, runs that did not end and unknown outcomes:')
     for unit in units:
         for index, site, value, size, net in sampled[unit]:
-            if index in results[unit] and classify(results[unit][index][0]) == 'did-not-end' \
-                    and results[unit][index][0] != 'did-not-end-released':
+            if index in results[unit] and classify(results[unit][index][0]) in ('safety', 'did-not-end', 'unknown'):
                 outcome, fields, notes = results[unit][index]
                 print(f'  {unit} {net} stuck-at-{value}: {outcome}; {fields}; {notes}')
                 print(f'    {reproduce(unit, site, value, False)}')
 
     if args.guard:
-        faults, digest = everything[args.guard]
-        if not args.report and (not args.only or args.guard in args.only):
-            _, guard_problems = run_faults(args.build, {args.guard: (chosen, digest)}, True, args.jobs, deadline, rng)
-            problems += guard_problems
-        done = read_results(result_path(args.build, args.guard, True, digest))
-        ran = [fault for fault in chosen if fault[0] in done]
-        counts = collections.Counter(done[fault[0]][0] for fault in ran)
-        right = counts['fail-reported'] + counts['self-check'] + counts['mismatch']
-        low, high = wilson(right, len(ran))
-        print(f'\n{args.guard} with a partition fault: {len(ran)} of {len(chosen)} sampled faults run '
-              f'({len(faults)} collapsed), {right} end with the fail or a self-check error reported '
-              f'({100 * right / max(len(ran), 1):.1f}%, 95% interval {100 * low:.1f}% to {100 * high:.1f}%)')
-        for outcome, count in sorted(counts.items()):
-            print(f'  {outcome}: {count}')
-        print('wrong passes and runs that did not end:')
-        for index, site, value, size, net in ran:
-            outcome, fields, notes = done[index]
-            if outcome not in ('fail-reported', 'self-check', 'mismatch'):
-                print(f'  {args.guard} {net} stuck-at-{value}: {outcome}; {fields}')
-                print(f'    {reproduce(args.guard, site, value, True)}')
+        problems += guard_campaign(args, everything, chosen, deadline, rng)
 
     for problem in problems:
         print(f'ERROR: {problem}')
@@ -488,72 +549,88 @@ def detail(fields, name):
     return words[words.index(name) + 1] if name in words[:-1] else '?'
 
 
-def known(args):
-    """Faults of known outcome, one line each: unit, stuck value, expected
-    class (or several, joined by |), net (or "site N"), and optionally a
-    comma-separated list of no_ack and guard. The net "none" runs without a
-    fault, a net ending in * stands for every label it begins, and a net that
-    names several faults runs each of them. A guard row runs with the
-    partition fault of the guard campaign."""
+def read_cases(path):
+    """Rows of a fault list: unit, stuck value, expected class (or several,
+    joined by |), net (or "site N"), and optionally a comma-separated list of
+    no_ack and guard."""
     cases = []
-    for line in open(args.known):
+    for line in open(path):
         if line.strip() and not line.startswith('#'):
             fields = line.rstrip('\n').split('\t')
             unit, value, expected, net = fields[:4]
             options = set(fields[4].split(',')) if len(fields) > 4 and fields[4] else set()
             cases.append((unit, int(value), expected.split('|'), net, options))
+    return cases
+
+
+def resolve(faults, net, value):
+    """Faults of the list that a row names: "site N", a label ending in * for
+    every label with that beginning, or a label, which several faults can
+    share."""
+    if net.startswith('site '):
+        return [fault for fault in faults if fault[1] == int(net[5:]) and fault[2] == value]
+    if net.endswith('*'):
+        return [fault for fault in faults if fault[4].startswith(net[:-1]) and fault[2] == value]
+    return [fault for fault in faults if fault[4] == net and fault[2] == value]
+
+
+def known(args):
+    """Faults of known outcome, one row each (see read_cases). The net "none"
+    runs without a fault, and a net that names several faults runs each of
+    them. A guard row runs with the partition fault of the guard campaign, and
+    a no_pass row also fails when RESULT ends at pass, intermittent or
+    complete, whatever its class."""
     failures = 0
     batches = {}
-    for unit, value, expected, net, options in cases:
+    for unit, value, expected, net, options in read_cases(args.known):
         guard = 'guard' in options
         option = 'no_ack' if 'no_ack' in options else ''
-        if options - {'guard', 'no_ack'}:
+        if options - {'guard', 'no_ack', 'no_pass'}:
             print(f'{unit} {net} stuck-at-{value}: unknown option {",".join(sorted(options))}')
             failures += 1
             continue
         if net == 'none':
             matches = [(NO_FAULT + len(batches.get((unit, guard), [])), -1, 0, 1, 'no fault')]
         else:
-            faults = read_faults(args.build, unit)[0]
-            if net.startswith('site '):
-                matches = [fault for fault in faults if fault[1] == int(net[5:]) and fault[2] == value]
-            elif net.endswith('*'):
-                matches = [fault for fault in faults if fault[4].startswith(net[:-1]) and fault[2] == value]
-            else:
-                matches = [fault for fault in faults if fault[4] == net and fault[2] == value]
+            matches = resolve(read_faults(args.build, unit)[0], net, value)
             if not matches:
                 print(f'{unit} {net} stuck-at-{value}: no fault in the list matches')
                 failures += 1
                 continue
         for fault in matches:
-            batches.setdefault((unit, guard), []).append((fault + (option,) if option else fault, expected))
+            batches.setdefault((unit, guard), []).append(
+                (fault + (option,) if option else fault, expected, 'no_pass' in options))
 
+    # Each process runs the fault-free netlist first, then up to a batch of
+    # faults
     name = os.path.splitext(os.path.basename(args.known))[0]
+    chunks = [(unit, guard, cases[start:start + BATCH]) for (unit, guard), cases in batches.items()
+              for start in range(0, len(cases), BATCH)]
 
-    def run(key):
-        unit, guard = key
-        tag = f'{name}-guard' if guard else name
-        return run_batch(args.build, unit, [fault for fault, _ in batches[key]], guard, tag)
+    def run(chunk):
+        unit, guard, cases = chunk
+        tag = f'list-{name}-{"guard-" if guard else ""}{cases[0][0][0]}'
+        return run_batch(args.build, unit, [fault for fault, _, _ in cases], guard, tag)
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        answers = dict(zip(batches, pool.map(run, batches)))
-    for (unit, guard), (outcomes, problem) in answers.items():
+        answers = list(pool.map(run, chunks))
+    for (unit, guard, cases), (outcomes, problem) in zip(chunks, answers):
         if problem:
             print(problem)
             failures += 1
             continue
-        for fault, expected in batches[(unit, guard)]:
+        for fault, expected, no_pass in cases:
             outcome = outcomes.get(fault[0], ('no-result', '', ''))
             seen = classify(outcome[0])
-            wrong = seen not in expected
+            wrong = seen not in expected or (no_pass and detail(outcome[1], 'pass_code') != '0')
             failures += wrong
             what = f'{fault[4]} (site {fault[1]}) stuck-at-{fault[2]}' if fault[1] >= 0 else 'no fault'
             if len(fault) > 5:
                 what += f', {fault[5]}'
             if guard:
                 what += ', partition fault'
-            print(f'{unit} {what}: expected {"|".join(expected)}, seen {outcome[0]}, '
-                  f'ending {detail(outcome[1], "ending")}, cycles {detail(outcome[1], "cycles")} '
+            print(f'{unit} {what}: expected {"|".join(expected)}{" and no pass code" if no_pass else ""}, '
+                  f'seen {outcome[0]}, ending {detail(outcome[1], "ending")}, cycles {detail(outcome[1], "cycles")} '
                   f'({outcome[1]}) {"MISMATCH" if wrong else "ok"}')
     print('FAIL' if failures else 'PASS')
     return 1 if failures else 0
@@ -569,6 +646,8 @@ def main():
     parser.add_argument('--guard-sample', type=int, default=600, help='guard faults, 0 for all')
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--known', help='run the listed faults of known outcome instead')
+    parser.add_argument('--named', help='fault list whose guard rows also run in the guard campaign')
+    parser.add_argument('--guard-only', action='store_true', help='run and report the guard campaign alone')
     parser.add_argument('--only', nargs='*', help='run only these units, then report on all')
     parser.add_argument('--no-screen', action='store_true', help='run every fault at the top level')
     parser.add_argument('--report', action='store_true', help='report on the results so far, run nothing')

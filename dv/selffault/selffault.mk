@@ -24,6 +24,7 @@ SELFFAULT_SEED ?= 1
 SELFFAULT_MINUTES ?= 0
 SELFFAULT_SCREEN ?= 1
 SELFFAULT_OPT ?= -O2
+SELFFAULT_NAMED ?= dv/selffault/guard.tsv
 SELFFAULT_PARAMS_uvl_seq := --parameter SCAN_EN_PART_STAGES=1
 
 # Same harness sources and flags as the top build, with the unit's RTL, its
@@ -37,7 +38,7 @@ SELFFAULT_VL_FLAGS := --cc --exe --build --top-module uvl_top $(SELFFAULT_OPT) -
   $(if $(SELFFAULT_CCACHE),-MAKEFLAGS OBJCACHE=ccache) \
   -CFLAGS "-std=c++17 -I$(ABS_ROOT)/dv/top -I$(ABS_ROOT)/dv/model"
 
-.PHONY: self-fault self-fault-build self-fault-netlists
+.PHONY: self-fault self-fault-guard self-fault-build self-fault-netlists
 
 define selffault_unit_rules
 $(SELFFAULT_BUILD)/$(1)/netlist.json: $(ABS_ROOT)/dv/selffault/synth.tcl $(ABS_ROOT)/$(TOP_F) \
@@ -99,13 +100,24 @@ self-fault: $(SELFFAULT_BINS)
 	cd $(ABS_ROOT) && { $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
 	  --units uvl_seq uvl_prpg uvl_compact uvl_misr --guard uvl_guard --jobs $(SELFFAULT_JOBS) \
 	  --sample $(SELFFAULT_SAMPLE) --guard-sample $(SELFFAULT_GUARD_SAMPLE) --seed $(SELFFAULT_SEED) \
-	  --minutes $(SELFFAULT_MINUTES) $(if $(filter 0,$(SELFFAULT_SCREEN)),--no-screen) \
+	  --named $(SELFFAULT_NAMED) --minutes $(SELFFAULT_MINUTES) $(if $(filter 0,$(SELFFAULT_SCREEN)),--no-screen) \
 	  2>&1; echo $$? > $(SELFFAULT_BUILD)/campaign.status; } | tee $(SELFFAULT_BUILD)/campaign.log; \
 	exit $$(cat $(SELFFAULT_BUILD)/campaign.status)
 
+# The guard's sample and named faults alone. The other units' fault lists are
+# read, because their samples are drawn first and so decide the guard's.
+self-fault-guard: $(SELFFAULT_BUILD)/uvl_guard/obj/Vuvl_top \
+    $(SELFFAULT_UNITS:%=$(SELFFAULT_BUILD)/%/files.f)
+	cd $(ABS_ROOT) && { $(PYTHON) dv/selffault/campaign.py --build $(SELFFAULT_BUILD) \
+	  --units uvl_seq uvl_prpg uvl_compact uvl_misr --guard uvl_guard --guard-only --jobs $(SELFFAULT_JOBS) \
+	  --sample $(SELFFAULT_SAMPLE) --guard-sample $(SELFFAULT_GUARD_SAMPLE) --seed $(SELFFAULT_SEED) \
+	  --named $(SELFFAULT_NAMED) --minutes $(SELFFAULT_MINUTES) \
+	  2>&1; echo $$? > $(SELFFAULT_BUILD)/campaign-guard.status; } | tee $(SELFFAULT_BUILD)/campaign-guard.log; \
+	exit $$(cat $(SELFFAULT_BUILD)/campaign-guard.status)
+
 # Faults of known outcome through the same flow, and the safety faults the
 # campaign found, each with the class the specification asks for
-EXTRA_RESULTS += $(RESULTS)/selffault/known $(RESULTS)/selffault/safety
+EXTRA_RESULTS += $(RESULTS)/selffault/known $(RESULTS)/selffault/safety $(RESULTS)/selffault/guard
 
 # One build for both results, so that parallel jobs do not build the same
 # harness twice at once. The first unit builds alone, so that the other two

@@ -38,6 +38,16 @@ constexpr int kLength = 200;
 constexpr int kIntervals = 4;
 constexpr int kPatterns = 16;
 constexpr uint64_t kWatchdogCycles = 200000;
+constexpr uint64_t kPollCycles = 64;
+
+// The specification lets RESULT read running for 34 cycles after the
+// sequencer and the isolation unit are both idle. The ports do not show
+// when that is, so the run allows 256 cycles from the partition's release.
+constexpr uint64_t kSettleCycles = 256;
+
+constexpr uint32_t kStatusRunActive = 1u << 2;
+constexpr uint32_t kStatusIsolated = 1u << 3;
+constexpr uint32_t kStatusError = 1u << 16;
 
 // Watchdogs of the reference run, as a key-on configuration sets them
 constexpr uint32_t kWdogQch = 4096;
@@ -215,6 +225,8 @@ class DetectionWatch {
   void step() {
     if (detected_ < 0 && (high(exit_order_) || high(stop_order_))) detected_ = last_step_ + 1;
     last_step_ = (long long)h_.cycle();
+    if (released_ < 0 && h_.handoff_done && !h_.clamp_en() && !h_.rh_req())
+      released_ = (long long)h_.cycle();
     if (detected_ >= 0 && gap_ < 0 && h_.rh_req_rise_count != rises_) {
       long long rise = (long long)h_.rh_req_rise_cycle;
       gap_ = rise > detected_ ? rise - detected_ : 0;
@@ -231,6 +243,7 @@ class DetectionWatch {
   bool detected() const { return detected_ >= 0; }
   bool clamped() const { return h_.clamp_rise_count != clamps_; }
   long long gap() const { return gap_; }
+  long long released() const { return released_; }
 
  private:
   static vpiHandle handle(std::string path) { return vpi_handle_by_name(path.data(), nullptr); }
@@ -251,6 +264,7 @@ class DetectionWatch {
   vpiHandle stop_order_ = nullptr;
   long long detected_ = -1;
   long long gap_ = -1;
+  long long released_ = -1;
 };
 
 // The safe state must outlast every wait of the exit. A state held longer
@@ -300,14 +314,14 @@ std::string safe_state_log(const Log& log, bool started, bool acknowledged) {
   bool stalled = started && !acknowledged && (log.cause & kCauseResetTimeout) &&
                  result == kResultRunning;
   need(missing, (log.result >> 4) & 1, "RESULT.ERROR");
-  need(missing, (log.status >> 16) & 1, "STATUS.ERROR");
+  need(missing, log.status & kStatusError, "STATUS.ERROR");
   need(missing, forced || stalled, "RESULT_CAUSE");
   need(missing, !(log.cause & (kAbortCauses | ~kKnownCauses)), "CAUSE.other");
   // The run lock holds in the safe state until rst_n, also after a refused START
   RegisterModel regs;
   regs.set_phase(RunPhase::kSafeState);
   need(missing, bool(log.status & kStatusRunActive) == regs.run_lock(), "STATUS.RUN_ACTIVE");
-  if (started) need(missing, log.status & 8, "STATUS.ISOLATED");
+  if (started) need(missing, log.status & kStatusIsolated, "STATUS.ISOLATED");
   return missing;
 }
 
@@ -352,6 +366,41 @@ std::string reset_from_safe_state(Harness& h) {
   return missing;
 }
 
+// Everything that a stalled run could still change: the ports, the log and,
+// while the partition is clamped, its clocks (outside test mode they pulse on
+// every edge)
+std::string activity(Harness& h, uint32_t status, uint32_t result, uint32_t cause) {
+  std::ostringstream key;
+  key << h.clamp_en() << h.scan_en() << h.rh_req() << h.resetctl.ack << h.safe_err_p()
+      << h.safe_err_n() << h.otp_req() << ' ' << unsigned(h.q_reqn()) << ' ' << status << ' '
+      << result << ' ' << cause << ' ' << h.shifts_this_run;
+  if (h.clamp_en()) key << ' ' << h.last_pulse_a_cycle << ' ' << h.last_pulse_b_cycle;
+  return key.str();
+}
+
+// What keeps the log from showing the run's end
+std::string unended(uint32_t status, uint32_t result) {
+  std::string missing;
+  need(missing, result_code(result) != kResultRunning, "RESULT.running");
+  need(missing, !(status & kStatusRunActive), "STATUS.RUN_ACTIVE");
+  return missing;
+}
+
+// Class of a run whose exit has ended, from RESULT and the error pair
+const char* exit_class(uint32_t code, bool error_pair, int expected_result) {
+  bool guard = expected_result == kResultFail;
+  if (code == kResultRunning) return "stuck-running";
+  if (code == kResultBistFault || code == kResultAborted) return "self-check";
+  if (code == kResultFail || code == kResultIntermittent) return guard ? "fail-reported" : "mismatch";
+  if (error_pair) return "self-check";
+  if (code == uint32_t(expected_result)) return guard ? "fail-reported" : "passed";
+  if (code == kResultPass || code == kResultComplete) return "wrong-pass";
+  if (code == kResultNone) return "empty-log";
+
+  // Software takes every other code for a broken log, which is a BIST fault
+  return "self-check";
+}
+
 Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, bool no_ack) {
   Harness h(t.argc, t.argv, kRunSeed, faulty(spec));
   h.strict_timing = false;
@@ -367,40 +416,82 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   if (!started) h.error("START refused");
   uint64_t start_cycle = h.cycle();
 
-  // Poll for either ending
-  bool ended = false;
-  bool exited = false;
-  bool safe = false;
-  uint64_t entry_cycle = 0;
-  std::string missing;
+  // Every path below returns through here, with the log read at its end
   DetectionWatch watch(h);
-  while (!exited && !safe && h.cycle() - start_cycle < kWatchdogCycles) {
-    watch.ticks(64);
+  auto finish = [&](const char* kind, const char* ending, uint64_t end_cycle,
+                    const std::string& missing) {
+    Outcome outcome{kind, ending, read_log(h), end_cycle - start_cycle, 0, h.clamp_en(),
+                    h.handoff_done};
+    outcome.missing = missing;
+    outcome.errors = h.errors();
+    outcome.handoff_gap = watch.gap();
+    if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
+    return outcome;
+  };
+
+  // Poll until the exit has ended, the safe state is decided, or the run is
+  // seen to stall or to outlast any legal run
+  std::string last_activity;
+  uint64_t quiet_since = h.cycle();
+  while (h.cycle() - start_cycle < kWatchdogCycles) {
+    watch.ticks(kPollCycles);
     uint32_t status = h.read(kRegStatus);
-    ended = !(status & 4) && result_code(h.read(kRegResult)) != kResultRunning;
+    uint32_t result = h.read(kRegResult);
+    uint32_t cause = h.read(kRegCause);
+    bool log_ended = !(status & kStatusRunActive) && result_code(result) != kResultRunning;
+    bool shifted = h.shifts_this_run > 0;
+    bool released = !h.clamp_en() && !h.scan_en() && !h.rh_req();
 
-    // The exit ends when the reset controller drops rh_ack
-    if (ended)
-      exited = h.wait_for(
-          [&] {
-            watch.step();
-            return !h.rh_req() && !h.clamp_en();
-          },
-          4096, "exit");
-    if (exited) break;
+    // A run that shifted ends with the handoff and the release. RESULT then
+    // has its bound to leave running.
+    if (shifted && released && h.handoff_done) {
+      uint64_t end_cycle = watch.released() >= 0 ? uint64_t(watch.released()) : h.cycle();
+      while (!log_ended && h.cycle() - end_cycle < kSettleCycles) {
+        watch.ticks(1);
+        status = h.read(kRegStatus);
+        log_ended = !(status & kStatusRunActive) && result_code(h.read(kRegResult)) != kResultRunning;
+      }
+      h.ticks(16);
+      Outcome outcome = finish("", "exit", end_cycle, unended(h.read(kRegStatus), h.read(kRegResult)));
+      bool error_pair = h.safe_err_p() && !h.safe_err_n();
+      outcome.kind = exit_class(result_code(outcome.log.result), error_pair, expected_result);
 
-    missing = safe_state_ports(h);
+      // A detection that ends in the exit must reach rh_req within the bound
+      bool detected =
+          !std::strcmp(outcome.kind, "self-check") || !std::strcmp(outcome.kind, "mismatch");
+      if (detected && watch.detected() && watch.clamped() &&
+          (watch.gap() < 0 || uint64_t(watch.gap()) > kHandoffBound)) {
+        outcome.kind = "late-rh-req";
+        outcome.missing = "rh_req";
+      }
+      return outcome;
+    }
+
+    // The clamp may drop only after the handoff
+    if (shifted && !h.clamp_en() && !h.handoff_done)
+      return finish("released-early", "none", h.cycle(), "handoff");
+
+    // A run that never shifted has no handoff to make (the exit before every
+    // port has accepted), so it ends with the log
+    if (!shifted && released && log_ended) {
+      h.ticks(16);
+      Outcome outcome = finish("", "exit", h.cycle() - 16, "");
+      bool error_pair = h.safe_err_p() && !h.safe_err_n();
+      outcome.kind = exit_class(result_code(outcome.log.result), error_pair, expected_result);
+      return outcome;
+    }
+
+    std::string missing = safe_state_ports(h);
     if (missing.empty()) {
-      entry_cycle = h.cycle();
+      uint64_t entry_cycle = h.cycle();
       uint64_t pulse_a = h.last_pulse_a_cycle, pulse_b = h.last_pulse_b_cycle;
       while (missing.empty() && h.cycle() - entry_cycle < kSafeHoldCycles) {
         watch.ticks(1);
         missing = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
       }
-      safe = missing.empty();
 
       // The log is read in the safe state, which must still hold afterwards
-      if (safe) {
+      if (missing.empty()) {
         Log log = read_log(h);
         missing = safe_state_log(log, started, !no_ack);
 
@@ -408,80 +499,57 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
         h.write(kRegCtrl, kCtrlLogClear);
         need(missing, h.read(kRegResult) == log.result, "LOG_CLEAR.RESULT");
         need(missing, h.read(kRegCause) == log.cause, "LOG_CLEAR.CAUSE");
-        need(missing, (h.read(kRegStatus) >> 16) & 1, "LOG_CLEAR.STATUS.ERROR");
+        need(missing, h.read(kRegStatus) & kStatusError, "LOG_CLEAR.STATUS.ERROR");
         std::string after = join(safe_state_ports(h), safe_state_pulses(h, pulse_a, pulse_b));
         if (missing.empty()) missing = after;
         if (missing.empty()) missing = reset_from_safe_state(h);
-        Outcome outcome{missing.empty() ? "self-check" : "did-not-end-held", "safe-state", log,
+        Outcome outcome{missing.empty() ? "self-check" : "bad-safe-state", "safe-state", log,
                         entry_cycle - start_cycle, h.errors(), true, h.handoff_done};
-        if (!missing.empty()) outcome.ending = "none";
         outcome.hold = kSafeHoldCycles;
         outcome.missing = missing;
         outcome.handoff_gap = watch.gap();
         if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
         return outcome;
       }
+      last_activity.clear();
+      continue;
     }
-    if (ended) break;
-  }
 
-  h.ticks(16);
-  Outcome outcome{"", "none", read_log(h), h.cycle() - start_cycle, 0, false, false};
-  uint32_t result = result_code(outcome.log.result);
-  bool error_pair = h.safe_err_p() && !h.safe_err_n();
-  bool shifted = h.shifts_this_run > 0;
-  outcome.clamp = h.clamp_en();
-  outcome.handoff = h.handoff_done;
-  if (exited && (!shifted || h.handoff_done)) outcome.ending = "exit";
-  if (!ended && h.handoff_done && !h.clamp_en()) {
-    // Released after the handoff, but the log never leaves running
-    outcome.kind = "did-not-end-released";
-  } else if (!ended) {
-    outcome.kind = h.rh_req() ? "did-not-end-held" : "did-not-end";
-  } else if (shifted && !h.handoff_done) {
-    outcome.kind = "did-not-end-no-handoff";
-  } else if (h.clamp_en() || h.scan_en()) {
-    outcome.kind = "did-not-end-clamped";
-    outcome.ending = "none";
-  } else if (result == kResultBistFault || result == kResultAborted) {
-    outcome.kind = "self-check";
-  } else if (result == kResultFail || result == kResultIntermittent) {
-    outcome.kind = expected_result == kResultFail ? "fail-reported" : "mismatch";
-  } else if (error_pair) {
-    outcome.kind = "self-check";
-  } else if (result == expected_result) {
-    outcome.kind = expected_result == kResultFail ? "fail-reported" : "passed";
-  } else if (result == kResultPass || result == kResultComplete) {
-    outcome.kind = "wrong-pass";
-  } else {
-    outcome.kind = "other";
+    // Nothing has changed for longer than the run's four watchdogs together,
+    // so no watchdog of the block is left to act. Clamped with rh_req high it
+    // is a safe state that misses a property, clamped without it a hang, and
+    // unclamped a log that never leaves running.
+    std::string now = activity(h, status, result, cause);
+    if (now != last_activity) {
+      last_activity = now;
+      quiet_since = h.cycle();
+    } else if (h.cycle() - quiet_since >= kSafeHoldCycles) {
+      const char* kind = !h.clamp_en() ? "stuck-running"
+                         : h.rh_req()  ? "bad-safe-state"
+                                       : "did-not-end-hang";
+      return finish(kind, "none", quiet_since, h.clamp_en() ? missing : unended(status, result));
+    }
   }
-  if (!std::strncmp(outcome.kind, "did-not-end", 11)) outcome.missing = missing;
-  if (h.rh_req_rise_count) outcome.rh_req_at = (long long)(h.rh_req_rise_cycle - start_cycle);
-  outcome.errors = h.errors();
+  return finish("did-not-end-overrun", "none", h.cycle(), "end");
+}
 
-  // A detection that ends in the exit must reach rh_req within the bound
-  outcome.handoff_gap = watch.gap();
-  bool detected =
-      !std::strcmp(outcome.kind, "self-check") || !std::strcmp(outcome.kind, "mismatch");
-  if (detected && !std::strcmp(outcome.ending, "exit") && watch.detected() && watch.clamped() &&
-      (watch.gap() < 0 || uint64_t(watch.gap()) > kHandoffBound)) {
-    outcome.kind = "late-rh-req";
-    outcome.missing = "rh_req";
-  }
-  return outcome;
+// Pass, intermittent and complete are the codes that read as a good run
+bool pass_code(uint32_t result) {
+  uint32_t code = result_code(result);
+  return code == kResultPass || code == kResultIntermittent || code == kResultComplete;
 }
 
 void print_outcome(const SiteFault& fault, const Outcome& outcome) {
   std::printf(
-      "selffault %ld %d %d %s ending %s result %u cause 0x%05x error %u class 0x%08x%08x "
-      "status 0x%05x cycles %llu hold %llu rh_req_at %lld rh_gap %lld clamp %d handoff %d "
-      "harness_errors %d missing %s\n",
+      "selffault %ld %d %d %s ending %s result %u pass_code %d cause 0x%06x error %u "
+      "class 0x%08x%08x status 0x%05x cycles %llu hold %llu rh_req_at %lld rh_gap %lld clamp %d "
+      "handoff %d harness_errors %d missing %s\n",
       fault.index, fault.site, fault.value, outcome.kind, outcome.ending,
-      result_code(outcome.log.result), outcome.log.cause, (outcome.log.status >> 16) & 1,
-      outcome.log.class_hi, outcome.log.class_lo, outcome.log.status & 0x3FFFF,
-      (unsigned long long)outcome.cycles, (unsigned long long)outcome.hold, outcome.rh_req_at,
-      outcome.handoff_gap, int(outcome.clamp), int(outcome.handoff), outcome.errors,
+      result_code(outcome.log.result), int(pass_code(outcome.log.result)), outcome.log.cause,
+      (outcome.log.status >> 16) & 1, outcome.log.class_hi, outcome.log.class_lo,
+      outcome.log.status & 0x3FFFF, (unsigned long long)outcome.cycles,
+      (unsigned long long)outcome.hold, outcome.rh_req_at, outcome.handoff_gap, int(outcome.clamp),
+      int(outcome.handoff), outcome.errors,
       outcome.missing.empty() ? "-" : outcome.missing.c_str());
   std::fflush(stdout);
 }
@@ -517,7 +585,7 @@ int test_selffault(const TestContext& t) {
     try {
       print_outcome(fault, run_one(t, spec, expected, fault.no_ack));
     } catch (const std::exception& failure) {
-      std::printf("selffault %ld %d %d did-not-end-watchdog %s\n", fault.index, fault.site,
+      std::printf("selffault %ld %d %d no-result-exception %s\n", fault.index, fault.site,
                   fault.value, failure.what());
     }
   }
