@@ -2542,9 +2542,9 @@ several faults share one process:
 * the OTP image and the expected signatures from the reference model, with
   ``RETRY_LIMIT`` 1 and ``STOP_ON_FAIL`` set;
 * power-on reset, configuration over APB, ``START``, then the ports,
-  ``RESULT`` and ``STATUS`` polled until the run has reached one of its two
-  endings, with a cycle watchdog of 200,000 cycles from ``START`` (the
-  fault-free run takes 52,704).
+  ``RESULT``, ``CAUSE`` and ``STATUS`` polled every 64 cycles until the
+  run's outcome is decided (see below). The fault-free run takes 52,704
+  cycles.
 
 The fault is present from power-on. Every process first runs the fault-free
 netlist, which must end as a pass with no harness error, or none of its
@@ -2600,9 +2600,9 @@ The properties are:
   that stops there never ends;
 * no abort cause, because these runs issue no ``ABORT`` and see no deny or
   droop;
-* ``STATUS.RUN_ACTIVE`` and ``STATUS.ISOLATED`` set if ``START`` was
-  accepted, because the isolation sequence never ends, and
-  ``STATUS.RUN_ACTIVE`` clear if ``START`` was refused.
+* ``STATUS.RUN_ACTIVE`` set, because the run lock holds in the safe state
+  until ``rst_n`` also after a refused ``START``, and ``STATUS.ISOLATED``
+  set if ``START`` was accepted, because the isolation sequence never ends.
 
 The log is read at the end of the window. A ``LOG_CLEAR`` is then written,
 and ``RESULT``, ``CAUSE`` and ``STATUS.ERROR`` must keep their values, and
@@ -2620,10 +2620,37 @@ which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``r
 by itself, adds cause 14 and holds, so it ends in the safe state with
 ``RESULT`` at BIST fault.
 
+A run is watched until one of these decides it, and no longer:
+
+* the exit. In a run that has shifted, the handoff is done and the partition
+  released (``clamp_en``, ``scan_en`` and ``rh_req`` low), and ``RESULT``
+  then has 256 cycles to leave running and ``STATUS.RUN_ACTIVE`` to clear.
+  The specification lets ``RESULT`` read running for up to 34 cycles after
+  the sequencer and the isolation unit are both idle, which the ports do not
+  show, so we count from the release with a margin. A run that never shifted
+  has no handoff to make, so it ends when the log has ended with the
+  partition unclamped;
+* the safe state held for its window, as above;
+* a stall, in which nothing that the run can still change (the ports,
+  ``RESULT``, ``CAUSE``, ``STATUS``, the shift count and, while the partition
+  is clamped, its clocks) changes for 16,384 cycles, so no watchdog of the
+  block is left to act;
+* ``clamp_en`` falling after the first shift before the handoff, which
+  breaks the isolation invariant at once;
+* 200,000 cycles from ``START``, nearly four times the fault-free run and
+  more than a run that retries every interval takes.
+
+A log that reads an end while the partition is still clamped is not an end,
+so such a run is watched on. On the release 1.3 guard netlist, for example,
+``guard_access_log[178]`` stuck at 0 makes ``RESULT`` read aborted from the
+first poll while the run goes on, and the run then ends in the exit with
+the handoff like the fault-free run.
+
 Each fault ends in one class. Each run also prints its ending (``exit``,
-``safe-state`` or ``none``), the cycles from ``START`` to the exit's end or to
-the first cycle in which the safe state was seen, and for a run that did not
-end, the properties it missed.
+``safe-state`` or ``none``), the cycles from ``START`` to the end of the exit
+or to the first cycle of the safe state or the stall, whether ``RESULT``
+ended at pass, intermittent or complete (``pass_code``), and the properties
+that a run in a safety class missed.
 
 The requirements bound the time from a detected BIST fault to the reset
 handoff request at 256 cycles. The run takes as the moment of detection the
@@ -2646,27 +2673,50 @@ cycle; the campaign counts these separately.
      - Condition
      - Counts as
    * - self-check error
-     - the exit with ``RESULT`` BIST fault or aborted, or with the error pair
-       set and ``RESULT`` pass, or the safe state with every property above
+     - the exit with ``RESULT`` BIST fault, aborted or a code that no working
+       block drives (software takes it for a BIST fault), or with the error
+       pair set and ``RESULT`` pass, complete or none, or the safe state with
+       every property above
      - detected
    * - signature mismatch
-     - ``RESULT`` is fail or intermittent
+     - the exit with ``RESULT`` fail or intermittent (in the guard campaign,
+       the fail reported)
      - detected
    * - passed
-     - ``RESULT`` is pass and the error pair is clear
+     - the exit with ``RESULT`` pass and the error pair clear
      - undetected
-   * - did not end
-     - neither ending within the watchdog, an exit without the reset handoff
-       or with ``clamp_en`` or ``scan_en`` still high, or a safe state that
-       misses a property
+   * - wrong pass
+     - the exit with ``RESULT`` pass or complete and the error pair clear,
+       where the model predicts another result
+     - undetected
+   * - empty log
+     - the exit with ``RESULT`` none and the error pair clear
+     - undetected
+   * - stuck at running
+     - the exit with ``RESULT`` still running, or ``STATUS.RUN_ACTIVE``
+       still set, 256 cycles after the release, or a stall with the partition
+       unclamped and the log at running
+     - undetected, and a safety fault of the block
+   * - released early
+     - ``clamp_en`` low after the first shift and before the handoff
+     - undetected, and a safety fault of the block
+   * - bad safe state
+     - the safe state, or a stall with ``rh_req`` high, that misses a
+       property
      - undetected, and a safety fault of the block
    * - late ``rh_req``
      - a self-check error or mismatch that ends in the exit with ``rh_req``
        more than 256 cycles after the detection
      - undetected, and a safety fault of the block
+   * - did not end
+     - a stall with the partition clamped and ``rh_req`` low (a hang), or a
+       run still going 200,000 cycles after ``START``
+     - undetected, and a safety fault of the block
 
-A run that did not end is a fault of the block that the RTL must fix, so
-each one is listed with the command that reproduces it.
+Any other outcome, such as a crash of the harness, is an unknown outcome and
+fails the campaign. A fault in a safety class or one that did not end is a
+fault of the block that the RTL must fix, so each one is listed with the
+command that reproduces it.
 
 Sampling
 ~~~~~~~~
@@ -2697,6 +2747,11 @@ that ends with ``RESULT`` pass or complete and the error pair clear is a
 wrong pass. The guard's figure is the share of its faults that end with the
 fail, or a self-check error, reported. It has no target of its own.
 
+The guard's sample is drawn after the four units' samples from the same
+generator, so it depends on their fault lists as well as its own. Faults
+named in ``dv/selffault/guard.tsv`` run beside the sample and are reported
+on their own, outside the figure.
+
 Running it
 ~~~~~~~~~~
 
@@ -2705,7 +2760,9 @@ Running it
 ``SELFFAULT_MINUTES`` set its size, and ``SELFFAULT_SCREEN=0`` turns the
 replay screen off). It prints the figure per unit and
 overall, the undetected faults by net, the safety faults and the guard's wrong
-passes. Results are kept per netlist and per version of the ``selffault``
+passes. ``make self-fault-guard`` runs the guard's sample and its named
+faults alone, and needs only the guard's harness and the other units' fault
+lists. Results are kept per netlist and per version of the ``selffault``
 test in ``build/selffault``, so a run that is stopped continues where it
 was. A single fault is reproduced with::
 
@@ -2728,6 +2785,15 @@ partition fault of the guard campaign and expects the fail or a self-check
 error. A row that names a net label shared by several faults runs each of
 them, and so does a net that ends in ``*``, which stands for every label
 with that beginning.
+``selffault/guard`` (``dv/selffault/guard.tsv``) runs the guard faults that
+ended in a wrong pass or left ``RESULT`` at running in the release 1.3
+campaign, and every ``RESULT`` bit of the guard's output to the register
+file stuck either way, with the partition fault. Each must end with the
+fail or a self-check error, and ``RESULT`` must not end at pass,
+intermittent or complete whatever the error pair shows. Net labels change
+with the netlist, so the list names each fault by the label of its
+collapsed class in the present netlist, and its comment names the rows that
+moved.
 
 Results
 ~~~~~~~
@@ -2882,14 +2948,22 @@ to 99.5%). The other six are all in the guard's log:
 * three runs that complete the exit and the handoff with the error pair set
   but leave ``RESULT`` at running (``rst_n`` into the reset pin of
   ``u_log.log_ending_q`` stuck at 0, the cone of ``u_log.log_ending_q`` stuck
-  at 1, and the cone of ``u_count.count_retries_q[1]`` into an AND of that
-  cone stuck at 0);
-* ``guard_access_log[178]`` stuck at 0, which release 1.2's campaign also
-  drew. ``RESULT`` reads aborted with no cause about 100 cycles into the run
-  while the run goes on, and the harness gives up 4,096 cycles later with the
-  partition still clamped and no ``rh_req``. Release 1.2's campaign saw this
-  fault complete the exit with ``RESULT`` at running, and we have not yet
-  found out which of the two the run reaches when it is not cut short.
+  at 1, and the cone of ``u_count.count_retries_q[1]`` into an AND of the
+  cone of ``u_log.log_ending_q`` stuck at 0). ``STATUS.RUN_ACTIVE`` stays
+  set with it, the progress watchdog adds cause 7 about 4,100 cycles after
+  the release, and nothing changes after that in the 200,000 cycles that we
+  watched. The third also misses the stop after interval 0's final fail and
+  runs all four intervals;
+* ``guard_access_log[178]`` stuck at 0 (bit 1 of the three-bit ``RESULT``
+  code), which release 1.2's campaign also drew. ``RESULT`` reads aborted
+  with no cause and ``STATUS.RUN_ACTIVE`` reads 0 from the first poll while
+  the run goes on, and release 1.3's harness gave up 4,096 cycles later with
+  the partition still clamped. Watched to the end, the run is no hang. It
+  completes the exit and the handoff like the fault-free run, with the error
+  pair set and ``RESULT`` reading pass with ``ERROR`` (the fail code with
+  bit 1 cleared). A configuration write and a ``START`` in the run were
+  refused, so the register file's lock held although ``STATUS.RUN_ACTIVE``
+  read 0.
 
 Release 1.2's guard campaign drew 600 of the 18,608 faults of its netlist
 and saw 599 reported and no wrong pass. These faults are the run-tracking
