@@ -2543,8 +2543,8 @@ several faults share one process:
   ``RETRY_LIMIT`` 1 and ``STOP_ON_FAIL`` set;
 * power-on reset, configuration over APB, ``START``, then the ports,
   ``RESULT``, ``CAUSE`` and ``STATUS`` polled every 64 cycles until the
-  run's outcome is decided (see below). The fault-free run takes 52,704
-  cycles.
+  run's outcome is decided (see below). The fault-free run releases the
+  partition 52,652 cycles after ``START``.
 
 The fault is present from power-on. Every process first runs the fault-free
 netlist, which must end as a pass with no harness error, or none of its
@@ -2970,10 +2970,12 @@ and saw 599 reported and no wrong pass. These faults are the run-tracking
 single points named among the known issues, and the two wrong passes show
 that such a fault can also make ``RESULT`` read pass before any run.
 
-The lists of ``make test`` give these endings on the final sources
-(``selffault/known`` and ``selffault/safety``). Cycles count from ``START``
-to the end of the exit, or to the first cycle in which the safe state was
-seen.
+The lists of ``make test`` give these endings on the sources of release 1.4
+(``selffault/known``, ``selffault/safety`` and ``selffault/guard``). Cycles
+count from ``START`` to the end of the exit (the partition's release), or to
+the first cycle in which the safe state was seen. The safe states are seen
+earlier than in release 1.3's table because the harness no longer waits
+4,096 cycles for an exit once the log reads an end.
 
 .. list-table::
    :header-rows: 1
@@ -2984,52 +2986,90 @@ seen.
      - Result
    * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2291), 0
      - exit, BIST fault (cause 14)
-     - 976
+     - 883
      - pass
    * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 879), 1
      - exit, BIST fault (cause 19)
-     - 168
+     - 55
      - pass
    * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 709), 1
      - exit, BIST fault (cause 14)
-     - 960
+     - 872
      - pass
    * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 717), 1
      - exit, BIST fault (cause 14)
-     - 52,704
+     - 52,616
      - pass
    * - safety, ``uvl_seq``, site 1057, 0
      - safe state, BIST fault (causes 7, 11, 14 and 20), ``START`` refused
-     - 4,164
+     - 140
      - pass
    * - safety, ``uvl_seq``, sites 1512 (0) and 1852 (1)
      - safe state, BIST fault (causes 11, 14 and 20)
-     - 4,164
+     - 140
      - pass
    * - safety, ``uvl_seq``, site 1606, 0
      - safe state, BIST fault (causes 7, 11 and 14) after the last interval
-     - 52,800
+     - 52,780
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2589 and 2590), 0, with the partition fault
+       feeds in the log (sites 2620 and 2621), 0, with the partition fault
      - exit, BIST fault (causes 0 and 14)
-     - 27,558
+     - 27,464
+     - pass
+   * - guard, ``u_log.log_ending_q`` into the NOR of the cone of
+       ``u_log.log_logged_q`` (site 3810), 1
+     - BIST fault from power-up with the error pair clear, ``START`` refused
+     - 70
+     - pass
+   * - guard, ``u_log.u_rail_b.rail_cause_d[21]`` into the AND tree of the
+       cone of ``safe_err_n`` (site 3783), 0
+     - exit, fail
+     - 27,464
+     - pass
+   * - guard, ``rst_n`` into the reset pin of ``u_log.log_ending_q`` (site
+       1104), 0, and the run-active multiplexer in the cone of
+       ``u_log.log_ending_q`` (site 4631), 1
+     - exit, BIST fault (causes 0 and 21)
+     - 27,464
+     - pass
+   * - guard, the cone of ``u_count.count_retries_q[1]`` into the AND of the
+       cone of ``u_log.log_ending_q`` (site 3165), 0
+     - exit after all four intervals, BIST fault (causes 0 and 21)
+     - 52,652
+     - pass
+   * - guard, the other three faults labelled the cone of
+       ``u_log.log_ending_q`` (sites 4621, 11722 and 12837), 1
+     - exit, fail (two), or BIST fault (cause 14) from power-up with
+       ``START`` refused
+     - 27,464 or 70
+     - pass
+   * - guard, each ``RESULT`` bit of the guard's output
+       (``guard_access_log[193]`` to ``[195]`` and
+       ``u_log.log_result_good``), 0
+     - exit, fail, or ``RESULT`` none with the error pair set (bit 0)
+     - 27,464
+     - pass
+   * - guard, the same bits, 1
+     - fail, BIST fault, aborted or the unused code 0x8 from power-up with
+       the error pair clear, ``START`` refused
+     - 70
      - pass
    * - known, ``uvl_misr``, no fault, reset controller that never acknowledges
      - safe state, ``RESULT`` running (cause 6)
-     - 56,760
+     - 56,770
      - pass
    * - known, ``uvl_seq``, ``seq_prpg_ctrl[2]`` (site 487), 1
      - exit, BIST fault (cause 15)
-     - 174
+     - 81
      - pass
    * - known, ``uvl_seq``, ``guard_isol_force[1]`` (site 424), 1
      - exit, BIST fault (cause 19) in interval 1
-     - 13,040
+     - 12,950
      - pass
    * - known, ``uvl_misr``, the other three rows
      - exit
-     - 960 to 52,704
+     - 898 to 52,652
      - pass
 
 Legal runs under the self-checks

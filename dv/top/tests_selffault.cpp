@@ -391,7 +391,8 @@ const char* exit_class(uint32_t code, bool error_pair, int expected_result) {
   bool guard = expected_result == kResultFail;
   if (code == kResultRunning) return "stuck-running";
   if (code == kResultBistFault || code == kResultAborted) return "self-check";
-  if (code == kResultFail || code == kResultIntermittent) return guard ? "fail-reported" : "mismatch";
+  if (code == kResultFail || code == kResultIntermittent)
+    return guard ? "fail-reported" : "mismatch";
   if (error_pair) return "self-check";
   if (code == uint32_t(expected_result)) return guard ? "fail-reported" : "passed";
   if (code == kResultPass || code == kResultComplete) return "wrong-pass";
@@ -416,7 +417,8 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
   if (!started) h.error("START refused");
   uint64_t start_cycle = h.cycle();
 
-  // Every path below returns through here, with the log read at its end
+  // Every ending but the safe state returns through here, with the log read
+  // at its end
   DetectionWatch watch(h);
   auto finish = [&](const char* kind, const char* ending, uint64_t end_cycle,
                     const std::string& missing) {
@@ -449,10 +451,12 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
       while (!log_ended && h.cycle() - end_cycle < kSettleCycles) {
         watch.ticks(1);
         status = h.read(kRegStatus);
-        log_ended = !(status & kStatusRunActive) && result_code(h.read(kRegResult)) != kResultRunning;
+        result = h.read(kRegResult);
+        log_ended = !(status & kStatusRunActive) && result_code(result) != kResultRunning;
       }
       h.ticks(16);
-      Outcome outcome = finish("", "exit", end_cycle, unended(h.read(kRegStatus), h.read(kRegResult)));
+      status = h.read(kRegStatus);
+      Outcome outcome = finish("", "exit", end_cycle, unended(status, h.read(kRegResult)));
       bool error_pair = h.safe_err_p() && !h.safe_err_n();
       outcome.kind = exit_class(result_code(outcome.log.result), error_pair, expected_result);
 
@@ -517,17 +521,17 @@ Outcome run_one(const TestContext& t, const RunSpec& spec, int expected_result, 
 
     // Nothing has changed for longer than the run's four watchdogs together,
     // so no watchdog of the block is left to act. Clamped with rh_req high it
-    // is a safe state that misses a property, clamped without it a hang, and
-    // unclamped a log that never leaves running.
+    // is a safe state that misses a property, and unclamped with the log at
+    // running a log that never shows the end. Anything else is a hang.
     std::string now = activity(h, status, result, cause);
     if (now != last_activity) {
       last_activity = now;
       quiet_since = h.cycle();
     } else if (h.cycle() - quiet_since >= kSafeHoldCycles) {
-      const char* kind = !h.clamp_en() ? "stuck-running"
-                         : h.rh_req()  ? "bad-safe-state"
-                                       : "did-not-end-hang";
-      return finish(kind, "none", quiet_since, h.clamp_en() ? missing : unended(status, result));
+      if (h.clamp_en() && h.rh_req()) return finish("bad-safe-state", "none", quiet_since, missing);
+      if (!h.clamp_en() && !log_ended)
+        return finish("stuck-running", "none", quiet_since, unended(status, result));
+      return finish("did-not-end-hang", "none", quiet_since, missing);
     }
   }
   return finish("did-not-end-overrun", "none", h.cycle(), "end");
