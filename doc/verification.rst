@@ -2798,8 +2798,11 @@ moved.
 Results
 ~~~~~~~
 
-The figures below come from ``make self-fault`` on the final netlists of
-this release, with the reference run above, 1,000 faults from each unit
+The four units' figures below come from ``make self-fault`` on the
+netlists of release 1.3, with the harness of that release. The four
+netlists of release 1.4 give the same collapsed fault lists. They were not run
+again for release 1.4, whose campaign ran for the guard alone (see the end
+of this section). The release 1.3 campaign used the reference run above, 1,000 faults from each unit
 (seed 1) and five jobs on six cores of a machine that was also running unit
 layouts and CI. The campaign took about 85 minutes, of which 25 went to the
 builds. The screen decided 265 sequencer faults, 47 PRPG faults, 11
@@ -2933,10 +2936,28 @@ write and ``START`` with no error. The guard's run-report check now logs it
 as cause 20 (row C2 of the design review, ``top/status_report_stuck_high``).
 This campaign found no fault in a safety class.
 
-The guard campaign ran on the final guard netlist, with the partition fault
-present. Of its 600 sampled faults (19,418 collapsed), 594 ended with the
+The guard campaign of release 1.4 ran with ``make self-fault-guard`` and
+``SELFFAULT_JOBS=3`` on the release 1.4 guard netlist (20,080 collapsed
+faults), with the partition fault present and the run watched as above.
+Drawn by the same rule and seed as release 1.3's sample, all 600 sampled
+faults ended with the fail (492) or a self-check error (108) reported
+(100.0%, 95% interval 99.4% to 100.0%). There was no wrong pass, no fault
+in a safety class, no run that did not end and no unknown outcome, and no
+run ended with ``RESULT`` at pass, intermittent or complete. 33 of the 600
+already show their result before ``START``, which the register file then
+refuses, and six end with cause 21. All 600 ended in the exit. The named
+faults of ``dv/selffault/guard.tsv`` ran beside the sample and all 15 ended
+as the list expects (see the table below). The campaign took 43 minutes of
+wall time, including two minutes of netlist and harness builds, on a
+machine that was also running layouts, plus half a minute for one named
+fault whose label had to be renamed and was run afterwards.
+
+Release 1.3's campaign on its own guard netlist, with the harness of that
+release, saw 594 of its 600 sampled faults (19,418 collapsed) end with the
 fail (487) or a self-check error (107) reported (99.0%, 95% interval 97.8%
-to 99.5%). The other six are all in the guard's log:
+to 99.5%). The other six are all in the guard's log, and the spec changes
+of release 1.4 (the run-ended record in two forms, the idle bound on a
+``RESULT`` of running, and the four-bit codes) were made for them:
 
 * two wrong passes, ``u_log.log_ending_q`` into a NOR of the cone of
   ``u_log.log_logged_q`` stuck at 1, and ``u_log.u_rail_b.rail_cause_d[1]``
@@ -2966,9 +2987,7 @@ to 99.5%). The other six are all in the guard's log:
   read 0.
 
 Release 1.2's guard campaign drew 600 of the 18,608 faults of its netlist
-and saw 599 reported and no wrong pass. These faults are the run-tracking
-single points named among the known issues, and the two wrong passes show
-that such a fault can also make ``RESULT`` read pass before any run.
+and saw 599 reported and no wrong pass.
 
 The lists of ``make test`` give these endings on the sources of release 1.4
 (``selffault/known``, ``selffault/safety`` and ``selffault/guard``). Cycles
@@ -3013,35 +3032,35 @@ earlier than in release 1.3's table because the harness no longer waits
      - 52,780
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2620 and 2621), 0, with the partition fault
+       feeds in the log (sites 2622 and 2623), 0, with the partition fault
      - exit, BIST fault (causes 0 and 14)
      - 27,464
      - pass
    * - guard, ``u_log.log_ending_q`` into the NOR of the cone of
-       ``u_log.log_logged_q`` (site 3810), 1
+       ``u_log.log_logged_q`` (site 3833), 1
      - BIST fault from power-up with the error pair clear, ``START`` refused
      - 70
      - pass
    * - guard, ``u_log.u_rail_b.rail_cause_d[21]`` into the AND tree of the
-       cone of ``safe_err_n`` (site 3783), 0
+       cone of ``safe_err_n`` (site 3805), 0
      - exit, fail
      - 27,464
      - pass
    * - guard, ``rst_n`` into the reset pin of ``u_log.log_ending_q`` (site
-       1104), 0, and the run-active multiplexer in the cone of
-       ``u_log.log_ending_q`` (site 4631), 1
+       1105), 0, and the run-active multiplexer in the cone of
+       ``u_log.log_ending_q`` (site 4657), 1
      - exit, BIST fault (causes 0 and 21)
      - 27,464
      - pass
-   * - guard, the cone of ``u_count.count_retries_q[1]`` into the AND of the
-       cone of ``u_log.log_ending_q`` (site 3165), 0
+   * - guard, the cone of ``u_count.count_retries_q[1]`` into the AND that
+       feeds ``u_log.log_ending_q`` and the exit order (site 3182), 0
      - exit after all four intervals, BIST fault (causes 0 and 21)
      - 52,652
      - pass
-   * - guard, the other three faults labelled the cone of
-       ``u_log.log_ending_q`` (sites 4621, 11722 and 12837), 1
-     - exit, fail (two), or BIST fault (cause 14) from power-up with
-       ``START`` refused
+   * - guard, the other two faults labelled the cone of
+       ``u_log.log_ending_q`` (sites 4647 and 13098), 1
+     - exit, fail, or BIST fault (cause 14) from power-up with ``START``
+       refused
      - 27,464 or 70
      - pass
    * - guard, each ``RESULT`` bit of the guard's output
