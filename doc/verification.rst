@@ -2943,7 +2943,7 @@ Drawn by the same rule and seed as release 1.3's sample, all 600 sampled
 faults ended with the fail (492) or a self-check error (108) reported
 (100.0%, 95% interval 99.4% to 100.0%). There was no wrong pass, no fault
 in a safety class, no run that did not end and no unknown outcome, and no
-run ended with ``RESULT`` at pass, intermittent or complete. 33 of the 600
+run ended with ``RESULT`` at pass, intermittent or complete. Of the 600, 33
 already show their result before ``START``, which the register file then
 refuses, and six end with cause 21. All 600 ended in the exit. The named
 faults of ``dv/selffault/guard.tsv`` ran beside the sample and all 15 ended
@@ -2955,8 +2955,8 @@ fault whose label had to be renamed and was run afterwards.
 Release 1.3's campaign on its own guard netlist, with the harness of that
 release, saw 594 of its 600 sampled faults (19,418 collapsed) end with the
 fail (487) or a self-check error (107) reported (99.0%, 95% interval 97.8%
-to 99.5%). The other six are all in the guard's log, and the spec changes
-of release 1.4 (the run-ended record in two forms, the idle bound on a
+to 99.5%). The other six are all in the guard's log, and the specification
+changes of release 1.4 (the run-ended record in two forms, the idle bound on a
 ``RESULT`` of running, and the four-bit codes) were made for them:
 
 * two wrong passes, ``u_log.log_ending_q`` into a NOR of the cone of
