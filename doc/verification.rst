@@ -2663,9 +2663,9 @@ several faults share one process:
 * the OTP image and the expected signatures from the reference model, with
   ``RETRY_LIMIT`` 1 and ``STOP_ON_FAIL`` set;
 * power-on reset, configuration over APB, ``START``, then the ports,
-  ``RESULT`` and ``STATUS`` polled until the run has reached one of its two
-  endings, with a cycle watchdog of 200,000 cycles from ``START`` (the
-  fault-free run takes 52,704).
+  ``RESULT``, ``CAUSE`` and ``STATUS`` polled every 64 cycles until the
+  run's outcome is decided (see below). The fault-free run releases the
+  partition 52,652 cycles after ``START``.
 
 The fault is present from power-on. Every process first runs the fault-free
 netlist, which must end as a pass with no harness error, or none of its
@@ -2722,7 +2722,7 @@ The properties are:
 * no abort cause, because these runs issue no ``ABORT`` and see no deny or
   droop;
 * ``STATUS.RUN_ACTIVE`` set, because the run lock holds in the safe state
-  until ``rst_n`` even after a refused ``START``, and ``STATUS.ISOLATED``
+  until ``rst_n`` also after a refused ``START``, and ``STATUS.ISOLATED``
   set if ``START`` was accepted, because the isolation sequence never ends.
 
 The log is read at the end of the window. A ``LOG_CLEAR`` is then written,
@@ -2741,10 +2741,37 @@ which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``r
 by itself, adds cause 14 and holds, so it ends in the safe state with
 ``RESULT`` at BIST fault.
 
+A run is watched until one of these decides it, and no longer:
+
+* the exit. In a run that has shifted, the handoff is done and the partition
+  released (``clamp_en``, ``scan_en`` and ``rh_req`` low), and ``RESULT``
+  then has 256 cycles to leave running and ``STATUS.RUN_ACTIVE`` to clear.
+  The specification lets ``RESULT`` read running for up to 34 cycles after
+  the sequencer and the isolation unit are both idle, which the ports do not
+  show, so we count from the release with a margin. A run that never shifted
+  has no handoff to make, so it ends when the log has ended with the
+  partition unclamped;
+* the safe state held for its window, as above;
+* a stall, in which nothing that the run can still change (the ports,
+  ``RESULT``, ``CAUSE``, ``STATUS``, the shift count and, while the partition
+  is clamped, its clocks) changes for 16,384 cycles, so no watchdog of the
+  block is left to act;
+* ``clamp_en`` falling after the first shift before the handoff, which
+  breaks the isolation invariant at once;
+* 200,000 cycles from ``START``, nearly four times the fault-free run and
+  more than a run that retries every interval takes.
+
+A log that reads an end while the partition is still clamped is not an end,
+so such a run is watched on. On the release 1.3 guard netlist, for example,
+``guard_access_log[178]`` stuck at 0 makes ``RESULT`` read aborted from the
+first poll while the run goes on, and the run then ends in the exit with
+the handoff like the fault-free run.
+
 Each fault ends in one class. Each run also prints its ending (``exit``,
-``safe-state`` or ``none``), the cycles from ``START`` to the exit's end or to
-the first cycle in which the safe state was seen, and for a run that did not
-end, the properties it missed.
+``safe-state`` or ``none``), the cycles from ``START`` to the end of the exit
+or to the first cycle of the safe state or the stall, whether ``RESULT``
+ended at pass, intermittent or complete (``pass_code``), and the properties
+that a run in a safety class missed.
 
 The requirements bound the time from a detected BIST fault to the reset
 handoff request at 256 cycles. The run takes as the moment of detection the
@@ -2767,27 +2794,50 @@ cycle; the campaign counts these separately.
      - Condition
      - Counts as
    * - self-check error
-     - the exit with ``RESULT`` BIST fault or aborted, or with the error pair
-       set and ``RESULT`` pass, or the safe state with every property above
+     - the exit with ``RESULT`` BIST fault, aborted or a code that no working
+       block drives (software takes it for a BIST fault), or with the error
+       pair set and ``RESULT`` pass, complete or none, or the safe state with
+       every property above
      - detected
    * - signature mismatch
-     - ``RESULT`` is fail or intermittent
+     - the exit with ``RESULT`` fail or intermittent (in the guard campaign,
+       the fail reported)
      - detected
    * - passed
-     - ``RESULT`` is pass and the error pair is clear
+     - the exit with ``RESULT`` pass and the error pair clear
      - undetected
-   * - did not end
-     - neither ending within the watchdog, an exit without the reset handoff
-       or with ``clamp_en`` or ``scan_en`` still high, or a safe state that
-       misses a property
+   * - wrong pass
+     - the exit with ``RESULT`` pass or complete and the error pair clear,
+       where the model predicts another result
+     - undetected
+   * - empty log
+     - the exit with ``RESULT`` none and the error pair clear
+     - undetected
+   * - stuck at running
+     - the exit with ``RESULT`` still running, or ``STATUS.RUN_ACTIVE``
+       still set, 256 cycles after the release, or a stall with the partition
+       unclamped and the log at running
+     - undetected, and a safety fault of the block
+   * - released early
+     - ``clamp_en`` low after the first shift and before the handoff
+     - undetected, and a safety fault of the block
+   * - bad safe state
+     - the safe state, or a stall with ``rh_req`` high, that misses a
+       property
      - undetected, and a safety fault of the block
    * - late ``rh_req``
      - a self-check error or mismatch that ends in the exit with ``rh_req``
        more than 256 cycles after the detection
      - undetected, and a safety fault of the block
+   * - did not end
+     - a stall with the partition clamped and ``rh_req`` low (a hang), or a
+       run still going 200,000 cycles after ``START``
+     - undetected, and a safety fault of the block
 
-A run that did not end is a fault of the block that the RTL must fix, so
-each one is listed with the command that reproduces it.
+Any other outcome, such as a crash of the harness, is an unknown outcome and
+fails the campaign. A fault in a safety class or one that did not end is a
+fault of the block that the RTL must fix, so each one is listed with the
+command that reproduces it.
 
 Sampling
 ~~~~~~~~
@@ -2818,6 +2868,11 @@ that ends with ``RESULT`` pass or complete and the error pair clear is a
 wrong pass. The guard's figure is the share of its faults that end with the
 fail, or a self-check error, reported. It has no target of its own.
 
+The guard's sample is drawn after the four units' samples from the same
+generator, so it depends on their fault lists as well as its own. Faults
+named in ``dv/selffault/guard.tsv`` run beside the sample and are reported
+on their own, outside the figure.
+
 Running it
 ~~~~~~~~~~
 
@@ -2826,7 +2881,9 @@ Running it
 ``SELFFAULT_MINUTES`` set its size, and ``SELFFAULT_SCREEN=0`` turns the
 replay screen off). It prints the figure per unit and
 overall, the undetected faults by net, the safety faults and the guard's wrong
-passes. Results are kept per netlist and per version of the ``selffault``
+passes. ``make self-fault-guard`` runs the guard's sample and its named
+faults alone, and needs only the guard's harness and the other units' fault
+lists. Results are kept per netlist and per version of the ``selffault``
 test in ``build/selffault``, so a run that is stopped continues where it
 was. A single fault is reproduced with::
 
@@ -2849,12 +2906,24 @@ partition fault of the guard campaign and expects the fail or a self-check
 error. A row that names a net label shared by several faults runs each of
 them, and so does a net that ends in ``*``, which stands for every label
 with that beginning.
+``selffault/guard`` (``dv/selffault/guard.tsv``) runs the guard faults that
+ended in a wrong pass or left ``RESULT`` at running in the release 1.3
+campaign, and every ``RESULT`` bit of the guard's output to the register
+file stuck either way, with the partition fault. Each must end with the
+fail or a self-check error, and ``RESULT`` must not end at pass,
+intermittent or complete whatever the error pair shows. Net labels change
+with the netlist, so the list names each fault by the label of its
+collapsed class in the present netlist, and its comment names the rows that
+moved.
 
 Results
 ~~~~~~~
 
-The figures below come from ``make self-fault`` on the final netlists of
-this release, with the reference run above, 1,000 faults from each unit
+The four units' figures below come from ``make self-fault`` on the
+netlists of release 1.3, with the harness of that release. The four
+netlists of release 1.4 give the same collapsed fault lists. They were not run
+again for release 1.4, whose campaign ran for the guard alone (see the end
+of this section). The release 1.3 campaign used the reference run above, 1,000 faults from each unit
 (seed 1) and five jobs on six cores of a machine that was also running unit
 layouts and CI. The campaign took about 85 minutes, of which 25 went to the
 builds. The screen decided 265 sequencer faults, 47 PRPG faults, 11
@@ -2988,10 +3057,28 @@ write and ``START`` with no error. The guard's run-report check now logs it
 as cause 20 (row C2 of the design review, ``top/status_report_stuck_high``).
 This campaign found no fault in a safety class.
 
-The guard campaign ran on the final guard netlist, with the partition fault
-present. Of its 600 sampled faults (19,418 collapsed), 594 ended with the
+The guard campaign of release 1.4 ran with ``make self-fault-guard`` and
+``SELFFAULT_JOBS=3`` on the release 1.4 guard netlist (20,080 collapsed
+faults), with the partition fault present and the run watched as above.
+Drawn by the same rule and seed as release 1.3's sample, all 600 sampled
+faults ended with the fail (492) or a self-check error (108) reported
+(100.0%, 95% interval 99.4% to 100.0%). There was no wrong pass, no fault
+in a safety class, no run that did not end and no unknown outcome, and no
+run ended with ``RESULT`` at pass, intermittent or complete. Of the 600, 33
+already show their result before ``START``, which the register file then
+refuses, and six end with cause 21. All 600 ended in the exit. The named
+faults of ``dv/selffault/guard.tsv`` ran beside the sample and all 15 ended
+as the list expects (see the table below). The campaign took 43 minutes of
+wall time, including two minutes of netlist and harness builds, on a
+machine that was also running layouts, plus half a minute for one named
+fault whose label had to be renamed and was run afterwards.
+
+Release 1.3's campaign on its own guard netlist, with the harness of that
+release, saw 594 of its 600 sampled faults (19,418 collapsed) end with the
 fail (487) or a self-check error (107) reported (99.0%, 95% interval 97.8%
-to 99.5%). The other six are all in the guard's log:
+to 99.5%). The other six are all in the guard's log, and the specification
+changes of release 1.4 (the run-ended record in two forms, the idle bound on a
+``RESULT`` of running, and the four-bit codes) were made for them:
 
 * two wrong passes, ``u_log.log_ending_q`` into a NOR of the cone of
   ``u_log.log_logged_q`` stuck at 1, and ``u_log.u_rail_b.rail_cause_d[1]``
@@ -3003,24 +3090,32 @@ to 99.5%). The other six are all in the guard's log:
 * three runs that complete the exit and the handoff with the error pair set
   but leave ``RESULT`` at running (``rst_n`` into the reset pin of
   ``u_log.log_ending_q`` stuck at 0, the cone of ``u_log.log_ending_q`` stuck
-  at 1, and the cone of ``u_count.count_retries_q[1]`` into an AND of that
-  cone stuck at 0);
-* ``guard_access_log[178]`` stuck at 0, which release 1.2's campaign also
-  drew. ``RESULT`` reads aborted with no cause about 100 cycles into the run
-  while the run goes on, and the harness gives up 4,096 cycles later with the
-  partition still clamped and no ``rh_req``. Release 1.2's campaign saw this
-  fault complete the exit with ``RESULT`` at running, and we have not yet
-  found out which of the two the run reaches when it is not cut short.
+  at 1, and the cone of ``u_count.count_retries_q[1]`` into an AND of the
+  cone of ``u_log.log_ending_q`` stuck at 0). ``STATUS.RUN_ACTIVE`` stays
+  set with it, the progress watchdog adds cause 7 about 4,100 cycles after
+  the release, and nothing changes after that in the 200,000 cycles that we
+  watched. The third also misses the stop after interval 0's final fail and
+  runs all four intervals;
+* ``guard_access_log[178]`` stuck at 0 (bit 1 of the three-bit ``RESULT``
+  code), which release 1.2's campaign also drew. ``RESULT`` reads aborted
+  with no cause and ``STATUS.RUN_ACTIVE`` reads 0 from the first poll while
+  the run goes on, and release 1.3's harness gave up 4,096 cycles later with
+  the partition still clamped. Watched to the end, the run is no hang. It
+  completes the exit and the handoff like the fault-free run, with the error
+  pair set and ``RESULT`` reading pass with ``ERROR`` (the fail code with
+  bit 1 cleared). A configuration write and a ``START`` in the run were
+  refused, so the register file's lock held although ``STATUS.RUN_ACTIVE``
+  read 0.
 
 Release 1.2's guard campaign drew 600 of the 18,608 faults of its netlist
-and saw 599 reported and no wrong pass. These faults are the run-tracking
-single points named among the known issues, and the two wrong passes show
-that such a fault can also make ``RESULT`` read pass before any run.
+and saw 599 reported and no wrong pass.
 
-The lists of ``make test`` give these endings on the final sources
-(``selffault/known`` and ``selffault/safety``). Cycles count from ``START``
-to the end of the exit, or to the first cycle in which the safe state was
-seen.
+The lists of ``make test`` give these endings on the sources of release 1.4
+(``selffault/known``, ``selffault/safety`` and ``selffault/guard``). Cycles
+count from ``START`` to the end of the exit (the partition's release), or to
+the first cycle in which the safe state was seen. The safe states are seen
+earlier than in release 1.3's table because the harness no longer waits
+4,096 cycles for an exit once the log reads an end.
 
 .. list-table::
    :header-rows: 1
@@ -3031,52 +3126,90 @@ seen.
      - Result
    * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` cone (site 2291), 0
      - exit, BIST fault (cause 14)
-     - 976
+     - 883
      - pass
    * - safety, ``uvl_seq``, ``u_window.shift_count_q[3]`` (site 879), 1
      - exit, BIST fault (cause 19)
-     - 168
+     - 55
      - pass
    * - safety, ``uvl_seq``, ``seq_guard_state[4]`` (site 709), 1
      - exit, BIST fault (cause 14)
-     - 960
+     - 872
      - pass
    * - safety, ``uvl_seq``, ``seq_guard_state[5]`` (site 717), 1
      - exit, BIST fault (cause 14)
-     - 52,704
+     - 52,616
      - pass
    * - safety, ``uvl_seq``, site 1057, 0
      - safe state, BIST fault (causes 7, 11, 14 and 20), ``START`` refused
-     - 4,164
+     - 140
      - pass
    * - safety, ``uvl_seq``, sites 1512 (0) and 1852 (1)
      - safe state, BIST fault (causes 11, 14 and 20)
-     - 4,164
+     - 140
      - pass
    * - safety, ``uvl_seq``, site 1606, 0
      - safe state, BIST fault (causes 7, 11 and 14) after the last interval
-     - 52,800
+     - 52,780
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2589 and 2590), 0, with the partition fault
+       feeds in the log (sites 2622 and 2623), 0, with the partition fault
      - exit, BIST fault (causes 0 and 14)
-     - 27,558
+     - 27,464
+     - pass
+   * - guard, ``u_log.log_ending_q`` into the NOR of the cone of
+       ``u_log.log_logged_q`` (site 3833), 1
+     - BIST fault from power-up with the error pair clear, ``START`` refused
+     - 70
+     - pass
+   * - guard, ``u_log.u_rail_b.rail_cause_d[21]`` into the AND tree of the
+       cone of ``safe_err_n`` (site 3805), 0
+     - exit, fail
+     - 27,464
+     - pass
+   * - guard, ``rst_n`` into the reset pin of ``u_log.log_ending_q`` (site
+       1105), 0, and the run-active multiplexer in the cone of
+       ``u_log.log_ending_q`` (site 4657), 1
+     - exit, BIST fault (causes 0 and 21)
+     - 27,464
+     - pass
+   * - guard, the cone of ``u_count.count_retries_q[1]`` into the AND that
+       feeds ``u_log.log_ending_q`` and the exit order (site 3182), 0
+     - exit after all four intervals, BIST fault (causes 0 and 21)
+     - 52,652
+     - pass
+   * - guard, the other two faults labelled the cone of
+       ``u_log.log_ending_q`` (sites 4647 and 13098), 1
+     - exit, fail, or BIST fault (cause 14) from power-up with ``START``
+       refused
+     - 27,464 or 70
+     - pass
+   * - guard, each ``RESULT`` bit of the guard's output
+       (``guard_access_log[193]`` to ``[195]`` and
+       ``u_log.log_result_good``), 0
+     - exit, fail, or ``RESULT`` none with the error pair set (bit 0)
+     - 27,464
+     - pass
+   * - guard, the same bits, 1
+     - fail, BIST fault, aborted or the unused code 0x8 from power-up with
+       the error pair clear, ``START`` refused
+     - 70
      - pass
    * - known, ``uvl_misr``, no fault, reset controller that never acknowledges
      - safe state, ``RESULT`` running (cause 6)
-     - 56,760
+     - 56,770
      - pass
    * - known, ``uvl_seq``, ``seq_prpg_ctrl[2]`` (site 487), 1
      - exit, BIST fault (cause 15)
-     - 174
+     - 81
      - pass
    * - known, ``uvl_seq``, ``guard_isol_force[1]`` (site 424), 1
      - exit, BIST fault (cause 19) in interval 1
-     - 13,040
+     - 12,950
      - pass
    * - known, ``uvl_misr``, the other three rows
      - exit
-     - 960 to 52,704
+     - 898 to 52,652
      - pass
 
 Legal runs under the self-checks
