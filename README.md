@@ -267,17 +267,17 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Single points left in the guard: the logic in front of each check flop
   (it hides only its own check), the log's local causes (abort, deny, droop,
   classes missing, rails fault), the cross-checks themselves (a fault there
-  stays latent until a second fault), and the run-tracking flags of the log
-  (three faults of the guard campaign leave `RESULT` at running after a
-  completed exit with the error set). Two log
-  faults of the guard campaign (a NOR input of the logged flag stuck at 1,
-  and an AND input of rail B's `safe_err_n` stuck at 0) make `RESULT` read
-  pass from power-up with the error pair clear. The register file then
-  refuses `START`, so no run starts, but software that reads `RESULT`
-  without checking the answer to `START` would take it for a pass. A third,
-  `guard_access_log[178]` stuck at 0, makes `RESULT` read aborted with no
-  cause early in a run that goes on, and the campaign's harness stops
-  watching with the partition still clamped. The
+  stays latent until a second fault, as with a rail B cause flop stuck at
+  no cause), and the class logic ahead of the run record, which both forms
+  of the record gate but do not check. A stuck logged flag, or a
+  `RESULT` bit of the guard's output stuck at 1, makes `RESULT` read BIST
+  fault, fail or aborted from power-up with no cause and the error pair
+  clear. `START` is then refused until `rst_n`, so the block refuses
+  silently, but never reads pass. A `RESULT` bit stuck at 0 can turn fail,
+  BIST fault or aborted into none, because a four-bit code that keeps the
+  pass codes two bits from the rest cannot keep none two bits from them as
+  well. The error pair and `STATUS.ERROR` still show the error then, and
+  `START` stays refused while the error is set. The
   check of the edge at which `tp_en` changes takes the exit's first step
   from the sequencer's state and a retry's abandoned window from the
   sequencer's retry start, so a fault there can move only those two
