@@ -3058,20 +3058,23 @@ as cause 20 (row C2 of the design review, ``top/status_report_stuck_high``).
 This campaign found no fault in a safety class.
 
 The guard campaign of release 1.4 ran with ``make self-fault-guard`` and
-``SELFFAULT_JOBS=3`` on the release 1.4 guard netlist (20,080 collapsed
-faults), with the partition fault present and the run watched as above.
-Drawn by the same rule and seed as release 1.3's sample, all 600 sampled
-faults ended with the fail (492) or a self-check error (108) reported
-(100.0%, 95% interval 99.4% to 100.0%). There was no wrong pass, no fault
-in a safety class, no run that did not end and no unknown outcome, and no
-run ended with ``RESULT`` at pass, intermittent or complete. Of the 600, 33
-already show their result before ``START``, which the register file then
-refuses, and six end with cause 21. All 600 ended in the exit. The named
-faults of ``dv/selffault/guard.tsv`` ran beside the sample and all 15 ended
-as the list expects (see the table below). The campaign took 43 minutes of
-wall time, including two minutes of netlist and harness builds, on a
-machine that was also running layouts, plus half a minute for one named
-fault whose label had to be renamed and was run afterwards.
+``SELFFAULT_JOBS=3`` on the final release 1.4 guard netlist (20,104
+collapsed faults), with the partition fault present and the run watched as
+above. Drawn by the same rule and seed as release 1.3's sample, all 600
+sampled faults ended with the fail (479) or a self-check error (121)
+reported (100.0%, 95% interval 99.4% to 100.0%). There was no wrong pass, no
+fault in a safety class, no run that did not end and no unknown outcome,
+and no run ended with ``RESULT`` at pass, intermittent or complete. Of the
+600, 36 already show a result before ``START``, which the register file
+then refuses, seven end with cause 21, 599 end in the exit and one in the
+self-check's safe state. The named faults of ``dv/selffault/guard.tsv`` ran
+beside the sample and all 15 ended as the list expects (see the table
+below). The campaign took 34 minutes of wall time on a machine that was also
+running layouts, plus a minute for one named fault whose label had moved
+with the last change of the guard and was run again afterwards. An earlier
+run of the same sample on the guard netlist before that change (20,080
+collapsed faults, the run lock still holding in the isolation unit's done
+states) gave 600 of 600 as well.
 
 Release 1.3's campaign on its own guard netlist, with the harness of that
 release, saw 594 of its 600 sampled faults (19,418 collapsed) end with the
