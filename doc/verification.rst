@@ -3113,7 +3113,7 @@ changes of release 1.4 (the run-ended record in two forms, the idle bound on a
 Release 1.2's guard campaign drew 600 of the 18,608 faults of its netlist
 and saw 599 reported and no wrong pass.
 
-The lists of ``make test`` give these endings on the sources of release 1.4
+The lists of ``make test`` give these endings on the final sources of release 1.4
 (``selffault/known``, ``selffault/safety`` and ``selffault/guard``). Cycles
 count from ``START`` to the end of the exit (the partition's release), or to
 the first cycle in which the safe state was seen. The safe states are seen
@@ -3156,33 +3156,34 @@ earlier than in release 1.3's table because the harness no longer waits
      - 52,780
      - pass
    * - safety, ``uvl_guard``, ``guard_access_log[65]`` into either NAND it
-       feeds in the log (sites 2622 and 2623), 0, with the partition fault
+       feeds in the log (sites 2619 and 2620), 0, with the partition fault
      - exit, BIST fault (causes 0 and 14)
      - 27,464
      - pass
    * - guard, ``u_log.log_ending_q`` into the NOR of the cone of
-       ``u_log.log_logged_q`` (site 3833), 1
+       ``u_log.log_logged_q`` (site 3784), 1
      - BIST fault from power-up with the error pair clear, ``START`` refused
      - 70
      - pass
    * - guard, ``u_log.u_rail_b.rail_cause_d[21]`` into the AND tree of the
-       cone of ``safe_err_n`` (site 3805), 0
+       cone of ``safe_err_n`` (site 3757), 0
      - exit, fail
      - 27,464
      - pass
    * - guard, ``rst_n`` into the reset pin of ``u_log.log_ending_q`` (site
        1105), 0, and the run-active multiplexer in the cone of
-       ``u_log.log_ending_q`` (site 4657), 1
+       ``u_log.log_ending_q`` (site 4606), 1
      - exit, BIST fault (causes 0 and 21)
      - 27,464
      - pass
-   * - guard, the cone of ``u_count.count_retries_q[1]`` into the AND that
-       feeds ``u_log.log_ending_q`` and the exit order (site 3182), 0
-     - exit after all four intervals, BIST fault (causes 0 and 21)
-     - 52,652
+   * - guard, the AND that feeds ``u_log.log_ending_q`` and the exit order,
+       which the cone of ``u_count.count_retries_q[1]`` fed in release 1.3
+       and the cone of ``log_stop_q`` feeds now (site 11679), 0
+     - exit, fail
+     - 27,464
      - pass
    * - guard, the other two faults labelled the cone of
-       ``u_log.log_ending_q`` (sites 4647 and 13098), 1
+       ``u_log.log_ending_q`` (sites 4596 and 13205), 1
      - exit, fail, or BIST fault (cause 14) from power-up with ``START``
        refused
      - 27,464 or 70
