@@ -232,7 +232,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 
 ## Known issues
 
-- The block is laid out unit by unit (`make pnr`), because at 55,424 cells
+- The block is laid out unit by unit (`make pnr`), because at 55,184 cells
   it is past the 40,000 cells up to which the flow takes it whole. The joined
   timing reads every routed unit with its own clock tree and parasitics, but
   the wires between units are ideal, the clock trees of different units are
@@ -306,7 +306,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   synchronized levels resolve consistently rests on the wrapper's structure
   (the answer and flag settle a cycle before the acknowledge rises), which
   the handshake proof and its checker check as a precondition.
-- The synthesized block has 55,424 cells and 9,305 flops (`make synth`),
+- The synthesized block has 55,184 cells and 9,344 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth.
