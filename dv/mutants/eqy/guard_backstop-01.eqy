@@ -5,11 +5,12 @@
 # in-run flag needs its running flop, which resets with the same rst_n and is
 # set only by START. So the flag's reset value never reaches a guard output.
 #
-# The proof covers uvl_guard_backstop, whose outputs are the forced safe state
-# and the arm that masks LOG_CLEAR. The wrapper gives it every input freely,
-# except that the in-run flag stays low until the first START after reset. The
-# exit flag is left unmatched. The difference lasts for any number of cycles before START, so
-# k-induction cannot bound it, and the proof runs PDR.
+# The proof covers uvl_guard_backstop, whose outputs are the forced safe state,
+# the arm that masks LOG_CLEAR and the run lock. The wrapper gives it every
+# input freely, except that the in-run flag stays low until the first START
+# after reset. The exit flag is left unmatched. The difference lasts for any
+# number of cycles before START, so k-induction cannot bound it, and the proof
+# runs PDR.
 
 [gold]
 read_slang gold/uvl_table_pkg.sv gold/uvl_pkg.sv gold/uvl_guard_backstop.sv --top uvl_guard_backstop
@@ -25,6 +26,7 @@ input log_run_end,
 input log_exit_run_q,
 input log_qch_timeout_q,
 output backstop_armed,
+output backstop_run_lock_q,
 output [1:0] guard_isol_force
 );
 reg started_q;
@@ -41,6 +43,7 @@ uvl_guard_backstop u_backstop (
 .log_exit_run_q(log_exit_run_q),
 .log_qch_timeout_q(log_qch_timeout_q),
 .backstop_armed(backstop_armed),
+.backstop_run_lock_q(backstop_run_lock_q),
 .guard_isol_force(guard_isol_force)
 );
 endmodule
@@ -64,6 +67,7 @@ input log_run_end,
 input log_exit_run_q,
 input log_qch_timeout_q,
 output backstop_armed,
+output backstop_run_lock_q,
 output [1:0] guard_isol_force
 );
 reg started_q;
@@ -80,6 +84,7 @@ uvl_guard_backstop u_backstop (
 .log_exit_run_q(log_exit_run_q),
 .log_qch_timeout_q(log_qch_timeout_q),
 .backstop_armed(backstop_armed),
+.backstop_run_lock_q(backstop_run_lock_q),
 .guard_isol_force(guard_isol_force)
 );
 endmodule
