@@ -167,6 +167,7 @@ module tb_guard #(
   longint unsigned        rerun_compare_cycle;
   longint unsigned        last_order_cycle;
   bit                     good_seen;
+  bit                     undefined_seen;
   bit                     lock_differs_seen;
   bit                     lock_open_seen;
 
@@ -199,6 +200,11 @@ module tb_guard #(
       if (guard_log.result inside {RESULT_PASS, RESULT_INTERMITTENT, RESULT_COMPLETE}) begin
         good_seen <= 1'b1;
       end
+      if (!(guard_log.result inside {RESULT_NONE, RESULT_FAIL, RESULT_BIST_FAULT, RESULT_ABORTED,
+                                     RESULT_RUNNING, RESULT_COMPLETE, RESULT_INTERMITTENT,
+                                     RESULT_PASS})) begin
+        undefined_seen <= 1'b1;
+      end
       // The register file's lock follows the running code outside the
       // backstop's window, and no run is left unlocked while the sequencer is
       // out of idle
@@ -219,6 +225,7 @@ module tb_guard #(
     pair_bad_seen     = 1'b0;
     pair_clear_seen   = 1'b0;
     good_seen         = 1'b0;
+    undefined_seen    = 1'b0;
     lock_differs_seen = 1'b0;
     lock_open_seen    = 1'b0;
   endtask
@@ -2850,6 +2857,42 @@ module tb_guard #(
     apply_reset(3);
   endtask
 
+  // Run lock through the count with the busy flag low
+  // The run ends in the guard's view while the partition is still clamped,
+  // and the isolation unit's busy flag drops with it, as a broken isolation
+  // unit can leave it. The lock must still hold through the backstop's count
+  // and then in the safe state.
+  task automatic backstop_busy_low_case();
+    int unsigned waited;
+    set_config(4, 2, 3, 0, 1'b0);
+    clear_monitor();
+    start_run();
+    quiesce(8);
+    steps(4);
+    seq_events.run_active = 1'b0;
+    seq_state             = SEQ_IDLE;
+    isol_status.busy      = 1'b0;
+    waited                = 0;
+    while (!guard_force.force_safe && waited < GUARD_BACKSTOP_CYCLES + 20) begin
+      step();
+      waited++;
+      expect_true(guard_log.result == RESULT_RUNNING || guard_log.run_lock, $sformatf(
+                  "busy flag low in the count: run lock open %0d cycles after the run end", waited
+                  ));
+    end
+    expect_true(guard_force.force_safe, "busy flag low in the count: safe state forced");
+    steps(4);
+    expect_true(guard_log.run_lock && guard_log.result == RESULT_BIST_FAULT, $sformatf(
+                "busy flag low in the count: run lock %0b result %0d in the safe state",
+                guard_log.run_lock,
+                guard_log.result
+                ));
+    isol_status.all_accepted = 1'b0;
+    isol_state               = ISOL_IDLE;
+    occ_state                = OCC_FUNCTIONAL;
+    apply_reset(3);
+  endtask
+
   // Run record and idle check
   // RESULT may read pass, intermittent or complete only with both forms of
   // the run record set, and must leave running at most GUARD_IDLE_CYCLES + 2
@@ -2928,6 +2971,7 @@ module tb_guard #(
                 && !safe_err_n && !good_seen,
         $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
     expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    expect_true(!undefined_seen, $sformatf("%s: RESULT read a code outside the table", name));
     held_run_record_clear(name);
     $asserton;
   endtask
@@ -2950,6 +2994,32 @@ module tb_guard #(
         guard_log.cause,
         good_seen
         ));
+    expect_true(!undefined_seen, $sformatf("%s: RESULT read a code outside the table", name));
+    held_run_record_clear(name);
+    $asserton;
+  endtask
+
+  // One form lost after a clean run has read pass: cause 21 and BIST fault,
+  // logged with no exit order, because no run is in progress
+  task automatic record_lost_after_run_case(input string name, input record_fault_e fault);
+    $assertoff;
+    apply_reset(3);
+    run_plan(clean_plan(2, 2, 3), FAULT_NONE, STUCK_NONE, 0);
+    steps(4);
+    expect_true(guard_log.result == RESULT_PASS, $sformatf(
+                "%s: result %0d after the clean run", name, guard_log.result));
+    clear_monitor();
+    force_record(fault);
+    steps(4);
+    release_record();
+    steps(4);
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_RUN_RECORD) && safe_err_p
+                && !safe_err_n,
+        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(!exit_seen && !force_seen, $sformatf("%s: no exit and no forced state", name));
+    expect_true(!undefined_seen, $sformatf("%s: RESULT read a code outside the table", name));
     held_run_record_clear(name);
     $asserton;
   endtask
@@ -3113,6 +3183,8 @@ module tb_guard #(
     record_set_idle_case("second form set with no run", RECORD_B_SET);
     record_lost_run_case("first form lost in a clean run", RECORD_A_LOST);
     record_lost_run_case("second form lost in a clean run", RECORD_B_LOST);
+    record_lost_after_run_case("first form lost after a clean run", RECORD_A_LOST);
+    record_lost_after_run_case("second form lost after a clean run", RECORD_B_LOST);
 
     // RESULT bits and the good-code gates
     for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
@@ -3169,7 +3241,8 @@ module tb_guard #(
     $display("tb_guard: seed %0d", seed);
     if (!(TestCase inside {"", "runs", "idle", "watchdogs", "forced", "reset", "manufacturing",
                            "test_points", "stuck", "rerun", "rails", "stimulus", "random",
-                           "tp_commit_lost", "log_clear_backstop", "run_record"})) begin
+                           "tp_commit_lost", "log_clear_backstop", "run_record",
+                           "backstop_lock"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -3511,6 +3584,10 @@ module tb_guard #(
     if (TestCase inside {"", "log_clear_backstop"}) begin
       backstop_clear_case("LOG_CLEAR early in the backstop count", 8);
       backstop_clear_case("LOG_CLEAR late in the backstop count", GUARD_BACKSTOP_CYCLES - 12);
+    end
+
+    if (TestCase inside {"", "backstop_lock"}) begin
+      backstop_busy_low_case();
     end
 
     // Single stuck nodes on the compare valid, the log gate and the stop and

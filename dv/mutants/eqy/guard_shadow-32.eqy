@@ -1,0 +1,36 @@
+# guard_shadow-32 against rtl/, run by scripts/mutant_run.sh in the mutant's
+# folder where gold/ is rtl/ and rtl/ holds the mutant. The record's
+# complemented start flag stays at started at the edge that sets the record.
+# That edge is the one at which the copy's ending flop returns to not ending,
+# and the flop shows ending again only at the end of a later run, whose START
+# sets the flag in both copies. So the record never differs.
+#
+# The proof covers uvl_guard_shadow with every input free, leaves the flag
+# unmatched and runs PDR after signal correspondence (scorr), because the
+# difference lasts until the next START.
+
+[gold]
+read_slang gold/uvl_table_pkg.sv gold/uvl_pkg.sv gold/uvl_guard_clear.sv gold/uvl_guard_shadow.sv --top uvl_guard_shadow
+prep -flatten -top uvl_guard_shadow
+# Without source attributes and unused names, eqy_partition does not crash
+setattr -unset src
+opt_clean -purge
+
+[gate]
+read_slang rtl/uvl_table_pkg.sv rtl/uvl_pkg.sv rtl/uvl_guard_clear.sv rtl/uvl_guard_shadow.sv --top uvl_guard_shadow
+prep -flatten -top uvl_guard_shadow
+# Without source attributes and unused names, eqy_partition does not crash
+setattr -unset src
+opt_clean -purge
+
+[match uvl_guard_shadow]
+gold-nomatch *shadow_record_start_inv_q
+gate-nomatch *shadow_record_start_inv_q
+
+# One partition, so the proof sees every register of the unit
+[partition *]
+merge *
+
+[strategy pdr]
+use sby
+engine abc scorr; pdr
