@@ -2893,6 +2893,34 @@ module tb_guard #(
     apply_reset(3);
   endtask
 
+  // Run lock term of the isolation sequence
+  // The backstop's lock follows the isolation unit's busy flag one edge later,
+  // except in the two done states, where the partition is released. The
+  // sequence is driven with no run, so the checker's run rules are off.
+  task automatic backstop_isol_term_case();
+    isol_state_e states  [4];
+    logic        expected[4];
+    states   = '{ISOL_QUIESCE, ISOL_ACTIVE, ISOL_EXIT_DONE, ISOL_CANCEL_DONE};
+    expected = '{1'b1, 1'b1, 1'b0, 1'b0};
+    $assertoff;
+    foreach (states[i]) begin
+      isol_status.busy = 1'b1;
+      isol_state       = states[i];
+      steps(2);
+      expect_true(u_guard.u_backstop.backstop_run_lock_q == expected[i], $sformatf(
+                  "isolation %s busy: backstop run lock %0b",
+                  states[i].name(),
+                  u_guard.u_backstop.backstop_run_lock_q
+                  ));
+    end
+    isol_status.busy = 1'b0;
+    isol_state       = ISOL_IDLE;
+    steps(2);
+    expect_true(!u_guard.u_backstop.backstop_run_lock_q, "isolation idle: backstop run lock clear");
+    apply_reset(3);
+    $asserton;
+  endtask
+
   // Run record and idle check
   // RESULT may read pass, intermittent or complete only with both forms of
   // the run record set, and must leave running at most GUARD_IDLE_CYCLES + 2
@@ -3588,6 +3616,7 @@ module tb_guard #(
 
     if (TestCase inside {"", "backstop_lock"}) begin
       backstop_busy_low_case();
+      backstop_isol_term_case();
     end
 
     // Single stuck nodes on the compare valid, the log gate and the stop and
