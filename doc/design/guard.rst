@@ -888,8 +888,9 @@ of two terms, each from our own flops:
    * - Term
      - High
    * - ``backstop_run_lock_q``, registered ``backstop_armed`` OR
-       ``force_safe`` OR ``isol_guard_status.busy``
-     - while the isolation unit is busy, from the edge at which ``RESULT``
+       ``force_safe`` OR ``isol_guard_status.busy`` outside the isolation
+       unit's two done states
+     - while the isolation sequence runs, from the edge at which ``RESULT``
        leaves running at the end of a run that was clamped and has seen no
        ``rh_req``, through the count, and in the safe state until ``rst_n``
    * - ``log_running_q`` while ``health_idle_error_q`` is low
@@ -900,8 +901,13 @@ the log's ending flop, so the registered term takes over at the same edge and
 the lock has no gap. A run that the log ends while the quiesce is still going
 on (a sequencer that drops ``run_active`` right after ``START``, say) cannot
 arm the count before every port has accepted, and the isolation unit's busy
-flag holds the lock until then. In a healthy exit that flag falls two edges
-before ``RESULT`` leaves running. The second term repeats ``RESULT``'s running code ahead
+flag holds the lock until then. The flag counts only outside the exit-done
+and cancel-done states, where the partition is already released. A broken
+sequencer can keep ``run_active`` high for ever and the isolation unit then
+waits in its done state, so with the whole busy flag the lock, and
+``STATUS.RUN_ACTIVE``, would hold until ``rst_n`` after a completed
+handoff. In a healthy exit the term falls before ``RESULT`` leaves running,
+which holds the lock on its own until then. The second term repeats ``RESULT``'s running code ahead
 of the output bits. One stuck bit of ``RESULT`` turns running into ``0x3``,
 ``0x5``, ``0x6`` or ``0xF``, which the register file does not take for
 running, and without the term a run would lose its lock. In a healthy block,
