@@ -413,8 +413,14 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        only with the backstop's count and the run had already ended in the
        guard's view.
      - medium
-     - The guard's lock also holds while the isolation unit is busy.
-     - ``top/run_lock_from_start``, ``top/safe_state_status``
+     - The guard's lock also holds while the isolation sequence runs. It
+       ends at the isolation unit's done states, because the whole busy flag
+       held the lock and ``STATUS.RUN_ACTIVE`` until ``rst_n`` after a
+       completed handoff when a sequencer fault kept ``run_active`` high and
+       the isolation unit waiting in its exit-done state.
+     - ``top/run_lock_from_start``, ``top/safe_state_status``,
+       ``selffault/safety`` (the rows on ``seq_guard_state[4]`` and ``[5]``),
+       ``unit/guard:backstop_lock``
    * - G7
      - With the ending flag held at 1 from the second window, the log ends
        the run at once in its own view, so no exit is ordered. The sequencer
