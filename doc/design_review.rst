@@ -361,7 +361,7 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - ``top/run_record_logged_stuck``, ``top/run_record_logged_in_run``,
        ``top/run_record_rail_b_error``, ``top/run_record_rail_b_cause_bits``,
        ``top/run_record_form_a_set``, ``top/run_record_form_b_set``,
-       ``unit/guard:run_record``, ``selffault/guard_log``, the guard campaign
+       ``unit/guard:run_record``, ``selffault/guard``, the guard campaign
        of ``make self-fault``
    * - G3
      - The ending flag's reset pin stuck at 0, its cone stuck at 1, or the
@@ -378,7 +378,7 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - ``top/run_record_ending_reset_pin``,
        ``top/run_record_ending_high_power_up``,
        ``top/run_record_running_idle``, ``unit/guard:run_record``,
-       ``selffault/guard_log``
+       ``selffault/guard``
    * - G4
      - A bit of the three-bit ``RESULT`` code stuck at 0 between the guard
        and the register file made running read aborted early in a run. The
@@ -391,7 +391,7 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        bits. The guard gives the register file a run lock of its own, from
        its running flag, its backstop count and its safe hold.
      - ``top/run_record_result_field``, ``unit/tap`` (every code through the
-       TAP), ``unit/access``, ``selffault/guard_log``
+       TAP), ``unit/access``, ``selffault/guard``
    * - G5
      - Between a detected sequencer fault and the safe-state decision, and
        in the safe state, the run lock followed the sequencer's report and
@@ -438,7 +438,7 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - medium
      - ``START`` is refused, and ``STATUS.START_BLOCKED`` reads 1, while the
        error is set as well as while ``RESULT`` is not 0.
-     - ``top/run_record_result_none_error``, ``unit/tap``
+     - ``top/run_record_none_with_error``, ``unit/tap``
    * - G9
      - The test-point change check saw a change at a wrong edge in one cycle
        only, so a ``LOG_CLEAR`` after it cleared cause 19 and let ``START``
