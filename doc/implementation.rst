@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 55,424 cells and 9,305
+PDK (RVT cells). Synthesized whole, the block has 55,184 cells and 9,344
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -423,29 +423,29 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 55,424
+     - 55,184
    * - Flops after synthesis
-     - 9,305 (4,917 with an asynchronous reset to 0 or 1, and 4,388
+     - 9,344 (4,956 with an asynchronous reset to 0 or 1, and 4,388
        without one), and 2 clock gates
    * - Cell area after synthesis
-     - 8,005.5 um2
+     - 8,025.8 um2
    * - Instances at the floorplan
-     - 55,415 after 9 unused instances are removed, then 5,045 tie cells
+     - 55,169 after 15 unused instances are removed, then 5,075 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +1,055.0 ps (total negative slack 0)
+     - +980.9 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +147.1 ps
+     - +122.5 ps
    * - Worst hold slack, slow and fast corner
      - +30.3 ps and -11.5 ps
 
 The floorplan ties every constant input to its own tie cell, and it removes
-9 instances whose outputs have no load.
+15 instances whose outputs have no load.
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``, so no RTL was changed for timing. The ten worst endpoints are all
 on ``clk``, start at ``apb_pprot[0]`` and end in the manufacturing mask
 registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
-+1,055.0 ps. A path from a block input through one unit into another has no
++980.9 ps. A path from a block input through one unit into another has no
 flop in the first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
@@ -459,41 +459,43 @@ timing.
      - To
      - Slack (ps)
      - Endpoint
-   * - ``uvl_access``
-     - ``uvl_xmask``
-     - 2,231.8
-     - ``xmask_run_pattern_q``
-   * - ``uvl_access``
-     - ``uvl_store``
-     - 2,259.4
-     - ``store_guard_state``
-   * - ``uvl_seq``
-     - ``uvl_xmask``
-     - 2,279.8
-     - ``xmask_run_pattern_q``
-   * - ``uvl_access``
-     - ``uvl_guard``
-     - 2,281.2
-     - ``u_watchdog.u_timer_qch.timer_count_q``
-   * - ``uvl_access``
-     - ``uvl_diag``
-     - 2,292.6
-     - ``u_fifo.fifo_entry_q``
    * - ``uvl_guard``
      - ``uvl_access``
-     - 2,292.7
+     - 1,884.7
      - ``access_xmask_mfg``
    * - ``uvl_access``
+     - ``uvl_diag``
+     - 2,212.9
+     - ``u_fifo.fifo_entry_q``
+   * - ``uvl_access``
      - ``uvl_seq``
-     - 2,310.0
-     - ``tp_en``
+     - 2,262.0
+     - ``tp_next_q``
+   * - ``uvl_access``
+     - ``uvl_store``
+     - 2,266.3
+     - ``u_table.diag_next_q``
+   * - ``uvl_guard``
+     - ``uvl_seq``
+     - 2,275.5
+     - ``tp_next_q``
    * - ``uvl_store``
      - ``uvl_seq``
-     - 2,343.5
-     - ``u_capture.scan_en_rise_q``
+     - 2,280.4
+     - ``tp_next_q``
+   * - ``uvl_access``
+     - ``uvl_guard``
+     - 2,298.4
+     - ``u_watchdog.u_timer_qch.timer_count_q``
+   * - ``uvl_access``
+     - ``uvl_xmask``
+     - 2,310.3
+     - ``xmask_run_pattern_q``
 
 The other 34 pairs of units that have a path between them have more than
-2,366 ps of slack.
+2,312 ps of slack. The guard to register file path is the one that this
+release lengthened: the log's cause copy decides the result code, which the
+register file decodes for its run lock in the cycle of a write.
 
 The negative hold slack at the fast corner is found on 578 endpoints, and
 every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
@@ -509,18 +511,21 @@ Layout results
 
 The table gives the figures of ``syn/pnr_report.tcl`` on each routed and
 extracted database, as ``make pnr`` printed them for this release's sources.
-Every unit was laid out again from those sources in one build folder, up to
-six at a time with two cores each (four for ``uvl_access``), on a machine
-that also ran the self-fault campaign and CI. Each layout's fingerprint
-matches the synthesis of the current sources, so ``make pnr`` passes with
-every unit current and the joined timing run on them.
+Every unit was laid out again from those sources, up to five at a time with
+two cores each, in three build folders whose routed units were then gathered
+into one, on a machine that also ran the self-fault campaign, the mutants
+and the unit and top-level tests. Each layout's fingerprint matches the
+synthesis of the current sources, so ``make pnr`` passes with every unit
+current and the joined timing run on them. The units whose sources did not
+change in this release (all but ``uvl_guard`` and ``uvl_access``) gave the
+same figures as in release 1.3.
 
 The joined timing reads the 13 routed units as ``uvl_top``. Its worst setup
-path at the slow corner has +551.5 ps, from ``apb_pwrite`` through the
+path at the slow corner has +478.4 ps, from ``apb_pstrb[3]`` through the
 register decode of ``uvl_access`` into an entry of the fail FIFO in
-``uvl_diag``, the same path as in release 1.1. The worst hold slack is
-+20.3 ps at the slow corner and +21.2 ps at the fast one, and the worst setup
-slack at the fast corner is +1,283.9 ps. Its only unconstrained endpoints
+``uvl_diag``, the path of release 1.1 with the write strobe as its start. The
+worst hold slack is +20.3 ps at the slow corner and +21.2 ps at the fast
+one, and the worst setup slack at the fast corner is +1,255.3 ps. Its only unconstrained endpoints
 are the two partition clock outputs and the first stages of the six
 synchronizers on asynchronous inputs.
 
@@ -537,14 +542,14 @@ synchronizers on asynchronous inputs.
      - Unrouted nets
      - Flow time (min)
    * - ``uvl_access``
-     - 11,490
+     - 11,499
      - 1,630
-     - 1,633.3
-     - 558.8 / 1,099.8
-     - 35.5 / 21.3
+     - 1,615.1
+     - 484.3 / 1,041.7
+     - 32.5 / 20.5
      - 0
      - 0
-     - 95
+     - 120
    * - ``uvl_xmask``
      - 16,472
      - 1,569
@@ -553,7 +558,7 @@ synchronizers on asynchronous inputs.
      - 93.9 / 41.4
      - 0
      - 0
-     - 89
+     - 115
    * - ``uvl_store``
      - 10,519
      - 2,072
@@ -562,7 +567,7 @@ synchronizers on asynchronous inputs.
      - 37.6 / 28.7
      - 0
      - 0
-     - 100
+     - 74
    * - ``uvl_compact``
      - 8,081
      - 762
@@ -571,16 +576,16 @@ synchronizers on asynchronous inputs.
      - 21.1 / 21.8
      - 0
      - 0
-     - 70
+     - 47
    * - ``uvl_guard``
-     - 5,675
-     - 1,113
-     - 944.0
-     - 727.3 / 1,181.1
-     - 63.2 / 25.3
+     - 5,920
+     - 1,151
+     - 974.5
+     - 813.3 / 1,210.8
+     - 62.8 / 26.8
      - 0
      - 0
-     - 48
+     - 44
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -589,7 +594,7 @@ synchronizers on asynchronous inputs.
      - 81.4 / 36.9
      - 0
      - 0
-     - 44
+     - 31
    * - ``uvl_prpg``
      - 3,958
      - 577
@@ -598,7 +603,7 @@ synchronizers on asynchronous inputs.
      - 128.3 / 63.0
      - 0
      - 0
-     - 39
+     - 30
    * - ``uvl_seq``
      - 1,599
      - 248
@@ -607,7 +612,7 @@ synchronizers on asynchronous inputs.
      - 65.8 / 30.1
      - 0
      - 0
-     - 19
+     - 11
    * - ``uvl_isol``
      - 1,064
      - 137
@@ -616,7 +621,7 @@ synchronizers on asynchronous inputs.
      - 61.0 / 27.8
      - 0
      - 0
-     - 16
+     - 9
    * - ``uvl_occ``
      - 450
      - 62
@@ -625,7 +630,7 @@ synchronizers on asynchronous inputs.
      - 47.6 / 20.6
      - 0
      - 0
-     - 12
+     - 7
    * - ``uvl_misr``
      - 1,038
      - 151
@@ -634,7 +639,7 @@ synchronizers on asynchronous inputs.
      - 92.1 / 41.8
      - 0
      - 0
-     - 13
+     - 15
    * - ``uvl_decomp``
      - 66
      - 9
@@ -643,7 +648,7 @@ synchronizers on asynchronous inputs.
      - 20.2 / 33.5
      - 0
      - 0
-     - 6
+     - 9
    * - ``uvl_reset_sync``
      - 9
      - 2
@@ -652,12 +657,12 @@ synchronizers on asynchronous inputs.
      - 74.5 / 34.3
      - 0
      - 0
-     - 3
+     - 9
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps, on a loaded machine. Together the rows have 65,805 cells, 9,322 flops
-and 9,341.7 um2 of cells, and 554 minutes of flow time.
+steps, on a loaded machine. Together the rows have 66,059 cells, 9,360 flops
+and 9,354.0 um2 of cells, and 521 minutes of flow time.
 
 One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its
@@ -713,7 +718,7 @@ platform's sequential models was on an earlier netlist of 51,901 cells and
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 55,424 cells, 9,305 flops, 8,005.5 um2
+     - 55,184 cells, 9,344 flops, 8,025.8 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X
