@@ -223,8 +223,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,168 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.4% to 92.9%); sequencer 60.6%, PRPG 94.7%, compactor 97.6%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (release 1.3's campaign; these four netlists have the same collapsed fault lists in this release and were not run again) |
 | Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,095 runs, none later than 256 | at most 256 | `make self-fault` (release 1.3's campaign) |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 20,104 collapsed faults of the final guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%); 0 wrong passes, 0 runs that did not end, 0 unknown outcomes, no run ending on a pass code; the 15 faults of `dv/selffault/guard.tsv` (the six of release 1.3's wrong passes and unended runs at their present sites, and every `RESULT` bit of the guard's output) all end with the fail or a self-check error | none | `make self-fault-guard` |
-| Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,077.2 ps fast (`uvl_diag`), worst hold +20.2 ps slow (`uvl_decomp`) and +20.6 ps fast (`uvl_occ`); 65,805 cells and 9,322 flops after layout (logic cells without tie, tap and filler cells), 9,341.7 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
-| Joined timing of the routed units as `uvl_top` | worst setup +551.5 ps slow and +1,283.9 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
+| Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +484.3 ps slow (`uvl_access`) and +1,041.7 ps fast (`uvl_access`), worst hold +20.2 ps slow (`uvl_decomp`) and +20.5 ps fast (`uvl_access`); 66,059 cells and 9,360 flops after layout (logic cells without tie, tap and filler cells), 9,354.0 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Joined timing of the routed units as `uvl_top` | worst setup +478.4 ps slow and +1,255.3 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,184 cells, 9,344 flops, 8,025.8 um2; worst setup +980.9 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | 8 min 52 s: format-check 2 s, lint 2 s, elab 16 s, test 263 s with formal (190 s) beside it, coverage 6 s, mutants 243 s for 206 rows, on an otherwise idle machine | about 30 minutes | `.ci/run` |
