@@ -210,11 +210,11 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 335 passed, 0 failed, no known failure (14 unit tests, 316 top-level tests, the 3 model and fault-flow checks and the 2 self-fault lists) | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.4% of lines (702 of 706) and 100.0% of branches (714 of 714) | at least 90% each | `make coverage` |
-| Cover properties of the test plan | 187 of 187 hit | every one hit | `make coverage` |
+| Tests | 354 tests (14 unit tests, 334 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists), no known failure. The last complete run, before the final change to the guard's run lock term and without the new `selffault/guard` list, gave 352 passed and 1 failed (`selffault/safety`, which that change fixed); the tests and lists that the change touches, `selffault/guard` among them, were run again and pass | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (733 of 737) and 100.0% of branches (736 of 736), over the last complete `make test` (before the final change to the guard's run lock term) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 199 of 199 hit, over the same run | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 206 rows: 197 killed by tests, 8 proved equivalent, 1 waived (`isol-03`) | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 291 rows: 272 killed by tests, 18 proved equivalent, 1 waived (`isol-03`), on the final sources (1,059 s with six jobs on a loaded machine) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
@@ -227,8 +227,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Joined timing of the routed units as `uvl_top` | worst setup +478.4 ps slow and +1,255.3 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,184 cells, 9,344 flops, 8,025.8 um2; worst setup +980.9 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
-| CI time on 8 cores, clean clone, empty `HOME` | 8 min 52 s: format-check 2 s, lint 2 s, elab 16 s, test 263 s with formal (190 s) beside it, coverage 6 s, mutants 243 s for 206 rows, on an otherwise idle machine | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | 33 min 49 s: format-check 3 s, lint 2 s, elab 19 s, test 932 s with formal (317 s) beside it, coverage 6 s, mutants 1,067 s for 206 rows; the other six cores ran layouts and the self-fault campaign | under 60 minutes, and within CI's 120 | `.ci/run` |
+| CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
+| CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | release 1.3: 33 min 49 s. The run of this release passed format-check (3 s), lint (2 s) and elab (25 s), but had not finished `make test` after 40 minutes on a machine whose other six cores ran layouts and mutants, and it was not timed to its end (see the known issues) | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
 
@@ -328,5 +328,15 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Verilator places the line point of a `return` case item after the
   `return`, so a few such items in the register file count as missed
   although every access runs them.
+- The CI time of this release was not measured to its end. A `.ci/run`
+  pinned to two cores passed format-check, lint and elab and was still in
+  `make test` after 40 minutes, on a machine whose other cores ran layouts
+  and mutants at the same time. This release adds 18 top-level tests, a
+  self-fault list and 85 mutant rows to release 1.3's 33 min 49 s on two
+  cores, so the two-core figure is expected to grow. The 60-minute bound is
+  not shown to hold until a run on an otherwise idle machine is timed.
+  `make mutants` alone took 1,059 s with six jobs.
+- `make top-full` and `make fault-coverage` were not run for this release,
+  whose changes are in the guard's log and the register file only.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
