@@ -1604,17 +1604,6 @@ follow a comment line at the end of the table, which now holds 183 rows. Lines t
 (declarations, port connections, the narrower ``RISE_W`` and the unary parity
 reductions) have no row.
 
-Release 1.4 drew 85 rows on the new and changed lines of the guard's log,
-second copy, health checks and backstop, and of the register file's lock
-(``scripts/mutant_draw.sh`` with ``MUTANT_LINES``, and one row on every other
-such line that an operator reaches), and the rows whose lines moved follow
-them. The table now holds 291 rows. On the final sources ``make mutants``
-killed 272 by their tests and proved 18 equivalent with ``eqy``, ten of them
-new (``guard_log-08``, ``guard_log-13``, ``guard_health-29`` and seven rows
-of ``uvl_guard_shadow``, each a reset value or term that no legal run can
-reach). ``isol-03`` stays the one waived row. The guard bench gained the
-``backstop_lock`` case for the rows on the run lock term.
-
 These 79 rows were run on their own (``scripts/mutant_run.sh`` on a table of
 those rows, two at a time). Four of them first survived the unit tests and
 were killed once the tests were extended. ``tb_compact`` now plants a stage 1
@@ -1650,8 +1639,20 @@ open only after a capture start of the same run
 again on their own (``scripts/mutant_run.sh``, two at a time), and
 ``tb_guard`` failed on each with the assertion named in the table. Of the 79
 rows, 75 are now killed by their unit test and 4 are proved equivalent, and
-none survives. The whole table has not been run again with ``make mutants``
-since.
+none survives. At that point the whole table had not been run again with
+``make mutants``.
+
+Release 1.4 drew 85 rows on the new and changed lines of the guard's log,
+second copy, health checks and backstop, and of the register file's lock
+(``scripts/mutant_draw.sh`` with ``MUTANT_LINES``, and one row on every other
+such line that an operator reaches), and the rows whose lines moved follow
+them. The table now holds 291 rows. On the final sources ``make mutants``
+killed 272 by their tests and proved 18 equivalent with ``eqy``, ten of them
+new (``guard_log-08``, ``guard_log-13``, ``guard_health-29`` and seven rows
+of ``uvl_guard_shadow``, each a reset value or term that no legal run can
+reach). ``isol-03`` stays the one waived row. The guard bench gained the
+``backstop_lock`` case for the rows on the run lock term. The rows below
+are those of release 1.2.
 
 .. list-table::
    :header-rows: 1
