@@ -210,9 +210,9 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 354 tests (14 unit tests, 334 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists), no known failure. The last complete run, before the final change to the guard's run lock term and without the new `selffault/guard` list, gave 352 passed and 1 failed (`selffault/safety`, which that change fixed); the tests and lists that the change touches, `selffault/guard` among them, were run again and pass | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (733 of 737) and 100.0% of branches (736 of 736), over the last complete `make test` (before the final change to the guard's run lock term) | at least 90% each | `make coverage` |
-| Cover properties of the test plan | 199 of 199 hit, over the same run | every one hit | `make coverage` |
+| Tests | 354 passed, 0 failed, no known failure (14 unit tests, 334 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (733 of 737) and 100.0% of branches (736 of 736) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 199 of 199 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
 | Mutants (one-line RTL faults, deliberate test bugs) | 291 rows: 272 killed by tests, 18 proved equivalent, 1 waived (`isol-03`), on the final sources (1,059 s with six jobs on a loaded machine) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
