@@ -228,7 +228,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,184 cells, 9,344 flops, 8,025.8 um2; worst setup +980.9 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | release 1.3: 33 min 49 s. The run of this release passed format-check (3 s), lint (2 s) and elab (25 s), but had not finished `make test` after 40 minutes on a machine whose other six cores ran layouts and mutants, and it was not timed to its end (see the known issues) | under 60 minutes, and within CI's 120 | `.ci/run` |
+| CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | release 1.3: 33 min 49 s. This release's run passed format-check (3 s), lint (2 s), elab (25 s), test (2,781 s, 354 passed) and formal (576 s, beside test) while the other six cores ran layouts, mutants and a second full test run; its coverage and mutants had not ended when this was written (see the known issues) | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
 
@@ -329,13 +329,13 @@ known to fail, each with its reason; they run and are reported but do not fail
   `return`, so a few such items in the register file count as missed
   although every access runs them.
 - The CI time of this release was not measured to its end. A `.ci/run`
-  pinned to two cores passed format-check, lint and elab and was still in
-  `make test` after 40 minutes, on a machine whose other cores ran layouts
-  and mutants at the same time. This release adds 18 top-level tests, a
-  self-fault list and 85 mutant rows to release 1.3's 33 min 49 s on two
-  cores, so the two-core figure is expected to grow. The 60-minute bound is
-  not shown to hold until a run on an otherwise idle machine is timed.
-  `make mutants` alone took 1,059 s with six jobs.
+  pinned to two cores passed format-check, lint, elab, `make test` (2,781 s)
+  and `make formal` (576 s, beside the tests), on a machine whose other six
+  cores ran layouts, mutants and a second full test run at the same time,
+  and its coverage and mutants had not ended when this was written. That
+  loaded run is already past release 1.3's 33 min 49 s, and the 60-minute
+  bound on two cores is not shown to hold until a run on an otherwise idle
+  machine is timed. `make mutants` alone took 1,059 s with six jobs.
 - `make top-full` and `make fault-coverage` were not run for this release,
   whose changes are in the guard's log and the register file only.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
