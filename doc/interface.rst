@@ -709,6 +709,152 @@ cycle, so they log the cause again after a ``LOG_CLEAR`` for as long as the
 difference lasts, and one that has gone (a ``tp_mode`` that was stuck for a
 while, say) is cleared by it.
 
+Deterministic top-up intervals
+------------------------------
+
+An interval record of an image with header version 0x02 has a word 12, the
+top-up word (see `Image format`_). A word 12 of 0 makes the interval
+pseudo-random, exactly as in an image of version 0x01, whose records have no
+word 12 and whose intervals are all pseudo-random. A record whose word 12 has
+a ``D`` from 1 to ``P`` makes the interval a top-up interval: its patterns 0
+to ``D-1`` are deterministic, and its patterns ``D`` to ``P-1`` are a
+pseudo-random tail. Everything else of the record (capture setting, mask
+base, overrides, test-point word, expected signature, diagnostic table) acts
+as in a pseudo-random interval, and a top-up interval has exactly the windows,
+slots and captures of a pseudo-random one.
+
+.. list-table:: Top-up word (record word 12)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Legal values
+   * - [8:0]
+     - ``D``, deterministic pattern count
+     - 0 (pseudo-random interval) or 1 to ``P``
+   * - [19:16]
+     - ``C``, injected channels
+     - 1, 2, 4 or 8 when ``D`` is not 0
+   * - [47:32]
+     - ``STREAM_ADDR``, OTP address of the stream's first word
+     - ``STREAM_ADDR + STREAM_LEN <= 0x1_0000``
+   * - [63:48]
+     - ``STREAM_LEN``, stream length in words
+     - ``64*(STREAM_LEN-1) < D*L*C <= 64*STREAM_LEN``
+
+The other bits are 0. With ``D = 0`` every bit of the word must be 0. A
+record that breaks one of these rules, or that has ``D`` not 0 and a
+``LOW_TOGGLE`` other than 0, is a bad record (cause 9), found when the
+record's word 12 is read, before the record is used. ``L`` is ``SHIFT_LEN``,
+locked for the run. The length rule means that the stream holds exactly the
+``D*L*C`` bits that the deterministic windows inject, in whole words, with
+fewer than 64 bits left over in its last word. Those left-over bits (bits
+``D*L*C - 64*(STREAM_LEN-1)`` to 63 of the last word) must be 0: the block
+checks them when it reads the last word, and a nonzero one is a bad record
+(cause 9) at that read.
+
+Stream format and injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream is ``STREAM_LEN`` OTP words at ``STREAM_ADDR`` upward, each with
+its own SECDED check bits, read in address order. Its bits are numbered from
+bit 0 of the first word upward, then bit 0 of the next word, continuously
+across the interval's deterministic patterns. Stream bit ``b`` is bit
+``b mod 64`` of word ``b div 64``.
+
+A deterministic shift slot is a shift slot of a window that loads pattern 0
+to ``D-1`` of a top-up interval, in its first attempt, a retry or a re-run.
+Counting the deterministic slots of one attempt from 0 (slot ``s = p*L + k``
+for shift ``k`` of pattern ``p``), slot ``s`` injects stream bits ``s*C`` to
+``s*C+C-1``: bit ``s*C+c`` is channel ``c`` for ``c`` in 0 to ``C-1``, and
+channels ``C`` to 7 inject 0. Channel ``c`` enters ring bits ``8c`` and
+``8c+4`` as in manufacturing mode.
+
+In a deterministic slot the ring steps with the injection before the chain
+inputs are taken, as in manufacturing mode: with ring state ``R`` before the
+slot, ``R' = step(R) XOR inject`` and ``chain_si[j]`` of that shift is
+``L_j(R')``. The interval's first window starts from ``R = SEED``, so the
+first chain load of a top-up interval is ``L_j(step(SEED) XOR inject_0)``,
+and ``SEED`` and the stream together are the compressed pattern. Every other
+shift slot of BIST mode is unchanged: the chain inputs are ``L_j(R)`` and the
+ring then steps to ``step(R)`` with no injection. The pseudo-random tail
+therefore continues from the ring state that the last deterministic slot
+left, and its first shift loads ``L_j`` of that state again. Held groups do
+not occur, because a top-up record has a ``LOW_TOGGLE`` of 0.
+
+A care bit on flop ``f`` of chain ``j`` (flop 0 at the scan-in end, flop
+``L-1`` at the scan-out end) of pattern ``p`` is loaded by shift
+``L-1-f`` of the window that loads ``p``.
+
+Stream reads, buffer and waits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block reads the stream into a stream buffer of four corrected words, and
+a parity bit (the XOR of the 64 corrected data bits) travels with each word
+from the SECDED decoder to the injection register. Reads are made in this
+order of priority: a stream word while the buffer has room, then override and
+diagnostic words, then record words. The reader starts an interval's stream
+at its base every time that interval's record is read for a load, in a first
+attempt, a retry or a re-run, and reads the first words of the next top-up
+interval's stream as soon as the current interval's stream has been read to
+its end and the next record is staged.
+
+The buffer and the unpacker that takes ``C`` bits per slot from its head
+word are flushed, and the reader restarted, at every ``START``, every retry
+and re-run, the first step of every exit, a BIST fault and ``rst_n``. No word
+read before a flush is ever injected after it.
+
+A deterministic shift slot is decided only when the unpacker holds that
+slot's ``C`` bits. Otherwise the slot waits at its boundary until it does. A
+wait changes only timing, never a bit shifted, compacted or compared. It is a
+record wait, not a droop pause: ``WDOG_OTP`` bounds each read while it is
+outstanding, the progress watchdog counts every cycle of the wait in which no
+read is outstanding, and ``DROOP.LIMIT`` never counts it. A stream that has
+run out (a wrong ``D``, ``C`` or length after the record check) therefore
+ends as a progress timeout (cause 7) within ``WDOG_PROGRESS`` cycles.
+
+A stream word that is uncorrectable is cause 8 and a stream read that times
+out is cause 5, as for any OTP read. A single-bit error is corrected and
+counted in ``OTP_STATUS.CORRECTED``.
+
+Checks
+~~~~~~
+
+The guard folds the channel bits of every slice that the injection register
+puts into the ring from one word (the XOR of channels 0 to ``C-1`` over the
+word's slots) and compares the fold with the word's parity bit when the
+unpacker leaves the word. A difference is cause 22. A flush drops the partial
+fold. A stuck bit in the stream buffer, the unpacker or the injection
+register is therefore a BIST fault, never a wrong fail of the partition.
+Because each channel enters the ring on two bits, the ring's own parity
+prediction cannot see a wrong injected bit.
+
+At the end of the last shift of window ``D-1`` of each attempt, the guard
+checks, from its own count of deterministic slots and its own copy of the
+record's ``D``, ``C`` and ``STREAM_LEN``, that the block has injected bits of
+exactly ``STREAM_LEN`` words and that the word being injected last is the
+stream's last word. A difference is cause 23, and so is an injection in a
+shift slot that is not a deterministic slot by the guard's own count. The
+guard's low-toggle check (cause 15) expects no held group in a top-up
+interval.
+
+OTP rate
+~~~~~~~~
+
+A deterministic window needs ``200C/64`` stream words on top of up to 16
+override words and one diagnostic word. Within the shortest window of 804
+cycles, an OTP that returns a word every 39, 34, 27 or 19 ``clk`` cycles or
+faster (latency plus one cycle per read) for ``C`` = 1, 2, 4 or 8 keeps a
+top-up window with full overrides and a diagnostic word from waiting in
+steady state. Without overrides and diagnostic words the figures are 257,
+128, 64 and 32 cycles. The record reads (13 words) come on top, so at these
+rates the first windows of an interval, and the windows of a re-run, can
+still wait, as in a pseudo-random interval.
+
+Register ``STREAM_STATUS`` shows the progress of the stream that the
+decompressor takes words from, and causes 5, 7, 8, 9, 22 and 23 in ``CAUSE``
+show its errors.
+
 Manufacturing mode
 ------------------
 
@@ -1000,12 +1146,14 @@ Image format
    * - Address
      - Content
    * - 0x0000
-     - header: [63:32] magic 0x5556_4C42, [31:24] version 0x01, [20:16]
-       record count (1 to 16), other bits 0
+     - header: [63:32] magic 0x5556_4C42, [31:24] version 0x01 or 0x02,
+       [20:16] record count (1 to 16), other bits 0
    * - 0x0010 + 16*i
-     - interval record ``i``, 12 words
+     - interval record ``i``, 12 words in version 0x01 and 13 words in
+       version 0x02
    * - anywhere
-     - override and diagnostic tables, addressed from the records
+     - override and diagnostic tables and top-up streams, addressed from the
+       records
 
 .. list-table:: Interval record
    :header-rows: 1
@@ -1040,9 +1188,14 @@ Image format
    * - 11
      - [15:0]
      - ``TP``, the test-point word, bit ``g`` enables group ``g``
+   * - 12
+     - [63:0]
+     - top-up word, version 0x02 only (see `Deterministic top-up
+       intervals`_): [8:0] ``D``, [19:16] ``C``, [47:32] ``STREAM_ADDR``,
+       [63:48] ``STREAM_LEN``
 
 Bits not listed are 0. The header is read and checked at every run start: a
-wrong magic or version, or a record count below the run's interval count, is a
+wrong magic, a version other than 0x01 and 0x02, or a record count below the run's interval count, is a
 bad header. A record whose ``INDEX`` differs from the interval it was read
 for, or whose ``STAGGER`` is 7, is a bad record, and so is a record with a
 broken override table (see `X-masking`_). A diagnostic table holds one word
@@ -1217,6 +1370,16 @@ is served in the first cycle after the reset ends.
      - RO
      - 0
      - [15:0] the word on ``tp_en`` now
+   * - 0x078
+     - ``STREAM_STATUS``
+     - RO
+     - 0
+     - [15:0] ``WORDS``, the words of the stream that have left the stream
+       buffer for the decompressor since the stream last started at its
+       base; [19:16] ``INTERVAL``, the interval of that stream; [24]
+       ``ACTIVE``, that stream has words that have not left the buffer yet.
+       All 0 after ``rst_n`` and from every ``START``; the values stay after
+       the run
    * - 0x100 + 4n, n = 0 to 15
      - ``MFG_MASK_n``
      - RW
@@ -1529,6 +1692,17 @@ Errors and classification
        and the isolation unit have both been idle for 32 cycles
      - BIST fault
      - exit
+   * - 22
+     - the fold of the bits injected from a top-up stream word differs from
+       the word's parity bit (see `Deterministic top-up intervals`_)
+     - BIST fault
+     - exit
+   * - 23
+     - the words of a top-up stream injected by the end of window ``D-1``
+       are not exactly the stream's words, or a stream bit is injected
+       outside the deterministic slots
+     - BIST fault
+     - exit
 
 The compactor checks every register of its pipeline, from the response
 register to ``tester_so``, and the MISR checks the window tag of its
@@ -1570,7 +1744,7 @@ refusing every write in silence. Cause 20 is kept until ``rst_n``, because a
 report that fails only in a run is not seen again after it, so ``LOG_CLEAR``
 logs it again and ``START`` stays blocked.
 
-Bits 22 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
+Bits 24 to 31 are 0. An ``ABORT`` is logged by the way the run ends, because
 one that meets the last accept in the input synchronizers can still end in
 either a quiesce cancel or the exit. An OTP single-bit error is corrected and
 counted and has no class. Every answered read counts, including one whose word

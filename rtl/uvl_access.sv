@@ -33,10 +33,11 @@ module uvl_access
     output logic tap_tdo_en,
 
     // Read views
-    input status_t      seq_access_status,
-    input log_t         guard_access_log,
-    input store_guard_t store_access_status,
-    input diag_access_t diag_access_status,
+    input status_t        seq_access_status,
+    input log_t           guard_access_log,
+    input store_guard_t   store_access_status,
+    input diag_access_t   diag_access_status,
+    input stream_status_t store_access_stream,
 
     // Configuration and commands
     output cfg_t                          access_unit_cfg,
@@ -153,6 +154,7 @@ module uvl_access
       .guard_access_log    (guard_access_log),
       .store_access_status (store_access_status),
       .diag_access_status  (diag_access_status),
+      .store_access_stream (store_access_stream),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),

@@ -30,13 +30,14 @@ module uvl_access_regs
     output logic [APB_DATA_W-1:0] tap_rsp_rdata,
 
     // Read views
-    input status_t      seq_access_status,
-    input log_t         guard_access_log,
+    input status_t        seq_access_status,
+    input log_t           guard_access_log,
     // Only the count and HEADER_OK are shown
     /* verilator lint_off UNUSEDSIGNAL */
-    input store_guard_t store_access_status,
+    input store_guard_t   store_access_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input diag_access_t diag_access_status,
+    input diag_access_t   diag_access_status,
+    input stream_status_t store_access_stream,
 
     // Configuration and commands
     output cfg_t                          access_unit_cfg,
@@ -97,6 +98,7 @@ module uvl_access_regs
   localparam logic [WordAddrW-1:0] WordFifoHead = word_of(REG_FIFO_HEAD);
   localparam logic [WordAddrW-1:0] WordFifoPop = word_of(REG_FIFO_POP);
   localparam logic [WordAddrW-1:0] WordTpApplied = word_of(REG_TP_APPLIED);
+  localparam logic [WordAddrW-1:0] WordStreamStatus = word_of(REG_STREAM_STATUS);
   localparam logic [WordAddrW-1:0] WordMfgOvrCount = word_of(REG_MFG_OVR_COUNT);
   localparam logic [WordAddrW-1:0] MaskWordFirst = word_of(REG_MFG_MASK_BASE);
   localparam logic [WordAddrW-1:0] OverrideWordFirst = word_of(REG_MFG_OVR_BASE);
@@ -118,10 +120,11 @@ module uvl_access_regs
 
   // Read views of the other units
   typedef struct packed {
-    status_t      status;
-    log_t         log;
-    store_guard_t store;
-    diag_access_t diag;
+    status_t        status;
+    log_t           log;
+    store_guard_t   store;
+    diag_access_t   diag;
+    stream_status_t stream;
   } views_t;
 
   function automatic cfg_t cfg_reset_value();
@@ -277,76 +280,82 @@ module uvl_access_regs
     input access_xmask_t mfg;
     input views_t views;
     input logic [WordAddrW-1:0] word;
-    logic             [APB_DATA_W-1:0] data;
-    reg_status_t                       status_reg;
-    reg_mode_t                         mode_reg;
-    reg_run_t                          run_reg;
-    reg_capture_t                      capture_reg;
-    reg_droop_t                        droop_reg;
-    reg_wdog_t                         wdog_reg;
-    reg_tp_t                           tp_reg;
-    reg_result_t                       result_reg;
-    reg_class_t                        class_reg;
-    reg_retries_t                      retries_reg;
-    reg_otp_status_t                   otp_status_reg;
-    reg_diag_run_t                     diag_run_reg;
-    reg_diag_clean_t                   diag_clean_reg;
-    reg_fifo_status_t                  fifo_status_reg;
-    reg_fifo_head_t                    fifo_head_reg;
+    logic               [APB_DATA_W-1:0] data;
+    reg_status_t                         status_reg;
+    reg_mode_t                           mode_reg;
+    reg_run_t                            run_reg;
+    reg_capture_t                        capture_reg;
+    reg_droop_t                          droop_reg;
+    reg_wdog_t                           wdog_reg;
+    reg_tp_t                             tp_reg;
+    reg_result_t                         result_reg;
+    reg_class_t                          class_reg;
+    reg_retries_t                        retries_reg;
+    reg_otp_status_t                     otp_status_reg;
+    reg_diag_run_t                       diag_run_reg;
+    reg_diag_clean_t                     diag_clean_reg;
+    reg_fifo_status_t                    fifo_status_reg;
+    reg_fifo_head_t                      fifo_head_reg;
+    reg_stream_status_t                  stream_status_reg;
 
-    status_reg               = '0;
-    status_reg.owner         = state.owner;
-    status_reg.run_active    = run_locked(state.run_pending, views.status.run_active, views.log);
-    status_reg.isolated      = views.status.isol_busy | views.log.safe_hold;
-    status_reg.interval      = views.status.interval;
-    status_reg.pattern       = views.status.pattern;
-    status_reg.error         = views.log.error;
-    status_reg.start_blocked = log_blocks_start(views.log);
+    status_reg                 = '0;
+    status_reg.owner           = state.owner;
+    status_reg.run_active      = run_locked(state.run_pending, views.status.run_active, views.log);
+    status_reg.isolated        = views.status.isol_busy | views.log.safe_hold;
+    status_reg.interval        = views.status.interval;
+    status_reg.pattern         = views.status.pattern;
+    status_reg.error           = views.log.error;
+    status_reg.start_blocked   = log_blocks_start(views.log);
 
-    mode_reg                 = '0;
-    mode_reg.mode            = state.cfg.len.mode;
-    mode_reg.diag_enable     = state.cfg.diag_enable;
-    mode_reg.stop_on_fail    = state.cfg.stop_on_fail;
-    mode_reg.retry_limit     = state.cfg.retry_limit;
+    mode_reg                   = '0;
+    mode_reg.mode              = state.cfg.len.mode;
+    mode_reg.diag_enable       = state.cfg.diag_enable;
+    mode_reg.stop_on_fail      = state.cfg.stop_on_fail;
+    mode_reg.retry_limit       = state.cfg.retry_limit;
 
-    run_reg                  = '0;
-    run_reg.interval_last    = state.cfg.len.interval_last;
-    run_reg.pattern_last     = state.cfg.len.pattern_last;
-    run_reg.shift_len        = state.cfg.len.shift_len;
+    run_reg                    = '0;
+    run_reg.interval_last      = state.cfg.len.interval_last;
+    run_reg.pattern_last       = state.cfg.len.pattern_last;
+    run_reg.shift_len          = state.cfg.len.shift_len;
 
-    capture_reg              = '0;
-    capture_reg.pulses_a_m1  = state.cfg.capture.pulses_a_m1;
-    capture_reg.pulses_b_m1  = state.cfg.capture.pulses_b_m1;
-    capture_reg.b_first      = state.cfg.capture.b_first;
-    capture_reg.stagger      = state.cfg.capture.stagger;
+    capture_reg                = '0;
+    capture_reg.pulses_a_m1    = state.cfg.capture.pulses_a_m1;
+    capture_reg.pulses_b_m1    = state.cfg.capture.pulses_b_m1;
+    capture_reg.b_first        = state.cfg.capture.b_first;
+    capture_reg.stagger        = state.cfg.capture.stagger;
 
-    droop_reg                = '0;
-    droop_reg.resume         = state.cfg.droop_resume;
-    droop_reg.limit          = state.cfg.droop_limit;
+    droop_reg                  = '0;
+    droop_reg.resume           = state.cfg.droop_resume;
+    droop_reg.limit            = state.cfg.droop_limit;
 
-    result_reg               = '0;
-    result_reg.result        = views.log.result;
-    result_reg.error         = views.log.error;
+    result_reg                 = '0;
+    result_reg.result          = views.log.result;
+    result_reg.error           = views.log.error;
 
-    class_reg                = '0;
-    retries_reg.interval     = views.log.interval_retries;
+    class_reg                  = '0;
+    retries_reg.interval       = views.log.interval_retries;
 
-    otp_status_reg           = '0;
-    otp_status_reg.corrected = views.store.corrected_count;
-    otp_status_reg.header_ok = views.store.header_ok;
+    stream_status_reg          = '0;
+    stream_status_reg.words    = views.stream.words;
+    stream_status_reg.interval = views.stream.interval;
+    stream_status_reg.active   = views.stream.active;
 
-    diag_run_reg.rerun       = views.diag.rerun;
-    diag_run_reg.no_table    = views.diag.no_table;
+    otp_status_reg             = '0;
+    otp_status_reg.corrected   = views.store.corrected_count;
+    otp_status_reg.header_ok   = views.store.header_ok;
 
-    diag_clean_reg           = '0;
-    diag_clean_reg.clean     = views.diag.clean;
+    diag_run_reg.rerun         = views.diag.rerun;
+    diag_run_reg.no_table      = views.diag.no_table;
 
-    fifo_status_reg          = '0;
-    fifo_status_reg.count    = views.diag.count;
-    fifo_status_reg.dropped  = views.diag.dropped;
+    diag_clean_reg             = '0;
+    diag_clean_reg.clean       = views.diag.clean;
 
-    fifo_head_reg            = '0;
-    fifo_head_reg.valid      = views.diag.head_valid;
+    fifo_status_reg            = '0;
+    fifo_status_reg.count      = views.diag.count;
+    fifo_status_reg.dropped    = views.diag.dropped;
+
+    fifo_head_reg              = '0;
+    fifo_head_reg.valid        = views.diag.head_valid;
     if (views.diag.head_valid) begin
       fifo_head_reg.interval = views.diag.head.interval;
       fifo_head_reg.pattern  = views.diag.head.pattern;
@@ -356,13 +365,13 @@ module uvl_access_regs
     tp_reg   = '0;
     data     = '0;
     unique case (word)
-      WordId:         data = UVL_ID;
-      WordVersion:    data = UVL_VERSION;
-      WordStatus:     data = status_reg;
-      WordMode:       data = mode_reg;
-      WordRun:        data = run_reg;
-      WordCapture:    data = capture_reg;
-      WordDroop:      data = droop_reg;
+      WordId:           data = UVL_ID;
+      WordVersion:      data = UVL_VERSION;
+      WordStatus:       data = status_reg;
+      WordMode:         data = mode_reg;
+      WordRun:          data = run_reg;
+      WordCapture:      data = capture_reg;
+      WordDroop:        data = droop_reg;
       WordWdogQch: begin
         wdog_reg.cycles = state.cfg.wdog_qch;
         data            = wdog_reg;
@@ -383,8 +392,8 @@ module uvl_access_regs
         tp_reg.word = state.tp;
         data        = tp_reg;
       end
-      WordResult:     data = result_reg;
-      WordCause:      data = views.log.cause;
+      WordResult:       data = result_reg;
+      WordCause:        data = views.log.cause;
       WordClassLo: begin
         for (int unsigned n = 0; n < ClassHalf; n++) begin
           class_reg.interval[n].code = views.log.interval_class[n];
@@ -397,20 +406,21 @@ module uvl_access_regs
         end
         data = class_reg;
       end
-      WordRetries:    data = retries_reg;
-      WordSigLo:      data = views.log.signature[APB_DATA_W-1:0];
-      WordSigHi:      data = views.log.signature[MISR_W-1:APB_DATA_W];
-      WordOtpStatus:  data = otp_status_reg;
-      WordDiagRun:    data = diag_run_reg;
-      WordDiagClean:  data = diag_clean_reg;
-      WordFifoStatus: data = fifo_status_reg;
-      WordFifoHead:   data = fifo_head_reg;
-      WordFifoPop:    data = views.diag.head_valid ? views.diag.head.groups : '0;
+      WordRetries:      data = retries_reg;
+      WordSigLo:        data = views.log.signature[APB_DATA_W-1:0];
+      WordSigHi:        data = views.log.signature[MISR_W-1:APB_DATA_W];
+      WordOtpStatus:    data = otp_status_reg;
+      WordStreamStatus: data = stream_status_reg;
+      WordDiagRun:      data = diag_run_reg;
+      WordDiagClean:    data = diag_clean_reg;
+      WordFifoStatus:   data = fifo_status_reg;
+      WordFifoHead:     data = fifo_head_reg;
+      WordFifoPop:      data = views.diag.head_valid ? views.diag.head.groups : '0;
       WordTpApplied: begin
         tp_reg.word = views.status.tp_applied;
         data        = tp_reg;
       end
-      default:        data = read_mfg(mfg, word);
+      default:          data = read_mfg(mfg, word);
     endcase
     return data;
   endfunction
@@ -421,7 +431,8 @@ module uvl_access_regs
       WordId, WordVersion, WordCtrl, WordStatus, WordMode, WordRun, WordCapture, WordDroop,
           WordWdogQch, WordWdogOtp, WordWdogReset, WordWdogProgress, WordTpEnable, WordResult,
           WordCause, WordClassLo, WordClassHi, WordRetries, WordSigLo, WordSigHi, WordOtpStatus,
-          WordDiagRun, WordDiagClean, WordFifoStatus, WordFifoHead, WordFifoPop, WordTpApplied:
+          WordDiagRun, WordDiagClean, WordFifoStatus, WordFifoHead, WordFifoPop, WordTpApplied,
+          WordStreamStatus:
       return 1'b1;
       default: return is_mfg(word);
     endcase
@@ -582,6 +593,7 @@ module uvl_access_regs
   assign views.log    = guard_access_log;
   assign views.store  = store_access_status;
   assign views.diag   = diag_access_status;
+  assign views.stream = store_access_stream;
   assign req_word     = word_of(req_addr);
   assign req_side     = (req_requester == REQUESTER_TAP) ? OWNER_TAP : OWNER_APB;
   assign may_own      = (owner_q == req_side) || (owner_q == OWNER_NONE);

@@ -75,16 +75,28 @@ package uvl_pkg;
 
   // OTP image
   localparam logic [31:0] OTP_MAGIC = 32'h5556_4C42;
+  // Version 0x01 images have 12-word records and no top-up word, version
+  // 0x02 images 13-word records whose word 12 is the top-up word.
   localparam logic [7:0] OTP_VERSION = 8'h01;
+  localparam logic [7:0] OTP_VERSION_TOPUP = 8'h02;
   localparam logic [OTP_ADDR_W-1:0] OTP_HEADER_ADDR = 16'h0000;
   localparam logic [OTP_ADDR_W-1:0] OTP_RECORD_BASE = 16'h0010;
   localparam int unsigned OTP_RECORD_STRIDE_LOG2 = 4;
   localparam int unsigned OTP_RECORD_WORDS = 12;
+  localparam int unsigned OTP_RECORD_WORDS_TOPUP = 13;
   localparam int unsigned REC_WORD_CONTROL = 0;
   localparam int unsigned REC_WORD_SEED = 1;
   localparam int unsigned REC_WORD_SIGNATURE = 2;
   localparam int unsigned REC_WORD_MASK = 3;
   localparam int unsigned REC_WORD_TP = 11;
+  localparam int unsigned REC_WORD_TOPUP = 12;
+
+  // Deterministic top-up: D in [8:0], C in [19:16], stream address in
+  // [47:32] and length in words in [63:48] of record word 12
+  localparam int unsigned TOPUP_D_W = 9;
+  localparam int unsigned TOPUP_C_W = 4;
+  localparam int unsigned TOPUP_LEN_W = 16;
+  localparam int unsigned STREAM_BUFFER_WORDS = 4;
 
   // Identification
   localparam logic [31:0] UVL_ID = 32'h5556_4C42;
@@ -119,6 +131,7 @@ package uvl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FIFO_HEAD = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] REG_FIFO_POP = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_TP_APPLIED = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_STATUS = 12'h078;
   localparam logic [APB_ADDR_W-1:0] REG_MFG_MASK_BASE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_MFG_OVR_COUNT = 12'h140;
   localparam logic [APB_ADDR_W-1:0] REG_MFG_OVR_BASE = 12'h180;
@@ -208,6 +221,8 @@ package uvl_pkg;
   localparam int unsigned CAUSE_TEST_POINT = 19;
   localparam int unsigned CAUSE_RUN_STATUS = 20;
   localparam int unsigned CAUSE_RUN_RECORD = 21;
+  localparam int unsigned CAUSE_STREAM_PARITY = 22;
+  localparam int unsigned CAUSE_STREAM_LENGTH = 23;
 
   // Register fields, laid out as the register map gives them. ID and VERSION
   // are package constants, and CAUSE, SIG_LO, SIG_HI, FIFO_POP, MFG_MASK_n,
@@ -321,6 +336,14 @@ package uvl_pkg;
   } reg_fifo_head_t;
 
   typedef struct packed {
+    logic [31:25]          reserved_31_25;
+    logic                  active;
+    logic [23:20]          reserved_23_20;
+    logic [INTERVAL_W-1:0] interval;
+    logic [15:0]           words;
+  } reg_stream_status_t;
+
+  typedef struct packed {
     logic [31:4]                reserved_31_4;
     logic [MFG_OVR_COUNT_W-1:0] count;
   } reg_mfg_ovr_count_t;
@@ -367,6 +390,14 @@ package uvl_pkg;
     requester_e requester;
   } cmd_t;
 
+  // Top-up word of an interval record, all 0 for a pseudo-random interval
+  typedef struct packed {
+    logic [TOPUP_D_W-1:0]   det_patterns;
+    logic [TOPUP_C_W-1:0]   channels;
+    logic [OTP_ADDR_W-1:0]  stream_addr;
+    logic [TOPUP_LEN_W-1:0] stream_len;
+  } record_topup_t;
+
   // Interval record fields that the guard reads
   typedef struct packed {
     logic [INTERVAL_W-1:0] index;
@@ -377,6 +408,7 @@ package uvl_pkg;
     logic [OTP_ADDR_W-1:0] diag_addr;
     logic [TP_GROUPS-1:0]  tp_word;
     logic [MISR_W-1:0]     signature;
+    record_topup_t         topup;
   } record_head_t;
 
   // Interval record fields that the sequencer reads
@@ -384,6 +416,8 @@ package uvl_pkg;
     cap_cfg_t             capture;
     logic [2:0]           low_toggle;
     logic [TP_GROUPS-1:0] tp_word;
+    logic [TOPUP_D_W-1:0] det_patterns;
+    logic [TOPUP_C_W-1:0] channels;
   } record_seq_t;
 
   // Interval record as staged from OTP. The seed goes to uvl_prpg and the
@@ -423,6 +457,9 @@ package uvl_pkg;
     logic                  release_stage;
     logic                  diag;
     unload_next_t          unload_next;
+    // Drops every stream word read so far and restarts the stream reader:
+    // at START, every retry and re-run, and the first step of every exit
+    logic                  stream_flush;
   } seq_store_t;
 
   // uvl_store -> uvl_seq
@@ -454,6 +491,45 @@ package uvl_pkg;
     logic                        step;
     logic [NUM_CHAIN_GROUPS-1:0] hold_groups;
   } seq_prpg_t;
+
+  // uvl_store -> uvl_decomp, head word of the stream buffer
+  // parity is the XOR of the 64 corrected data bits, formed at the SECDED
+  // decoder, and last marks the last word of its stream.
+  typedef struct packed {
+    logic                  valid;
+    logic [OTP_DATA_W-1:0] data;
+    logic                  parity;
+    logic                  last;
+  } store_stream_t;
+
+  // uvl_decomp -> uvl_store, the unpacker takes the head word
+  typedef struct packed {logic pop;} decomp_store_t;
+
+  // uvl_seq -> uvl_decomp
+  // sample loads tester_si in manufacturing mode. stream_step loads the next
+  // C stream bits into the injection register for the ring step of the next
+  // cycle in a deterministic shift slot. channels is C of the interval in
+  // use, and flush drops the unpacker's word.
+  typedef struct packed {
+    logic sample;
+    logic                 stream_step;
+    logic [TOPUP_C_W-1:0] channels;
+    logic                 flush;
+  } seq_decomp_t;
+
+  // uvl_decomp -> uvl_seq, the unpacker holds the C bits of the next slot
+  typedef struct packed {logic ready;} decomp_seq_t;
+
+  // uvl_decomp -> uvl_guard
+  // word_done is high in the cycle in which decomp_prpg_t carries the last
+  // slice of a stream word, with the parity and last flag that travelled with
+  // the word. flush is high when the unpacker drops its word.
+  typedef struct packed {
+    logic word_done;
+    logic parity;
+    logic last;
+    logic flush;
+  } decomp_guard_t;
 
   // uvl_decomp -> uvl_prpg
   typedef struct packed {
@@ -601,6 +677,8 @@ package uvl_pkg;
     logic                  retry_start;
     logic                  progress;
     logic                  record_wait;
+    // A deterministic shift slot waits for stream bits
+    logic                  stream_wait;
     logic                  flush_done;
     logic [INTERVAL_W-1:0] interval;
     // High in the first cycle in which tp_en shows a newly committed word
@@ -643,7 +721,8 @@ package uvl_pkg;
     STORE_READ_RECORD = 3'd1,
     STORE_READ_KEY    = 3'd2,
     STORE_READ_WORD   = 3'd3,
-    STORE_READ_DIAG   = 3'd4
+    STORE_READ_DIAG   = 3'd4,
+    STORE_READ_STREAM = 3'd5
   } store_read_e;
 
   // uvl_store -> uvl_diag, diagnostic table word of one pattern
@@ -688,6 +767,16 @@ package uvl_pkg;
     logic [NUM_INTERVALS_MAX-1:0] no_table;
     logic [NUM_INTERVALS_MAX-1:0] clean;
   } diag_access_t;
+
+  // uvl_store -> uvl_access, progress of the top-up stream that the
+  // decompressor takes words from. words counts the words that have left the
+  // stream buffer since that stream last started at its base, and active is
+  // high while the stream has words that have not left it.
+  typedef struct packed {
+    logic                  active;
+    logic [INTERVAL_W-1:0] interval;
+    logic [15:0]           words;
+  } stream_status_t;
 
   // uvl_access -> uvl_diag, pop of the FIFO head by a read of FIFO_POP
   typedef struct packed {logic pop;} access_diag_t;

@@ -72,63 +72,68 @@ module uvl_top
 );
 
   // Controller reset
-  logic                           rst_sync_n;
+  logic                            rst_sync_n;
 
   // Configuration and commands
-  cfg_t                           access_unit_cfg;
-  cfg_len_t                       access_guard_cfg_inv;
-  cmd_t                           access_unit_cmd;
-  logic          [ TP_GROUPS-1:0] access_unit_tp;
-  access_xmask_t                  access_xmask_mfg;
-  access_diag_t                   access_diag_pop;
-  diag_access_t                   diag_access_status;
+  cfg_t                            access_unit_cfg;
+  cfg_len_t                        access_guard_cfg_inv;
+  cmd_t                            access_unit_cmd;
+  logic           [ TP_GROUPS-1:0] access_unit_tp;
+  access_xmask_t                   access_xmask_mfg;
+  access_diag_t                    access_diag_pop;
+  diag_access_t                    diag_access_status;
 
   // Sequencer bundles
-  seq_store_t                     seq_store_ctrl;
-  seq_prpg_t                      seq_prpg_ctrl;
-  logic                           seq_decomp_sample;
-  seq_tester_t                    seq_compact_tester;
-  seq_unload_t                    seq_unload_tag;
-  seq_xmask_t                     seq_xmask_base;
-  seq_occ_t                       seq_occ_ctrl;
-  seq_isol_t                      seq_isol_ctrl;
-  seq_guard_t                     seq_guard_events;
-  status_t                        seq_access_status;
-  seq_state_e                     seq_guard_state;
+  seq_store_t                      seq_store_ctrl;
+  seq_prpg_t                       seq_prpg_ctrl;
+  seq_decomp_t                     seq_decomp_ctrl;
+  seq_tester_t                     seq_compact_tester;
+  seq_unload_t                     seq_unload_tag;
+  seq_xmask_t                      seq_xmask_base;
+  seq_occ_t                        seq_occ_ctrl;
+  seq_isol_t                       seq_isol_ctrl;
+  seq_guard_t                      seq_guard_events;
+  status_t                         seq_access_status;
+  seq_state_e                      seq_guard_state;
 
   // Datapath bundles
-  decomp_prpg_t                   decomp_prpg_inject;
-  prpg_guard_t                    prpg_guard_parity;
-  logic          [NUM_CHAINS-1:0] xmask_compact_mask;
-  compact_misr_t                  compact_misr_data;
-  compact_diag_t                  compact_diag_parity;
-  misr_guard_t                    misr_guard_sig;
+  decomp_prpg_t                    decomp_prpg_inject;
+  decomp_store_t                   decomp_store_pop;
+  decomp_seq_t                     decomp_seq_ready;
+  decomp_guard_t                   decomp_guard_stream;
+  prpg_guard_t                     prpg_guard_parity;
+  logic           [NUM_CHAINS-1:0] xmask_compact_mask;
+  compact_misr_t                   compact_misr_data;
+  compact_diag_t                   compact_diag_parity;
+  misr_guard_t                     misr_guard_sig;
 
   // Store bundles
-  store_seq_t                     store_seq_record;
-  record_head_t                   store_guard_record;
-  logic          [    RING_W-1:0] store_prpg_seed;
-  logic          [NUM_CHAINS-1:0] store_xmask_base;
-  store_guard_t                   store_guard_status;
-  store_state_e                   store_guard_state;
-  store_xmask_t                   store_xmask_stage;
-  store_diag_t                    store_diag_word;
+  store_seq_t                      store_seq_record;
+  record_head_t                    store_guard_record;
+  logic           [    RING_W-1:0] store_prpg_seed;
+  logic           [NUM_CHAINS-1:0] store_xmask_base;
+  store_guard_t                    store_guard_status;
+  store_state_e                    store_guard_state;
+  store_xmask_t                    store_xmask_stage;
+  store_diag_t                     store_diag_word;
+  store_stream_t                   store_decomp_stream;
+  stream_status_t                  store_access_stream;
 
   // Run control bundles
-  occ_seq_t                       occ_seq_status;
-  occ_isol_t                      occ_isol_status;
-  occ_guard_t                     occ_guard_events;
-  occ_state_e                     occ_guard_state;
-  isol_seq_t                      isol_seq_status;
-  isol_occ_t                      isol_occ_ctrl;
-  isol_guard_t                    isol_guard_status;
-  isol_state_e                    isol_guard_state;
+  occ_seq_t                        occ_seq_status;
+  occ_isol_t                       occ_isol_status;
+  occ_guard_t                      occ_guard_events;
+  occ_state_e                      occ_guard_state;
+  isol_seq_t                       isol_seq_status;
+  isol_occ_t                       isol_occ_ctrl;
+  isol_guard_t                     isol_guard_status;
+  isol_state_e                     isol_guard_state;
 
   // Guard bundles
-  guard_seq_t                     guard_seq_ctrl;
-  guard_diag_t                    guard_diag_ctrl;
-  guard_isol_t                    guard_isol_force;
-  log_t                           guard_access_log;
+  guard_seq_t                      guard_seq_ctrl;
+  guard_diag_t                     guard_diag_ctrl;
+  guard_isol_t                     guard_isol_force;
+  log_t                            guard_access_log;
 
 
   uvl_reset_sync u_rst_sync (
@@ -160,6 +165,7 @@ module uvl_top
       .guard_access_log    (guard_access_log),
       .store_access_status (store_guard_status),
       .diag_access_status  (diag_access_status),
+      .store_access_stream (store_access_stream),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),
@@ -177,13 +183,14 @@ module uvl_top
       .access_unit_cmd   (access_unit_cmd),
       .access_unit_tp    (access_unit_tp),
       .store_seq_record  (store_seq_record),
+      .decomp_seq_ready  (decomp_seq_ready),
       .occ_seq_status    (occ_seq_status),
       .isol_seq_status   (isol_seq_status),
       .guard_seq_ctrl    (guard_seq_ctrl),
       .guard_isol_force  (guard_isol_force),
       .seq_store_ctrl    (seq_store_ctrl),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
-      .seq_decomp_sample (seq_decomp_sample),
+      .seq_decomp_ctrl   (seq_decomp_ctrl),
       .seq_compact_tester(seq_compact_tester),
       .seq_unload_tag    (seq_unload_tag),
       .seq_xmask_base    (seq_xmask_base),
@@ -196,11 +203,15 @@ module uvl_top
   );
 
   uvl_decomp u_decomp (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .tester_si         (tester_si),
-      .seq_decomp_sample (seq_decomp_sample),
-      .decomp_prpg_inject(decomp_prpg_inject)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .tester_si          (tester_si),
+      .seq_decomp_ctrl    (seq_decomp_ctrl),
+      .store_decomp_stream(store_decomp_stream),
+      .decomp_store_pop   (decomp_store_pop),
+      .decomp_seq_ready   (decomp_seq_ready),
+      .decomp_guard_stream(decomp_guard_stream),
+      .decomp_prpg_inject (decomp_prpg_inject)
   );
 
   uvl_prpg u_prpg (
@@ -247,25 +258,28 @@ module uvl_top
   );
 
   uvl_store u_store (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .seq_store_ctrl    (seq_store_ctrl),
-      .access_store_len  (access_unit_cfg.len),
-      .seq_unload_tag    (seq_unload_tag),
-      .otp_req           (otp_req),
-      .otp_addr          (otp_addr),
-      .otp_rvalid        (otp_rvalid),
-      .otp_rdata         (otp_rdata),
-      .otp_rcheck        (otp_rcheck),
-      .otp_rerror        (otp_rerror),
-      .store_seq_record  (store_seq_record),
-      .store_guard_record(store_guard_record),
-      .store_prpg_seed   (store_prpg_seed),
-      .store_xmask_base  (store_xmask_base),
-      .store_guard_status(store_guard_status),
-      .store_guard_state (store_guard_state),
-      .store_xmask_stage (store_xmask_stage),
-      .store_diag_word   (store_diag_word)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .seq_store_ctrl     (seq_store_ctrl),
+      .access_store_len   (access_unit_cfg.len),
+      .seq_unload_tag     (seq_unload_tag),
+      .decomp_store_pop   (decomp_store_pop),
+      .otp_req            (otp_req),
+      .otp_addr           (otp_addr),
+      .otp_rvalid         (otp_rvalid),
+      .otp_rdata          (otp_rdata),
+      .otp_rcheck         (otp_rcheck),
+      .otp_rerror         (otp_rerror),
+      .store_seq_record   (store_seq_record),
+      .store_guard_record (store_guard_record),
+      .store_prpg_seed    (store_prpg_seed),
+      .store_xmask_base   (store_xmask_base),
+      .store_guard_status (store_guard_status),
+      .store_guard_state  (store_guard_state),
+      .store_xmask_stage  (store_xmask_stage),
+      .store_diag_word    (store_diag_word),
+      .store_decomp_stream(store_decomp_stream),
+      .store_access_stream(store_access_stream)
   );
 
   uvl_occ u_occ (
@@ -325,6 +339,8 @@ module uvl_top
       .store_guard_status  (store_guard_status),
       .store_guard_state   (store_guard_state),
       .prpg_guard_parity   (prpg_guard_parity),
+      .decomp_prpg_inject  (decomp_prpg_inject),
+      .decomp_guard_stream (decomp_guard_stream),
       .misr_guard_sig      (misr_guard_sig),
       .occ_guard_events    (occ_guard_events),
       .occ_guard_state     (occ_guard_state),

@@ -32,6 +32,7 @@
 #define UVL_FIFO_HEAD_OFFSET      0x06Cu
 #define UVL_FIFO_POP_OFFSET       0x070u
 #define UVL_TP_APPLIED_OFFSET     0x074u
+#define UVL_STREAM_STATUS_OFFSET  0x078u
 #define UVL_MFG_MASK_OFFSET(n)    (0x100u + 4u * (n))
 #define UVL_MFG_OVR_COUNT_OFFSET  0x140u
 #define UVL_MFG_OVR_SEL_OFFSET(e) (0x180u + 16u * (e))
@@ -163,6 +164,8 @@
 #define UVL_CAUSE_TEST_POINT         (1u << 19)
 #define UVL_CAUSE_RUN_STATUS         (1u << 20)
 #define UVL_CAUSE_RUN_RECORD         (1u << 21)
+#define UVL_CAUSE_STREAM_PARITY      (1u << 22)
+#define UVL_CAUSE_STREAM_LENGTH      (1u << 23)
 
 /* CLASS_LO/HI: interval n in bits [4(n%8)+3 : 4(n%8)], codes as RESULT */
 #define UVL_CLASS_SHIFT(n)        (4u * ((n) & 7u))
@@ -196,6 +199,13 @@
 #define UVL_FIFO_HEAD_INTERVAL_MASK   (0xFu << UVL_FIFO_HEAD_INTERVAL_SHIFT)
 #define UVL_FIFO_HEAD_PATTERN_SHIFT   16
 #define UVL_FIFO_HEAD_PATTERN_MASK    (0xFFu << UVL_FIFO_HEAD_PATTERN_SHIFT)
+
+/* STREAM_STATUS, progress of the top-up stream in use */
+#define UVL_STREAM_STATUS_WORDS_SHIFT     0
+#define UVL_STREAM_STATUS_WORDS_MASK      (0xFFFFu << UVL_STREAM_STATUS_WORDS_SHIFT)
+#define UVL_STREAM_STATUS_INTERVAL_SHIFT  16
+#define UVL_STREAM_STATUS_INTERVAL_MASK   (0xFu << UVL_STREAM_STATUS_INTERVAL_SHIFT)
+#define UVL_STREAM_STATUS_ACTIVE          (1u << 24)
 
 /* Manufacturing-mode masks and overrides */
 #define UVL_MFG_MASK_WORDS            16u
