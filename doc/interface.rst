@@ -804,6 +804,12 @@ word are flushed, and the reader restarted, at every ``START``, every retry
 and re-run, the first step of every exit, a BIST fault and ``rst_n``. No word
 read before a flush is ever injected after it.
 
+The unpacker leaves a word when its last ``C`` bits have been injected, and
+leaves the stream's last word after the last deterministic slot of the
+attempt (window ``D-1``, shift ``L-1``), whatever bits are left in it. It
+never takes a word of the next stream before it has left the last word of
+the current one in that way.
+
 A deterministic shift slot is decided only when the unpacker holds that
 slot's ``C`` bits. Otherwise the slot waits at its boundary until it does. A
 wait changes only timing, never a bit shifted, compacted or compared. It is a
