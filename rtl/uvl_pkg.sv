@@ -508,11 +508,14 @@ package uvl_pkg;
   // uvl_seq -> uvl_decomp
   // sample loads tester_si in manufacturing mode. stream_step loads the next
   // C stream bits into the injection register for the ring step of the next
-  // cycle in a deterministic shift slot. channels is C of the interval in
-  // use, and flush drops the unpacker's word.
+  // cycle in a deterministic shift slot, and stream_last marks the step of
+  // the last deterministic slot of an attempt, after which the unpacker
+  // leaves its word. channels is C of the interval in use, and flush drops
+  // the unpacker's word.
   typedef struct packed {
     logic sample;
     logic                 stream_step;
+    logic                 stream_last;
     logic [TOPUP_C_W-1:0] channels;
     logic                 flush;
   } seq_decomp_t;
