@@ -100,7 +100,7 @@ package uvl_pkg;
 
   // Identification
   localparam logic [31:0] UVL_ID = 32'h5556_4C42;
-  localparam logic [31:0] UVL_VERSION = 32'h0001_0004;
+  localparam logic [31:0] UVL_VERSION = 32'h0001_0005;
   localparam logic [31:0] TAP_IDCODE = 32'h1554_2001;
 
   // Register map, byte addresses

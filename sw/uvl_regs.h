@@ -41,7 +41,7 @@
 
 /* Fixed values */
 #define UVL_ID_VALUE              0x55564C42u
-#define UVL_VERSION_VALUE         0x00010004u
+#define UVL_VERSION_VALUE         0x00010005u
 #define UVL_VERSION_MAJOR(v)      (((v) >> 16) & 0xFFFFu)
 #define UVL_VERSION_MINOR(v)      ((v) & 0xFFFFu)
 

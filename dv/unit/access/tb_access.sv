@@ -168,7 +168,7 @@ module tb_access;
     if (!write) begin
       case (word)
         10'h000: rdata = 32'h5556_4C42;
-        10'h001: rdata = 32'h0001_0004;
+        10'h001: rdata = 32'h0001_0005;
         10'h002: rdata = '0;
         10'h003:
         rdata = {
