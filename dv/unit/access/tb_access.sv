@@ -111,6 +111,9 @@ module tb_access;
     logic [7:0]  head_pattern;
     logic [31:0] head_groups;
     logic [15:0] tp_applied;
+    bit          stream_active;
+    logic [3:0]  stream_interval;
+    logic [15:0] stream_words;
   } env_t;
 
   function automatic model_cfg_t cfg_reset();
@@ -214,6 +217,7 @@ module tb_access;
           end
         end
         10'h01D: rdata = {16'b0, env.tp_applied};
+        10'h01E: rdata = {7'b0, env.stream_active, 4'b0, env.stream_interval, env.stream_words};
         10'h050: rdata = model.cfg.mfg_count;
         default: begin
           if (word >= 10'h040 && word <= 10'h04F) begin
@@ -414,25 +418,28 @@ module tb_access;
 
   // Next cycle's environment from the commands seen in this cycle
   function automatic void world_step(ref world_t world, input cmd_t cmd);
-    world.env.isol_busy     = 1'($urandom());
-    world.env.interval      = 4'($urandom());
-    world.env.pattern       = 8'($urandom());
-    world.env.cause         = $urandom();
-    world.env.class_bits    = {$urandom(), $urandom()};
-    world.env.retries       = $urandom();
-    world.env.signature     = {$urandom(), $urandom()};
-    world.env.corrected     = 16'($urandom());
-    world.env.header_ok     = 1'($urandom());
-    world.env.rerun         = 16'($urandom());
-    world.env.no_table      = 16'($urandom());
-    world.env.clean         = 16'($urandom());
-    world.env.fifo_count    = 5'($urandom_range(0, 16));
-    world.env.dropped       = 16'($urandom());
-    world.env.head_valid    = 1'($urandom());
-    world.env.head_interval = 4'($urandom());
-    world.env.head_pattern  = 8'($urandom());
-    world.env.head_groups   = $urandom();
-    world.env.tp_applied    = 16'($urandom());
+    world.env.isol_busy       = 1'($urandom());
+    world.env.interval        = 4'($urandom());
+    world.env.pattern         = 8'($urandom());
+    world.env.cause           = $urandom();
+    world.env.class_bits      = {$urandom(), $urandom()};
+    world.env.retries         = $urandom();
+    world.env.signature       = {$urandom(), $urandom()};
+    world.env.corrected       = 16'($urandom());
+    world.env.header_ok       = 1'($urandom());
+    world.env.rerun           = 16'($urandom());
+    world.env.no_table        = 16'($urandom());
+    world.env.clean           = 16'($urandom());
+    world.env.fifo_count      = 5'($urandom_range(0, 16));
+    world.env.dropped         = 16'($urandom());
+    world.env.head_valid      = 1'($urandom());
+    world.env.head_interval   = 4'($urandom());
+    world.env.head_pattern    = 8'($urandom());
+    world.env.head_groups     = $urandom();
+    world.env.tp_applied      = 16'($urandom());
+    world.env.stream_active   = 1'($urandom());
+    world.env.stream_interval = 4'($urandom());
+    world.env.stream_words    = 16'($urandom());
     if (world.starting) begin
       if (world.rise_delay == 0) begin
         world.starting       = 1'b0;
@@ -542,6 +549,14 @@ module tb_access;
     return diag;
   endfunction
 
+  function automatic stream_status_t env_stream(input env_t env);
+    stream_status_t stream;
+    stream.active   = env.stream_active;
+    stream.interval = env.stream_interval;
+    stream.words    = env.stream_words;
+    return stream;
+  endfunction
+
   function automatic store_guard_t env_store(input env_t env);
     store_guard_t store;
     store                 = '0;
@@ -608,60 +623,61 @@ module tb_access;
   endtask
 
   // Coverage counters
-  int unsigned                    count_refused;
-  int unsigned                    count_accepted_write;
-  int unsigned                    count_start;
-  int unsigned                    count_start_refused_log;
-  int unsigned                    count_take_reset;
-  int unsigned                    count_same_cycle;
-  int unsigned                    count_same_start;
-  int unsigned                    count_reset_meet;
-  int unsigned                    count_mfg_write;
-  int unsigned                    count_pop;
-  int unsigned                    count_pop_refused = 0;
-  int unsigned                    count_tap_waited;
-  int unsigned                    count_wdog_short;
-  int unsigned                    count_wdog_at_minimum;
-  int unsigned                    count_tp_write;
-  int unsigned                    count_tp_refused_lock;
-  int unsigned                    count_tp_refused_owner;
-  int unsigned                    count_tp_cleared_by_take;
-  int unsigned                    count_tp_applied_read;
-  int unsigned                    count_guard_config       [2];
-  int unsigned                    count_guard_tp           [2];
-  int unsigned                    count_guard_start        [2];
-  int unsigned                    count_guard_release      [2];
-  int unsigned                    count_guard_clear        [2];
-  int unsigned                    count_guard_status;
-  int unsigned                    count_safe_refused;
-  logic          [          15:0] result_codes_read = '0;
-  logic          [          15:0] class_codes_read = '0;
+  int unsigned                     count_refused;
+  int unsigned                     count_accepted_write;
+  int unsigned                     count_start;
+  int unsigned                     count_start_refused_log;
+  int unsigned                     count_take_reset;
+  int unsigned                     count_same_cycle;
+  int unsigned                     count_same_start;
+  int unsigned                     count_reset_meet;
+  int unsigned                     count_mfg_write;
+  int unsigned                     count_pop;
+  int unsigned                     count_pop_refused = 0;
+  int unsigned                     count_tap_waited;
+  int unsigned                     count_wdog_short;
+  int unsigned                     count_wdog_at_minimum;
+  int unsigned                     count_tp_write;
+  int unsigned                     count_tp_refused_lock;
+  int unsigned                     count_tp_refused_owner;
+  int unsigned                     count_tp_cleared_by_take;
+  int unsigned                     count_tp_applied_read;
+  int unsigned                     count_guard_config       [2];
+  int unsigned                     count_guard_tp           [2];
+  int unsigned                     count_guard_start        [2];
+  int unsigned                     count_guard_release      [2];
+  int unsigned                     count_guard_clear        [2];
+  int unsigned                     count_guard_status;
+  int unsigned                     count_safe_refused;
+  logic           [          15:0] result_codes_read = '0;
+  logic           [          15:0] class_codes_read = '0;
 
   //--------------------------------------------------------------------------
   // APB bench
   //--------------------------------------------------------------------------
-  logic          [APB_ADDR_W-1:0] apb_paddr;
-  logic                           apb_psel;
-  logic                           apb_penable;
-  logic                           apb_pwrite;
-  logic          [APB_DATA_W-1:0] apb_pwdata;
-  logic          [           3:0] apb_pstrb;
-  logic          [           2:0] apb_pprot;
-  logic          [APB_DATA_W-1:0] apb_prdata;
-  logic                           apb_pready;
-  logic                           apb_pslverr;
-  logic                           tap_tdo;
-  logic                           tap_tdo_en;
-  status_t                        a_status;
-  log_t                           a_log;
-  store_guard_t                   a_store;
-  cfg_t                           a_cfg;
-  cfg_len_t                       a_cfg_inv;
-  cmd_t                           a_cmd;
-  logic          [ TP_GROUPS-1:0] a_tp;
-  diag_access_t                   a_diag;
-  access_xmask_t                  a_mfg;
-  access_diag_t                   a_pop;
+  logic           [APB_ADDR_W-1:0] apb_paddr;
+  logic                            apb_psel;
+  logic                            apb_penable;
+  logic                            apb_pwrite;
+  logic           [APB_DATA_W-1:0] apb_pwdata;
+  logic           [           3:0] apb_pstrb;
+  logic           [           2:0] apb_pprot;
+  logic           [APB_DATA_W-1:0] apb_prdata;
+  logic                            apb_pready;
+  logic                            apb_pslverr;
+  logic                            tap_tdo;
+  logic                            tap_tdo_en;
+  status_t                         a_status;
+  log_t                            a_log;
+  store_guard_t                    a_store;
+  cfg_t                            a_cfg;
+  cfg_len_t                        a_cfg_inv;
+  cmd_t                            a_cmd;
+  logic           [ TP_GROUPS-1:0] a_tp;
+  diag_access_t                    a_diag;
+  stream_status_t                  a_stream;
+  access_xmask_t                   a_mfg;
+  access_diag_t                    a_pop;
 
   uvl_access u_dut (
       .clk                 (clk),
@@ -686,6 +702,7 @@ module tb_access;
       .guard_access_log    (a_log),
       .store_access_status (a_store),
       .diag_access_status  (a_diag),
+      .store_access_stream (a_stream),
       .access_unit_cfg     (a_cfg),
       .access_guard_cfg_inv(a_cfg_inv),
       .access_unit_cmd     (a_cmd),
@@ -748,6 +765,7 @@ module tb_access;
     a_log    <= env_log(apb_world.env);
     a_store  <= env_store(apb_world.env);
     a_diag   <= env_diag(apb_world.env);
+    a_stream <= env_stream(apb_world.env);
   endtask
 
   always @(posedge clk) begin
@@ -996,30 +1014,31 @@ module tb_access;
   //--------------------------------------------------------------------------
   // Two-requester bench on the register file alone
   //--------------------------------------------------------------------------
-  logic                           r_apb_valid;
-  logic                           r_apb_write;
-  logic          [APB_ADDR_W-1:0] r_apb_addr;
-  logic          [APB_DATA_W-1:0] r_apb_wdata;
-  logic                           r_apb_error;
-  logic          [APB_DATA_W-1:0] r_apb_rdata;
-  logic                           r_tap_valid;
-  logic                           r_tap_write;
-  logic          [APB_ADDR_W-1:0] r_tap_addr;
-  logic          [APB_DATA_W-1:0] r_tap_wdata;
-  logic                           r_tap_rsp_valid;
-  logic                           r_tap_error;
-  logic          [APB_DATA_W-1:0] r_tap_rdata;
-  status_t                        r_status;
-  log_t                           r_log;
-  store_guard_t                   r_store;
-  diag_access_t                   r_diag;
-  cfg_t                           r_cfg;
-  cfg_len_t                       r_cfg_inv;
-  cmd_t                           r_cmd;
-  logic          [ TP_GROUPS-1:0] r_tp;
-  access_xmask_t                  r_mfg;
-  access_diag_t                   r_pop;
-  logic                           r_rst_n = 1'b0;
+  logic                            r_apb_valid;
+  logic                            r_apb_write;
+  logic           [APB_ADDR_W-1:0] r_apb_addr;
+  logic           [APB_DATA_W-1:0] r_apb_wdata;
+  logic                            r_apb_error;
+  logic           [APB_DATA_W-1:0] r_apb_rdata;
+  logic                            r_tap_valid;
+  logic                            r_tap_write;
+  logic           [APB_ADDR_W-1:0] r_tap_addr;
+  logic           [APB_DATA_W-1:0] r_tap_wdata;
+  logic                            r_tap_rsp_valid;
+  logic                            r_tap_error;
+  logic           [APB_DATA_W-1:0] r_tap_rdata;
+  status_t                         r_status;
+  log_t                            r_log;
+  store_guard_t                    r_store;
+  diag_access_t                    r_diag;
+  stream_status_t                  r_stream;
+  cfg_t                            r_cfg;
+  cfg_len_t                        r_cfg_inv;
+  cmd_t                            r_cmd;
+  logic           [ TP_GROUPS-1:0] r_tp;
+  access_xmask_t                   r_mfg;
+  access_diag_t                    r_pop;
+  logic                            r_rst_n = 1'b0;
 
   uvl_access_regs u_regs_dual (
       .clk                 (clk),
@@ -1041,6 +1060,7 @@ module tb_access;
       .guard_access_log    (r_log),
       .store_access_status (r_store),
       .diag_access_status  (r_diag),
+      .store_access_stream (r_stream),
       .access_unit_cfg     (r_cfg),
       .access_guard_cfg_inv(r_cfg_inv),
       .access_unit_cmd     (r_cmd),
@@ -1151,6 +1171,7 @@ module tb_access;
     r_log       <= env_log(dual_world.env);
     r_store     <= env_store(dual_world.env);
     r_diag      <= env_diag(dual_world.env);
+    r_stream    <= env_stream(dual_world.env);
 
     model_clear_cmd(dual_model);
     dual_check_rsp     = dual_running;
