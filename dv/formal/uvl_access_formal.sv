@@ -2,22 +2,23 @@
 module uvl_access_formal
   import uvl_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_release,
-    input logic                          apb_req_valid,
-    input logic                          apb_req_write,
-    input logic         [APB_ADDR_W-1:0] apb_req_addr,
-    input logic         [APB_DATA_W-1:0] apb_req_wdata,
-    input logic                          tap_new,
-    input logic                          tap_new_write,
-    input logic         [APB_ADDR_W-1:0] tap_new_addr,
-    input logic         [APB_DATA_W-1:0] tap_new_wdata,
-    input logic                          run_end_free,
-    input result_e                       result_free,
-    input status_t                       status_free,
-    input log_t                          log_free,
-    input store_guard_t                  store_free,
-    input diag_access_t                  diag_free
+    input logic                            clk,
+    input logic                            rst_release,
+    input logic                            apb_req_valid,
+    input logic                            apb_req_write,
+    input logic           [APB_ADDR_W-1:0] apb_req_addr,
+    input logic           [APB_DATA_W-1:0] apb_req_wdata,
+    input logic                            tap_new,
+    input logic                            tap_new_write,
+    input logic           [APB_ADDR_W-1:0] tap_new_addr,
+    input logic           [APB_DATA_W-1:0] tap_new_wdata,
+    input logic                            run_end_free,
+    input result_e                         result_free,
+    input status_t                         status_free,
+    input log_t                            log_free,
+    input store_guard_t                    store_free,
+    input diag_access_t                    diag_free,
+    input stream_status_t                  stream_free
 );
 
   logic init_q = 1'b1;
@@ -127,6 +128,7 @@ module uvl_access_formal
       .guard_access_log    (log),
       .store_access_status (store_free),
       .diag_access_status  (diag_free),
+      .store_access_stream (stream_free),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),

@@ -23,7 +23,7 @@ module tb_tap;
   localparam logic [4:0] InstrRegAccess = 5'h10;
   localparam logic [4:0] InstrBypass = 5'h1F;
   localparam logic [31:0] IdValue = 32'h5556_4C42;
-  localparam logic [31:0] VersionValue = 32'h0001_0004;
+  localparam logic [31:0] VersionValue = 32'h0001_0005;
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrVersion = 12'h004;
   localparam logic [11:0] AddrCtrl = 12'h008;
@@ -99,29 +99,30 @@ module tb_tap;
   endtask
 
   // Design under test
-  logic          [APB_ADDR_W-1:0] apb_paddr = '0;
-  logic                           apb_psel = 1'b0;
-  logic                           apb_penable = 1'b0;
-  logic                           apb_pwrite = 1'b0;
-  logic          [APB_DATA_W-1:0] apb_pwdata = '0;
-  logic          [           3:0] apb_pstrb = 4'hF;
-  logic          [           2:0] apb_pprot = 3'b001;
-  logic          [APB_DATA_W-1:0] apb_prdata;
-  logic                           apb_pready;
-  logic                           apb_pslverr;
-  logic                           tap_tms = 1'b1;
-  logic                           tap_tdi = 1'b0;
-  logic                           tap_tdo;
-  logic                           tap_tdo_en;
-  status_t                        env_status;
-  log_t                           env_log;
-  store_guard_t                   env_store;
-  diag_access_t                   env_diag;
-  cfg_t                           access_unit_cfg;
-  cfg_len_t                       access_guard_cfg_inv;
-  cmd_t                           access_unit_cmd;
-  access_xmask_t                  access_xmask_mfg;
-  access_diag_t                   access_diag_pop;
+  logic           [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic                            apb_psel = 1'b0;
+  logic                            apb_penable = 1'b0;
+  logic                            apb_pwrite = 1'b0;
+  logic           [APB_DATA_W-1:0] apb_pwdata = '0;
+  logic           [           3:0] apb_pstrb = 4'hF;
+  logic           [           2:0] apb_pprot = 3'b001;
+  logic           [APB_DATA_W-1:0] apb_prdata;
+  logic                            apb_pready;
+  logic                            apb_pslverr;
+  logic                            tap_tms = 1'b1;
+  logic                            tap_tdi = 1'b0;
+  logic                            tap_tdo;
+  logic                            tap_tdo_en;
+  status_t                         env_status;
+  log_t                            env_log;
+  store_guard_t                    env_store;
+  diag_access_t                    env_diag;
+  stream_status_t                  env_stream;
+  cfg_t                            access_unit_cfg;
+  cfg_len_t                        access_guard_cfg_inv;
+  cmd_t                            access_unit_cmd;
+  access_xmask_t                   access_xmask_mfg;
+  access_diag_t                    access_diag_pop;
 
   uvl_access u_dut (
       .clk                 (clk),
@@ -146,6 +147,7 @@ module tb_tap;
       .guard_access_log    (env_log),
       .store_access_status (env_store),
       .diag_access_status  (env_diag),
+      .store_access_stream (env_stream),
       .access_unit_cfg     (access_unit_cfg),
       .access_guard_cfg_inv(access_guard_cfg_inv),
       .access_unit_cmd     (access_unit_cmd),
@@ -246,6 +248,8 @@ module tb_tap;
       env_log.interval_class[n] <= log_held ? log_class[n] : RESULT_NONE;
     end
   end
+
+  assign env_stream = '{active: 1'b1, interval: 4'd9, words: 16'h0321};
 
   always_comb begin
     env_diag            = '0;
