@@ -5,7 +5,8 @@
 // mode. Every slot
 // is decided four cycles ahead of its shift edge, at a slot boundary, where a
 // droop pause, a missing record or override, a retry or a stop can hold it
-// back. A decided slot then runs a fixed strobe pattern from the slot
+// back, and a deterministic slot of a top-up interval also waits for its
+// stream bits. A decided slot then runs a fixed strobe pattern from the slot
 // pipeline, and between windows the capture timer places the OCC strobe and
 // the scan enable edges and decides the next window's first slot.
 module uvl_seq
@@ -16,6 +17,7 @@ module uvl_seq
     input  logic                        clk,
     input  logic                        rst_n,
     input  store_seq_t                  store_seq_record,
+    input  decomp_seq_t                 decomp_seq_ready,
     // Bundles that carry fields for other units or for status only
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                        access_unit_cfg,
@@ -28,7 +30,7 @@ module uvl_seq
     /* verilator lint_on UNUSEDSIGNAL */
     output seq_store_t                  seq_store_ctrl,
     output seq_prpg_t                   seq_prpg_ctrl,
-    output logic                        seq_decomp_sample,
+    output seq_decomp_t                 seq_decomp_ctrl,
     output seq_tester_t                 seq_compact_tester,
     output seq_unload_t                 seq_unload_tag,
     output seq_xmask_t                  seq_xmask_base,
@@ -106,6 +108,7 @@ module uvl_seq
   logic                                  window_unload_valid;
   logic         [        INTERVAL_W-1:0] load_interval;
   logic         [         PATTERN_W-1:0] load_pattern;
+  logic         [       SHIFT_LEN_W-1:0] load_shift;
   win_tag_t                              window_tag;
   unload_next_t                          window_unload_next;
   logic                                  window_store_diag;
@@ -124,6 +127,8 @@ module uvl_seq
   logic                                  exit_now;
   logic                                  record_missing;
   logic                                  unload_missing;
+  logic                                  stream_missing;
+  logic                                  stream_needed;
 
   // Every decode reads state_decode, which is all zero unless state_q is
   // one-hot, so a second hot bit cannot pass for IDLE or for a window state.
@@ -143,6 +148,9 @@ module uvl_seq
   assign unload_missing = !mode_mfg && slot_first && window_unload_valid
       && !store_seq_record.unload_ready;
 
+  // and a deterministic slot for the unpacker's next slice
+  assign stream_missing = stream_needed && !decomp_seq_ready.ready;
+
   always_comb begin
     case (1'b1)
       state_decode[SettleBit]: slot_boundary = occ_seq_status.b_edge;
@@ -159,6 +167,7 @@ module uvl_seq
   logic decide_drain_end;
   logic decide_hold;
   logic decide_wait_record;
+  logic decide_wait_stream;
   logic decide_go;
   logic decide_interval;
   logic decide_reseed;
@@ -170,6 +179,7 @@ module uvl_seq
     decide_drain_end   = 1'b0;
     decide_hold        = 1'b0;
     decide_wait_record = 1'b0;
+    decide_wait_stream = 1'b0;
     decide_go          = 1'b0;
     if (slot_boundary && !exit_now) begin
       if (retry_pending_q) begin
@@ -182,6 +192,8 @@ module uvl_seq
         decide_hold = 1'b1;
       end else if (record_missing || unload_missing) begin
         decide_wait_record = 1'b1;
+      end else if (stream_missing) begin
+        decide_wait_stream = 1'b1;
       end else begin
         decide_go = 1'b1;
       end
@@ -220,7 +232,7 @@ module uvl_seq
           state_decode[DrainBit]: begin
         if (exit_now || decide_stop || decide_drain_end) begin
           state_d = SEQ_HALT;
-        end else if (decide_retry || decide_wait_record) begin
+        end else if (decide_retry || decide_wait_record || decide_wait_stream) begin
           state_d = SEQ_RECORD;
         end else if (decide_hold) begin
           if (!state_decode[RecordBit]) begin
@@ -321,6 +333,7 @@ module uvl_seq
       .window_unload_valid (window_unload_valid),
       .window_load_interval(load_interval),
       .window_load_pattern (load_pattern),
+      .window_shift        (load_shift),
       .window_tag          (window_tag),
       .window_unload_next  (window_unload_next),
       .window_store_diag   (window_store_diag)
@@ -363,6 +376,34 @@ module uvl_seq
       .toggle_selection     (toggle_selection)
   );
 
+  // Stream slots of a top-up interval
+  logic                 stream_first;
+  logic                 stream_first_last;
+  logic                 stream_next;
+  logic                 stream_next_last;
+  logic [TOPUP_C_W-1:0] stream_channels;
+
+  uvl_seq_stream u_stream (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run_idle           (state_decode[IdleBit]),
+      .mode_mfg           (mode_mfg),
+      .shift_last         (shift_last),
+      .window_shift       (load_shift),
+      .window_pattern     (load_pattern),
+      .window_load        (window_load),
+      .window_flush       (window_flush),
+      .stream_patterns_new(store_seq_record.head.det_patterns),
+      .stream_channels_new(store_seq_record.head.channels),
+      .stream_latch       (decide_reseed),
+      .stream_needed      (stream_needed),
+      .stream_first       (stream_first),
+      .stream_first_last  (stream_first_last),
+      .stream_next        (stream_next),
+      .stream_next_last   (stream_next_last),
+      .stream_channels    (stream_channels)
+  );
+
   // Slot pipeline
   logic                               slot_shift;
   logic                               slot_step;
@@ -370,28 +411,36 @@ module uvl_seq
   logic                               slot_ring_clear;
   logic        [NUM_CHAIN_GROUPS-1:0] slot_hold_groups;
   logic                               slot_decomp_sample;
+  logic                               slot_stream_step;
+  logic                               slot_stream_last;
   seq_tester_t                        slot_tester_frame;
 
   uvl_seq_slot u_slot (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .slot_flush_pipe   (state_d[HaltBit] || state_d[ExitBit] || state_d[IdleBit]),
-      .mode_mfg          (mode_mfg),
-      .decide_go         (decide_go),
-      .decide_reseed     (decide_reseed),
-      .slot_prelude      (slot_prelude),
-      .slot_sync         (slot_sync),
-      .slot_sync_odd     (slot_sync_odd),
-      .slot_hold         (!slot_prelude && !shift_is_last),
-      .slot_clear        (mode_mfg && state_d[SettleBit] && !state_decode[SettleBit]),
-      .slot_selection    (toggle_selection),
-      .slot_shift        (slot_shift),
-      .slot_step         (slot_step),
-      .slot_reseed       (slot_reseed),
-      .slot_ring_clear   (slot_ring_clear),
-      .slot_hold_groups  (slot_hold_groups),
-      .slot_decomp_sample(slot_decomp_sample),
-      .slot_tester_frame (slot_tester_frame)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slot_flush_pipe         (state_d[HaltBit] || state_d[ExitBit] || state_d[IdleBit]),
+      .mode_mfg                (mode_mfg),
+      .decide_go               (decide_go),
+      .decide_reseed           (decide_reseed),
+      .decide_stream_first     (decide_reseed && stream_first),
+      .decide_stream_first_last(decide_reseed && stream_first_last),
+      .decide_stream_next      (decide_go && stream_next),
+      .decide_stream_next_last (decide_go && stream_next_last),
+      .slot_prelude            (slot_prelude),
+      .slot_sync               (slot_sync),
+      .slot_sync_odd           (slot_sync_odd),
+      .slot_hold               (!slot_prelude && !shift_is_last),
+      .slot_clear              (mode_mfg && state_d[SettleBit] && !state_decode[SettleBit]),
+      .slot_selection          (toggle_selection),
+      .slot_shift              (slot_shift),
+      .slot_step               (slot_step),
+      .slot_reseed             (slot_reseed),
+      .slot_ring_clear         (slot_ring_clear),
+      .slot_hold_groups        (slot_hold_groups),
+      .slot_decomp_sample      (slot_decomp_sample),
+      .slot_stream_step        (slot_stream_step),
+      .slot_stream_last        (slot_stream_last),
+      .slot_tester_frame       (slot_tester_frame)
   );
 
   // Retry and stop requests wait for the next slot boundary
@@ -461,6 +510,8 @@ module uvl_seq
   logic                  store_restart_q;
   logic                  store_stop_q;
   logic                  store_release_q;
+  logic                  stream_flush_q;
+  logic                  stream_wait_q;
   logic [INTERVAL_W-1:0] store_first_q;
   logic                  xmask_commit_q;
   logic                  window_start_q;
@@ -489,6 +540,8 @@ module uvl_seq
       store_restart_q <= 1'b0;
       store_stop_q    <= 1'b0;
       store_release_q <= 1'b0;
+      stream_flush_q  <= 1'b0;
+      stream_wait_q   <= 1'b0;
       xmask_commit_q  <= 1'b0;
       window_start_q  <= 1'b0;
       retry_start_q   <= 1'b0;
@@ -507,6 +560,9 @@ module uvl_seq
       store_restart_q <= decide_retry;
       store_stop_q <= leaving_windows && !mode_mfg;
       store_release_q <= capture_release && !exit_now && !mode_mfg;
+      stream_flush_q <= (state_decode[IdleBit] && state_d[EntryBit]) || decide_retry
+          || leaving_windows;
+      stream_wait_q <= state_d[RecordBit] && (decide_wait_stream || (stream_wait_q && !slot_boundary));
       xmask_commit_q <= capture_commit && !exit_now;
       window_start_q <= decide_go && slot_first;
       retry_start_q <= decide_retry;
@@ -584,6 +640,7 @@ module uvl_seq
     seq_store_ctrl.release_stage  = store_release_q;
     seq_store_ctrl.diag           = window_store_diag;
     seq_store_ctrl.unload_next    = window_unload_next;
+    seq_store_ctrl.stream_flush   = stream_flush_q;
 
     seq_prpg_ctrl                 = '0;
     seq_prpg_ctrl.clear           = slot_ring_clear;
@@ -591,7 +648,12 @@ module uvl_seq
     seq_prpg_ctrl.step            = slot_step;
     seq_prpg_ctrl.hold_groups     = slot_hold_groups;
 
-    seq_decomp_sample             = slot_decomp_sample;
+    seq_decomp_ctrl               = '0;
+    seq_decomp_ctrl.sample        = slot_decomp_sample;
+    seq_decomp_ctrl.stream_step   = slot_stream_step;
+    seq_decomp_ctrl.stream_last   = slot_stream_last;
+    seq_decomp_ctrl.channels      = stream_channels;
+    seq_decomp_ctrl.flush         = stream_flush_q;
     seq_compact_tester            = slot_tester_frame;
 
     seq_unload_tag                = '0;
@@ -623,6 +685,7 @@ module uvl_seq
     seq_guard_events.retry_start  = retry_start_q;
     seq_guard_events.progress     = progress_q;
     seq_guard_events.record_wait  = state_decode[RecordBit];
+    seq_guard_events.stream_wait  = stream_wait_q;
     seq_guard_events.flush_done   = flush_done_q;
     seq_guard_events.interval     = load_interval;
     seq_guard_events.tp_commit    = tp_commit_q;

@@ -31,6 +31,7 @@ module uvl_seq_window
     output logic                           window_unload_valid,
     output logic         [ INTERVAL_W-1:0] window_load_interval,
     output logic         [  PATTERN_W-1:0] window_load_pattern,
+    output logic         [SHIFT_LEN_W-1:0] window_shift,
     output win_tag_t                       window_tag,
     output unload_next_t                   window_unload_next,
     output logic                           window_store_diag
@@ -191,6 +192,7 @@ module uvl_seq_window
   assign window_unload_valid  = unload_valid_q;
   assign window_load_interval = load_interval_q;
   assign window_load_pattern  = load_pattern_q;
+  assign window_shift         = shift_count_q;
   assign window_tag           = tag_q;
   assign window_unload_next   = unload_next_q;
   assign window_store_diag    = store_diag_q;

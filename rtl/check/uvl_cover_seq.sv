@@ -2,32 +2,40 @@
 module uvl_cover_seq
   import uvl_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
+    input logic                        clk,
+    input logic                        rst_n,
     // Only a few fields of each bundle are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmd_t                       access_unit_cmd,
-    input store_seq_t                 store_seq_record,
-    input isol_seq_t                  isol_seq_status,
-    input occ_seq_t                   occ_seq_status,
+    input cmd_t                        access_unit_cmd,
+    input store_seq_t                  store_seq_record,
+    input isol_seq_t                   isol_seq_status,
+    input occ_seq_t                    occ_seq_status,
+    input seq_decomp_t                 seq_decomp_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_state_e                 state_q,
-    input logic                       mode_mfg,
-    input logic                       slot_prelude,
-    input logic                       slot_sync,
-    input logic                       window_load,
-    input logic                       decide_hold,
-    input logic                       decide_wait_record,
-    input logic                       decide_reseed,
-    input logic                       decide_capture,
-    input logic                       record_missing,
-    input logic                       unload_missing,
-    input cap_cfg_t                   capture_cfg,
-    input logic                       exit_now,
-    input logic                       decide_retry,
-    input logic                       retry_diag_q,
-    input logic                       tp_commit_q,
-    input logic       [TP_GROUPS-1:0] tp_en_q
+    input decomp_seq_t                 decomp_seq_ready,
+    input seq_state_e                  state_q,
+    input logic                        mode_mfg,
+    input logic                        slot_prelude,
+    input logic                        slot_sync,
+    input logic                        window_load,
+    input logic                        slot_first,
+    input logic                        decide_go,
+    input logic                        decide_wait_stream,
+    input logic                        stream_wait_q,
+    input logic                        stream_first,
+    input logic                        stream_first_last,
+    input logic                        decide_hold,
+    input logic                        decide_wait_record,
+    input logic                        decide_reseed,
+    input logic                        decide_capture,
+    input logic                        record_missing,
+    input logic                        unload_missing,
+    input cap_cfg_t                    capture_cfg,
+    input logic                        exit_now,
+    input logic                        decide_retry,
+    input logic                        retry_diag_q,
+    input logic                        tp_commit_q,
+    input logic        [TP_GROUPS-1:0] tp_en_q
 );
 
   logic abort;
@@ -214,5 +222,25 @@ module uvl_cover_seq
       && store_seq_record.head.tp_word != tp_en_q);
   c_tp_mfg_word :
   cover property (@(posedge clk) disable iff (!rst_n) tp_commit_q && mode_mfg && tp_en_q != '0);
+
+  // Deterministic top-up slots
+  c_stream_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_wait_stream);
+  c_stream_wait_window_first :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_wait_stream && slot_first);
+  c_stream_wait_interval_first :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_wait_stream && window_load);
+  c_stream_wait_droop :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_hold && stream_wait_q);
+  c_stream_droop_reseed :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_hold && window_load && stream_first);
+  c_stream_single_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_go && stream_first_last);
+  c_stream_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_retry && seq_decomp_ctrl.channels != '0);
+
+  // Ready implies a word held with bits left
+  c_stream_flush_word :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_decomp_ctrl.flush && decomp_seq_ready.ready);
 
 endmodule

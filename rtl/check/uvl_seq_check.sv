@@ -11,12 +11,13 @@ module uvl_seq_check
     input cfg_t                        access_unit_cfg,
     input logic        [TP_GROUPS-1:0] access_unit_tp,
     input store_seq_t                  store_seq_record,
+    input decomp_seq_t                 decomp_seq_ready,
     input guard_isol_t                 guard_isol_force,
     input occ_seq_t                    occ_seq_status,
     input isol_seq_t                   isol_seq_status,
     input seq_store_t                  seq_store_ctrl,
     input seq_prpg_t                   seq_prpg_ctrl,
-    input logic                        seq_decomp_sample,
+    input seq_decomp_t                 seq_decomp_ctrl,
     input seq_tester_t                 seq_compact_tester,
     input seq_unload_t                 seq_unload_tag,
     input seq_xmask_t                  seq_xmask_base,
@@ -25,6 +26,8 @@ module uvl_seq_check
     input seq_guard_t                  seq_guard_events,
     input seq_state_e                  seq_guard_state,
     input status_t                     seq_access_status,
+    input logic                        decide_go,
+    input logic                        stream_needed,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [TP_GROUPS-1:0] tp_en
 );
@@ -221,23 +224,23 @@ module uvl_seq_check
   a_sync_without_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_compact_tester.sync |-> !seq_prpg_ctrl.step && !$past(
-      seq_decomp_sample
+      seq_decomp_ctrl.sample
   ));
 
   // Injection only in warm-up and shift slots of manufacturing mode
   a_inject_mfg_only :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_sample |-> mode_mfg);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_ctrl.sample |-> mode_mfg);
 
   // The slot pipeline is emptied when the windows are left, so an abort may
   // drop the step of a sample
   a_inject_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_sample && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) seq_decomp_ctrl.sample && !$past(
       seq_occ_ctrl.shift, 2
   ) |=> seq_prpg_ctrl.step || seq_occ_ctrl.stop || !seq_occ_ctrl.run);
 
   a_mfg_step_injects :
   assert property (@(posedge clk) disable iff (!rst_n) seq_prpg_ctrl.step && mode_mfg |-> $past(
-      seq_decomp_sample
+      seq_decomp_ctrl.sample
   ));
 
   a_mfg_no_reseed :
@@ -335,5 +338,92 @@ module uvl_seq_check
 
   a_tp_applied_status :
   assert property (@(posedge clk) disable iff (!rst_n) seq_access_status.tp_applied == tp_en);
+
+  // Stream steps of deterministic slots
+  localparam int unsigned STREAM_SLOTS_W = TOPUP_D_W + SHIFT_LEN_W;
+
+  logic [STREAM_SLOTS_W-1:0] stream_count_q;
+  logic [STREAM_SLOTS_W-1:0] stream_slots_q;
+  logic                      stream_count_first;
+  logic [               2:0] decide_recent_q;
+
+  assign stream_count_first = seq_prpg_ctrl.reseed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_count_q  <= '0;
+      stream_slots_q  <= '0;
+      decide_recent_q <= '0;
+    end else begin
+      decide_recent_q <= {decide_recent_q[1:0], decide_go};
+      if (seq_guard_state == SEQ_IDLE) begin
+        stream_count_q <= '0;
+        stream_slots_q <= '0;
+      end else if (stream_count_first) begin
+        stream_count_q <= STREAM_SLOTS_W'(seq_decomp_ctrl.stream_step);
+        stream_slots_q <= STREAM_SLOTS_W'(store_seq_record.head.det_patterns)
+            * STREAM_SLOTS_W'(access_unit_cfg.len.shift_len);
+      end else if (seq_decomp_ctrl.stream_step) begin
+        stream_count_q <= stream_count_q + 1'b1;
+      end
+    end
+  end
+
+  a_stream_bist_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_decomp_ctrl.stream_step |-> !mode_mfg && !seq_decomp_ctrl.sample);
+
+  a_stream_before_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_decomp_ctrl.stream_step |=> seq_prpg_ctrl.step || seq_occ_ctrl.stop || !seq_occ_ctrl.run);
+
+  // The attempt's first slice goes with the reseed, and an attempt has
+  // exactly D*L of them, the last one marked
+  a_stream_first_at_reseed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_prpg_ctrl.reseed && store_seq_record.head.det_patterns != '0 && !mode_mfg
+      |-> seq_decomp_ctrl.stream_step);
+
+  a_stream_in_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_decomp_ctrl.stream_step && !stream_count_first |-> stream_count_q < stream_slots_q);
+
+  a_stream_last_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_decomp_ctrl.stream_step && !stream_count_first
+      |-> seq_decomp_ctrl.stream_last == (stream_count_q + 1'b1 == stream_slots_q));
+
+  a_stream_no_step_without_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_go && stream_needed |-> decomp_seq_ready.ready);
+
+  // The unpacker's readiness allows for one slice still in the pipeline
+  a_decisions_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_go |-> decide_recent_q == '0);
+
+  a_stream_wait_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_guard_events.stream_wait |-> seq_guard_state == SEQ_RECORD);
+
+  a_channels_at_reseed :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      seq_decomp_ctrl.channels
+  ) |-> seq_prpg_ctrl.reseed || $past(
+      seq_guard_state == SEQ_IDLE
+  ));
+
+  // Flush of the stream buffer and the unpacker
+  a_flush_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_store_ctrl.stream_flush == seq_decomp_ctrl.flush);
+
+  a_flush_at_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_store_ctrl.start || seq_store_ctrl.restart || seq_store_ctrl.stop
+      |-> seq_store_ctrl.stream_flush);
+
+  a_flush_no_stream_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_decomp_ctrl.flush |=> !seq_decomp_ctrl.stream_step);
 
 endmodule

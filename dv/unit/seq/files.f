@@ -7,6 +7,7 @@ rtl/uvl_seq_window.sv
 rtl/uvl_seq_capture.sv
 rtl/uvl_seq_toggle.sv
 rtl/uvl_seq_slot.sv
+rtl/uvl_seq_stream.sv
 rtl/uvl_seq.sv
 rtl/uvl_occ.sv
 rtl/check/uvl_seq_check.sv

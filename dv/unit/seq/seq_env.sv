@@ -3,7 +3,9 @@ module seq_env
   import uvl_pkg::*;
 #(
     parameter int unsigned PART_STAGES = 1,
-    parameter bit          REAL_OCC    = 1'b0
+    parameter bit          REAL_OCC    = 1'b0,
+    // Keeps one case of the program, or every case when empty
+    parameter string       TestCase    = ""
 ) (
     input  logic clk,
     input  logic clk_b,
@@ -28,7 +30,9 @@ module seq_env
   guard_seq_t                   guard;
   seq_store_t                   to_store;
   seq_prpg_t                    to_prpg;
+  seq_decomp_t                  to_decomp_ctrl;
   logic                         to_decomp;
+  decomp_seq_t                  from_decomp;
   seq_tester_t                  to_tester;
   seq_unload_t                  to_unload;
   seq_xmask_t                   to_xmask;
@@ -50,13 +54,14 @@ module seq_env
       .access_unit_cmd   (cmd),
       .access_unit_tp    (tp_mfg),
       .store_seq_record  (store),
+      .decomp_seq_ready  (from_decomp),
       .occ_seq_status    (occ),
       .isol_seq_status   (isol),
       .guard_seq_ctrl    (guard),
       .guard_isol_force  (force_safe),
       .seq_store_ctrl    (to_store),
       .seq_prpg_ctrl     (to_prpg),
-      .seq_decomp_sample (to_decomp),
+      .seq_decomp_ctrl   (to_decomp_ctrl),
       .seq_compact_tester(to_tester),
       .seq_unload_tag    (to_unload),
       .seq_xmask_base    (to_xmask),
@@ -67,6 +72,8 @@ module seq_env
       .seq_access_status (status),
       .tp_en             (tp_en)
   );
+
+  assign to_decomp = to_decomp_ctrl.sample;
 
   // Reporting
   int cyc;
@@ -124,6 +131,10 @@ module seq_env
   int                   entry_delay;
   bit                   entry_deny;
   int                   retry_on_interval;  // -1 for none
+  logic [TOPUP_D_W-1:0] rec_d                                                        [16];
+  logic [TOPUP_C_W-1:0] rec_c                                                        [16];
+  int                   stream_delay_min;
+  int                   stream_delay_max;
   bit                   retry_diag_mode;
   int                   ready_delay_max;  // 0 for overrides always staged
   int                   droop_abort_at;  // -1 for none
@@ -177,6 +188,7 @@ module seq_env
           if (fetch_wait > 0) fetch_wait--;
           else begin
             stage_q.push_back(next_fetch);
+            push_stream(next_fetch);
             next_fetch++;
             fetch_wait = fetch_min + ($urandom % (fetch_max - fetch_min + 1));
           end
@@ -184,14 +196,101 @@ module seq_env
       end
       store.head_valid <= (stage_q.size() > 0);
       if (stage_q.size() > 0) begin
-        head_index            <= 4'(stage_q[0]);
-        store.head.capture    <= rec_cap[stage_q[0]];
-        store.head.tp_word    <= rec_tp[stage_q[0]];
-        store.head.low_toggle <= rec_toggle[stage_q[0]];
+        head_index              <= 4'(stage_q[0]);
+        store.head.capture      <= rec_cap[stage_q[0]];
+        store.head.tp_word      <= rec_tp[stage_q[0]];
+        store.head.low_toggle   <= rec_toggle[stage_q[0]];
+        store.head.det_patterns <= rec_d[stage_q[0]];
+        store.head.channels     <= rec_c[stage_q[0]];
       end else begin
         head_index <= '0;
         store.head <= '0;
       end
+    end
+  end
+
+  // Stream model: reader, four-word buffer and unpacker
+  // The words of a top-up interval's stream are read once its record is
+  // staged, each after a random delay. The unpacker takes the head word when
+  // it holds none, leaves a word after its last slice or at the last slot,
+  // and keeps a last word that runs out. Its ready promises the bits of the
+  // next decided slot with one slice still in the pipeline: two slices, or one
+  // and a further word of the same stream, or one of the last word.
+  typedef struct {
+    int interval;
+    bit last;
+  } stream_word_t;
+
+  stream_word_t stream_read_q     [$];
+  stream_word_t stream_buffer_q   [$];
+  int           stream_delay_left;
+  bit           held;
+  int           held_left;
+  bit           held_last;
+  int           stream_steps;
+  int           stream_flushes;
+  int           stream_waits;
+  int           stream_not_ready;
+
+  function automatic int stream_words(input int interval);
+    int bits;
+    bits = int'(rec_d[interval]) * run_l * int'(rec_c[interval]);
+    return (bits + 63) / 64;
+  endfunction
+
+  function automatic void push_stream(input int interval);
+    stream_word_t word;
+    if (run_mfg || rec_d[interval] == '0) return;
+    for (int n = 0; n < stream_words(interval); n++) begin
+      word.interval = interval;
+      word.last     = (n == stream_words(interval) - 1);
+      stream_read_q.push_back(word);
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_read_q.delete();
+      stream_buffer_q.delete();
+      stream_delay_left = 0;
+      held              = 1'b0;
+      held_left         = 0;
+      held_last         = 1'b0;
+      from_decomp <= '0;
+    end else begin
+      if (to_decomp_ctrl.flush) begin
+        stream_read_q.delete();
+        stream_buffer_q.delete();
+        held = 1'b0;
+        stream_flushes++;
+      end else begin
+        if (to_decomp_ctrl.stream_step) begin
+          stream_steps++;
+          if (!held || held_left == 0) fail("stream step without stream bits");
+          else begin
+            held_left--;
+            if (to_decomp_ctrl.stream_last) held = 1'b0;
+            else if (held_left == 0 && !held_last) held = 1'b0;
+          end
+        end else if (!held && stream_buffer_q.size() > 0) begin
+          stream_word_t word;
+          word      = stream_buffer_q.pop_front();
+          held      = 1'b1;
+          held_last = word.last;
+          held_left = 64 / int'(rec_c[word.interval]);
+        end
+        if (stream_buffer_q.size() < 4 && stream_read_q.size() > 0) begin
+          if (stream_delay_left > 0) stream_delay_left--;
+          else begin
+            stream_buffer_q.push_back(stream_read_q.pop_front());
+            stream_delay_left = stream_delay_min
+                + ($urandom % (stream_delay_max - stream_delay_min + 1));
+          end
+        end
+      end
+      from_decomp.ready <= held && (held_left >= 2 || (held_left == 1
+          && (held_last || stream_buffer_q.size() > 0)));
+      if (!from_decomp.ready) stream_not_ready++;
     end
   end
 
@@ -325,13 +424,20 @@ module seq_env
   end
 
   // Reference and monitor
-  bit hist_intent[HIST];
-  bit hist_pause [HIST];
-  bit hist_head  [HIST];
-  bit hist_uwait [HIST];
-  bit hist_shift [HIST];
-  bit hist_sample[HIST];
+  bit hist_intent [HIST];
+  bit hist_pause  [HIST];
+  bit hist_head   [HIST];
+  bit hist_uwait  [HIST];
+  bit hist_shift  [HIST];
+  bit hist_sample [HIST];
+  bit hist_unready[HIST];
   int ring_id, ring_index, chain_id, chain_index;
+  bit stream_pending;
+  bit chain_injected;
+  int run_flushes;
+  int det_shifts;
+  int stream_wait_pauses;
+  int stream_reseed_pauses;
 
   // Expected position: window ref_w of the current segment, shift ref_k
   int ref_w, ref_k, seg_start;
@@ -367,12 +473,31 @@ module seq_env
     return run_mfg ? mfg_cap[w/run_p] : rec_cap[w/run_p];
   endfunction
 
+  // Deterministic slots from the specification: slot s = p*L + k of an
+  // interval with D > 0 is deterministic when p < D, and its slice is
+  // injected by the ring step that loads its shift
+  function automatic bit slot_deterministic(input int w, input int k);
+    if (run_mfg || w >= run_i * run_p) return 1'b0;
+    return (w % run_p) < int'(rec_d[w/run_p]);
+  endfunction
+
+  // A decision needs stream bits for the next slot, and at an interval's
+  // first slot for that slot too
+  function automatic bit slot_needs_stream(input int w, input int k);
+    bit next;
+    if (k + 1 < run_l) next = slot_deterministic(w, k + 1);
+    else next = ((w + 1) % run_p != 0) && slot_deterministic(w + 1, 0);
+    return next || (k == 0 && (w % run_p) == 0 && slot_deterministic(w, 0));
+  endfunction
+
   function automatic bit justified(input int boundary, input bit load_window, input bit first_slot);
     int b;
     b = (boundary - 4) % HIST;
     if (b < 0) return 1'b1;
     return hist_pause[b] || (load_window && !hist_head[b]) || (first_slot && hist_uwait[b])
-        || retry_seen_at >= 0 || stop_seen_at >= 0;
+        || (slot_needs_stream(
+        ref_w, ref_k
+    ) && hist_unready[b]) || retry_seen_at >= 0 || stop_seen_at >= 0;
   endfunction
 
   // Test-point word of run pattern w; the flush window keeps the last one
@@ -446,6 +571,9 @@ module seq_env
     retry_diag_seen = 1'b0;
     diag_env        = 1'b0;
     diag_take       = -1;
+    stream_pending  = 1'b0;
+    chain_injected  = 1'b0;
+    run_flushes     = 0;
   endtask
 
   always @(posedge clk) begin
@@ -454,20 +582,22 @@ module seq_env
     // The history is cleared through a reset, so a check after it never
     // reads an entry from a run before it
     if (!rst_n) begin
-      hist_intent[e_now%HIST] = 1'b0;
-      hist_pause[e_now%HIST]  = 1'b0;
-      hist_head[e_now%HIST]   = 1'b0;
-      hist_uwait[e_now%HIST]  = 1'b0;
-      hist_shift[e_now%HIST]  = 1'b0;
-      hist_sample[e_now%HIST] = 1'b0;
+      hist_intent[e_now%HIST]  = 1'b0;
+      hist_pause[e_now%HIST]   = 1'b0;
+      hist_head[e_now%HIST]    = 1'b0;
+      hist_uwait[e_now%HIST]   = 1'b0;
+      hist_unready[e_now%HIST] = 1'b0;
+      hist_shift[e_now%HIST]   = 1'b0;
+      hist_sample[e_now%HIST]  = 1'b0;
     end
     if (rst_n) begin
-      hist_intent[e_now%HIST] = to_isol.scan_en;
-      hist_pause[e_now%HIST]  = isol.pause;
-      hist_head[e_now%HIST]   = store.head_valid;
-      hist_uwait[e_now%HIST]  = to_store.unload_next.valid && !store.unload_ready;
-      hist_shift[e_now%HIST]  = to_occ.shift;
-      hist_sample[e_now%HIST] = to_decomp;
+      hist_intent[e_now%HIST]  = to_isol.scan_en;
+      hist_pause[e_now%HIST]   = isol.pause;
+      hist_head[e_now%HIST]    = store.head_valid;
+      hist_uwait[e_now%HIST]   = to_store.unload_next.valid && !store.unload_ready;
+      hist_unready[e_now%HIST] = !from_decomp.ready;
+      hist_shift[e_now%HIST]   = to_occ.shift;
+      hist_sample[e_now%HIST]  = to_decomp;
 
       // Guard requests as seen by the sequencer
       if ((guard.exit_run || isol.droop_abort) && exit_seen_at < 0 && ref_active
@@ -555,6 +685,8 @@ module seq_env
         commit_open = 1'b1;
       end
       if (to_prpg.step) begin
+        chain_injected = stream_pending;
+        stream_pending = 1'b0;
         // A decompressor step loads the chains from the stepped ring
         if (run_mfg) begin
           ring_index++;
@@ -584,6 +716,43 @@ module seq_env
         void'(expect_step.pop_front());
         void'(expect_hold.pop_front());
       end
+
+      // Stream steps: one cycle before the ring step that loads the slot's
+      // shift, on C channels, the last one marked
+      if (stream_pending && exit_seen_at < 0 && stop_seen_at < 0)
+        fail("stream step without a ring step after it");
+      stream_pending = 1'b0;
+      if (to_decomp_ctrl.stream_step) begin
+        int slots;
+        stream_pending = 1'b1;
+        if (run_mfg) fail("stream step in manufacturing mode");
+        else if (ring_id < 0 || rec_d[ring_id] == '0)
+          fail("stream step in a pseudo-random interval");
+        else begin
+          slots = int'(rec_d[ring_id]) * run_l;
+          if (to_decomp_ctrl.channels != rec_c[ring_id])
+            fail($sformatf("channels %0d, expected %0d", to_decomp_ctrl.channels, rec_c[ring_id]));
+          if (ring_index >= slots)
+            fail($sformatf("stream step for slot %0d of %0d", ring_index, slots));
+          if (to_decomp_ctrl.stream_last != (ring_index == slots - 1))
+            fail($sformatf(
+                 "stream_last %b at slot %0d of %0d", to_decomp_ctrl.stream_last, ring_index, slots
+                 ));
+        end
+      end
+      if (to_decomp_ctrl.stream_last && !to_decomp_ctrl.stream_step)
+        fail("stream_last without a stream step");
+
+      // Flush with every start, restart and exit
+      if (!run_mfg && to_decomp_ctrl.flush != (to_store.start || to_store.restart || to_store.stop))
+        fail("stream flush away from a start, restart or stop");
+      if (to_decomp_ctrl.flush) run_flushes++;
+      if (to_guard.stream_wait) begin
+        stream_waits++;
+        if (to_occ.shift) fail("shift strobe in a stream wait");
+        if (isol.pause) stream_wait_pauses++;
+      end
+      if (u_seq.decide_hold && u_seq.window_load && u_seq.stream_first) stream_reseed_pauses++;
 
       // Shadow loads
       if (to_xmask.commit) begin
@@ -687,9 +856,12 @@ module seq_env
               : to_unload.tag.pattern_first;
           exp_tag.pattern_last = (ref_w != seg_start) ? (uw % run_p == run_p - 1)
               : to_unload.tag.pattern_last;
+          if (ref_w < run_i * run_p && chain_injected != slot_deterministic(ref_w, ref_k))
+            fail($sformatf("shift w=%0d k=%0d injected %b", ref_w, ref_k, chain_injected));
+          if (chain_injected) det_shifts++;
           exp_tag.slot_first = (ref_k == 0);
-          exp_tag.slot_last = (ref_k == run_l - 1);
-          exp_tag.diag = diag_env && (ref_w > seg_start) && (ref_w <= seg_start + run_p);
+          exp_tag.slot_last  = (ref_k == run_l - 1);
+          exp_tag.diag       = diag_env && (ref_w > seg_start) && (ref_w <= seg_start + run_p);
           if (exp_tag.diag) diag_tags++;
           if (to_unload.tag != exp_tag)
             fail($sformatf("tag %p, expected %p (w=%0d k=%0d)", to_unload.tag, exp_tag, ref_w, ref_k
@@ -950,6 +1122,18 @@ module seq_env
     droop_abort_at     = -1;
   endtask
 
+  task automatic clear_topup();
+    for (int i = 0; i < 16; i++) begin
+      rec_d[i] = '0;
+      rec_c[i] = '0;
+    end
+  endtask
+
+  task automatic set_topup(input int interval, input int patterns, input int channels);
+    rec_d[interval] = TOPUP_D_W'(patterns);
+    rec_c[interval] = TOPUP_C_W'(channels);
+  endtask
+
   task automatic normal_run(input int i_count, input int p_count, input int l_len, input bit mfg,
                             input string name);
     int limit;
@@ -967,6 +1151,8 @@ module seq_env
     end else if (commits != reseeds || releases != reseeds || clears != 0) begin
       fail({name, ": shadow loads do not match"});
     end
+    if (run_flushes != 2 + restarts)
+      fail($sformatf("%s: %0d stream flushes, expected %0d", name, run_flushes, 2 + restarts));
     check_reset_values_idle();
   endtask
 
@@ -1067,27 +1253,38 @@ module seq_env
 
   // Test program
   initial begin
-    done               = 1'b0;
-    rst_n              = 1'b0;
-    cmd                = '0;
-    cfg_len            = '0;
-    fetch_min          = 0;
-    fetch_max          = 3;
-    pause_rate         = 0;
-    d_checked          = 0;
-    d_max              = 0;
-    ready_delay_max    = 0;
-    diag_tags          = 0;
-    hold_steps         = 0;
-    tp_commits         = 0;
-    tp_nonzero_commits = 0;
-    tp_exit_clears     = 0;
-    tp_train_exits     = 0;
-    tp_mfg             = '0;
-    force_safe         = '0;
+    done                 = 1'b0;
+    rst_n                = 1'b0;
+    cmd                  = '0;
+    cfg_len              = '0;
+    fetch_min            = 0;
+    fetch_max            = 3;
+    pause_rate           = 0;
+    d_checked            = 0;
+    d_max                = 0;
+    ready_delay_max      = 0;
+    stream_delay_min     = 0;
+    stream_delay_max     = 3;
+    stream_steps         = 0;
+    stream_flushes       = 0;
+    stream_waits         = 0;
+    stream_not_ready     = 0;
+    det_shifts           = 0;
+    stream_wait_pauses   = 0;
+    stream_reseed_pauses = 0;
+    diag_tags            = 0;
+    hold_steps           = 0;
+    tp_commits           = 0;
+    tp_nonzero_commits   = 0;
+    tp_exit_clears       = 0;
+    tp_train_exits       = 0;
+    tp_mfg               = '0;
+    force_safe           = '0;
     for (int i = 0; i < 16; i++) begin
       rec_toggle[i] = '0;
       rec_tp[i]     = '0;
+      rec_d[i]      = '0;
+      rec_c[i]      = '0;
       rec_cap[i]    = cap_cfg_t'(8'(i * 37 + 5));
       if (rec_cap[i].stagger == 3'd7) rec_cap[i].stagger = 3'd6;
       mfg_cap[i] = rec_cap[i];
@@ -1113,295 +1310,485 @@ module seq_env
     wait_idle(20000);
     if (!ref_done || flush_done_count != 1) fail("first run after reset incomplete");
 
-    // Short shapes
-    normal_run(3, 1, 1, 1'b0, "P=1 L=1");
-    normal_run(1, 1, 1, 1'b0, "I=1 P=1 L=1");
-    normal_run(2, 4, 1, 1'b0, "L=1");
-    normal_run(3, 1, 6, 1'b0, "P=1");
-    normal_run(1, 2, 200, 1'b0, "L=200");
+    if (TestCase inside {"", "base"}) begin
+      // Short shapes
+      normal_run(3, 1, 1, 1'b0, "P=1 L=1");
+      normal_run(1, 1, 1, 1'b0, "I=1 P=1 L=1");
+      normal_run(2, 4, 1, 1'b0, "L=1");
+      normal_run(3, 1, 6, 1'b0, "P=1");
+      normal_run(1, 2, 200, 1'b0, "L=200");
 
-    // Record waits
-    fetch_min    = 20;
-    fetch_max    = 90;
-    record_waits = 0;
-    normal_run(4, 2, 3, 1'b0, "record wait");
-    if (record_waits == 0) fail("record wait never seen");
-    fetch_min  = 0;
-    fetch_max  = 3;
+      // Record waits
+      fetch_min    = 20;
+      fetch_max    = 90;
+      record_waits = 0;
+      normal_run(4, 2, 3, 1'b0, "record wait");
+      if (record_waits == 0) fail("record wait never seen");
+      fetch_min  = 0;
+      fetch_max  = 3;
 
-    // Droop pauses, including interval boundaries
-    pause_rate = 300;
-    normal_run(4, 3, 4, 1'b0, "droop");
-    normal_run(6, 1, 2, 1'b0, "droop boundary");
-    fetch_min = 5;
-    fetch_max = 40;
-    normal_run(3, 2, 7, 1'b0, "droop record wait");
-    fetch_min  = 0;
-    fetch_max  = 3;
-    pause_rate = 0;
+      // Droop pauses, including interval boundaries
+      pause_rate = 300;
+      normal_run(4, 3, 4, 1'b0, "droop");
+      normal_run(6, 1, 2, 1'b0, "droop boundary");
+      fetch_min = 5;
+      fetch_max = 40;
+      normal_run(3, 2, 7, 1'b0, "droop record wait");
+      fetch_min  = 0;
+      fetch_max  = 3;
+      pause_rate = 0;
 
-    // Random shapes
-    for (int n = 0; n < 6; n++) begin
-      pause_rate = ($urandom % 2) * 200;
-      fetch_max  = 1 + ($urandom % 30);
-      normal_run(1 + $urandom % 4, 1 + $urandom % 4, 1 + $urandom % 9, 1'b0, "random");
-    end
-    pause_rate = 0;
-    fetch_max  = 3;
-
-    // Capture window for every legal setting in both modes
-    for (int m = 0; m < 2; m++) begin
-      for (int base = 0; base < 256; base += 16) begin
-        for (int i = 0; i < 16; i++) begin
-          cap_cfg_t c;
-          c = cap_cfg_t'(8'(base + i));
-          if (c.stagger == 3'd7) c.stagger = 3'd0;
-          rec_cap[i] = c;
-          mfg_cap[i] = c;
-        end
-        normal_run(16, 1, 1, m[0], "capture sweep");
+      // Random shapes
+      for (int n = 0; n < 6; n++) begin
+        pause_rate = ($urandom % 2) * 200;
+        fetch_max  = 1 + ($urandom % 30);
+        normal_run(1 + $urandom % 4, 1 + $urandom % 4, 1 + $urandom % 9, 1'b0, "random");
       end
-    end
-    $display("K=%0d: %0d capture windows measured at the spec distance, largest %0d", K, d_checked,
-             d_max);
-    if (d_max > 20) fail("capture window above 20");
+      pause_rate = 0;
+      fetch_max  = 3;
 
-    // Retry of a middle interval and of the last interval
-    for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'(i * 37 + 5) & 8'h7F);
-    clear_scenario();
-    retry_on_interval = 1;
-    normal_run(3, 2, 4, 1'b0, "retry middle");
-    if (restarts != 1 || retry_starts != 1) fail("retry middle: no restart");
-    clear_scenario();
-    retry_on_interval = 2;
-    normal_run(3, 2, 3, 1'b0, "retry last");
-    if (restarts != 1) fail("retry last: no restart");
-    clear_scenario();
-    retry_on_interval = 0;
-    pause_rate        = 300;
-    normal_run(2, 1, 1, 1'b0, "retry P=1 L=1 droop");
-    if (restarts != 1) fail("retry P=1: no restart");
-    pause_rate = 0;
+      // Capture window for every legal setting in both modes
+      for (int m = 0; m < 2; m++) begin
+        for (int base = 0; base < 256; base += 16) begin
+          for (int i = 0; i < 16; i++) begin
+            cap_cfg_t c;
+            c = cap_cfg_t'(8'(base + i));
+            if (c.stagger == 3'd7) c.stagger = 3'd0;
+            rec_cap[i] = c;
+            mfg_cap[i] = c;
+          end
+          normal_run(16, 1, 1, m[0], "capture sweep");
+        end
+      end
+      $display("K=%0d: %0d capture windows measured at the spec distance, largest %0d", K,
+               d_checked, d_max);
+      if (d_max > 20) fail("capture window above 20");
 
-    // Stop after a failed interval
-    clear_scenario();
-    set_run(4, 2, 5, 1'b0);
-    @(posedge clk);
-    reset_reference();
-    stop_at = cyc + 200;
-    start_run();
-    wait_idle(20000);
-    if (ref_done || flush_done_count != 0) fail("stop ran to the flush");
-    if (stop_seen_at < 0) fail("stop not raised");
-
-    // Exit in each phase of the run
-    for (int n = 0; n < 12; n++) begin
-      int at;
+      // Retry of a middle interval and of the last interval
+      for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'(i * 37 + 5) & 8'h7F);
       clear_scenario();
-      set_run(3, 2, 6, 1'b0);
-      @(posedge clk);
-      reset_reference();
-      at               = cyc + 2 + (n < 3 ? n * 3 : 10 + $urandom % 200);
-      exit_at_cycle    = at;
-      qch_timeout_mode = (n == 1);
-      if (n == 2) fetch_min = 200;
-      start_run();
-      wait_idle(5000);
-      fetch_min = 0;
-      if (exit_seen_at < 0) fail($sformatf("exit %0d not seen", n));
-    end
-
-    // Abort between the launch and capture pulses of a train
-    tp_exit_clears = 0;
-    for (int n = 0; n < 6; n++) begin
+      retry_on_interval = 1;
+      normal_run(3, 2, 4, 1'b0, "retry middle");
+      if (restarts != 1 || retry_starts != 1) fail("retry middle: no restart");
       clear_scenario();
-      for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'h3F);
-      set_run(2, 2, 3, 1'b0);
-      @(posedge clk);
-      reset_reference();
-      capture_exit_delay = 1 + n;
-      start_run();
-      wait_idle(5000);
-      capture_exit_delay = -1;
-      if (exit_seen_at < 0) fail("abort in a capture train not seen");
-      else if (capture_seen_at < 0 || exit_seen_at > capture_seen_at + 8)
-        fail("abort not inside the capture train");
-    end
-    if (tp_exit_clears != 6)
-      fail($sformatf("%0d of 6 train aborts cleared a word", tp_exit_clears));
-
-    // Abort at every cycle from a capture strobe to past the train's end,
-    // so that one meets the cycle in which the train ends by itself
-    for (int n = 0; n < 40; n++) begin
+      retry_on_interval = 2;
+      normal_run(3, 2, 3, 1'b0, "retry last");
+      if (restarts != 1) fail("retry last: no restart");
       clear_scenario();
-      for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'((n % 2 == 0) ? 8'h3F : 8'h1B);
-      set_run(2, 2, 3, 1'b0);
-      @(posedge clk);
-      reset_reference();
-      capture_exit_delay = n / 2;
-      start_run();
-      wait_idle(5000);
-      capture_exit_delay = -1;
-      if (exit_seen_at < 0) fail("abort after a capture strobe not seen");
-    end
+      retry_on_interval = 0;
+      pause_rate        = 300;
+      normal_run(2, 1, 1, 1'b0, "retry P=1 L=1 droop");
+      if (restarts != 1) fail("retry P=1: no restart");
+      pause_rate = 0;
 
-    // Cancel before entry, and an isol deny
-    clear_scenario();
-    entry_delay   = 30;
-    exit_at_cycle = cyc + 6;
-    reset_reference();
-    start_run();
-    repeat (10) @(posedge clk);
-    if (!to_isol.cancel) fail("no cancel before entry_done");
-    wait_idle(200);
-    clear_scenario();
-    entry_delay      = 30;
-    exit_at_cycle    = cyc + 6;
-    qch_timeout_mode = 1'b1;
-    reset_reference();
-    start_run();
-    repeat (10) @(posedge clk);
-    if (!to_isol.exit || to_isol.cancel) fail("no exit on a Q-channel timeout");
-    wait_idle(200);
-    clear_scenario();
-    entry_deny = 1'b1;
-    reset_reference();
-    start_run();
-    wait_idle(200);
-    clear_scenario();
-
-    // Manufacturing mode: warm-up, injection and the slot grid
-    for (int i = 0; i < 16; i++) begin
-      mfg_cap[i] = cap_cfg_t'(8'($urandom));
-      if (mfg_cap[i].stagger == 3'd7) mfg_cap[i].stagger = 3'd5;
-      rec_toggle[i] = 3'($urandom);
-    end
-    clear_scenario();
-    normal_run(2, 3, 5, 1'b1, "mfg");
-    normal_run(1, 1, 1, 1'b1, "mfg I=1 P=1 L=1");
-    normal_run(3, 2, 1, 1'b1, "mfg L=1");
-    pause_rate = 300;
-    normal_run(2, 2, 9, 1'b1, "mfg droop model quiet");
-    pause_rate = 0;
-
-    // Droop warning in manufacturing mode takes the exit without the guard
-    for (int n = 0; n < 3; n++) begin
+      // Stop after a failed interval
       clear_scenario();
-      set_run(2, 2, 6, 1'b1);
+      set_run(4, 2, 5, 1'b0);
       @(posedge clk);
       reset_reference();
-      droop_abort_at = cyc + 20 + n * 40;
-      start_run();
-      wait_idle(5000);
-      if (exit_seen_at < 0) fail("manufacturing droop abort not seen");
-      if (ref_done) fail("manufacturing droop abort ran to the flush");
-    end
-    clear_scenario();
-
-    // Overrides staged late hold the window's first slot
-    ready_delay_max = 60;
-    ready_waits     = 0;
-    normal_run(3, 3, 4, 1'b0, "unload_ready wait");
-    normal_run(2, 2, 1, 1'b0, "unload_ready wait L=1");
-    pause_rate = 200;
-    fetch_max  = 40;
-    normal_run(3, 2, 5, 1'b0, "unload_ready wait droop");
-    pause_rate = 0;
-    fetch_max  = 3;
-    if (ready_waits == 0) fail("unload_ready wait never seen");
-    ready_delay_max = 0;
-
-    // Low-toggle selection through retries and droop pauses
-    // The shares come from the shared random stream, so an interval of these
-    // runs with share 0 gets a non-zero one and the runs always hold groups.
-    for (int i = 0; i < 3; i++) begin
-      if (rec_toggle[i] == '0) rec_toggle[i] = 3'(1 + $urandom % 7);
-    end
-    hold_steps = 0;
-    normal_run(3, 4, 6, 1'b0, "low toggle");
-    pause_rate = 200;
-    normal_run(2, 5, 3, 1'b0, "low toggle droop");
-    pause_rate = 0;
-    clear_scenario();
-    retry_on_interval = 1;
-    normal_run(3, 3, 5, 1'b0, "low toggle retry");
-    if (restarts != 1) fail("low toggle retry: no restart");
-    if (hold_steps == 0) fail("no held step seen");
-
-    // Diagnostic re-run of a middle and of the last interval
-    clear_scenario();
-    diag_tags         = 0;
-    retry_on_interval = 1;
-    retry_diag_mode   = 1'b1;
-    ready_delay_max   = 20;
-    normal_run(3, 3, 4, 1'b0, "diag re-run");
-    if (restarts != 1) fail("diag re-run: no restart");
-    if (diag_tags != 3 * 4) fail($sformatf("diag re-run: %0d diag tags", diag_tags));
-    clear_scenario();
-    diag_tags         = 0;
-    retry_on_interval = 2;
-    retry_diag_mode   = 1'b1;
-    normal_run(3, 2, 3, 1'b0, "diag re-run last");
-    if (diag_tags != 2 * 3) fail($sformatf("diag re-run last: %0d diag tags", diag_tags));
-    clear_scenario();
-    ready_delay_max = 0;
-    for (int i = 0; i < 16; i++) rec_toggle[i] = '0;
-
-    // Reset in mid-run, then a start in the first cycle after it
-    for (int n = 0; n < 4; n++) begin
-      set_run(3, 2, 5, 1'b0);
-      reset_reference();
-      start_run();
-      repeat (20 + $urandom % 400) @(posedge clk);
-      rst_n <= 1'b0;
-      @(posedge clk);
-      #1;
-      check_reset_values();
-      @(posedge clk);
-      rst_n <= 1'b1;
-      reset_reference();
+      stop_at = cyc + 200;
       start_run();
       wait_idle(20000);
-      if (!ref_done) fail("run after a mid-run reset incomplete");
-    end
+      if (ref_done || flush_done_count != 0) fail("stop ran to the flush");
+      if (stop_seen_at < 0) fail("stop not raised");
 
-    // Safe state forced in a window and inside a capture train
-    for (int n = 0; n < 6; n++) begin
+      // Exit in each phase of the run
+      for (int n = 0; n < 12; n++) begin
+        int at;
+        clear_scenario();
+        set_run(3, 2, 6, 1'b0);
+        @(posedge clk);
+        reset_reference();
+        at               = cyc + 2 + (n < 3 ? n * 3 : 10 + $urandom % 200);
+        exit_at_cycle    = at;
+        qch_timeout_mode = (n == 1);
+        if (n == 2) fetch_min = 200;
+        start_run();
+        wait_idle(5000);
+        fetch_min = 0;
+        if (exit_seen_at < 0) fail($sformatf("exit %0d not seen", n));
+      end
+
+      // Abort between the launch and capture pulses of a train
+      tp_exit_clears = 0;
+      for (int n = 0; n < 6; n++) begin
+        clear_scenario();
+        for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'(8'h3F);
+        set_run(2, 2, 3, 1'b0);
+        @(posedge clk);
+        reset_reference();
+        capture_exit_delay = 1 + n;
+        start_run();
+        wait_idle(5000);
+        capture_exit_delay = -1;
+        if (exit_seen_at < 0) fail("abort in a capture train not seen");
+        else if (capture_seen_at < 0 || exit_seen_at > capture_seen_at + 8)
+          fail("abort not inside the capture train");
+      end
+      if (tp_exit_clears != 6)
+        fail($sformatf("%0d of 6 train aborts cleared a word", tp_exit_clears));
+
+      // Abort at every cycle from a capture strobe to past the train's end,
+      // so that one meets the cycle in which the train ends by itself
+      for (int n = 0; n < 40; n++) begin
+        clear_scenario();
+        for (int i = 0; i < 16; i++) rec_cap[i] = cap_cfg_t'((n % 2 == 0) ? 8'h3F : 8'h1B);
+        set_run(2, 2, 3, 1'b0);
+        @(posedge clk);
+        reset_reference();
+        capture_exit_delay = n / 2;
+        start_run();
+        wait_idle(5000);
+        capture_exit_delay = -1;
+        if (exit_seen_at < 0) fail("abort after a capture strobe not seen");
+      end
+
+      // Cancel before entry, and an isol deny
       clear_scenario();
-      set_run(3, 2, 4, 1'b0);
-      @(posedge clk);
+      entry_delay   = 30;
+      exit_at_cycle = cyc + 6;
       reset_reference();
       start_run();
-      if (n < 2) begin
-        repeat (80 + $urandom % 200) @(posedge clk);
-      end else begin
-        repeat (60) @(posedge clk);
-        while (!to_occ.capture) @(posedge clk);
-        repeat (K + n - 1) @(posedge clk);
-      end
-      force_safe.force_safe   <= 1'b1;
-      force_safe.hold_quiesce <= 1'b1;
-      repeat (40) @(posedge clk);
-      if (tp_en != '0) fail("tp_en not zero in the safe state");
-      rst_n <= 1'b0;
-      @(posedge clk);
-      force_safe <= '0;
-      @(posedge clk);
-      rst_n <= 1'b1;
+      repeat (10) @(posedge clk);
+      if (!to_isol.cancel) fail("no cancel before entry_done");
+      wait_idle(200);
+      clear_scenario();
+      entry_delay      = 30;
+      exit_at_cycle    = cyc + 6;
+      qch_timeout_mode = 1'b1;
       reset_reference();
+      start_run();
+      repeat (10) @(posedge clk);
+      if (!to_isol.exit || to_isol.cancel) fail("no exit on a Q-channel timeout");
+      wait_idle(200);
+      clear_scenario();
+      entry_deny = 1'b1;
+      reset_reference();
+      start_run();
+      wait_idle(200);
+      clear_scenario();
+
+      // Manufacturing mode: warm-up, injection and the slot grid
+      for (int i = 0; i < 16; i++) begin
+        mfg_cap[i] = cap_cfg_t'(8'($urandom));
+        if (mfg_cap[i].stagger == 3'd7) mfg_cap[i].stagger = 3'd5;
+        rec_toggle[i] = 3'($urandom);
+      end
+      clear_scenario();
+      normal_run(2, 3, 5, 1'b1, "mfg");
+      normal_run(1, 1, 1, 1'b1, "mfg I=1 P=1 L=1");
+      normal_run(3, 2, 1, 1'b1, "mfg L=1");
+      pause_rate = 300;
+      normal_run(2, 2, 9, 1'b1, "mfg droop model quiet");
+      pause_rate = 0;
+
+      // Droop warning in manufacturing mode takes the exit without the guard
+      for (int n = 0; n < 3; n++) begin
+        clear_scenario();
+        set_run(2, 2, 6, 1'b1);
+        @(posedge clk);
+        reset_reference();
+        droop_abort_at = cyc + 20 + n * 40;
+        start_run();
+        wait_idle(5000);
+        if (exit_seen_at < 0) fail("manufacturing droop abort not seen");
+        if (ref_done) fail("manufacturing droop abort ran to the flush");
+      end
+      clear_scenario();
+
+      // Overrides staged late hold the window's first slot
+      ready_delay_max = 60;
+      ready_waits     = 0;
+      normal_run(3, 3, 4, 1'b0, "unload_ready wait");
+      normal_run(2, 2, 1, 1'b0, "unload_ready wait L=1");
+      pause_rate = 200;
+      fetch_max  = 40;
+      normal_run(3, 2, 5, 1'b0, "unload_ready wait droop");
+      pause_rate = 0;
+      fetch_max  = 3;
+      if (ready_waits == 0) fail("unload_ready wait never seen");
+      ready_delay_max = 0;
+
+      // Low-toggle selection through retries and droop pauses
+      // The shares come from the shared random stream, so an interval of these
+      // runs with share 0 gets a non-zero one and the runs always hold groups.
+      for (int i = 0; i < 3; i++) begin
+        if (rec_toggle[i] == '0) rec_toggle[i] = 3'(1 + $urandom % 7);
+      end
+      hold_steps = 0;
+      normal_run(3, 4, 6, 1'b0, "low toggle");
+      pause_rate = 200;
+      normal_run(2, 5, 3, 1'b0, "low toggle droop");
+      pause_rate = 0;
+      clear_scenario();
+      retry_on_interval = 1;
+      normal_run(3, 3, 5, 1'b0, "low toggle retry");
+      if (restarts != 1) fail("low toggle retry: no restart");
+      if (hold_steps == 0) fail("no held step seen");
+
+      // Diagnostic re-run of a middle and of the last interval
+      clear_scenario();
+      diag_tags         = 0;
+      retry_on_interval = 1;
+      retry_diag_mode   = 1'b1;
+      ready_delay_max   = 20;
+      normal_run(3, 3, 4, 1'b0, "diag re-run");
+      if (restarts != 1) fail("diag re-run: no restart");
+      if (diag_tags != 3 * 4) fail($sformatf("diag re-run: %0d diag tags", diag_tags));
+      clear_scenario();
+      diag_tags         = 0;
+      retry_on_interval = 2;
+      retry_diag_mode   = 1'b1;
+      normal_run(3, 2, 3, 1'b0, "diag re-run last");
+      if (diag_tags != 2 * 3) fail($sformatf("diag re-run last: %0d diag tags", diag_tags));
+      clear_scenario();
+      ready_delay_max = 0;
+      for (int i = 0; i < 16; i++) rec_toggle[i] = '0;
+
+      // Reset in mid-run, then a start in the first cycle after it
+      for (int n = 0; n < 4; n++) begin
+        set_run(3, 2, 5, 1'b0);
+        reset_reference();
+        start_run();
+        repeat (20 + $urandom % 400) @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        #1;
+        check_reset_values();
+        @(posedge clk);
+        rst_n <= 1'b1;
+        reset_reference();
+        start_run();
+        wait_idle(20000);
+        if (!ref_done) fail("run after a mid-run reset incomplete");
+      end
+
+      // Safe state forced in a window and inside a capture train
+      for (int n = 0; n < 6; n++) begin
+        clear_scenario();
+        set_run(3, 2, 4, 1'b0);
+        @(posedge clk);
+        reset_reference();
+        start_run();
+        if (n < 2) begin
+          repeat (80 + $urandom % 200) @(posedge clk);
+        end else begin
+          repeat (60) @(posedge clk);
+          while (!to_occ.capture) @(posedge clk);
+          repeat (K + n - 1) @(posedge clk);
+        end
+        force_safe.force_safe   <= 1'b1;
+        force_safe.hold_quiesce <= 1'b1;
+        repeat (40) @(posedge clk);
+        if (tp_en != '0) fail("tp_en not zero in the safe state");
+        rst_n <= 1'b0;
+        @(posedge clk);
+        force_safe <= '0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        reset_reference();
+      end
+
+      // A retry order in manufacturing mode is dropped
+      clear_scenario();
+      retry_on_interval = 0;
+      normal_run(2, 2, 4, 1'b1, "mfg retry order dropped");
+      if (!retry_done) fail("mfg retry order never given");
+      if (retry_starts != 0) fail("mfg retry order started a retry");
+      clear_scenario();
+
+      $display("K=%0d: %0d test-point commits, %0d with a nonzero word", K, tp_commits,
+               tp_nonzero_commits);
+      if (tp_nonzero_commits == 0) fail("no nonzero test-point word committed");
     end
 
-    // A retry order in manufacturing mode is dropped
-    clear_scenario();
-    retry_on_interval = 0;
-    normal_run(2, 2, 4, 1'b1, "mfg retry order dropped");
-    if (!retry_done) fail("mfg retry order never given");
-    if (retry_starts != 0) fail("mfg retry order started a retry");
-    clear_scenario();
+    // Deterministic top-up intervals: slot choice, channels and last mark
+    if (TestCase inside {"", "topup_shapes"}) begin
+      clear_scenario();
+      clear_topup();
+      det_shifts = 0;
+      set_topup(0, 1, 1);
+      set_topup(2, 4, 8);
+      normal_run(3, 4, 5, 1'b0, "topup D=1 and D=P");
+      clear_topup();
+      set_topup(0, 3, 2);
+      set_topup(1, 2, 4);
+      normal_run(2, 5, 3, 1'b0, "topup tail");
+      clear_topup();
+      set_topup(0, 1, 8);
+      set_topup(1, 1, 1);
+      normal_run(2, 1, 1, 1'b0, "topup single slot");
+      clear_topup();
+      set_topup(0, 3, 1);
+      set_topup(1, 3, 2);
+      set_topup(2, 3, 4);
+      normal_run(3, 3, 1, 1'b0, "topup L=1");
+      clear_topup();
+      set_topup(0, 2, 8);
+      normal_run(1, 2, 200, 1'b0, "topup L=200 C=8");
+      clear_topup();
+      set_topup(0, 1, 1);
+      normal_run(1, 3, 200, 1'b0, "topup L=200 C=1");
+      for (int n = 0; n < 6; n++) begin
+        int i_count, p_count;
+        i_count = 1 + $urandom % 4;
+        p_count = 1 + $urandom % 5;
+        clear_topup();
+        for (int i = 0; i < i_count; i++) begin
+          if ($urandom % 4 != 0) set_topup(i, 1 + $urandom % p_count, 1 << ($urandom % 4));
+        end
+        fetch_max = 1 + $urandom % 30;
+        normal_run(i_count, p_count, 1 + $urandom % 12, 1'b0, "topup random");
+      end
+      fetch_max = 3;
+      if (det_shifts == 0) fail("no deterministic shift seen");
+      clear_topup();
+    end
 
-    $display("K=%0d: %0d test-point commits, %0d with a nonzero word", K, tp_commits,
-             tp_nonzero_commits);
-    if (tp_nonzero_commits == 0) fail("no nonzero test-point word committed");
+    // A slow stream source makes deterministic slots wait
+    if (TestCase inside {"", "topup_wait"}) begin
+      clear_scenario();
+      clear_topup();
+      stream_waits     = 0;
+      stream_delay_min = 20;
+      stream_delay_max = 90;
+      set_topup(0, 2, 8);
+      set_topup(1, 3, 1);
+      set_topup(2, 3, 4);
+      normal_run(3, 3, 6, 1'b0, "topup slow source");
+      set_topup(0, 2, 8);
+      normal_run(1, 2, 40, 1'b0, "topup slow source long window");
+      stream_delay_min = 0;
+      stream_delay_max = 250;
+      fetch_min        = 5;
+      fetch_max        = 60;
+      ready_delay_max  = 30;
+      for (int n = 0; n < 4; n++) begin
+        clear_topup();
+        for (int i = 0; i < 4; i++) set_topup(i, 1 + $urandom % 3, 1 << ($urandom % 4));
+        normal_run(4, 3, 1 + $urandom % 9, 1'b0, "topup slow source random");
+      end
+      fetch_min        = 0;
+      fetch_max        = 3;
+      ready_delay_max  = 0;
+      stream_delay_min = 0;
+      stream_delay_max = 3;
+      if (stream_waits == 0) fail("no stream wait seen");
+      clear_topup();
+    end
+
+    // Retry and re-run of top-up intervals, with waits
+    if (TestCase inside {"", "topup_retry"}) begin
+      clear_topup();
+      set_topup(0, 2, 2);
+      set_topup(1, 3, 8);
+      set_topup(2, 1, 1);
+      for (int n = 0; n < 6; n++) begin
+        clear_scenario();
+        retry_on_interval = n % 3;
+        retry_diag_mode   = (n >= 3);
+        stream_delay_max  = (n % 2 == 0) ? 3 : 80;
+        ready_delay_max   = retry_diag_mode ? 20 : 0;
+        normal_run(3, 3, 4, 1'b0, "topup retry");
+        if (restarts != 1 || retry_starts != 1) fail("topup retry: no restart");
+      end
+      clear_scenario();
+      stream_delay_max = 3;
+      ready_delay_max  = 0;
+      clear_topup();
+    end
+
+    // Droop pauses at waiting slots and at the reseed of top-up intervals
+    if (TestCase inside {"", "topup_droop"}) begin
+      clear_scenario();
+      stream_wait_pauses   = 0;
+      stream_reseed_pauses = 0;
+      pause_rate           = 400;
+      for (int n = 0; n < 8; n++) begin
+        clear_topup();
+        for (int i = 0; i < 4; i++) set_topup(i, 1 + $urandom % 2, 1 << ($urandom % 4));
+        stream_delay_min = 10;
+        stream_delay_max = 120;
+        normal_run(4, 2, 1 + $urandom % 6, 1'b0, "topup droop");
+      end
+      clear_scenario();
+      retry_on_interval = 1;
+      normal_run(3, 2, 3, 1'b0, "topup droop retry");
+      pause_rate       = 0;
+      stream_delay_min = 0;
+      stream_delay_max = 3;
+      $display("K=%0d: %0d droop pauses in stream waits, %0d at top-up reseeds", K,
+               stream_wait_pauses, stream_reseed_pauses);
+      if (stream_wait_pauses == 0) fail("no droop pause during a stream wait");
+      if (stream_reseed_pauses == 0) fail("no droop pause at a top-up reseed");
+      clear_scenario();
+      clear_topup();
+    end
+
+    // Flush at start, stop and exit in every phase, and a reset mid-stream
+    if (TestCase inside {"", "topup_flush"}) begin
+      clear_topup();
+      set_topup(0, 2, 4);
+      set_topup(1, 2, 1);
+      set_topup(2, 1, 8);
+      for (int n = 0; n < 12; n++) begin
+        clear_scenario();
+        set_run(3, 2, 6, 1'b0);
+        stream_delay_max = (n % 2 == 0) ? 3 : 60;
+        @(posedge clk);
+        reset_reference();
+        exit_at_cycle = cyc + 2 + (n < 3 ? n * 3 : 10 + $urandom % 200);
+        start_run();
+        wait_idle(8000);
+        if (exit_seen_at < 0) fail($sformatf("topup exit %0d not seen", n));
+        if (run_flushes != 2) fail($sformatf("topup exit %0d: %0d flushes", n, run_flushes));
+      end
+      clear_scenario();
+      set_run(3, 2, 5, 1'b0);
+      @(posedge clk);
+      reset_reference();
+      stop_at = cyc + 150;
+      start_run();
+      wait_idle(8000);
+      if (stop_seen_at < 0) fail("topup stop not raised");
+      if (run_flushes != 2) fail($sformatf("topup stop: %0d flushes", run_flushes));
+      for (int n = 0; n < 3; n++) begin
+        clear_scenario();
+        set_run(3, 2, 5, 1'b0);
+        reset_reference();
+        start_run();
+        repeat (20 + $urandom % 300) @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        #1;
+        if (to_decomp_ctrl != '0) fail("decompressor control not at reset values");
+        @(posedge clk);
+        rst_n <= 1'b1;
+        reset_reference();
+        start_run();
+        wait_idle(20000);
+        if (!ref_done) fail("topup run after a mid-run reset incomplete");
+      end
+      stream_delay_max = 3;
+      clear_scenario();
+      clear_topup();
+    end
+
+    // Manufacturing mode ignores the top-up fields
+    if (TestCase inside {"", "topup_mfg"}) begin
+      int steps_before;
+      clear_scenario();
+      for (int i = 0; i < 16; i++) set_topup(i, 1, 8);
+      steps_before = stream_steps;
+      normal_run(2, 3, 5, 1'b1, "topup fields in manufacturing mode");
+      normal_run(1, 1, 1, 1'b1, "topup fields in manufacturing mode, one slot");
+      if (stream_steps != steps_before) fail("stream steps in manufacturing mode");
+      clear_topup();
+    end
+
+    $display(
+        "K=%0d: %0d stream steps, %0d flushes, %0d stream wait cycles, %0d deterministic shifts",
+        K, stream_steps, stream_flushes, stream_waits, det_shifts);
     done = 1'b1;
   end
 

@@ -1,5 +1,9 @@
 // Sequencer unit test, one environment per scan-enable depth
-module tb_seq;
+// TestCase keeps one case of the program (base, topup_shapes, topup_wait,
+// topup_retry, topup_droop, topup_flush, topup_mfg), or every case when empty
+module tb_seq #(
+    parameter string TestCase = ""
+);
 
   bind uvl_seq uvl_cover_seq u_cover_seq (.*);
   bind uvl_occ uvl_cover_occ u_cover_occ (.*);
@@ -35,12 +39,18 @@ module tb_seq;
   end
 
   initial begin
+    if (!(TestCase inside {"", "base", "topup_shapes", "topup_wait", "topup_retry", "topup_droop",
+                           "topup_flush", "topup_mfg"})) begin
+      $display("FAIL: no case %s", TestCase);
+      $fatal(1);
+    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("tb_seq: seed %0d", seed);
   end
 
   seq_env #(
-      .PART_STAGES(1)
+      .PART_STAGES(1),
+      .TestCase   (TestCase)
   ) u_env_k2 (
       .clk   (clk),
       .clk_b (clk_b),
@@ -50,7 +60,8 @@ module tb_seq;
   );
 
   seq_env #(
-      .PART_STAGES(2)
+      .PART_STAGES(2),
+      .TestCase   (TestCase)
   ) u_env_k3 (
       .clk   (clk),
       .clk_b (clk_b),
@@ -62,7 +73,8 @@ module tb_seq;
   // Same program with the real clock controller in place of its model
   seq_env #(
       .PART_STAGES(1),
-      .REAL_OCC   (1'b1)
+      .REAL_OCC   (1'b1),
+      .TestCase   (TestCase)
   ) u_env_occ (
       .clk   (clk),
       .clk_b (clk_b),
