@@ -16,7 +16,7 @@ multiclock on
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D TP_TIMING -U SYNTHESIS uvl_table_pkg.sv uvl_pkg.sv uvl_clock_gate.sv uvl_sync.sv uvl_reset_sync.sv uvl_seq_window.sv uvl_seq_capture.sv uvl_seq_toggle.sv uvl_seq_slot.sv uvl_seq.sv uvl_occ.sv uvl_isol.sv uvl_tp_formal.sv --top uvl_tp_formal
+read_slang -D FORMAL -D TP_TIMING -U SYNTHESIS uvl_table_pkg.sv uvl_pkg.sv uvl_clock_gate.sv uvl_sync.sv uvl_reset_sync.sv uvl_seq_window.sv uvl_seq_capture.sv uvl_seq_toggle.sv uvl_seq_slot.sv uvl_seq_stream.sv uvl_seq.sv uvl_occ.sv uvl_isol.sv uvl_tp_formal.sv --top uvl_tp_formal
 read_verilog -formal -DFORMAL_WRAPPER=uvl_tp_formal uvl_formal_clocks.v
 prep -flatten -top uvl_formal_clocks
 
@@ -30,6 +30,7 @@ prep -flatten -top uvl_formal_clocks
 ../../rtl/uvl_seq_capture.sv
 ../../rtl/uvl_seq_toggle.sv
 ../../rtl/uvl_seq_slot.sv
+../../rtl/uvl_seq_stream.sv
 ../../rtl/uvl_seq.sv
 ../../rtl/uvl_occ.sv
 ../../rtl/uvl_isol.sv

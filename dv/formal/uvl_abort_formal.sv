@@ -10,6 +10,7 @@ module uvl_abort_formal
     input logic         [ TP_GROUPS-1:0] tp_word_free,
     input cmd_t                          cmd_free,
     input store_seq_t                    store_seq_record,
+    input decomp_seq_t                   decomp_seq_free,
     input record_head_t                  store_guard_record,
     input store_guard_t                  store_guard_status,
     input store_state_e                  store_guard_state,
@@ -81,7 +82,7 @@ module uvl_abort_formal
   // the log is clear, one command at a time
   seq_store_t                   seq_store_ctrl;
   seq_prpg_t                    seq_prpg_ctrl;
-  logic                         seq_decomp_sample;
+  seq_decomp_t                  seq_decomp_ctrl;
   seq_tester_t                  seq_compact_tester;
   seq_unload_t                  seq_unload_tag;
   seq_xmask_t                   seq_xmask_base;
@@ -135,13 +136,14 @@ module uvl_abort_formal
       .access_unit_cmd   (cmd_q),
       .access_unit_tp    (tp_word_q),
       .store_seq_record  (store_seq_record),
+      .decomp_seq_ready  (decomp_seq_free),
       .occ_seq_status    (occ_seq_status),
       .isol_seq_status   (isol_seq_status),
       .guard_seq_ctrl    (guard_seq_ctrl),
       .guard_isol_force  (guard_isol_force),
       .seq_store_ctrl    (seq_store_ctrl),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
-      .seq_decomp_sample (seq_decomp_sample),
+      .seq_decomp_ctrl   (seq_decomp_ctrl),
       .seq_compact_tester(seq_compact_tester),
       .seq_unload_tag    (seq_unload_tag),
       .seq_xmask_base    (seq_xmask_base),

@@ -5,22 +5,23 @@ module uvl_tp_formal
     parameter int unsigned NUM_QPORTS          = 1,
     parameter int unsigned SCAN_EN_PART_STAGES = 1
 ) (
-    input logic                        clk,
-    input logic                        clk_b,
-    input logic                        init,
-    input logic                        rst_release,
-    input logic                        rst_b_n,
-    input cfg_t                        cfg_free,
-    input logic       [ TP_GROUPS-1:0] tp_word_free,
-    input cmd_t                        cmd_free,
-    input store_seq_t                  store_free,
-    input guard_seq_t                  guard_free,
-    input logic                        force_safe_free,
-    input logic       [NUM_QPORTS-1:0] q_acceptn_free,
-    input logic       [NUM_QPORTS-1:0] q_deny_free,
-    input logic       [NUM_QPORTS-1:0] q_active_free,
-    input logic                        rh_ack_free,
-    input logic                        droop_warn_free
+    input logic                         clk,
+    input logic                         clk_b,
+    input logic                         init,
+    input logic                         rst_release,
+    input logic                         rst_b_n,
+    input cfg_t                         cfg_free,
+    input logic        [ TP_GROUPS-1:0] tp_word_free,
+    input cmd_t                         cmd_free,
+    input store_seq_t                   store_free,
+    input decomp_seq_t                  decomp_seq_free,
+    input guard_seq_t                   guard_free,
+    input logic                         force_safe_free,
+    input logic        [NUM_QPORTS-1:0] q_acceptn_free,
+    input logic        [NUM_QPORTS-1:0] q_deny_free,
+    input logic        [NUM_QPORTS-1:0] q_active_free,
+    input logic                         rh_ack_free,
+    input logic                         droop_warn_free
 );
 
   // Reset, released once in step with clk
@@ -98,7 +99,7 @@ module uvl_tp_formal
   // Units
   seq_store_t                   seq_store_ctrl;
   seq_prpg_t                    seq_prpg_ctrl;
-  logic                         seq_decomp_sample;
+  seq_decomp_t                  seq_decomp_ctrl;
   seq_tester_t                  seq_compact_tester;
   seq_unload_t                  seq_unload_tag;
   seq_xmask_t                   seq_xmask_base;
@@ -133,13 +134,14 @@ module uvl_tp_formal
       .access_unit_cmd   (cmd_q),
       .access_unit_tp    (tp_word_q),
       .store_seq_record  (store_q),
+      .decomp_seq_ready  (decomp_seq_free),
       .occ_seq_status    (occ_seq_status),
       .isol_seq_status   (isol_seq_status),
       .guard_seq_ctrl    (guard_q),
       .guard_isol_force  (guard_isol_q),
       .seq_store_ctrl    (seq_store_ctrl),
       .seq_prpg_ctrl     (seq_prpg_ctrl),
-      .seq_decomp_sample (seq_decomp_sample),
+      .seq_decomp_ctrl   (seq_decomp_ctrl),
       .seq_compact_tester(seq_compact_tester),
       .seq_unload_tag    (seq_unload_tag),
       .seq_xmask_base    (seq_xmask_base),
