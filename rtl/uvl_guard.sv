@@ -14,26 +14,28 @@ module uvl_guard
     input logic clk,
     input logic rst_n,
 
-    input cfg_t                         access_unit_cfg,
-    input cfg_len_t                     access_guard_cfg_inv,
-    input cmd_t                         access_unit_cmd,
-    input seq_guard_t                   seq_guard_events,
-    input seq_state_e                   seq_guard_state,
-    input status_t                      seq_access_status,
-    input seq_unload_t                  seq_unload_tag,
-    input seq_prpg_t                    seq_prpg_ctrl,
-    input record_head_t                 store_guard_record,
-    input store_guard_t                 store_guard_status,
-    input store_state_e                 store_guard_state,
-    input prpg_guard_t                  prpg_guard_parity,
-    input misr_guard_t                  misr_guard_sig,
-    input occ_guard_t                   occ_guard_events,
-    input occ_state_e                   occ_guard_state,
-    input isol_guard_t                  isol_guard_status,
-    input isol_state_e                  isol_guard_state,
-    input logic         [TP_GROUPS-1:0] access_unit_tp,
-    input logic         [TP_GROUPS-1:0] tp_en,
-    input logic                         tp_mode,
+    input cfg_t                          access_unit_cfg,
+    input cfg_len_t                      access_guard_cfg_inv,
+    input cmd_t                          access_unit_cmd,
+    input seq_guard_t                    seq_guard_events,
+    input seq_state_e                    seq_guard_state,
+    input status_t                       seq_access_status,
+    input seq_unload_t                   seq_unload_tag,
+    input seq_prpg_t                     seq_prpg_ctrl,
+    input record_head_t                  store_guard_record,
+    input store_guard_t                  store_guard_status,
+    input store_state_e                  store_guard_state,
+    input prpg_guard_t                   prpg_guard_parity,
+    input decomp_prpg_t                  decomp_prpg_inject,
+    input decomp_guard_t                 decomp_guard_stream,
+    input misr_guard_t                   misr_guard_sig,
+    input occ_guard_t                    occ_guard_events,
+    input occ_state_e                    occ_guard_state,
+    input isol_guard_t                   isol_guard_status,
+    input isol_state_e                   isol_guard_state,
+    input logic          [TP_GROUPS-1:0] access_unit_tp,
+    input logic          [TP_GROUPS-1:0] tp_en,
+    input logic                          tp_mode,
 
     output guard_seq_t  guard_seq_ctrl,
     output guard_diag_t guard_diag_ctrl,
@@ -97,6 +99,10 @@ module uvl_guard
   logic                     count_toggle_error_inv_q;
   logic                     count_train_error_q;
   logic                     count_train_error_inv_q;
+  logic                     count_stream_parity_error_q;
+  logic                     count_stream_parity_error_inv_q;
+  logic                     count_stream_length_error_q;
+  logic                     count_stream_length_error_inv_q;
   logic                     count_flush_seen_q;
   logic                     count_retry_wait_q;
   logic                     count_retry_pending_q;
@@ -217,37 +223,43 @@ module uvl_guard
   );
 
   uvl_guard_count u_count (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .access_unit_cfg         (access_unit_cfg),
-      .access_guard_cfg_inv    (access_guard_cfg_inv),
-      .seq_guard_events        (seq_guard_events),
-      .seq_prpg_ctrl           (seq_prpg_ctrl),
-      .store_guard_record      (store_guard_record),
-      .occ_guard_events        (occ_guard_events),
-      .log_run_start           (log_run_start),
-      .log_in_run              (log_in_run),
-      .log_run_end             (log_run_end),
-      .log_exit_run_q          (log_exit_run_q),
-      .log_stop_q              (log_stop_q),
-      .log_retry_q             (log_retry_q),
-      .log_retry_interval_q    (log_retry_interval_q),
-      .compare_valid_q1        (compare_valid_q1),
-      .compare_interval_q1     (compare_interval_q1),
-      .count_error_q           (count_error_q),
-      .count_index_error_q     (count_index_error_q),
-      .count_config_error_q    (count_config_error_q),
-      .count_error_inv_q       (count_error_inv_q),
-      .count_index_error_inv_q (count_index_error_inv_q),
-      .count_config_error_inv_q(count_config_error_inv_q),
-      .count_toggle_error_q    (count_toggle_error_q),
-      .count_toggle_error_inv_q(count_toggle_error_inv_q),
-      .count_train_error_q     (count_train_error_q),
-      .count_train_error_inv_q (count_train_error_inv_q),
-      .count_flush_seen_q      (count_flush_seen_q),
-      .count_retry_wait_q      (count_retry_wait_q),
-      .count_retry_pending_q   (count_retry_pending_q),
-      .count_tp_commit_edge    (count_tp_commit_edge)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .access_unit_cfg                (access_unit_cfg),
+      .access_guard_cfg_inv           (access_guard_cfg_inv),
+      .seq_guard_events               (seq_guard_events),
+      .seq_prpg_ctrl                  (seq_prpg_ctrl),
+      .store_guard_record             (store_guard_record),
+      .occ_guard_events               (occ_guard_events),
+      .decomp_prpg_inject             (decomp_prpg_inject),
+      .decomp_guard_stream            (decomp_guard_stream),
+      .log_run_start                  (log_run_start),
+      .log_in_run                     (log_in_run),
+      .log_run_end                    (log_run_end),
+      .log_exit_run_q                 (log_exit_run_q),
+      .log_stop_q                     (log_stop_q),
+      .log_retry_q                    (log_retry_q),
+      .log_retry_interval_q           (log_retry_interval_q),
+      .compare_valid_q1               (compare_valid_q1),
+      .compare_interval_q1            (compare_interval_q1),
+      .count_error_q                  (count_error_q),
+      .count_index_error_q            (count_index_error_q),
+      .count_config_error_q           (count_config_error_q),
+      .count_error_inv_q              (count_error_inv_q),
+      .count_index_error_inv_q        (count_index_error_inv_q),
+      .count_config_error_inv_q       (count_config_error_inv_q),
+      .count_toggle_error_q           (count_toggle_error_q),
+      .count_toggle_error_inv_q       (count_toggle_error_inv_q),
+      .count_train_error_q            (count_train_error_q),
+      .count_train_error_inv_q        (count_train_error_inv_q),
+      .count_stream_parity_error_q    (count_stream_parity_error_q),
+      .count_stream_parity_error_inv_q(count_stream_parity_error_inv_q),
+      .count_stream_length_error_q    (count_stream_length_error_q),
+      .count_stream_length_error_inv_q(count_stream_length_error_inv_q),
+      .count_flush_seen_q             (count_flush_seen_q),
+      .count_retry_wait_q             (count_retry_wait_q),
+      .count_retry_pending_q          (count_retry_pending_q),
+      .count_tp_commit_edge           (count_tp_commit_edge)
   );
 
   // Causes from the checks
@@ -269,6 +281,8 @@ module uvl_guard
     check_cause[CAUSE_TEST_POINT]        = health_test_point_error_q;
     check_cause[CAUSE_RUN_STATUS]        = health_run_status_error_q;
     check_cause[CAUSE_RUN_RECORD]        = shadow_record_error_q | health_idle_error_q;
+    check_cause[CAUSE_STREAM_PARITY]     = count_stream_parity_error_q;
+    check_cause[CAUSE_STREAM_LENGTH]     = count_stream_length_error_q;
   end
 
   // Complemented copies, low for a cause
@@ -292,6 +306,8 @@ module uvl_guard
     check_cause_inv[CAUSE_TEST_POINT] = health_test_point_error_inv_q;
     check_cause_inv[CAUSE_RUN_STATUS] = health_run_status_error_inv_q;
     check_cause_inv[CAUSE_RUN_RECORD] = shadow_record_error_inv_q & health_idle_error_inv_q;
+    check_cause_inv[CAUSE_STREAM_PARITY] = count_stream_parity_error_inv_q;
+    check_cause_inv[CAUSE_STREAM_LENGTH] = count_stream_length_error_inv_q;
   end
 
   // Safe state

@@ -13,13 +13,15 @@ module uvl_guard_count
 
     // Shared bundles, only some fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t         access_unit_cfg,
-    input cfg_len_t     access_guard_cfg_inv,
-    input seq_guard_t   seq_guard_events,
-    input seq_prpg_t    seq_prpg_ctrl,
-    input record_head_t store_guard_record,
-    input occ_guard_t   occ_guard_events,
+    input cfg_t          access_unit_cfg,
+    input cfg_len_t      access_guard_cfg_inv,
+    input seq_guard_t    seq_guard_events,
+    input seq_prpg_t     seq_prpg_ctrl,
+    input record_head_t  store_guard_record,
+    input occ_guard_t    occ_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
+    input decomp_prpg_t  decomp_prpg_inject,
+    input decomp_guard_t decomp_guard_stream,
 
     // Run state from the log
     input logic                  log_run_start,
@@ -44,6 +46,10 @@ module uvl_guard_count
     output logic count_toggle_error_inv_q,
     output logic count_train_error_q,
     output logic count_train_error_inv_q,
+    output logic count_stream_parity_error_q,
+    output logic count_stream_parity_error_inv_q,
+    output logic count_stream_length_error_q,
+    output logic count_stream_length_error_inv_q,
     output logic count_flush_seen_q,
     output logic count_retry_wait_q,
     output logic count_retry_pending_q,
@@ -411,6 +417,119 @@ module uvl_guard_count
                               & (count_tp_retry_commit
                                  | (count_tp_first_q & (count_tp_window_q == '0)
                                     & (count_tp_interval_q < count_intervals_q)));
+
+  // Top-up copy of the committed record
+  // D, C and STREAM_LEN are taken with the record index at each commit, and a
+  // run starts pseudo-random.
+  logic [  TOPUP_D_W-1:0] count_det_patterns_q;
+  logic [  TOPUP_D_W-1:0] count_det_last_q;
+  logic [  TOPUP_C_W-1:0] count_channels_q;
+  logic [TOPUP_LEN_W-1:0] count_stream_len_q;
+  logic                   count_topup_q;
+  logic [SHIFT_LEN_W-1:0] count_shift_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_det_patterns_q <= '0;
+      count_det_last_q     <= '0;
+      count_channels_q     <= '0;
+      count_stream_len_q   <= '0;
+      count_topup_q        <= 1'b0;
+    end else if (log_run_start) begin
+      count_det_patterns_q <= '0;
+      count_det_last_q     <= '0;
+      count_channels_q     <= '0;
+      count_stream_len_q   <= '0;
+      count_topup_q        <= 1'b0;
+    end else if (seq_guard_events.load_commit) begin
+      count_det_patterns_q <= store_guard_record.topup.det_patterns;
+      count_det_last_q     <= store_guard_record.topup.det_patterns - 1'b1;
+      count_channels_q     <= store_guard_record.topup.channels;
+      count_stream_len_q   <= store_guard_record.topup.stream_len;
+      count_topup_q        <= store_guard_record.topup.det_patterns != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_shift_last_q <= '0;
+    end else begin
+      count_shift_last_q <= count_shift_len_q - 1'b1;
+    end
+  end
+
+  // Deterministic slots by our own count
+  // The slot that shifts next is pattern count_captures_q at shift
+  // count_shifts_q, or the next pattern's shift 0 once the window has had
+  // its L shifts. Take a slot decided at cycle t. Its ring step, which
+  // carries the injection for the slot after it, is in cycle t+5, and our
+  // shift count has taken its shift pulse from t+5 on. A window's first
+  // injection is the step after the reseed, in cycle t+2 of its first slot,
+  // and the commit has cleared our pattern count from t+3 on. The
+  // registered view below, read two cycles after an injection, therefore
+  // always shows the slot that the injection prepares. The shift strobes are
+  // one cycle behind our count's shift pulse, in cycle t+5, where the
+  // injection for that shift (t+1, or t+2 after a reseed) is registered and
+  // the next one (t+5) is not. At the strobe of the last shift of window D-1
+  // the stream's last word, injected at the latest in t+2, has been counted.
+  logic [PATTERN_COUNT_W-1:0] count_det_patterns;
+  logic [PATTERN_COUNT_W-1:0] count_det_last;
+  logic                       count_window_done;
+  logic                       count_slot_det;
+  logic                       count_next_det;
+  logic                       count_stream_next_det_q;
+  logic                       count_stream_shift_q;
+  logic                       count_stream_shift_det_q;
+  logic                       count_stream_end_q;
+
+  assign count_det_patterns = PATTERN_COUNT_W'(count_det_patterns_q);
+  assign count_det_last = PATTERN_COUNT_W'(count_det_last_q);
+  assign count_window_done = count_shifts_q == count_shift_len_q;
+  assign count_slot_det = count_topup_q & (count_captures_q < count_det_patterns);
+  assign count_next_det     = count_topup_q
+                            & (count_window_done ? (count_captures_q < count_det_last)
+                                                 : (count_captures_q < count_det_patterns));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_stream_next_det_q  <= 1'b0;
+      count_stream_shift_q     <= 1'b0;
+      count_stream_shift_det_q <= 1'b0;
+      count_stream_end_q       <= 1'b0;
+    end else begin
+      count_stream_next_det_q <= count_next_det;
+      count_stream_shift_q <= count_shift_pulse_q;
+      count_stream_shift_det_q <= count_checking & count_bist_q & count_shift_pulse_q
+                                & count_slot_det;
+      count_stream_end_q       <= count_checking & count_bist_q & count_shift_pulse_q
+                                & count_slot_det & (count_shifts_q == count_shift_last_q)
+                                & (count_captures_q == count_det_last);
+    end
+  end
+
+  uvl_guard_stream u_stream (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .decomp_prpg_inject       (decomp_prpg_inject),
+      .decomp_guard_stream      (decomp_guard_stream),
+      .count_bist_q             (count_bist_q),
+      .count_checking           (count_checking),
+      .count_load_commit_q      (count_load_commit_q),
+      .count_retry_start_q      (count_retry_start_q),
+      .count_channels_q         (count_channels_q),
+      .count_stream_len_q       (count_stream_len_q),
+      .count_stream_next_det_q  (count_stream_next_det_q),
+      .count_stream_shift_q     (count_stream_shift_q),
+      .count_stream_shift_det_q (count_stream_shift_det_q),
+      .count_stream_end_q       (count_stream_end_q),
+      .log_run_start            (log_run_start),
+      .log_in_run               (log_in_run),
+      .log_exit_run_q           (log_exit_run_q),
+      .stream_parity_error_q    (count_stream_parity_error_q),
+      .stream_parity_error_inv_q(count_stream_parity_error_inv_q),
+      .stream_length_error_q    (count_stream_length_error_q),
+      .stream_length_error_inv_q(count_stream_length_error_inv_q)
+  );
 
   // Low-toggle selection and capture trains
   uvl_guard_stimulus u_stimulus (

@@ -57,6 +57,12 @@ module uvl_guard_stimulus
   logic                            train_shift_q1;
   cap_cfg_t                        train_record_q1;
 
+  // A top-up interval holds no group, whatever its LOW_TOGGLE field says
+  logic     [         SHARE_W-1:0] toggle_share_record;
+
+  assign toggle_share_record = (store_guard_record.topup.det_patterns != '0)
+                             ? '0 : store_guard_record.low_toggle;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       toggle_step_q1         <= 1'b0;
@@ -75,7 +81,7 @@ module uvl_guard_stimulus
       toggle_hold_q1         <= seq_prpg_ctrl.hold_groups;
       toggle_window_start_q1 <= seq_guard_events.window_start;
       toggle_load_commit_q1  <= seq_guard_events.load_commit;
-      toggle_share_q1        <= store_guard_record.low_toggle;
+      toggle_share_q1        <= toggle_share_record;
       toggle_reseed_step_q1  <= toggle_load_commit_q1;
       train_start_q1         <= occ_guard_events.capture_start;
       train_pulse_a_q1       <= occ_guard_events.capture_pulse_a;

@@ -32,6 +32,7 @@ rtl/uvl_guard_timer.sv
 rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_stimulus.sv
+rtl/uvl_guard_stream.sv
 rtl/uvl_guard_count.sv
 rtl/uvl_guard_health.sv
 rtl/uvl_guard_clear.sv

@@ -8,6 +8,7 @@ module uvl_cover_guard
     /* verilator lint_off UNUSEDSIGNAL */
     input isol_guard_t               isol_guard_status,
     input log_t                      guard_access_log,
+    input seq_guard_t                seq_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      log_clear,
     input logic        [CAUSE_W-1:0] check_cause,
@@ -106,6 +107,26 @@ module uvl_cover_guard
   cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_RUN_STATUS]);
   c_cause_run_record :
   cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_RUN_RECORD]);
+
+  c_cause_stream_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_STREAM_PARITY]);
+  c_cause_stream_length :
+  cover property (@(posedge clk) disable iff (!rst_n) log_cause_new[CAUSE_STREAM_LENGTH]);
+
+  // Stream waits: one in a run, one that a progress timeout ends with no
+  // read outstanding, one that an OTP timeout ends, and a clear while a
+  // stream check holds its cause
+  c_stream_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) log_running_q && seq_guard_events.stream_wait);
+  c_stream_wait_progress_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_guard_events.stream_wait && log_cause_new[CAUSE_TIMEOUT_PROGRESS]);
+  c_stream_wait_otp_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_guard_events.stream_wait && log_cause_new[CAUSE_TIMEOUT_OTP]);
+  c_clear_with_stream_cause :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_clear && (check_cause[CAUSE_STREAM_PARITY] || check_cause[CAUSE_STREAM_LENGTH]));
 
   // A class that would read good without both forms of the run record, and a
   // clear while cause 21 holds

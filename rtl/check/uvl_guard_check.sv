@@ -37,6 +37,10 @@ module uvl_guard_check
     input logic                         count_toggle_error_inv_q,
     input logic                         count_train_error_q,
     input logic                         count_train_error_inv_q,
+    input logic                         count_stream_parity_error_q,
+    input logic                         count_stream_parity_error_inv_q,
+    input logic                         count_stream_length_error_q,
+    input logic                         count_stream_length_error_inv_q,
     input logic                         count_tp_commit_edge,
     input logic                         backstop_armed,
     input logic                         log_record_q,
@@ -551,6 +555,26 @@ module uvl_guard_check
   a_train_error_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_train_error_q |=> guard_access_log.cause[CAUSE_COUNT]);
+
+  // Top-up stream checks
+  // Causes 22 and 23 reach both check copies in the cycle of the error and
+  // the log one cycle later, with the error pair set one cycle after that.
+  a_stream_causes_in_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (check_cause[CAUSE_STREAM_PARITY] == count_stream_parity_error_q)
+      && (check_cause_inv[CAUSE_STREAM_PARITY] == count_stream_parity_error_inv_q)
+      && (check_cause[CAUSE_STREAM_LENGTH] == count_stream_length_error_q)
+      && (check_cause_inv[CAUSE_STREAM_LENGTH] == count_stream_length_error_inv_q));
+
+  a_stream_parity_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_stream_parity_error_q |=> guard_access_log.cause[CAUSE_STREAM_PARITY]
+      ##1 safe_err_p && !safe_err_n);
+
+  a_stream_length_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_stream_length_error_q |=> guard_access_log.cause[CAUSE_STREAM_LENGTH]
+      ##1 safe_err_p && !safe_err_n);
 
   // Safe state
   // After any START since rst_n it shows the run in STATUS until rst_n.

@@ -5,6 +5,7 @@ rtl/uvl_guard_timer.sv
 rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_health.sv
 rtl/uvl_guard_stimulus.sv
+rtl/uvl_guard_stream.sv
 rtl/uvl_guard_count.sv
 rtl/uvl_guard_clear.sv
 rtl/uvl_guard_rail.sv
@@ -14,6 +15,7 @@ rtl/uvl_guard_backstop.sv
 rtl/uvl_guard.sv
 rtl/check/uvl_guard_check.sv
 rtl/check/uvl_guard_stimulus_check.sv
+rtl/check/uvl_guard_stream_check.sv
 rtl/check/uvl_cover_guard.sv
 rtl/check/uvl_cover_health.sv
 rtl/check/uvl_cover_backstop.sv

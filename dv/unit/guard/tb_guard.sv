@@ -25,6 +25,7 @@ module tb_guard #(
   bind uvl_guard_stimulus uvl_cover_stimulus u_cover_stimulus (.*);
   bind uvl_guard uvl_guard_check u_guard_check (.*);
   bind uvl_guard_stimulus uvl_guard_stimulus_check u_guard_stimulus_check (.*);
+  bind uvl_guard_stream uvl_guard_stream_check u_guard_stream_check (.*);
 
   localparam int unsigned ClkHalfPeriod = 1562;
   localparam longint unsigned WatchdogCycles = 3_000_000;
@@ -68,38 +69,40 @@ module tb_guard #(
   endtask
 
   // Guard inputs
-  cfg_t                         cfg;
-  cfg_len_t                     cfg_inv;
-  cmd_t                         cmd;
-  seq_guard_t                   seq_events;
-  seq_state_e                   seq_state;
-  seq_unload_t                  unload;
-  seq_prpg_t                    prpg_ctrl;
-  record_head_t                 record;
-  store_guard_t                 store_status;
-  store_state_e                 store_state;
-  prpg_guard_t                  prpg_parity;
-  misr_guard_t                  misr_sig;
-  occ_guard_t                   occ_events;
-  occ_state_e                   occ_state;
-  isol_guard_t                  isol_status;
-  isol_state_e                  isol_state;
-  logic         [TP_GROUPS-1:0] tp_register;
-  logic         [TP_GROUPS-1:0] tp_port;
-  logic                         tp_mode;
+  cfg_t                          cfg;
+  cfg_len_t                      cfg_inv;
+  cmd_t                          cmd;
+  seq_guard_t                    seq_events;
+  seq_state_e                    seq_state;
+  seq_unload_t                   unload;
+  seq_prpg_t                     prpg_ctrl;
+  record_head_t                  record;
+  store_guard_t                  store_status;
+  store_state_e                  store_state;
+  prpg_guard_t                   prpg_parity;
+  decomp_prpg_t                  decomp_inject;
+  decomp_guard_t                 decomp_stream;
+  misr_guard_t                   misr_sig;
+  occ_guard_t                    occ_events;
+  occ_state_e                    occ_state;
+  isol_guard_t                   isol_status;
+  isol_state_e                   isol_state;
+  logic          [TP_GROUPS-1:0] tp_register;
+  logic          [TP_GROUPS-1:0] tp_port;
+  logic                          tp_mode;
 
   // Guard outputs
-  guard_seq_t                   guard_seq;
-  guard_diag_t                  guard_diag;
-  guard_isol_t                  guard_force;
-  log_t                         guard_log;
-  logic                         safe_err_p;
-  logic                         safe_err_n;
+  guard_seq_t                    guard_seq;
+  guard_diag_t                   guard_diag;
+  guard_isol_t                   guard_force;
+  log_t                          guard_log;
+  logic                          safe_err_p;
+  logic                          safe_err_n;
 
   // Test-point mode as the clock controller drives it: high exactly in TEST
   // and CAPTURE. A case can hold it at a level instead.
-  bit                           tp_mode_forced = 1'b0;
-  logic                         tp_mode_level = 1'b0;
+  bit                            tp_mode_forced = 1'b0;
+  logic                          tp_mode_level = 1'b0;
 
   assign tp_mode = tp_mode_forced ? tp_mode_level
                                   : (occ_state == OCC_TEST) || (occ_state == OCC_CAPTURE);
@@ -133,6 +136,8 @@ module tb_guard #(
       .store_guard_status  (store_status),
       .store_guard_state   (store_state),
       .prpg_guard_parity   (prpg_parity),
+      .decomp_prpg_inject  (decomp_inject),
+      .decomp_guard_stream (decomp_stream),
       .misr_guard_sig      (misr_sig),
       .occ_guard_events    (occ_events),
       .occ_guard_state     (occ_state),
@@ -373,6 +378,8 @@ module tb_guard #(
     occ_events.shift_pulse   = 1'b0;
     occ_events.capture_start = 1'b0;
     prpg_ctrl                = '0;
+    decomp_inject            = '0;
+    decomp_stream            = '0;
   endtask
 
   task automatic steps(input int unsigned count);
@@ -409,6 +416,8 @@ module tb_guard #(
     store_status   = '0;
     store_state    = STORE_IDLE;
     prpg_parity    = '0;
+    decomp_inject  = '0;
+    decomp_stream  = '0;
     misr_sig       = '0;
     occ_events     = '0;
     occ_state      = OCC_FUNCTIONAL;
@@ -502,26 +511,143 @@ module tb_guard #(
   endfunction
 
   // Run model
-  logic            [   MISR_W-1:0] signatures                      [NUM_INTERVALS_MAX];
-  logic            [   MISR_W-1:0] last_driven_signature;
-  int unsigned                     attempts                        [NUM_INTERVALS_MAX];
-  longint unsigned                 cause_cycle;
-  bit                              flush_enable;
-  bit                              abort_after_flush;
-  bit                              abort_before_retry_start = 1'b0;
-  int                              rerun_interval = -1;
-  bit                              abort_in_rerun = 1'b0;
-  bit                              abandoned_compare = 1'b0;
+  logic            [MISR_W-1:0] signatures                      [NUM_INTERVALS_MAX];
+  logic            [MISR_W-1:0] last_driven_signature;
+  int unsigned                  attempts                        [NUM_INTERVALS_MAX];
+  longint unsigned              cause_cycle;
+  bit                           flush_enable;
+  bit                           abort_after_flush;
+  bit                           abort_before_retry_start = 1'b0;
+  int                           rerun_interval = -1;
+  bit                           abort_in_rerun = 1'b0;
+  bit                           abandoned_compare = 1'b0;
+
+  // Top-up streams and the unpacker, as the interface specification words
+  // them: slot s = p*L + k of an attempt injects stream bits s*C to
+  // s*C+C-1 on channels 0 to C-1, each channel on ring bits 8c and 8c+4.
+  // A word is left after its last C bits or at the last deterministic slot,
+  // and its parity is the XOR of its 64 bits, whose left-over bits are 0.
+  // The slice of a shift is driven in the cycle before its shift pulse.
+  // Faults flip an injected bit, drop the last flag, give the record a
+  // length one word off, inject into a slot that is not deterministic, or
+  // leave a deterministic slot without its injection.
+  localparam int unsigned TopupWordsMax = 64;
+
+  typedef enum int {
+    TOPUP_CLEAN,
+    TOPUP_FLIP,
+    TOPUP_LAST_MISSING,
+    TOPUP_LEN_SHORT,
+    TOPUP_LEN_LONG,
+    TOPUP_OUTSIDE,
+    TOPUP_MISSING,
+    TOPUP_HOLD
+  } topup_fault_e;
+
+  bit                  topup_model = 1'b0;
+  int unsigned         topup_d                   [NUM_INTERVALS_MAX];
+  int unsigned         topup_c                   [NUM_INTERVALS_MAX];
+  int unsigned         topup_words               [NUM_INTERVALS_MAX];
+  logic         [63:0] topup_stream              [NUM_INTERVALS_MAX] [TopupWordsMax];
+  topup_fault_e        topup_fault = TOPUP_CLEAN;
+  int                  topup_fault_window = -1;
+  int                  topup_fault_interval = -1;
+  int unsigned         topup_fault_shift = 0;
+  int unsigned         topup_slices = 0;
+  int unsigned         topup_words_done = 0;
+
+  // Stream of one interval for D, C and L, with random care bits
+  function automatic void topup_setup(input int unsigned interval, input int unsigned d,
+                                      input int unsigned c, input int unsigned shift_len);
+    int unsigned bits;
+    bits                  = d * shift_len * c;
+    topup_d[interval]     = d;
+    topup_c[interval]     = c;
+    topup_words[interval] = (bits + 63) / 64;
+    for (int unsigned w = 0; w < TopupWordsMax; w++) begin
+      topup_stream[interval][w] = {$urandom, $urandom};
+      for (int unsigned b = 0; b < 64; b++) begin
+        if (w * 64 + b >= bits) topup_stream[interval][w][b] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic record_topup_t topup_record(input int unsigned interval);
+    record_topup_t word;
+    word              = '0;
+    word.det_patterns = TOPUP_D_W'(topup_d[interval]);
+    word.channels     = TOPUP_C_W'(topup_c[interval]);
+    word.stream_addr  = 16'h0800;
+    word.stream_len   = TOPUP_LEN_W'(topup_words[interval]);
+    if (topup_fault == TOPUP_LEN_SHORT && topup_fault_interval == int'(interval)) begin
+      word.stream_len++;
+    end
+    if (topup_fault == TOPUP_LEN_LONG && topup_fault_interval == int'(interval)) begin
+      word.stream_len--;
+    end
+    return word;
+  endfunction
+
+  // Injection for shift k of a window, in the cycle before its pulse
+  task automatic topup_slice(input plan_t plan, input int unsigned window,
+                             input int unsigned shift);
+    int unsigned interval;
+    int unsigned pattern;
+    int unsigned slot;
+    int unsigned first_bit;
+    int unsigned word;
+    bit          faulty;
+    logic        value;
+    if (!topup_model || window >= plan.intervals * plan.patterns) return;
+    interval = window / plan.patterns;
+    pattern  = window % plan.patterns;
+    faulty   = topup_fault_window == int'(window) && topup_fault_shift == shift;
+    if (pattern >= topup_d[interval]) begin
+      if (faulty && topup_fault == TOPUP_OUTSIDE) begin
+        cause_cycle             = cycle + 1;
+        decomp_inject.valid     = 1'b1;
+        decomp_inject.inject[0] = 1'b1;
+        decomp_inject.inject[4] = 1'b1;
+      end
+      return;
+    end
+    slot      = pattern * plan.shift_len + shift;
+    first_bit = slot * topup_c[interval];
+    word      = first_bit / 64;
+    if (faulty && topup_fault == TOPUP_MISSING) begin
+      cause_cycle = cycle + 1;
+      return;
+    end
+    decomp_inject.valid = 1'b1;
+    for (int unsigned channel = 0; channel < topup_c[interval]; channel++) begin
+      value = topup_stream[interval][word][first_bit%64+channel];
+      if (faulty && topup_fault == TOPUP_FLIP && channel == topup_c[interval] - 1) value = ~value;
+      decomp_inject.inject[INJECT_STRIDE*channel]               = value;
+      decomp_inject.inject[INJECT_STRIDE*channel+INJECT_OFFSET] = value;
+    end
+    topup_slices++;
+    if ((first_bit % 64) + topup_c[interval] == 64
+        || slot + 1 == topup_d[interval] * plan.shift_len) begin
+      decomp_stream.word_done = 1'b1;
+      decomp_stream.parity    = ^topup_stream[interval][word];
+      decomp_stream.last      = word + 1 == topup_words[interval];
+      if (topup_fault == TOPUP_LAST_MISSING && decomp_stream.last
+          && topup_fault_interval == int'(interval)) begin
+        decomp_stream.last = 1'b0;
+      end
+      topup_words_done++;
+    end
+  endtask
 
   // Test-point words as the sequencer commits them, and the faults on them
-  bit                              tp_enable = 1'b0;
-  bit                              tp_words_given = 1'b0;
-  logic            [TP_GROUPS-1:0] tp_words                        [NUM_INTERVALS_MAX];
-  logic            [TP_GROUPS-1:0] tp_commit_flip = '0;
-  bit                              tp_left_at_exit = 1'b0;
-  bit                              tp_isol_first = 1'b0;
-  bit                              tp_drop_with_isol = 1'b0;
-  bit                              tp_mode_glitch_armed = 1'b0;
+  bit                   tp_enable = 1'b0;
+  bit                   tp_words_given = 1'b0;
+  logic [TP_GROUPS-1:0] tp_words                    [NUM_INTERVALS_MAX];
+  logic [TP_GROUPS-1:0] tp_commit_flip = '0;
+  bit                   tp_left_at_exit = 1'b0;
+  bit                   tp_isol_first = 1'b0;
+  bit                   tp_drop_with_isol = 1'b0;
+  bit                   tp_mode_glitch_armed = 1'b0;
 
   // Test-point word changes at the wrong edge with the right word, the
   // sequencer's commit strobe moved with it: before the first shift, at the
@@ -679,10 +805,15 @@ module tb_guard #(
     int unsigned share;
     bit          held;
     bit          faulty;
-    interval       = window / plan.patterns;
-    pattern        = window % plan.patterns;
-    share          = interval < NUM_INTERVALS_MAX ? int'(shares[interval]) : 0;
-    held           = window < plan.intervals * plan.patterns && shift + 1 < plan.shift_len;
+    interval = window / plan.patterns;
+    pattern  = window % plan.patterns;
+    share    = interval < NUM_INTERVALS_MAX ? int'(shares[interval]) : 0;
+    held     = window < plan.intervals * plan.patterns && shift + 1 < plan.shift_len;
+    // A top-up interval holds no group whatever its LOW_TOGGLE says
+    if (topup_model && interval < NUM_INTERVALS_MAX && topup_d[interval] != 0
+        && !(topup_fault == TOPUP_HOLD && topup_fault_interval == int'(interval))) begin
+      share = 0;
+    end
     faulty         = toggle_fault_window == int'(window);
     prpg_ctrl.step = 1'b1;
     if (faulty && toggle_fault == TOGGLE_SHARE_HIGH) share++;
@@ -733,6 +864,7 @@ module tb_guard #(
       record.tp_word          = tp_words[record_interval];
       record.capture          = capture_settings[interval];
       record.low_toggle       = shares[interval];
+      record.topup            = topup_model ? topup_record(interval) : '0;
       committed_capture       = capture_settings[interval];
       seq_events.load_commit  = 1'b1;
       seq_events.window_start = 1'b1;
@@ -787,6 +919,7 @@ module tb_guard #(
       unload.tag.slot_last = 1'b0;
       unload.tag.diag = rerun_interval == int'(unload_interval);
     end
+    topup_slice(plan, window, 0);
     step();
 
     // Shifts, two cycles apart to keep the test short. The interval's
@@ -833,7 +966,9 @@ module tb_guard #(
         seq_events.tp_commit = 1'b1;
         tp_commit_flip       = '0;
       end
-      steps(2);
+      step();
+      if (shift + 1 < shifts) topup_slice(plan, window, shift + 1);
+      step();
     end
 
     // Capture with the pending load of the interval's unload side, one
@@ -913,6 +1048,7 @@ module tb_guard #(
     bit          unload_valid;
     int unsigned cut_shifts;
     int unsigned last_window;
+    bit          abandoned_topup;
 
     for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
       signatures[i] = {$urandom, $urandom};
@@ -1074,6 +1210,13 @@ module tb_guard #(
         // Window cut short at a slot boundary, then the retry's first window
         cut_shifts = $urandom_range(0, plan.shift_len - 1);
         if (tp_time_fault == TP_TIME_ABANDONED && cut_shifts == 0) cut_shifts = 1;
+        // The abandoned window injects its slices only while it stays in the
+        // interval whose record was committed last
+        abandoned_topup = topup_model && (window + 1) % plan.patterns != 0;
+        if (abandoned_topup && cut_shifts > 0) begin
+          topup_slice(plan, window + 1, 0);
+          step();
+        end
         for (int unsigned shift = 0; shift < cut_shifts; shift++) begin
           occ_events.shift_pulse = 1'b1;
           seq_events.progress    = 1'b1;
@@ -1086,10 +1229,17 @@ module tb_guard #(
             tp_port              = record.tp_word;
             seq_events.tp_commit = 1'b1;
           end
-          steps(2);
+          step();
+          if (abandoned_topup && shift + 1 < cut_shifts) topup_slice(plan, window + 1, shift + 1);
+          step();
         end
         if (abort_before_retry_start) begin
           cmd.abort = 1'b1;
+          step();
+        end
+        // The unpacker drops its word at the restart
+        if (topup_model) begin
+          decomp_stream.flush = 1'b1;
           step();
         end
         seq_events.retry_start = 1'b1;
@@ -2509,6 +2659,276 @@ module tb_guard #(
     stimulus_given = 1'b0;
   endtask
 
+  // Top-up streams
+  // Intervals 0 and 2 of a three-interval plan are top-up intervals, with D
+  // = P and a pseudo-random tail after D = 3, and interval 1 is
+  // pseudo-random. L is chosen per C so that some streams end in a partial
+  // word and others in a whole one.
+  function automatic int unsigned topup_shift_len(input int unsigned c);
+    case (c)
+      1:       return 20;
+      2:       return 20;
+      4:       return 16;
+      default: return 10;
+    endcase
+  endfunction
+
+  function automatic plan_t topup_plan(input int unsigned c);
+    plan_t plan;
+    plan = clean_plan(3, 4, topup_shift_len(c));
+    topup_setup(0, 4, c, plan.shift_len);
+    topup_setup(1, 0, c, plan.shift_len);
+    topup_setup(2, 3, c, plan.shift_len);
+    return plan;
+  endfunction
+
+  function automatic int unsigned topup_total_words(input plan_t plan);
+    int unsigned total = 0;
+    for (int unsigned i = 0; i < plan.intervals; i++) total += topup_words[i];
+    return total;
+  endfunction
+
+  // Bits of one slot set to 0, so that leaving the slot out changes no fold
+  function automatic void topup_zero_slot(input int unsigned interval, input int unsigned slot);
+    int unsigned first_bit;
+    first_bit = slot * topup_c[interval];
+    for (int unsigned channel = 0; channel < topup_c[interval]; channel++) begin
+      topup_stream[interval][(first_bit+channel)/64][(first_bit+channel)%64] = 1'b0;
+    end
+  endfunction
+
+  task automatic topup_reset_knobs();
+    topup_model          = 1'b0;
+    topup_fault          = TOPUP_CLEAN;
+    topup_fault_window   = -1;
+    topup_fault_interval = -1;
+    topup_fault_shift    = 0;
+    toggle_model         = 1'b0;
+    stimulus_given       = 1'b0;
+  endtask
+
+  task automatic topup_clean_case(input string name, input plan_t plan);
+    bit retried;
+    retried = 1'b0;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) retried |= plan.mismatch[i] != '0;
+    topup_model      = 1'b1;
+    topup_slices     = 0;
+    topup_words_done = 0;
+    run_and_check(name, plan);
+    if (!retried) begin
+      expect_true(topup_words_done == topup_total_words(plan), $sformatf(
+                  "%s: %0d stream words left the unpacker, expected %0d",
+                  name,
+                  topup_words_done,
+                  topup_total_words(
+                      plan
+                  )
+                  ));
+    end
+    topup_reset_knobs();
+  endtask
+
+  // A fault ends the run as a BIST fault with exactly its cause, which holds
+  // through LOG_CLEAR until rst_n. An injection fault reaches exit_run within
+  // TopupExitLatency cycles, the two registered stages of the slot checks
+  // plus the log.
+  localparam longint unsigned TopupExitLatency = 6;
+
+  task automatic topup_fault_case(input string name, input plan_t plan,
+                                  input int unsigned cause_bit, input bit latency_known);
+    bit [CAUSE_W-1:0] causes;
+    causes = CAUSE_W'(1) << cause_bit;
+    for (int i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      if (plan.mismatch[i] != '0) causes[CAUSE_MISMATCH] = 1'b1;
+    end
+    topup_model = 1'b1;
+    run_plan(plan, FAULT_NONE, STUCK_NONE, 0);
+    expect_true(guard_log.result == RESULT_BIST_FAULT && guard_log.cause == causes, $sformatf(
+                "%s: result %0d cause 0x%08h, expected 0x%08h",
+                name,
+                guard_log.result,
+                guard_log.cause,
+                causes
+                ));
+    expect_true(safe_err_p && !safe_err_n && exit_seen && !force_seen, $sformatf(
+                "%s: error pair (%0b, %0b) exit %0b", name, safe_err_p, safe_err_n, exit_seen));
+    if (latency_known) begin
+      expect_true(exit_seen && exit_cycle - cause_cycle <= TopupExitLatency, $sformatf(
+                  "%s: exit_run %0d cycles after the injection", name, exit_cycle - cause_cycle));
+    end
+    sticky_cause = int'(cause_bit);
+    clear_log();
+    sticky_cause = -1;
+    topup_reset_knobs();
+    apply_reset(3);
+    expect_true(
+        guard_log.result == RESULT_NONE && guard_log.cause == '0 && !safe_err_p && safe_err_n,
+        $sformatf("%s: rst_n clears the held cause", name));
+  endtask
+
+  task automatic topup_clean_cases();
+    plan_t plan;
+    for (int unsigned c = 1; c <= 8; c *= 2) begin
+      plan = topup_plan(c);
+      topup_clean_case($sformatf("top-up run, C = %0d", c), plan);
+    end
+    // No group is held in a top-up interval, whatever LOW_TOGGLE says
+    plan           = topup_plan(4);
+    stimulus_given = 1'b1;
+    toggle_model   = 1'b1;
+    for (int unsigned i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      shares[i]           = 3'd3;
+      capture_settings[i] = random_capture();
+    end
+    topup_clean_case("top-up run with ring steps, LOW_TOGGLE 3 in the record", plan);
+  endtask
+
+  task automatic topup_fold_cases();
+    plan_t plan;
+    // One bit of the highest folded channel flipped in pattern 1, shift 5
+    for (int unsigned c = 1; c <= 8; c *= 2) begin
+      plan               = topup_plan(c);
+      topup_fault        = TOPUP_FLIP;
+      topup_fault_window = 1;
+      topup_fault_shift  = 5;
+      topup_fault_case($sformatf("top-up fold mismatch, C = %0d", c), plan, CAUSE_STREAM_PARITY,
+                       1'b0);
+    end
+    // C = 1, L = 20: slot 70 of interval 0 lies in its partial last word
+    plan               = topup_plan(1);
+    topup_fault        = TOPUP_FLIP;
+    topup_fault_window = 3;
+    topup_fault_shift  = 10;
+    topup_fault_case("top-up fold mismatch in a partial last word", plan, CAUSE_STREAM_PARITY,
+                     1'b0);
+    // C = 8, L = 10: interval 2 ends in a partial word, flipped at its last slot
+    plan               = topup_plan(8);
+    topup_fault        = TOPUP_FLIP;
+    topup_fault_window = 2 * 4 + 2;
+    topup_fault_shift  = 9;
+    topup_fault_case("top-up fold mismatch at the last slot of a tail interval", plan,
+                     CAUSE_STREAM_PARITY, 1'b0);
+  endtask
+
+  task automatic topup_length_cases();
+    plan_t plan;
+    for (int unsigned interval = 0; interval <= 2; interval += 2) begin
+      plan                 = topup_plan(2);
+      topup_fault          = TOPUP_LEN_SHORT;
+      topup_fault_interval = int'(interval);
+      topup_fault_case($sformatf("top-up interval %0d: one word short of STREAM_LEN", interval),
+                       plan, CAUSE_STREAM_LENGTH, 1'b0);
+      plan                 = topup_plan(2);
+      topup_fault          = TOPUP_LEN_LONG;
+      topup_fault_interval = int'(interval);
+      topup_fault_case($sformatf("top-up interval %0d: one word over STREAM_LEN", interval), plan,
+                       CAUSE_STREAM_LENGTH, 1'b0);
+      plan                 = topup_plan(8);
+      topup_fault          = TOPUP_LAST_MISSING;
+      topup_fault_interval = int'(interval);
+      topup_fault_case($sformatf("top-up interval %0d: last flag missing", interval), plan,
+                       CAUSE_STREAM_LENGTH, 1'b0);
+    end
+  endtask
+
+  task automatic topup_slot_cases();
+    plan_t plan;
+    // First shift of the pseudo-random tail of interval 2 (D = 3)
+    plan               = topup_plan(4);
+    topup_fault        = TOPUP_OUTSIDE;
+    topup_fault_window = 2 * 4 + 3;
+    topup_fault_shift  = 0;
+    topup_fault_case("injection into the first slot of the tail", plan, CAUSE_STREAM_LENGTH, 1'b1);
+    // A shift in the middle of the pseudo-random interval 1
+    plan               = topup_plan(1);
+    topup_fault        = TOPUP_OUTSIDE;
+    topup_fault_window = 1 * 4 + 2;
+    topup_fault_shift  = 7;
+    topup_fault_case("injection into a pseudo-random interval", plan, CAUSE_STREAM_LENGTH, 1'b1);
+    // Slot 18 of interval 0, C = 4, inside its second word
+    plan = topup_plan(4);
+    topup_zero_slot(0, 18);
+    topup_fault        = TOPUP_MISSING;
+    topup_fault_window = 1;
+    topup_fault_shift  = 2;
+    topup_fault_case("deterministic slot without its injection", plan, CAUSE_STREAM_LENGTH, 1'b0);
+  endtask
+
+  // A retry of interval 0, ordered at its compare while interval 1 shifts,
+  // cuts the top-up window of interval 1 and the unpacker drops its word.
+  // The flush drops the partial fold, so every attempt passes its checks.
+  task automatic topup_flush_cases();
+    plan_t plan;
+    for (int unsigned run = 0; run < 8; run++) begin
+      plan = clean_plan(3, 3, 20);
+      topup_setup(0, 2, 2, plan.shift_len);
+      topup_setup(1, 3, 1 << (run % 4), plan.shift_len);
+      topup_setup(2, 1, 4, plan.shift_len);
+      plan.retry_limit = 1;
+      plan.mismatch[0] = 4'b0001;
+      plan.mismatch[1] = run % 2 == 0 ? 4'b0001 : 4'b0000;
+      topup_clean_case($sformatf("top-up retry over a cut window %0d", run), plan);
+    end
+  endtask
+
+  task automatic topup_toggle_case();
+    plan_t plan;
+    plan           = topup_plan(2);
+    stimulus_given = 1'b1;
+    toggle_model   = 1'b1;
+    for (int unsigned i = 0; i < NUM_INTERVALS_MAX; i++) begin
+      shares[i]           = 3'd2;
+      capture_settings[i] = random_capture();
+    end
+    topup_fault          = TOPUP_HOLD;
+    topup_fault_interval = 2;
+    topup_fault_case("groups held in a top-up interval", plan, CAUSE_CONFIG_PAIR, 1'b0);
+  endtask
+
+  // Stream waits: with no read outstanding they count towards the progress
+  // limit and the pulse limit, with a read outstanding WDOG_OTP bounds them,
+  // and they are never a droop pause
+  task automatic stream_wait_case(input string name, input bit read_outstanding,
+                                  input bit pulse_limit);
+    int unsigned limit;
+    int unsigned cause_bit;
+    set_config(2, 2, 4, 0, 1'b0);
+    cfg.wdog_progress = pulse_limit ? 16'd4000 : 16'd200;
+    cfg.wdog_otp      = 16'd300;
+    limit             = pulse_limit ? GUARD_PULSE_CYCLES : (read_outstanding ? 300 : 200);
+    cause_bit         = read_outstanding ? CAUSE_TIMEOUT_OTP : CAUSE_TIMEOUT_PROGRESS;
+    clear_monitor();
+    start_run();
+    quiesce(4);
+    occ_events.shift_pulse = 1'b1;
+    seq_events.progress    = 1'b1;
+    step();
+    seq_events.stream_wait = 1'b1;
+    if (read_outstanding) begin
+      store_status.otp_issue = 1'b1;
+      store_status.otp_wait  = 1'b1;
+      step();
+      store_status.otp_issue = 1'b0;
+    end
+    // The sequencer's own progress strobes do not restart the pulse limit
+    for (int unsigned n = 0; n < limit + 8; n++) begin
+      if (pulse_limit && n % 100 == 99) seq_events.progress = 1'b1;
+      step();
+      if (n == limit - 8) begin
+        expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
+                    "%s: no timeout %0d cycles into the wait", name, n));
+      end
+    end
+    steps(int'(ExitLatencyMax));
+    expect_true(exit_seen && guard_log.cause == CAUSE_W'(1) << cause_bit, $sformatf(
+                "%s: timeout with cause 0x%08h", name, guard_log.cause));
+    seq_events.stream_wait = 1'b0;
+    store_status.otp_wait  = 1'b0;
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_BIST_FAULT, $sformatf("%s: result", name));
+    clear_log();
+  endtask
+
   // A cause two edges into a train: the exit cuts the train, which is never
   // checked, so the run keeps only its own cause
   task automatic train_cut_case(input string name, input fault_e cut, input result_e result,
@@ -3270,7 +3690,8 @@ module tb_guard #(
     if (!(TestCase inside {"", "runs", "idle", "watchdogs", "forced", "reset", "manufacturing",
                            "test_points", "stuck", "rerun", "rails", "stimulus", "random",
                            "tp_commit_lost", "log_clear_backstop", "run_record",
-                           "backstop_lock"})) begin
+                           "backstop_lock", "topup", "topup_fold", "topup_length",
+                           "topup_slots", "topup_flush", "topup_toggle", "stream_wait"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -3789,6 +4210,19 @@ module tb_guard #(
       train_cut_case("droop in a train", FAULT_DROOP, RESULT_ABORTED, CAUSE_DROOP);
       train_cut_case("BIST fault in a train", FAULT_ABORT_AND_PARITY, RESULT_BIST_FAULT,
                      CAUSE_PRPG_PARITY);
+    end
+
+    // Top-up stream checks
+    if (TestCase inside {"", "topup"}) topup_clean_cases();
+    if (TestCase inside {"", "topup_fold"}) topup_fold_cases();
+    if (TestCase inside {"", "topup_length"}) topup_length_cases();
+    if (TestCase inside {"", "topup_slots"}) topup_slot_cases();
+    if (TestCase inside {"", "topup_flush"}) topup_flush_cases();
+    if (TestCase inside {"", "topup_toggle"}) topup_toggle_case();
+    if (TestCase inside {"", "stream_wait"}) begin
+      stream_wait_case("stream wait, no read outstanding", 1'b0, 1'b0);
+      stream_wait_case("stream wait behind an OTP read", 1'b1, 1'b0);
+      stream_wait_case("stream wait past the pulse limit", 1'b0, 1'b1);
     end
 
     // Random plans, every other one with ring steps and hold groups
