@@ -1,23 +1,26 @@
-// OTP reader for the interval records, override tables and diagnostic words
+// OTP reader for the interval records, override tables, diagnostic words and
+// top-up streams
 //
 // After a start we check the header, then read the run's records word by word
 // into two staging stages and present the oldest complete stage until the
-// sequencer releases it. The table reader shares the read engine and goes
-// first, because its words are needed a pattern ahead and a record an
-// interval ahead. Any uncorrectable word or bad header, record or table stops
-// every read until the next start or stop.
+// sequencer releases it. The stream reader and the table reader share the read
+// engine and go first, in that order, because a stream word is needed within
+// a few slots, a table word a pattern ahead and a record an interval ahead.
+// Any uncorrectable word or bad header, record, table or stream stops every
+// read until the next start or stop.
 module uvl_store
   import uvl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input seq_store_t  seq_store_ctrl,
+    input seq_store_t    seq_store_ctrl,
     // Only the mode, the pattern count and the last interval are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_len_t    access_store_len,
+    input cfg_len_t      access_store_len,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_unload_t seq_unload_tag,
+    input seq_unload_t   seq_unload_tag,
+    input decomp_store_t decomp_store_pop,
 
     output logic                   otp_req,
     output logic [ OTP_ADDR_W-1:0] otp_addr,
@@ -26,20 +29,24 @@ module uvl_store
     input  logic [OTP_CHECK_W-1:0] otp_rcheck,
     input  logic                   otp_rerror,
 
-    output store_seq_t                    store_seq_record,
-    output record_head_t                  store_guard_record,
-    output logic         [    RING_W-1:0] store_prpg_seed,
-    output logic         [NUM_CHAINS-1:0] store_xmask_base,
-    output store_guard_t                  store_guard_status,
-    output store_state_e                  store_guard_state,
-    output store_xmask_t                  store_xmask_stage,
-    output store_diag_t                   store_diag_word
+    output store_seq_t                      store_seq_record,
+    output record_head_t                    store_guard_record,
+    output logic           [    RING_W-1:0] store_prpg_seed,
+    output logic           [NUM_CHAINS-1:0] store_xmask_base,
+    output store_guard_t                    store_guard_status,
+    output store_state_e                    store_guard_state,
+    output store_xmask_t                    store_xmask_stage,
+    output store_diag_t                     store_diag_word,
+    output store_stream_t                   store_decomp_stream,
+    output stream_status_t                  store_access_stream
 );
 
   localparam int unsigned NumStages = 2;
   localparam int unsigned WordW = 4;
   localparam int unsigned RecordWordLast = OTP_RECORD_WORDS - 1;
+  localparam int unsigned RecordWordLastTopup = OTP_RECORD_WORDS_TOPUP - 1;
   localparam int unsigned CountW = 16;
+  localparam int unsigned BitIndexW = $clog2(OTP_DATA_W);
 
   // Header fields
   localparam int unsigned HeaderMagicLsb = 32;
@@ -59,12 +66,21 @@ module uvl_store
   localparam int unsigned ControlDiagAddrLsb = 48;
   localparam logic [2:0] StaggerRefused = 3'd7;
 
-  // Read tag
+  // Record word 12 fields
+  localparam int unsigned TopupDLsb = 0;
+  localparam int unsigned TopupCLsb = 16;
+  localparam int unsigned TopupAddrLsb = 32;
+  localparam int unsigned TopupLenLsb = 48;
+
+  // Read tag, index is the interval of a stream word too
   typedef struct packed {
     store_read_e           kind;
     logic                  stage;
     logic [INTERVAL_W-1:0] index;
     logic [WordW-1:0]      word;
+    logic                  stream_first;
+    logic                  stream_last;
+    logic [BitIndexW-1:0]  stream_last_bit;
   } read_tag_t;
 
   localparam int unsigned TagW = $bits(read_tag_t);
@@ -83,24 +99,26 @@ module uvl_store
   assign cmd_release = seq_store_ctrl.release_stage;
 
   // State
-  store_state_e                  state_q;
-  store_state_e                  state_d;
-  logic                          header_requested_q;
-  logic         [INTERVAL_W-1:0] last_index_q;
-  logic         [INTERVAL_W-1:0] fetch_index_q;
-  logic         [     WordW-1:0] fetch_word_q;
-  logic                          fetch_stage_q;
-  logic                          head_stage_q;
-  logic         [ NumStages-1:0] stage_busy_q;
-  logic         [ NumStages-1:0] stage_valid_q;
-  record_t      [ NumStages-1:0] stage_record_q;
+  store_state_e                                 state_q;
+  store_state_e                                 state_d;
+  logic                                         header_requested_q;
+  logic                                         topup_image_q;
+  logic         [INTERVAL_W-1:0]                last_index_q;
+  logic         [INTERVAL_W-1:0]                fetch_index_q;
+  logic         [     WordW-1:0]                fetch_word_q;
+  logic                                         fetch_stage_q;
+  logic                                         head_stage_q;
+  logic         [ NumStages-1:0]                stage_busy_q;
+  logic         [ NumStages-1:0]                stage_valid_q;
+  record_t      [ NumStages-1:0]                stage_record_q;
+  logic         [ NumStages-1:0][BitIndexW-1:0] stage_last_bit_q;
 
-  logic                          state_idle;
-  logic                          state_header;
-  logic                          state_fetch;
-  logic                          state_full;
-  logic                          state_wait;
-  logic                          state_error;
+  logic                                         state_idle;
+  logic                                         state_header;
+  logic                                         state_fetch;
+  logic                                         state_full;
+  logic                                         state_wait;
+  logic                                         state_error;
 
   assign state_idle   = state_q[$clog2(STORE_IDLE)];
   assign state_header = state_q[$clog2(STORE_HEADER)];
@@ -108,6 +126,13 @@ module uvl_store
   assign state_full   = state_q[$clog2(STORE_FULL)];
   assign state_wait   = state_q[$clog2(STORE_WAIT)];
   assign state_error  = state_q[$clog2(STORE_ERROR)];
+
+  // Commands that drop the stages
+  logic restart_taken;
+  logic drop_stages;
+
+  assign restart_taken = cmd_restart && (state_header || state_fetch || state_full || state_wait);
+  assign drop_stages   = cmd_stop || cmd_start || restart_taken;
 
   // Read engine
   logic                       read_req_valid;
@@ -148,18 +173,29 @@ module uvl_store
       .otp_wait                (read_otp_wait)
   );
 
+  // Top-up word check results
+  logic                    topup_done;
+  logic                    topup_bad;
+  logic                    topup_done_stage;
+  logic [   BitIndexW-1:0] topup_last_bit;
+
   // Response checks
   logic                    rsp_header;
   logic                    rsp_record;
   logic                    rsp_control;
+  logic                    rsp_topup;
   logic [HeaderCountW-1:0] rsp_header_count;
+  logic [             7:0] rsp_header_version;
   logic                    rsp_header_good;
   logic                    rsp_uncorrectable;
   logic                    rsp_bad_header;
   logic                    rsp_bad_field;
   logic                    rsp_index_error;
+  logic                    rsp_stream_bad;
+  logic                    rsp_stream_drop;
   logic                    rsp_error;
   logic                    rsp_record_done;
+  logic                    rsp_record_stage;
 
   logic                    rsp_clean;
   logic                    rsp_table;
@@ -171,22 +207,54 @@ module uvl_store
   assign rsp_table = rsp_clean && (read_rsp_tag.kind inside {STORE_READ_KEY, STORE_READ_WORD,
       STORE_READ_DIAG});
   assign rsp_control = rsp_record && (read_rsp_tag.word == WordW'(REC_WORD_CONTROL));
+  assign rsp_topup = rsp_record && (read_rsp_tag.word == WordW'(REC_WORD_TOPUP));
   assign rsp_header_count = read_rsp_data[HeaderCountLsb+:HeaderCountW];
+  assign rsp_header_version = read_rsp_data[HeaderVersionLsb+:8];
 
   assign rsp_header_good =
       (read_rsp_data[HeaderMagicLsb+:32] == OTP_MAGIC) &&
-      (read_rsp_data[HeaderVersionLsb+:8] == OTP_VERSION) &&
+      ((rsp_header_version == OTP_VERSION) || (rsp_header_version == OTP_VERSION_TOPUP)) &&
       (rsp_header_count > HeaderCountW'(last_index_q));
 
-  assign rsp_uncorrectable = read_rsp_valid && read_rsp_uncorrectable;
+  // A stream word dropped after a flush is read again, so it raises nothing
+  assign rsp_uncorrectable = read_rsp_valid && read_rsp_uncorrectable && !rsp_stream_drop;
   assign rsp_bad_header = rsp_header && !rsp_header_good;
-  assign rsp_bad_field = rsp_control && (read_rsp_data[ControlStaggerLsb+:3] == StaggerRefused);
+  assign rsp_bad_field = (rsp_control && (read_rsp_data[ControlStaggerLsb+:3] == StaggerRefused)) ||
+      topup_bad || rsp_stream_bad;
   assign rsp_index_error = rsp_control &&
       (read_rsp_data[ControlIndexLsb+:INTERVAL_W] != read_rsp_tag.index);
   assign rsp_error = rsp_uncorrectable || rsp_bad_header || rsp_bad_field || rsp_index_error ||
       rsp_table_bad;
-  assign rsp_record_done = rsp_record && !rsp_error &&
-      (read_rsp_tag.word == WordW'(RecordWordLast));
+
+  // A record of a version 0x02 image is done when its top-up word has passed
+  // the check, one cycle after word 12 has come in
+  always_comb begin
+    if (topup_image_q) begin
+      rsp_record_done  = topup_done && !rsp_error;
+      rsp_record_stage = topup_done_stage;
+    end else begin
+      rsp_record_done  = rsp_record && !rsp_error && (read_rsp_tag.word == WordW'(RecordWordLast));
+      rsp_record_stage = read_rsp_tag.stage;
+    end
+  end
+
+  // Top-up word check
+  uvl_store_topup #(
+      .BIT_INDEX_W(BitIndexW)
+  ) u_topup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .check_load        (rsp_topup && topup_image_q && !drop_stages),
+      .check_stage       (read_rsp_tag.stage),
+      .check_word        (read_rsp_data),
+      .check_low_toggle  (stage_record_q[read_rsp_tag.stage].fields.low_toggle),
+      .check_pattern_last(access_store_len.pattern_last),
+      .check_shift_len   (access_store_len.shift_len),
+      .check_done        (topup_done),
+      .check_bad         (topup_bad),
+      .check_done_stage  (topup_done_stage),
+      .check_last_bit    (topup_last_bit)
+  );
 
   // Table reader
   logic                         table_enable;
@@ -203,6 +271,7 @@ module uvl_store
   logic                         table_unload_staged;
 
   assign table_enable = state_fetch || state_full || state_wait;
+  assign table_start  = cmd_start || restart_taken;
 
   // The record of the table being read is whichever stage holds its index
   always_comb begin
@@ -250,6 +319,68 @@ module uvl_store
       .store_diag_word    (store_diag_word)
   );
 
+  // Stream reader
+  logic                           stream_desc_valid;
+  record_topup_t                  stream_desc_topup;
+  logic          [ BitIndexW-1:0] stream_desc_last_bit;
+  logic          [INTERVAL_W-1:0] stream_interval;
+  logic                           stream_req_valid;
+  logic          [OTP_ADDR_W-1:0] stream_req_addr;
+  logic                           stream_req_first;
+  logic                           stream_req_last;
+  logic          [ BitIndexW-1:0] stream_req_last_bit;
+  logic                           stream_req_issue;
+
+  always_comb begin
+    stream_desc_valid    = 1'b0;
+    stream_desc_topup    = stage_record_q[0].fields.topup;
+    stream_desc_last_bit = stage_last_bit_q[0];
+    for (int unsigned s = 0; s < NumStages; s++) begin
+      if (stage_valid_q[s] && (stage_record_q[s].fields.index == stream_interval)) begin
+        stream_desc_valid    = 1'b1;
+        stream_desc_topup    = stage_record_q[s].fields.topup;
+        stream_desc_last_bit = stage_last_bit_q[s];
+      end
+    end
+  end
+
+  uvl_store_stream #(
+      .BIT_INDEX_W(BitIndexW)
+  ) u_stream (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .stream_start            (table_start),
+      .stream_stop             (cmd_stop),
+      .stream_flush            (seq_store_ctrl.stream_flush),
+      .stream_enable           (table_enable),
+      .stream_status_clear     (seq_store_ctrl.start),
+      .stream_first_index      (seq_store_ctrl.first_index),
+      .stream_last_index       (last_index_q),
+      .stream_interval         (stream_interval),
+      .desc_valid              (stream_desc_valid),
+      .desc_topup              (stream_desc_topup),
+      .desc_last_bit           (stream_desc_last_bit),
+      .stream_req_valid        (stream_req_valid),
+      .stream_req_addr         (stream_req_addr),
+      .stream_req_first        (stream_req_first),
+      .stream_req_last         (stream_req_last),
+      .stream_req_last_bit     (stream_req_last_bit),
+      .stream_req_issue        (stream_req_issue),
+      .stream_read_flush       (read_flush),
+      .stream_rsp_valid        (read_rsp_valid && (read_rsp_tag.kind == STORE_READ_STREAM)),
+      .stream_rsp_uncorrectable(read_rsp_uncorrectable),
+      .stream_rsp_data         (read_rsp_data),
+      .stream_rsp_first        (read_rsp_tag.stream_first),
+      .stream_rsp_last         (read_rsp_tag.stream_last),
+      .stream_rsp_interval     (read_rsp_tag.index),
+      .stream_rsp_last_bit     (read_rsp_tag.stream_last_bit),
+      .stream_rsp_drop         (rsp_stream_drop),
+      .stream_rsp_bad          (rsp_stream_bad),
+      .decomp_store_pop        (decomp_store_pop),
+      .store_decomp_stream     (store_decomp_stream),
+      .store_access_stream     (store_access_stream)
+  );
+
   // Request side
   logic fetch_stage_free;
   logic fetch_last_word;
@@ -259,11 +390,13 @@ module uvl_store
 
   assign table_want = table_enable && table_req_valid;
   assign fetch_stage_free = (fetch_word_q != '0) || !stage_busy_q[fetch_stage_q];
-  assign fetch_last_word = fetch_word_q == WordW'(RecordWordLast);
+  assign fetch_last_word = fetch_word_q ==
+      (topup_image_q ? WordW'(RecordWordLastTopup) : WordW'(RecordWordLast));
   assign header_issue = state_header && !header_requested_q && read_req_ready && !read_flush;
-  assign table_req_issue = table_want && read_req_ready && !read_flush;
-  assign fetch_issue = state_fetch && fetch_stage_free && !table_want && read_req_ready &&
-      !read_flush;
+  assign stream_req_issue = stream_req_valid && read_req_ready && !read_flush;
+  assign table_req_issue = table_want && !stream_req_valid && read_req_ready && !read_flush;
+  assign fetch_issue = state_fetch && fetch_stage_free && !table_want && !stream_req_valid &&
+      read_req_ready && !read_flush;
 
   always_comb begin
     read_req_valid    = 1'b0;
@@ -272,6 +405,14 @@ module uvl_store
     read_req_tag.kind = STORE_READ_HEADER;
     if (state_header) begin
       read_req_valid = !header_requested_q && !read_flush;
+    end else if (stream_req_valid) begin
+      read_req_valid               = !read_flush;
+      read_req_addr                = stream_req_addr;
+      read_req_tag.kind            = STORE_READ_STREAM;
+      read_req_tag.index           = stream_interval;
+      read_req_tag.stream_first    = stream_req_first;
+      read_req_tag.stream_last     = stream_req_last;
+      read_req_tag.stream_last_bit = stream_req_last_bit;
     end else if (table_want) begin
       read_req_valid    = !read_flush;
       read_req_addr     = table_req_addr;
@@ -345,16 +486,11 @@ module uvl_store
   end
 
   // Header request and run bounds
-  logic restart_taken;
-  logic drop_stages;
-
-  assign restart_taken = cmd_restart && (state_header || state_fetch || state_full || state_wait);
-  assign drop_stages   = cmd_stop || cmd_start || restart_taken;
-  assign table_start   = cmd_start || restart_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_requested_q <= 1'b0;
+      topup_image_q      <= 1'b0;
       last_index_q       <= '0;
     end else begin
       if (cmd_start || cmd_stop || (restart_taken && state_header)) begin
@@ -365,6 +501,12 @@ module uvl_store
 
       if (cmd_start) begin
         last_index_q <= access_store_len.interval_last;
+      end
+
+      if (cmd_start) begin
+        topup_image_q <= 1'b0;
+      end else if (rsp_header && rsp_header_good) begin
+        topup_image_q <= rsp_header_version == OTP_VERSION_TOPUP;
       end
     end
   end
@@ -415,7 +557,7 @@ module uvl_store
           if (fetch_issue && (fetch_word_q == '0) && (fetch_stage_q == s[0])) begin
             stage_busy_q[s] <= 1'b1;
           end
-          if (rsp_record_done && (read_rsp_tag.stage == s[0])) begin
+          if (rsp_record_done && (rsp_record_stage == s[0])) begin
             stage_valid_q[s] <= 1'b1;
           end
         end
@@ -440,6 +582,15 @@ module uvl_store
           stage_record_q[s].fields.override_count <= read_rsp_data[ControlOverrideCountLsb+:8];
           stage_record_q[s].fields.override_addr <= read_rsp_data[ControlOverrideAddrLsb+:OTP_ADDR_W];
           stage_record_q[s].fields.diag_addr <= read_rsp_data[ControlDiagAddrLsb+:OTP_ADDR_W];
+          stage_record_q[s].fields.topup <= '0;
+        end
+        if (read_rsp_tag.word == WordW'(REC_WORD_TOPUP)) begin
+          stage_record_q[s].fields.topup <= '{
+              det_patterns: read_rsp_data[TopupDLsb+:TOPUP_D_W],
+              channels: read_rsp_data[TopupCLsb+:TOPUP_C_W],
+              stream_addr: read_rsp_data[TopupAddrLsb+:OTP_ADDR_W],
+              stream_len: read_rsp_data[TopupLenLsb+:TOPUP_LEN_W]
+          };
         end
         if (read_rsp_tag.word == WordW'(REC_WORD_SEED)) begin
           stage_record_q[s].seed <= read_rsp_data;
@@ -456,6 +607,9 @@ module uvl_store
           end
         end
       end
+      if (topup_done && (topup_done_stage == s[0])) begin
+        stage_last_bit_q[s] <= topup_last_bit;
+      end
     end
   end
 
@@ -464,7 +618,9 @@ module uvl_store
   assign store_seq_record.head = '{
           capture: store_guard_record.capture,
           low_toggle: store_guard_record.low_toggle,
-          tp_word: store_guard_record.tp_word
+          tp_word: store_guard_record.tp_word,
+          det_patterns: store_guard_record.topup.det_patterns,
+          channels: store_guard_record.topup.channels
       };
   assign store_prpg_seed = stage_record_q[head_stage_q].seed;
   assign store_xmask_base = stage_record_q[head_stage_q].mask;

@@ -25,6 +25,8 @@ rtl/uvl_misr.sv
 rtl/uvl_store_secded.sv
 rtl/uvl_store_read.sv
 rtl/uvl_store_table.sv
+rtl/uvl_store_topup.sv
+rtl/uvl_store_stream.sv
 rtl/uvl_store.sv
 rtl/uvl_occ.sv
 rtl/uvl_isol.sv

@@ -12,6 +12,7 @@ module uvl_store_check
     input store_seq_t                    store_seq_record,
     input store_guard_t                  store_guard_status,
     input store_state_e                  store_guard_state,
+    input cfg_len_t                      access_store_len,
     /* verilator lint_on UNUSEDSIGNAL */
     input record_head_t                  store_guard_record,
     input logic         [    RING_W-1:0] store_prpg_seed,
@@ -21,6 +22,7 @@ module uvl_store_check
     input logic                          state_idle,
     input logic                          state_error,
     input logic                          table_unload_staged,
+    input logic                          topup_image_q,
     input logic                          cmd_start
 );
 
@@ -80,6 +82,28 @@ module uvl_store_check
       state_error && !store_cmd |=> (stage_valid_q & ~$past(
       stage_valid_q
   )) == '0);
+
+  // Top-up word of the head record, as the record check lets it through
+  a_topup_only_version_2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_seq_record.head_valid && !topup_image_q |-> store_guard_record.topup == '0);
+
+  a_topup_zero_when_random :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_seq_record.head_valid && (store_guard_record.topup.det_patterns == '0) |->
+      store_guard_record.topup == '0);
+
+  a_topup_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_seq_record.head_valid && (store_guard_record.topup.det_patterns != '0) |->
+      (store_guard_record.topup.channels inside {4'd1, 4'd2, 4'd4, 4'd8}) &&
+      (store_guard_record.low_toggle == '0) && (store_guard_record.topup.stream_len != '0) &&
+      (store_guard_record.topup.det_patterns <= {1'b0, access_store_len.pattern_last} + 1'b1));
+
+  a_topup_to_sequencer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (store_seq_record.head.det_patterns == store_guard_record.topup.det_patterns) &&
+      (store_seq_record.head.channels == store_guard_record.topup.channels));
 
   // Unload ready
   // The ready flop lags the staged test by one cycle, and the staged test

@@ -52,57 +52,65 @@ module tb_store;
   endtask
 
   // Device under test
-  seq_store_t                     seq_store_ctrl;
-  logic                           ctrl_start;
-  logic                           ctrl_stop;
-  logic                           ctrl_restart;
-  logic         [ INTERVAL_W-1:0] ctrl_first;
-  logic         [ INTERVAL_W-1:0] ctrl_last;
-  logic                           ctrl_release;
-  logic                           ctrl_diag;
-  unload_next_t                   ctrl_unload_next;
-  cfg_len_t                       store_len_cfg;
-  cfg_len_t                       access_store_len;
-  seq_unload_t                    seq_unload_tag;
-  store_xmask_t                   store_xmask_stage;
-  store_diag_t                    store_diag_word;
-  logic                           otp_req;
-  logic         [ OTP_ADDR_W-1:0] otp_addr;
-  logic                           otp_rvalid;
-  logic         [ OTP_DATA_W-1:0] otp_rdata;
-  logic         [OTP_CHECK_W-1:0] otp_rcheck;
-  logic                           otp_rerror;
-  store_seq_t                     store_seq_record;
-  record_head_t                   store_guard_record;
-  logic         [     RING_W-1:0] store_prpg_seed;
-  logic         [ NUM_CHAINS-1:0] store_xmask_base;
-  store_guard_t                   store_guard_status;
-  store_state_e                   store_guard_state;
+  seq_store_t                       seq_store_ctrl;
+  logic                             ctrl_start;
+  logic                             ctrl_stop;
+  logic                             ctrl_restart;
+  logic           [ INTERVAL_W-1:0] ctrl_first;
+  logic           [ INTERVAL_W-1:0] ctrl_last;
+  logic                             ctrl_release;
+  logic                             ctrl_diag;
+  unload_next_t                     ctrl_unload_next;
+  cfg_len_t                         store_len_cfg;
+  cfg_len_t                         access_store_len;
+  seq_unload_t                      seq_unload_tag;
+  store_xmask_t                     store_xmask_stage;
+  store_diag_t                      store_diag_word;
+  logic                             otp_req;
+  logic           [ OTP_ADDR_W-1:0] otp_addr;
+  logic                             otp_rvalid;
+  logic           [ OTP_DATA_W-1:0] otp_rdata;
+  logic           [OTP_CHECK_W-1:0] otp_rcheck;
+  logic                             otp_rerror;
+  store_seq_t                       store_seq_record;
+  record_head_t                     store_guard_record;
+  logic           [     RING_W-1:0] store_prpg_seed;
+  logic           [ NUM_CHAINS-1:0] store_xmask_base;
+  store_guard_t                     store_guard_status;
+  store_state_e                     store_guard_state;
+  decomp_store_t                    decomp_store_pop;
+  store_stream_t                    store_decomp_stream;
+  stream_status_t                   store_access_stream;
+  logic                             ctrl_stream_flush;
 
   uvl_store u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .seq_store_ctrl    (seq_store_ctrl),
-      .access_store_len  (access_store_len),
-      .seq_unload_tag    (seq_unload_tag),
-      .otp_req           (otp_req),
-      .otp_addr          (otp_addr),
-      .otp_rvalid        (otp_rvalid),
-      .otp_rdata         (otp_rdata),
-      .otp_rcheck        (otp_rcheck),
-      .otp_rerror        (otp_rerror),
-      .store_seq_record  (store_seq_record),
-      .store_guard_record(store_guard_record),
-      .store_prpg_seed   (store_prpg_seed),
-      .store_xmask_base  (store_xmask_base),
-      .store_guard_status(store_guard_status),
-      .store_guard_state (store_guard_state),
-      .store_xmask_stage (store_xmask_stage),
-      .store_diag_word   (store_diag_word)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_store_ctrl     (seq_store_ctrl),
+      .access_store_len   (access_store_len),
+      .seq_unload_tag     (seq_unload_tag),
+      .decomp_store_pop   (decomp_store_pop),
+      .otp_req            (otp_req),
+      .otp_addr           (otp_addr),
+      .otp_rvalid         (otp_rvalid),
+      .otp_rdata          (otp_rdata),
+      .otp_rcheck         (otp_rcheck),
+      .otp_rerror         (otp_rerror),
+      .store_seq_record   (store_seq_record),
+      .store_guard_record (store_guard_record),
+      .store_prpg_seed    (store_prpg_seed),
+      .store_xmask_base   (store_xmask_base),
+      .store_guard_status (store_guard_status),
+      .store_guard_state  (store_guard_state),
+      .store_xmask_stage  (store_xmask_stage),
+      .store_diag_word    (store_diag_word),
+      .store_decomp_stream(store_decomp_stream),
+      .store_access_stream(store_access_stream)
   );
 
   bind uvl_store uvl_store_check u_store_check (.*);
   bind uvl_store_table uvl_store_table_check u_store_table_check (.*);
+  bind uvl_store_stream uvl_store_stream_check u_store_stream_check (.*);
 
   assign seq_store_ctrl = '{
           start: ctrl_start,
@@ -111,7 +119,8 @@ module tb_store;
           first_index: ctrl_first,
           release_stage: ctrl_release,
           diag: ctrl_diag,
-          unload_next: ctrl_unload_next
+          unload_next: ctrl_unload_next,
+          stream_flush: ctrl_stream_flush
       };
 
   // The last interval comes from the configuration, which a run never changes
@@ -414,12 +423,13 @@ module tb_store;
   endtask
 
   task automatic idle_ctrl();
-    ctrl_start   <= 1'b0;
-    ctrl_stop    <= 1'b0;
-    ctrl_restart <= 1'b0;
-    ctrl_diag    <= 1'b0;
-    ctrl_first   <= 4'($urandom());
-    ctrl_last    <= 4'($urandom());
+    ctrl_start        <= 1'b0;
+    ctrl_stream_flush <= 1'b0;
+    ctrl_stop         <= 1'b0;
+    ctrl_restart      <= 1'b0;
+    ctrl_diag         <= 1'b0;
+    ctrl_first        <= 4'($urandom());
+    ctrl_last         <= 4'($urandom());
   endtask
 
   task automatic send_start(input int unsigned first, input int unsigned last);
@@ -444,13 +454,16 @@ module tb_store;
     presented_count = 0;
     ctrl_restart <= 1'b1;
     ctrl_first   <= 4'(first);
-    expect_index   = first;
-    expect_word    = 0;
-    fetch_started  = 0;
-    fetch_released = 0;
-    consumer_next  = first;
+    consumer_next = first;
     @(posedge clk);
     idle_ctrl();
+
+    // Requests seen up to the restart's own edge were made before it
+    @(negedge clk);
+    expect_index    = first;
+    expect_word     = 0;
+    fetch_started   = 0;
+    fetch_released  = 0;
     consumer_enable = 1'b1;
   endtask
 
@@ -881,15 +894,15 @@ module tb_store;
     ctrl_diag        <= diag;
     ctrl_first       <= 4'(first);
     ctrl_unload_next <= '0;
+    @(posedge clk);
+    idle_ctrl();
+
+    // Requests seen up to the restart's own edge were made before it
+    @(negedge clk);
     expect_index   = first;
     expect_word    = 0;
     fetch_started  = 0;
     fetch_released = 0;
-    @(posedge clk);
-    idle_ctrl();
-
-    // Requests seen at the restart's own edge were made before it
-    @(negedge clk);
     expect_tables(first, last, diag ? int'(first) : -1);
   endtask
 
@@ -1104,6 +1117,7 @@ module tb_store;
     $display("tb_store seed %0d", seed);
     idle_ctrl();
     ctrl_release               = 1'b0;
+    decomp_store_pop           = '0;
     ctrl_unload_next           = '0;
     seq_unload_tag             = '0;
     store_len_cfg              = '0;
@@ -1198,8 +1212,10 @@ module tb_store;
     build_image(16);
     image[0] = header_word(32'h5556_4C43, 8'h01, 5'd16);
     run_error("bad magic", 0, 3, -1, 0, 1, 0);
-    image[0] = header_word(32'h5556_4C42, 8'h02, 5'd16);
+    image[0] = header_word(32'h5556_4C42, 8'h03, 5'd16);
     run_error("bad version", 0, 3, -1, 0, 1, 0);
+    image[0] = header_word(32'h5556_4C42, 8'h00, 5'd16);
+    run_error("version 0", 0, 3, -1, 0, 1, 0);
     image[0] = header_word(32'h5556_4C42, 8'h01, 5'd8);
     run_error("count below", 0, 8, -1, 0, 1, 0);
     image[0] = header_word(32'h5556_4C42, 8'h01, 5'd0);
