@@ -26,6 +26,8 @@ rtl/uvl_misr.sv
 rtl/uvl_store_secded.sv
 rtl/uvl_store_read.sv
 rtl/uvl_store_table.sv
+rtl/uvl_store_topup.sv
+rtl/uvl_store_stream.sv
 rtl/uvl_store.sv
 rtl/uvl_occ.sv
 rtl/uvl_isol.sv
@@ -33,6 +35,7 @@ rtl/uvl_guard_timer.sv
 rtl/uvl_guard_watchdog.sv
 rtl/uvl_guard_compare.sv
 rtl/uvl_guard_stimulus.sv
+rtl/uvl_guard_stream.sv
 rtl/uvl_guard_count.sv
 rtl/uvl_guard_health.sv
 rtl/uvl_guard_clear.sv
