@@ -18,7 +18,7 @@ MODEL_BUILD := $(ABS_BUILD)/model
 MODEL_INCLUDES := -I$(ABS_ROOT)/dv/model -I$(ABS_ROOT)/dv/top
 MODEL_LIB_SOURCES := $(ABS_ROOT)/dv/model/uvl_model.cpp $(ABS_ROOT)/dv/model/uvl_datapath.cpp \
   $(ABS_ROOT)/dv/model/uvl_registers.cpp \
-  $(ABS_ROOT)/dv/model/uvl_mfg.cpp \
+  $(ABS_ROOT)/dv/model/uvl_mfg.cpp $(ABS_ROOT)/dv/model/uvl_topup.cpp \
   $(ABS_ROOT)/dv/top/partition.cpp
 MODEL_HEADERS := $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/model/uvl_tables.h $(ABS_ROOT)/dv/top/partition.h \
   $(ABS_ROOT)/dv/top/tester.h

@@ -1121,8 +1121,10 @@ void check_scan() {
   check(uvl::scan_image(magic, cfg).cause == uvl::kCauseBadHeader, "wrong magic is a bad header");
 
   uvl::OtpImage version = good;
-  version.put(0, uvl::header_word(3) + (1ull << 24));
-  check(uvl::scan_image(version, cfg).cause == uvl::kCauseBadHeader, "wrong version is a bad header");
+  version.put(0, uvl::header_word(3, 0x03));
+  check(uvl::scan_image(version, cfg).cause == uvl::kCauseBadHeader, "version 0x03 is a bad header");
+  version.put(0, uvl::header_word(3, 0x00));
+  check(uvl::scan_image(version, cfg).cause == uvl::kCauseBadHeader, "version 0x00 is a bad header");
 
   const uvl::OtpImage short_count = uvl::build_image(records, 2);
   check(uvl::scan_image(short_count, cfg).cause == uvl::kCauseBadHeader, "record count below the interval count");

@@ -126,6 +126,15 @@ Bits512 phase_shift(uint64_t ring) {
   return bits;
 }
 
+// Channel c enters ring bits 8c and 8c + 4
+uint64_t injection_bits(uint8_t channels) {
+  uint64_t bits = 0;
+  for (int channel = 0; channel < 8; channel++) {
+    if ((channels >> channel) & 1u) bits |= (uint64_t{1} << (8 * channel)) | (uint64_t{1} << (8 * channel + 4));
+  }
+  return bits;
+}
+
 // Compactor and MISR
 
 std::array<int, 3> compactor_column(int chain) {
@@ -272,9 +281,16 @@ void OtpImage::put(uint32_t a, uint64_t value) {
   check[a] = secded_encode(value);
 }
 
-uint64_t header_word(int record_count) {
-  return (uint64_t{kHeaderMagic} << 32) | (uint64_t{kHeaderVersion} << 24) |
+uint64_t header_word(int record_count, uint32_t version) {
+  return (uint64_t{kHeaderMagic} << 32) | (static_cast<uint64_t>(version & 0xFF) << 24) |
          (static_cast<uint64_t>(record_count & 0x1F) << 16);
+}
+
+uint32_t image_version(const std::vector<IntervalRecord>& records) {
+  for (const IntervalRecord& record : records) {
+    if (record_word12(record) != 0) return kHeaderVersionTopup;
+  }
+  return kHeaderVersion;
 }
 
 uint64_t record_word0(const IntervalRecord& record) {
@@ -309,9 +325,10 @@ IntervalRecord record_from_words(const std::array<uint64_t, kRecordWords>& words
   return record;
 }
 
-OtpImage build_image(const std::vector<IntervalRecord>& records, int record_count) {
+OtpImage build_image(const std::vector<IntervalRecord>& records, int record_count, uint32_t version) {
   OtpImage image;
-  image.put(0x0000, header_word(record_count));
+  if (version == 0) version = image_version(records);
+  image.put(0x0000, header_word(record_count, version));
   for (size_t i = 0; i < records.size(); i++) {
     const IntervalRecord& record = records[i];
     const uint32_t base = kRecordBase + kRecordStride * static_cast<uint32_t>(i);
@@ -329,6 +346,11 @@ OtpImage build_image(const std::vector<IntervalRecord>& records, int record_coun
     for (size_t p = 0; p < record.diag_table.size(); p++) {
       image.put(record.diag_addr + static_cast<uint32_t>(p), record.diag_table[p]);
     }
+    if (version != kHeaderVersionTopup) continue;
+    image.put(base + kRecordWordTopup, record_word12(record));
+    for (size_t n = 0; n < record.stream.size(); n++) {
+      image.put(record.stream_addr + static_cast<uint32_t>(n), record.stream[n]);
+    }
   }
   return image;
 }
@@ -342,7 +364,131 @@ void place_tables(std::vector<IntervalRecord>& records, uint32_t base) {
     record.diag_addr = record.diag_table.empty() ? 0 : address;
     address += static_cast<uint32_t>(record.diag_table.size());
   }
+  for (IntervalRecord& record : records) {
+    if (record.stream.empty()) continue;
+    record.stream_addr = address;
+    address += static_cast<uint32_t>(record.stream.size());
+  }
   if (address > 0x10000) throw std::invalid_argument("place_tables: tables run past the OTP");
+}
+
+// Top-up word
+
+int stream_length(const IntervalRecord& record) {
+  return record.stream_len < 0 ? static_cast<int>(record.stream.size()) : record.stream_len;
+}
+
+uint64_t record_word12(const IntervalRecord& record) {
+  uint64_t word = 0;
+  if (record.topup_patterns != 0) {
+    word |= static_cast<uint64_t>(record.topup_patterns & 0x1FF);
+    word |= static_cast<uint64_t>(record.topup_channels & 0xF) << 16;
+    word |= static_cast<uint64_t>(record.stream_addr & 0xFFFF) << 32;
+    word |= static_cast<uint64_t>(stream_length(record) & 0xFFFF) << 48;
+  }
+  return word | record.topup_stray;
+}
+
+void record_topup_from_word(IntervalRecord& record, uint64_t word12) {
+  record.topup_patterns = static_cast<int>(word12 & 0x1FF);
+  record.topup_channels = static_cast<int>((word12 >> 16) & 0xF);
+  record.stream_addr = static_cast<uint32_t>((word12 >> 32) & 0xFFFF);
+  record.stream_len = static_cast<int>((word12 >> 48) & 0xFFFF);
+  record.topup_stray = word12 & ~uint64_t{0xFFFFFFFF000F01FFull};
+}
+
+int stream_words_needed(int patterns, int shift_len, int channels) {
+  return (patterns * shift_len * channels + 63) / 64;
+}
+
+uint64_t stream_leftover_mask(int patterns, int shift_len, int channels) {
+  const int used = patterns * shift_len * channels % 64;
+  return used == 0 ? 0 : ~uint64_t{0} << used;
+}
+
+uint64_t stream_leftover_bits(const IntervalRecord& record, int shift_len) {
+  const int length = stream_length(record);
+  if (length <= 0) return 0;
+  const uint64_t last = static_cast<size_t>(length - 1) < record.stream.size() ? record.stream[static_cast<size_t>(length - 1)] : 0;
+  return last & stream_leftover_mask(record.topup_patterns, shift_len, record.topup_channels);
+}
+
+uint32_t topup_word_cause(uint64_t word12, int low_toggle, const RunConfig& cfg) {
+  const int patterns = static_cast<int>(word12 & 0x1FF);
+  const int channels = static_cast<int>((word12 >> 16) & 0xF);
+  const uint64_t address = (word12 >> 32) & 0xFFFF;
+  const uint64_t length = (word12 >> 48) & 0xFFFF;
+  if (word12 & ~uint64_t{0xFFFFFFFF000F01FFull}) return kCauseBadRecordField;
+  if (patterns == 0) return word12 == 0 ? 0u : static_cast<uint32_t>(kCauseBadRecordField);
+  if (patterns > cfg.pattern_last + 1) return kCauseBadRecordField;
+  if (channels != 1 && channels != 2 && channels != 4 && channels != 8) return kCauseBadRecordField;
+  if (address + length > 0x10000) return kCauseBadRecordField;
+  const uint64_t bits = static_cast<uint64_t>(patterns) * static_cast<uint64_t>(cfg.shift_len) *
+                        static_cast<uint64_t>(channels);
+  if (length == 0 || 64 * (length - 1) >= bits || bits > 64 * length) return kCauseBadRecordField;
+  if (low_toggle != 0) return kCauseBadRecordField;
+  return 0;
+}
+
+uint8_t stream_slot_bits(const IntervalRecord& record, int slot) {
+  const int channels = record.topup_channels;
+  uint8_t bits = 0;
+  for (int c = 0; c < channels; c++) {
+    const size_t bit = static_cast<size_t>(slot) * static_cast<size_t>(channels) + static_cast<size_t>(c);
+    const uint64_t word = bit / 64 < record.stream.size() ? record.stream[bit / 64] : 0;
+    if ((word >> (bit % 64)) & 1u) bits |= static_cast<uint8_t>(1u << c);
+  }
+  return bits;
+}
+
+// GF(2) elimination
+
+namespace {
+
+bool row_bit(const std::vector<uint64_t>& row, int n) { return (row[static_cast<size_t>(n) / 64] >> (n % 64)) & 1u; }
+
+void row_xor(std::vector<uint64_t>& into, const std::vector<uint64_t>& from) {
+  for (size_t n = 0; n < into.size(); n++) into[n] ^= from[n];
+}
+
+}  // namespace
+
+bool solve_gf2(std::vector<GfEquation> equations, int variables, std::mt19937_64& fill, std::vector<bool>& solution) {
+  std::vector<int> pivot_of_row;
+  size_t rank = 0;
+  for (int column = 0; column < variables && rank < equations.size(); column++) {
+    size_t found = rank;
+    while (found < equations.size() && !row_bit(equations[found].coefficients, column)) found++;
+    if (found == equations.size()) continue;
+    std::swap(equations[rank], equations[found]);
+    for (size_t n = 0; n < equations.size(); n++) {
+      if (n != rank && row_bit(equations[n].coefficients, column)) {
+        row_xor(equations[n].coefficients, equations[rank].coefficients);
+        equations[n].value = equations[n].value != equations[rank].value;
+      }
+    }
+    pivot_of_row.push_back(column);
+    rank++;
+  }
+  for (size_t n = rank; n < equations.size(); n++) {
+    if (equations[n].value) return false;
+  }
+
+  solution.assign(static_cast<size_t>(variables), false);
+  std::vector<bool> pivot(static_cast<size_t>(variables), false);
+  for (int column : pivot_of_row) pivot[static_cast<size_t>(column)] = true;
+  for (int n = 0; n < variables; n++) {
+    if (!pivot[static_cast<size_t>(n)]) solution[static_cast<size_t>(n)] = fill() & 1u;
+  }
+  // Reduced form: each pivot row holds its pivot and free variables only
+  for (size_t r = 0; r < rank; r++) {
+    bool value = equations[r].value;
+    for (int n = 0; n < variables; n++) {
+      if (n != pivot_of_row[r] && row_bit(equations[r].coefficients, n) && solution[static_cast<size_t>(n)]) value = !value;
+    }
+    solution[static_cast<size_t>(pivot_of_row[r])] = value;
+  }
+  return true;
 }
 
 // Override tables

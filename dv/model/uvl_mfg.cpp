@@ -33,14 +33,6 @@ uint8_t channels_of(const std::vector<uint8_t>& tester_si, size_t slot) {
 
 }  // namespace
 
-uint64_t injection_bits(uint8_t channels) {
-  uint64_t bits = 0;
-  for (int channel = 0; channel < 8; channel++) {
-    if ((channels >> channel) & 1u) bits |= (uint64_t{1} << (8 * channel)) | (uint64_t{1} << (8 * channel + 4));
-  }
-  return bits;
-}
-
 // Masks and registers
 
 Bits512 mfg_unload_mask(const MfgConfig& mfg, int run_pattern) {
@@ -212,57 +204,7 @@ std::vector<std::pair<int, int>> cube_misses(const RunConfig& cfg, const std::ve
 namespace {
 
 using Row = std::vector<uint64_t>;
-
-struct Equation {
-  Row coefficients;
-  bool value;
-};
-
-bool row_bit(const Row& row, int n) { return (row[static_cast<size_t>(n) / 64] >> (n % 64)) & 1u; }
-
-void row_xor(Row& into, const Row& from) {
-  for (size_t n = 0; n < into.size(); n++) into[n] ^= from[n];
-}
-
-// Gaussian elimination. Returns false when the equations are inconsistent,
-// otherwise sets the variables, the free ones from fill.
-bool solve_system(std::vector<Equation> equations, int variables, std::mt19937_64& fill, std::vector<bool>& solution) {
-  std::vector<int> pivot_of_row;
-  size_t rank = 0;
-  for (int column = 0; column < variables && rank < equations.size(); column++) {
-    size_t found = rank;
-    while (found < equations.size() && !row_bit(equations[found].coefficients, column)) found++;
-    if (found == equations.size()) continue;
-    std::swap(equations[rank], equations[found]);
-    for (size_t n = 0; n < equations.size(); n++) {
-      if (n != rank && row_bit(equations[n].coefficients, column)) {
-        row_xor(equations[n].coefficients, equations[rank].coefficients);
-        equations[n].value = equations[n].value != equations[rank].value;
-      }
-    }
-    pivot_of_row.push_back(column);
-    rank++;
-  }
-  for (size_t n = rank; n < equations.size(); n++) {
-    if (equations[n].value) return false;
-  }
-
-  solution.assign(static_cast<size_t>(variables), false);
-  std::vector<bool> pivot(static_cast<size_t>(variables), false);
-  for (int column : pivot_of_row) pivot[static_cast<size_t>(column)] = true;
-  for (int n = 0; n < variables; n++) {
-    if (!pivot[static_cast<size_t>(n)]) solution[static_cast<size_t>(n)] = fill() & 1u;
-  }
-  // Reduced form: each pivot row holds its pivot and free variables only
-  for (size_t r = 0; r < rank; r++) {
-    bool value = equations[r].value;
-    for (int n = 0; n < variables; n++) {
-      if (n != pivot_of_row[r] && row_bit(equations[r].coefficients, n) && solution[static_cast<size_t>(n)]) value = !value;
-    }
-    solution[static_cast<size_t>(pivot_of_row[r])] = value;
-  }
-  return true;
-}
+using Equation = GfEquation;
 
 }  // namespace
 
@@ -347,10 +289,10 @@ MfgSolution solve_compressed(const RunConfig& cfg, const std::vector<TestCube>& 
     std::vector<Equation> all = kept;
     all.insert(all.end(), current.begin(), current.end());
     std::vector<bool> values;
-    if (!solve_system(all, variables, fill, values)) {
+    if (!solve_gf2(all, variables, fill, values)) {
       solution.unencodable.push_back(w);
       solution.encoded[static_cast<size_t>(w)].bits.clear();
-      if (!solve_system(kept, variables, fill, values))
+      if (!solve_gf2(kept, variables, fill, values))
         throw std::logic_error("solve_compressed: the earlier patterns' equations became inconsistent");
     } else {
       solution.equations += static_cast<int>(current.size());

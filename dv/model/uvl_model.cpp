@@ -116,6 +116,8 @@ void BistRun::shift_window(int load, int unload) {
   const uint8_t held = load >= 0 ? held_groups(load / patterns_, load % patterns_, records_[load / patterns_].low_toggle)
                                  : 0;
   Bits512 first_load{};
+  const IntervalRecord& load_record = records_[load >= 0 ? load / patterns_ : 0];
+  const bool deterministic = load >= 0 && load % patterns_ < load_record.topup_patterns;
   const uint16_t previous_word = prediction_.window_words.empty() ? 0 : prediction_.window_words.back();
   prediction_.window_words.push_back(load >= 0 ? records_[load / patterns_].tp_word : previous_word);
 
@@ -152,7 +154,12 @@ void BistRun::shift_window(int load, int unload) {
     }
 
     // The flush window loads nothing we rely on, so it shifts in zeros.
-    if (load >= 0) {
+    // A deterministic slot steps the ring with its injection before the
+    // chain inputs are taken.
+    if (load >= 0 && deterministic) {
+      ring_ = ring_step(ring_) ^ injection_bits(stream_slot_bits(load_record, (load % patterns_) * cfg_.shift_len + shift));
+      partition_.shift(phase_shift(ring_));
+    } else if (load >= 0) {
       Bits512 si = phase_shift(ring_);
       if (shift == 0) first_load = si;
       for (int group = 0; group < kChainGroups; group++) {
@@ -182,6 +189,9 @@ void BistRun::shift_window(int load, int unload) {
       }
     }
   }
+  if (deterministic && load % patterns_ == load_record.topup_patterns - 1) {
+    prediction_.stream_status = stream_status_register(stream_length(load_record), load / patterns_, false);
+  }
   prediction_.windows++;
 }
 
@@ -202,6 +212,7 @@ void BistRun::capture(int load) {
   const CaptureCfg& cap = record.cap;
   partition_.set_test_points(record.tp_word, true);
   prediction_.capture_words.push_back(record.tp_word);
+  prediction_.capture_patterns.push_back(load);
   for (const CapturePulse& pulse : capture_schedule(cap, k_)) partition_.capture_edge(pulse.pulse_a, pulse.pulse_b);
   partition_.end_capture();
   prediction_.captures++;
@@ -315,8 +326,13 @@ RunPrediction predict(const RunConfig& cfg, const std::vector<IntervalRecord>& r
   if (records.size() < static_cast<size_t>(cfg.interval_last + 1)) {
     throw std::invalid_argument("predict: fewer records than intervals");
   }
+  const bool topup_image = image_version(records) == kHeaderVersionTopup;
   for (int interval = 0; interval <= cfg.interval_last; interval++) {
-    if (bad_override_entry(records[static_cast<size_t>(interval)], cfg.pattern_last) < 0) continue;
+    const IntervalRecord& record = records[static_cast<size_t>(interval)];
+    bool bad = bad_override_entry(record, cfg.pattern_last) >= 0;
+    if (topup_image) bad = bad || topup_word_cause(record_word12(record), record.low_toggle, cfg) != 0 ||
+                           (record.topup() && stream_leftover_bits(record, cfg.shift_len) != 0);
+    if (!bad) continue;
     RunPrediction prediction;
     const int intervals = cfg.interval_last + 1;
     prediction.signature.assign(intervals, 0);
@@ -444,7 +460,8 @@ OtpScan scan_image(const OtpImage& image, const RunConfig& cfg) {
     return scan;
   }
   const int record_count = static_cast<int>((header >> 16) & 0x1F);
-  if ((header >> 32) != kHeaderMagic || ((header >> 24) & 0xFF) != kHeaderVersion ||
+  const uint32_t version = static_cast<uint32_t>((header >> 24) & 0xFF);
+  if ((header >> 32) != kHeaderMagic || (version != kHeaderVersion && version != kHeaderVersionTopup) ||
       record_count < cfg.interval_last + 1) {
     scan.cause = kCauseBadHeader;
     return scan;
@@ -457,10 +474,15 @@ OtpScan scan_image(const OtpImage& image, const RunConfig& cfg) {
       if (!read(kRecordBase + kRecordStride * static_cast<uint32_t>(interval) + static_cast<uint32_t>(n), words[n]))
         cause |= kCauseOtpUncorrectable;
     }
+    uint64_t word12 = 0;
+    if (version == kHeaderVersionTopup &&
+        !read(kRecordBase + kRecordStride * static_cast<uint32_t>(interval) + kRecordWordTopup, word12))
+      cause |= kCauseOtpUncorrectable;
     if (cause == 0) {
       const IntervalRecord record = record_from_words(words);
       if (record.index != interval) cause |= kCauseRecordIndex;
       if (record.cap.stagger == 7) cause |= kCauseBadRecordField;
+      if (version == kHeaderVersionTopup) cause |= topup_word_cause(word12, record.low_toggle, cfg);
     }
     if (cause == 0) {
       // Override table as the image holds it
@@ -476,6 +498,18 @@ OtpScan scan_image(const OtpImage& image, const RunConfig& cfg) {
                                                  mask, word0 & ~uint64_t{0x7FF}});
       }
       if (cause == 0 && bad_override_entry(record, cfg.pattern_last) >= 0) cause |= kCauseBadRecordField;
+
+      // Stream, with the left-over bits of its last word
+      record_topup_from_word(record, word12);
+      for (int n = 0; n < (record.topup() ? record.stream_len : 0) && cause == 0; n++) {
+        uint64_t word = 0;
+        if (!read(record.stream_addr + static_cast<uint32_t>(n), word)) {
+          cause |= kCauseOtpUncorrectable;
+        } else if (n == record.stream_len - 1 &&
+                   (word & stream_leftover_mask(record.topup_patterns, cfg.shift_len, record.topup_channels)) != 0) {
+          cause |= kCauseBadRecordField;
+        }
+      }
     }
     if (cause != 0) {
       scan.cause = cause;

@@ -23,6 +23,10 @@ constexpr uint32_t kRecordBase = 0x0010;
 constexpr uint32_t kRecordStride = 16;
 constexpr uint32_t kHeaderMagic = 0x55564C42u;
 constexpr uint32_t kHeaderVersion = 0x01u;
+constexpr uint32_t kHeaderVersionTopup = 0x02u;
+constexpr int kRecordWordsTopup = 13;  // version 0x02 records
+constexpr int kRecordWordTopup = 12;
+constexpr int kStreamBufferWords = 4;
 constexpr int kDiagGroups = 32;
 constexpr int kFailFifoDepth = 16;
 constexpr int kMfgOverrides = 8;
@@ -82,6 +86,8 @@ enum CauseBit : uint32_t {
   kCauseTestPoint = 1u << 19,
   kCauseRunStatus = 1u << 20,
   kCauseRunRecord = 1u << 21,
+  kCauseStreamParity = 1u << 22,
+  kCauseStreamLength = 1u << 23,
 };
 
 // SECDED (72,64)
@@ -149,6 +155,18 @@ uint64_t override_word0(const OverrideEntry& entry);
 struct IntervalRecord;
 int override_entries(const IntervalRecord& record);  // COUNT as the block reads it
 
+// Compressed patterns. A care bit names a flop by its chain and its index
+// from the scan-in end (0) to the scan-out end (L - 1), so it is loaded by
+// shift L - 1 - flop of its window.
+struct CareBit {
+  int chain = 0;
+  int flop = 0;
+  bool value = false;
+};
+struct TestCube {
+  std::vector<CareBit> bits;
+};
+
 // OTP image. The tables are written by build_image() at override_addr and
 // diag_addr. override_count is the COUNT field and the number of entries the
 // block reads, -1 for the table's size; entries beyond the vector read as
@@ -166,6 +184,18 @@ struct IntervalRecord {
   std::vector<OverrideEntry> overrides;
   std::vector<uint64_t> diag_table;  // word p at diag_addr + p
   uint16_t tp_word = 0;              // word 11, in force for every capture of the interval
+
+  // Top-up word (word 12) and stream. topup_patterns is D (0 for a
+  // pseudo-random interval) and topup_channels is C. stream_len is the
+  // STREAM_LEN field, -1 for stream.size(). topup_stray is ORed into word 12
+  // to build a bad record.
+  int topup_patterns = 0;
+  int topup_channels = 1;
+  uint32_t stream_addr = 0;
+  int stream_len = -1;
+  std::vector<uint64_t> stream;  // word n at stream_addr + n
+  uint64_t topup_stray = 0;
+  bool topup() const { return topup_patterns != 0; }
 };
 
 struct OtpImage {
@@ -178,15 +208,99 @@ struct OtpImage {
   void put(uint32_t a, uint64_t value);
 };
 
-uint64_t header_word(int record_count);
+uint64_t header_word(int record_count, uint32_t version = kHeaderVersion);
 uint64_t record_word0(const IntervalRecord& record);
 IntervalRecord record_from_words(const std::array<uint64_t, kRecordWords>& words);
-// Record i of the vector is placed at 0x0010 + 16*i whatever its INDEX field
-OtpImage build_image(const std::vector<IntervalRecord>& records, int record_count);
+// Record i of the vector is placed at 0x0010 + 16*i whatever its INDEX field.
+// Version 0 picks 0x02 when any record is a top-up one or has topup_stray,
+// and 0x01 otherwise. A version 0x01 image has no word 12 and no stream.
+OtpImage build_image(const std::vector<IntervalRecord>& records, int record_count, uint32_t version = 0);
+uint32_t image_version(const std::vector<IntervalRecord>& records);
 
 // Sets override_count to the table size, and override_addr and diag_addr
-// (0 for an empty table) so that the tables follow each other from base
+// (0 for an empty table) so that the tables follow each other from base.
+// Top-up streams follow the tables (stream_addr, stream_len left at -1).
 void place_tables(std::vector<IntervalRecord>& records, uint32_t base = kTableBase);
+
+// Top-up intervals
+//
+// A top-up record has D = topup_patterns deterministic patterns (0 to D-1)
+// whose chain loads come from SEED and the stream, then a pseudo-random tail.
+// Use from a test:
+//   TopupSolution s = solve_topup(cfg, cubes, fill_seed);      // C from 1, 2, 4, 8
+//   apply_topup(record, s);                                   // seed, D, C, stream
+//   place_tables(records);                                    // stream address
+//   good_signatures(cfg, records, part);                      // as for any record
+//   topup_misses(cfg, record, cubes) is empty for an encoded set;
+//   topup_loads(cfg, record) gives chain_si of every shift of every pattern.
+// predict() and good_signatures() follow every top-up record, first attempt,
+// retry and re-run alike. A record whose word 12 breaks a rule, or whose
+// last stream word has a left-over bit set, stops the run as a bad record
+// (cause 9, bad_table_interval) in predict(), and scan_image() gives the cause.
+// The solver, loads and misses are in uvl_topup.cpp and need only
+// uvl_datapath.cpp besides.
+struct RunConfig;
+uint64_t record_word12(const IntervalRecord& record);
+void record_topup_from_word(IntervalRecord& record, uint64_t word12);
+int stream_length(const IntervalRecord& record);                 // STREAM_LEN as written
+int stream_words_needed(int patterns, int shift_len, int channels);  // ceil(D*L*C/64)
+// Bits of the last word that must be 0, for a stream of the rule's length,
+// and those of the record's last word (word STREAM_LEN - 1) that are set
+uint64_t stream_leftover_mask(int patterns, int shift_len, int channels);
+uint64_t stream_leftover_bits(const IntervalRecord& record, int shift_len);
+// Cause 9 when word 12 breaks a rule of the top-up word (with the record's
+// LOW_TOGGLE), 0 otherwise
+uint32_t topup_word_cause(uint64_t word12, int low_toggle, const RunConfig& cfg);
+// Stream bits of deterministic slot s (C bits, channel c in bit c)
+uint8_t stream_slot_bits(const IntervalRecord& record, int slot);
+// Chain inputs of each shift k of each pattern p of the interval: [p][k]
+std::vector<std::vector<Bits512>> topup_loads(const RunConfig& cfg, const IntervalRecord& record);
+// Care bits that the interval's SEED and stream do not load, as (pattern,
+// index in its cube); cube p is checked against pattern p
+std::vector<std::pair<int, int>> topup_misses(const RunConfig& cfg, const IntervalRecord& record,
+                                              const std::vector<TestCube>& cubes);
+
+// Solver. Solves over GF(2) for SEED and the D*L*C stream bits together, with
+// D the number of cubes (one per pattern, at most P). channels 0 takes the
+// smallest C of 1, 2, 4 and 8 that encodes every cube. A cube that does not
+// encode at the largest C tried is left out (its pattern loads random fill)
+// and reported in left_out. With split, a left-out cube is halved instead:
+// its first half stays at its pattern and the second half becomes a new
+// pattern after the others, while D stays within P, and the set is solved
+// again at the same C. Free variables take random bits from fill_seed, and
+// the left-over bits of the last word are 0.
+struct TopupSolution {
+  uint64_t seed = 0;
+  int patterns = 0;  // D
+  int channels = 1;  // C
+  std::vector<uint64_t> stream;
+  std::vector<TestCube> encoded;  // cube of each pattern as encoded, left-out ones empty
+  std::vector<int> left_out;      // patterns whose cube is not encoded
+  std::vector<int> source;        // index of each pattern's cube in the cubes given
+  int equations = 0;
+};
+TopupSolution solve_topup(const RunConfig& cfg, const std::vector<TestCube>& cubes, uint64_t fill_seed,
+                          int channels = 0, bool split = false);
+void apply_topup(IntervalRecord& record, const TopupSolution& solution);
+
+// GF(2) elimination shared by the manufacturing and the top-up solver. Returns
+// false for inconsistent equations, otherwise sets every variable, the free
+// ones from fill.
+struct GfEquation {
+  std::vector<uint64_t> coefficients;  // bit n of word n / 64 for variable n
+  bool value = false;
+};
+bool solve_gf2(std::vector<GfEquation> equations, int variables, std::mt19937_64& fill, std::vector<bool>& solution);
+
+// OTP rate that keeps a top-up window of C channels from waiting in steady
+// state (latency plus one cycle per read), from the shortest window at
+// L = 200 and the shortest capture
+int stream_words_per_window(int channels, int shift_len = kMaxShiftLen);
+int topup_rate_cycles(int channels, bool overrides_and_diag);
+
+// OTP rate for the stream alone and with 16 override words and a diagnostic
+// word per window: 257, 128, 64, 32 and 39, 34, 27, 19 cycles for C = 1, 2,
+// 4, 8. The window is 4 * (L - 1) cycles plus the shortest capture distance.
 
 // Override tables. bad_override_entry() gives the first entry that breaks a
 // rule (sorted by pattern, distinct groups in a pattern, pattern at most
@@ -253,6 +367,7 @@ struct RunPrediction {
   int windows = 0;   // windows run, retries included
   int captures = 0;  // capture windows run, retries included
   std::vector<uint16_t> capture_words;  // test-point word of each of those captures
+  std::vector<int> capture_patterns;    // run pattern (interval * P + pattern) each of those captures
   std::vector<uint16_t> window_words;   // word in force in each window, the flush window keeping the last
   // Diagnostic word of each pattern of the run, from its last unload:
   // [31:0] M[31:0] ^ M[63:32] of the pattern alone, [63:32] the parities of
@@ -272,8 +387,14 @@ struct RunPrediction {
   bool x_reached_diag = false;  // an X reached a re-run's F or G, so they are not predicted
   std::vector<int> diag_rerun_windows;  // first window of each re-run
 
-  // A broken override table is a BIST fault (cause 9) when its entry is read.
-  // The run stops there, and the classes are then not predicted.
+  // STREAM_STATUS after a run that ends after the last deterministic slot of
+  // its last top-up attempt: every word taken, that interval, not active. 0
+  // for a run without top-up intervals.
+  uint32_t stream_status = 0;
+
+  // A broken override table or a bad top-up word or stream is a BIST fault
+  // (cause 9) when it is read. The run stops there, and the classes are then
+  // not predicted.
   int bad_table_interval = -1;
 };
 
@@ -310,8 +431,12 @@ Bits512 x_mask_for_interval(const RunConfig& cfg, const std::vector<IntervalReco
                             const PartitionConfig& part, int interval);
 
 // OTP contents as a run reads them: the header, then records 0 to I-1 once
-// each. Causes of the first faulty word or record only, because the block
-// exits there. Corrected words count single-bit errors in what was read.
+// each with their override tables and streams. Causes of the first faulty
+// word or record only, because the block exits there. Corrected words count
+// single-bit errors in what was read, each stream word once. A retry, a
+// re-run or a flush that drops prefetched words reads those stream words
+// again, and each such read counts again in OTP_STATUS.CORRECTED, so the
+// figure holds for a run without retries, re-runs or stops.
 struct OtpScan {
   uint32_t cause = 0;
   int bad_record = -1;  // record of the first fault, -1 for the header or none
@@ -370,17 +495,6 @@ ManufacturingPrediction predict_manufacturing(const RunConfig& cfg, const MfgCon
                                               const std::vector<uint8_t>& tester_si);
 uint64_t injection_bits(uint8_t channels);
 
-// Compressed patterns. A care bit names a flop by its chain and its index
-// from the scan-in end (0) to the scan-out end (L - 1), so it is loaded by
-// shift L - 1 - flop of its window.
-struct CareBit {
-  int chain = 0;
-  int flop = 0;
-  bool value = false;
-};
-struct TestCube {
-  std::vector<CareBit> bits;
-};
 
 // Solves the GF(2) equations of the ring, the injection and the phase shifter
 // for the 8 channel streams of a run whose pattern w is cubes[w]. The ring is
@@ -482,6 +596,7 @@ enum RegAddr : uint32_t {
   kRegFifoHead = 0x06C,
   kRegFifoPop = 0x070,
   kRegTpApplied = 0x074,
+  kRegStreamStatus = 0x078,
   kRegMfgMask = 0x100,
   kRegMfgOvrCount = 0x140,
   kRegMfgOvrSel = 0x180,
@@ -561,6 +676,15 @@ class RegisterModel {
   uint32_t held_causes_ = 0;
   std::map<uint32_t, uint32_t> config_;
 };
+
+// STREAM_STATUS fields
+constexpr uint32_t kStreamStatusWordsMask = 0xFFFFu;
+constexpr int kStreamStatusIntervalShift = 16;
+constexpr uint32_t kStreamStatusActive = 1u << 24;
+inline uint32_t stream_status_register(int words, int interval, bool active) {
+  return (static_cast<uint32_t>(words) & kStreamStatusWordsMask) |
+         (static_cast<uint32_t>(interval & 0xF) << kStreamStatusIntervalShift) | (active ? kStreamStatusActive : 0);
+}
 
 // Register images of a prediction
 uint32_t class_register(const std::vector<int>& classes, int first_interval);

@@ -29,6 +29,7 @@ bool is_read_only(uint32_t addr) {
     case kRegVersion:
     case kRegStatus:
     case kRegTpApplied:
+    case kRegStreamStatus:
       return true;
     default:
       return addr >= kRegResult && addr <= kRegFifoPop && addr % 4 == 0;
