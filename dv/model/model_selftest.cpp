@@ -1846,6 +1846,356 @@ void check_tester() {
   check(late.off_grid > 0, "tester flags tester_so changes off its grid");
 }
 
+// Top-up intervals, recomputed bit by bit: the ring as a bit array with its
+// feedback taps, the injection on bits 8c and 8c + 4, and the phase shifter
+// from the taps of the constant table
+
+using RingBits = std::array<bool, 64>;
+
+RingBits ring_bits(uint64_t value) {
+  RingBits bits{};
+  for (int n = 0; n < 64; n++) bits[size_t(n)] = (value >> n) & 1u;
+  return bits;
+}
+
+// x^64 + x^63 + x^61 + x^60 + 1: bit 63 feeds back into bits 0, 60, 61, 63
+RingBits bitwise_step(const RingBits& ring) {
+  RingBits next{};
+  const bool out = ring[63];
+  for (int n = 63; n > 0; n--) next[size_t(n)] = ring[size_t(n - 1)];
+  next[0] = out;
+  next[60] = next[60] != out;
+  next[61] = next[61] != out;
+  next[63] = next[63] != out;
+  return next;
+}
+
+bool bitwise_chain(const RingBits& ring, int chain) {
+  const auto& taps = uvl_tables::kPhaseShifterTaps[chain];
+  return ring[size_t(taps[0])] != (ring[size_t(taps[1])] != ring[size_t(taps[2])]);
+}
+
+bool stream_bit(const std::vector<uint64_t>& stream, long bit) {
+  return (stream[size_t(bit / 64)] >> (bit % 64)) & 1u;
+}
+
+// chain_si[p][k] of an interval, one bit per chain
+std::vector<std::vector<std::vector<bool>>> bitwise_loads(const uvl::RunConfig& cfg, const uvl::IntervalRecord& record) {
+  const int length = cfg.shift_len, channels = record.topup_channels;
+  std::vector<std::vector<std::vector<bool>>> loads;
+  RingBits ring = ring_bits(record.seed);
+  for (int p = 0; p <= cfg.pattern_last; p++) {
+    loads.emplace_back();
+    for (int k = 0; k < length; k++) {
+      const bool deterministic = p < record.topup_patterns;
+      if (deterministic) {
+        ring = bitwise_step(ring);
+        const long slot = long(p) * length + k;
+        for (int c = 0; c < channels; c++) {
+          const bool bit = stream_bit(record.stream, slot * channels + c);
+          ring[size_t(8 * c)] = ring[size_t(8 * c)] != bit;
+          ring[size_t(8 * c + 4)] = ring[size_t(8 * c + 4)] != bit;
+        }
+      }
+      std::vector<bool> si(uvl::kNumChains);
+      for (int chain = 0; chain < uvl::kNumChains; chain++) si[size_t(chain)] = bitwise_chain(ring, chain);
+      loads.back().push_back(si);
+      if (!deterministic) ring = bitwise_step(ring);
+    }
+  }
+  return loads;
+}
+
+uvl::IntervalRecord random_topup_record(const uvl::RunConfig& cfg, int patterns, int channels, std::mt19937_64& rng) {
+  uvl::IntervalRecord record;
+  record.seed = rng();
+  record.topup_patterns = patterns;
+  record.topup_channels = channels;
+  record.stream.resize(size_t(uvl::stream_words_needed(patterns, cfg.shift_len, channels)));
+  for (auto& word : record.stream) word = rng();
+  record.stream.back() &= ~uvl::stream_leftover_mask(patterns, cfg.shift_len, channels);
+  return record;
+}
+
+bool loads_match(const uvl::RunConfig& cfg, const uvl::IntervalRecord& record) {
+  const auto model = uvl::topup_loads(cfg, record);
+  const auto independent = bitwise_loads(cfg, record);
+  for (int p = 0; p <= cfg.pattern_last; p++) {
+    for (int k = 0; k < cfg.shift_len; k++) {
+      for (int chain = 0; chain < uvl::kNumChains; chain++) {
+        if (uvl::bit_of(model[size_t(p)][size_t(k)], chain) != independent[size_t(p)][size_t(k)][size_t(chain)])
+          return false;
+      }
+    }
+  }
+  return true;
+}
+
+// Signature of a one-interval run, from the independent loads: each window
+// unloads the pattern before while it loads its own, the capture follows
+// every loading window, and the flush window shifts in zeros
+uint64_t independent_signature(const uvl::RunConfig& cfg, const uvl::IntervalRecord& record,
+                               const uvl::PartitionConfig& part_cfg) {
+  const auto loads = bitwise_loads(cfg, record);
+  uvl::Partition part(part_cfg);
+  part.reset();
+  part.set_x_seed(cfg.x_seed);
+  uint64_t misr = 0;
+  const int patterns = cfg.pattern_last + 1;
+  for (int w = 0; w <= patterns; w++) {
+    for (int k = 0; k < cfg.shift_len; k++) {
+      if (w > 0) {
+        uvl::Bits512 response = part.so();
+        for (int n = 0; n < uvl::kChainGroups; n++) response[size_t(n)] &= ~record.mask[size_t(n)];
+        misr = uvl::misr_step(misr, uvl::compact(response));
+      }
+      uvl::Bits512 si{};
+      if (w < patterns) {
+        for (int chain = 0; chain < uvl::kNumChains; chain++) uvl::set_bit(si, chain, loads[size_t(w)][size_t(k)][size_t(chain)]);
+      }
+      part.shift(si);
+    }
+    if (w == patterns) break;
+    part.set_test_points(record.tp_word, true);
+    for (const auto& pulse : uvl::capture_schedule(record.cap, 2)) part.capture_edge(pulse.pulse_a, pulse.pulse_b);
+    part.end_capture();
+  }
+  return misr;
+}
+
+void check_topup_loads() {
+  std::mt19937_64 rng(151);
+  bool all = true;
+  for (int length : {1, 5, 16}) {
+    for (int channels : {1, 2, 4, 8}) {
+      uvl::RunConfig cfg;
+      cfg.shift_len = length;
+      cfg.pattern_last = 3;
+      const int patterns = 1 + int(rng() % 4);
+      const uvl::IntervalRecord record = random_topup_record(cfg, patterns, channels, rng);
+      all = all && loads_match(cfg, record);
+    }
+  }
+  check(all, "top-up loads equal a bit-by-bit ring with injection, L 1, 5, 16 and C 1, 2, 4, 8");
+
+  // The first load is L(step(SEED) ^ inject_0)
+  uvl::RunConfig cfg;
+  cfg.shift_len = 4;
+  cfg.pattern_last = 1;
+  uvl::IntervalRecord record = random_topup_record(cfg, 1, 8, rng);
+  const auto loads = uvl::topup_loads(cfg, record);
+  const uint64_t first = uvl::ring_step(record.seed) ^ uvl::injection_bits(uint8_t(record.stream[0] & 0xFF));
+  check(loads[0][0] == uvl::phase_shift(first), "first top-up load is L(step(SEED) ^ inject_0)");
+  // The tail's first shift loads the ring that the last slot left
+  uint64_t ring = record.seed;
+  for (int slot = 0; slot < 4; slot++) ring = uvl::ring_step(ring) ^ uvl::injection_bits(uvl::stream_slot_bits(record, slot));
+  check(loads[1][0] == uvl::phase_shift(ring) && loads[1][1] == uvl::phase_shift(uvl::ring_step(ring)),
+        "pseudo-random tail continues from the last deterministic slot");
+  record.topup_patterns = 0;
+  record.stream.clear();
+  check(uvl::topup_loads(cfg, record)[0][0] == uvl::phase_shift(record.seed), "pseudo-random interval loads L(SEED) first");
+
+  // predict() against a signature from the independent loads
+  for (int channels : {1, 8}) {
+    uvl::RunConfig run;
+    run.shift_len = 12;
+    run.pattern_last = 3;
+    uvl::PartitionConfig part;
+    part.length = 12;
+    part.logic_seed = 77 + uint64_t(channels);
+    std::vector<uvl::IntervalRecord> records(1, random_topup_record(run, 3, channels, rng));
+    records[0].cap = uvl::CaptureCfg{2, 3, false, 2};
+    const uvl::RunPrediction prediction = uvl::predict(run, records, part);
+    check(prediction.signature[0] == independent_signature(run, records[0], part),
+          "predict() signature of a top-up interval equals the independent one, C " + std::to_string(channels));
+    check(prediction.stream_status == uvl::stream_status_register(uvl::stream_length(records[0]), 0, false),
+          "STREAM_STATUS after a run ending in a top-up interval, C " + std::to_string(channels));
+  }
+}
+
+void check_topup_solver() {
+  std::mt19937_64 rng(152);
+  uvl::RunConfig cfg;
+  cfg.shift_len = 16;
+  cfg.pattern_last = 3;
+  cfg.interval_last = 0;
+  std::vector<uvl::TestCube> cubes;
+  for (int p = 0; p < 3; p++) cubes.push_back(uvl::random_cube(16, 40, rng));
+
+  for (int channels : {1, 2, 4, 8}) {
+    const int care = channels == 1 ? 20 : 40;
+    std::vector<uvl::TestCube> set;
+    for (int p = 0; p < 3; p++) set.push_back(uvl::random_cube(16, care, rng));
+    const uvl::TopupSolution solution = uvl::solve_topup(cfg, set, rng(), channels);
+    uvl::IntervalRecord record;
+    uvl::apply_topup(record, solution);
+    bool loaded = solution.left_out.empty();
+    const auto loads = bitwise_loads(cfg, record);
+    for (size_t p = 0; p < set.size(); p++)
+      for (const auto& bit : set[p].bits)
+        loaded = loaded && loads[p][size_t(cfg.shift_len - 1 - bit.flop)][size_t(bit.chain)] == bit.value;
+    check(loaded && uvl::topup_misses(cfg, record, set).empty(),
+          "solver loads every care bit at C " + std::to_string(channels) + " (bit by bit and topup_misses)");
+    check(int(solution.stream.size()) == uvl::stream_words_needed(3, 16, channels) &&
+              uvl::stream_leftover_bits(record, 16) == 0,
+          "solver stream has the rule's length and zero left-over bits, C " + std::to_string(channels));
+  }
+
+  // Smallest C: 40 bits a cube do not fit 64 + 16 variables a pattern
+  const uvl::TopupSolution picked = uvl::solve_topup(cfg, cubes, 5);
+  const uvl::TopupSolution smaller = uvl::solve_topup(cfg, cubes, 5, picked.channels / 2 ? picked.channels / 2 : 1);
+  check(picked.left_out.empty() && (picked.channels == 1 || !smaller.left_out.empty()),
+        "solver picks the smallest C that encodes every cube (C " + std::to_string(picked.channels) + ")");
+
+  // Too many care bits: left out and reported, the rest still loaded
+  std::vector<uvl::TestCube> heavy = cubes;
+  heavy.push_back(uvl::random_cube(16, 600, rng));
+  const uvl::TopupSolution left = uvl::solve_topup(cfg, heavy, 9, 8);
+  uvl::IntervalRecord record;
+  uvl::apply_topup(record, left);
+  bool only_left_out = !left.left_out.empty();
+  for (const auto& miss : uvl::topup_misses(cfg, record, heavy))
+    only_left_out = only_left_out && std::count(left.left_out.begin(), left.left_out.end(), miss.first) == 1;
+  check(only_left_out && left.encoded[3].bits.empty(), "unencodable cube left out and reported, the others loaded");
+
+  // Split: the halves go to the cube's pattern and a new one
+  std::vector<uvl::TestCube> pair = {uvl::random_cube(16, 40, rng), uvl::random_cube(16, 300, rng)};
+  const uvl::TopupSolution split = uvl::solve_topup(cfg, pair, 11, 1, true);
+  uvl::apply_topup(record, split);
+  check(split.patterns == 3 && split.source == std::vector<int>{0, 1, 1} &&
+            uvl::topup_misses(cfg, record, split.encoded).empty(),
+        "split halves a cube into its own pattern and a new one within P");
+
+  // Free variables follow the fill seed
+  check(uvl::solve_topup(cfg, cubes, 5).seed == picked.seed && uvl::solve_topup(cfg, cubes, 6).stream != picked.stream,
+        "free variables come from the fill seed");
+}
+
+void check_topup_rules() {
+  uvl::RunConfig cfg;
+  cfg.shift_len = 200;
+  cfg.pattern_last = 255;
+  auto word = [](uint64_t d, uint64_t c, uint64_t address, uint64_t length) {
+    return d | c << 16 | address << 32 | length << 48;
+  };
+  // D*L*C = 3 * 200 * 1 = 600 bits, 10 words (576 < 600 <= 640)
+  check(uvl::topup_word_cause(word(3, 1, 0x100, 10), 0, cfg) == 0, "length rule holds at ceil(D*L*C/64)");
+  check(uvl::topup_word_cause(word(3, 1, 0x100, 9), 0, cfg) == uvl::kCauseBadRecordField, "one word short is a bad record");
+  check(uvl::topup_word_cause(word(3, 1, 0x100, 11), 0, cfg) == uvl::kCauseBadRecordField, "one word long is a bad record");
+  // 8 * 200 * 8 = 12800 bits, exactly 200 words
+  check(uvl::topup_word_cause(word(8, 8, 0x100, 200), 0, cfg) == 0, "length rule at a whole number of words");
+  check(uvl::topup_word_cause(word(8, 8, 0x100, 201), 0, cfg) == uvl::kCauseBadRecordField,
+        "a whole number of words plus one is a bad record");
+  check(uvl::stream_leftover_mask(8, 200, 8) == 0 && uvl::stream_leftover_mask(3, 200, 1) == ~uint64_t{0} << 24,
+        "left-over bits from D*L*C - 64*(LEN-1) to 63");
+  check(uvl::topup_word_cause(word(256, 1, 0, 800), 0, cfg) == 0, "D = P is legal");
+  check(uvl::topup_word_cause(word(257, 1, 0, 804), 0, cfg) == uvl::kCauseBadRecordField, "D = P + 1 is a bad record");
+  for (uint64_t c : {0, 3, 5, 9, 15})
+    check(uvl::topup_word_cause(word(1, c, 0x100, 4), 0, cfg) == uvl::kCauseBadRecordField,
+          "C = " + std::to_string(c) + " is a bad record");
+  check(uvl::topup_word_cause(word(1, 1, 0x10000 - 4, 4), 0, cfg) == 0, "stream ending at the last OTP word");
+  check(uvl::topup_word_cause(word(1, 1, 0x10000 - 3, 4), 0, cfg) == uvl::kCauseBadRecordField,
+        "stream running past the OTP is a bad record");
+  check(uvl::topup_word_cause(word(1, 1, 0x100, 4), 1, cfg) == uvl::kCauseBadRecordField,
+        "LOW_TOGGLE with a top-up word is a bad record");
+  check(uvl::topup_word_cause(word(1, 1, 0x100, 4) | 1ull << 12, 0, cfg) == uvl::kCauseBadRecordField,
+        "a stray bit of word 12 is a bad record");
+  check(uvl::topup_word_cause(word(0, 0, 0x100, 0), 0, cfg) == uvl::kCauseBadRecordField &&
+            uvl::topup_word_cause(0, 3, cfg) == 0,
+        "D = 0 needs a word of 0, and then LOW_TOGGLE is free");
+  uvl::RunConfig short_run = cfg;
+  short_run.shift_len = 1;
+  check(uvl::topup_word_cause(word(1, 1, 0x100, 1), 0, short_run) == 0 && uvl::stream_leftover_mask(1, 1, 1) == ~uint64_t{1},
+        "a one-bit stream is one word with 63 left-over bits");
+
+  // OTP rate figures from the window length
+  const int with[] = {39, 34, 27, 19}, without[] = {257, 128, 64, 32};
+  bool rates = true;
+  for (int n = 0; n < 4; n++) {
+    rates = rates && uvl::topup_rate_cycles(1 << n, true) == with[n] && uvl::topup_rate_cycles(1 << n, false) == without[n];
+  }
+  check(rates, "OTP rates 39, 34, 27, 19 and 257, 128, 64, 32 cycles from the 804-cycle window");
+
+  // Image, scan and prediction
+  uvl::RunConfig run;
+  run.shift_len = 10;
+  run.pattern_last = 3;
+  run.interval_last = 1;
+  std::mt19937_64 rng(153);
+  std::vector<uvl::IntervalRecord> records(2);
+  for (int i = 0; i < 2; i++) records[size_t(i)].index = i;
+  check(uvl::image_version(records) == uvl::kHeaderVersion &&
+            uvl::build_image(records, 2).data.count(uvl::kRecordBase + uvl::kRecordWordTopup) == 0,
+        "image without top-up records is version 0x01 without word 12");
+  records[1] = random_topup_record(run, 3, 1, rng);
+  records[1].index = 1;
+  uvl::place_tables(records);
+  const uvl::OtpImage image = uvl::build_image(records, 2);
+  const uint32_t base1 = uvl::kRecordBase + uvl::kRecordStride;
+  check(image.word(0) == uvl::header_word(2, 0x02) && image.word(base1 + 12) == uvl::record_word12(records[1]) &&
+            image.data.count(uvl::kRecordBase + 12) == 1 && image.word(uvl::kRecordBase + 12) == 0 &&
+            image.word(records[1].stream_addr) == records[1].stream[0],
+        "top-up image is version 0x02 with word 12 in every record and the stream");
+  check(uvl::record_word12(records[1]) == (3ull | 1ull << 16 | uint64_t(records[1].stream_addr) << 32 | 1ull << 48),
+        "word 12 fields");
+  check(uvl::scan_image(image, run).cause == 0, "good top-up image scans clean");
+
+  uvl::OtpImage leftover = image;
+  leftover.put(records[1].stream_addr, records[1].stream[0] | 1ull << 30);
+  uvl::OtpScan scan = uvl::scan_image(leftover, run);
+  check(scan.cause == uvl::kCauseBadRecordField && scan.bad_record == 1, "a left-over bit set in the last word is cause 9");
+  leftover.put(records[1].stream_addr, records[1].stream[0] ^ 1ull << 29);
+  check(uvl::scan_image(leftover, run).cause == 0, "the last stream bit is data, not a left-over bit");
+
+  uvl::OtpImage single = image;
+  single.check[records[1].stream_addr] = uvl::secded_encode(records[1].stream[0]) ^ 0x01;
+  check(uvl::scan_image(single, run).corrected_words == 1 && uvl::scan_image(single, run).cause == 0,
+        "a corrected stream word is counted");
+  uvl::OtpImage double_bit = image;
+  double_bit.data[records[1].stream_addr] ^= 0x3;
+  scan = uvl::scan_image(double_bit, run);
+  check(scan.cause == uvl::kCauseOtpUncorrectable && scan.bad_record == 1, "an uncorrectable stream word is cause 8");
+  uvl::OtpImage bad_word = image;
+  bad_word.put(base1 + 12, uvl::record_word12(records[1]) + (1ull << 48));
+  check(uvl::scan_image(bad_word, run).cause == uvl::kCauseBadRecordField, "a wrong STREAM_LEN in the image is cause 9");
+
+  uvl::PartitionConfig part;
+  part.length = 10;
+  std::vector<uvl::IntervalRecord> broken = records;
+  broken[1].stream[0] |= 1ull << 40;
+  uvl::RunPrediction prediction = uvl::predict(run, broken, part);
+  check(prediction.result == uvl::kResultBistFault && prediction.cause == uvl::kCauseBadRecordField &&
+            prediction.bad_table_interval == 1,
+        "predict() stops on left-over bits as a bad record");
+  broken = records;
+  broken[1].low_toggle = 2;
+  check(uvl::predict(run, broken, part).bad_table_interval == 1, "predict() stops on LOW_TOGGLE in a top-up record");
+
+  // Retry of a top-up interval: the second attempt loads the same patterns
+  uvl::RunConfig retry = run;
+  retry.retry_limit = 1;
+  uvl::good_signatures(retry, records, part);
+  part.faults = {uvl::Fault{uvl::Fault::STUCK1, 3, 4, 4, 7}};
+  uvl::PartitionConfig probe = part;
+  bool intermittent = false;
+  for (int chain = 0; chain < 64 && !intermittent; chain++) {
+    probe.faults[0].chain = chain;
+    prediction = uvl::predict(retry, records, probe);
+    intermittent = prediction.interval_class[1] == uvl::kResultIntermittent &&
+                   prediction.attempt_signatures[1].size() == 2 &&
+                   prediction.attempt_signatures[1][1] == records[1].signature;
+  }
+  check(intermittent, "a retry of a top-up interval reloads its patterns and passes");
+
+  // Register
+  uvl::RegisterModel regs;
+  uint32_t value = 1;
+  check(uvl::RegisterModel::is_mapped(uvl::kRegStreamStatus) && regs.read(uvl::kSideApb, uvl::kRegStreamStatus, value) &&
+            !regs.write(uvl::kSideApb, uvl::kRegStreamStatus, 1),
+        "STREAM_STATUS is mapped and read-only");
+  check(uvl::kCauseStreamParity == 1u << 22 && uvl::kCauseStreamLength == 1u << 23, "causes 22 and 23");
+}
+
 }  // namespace
 
 int main() {
@@ -1875,6 +2225,9 @@ int main() {
   check_solver();
   check_fault_cubes();
   check_tester();
+  check_topup_loads();
+  check_topup_solver();
+  check_topup_rules();
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

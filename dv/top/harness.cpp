@@ -397,6 +397,9 @@ void Harness::begin_run() {
   start_cycle = cycle_;
   shift_windows.clear();
   otp.read_order.clear();
+  cube_windows_checked = 0;
+  cube_bits_checked = 0;
+  cube_bits_missed = 0;
 }
 
 bool Harness::wait_run_end(uint64_t max_cycles) {
@@ -552,7 +555,9 @@ void Harness::tick() {
   if (otp_req_pre && rst_n_) {
     uint32_t addr = otp_addr_pre & 0xFFFF;
     if (otp_req_prev_) error("otp_req high for more than one cycle");
-    bool record_word = addr >= kRecordBase && (addr & 15) < kRecordWords &&
+    const int record_words =
+        ((otp.image.word(0) >> 24) & 0xFF) == kHeaderVersionTopup ? kRecordWordsTopup : kRecordWords;
+    bool record_word = addr >= kRecordBase && int(addr & 15) < record_words &&
                        (addr - kRecordBase) / kRecordStride < uint32_t(otp.records);
     if (addr != 0 && !record_word && !otp.image.data.count(addr))
       protocol_error("OTP read of " + std::to_string(addr) + ", which is not in the image");
@@ -566,19 +571,25 @@ void Harness::tick() {
     auto slow = otp.latency_of.find(addr);
     otp.countdown = slow == otp.latency_of.end() ? otp.latency : slow->second;
   }
+  if (otp.busy && otp.countdown == 1 && otp.period &&
+      cycle_ < otp.last_answer_cycle + uint64_t(otp.period))
+    ++otp.countdown;  // held back by the rate
   if (otp.busy && otp.countdown > 0 && --otp.countdown == 0) {
     uint32_t addr = otp.pending_addr;
     if (!otp.silent_all && !otp.silent.count(addr)) {
       uint64_t data = otp.image.word(addr);
       uint8_t check = otp.image.check_bits(addr);
-      if (otp.data_flip.count(addr)) data ^= otp.data_flip[addr];
-      if (otp.check_flip.count(addr)) check ^= otp.check_flip[addr];
+      auto only = otp.flip_read.find(addr);
+      bool flip = only == otp.flip_read.end() || only->second == otp.reads_of[addr];
+      bool flipped = flip && (otp.data_flip.count(addr) || otp.check_flip.count(addr));
+      if (flip && otp.data_flip.count(addr)) data ^= otp.data_flip[addr];
+      if (flip && otp.check_flip.count(addr)) check ^= otp.check_flip[addr];
       top_->otp_rvalid = 1;
       top_->otp_rdata = data;
       top_->otp_rcheck = check;
       top_->otp_rerror = otp.read_error.count(addr) ? 1 : 0;
-      bool injected = otp.data_flip.count(addr) || otp.check_flip.count(addr) ||
-                      otp.read_error.count(addr);
+      otp.last_answer_cycle = cycle_;
+      bool injected = flipped || otp.read_error.count(addr);
       if (injected && !otp.bad_response_cycle) otp.bad_response_cycle = cycle_ + 1;
     }
     otp.busy = false;
@@ -735,12 +746,38 @@ void Harness::partition_edge(bool pulse_a, bool pulse_b, bool scan_en_seen, cons
     windows.push_back(window);
   }
   CaptureWindow& window = windows.back();
+  if (window.pulses.empty()) check_cube(windows.size() - 1);
   window.pulses.push_back(CapturePulse{int(cycle_ - last_shift_cycle), pulse_a, pulse_b});
   if (window.tp_word != tp_en_edge_ || window.tp_mode != tp_mode_edge_) window.tp_steady = false;
   part.set_test_points(tp_en_edge_, tp_mode_edge_);
   part.capture_edge(pulse_a, pulse_b);
   so_pending_ = true;
   drive_chain_so(Bits512{rng(), rng(), rng(), rng(), rng(), rng(), rng(), rng()});
+}
+
+void Harness::check_cube(size_t capture) {
+  if (cubes.empty() || capture >= capture_patterns.size()) return;
+  const int pattern = capture_patterns[capture];
+  auto found = cubes.find(pattern);
+  if (found == cubes.end()) return;
+  ++cube_windows_checked;
+  for (const CareBit& bit : found->second.bits) {
+    ++cube_bits_checked;
+    if (part.flop(bit.chain, bit.flop) == bit.value) continue;
+    if (++cube_bits_missed <= 8)
+      error("capture " + std::to_string(capture) + " (run pattern " + std::to_string(pattern) +
+            "): care bit on chain " + std::to_string(bit.chain) + " flop " + std::to_string(bit.flop) +
+            " loaded " + std::to_string(!bit.value) + ", not " + std::to_string(bit.value));
+  }
+}
+
+void OtpModel::corrupt_stream_word(const IntervalRecord& record, int word, int bits, int read) {
+  const uint32_t addr = record.stream_addr + uint32_t(word);
+  data_flip[addr] = bits >= 2 ? 0x0000000100000001ull : 0x0000000000010000ull;
+  if (read)
+    flip_read[addr] = read;
+  else
+    flip_read.erase(addr);
 }
 
 uint8_t ShiftWindow::constant_groups() const {

@@ -41,12 +41,23 @@ struct OtpModel {
   std::map<uint32_t, uint64_t> data_flip;
   std::map<uint32_t, uint8_t> check_flip;
   std::set<uint32_t> read_error;
+  // With an entry, the flips of that address apply to its n-th read only
+  // (1 for the first), so that a retry's or re-run's read is clean
+  std::map<uint32_t, int> flip_read;
   std::set<uint32_t> silent;  // never answered
   bool silent_all = false;
+  // Rate: an answer comes at least period cycles after the previous one, on
+  // top of the latency (0 for none)
+  int period = 0;
+  uint64_t last_answer_cycle = 0;
   int reads = 0;
   std::map<uint32_t, int> reads_of;
   std::vector<uint32_t> read_order;  // addresses in request order
   uint64_t bad_response_cycle = 0;  // first answer with an injected error
+
+  // Stream word n of a record: a single-bit (bits 1) or double-bit (bits 2)
+  // data error, on every read or on read number `read` only
+  void corrupt_stream_word(const IntervalRecord& record, int word, int bits, int read = 0);
 
   bool busy = false;
   uint32_t pending_addr = 0;
@@ -208,6 +219,16 @@ class Harness {
   Vuvl_top& pins() { return *top_; }
   void settle() { eval(); }
 
+  // Care bits. With cubes set, every capture window of the run whose loaded
+  // pattern (capture_patterns, from the model's prediction, by capture
+  // order) has a cube is checked at its first capture pulse against the
+  // partition's flops. The map key is the run pattern interval * P + pattern.
+  std::map<int, TestCube> cubes;
+  std::vector<int> capture_patterns;
+  int cube_windows_checked = 0;
+  long long cube_bits_checked = 0;
+  int cube_bits_missed = 0;
+
   // Partition-side record
   uint64_t shifts = 0;
   uint64_t shifts_this_run = 0;
@@ -246,6 +267,7 @@ class Harness {
   void drive_chain_so(const Bits512& value);
   void eval();
   void shift_window_record(const Bits512& si);
+  void check_cube(size_t capture);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vuvl_top> top_;

@@ -322,7 +322,13 @@ int test_bist_full(const TestContext& t) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = basic_spec(200, 16, 256, t.seed);
   make_records(spec, rng);
+  // Interval 15 is a top-up interval of 8 deterministic patterns
+  const std::vector<TestCube> cubes = add_topup(spec, 15, 8, 0, 60, rng);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  const IntervalRecord& topup = spec.records[15];
+  std::printf("interval 15: D %d, C %d, %d stream words\n", topup.topup_patterns, topup.topup_channels,
+              stream_length(topup));
+  if (!topup_misses(spec.cfg, topup, cubes).empty()) h.error("the model's seed and stream miss care bits");
   RunPrediction p = run_and_check(h, spec, true, 5000000);
   expect_eq(h, "model result", p.result, kResultPass);
   expect_shift_span(h, spec);
@@ -2225,7 +2231,7 @@ int test_otp_bad_header(const TestContext& t) {
     load_image(h, spec);
     uint64_t header = header_word(2);
     if (variant == 0) header ^= uint64_t(1) << 40;
-    if (variant == 1) header = (header & ~(uint64_t(0xFF) << 24)) | uint64_t(2) << 24;
+    if (variant == 1) header = (header & ~(uint64_t(0xFF) << 24)) | uint64_t(3) << 24;
     if (variant == 2) header = header_word(1);
     h.otp.image.put(0, header);
     OtpScan scan = scan_image(h.otp.image, spec.cfg);

@@ -89,4 +89,13 @@ std::vector<DiagEntry> drain_fifo(Harness& h, int limit = 64);
 void expect_diag_log(Harness& h, const RunPrediction& p);
 std::string entry_text(const DiagEntry& entry);
 
+// Makes interval a top-up interval of patterns deterministic patterns from
+// random cubes of care_bits bits (channels 0 lets the solver pick C), places
+// the tables and streams, redraws the masks and refills the signatures.
+// Returns the cubes as encoded, pattern p in entry p.
+std::vector<TestCube> add_topup(RunSpec& spec, int interval, int patterns, int channels, int care_bits,
+                                std::mt19937_64& rng);
+// Hands the cubes of interval to the harness's care-bit check
+void check_cubes(Harness& h, const RunSpec& spec, int interval, const std::vector<TestCube>& cubes);
+
 }  // namespace uvl
