@@ -950,7 +950,7 @@ void check_result_codes() {
   for (size_t n = 0; n < classes.size(); n++)
     fields = fields && uvl::class_code(n < 8 ? low : high, static_cast<int>(n)) == static_cast<uint32_t>(classes[n]);
   check(fields, "class_code reads each interval's nibble");
-  check(uvl::kVersionValue == 0x00010004u && uvl::kCauseRunRecord == 1u << 21, "VERSION 1.4 and cause 21");
+  check(uvl::kVersionValue == 0x00010005u && uvl::kCauseRunRecord == 1u << 21, "VERSION 1.5 and cause 21");
 }
 
 void check_run_lock() {

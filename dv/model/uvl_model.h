@@ -607,7 +607,7 @@ enum RegAddr : uint32_t {
 enum CtrlBit : uint32_t { kCtrlStart = 1, kCtrlAbort = 2, kCtrlRelease = 4, kCtrlLogClear = 8 };
 
 constexpr uint32_t kIdValue = 0x55564C42u;
-constexpr uint32_t kVersionValue = 0x00010004u;
+constexpr uint32_t kVersionValue = 0x00010005u;
 
 // STATUS fields
 constexpr uint32_t kStatusOwnerMask = 3u;
