@@ -71,6 +71,9 @@ module uvl_seq_stream
   assign stream_next_last  = stream_next
       && (shift_single ? window_before_last : (window_last && shift_before_last));
   assign stream_needed = stream_first || stream_next;
-  assign stream_channels = channels_q;
+
+  // The decompressor needs C to say it is ready for the interval's first
+  // decision, which comes before the copy is taken
+  assign stream_channels = window_load ? stream_channels_new : channels_q;
 
 endmodule

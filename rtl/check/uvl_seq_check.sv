@@ -28,6 +28,7 @@ module uvl_seq_check
     input status_t                     seq_access_status,
     input logic                        decide_go,
     input logic                        stream_needed,
+    input logic                        window_load,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [TP_GROUPS-1:0] tp_en
 );
@@ -405,12 +406,21 @@ module uvl_seq_check
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_guard_events.stream_wait |-> seq_guard_state == SEQ_RECORD);
 
-  a_channels_at_reseed :
+  // C follows the staged record only while an interval's first window is
+  // being decided, and then stays until the next one
+  a_channels_at_interval :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       seq_decomp_ctrl.channels
-  ) |-> seq_prpg_ctrl.reseed || $past(
+  ) |-> window_load || $past(
+      window_load
+  ) || $past(
       seq_guard_state == SEQ_IDLE
   ));
+
+  a_channels_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      seq_decomp_ctrl.channels
+  ) |-> !seq_decomp_ctrl.stream_step);
 
   // Flush of the stream buffer and the unpacker
   a_flush_together :
