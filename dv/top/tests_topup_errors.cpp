@@ -454,16 +454,32 @@ int test_err_stream_timeout(const TestContext& t) {
   return h.errors();
 }
 
-// Stream sites held at a value. The flop names follow the RTL, so this
-// table is the one place to change when a unit is reorganised.
+// Stream sites held at a value. The flop names and layouts follow the RTL,
+// so this block is the one place to change when a unit is reorganised.
+const char kTopScope[] = "top.uvl_top.";
+const char kSeqPatterns[] = "u_seq.u_stream.patterns_q";  // committed D
+const char kStoreStages[] = "u_store.stage_record_q";     // record_t per stage
+const char kBufferEntries[] = "u_store.u_stream.entry_q";  // stream buffer
+const char kInjectChannels[] = "u_decomp.decomp_channel_q";  // one bit per channel
+const char kInjectValid[] = "u_decomp.decomp_valid_q";
+
+// record_t, lowest field first: mask (512), seed (64), then the fields of
+// record_head_t from topup (stream_len, stream_addr, channels, D) up to
+// index in the top four bits
+constexpr int kStageTopupD = kNumChains + 64 + 16 + 16 + 4;
+constexpr int kStageIndexBits = 4;
+// A buffer entry, lowest field first: interval (4), first, last, parity,
+// then 64 data bits
+constexpr int kEntryWidth = 4 + 3 + 64;
+constexpr int kEntryParity = 6;
+constexpr int kEntryData = 7;
+
 struct HeldSite {
-  const char* name;
-  const char* path;  // below the top level
+  std::string name;
+  std::string path;  // below the top level
   int bit;           // within the flop
   bool value;
 };
-
-const char kTopScope[] = "top.uvl_top.";
 
 bool find_site(Harness& h, const HeldSite& site, std::string& path) {
   path = std::string(kTopScope) + site.path;
@@ -471,6 +487,31 @@ bool find_site(Harness& h, const HeldSite& site, std::string& path) {
   if (width > site.bit) return true;
   h.error("test setup: " + path + " not found or narrower than bit " + std::to_string(site.bit));
   return false;
+}
+
+uint64_t field_of(const std::vector<uint32_t>& words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    size_t word = size_t((lsb + bit) / 32);
+    if (word < words.size()) value |= uint64_t(words[word] >> ((lsb + bit) % 32) & 1) << bit;
+  }
+  return value;
+}
+
+// Stage that holds the record of an interval, with the D it was given, or -1
+int stage_of(Harness& h, int interval, int patterns) {
+  std::vector<uint32_t> words;
+  std::string path = std::string(kTopScope) + kStoreStages;
+  int width = h.signal_width(path);
+  if (width <= 0 || width % 2 || !h.read_signal(path, words)) return -1;
+  int stage_width = width / 2;
+  for (int stage = 0; stage < 2; ++stage) {
+    int base = stage * stage_width;
+    if (int(field_of(words, base + stage_width - kStageIndexBits, kStageIndexBits)) == interval &&
+        int(field_of(words, base + kStageTopupD, 9)) == patterns)
+      return stage;
+  }
+  return -1;
 }
 
 // The end of a run stopped by a held site: a BIST fault with one of the
@@ -483,8 +524,8 @@ Log expect_fault_end(Harness& h, uint32_t causes, int interval) {
               log.cause, log.class_lo, (unsigned long long)h.shifts_this_run);
   expect_eq(h, "RESULT", result_code(log.result), kResultBistFault);
   if (!(log.cause & causes)) h.error("CAUSE " + hex(log.cause) + " has none of " + hex(causes));
-  if (class_code(log.class_lo, interval) == uint32_t(kResultFail) ||
-      class_code(log.class_lo, interval) == uint32_t(kResultPass))
+  uint32_t code = class_code(log.class_lo, interval);
+  if (code == uint32_t(kResultFail) || code == uint32_t(kResultPass))
     h.error("the interval of the held site was classed pass or fail");
   expect_eq(h, "rh_req rises", h.rh_req_rise_count, 1);
   if (!h.handoff_done) h.error("reset handoff did not complete");
@@ -494,34 +535,33 @@ Log expect_fault_end(Harness& h, uint32_t causes, int interval) {
 }
 
 // D held after the record check, in the sequencer's committed copy or in
-// the store's staged record. Interval 0 has D = 2, C = 8 (4 words) and
-// interval 2 D = 2, C = 2 (one word). Raising D runs the stream out, which
-// the progress watchdog ends; lowering it leaves words unused, which the
-// guard's own count at the end of window D-1 finds (cause 23).
-struct DSite {
-  HeldSite site;
-  int interval;  // whose D the site holds
-  bool raised;
+// the store's staged record. Intervals 0 and 2 have D = 2, with C = 8 (4
+// words) and C = 2 (one word). Raising D runs the stream out, which the
+// progress watchdog ends. Lowering it leaves words unused, which the
+// guard's own count finds at the end of window D-1 (cause 23).
+struct DCase {
+  const char* name;
+  bool store;    // the store's staged record, else the sequencer's copy
+  int interval;  // whose D is held
+  int bit;       // of D
+  bool value;
 };
 
-int test_err_d_stuck(const TestContext& t, const std::vector<DSite>& sites) {
+constexpr int kHeldD = 2;
+
+int run_d_stuck(const TestContext& t, const std::vector<DCase>& cases) {
   int errors = 0;
-  for (size_t n = 0; n < sites.size(); ++n) {
-    const DSite& target = sites[n];
+  for (size_t n = 0; n < cases.size(); ++n) {
+    const DCase& target = cases[n];
+    const bool raised = target.value;
     std::mt19937_64 rng(t.seed + n);
-    RunSpec spec = topup_spec(t.seed, rng, {{2, 8}, {}, {2, 2}});
+    RunSpec spec = topup_spec(t.seed, rng, {{kHeldD, 8}, {}, {kHeldD, 2}});
     spec.wdog_progress = kWdogProgressMin;
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
     h.record_shift_windows = true;
     load_image(h, spec);
-    std::printf("--- %s: %s bit %d held at %d\n", target.site.name, target.site.path,
-                target.site.bit, int(target.site.value));
-    std::string path;
-    if (!find_site(h, target.site, path)) {
-      errors += h.errors();
-      continue;
-    }
+    std::printf("--- %s\n", target.name);
     h.power_on_reset();
     configure(h, spec);
     start(h);
@@ -538,20 +578,40 @@ int test_err_d_stuck(const TestContext& t, const std::vector<DSite>& sites) {
       continue;
     }
     h.ticks(h.otp.latency + 4);
+    HeldSite site{target.name, kSeqPatterns, target.bit, target.value};
+    if (target.store) {
+      int stage = stage_of(h, target.interval, kHeldD);
+      if (stage < 0) {
+        h.error(std::string("test setup: no stage of ") + kStoreStages + " holds record " +
+                std::to_string(target.interval) + " with D 2");
+        errors += h.errors();
+        continue;
+      }
+      int stage_width = h.signal_width(std::string(kTopScope) + kStoreStages) / 2;
+      site.path = kStoreStages;
+      site.bit = stage * stage_width + kStageTopupD + target.bit;
+      std::printf("record %d in stage %d\n", target.interval, stage);
+    }
+    std::string path;
+    if (!find_site(h, site, path)) {
+      errors += h.errors();
+      continue;
+    }
     if (h.rh_req_rise_count) h.error("rh_req rose before the site was held");
     h.mark_upset();
     StallWatch stall(h, spec.wdog_progress);
-    if (!h.hold_bit(path, target.site.bit, target.site.value)) h.error("could not hold " + path);
+    if (!h.hold_bit(path, site.bit, site.value)) h.error("could not hold " + path);
+    std::printf("%s bit %d held at %d from cycle %llu\n", path.c_str(), site.bit, int(site.value),
+                (unsigned long long)h.cycle());
 
     if (h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req after the held D")) {
       // Latest detection that the specification allows: the progress
       // watchdog for a stream that runs out, the guard's check at the end
       // of window D-1 for words left unused
-      const size_t window = size_t(target.interval * kPatterns + 1);
+      const size_t window = size_t(target.interval * kPatterns + kHeldD - 1);
       uint64_t detection = h.rh_req_rise_cycle;
-      if (target.raised && stall.deadline())
-        detection = std::min(detection, stall.deadline());
-      if (!target.raised && h.shift_windows.size() > window)
+      if (raised && stall.deadline()) detection = std::min(detection, stall.deadline());
+      if (!raised && h.shift_windows.size() > window)
         detection = std::min(detection, h.shift_windows[window].last_shift_cycle);
       std::printf("error pair turned at %llu, progress deadline %llu, rh_req at %llu\n",
                   (unsigned long long)stall.pair_rise(), (unsigned long long)stall.deadline(),
@@ -564,32 +624,33 @@ int test_err_d_stuck(const TestContext& t, const std::vector<DSite>& sites) {
     }
     expect_fault_end(h, kCauseProgressTimeout | kCauseStreamLength, target.interval);
     h.release_bits();
-    if (h.errors()) std::printf("failing case: %s\n", target.site.name);
+    if (h.errors()) std::printf("failing case: %s\n", target.name);
     errors += h.errors();
   }
   return errors;
 }
 
-const std::vector<DSite> kSeqDSites = {
-    {{"sequencer D raised from 2 to 3", "u_seq.u_window.topup_patterns_q", 0, true}, 0, true},
-    {{"sequencer D lowered from 2 to 0", "u_seq.u_window.topup_patterns_q", 1, false}, 0, false},
-};
+int test_err_d_stuck_seq(const TestContext& t) {
+  return run_d_stuck(t, {
+                            {"sequencer D raised from 2 to 3", false, 0, 0, true},
+                            {"sequencer D lowered from 2 to 0", false, 0, 1, false},
+                        });
+}
 
-const std::vector<DSite> kStoreDSites = {
-    {{"store record 2 D raised from 2 to 3", "u_store.stage_topup_q", 0, true}, kBadInterval, true},
-    {{"store record 2 D lowered from 2 to 0", "u_store.stage_topup_q", 1, false}, kBadInterval, false},
-};
-
-int test_err_d_stuck_seq(const TestContext& t) { return test_err_d_stuck(t, kSeqDSites); }
-int test_err_d_stuck_store(const TestContext& t) { return test_err_d_stuck(t, kStoreDSites); }
+int test_err_d_stuck_store(const TestContext& t) {
+  return run_d_stuck(t, {
+                            {"store record 2 D raised from 2 to 3", true, kBadInterval, 0, true},
+                            {"store record 2 D lowered from 2 to 0", true, kBadInterval, 1, false},
+                        });
+}
 
 // A bit of the stream buffer or the injection register held from the run's
-// first shift. Interval 0 has D = 4, C = 8, so every channel injects and
-// eight words pass the buffer; the unused-channel case runs C = 1.
+// first shift. Interval 0 has D = 4 and C = 8, so every channel injects and
+// eight words pass the buffer, or C = 1 for an unused channel.
 struct StuckCase {
   HeldSite site;
   int channels;
-  uint32_t causes;
+  uint32_t causes;  // 0 where the run may also pass
 };
 
 int run_stuck_sites(const TestContext& t, const std::vector<StuckCase>& cases) {
@@ -601,8 +662,8 @@ int run_stuck_sites(const TestContext& t, const std::vector<StuckCase>& cases) {
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
     load_image(h, spec);
-    std::printf("--- %s: %s bit %d held at %d, C %d\n", stuck.site.name, stuck.site.path,
-                stuck.site.bit, int(stuck.site.value), stuck.channels);
+    std::printf("--- %s: %s bit %d held at %d, C %d\n", stuck.site.name.c_str(),
+                stuck.site.path.c_str(), stuck.site.bit, int(stuck.site.value), stuck.channels);
     std::string path;
     if (!find_site(h, stuck.site, path)) {
       errors += h.errors();
@@ -618,13 +679,25 @@ int run_stuck_sites(const TestContext& t, const std::vector<StuckCase>& cases) {
     h.mark_upset();
     const uint64_t held = h.cycle();
     if (!h.hold_bit(path, stuck.site.bit, stuck.site.value)) h.error("could not hold " + path);
-    // Interval 0's deterministic windows end before 5 windows of shifts
     if (h.wait_for([&] { return h.rh_req(); }, 50000, "rh_req after the held bit"))
       std::printf("bit held at %llu, rh_req at %llu\n", (unsigned long long)held,
                   (unsigned long long)h.rh_req_rise_cycle);
-    expect_fault_end(h, stuck.causes, 0);
+    if (stuck.causes) {
+      expect_fault_end(h, stuck.causes, 0);
+    } else {
+      // A bit that no check sees must leave the injection alone: the run
+      // then passes with the model's signatures, or ends as a BIST fault
+      h.wait_run_end(100000);
+      h.ticks(16);
+      Log log = read_log(h);
+      std::printf("RESULT 0x%02x CAUSE 0x%06x\n", log.result, log.cause);
+      if (result_code(log.result) == uint32_t(kResultBistFault))
+        expect_fault_end(h, ~0u, 0);
+      else
+        expect_prediction(h, log, predict(spec.cfg, spec.records, faulty(spec)));
+    }
     h.release_bits();
-    if (h.errors()) std::printf("failing case: %s\n", stuck.site.name);
+    if (h.errors()) std::printf("failing case: %s\n", stuck.site.name.c_str());
     errors += h.errors();
   }
   return errors;
@@ -632,30 +705,45 @@ int run_stuck_sites(const TestContext& t, const std::vector<StuckCase>& cases) {
 
 constexpr uint32_t kStreamCauses = kCauseStreamParity | kCauseStreamLength;
 
+int entry_bit(int entry, int field) { return entry * kEntryWidth + field; }
+
 int test_err_buffer_stuck(const TestContext& t) {
   return run_stuck_sites(
       t, {
-             {{"buffer word 0 data bit 5 at 1", "u_store.stream_data_q", 5, true}, 8, kStreamCauses},
-             {{"buffer word 1 data bit 40 at 0", "u_store.stream_data_q", 64 + 40, false}, 8,
+             {{"buffer entry 0 data bit 5 at 1", kBufferEntries, entry_bit(0, kEntryData + 5), true},
+              8,
               kStreamCauses},
-             {{"buffer word 2 data bit 63 at 1", "u_store.stream_data_q", 128 + 63, true}, 2,
+             {{"buffer entry 1 data bit 40 at 0", kBufferEntries, entry_bit(1, kEntryData + 40),
+               false},
+              8,
+              kStreamCauses},
+             {{"buffer entry 2 data bit 63 at 1 with C 2", kBufferEntries,
+               entry_bit(2, kEntryData + 63), true},
+              2,
+              kStreamCauses},
+             {{"buffer entry 3 parity at 1", kBufferEntries, entry_bit(3, kEntryParity), true},
+              8,
               kStreamCauses},
          });
 }
 
 int test_err_inject_stuck(const TestContext& t) {
-  return run_stuck_sites(
-      t, {
-             {{"channel 0 at 1", "u_decomp.inject_q", 0, true}, 8, kStreamCauses},
-             {{"channel 3 at 0", "u_decomp.inject_q", 3, false}, 8, kStreamCauses},
-             {{"channel 7 at 1", "u_decomp.inject_q", 7, true}, 8, kStreamCauses},
-             {{"unused channel 5 at 1 with C 1", "u_decomp.inject_q", 5, true}, 1,
-              kStreamCauses},
-         });
+  return run_stuck_sites(t, {
+                                {{"channel 0 at 1", kInjectChannels, 0, true}, 8, kStreamCauses},
+                                {{"channel 3 at 0", kInjectChannels, 3, false}, 8, kStreamCauses},
+                                {{"channel 7 at 1", kInjectChannels, 7, true}, 8, kStreamCauses},
+                                {{"unused channel 5 at 1 with C 1", kInjectChannels, 5, true},
+                                 1,
+                                 0},
+                                {{"valid at 1", kInjectValid, 0, true}, 8, kStreamCauses},
+                            });
 }
 
 // Flushes: a run stopped in the middle of a stream, then a passing run from
 // the same image
+
+constexpr int kSlowWord = 6;
+constexpr int kSlowLatency = 40;
 
 enum class StopAt {
   kMidWord,          // interval 0, window 1, halfway through a word
@@ -675,14 +763,15 @@ const char* stop_name(StopAt where) {
   return "";
 }
 
-// Interval 0 has D = 4, C = 2, so a word lasts 32 slots, two windows
+// Interval 0 has D = 4, C = 8, so a word lasts 8 slots and its word 6 is
+// read while window 1 shifts, when the buffer has room
 bool reach(Harness& h, const RunSpec& spec, StopAt where) {
   switch (where) {
     case StopAt::kMidWord:
-      return h.wait_for([&] { return h.shifts_this_run == uint64_t(kLength + kLength / 2); }, 20000,
-                        "shift 8 of window 1");
+      return h.wait_for([&] { return h.shifts_this_run == uint64_t(kLength + 4); }, 20000,
+                        "shift 4 of window 1");
     case StopAt::kReadOutstanding: {
-      const uint32_t slow = stream_word(spec, 0, 2);
+      const uint32_t slow = stream_word(spec, 0, kSlowWord);
       return h.wait_for([&] { return h.otp.busy && h.otp.pending_addr == slow; }, 20000,
                         "the slow stream read") &&
              (h.ticks(5), true);
@@ -698,7 +787,7 @@ bool reach(Harness& h, const RunSpec& spec, StopAt where) {
 }
 
 RunSpec flush_spec(const TestContext& t, std::mt19937_64& rng) {
-  return topup_spec(t.seed, rng, {{kPatterns, 2}, {}, {kPatterns, 4}});
+  return topup_spec(t.seed, rng, {{kPatterns, 8}, {}, {kPatterns, 4}});
 }
 
 int test_abort_flush(const TestContext& t) {
@@ -709,7 +798,7 @@ int test_abort_flush(const TestContext& t) {
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
     load_image(h, spec);
-    if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, 2)] = 40;
+    if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, kSlowWord)] = kSlowLatency;
     std::printf("--- ABORT %s\n", stop_name(where));
     h.power_on_reset();
     configure(h, spec);
@@ -746,7 +835,7 @@ int test_rst_n_flush(const TestContext& t) {
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
     load_image(h, spec);
-    if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, 2)] = 40;
+    if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, kSlowWord)] = kSlowLatency;
     std::printf("--- rst_n %s\n", stop_name(where));
     h.power_on_reset();
     configure(h, spec);
