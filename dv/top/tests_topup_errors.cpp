@@ -12,9 +12,10 @@ namespace uvl {
 
 namespace {
 
-// Run shape: interval 0 top-up, interval 1 pseudo-random, interval 2 top-up.
-// Record 2 is read during interval 1, so a bad record 2 stops the run in
-// interval 1, after every port has accepted and before interval 2 starts.
+// Runs of three intervals of 4 patterns at L = 16, interval 2 top-up.
+// Record 2 is read into the stage that interval 0 frees in its first
+// window, so a bad record 2 stops the run after every port has accepted and
+// before interval 2 starts.
 constexpr int kLength = 16;
 constexpr int kPatterns = 4;
 constexpr int kIntervals = 3;
@@ -78,6 +79,14 @@ uint32_t stream_word(const RunSpec& spec, int interval, int word) {
 }
 
 bool pair_says_error(Harness& h) { return h.safe_err_p() && !h.safe_err_n(); }
+
+// OTP addresses in request order, for a failing case
+void print_reads(Harness& h) {
+  std::printf("OTP reads:");
+  for (size_t n = 0; n < h.otp.read_order.size() && n < 96; ++n)
+    std::printf(" %04x", h.otp.read_order[n]);
+  std::printf("%s\n", h.otp.read_order.size() > 96 ? " ..." : "");
+}
 
 // Cycle of the first request for one OTP address
 class ReadWatch {
@@ -146,15 +155,17 @@ struct BadCase {
 };
 
 // Record 2 carries D = 4, C = 2 (two words, none left over) unless a case
-// rewrites word 12
+// rewrites word 12. Intervals 0 and 1 are pseudo-random, so the record
+// checks do not depend on the injection path.
 const Topup kGoodTopup{kPatterns, 2};
+const std::vector<Topup> kBadRecordRun{{}, {}, kGoodTopup};
 
 int run_bad_records(const TestContext& t, const std::vector<BadCase>& cases) {
   int errors = 0;
   for (size_t n = 0; n < cases.size(); ++n) {
     const BadCase& bad = cases[n];
     std::mt19937_64 rng(t.seed + n);
-    RunSpec spec = topup_spec(t.seed, rng, {{2, 8}, {}, kGoodTopup});
+    RunSpec spec = topup_spec(t.seed, rng, kBadRecordRun);
     spec.records[kBadInterval].low_toggle = bad.low_toggle;
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
@@ -185,7 +196,10 @@ int run_bad_records(const TestContext& t, const std::vector<BadCase>& cases) {
       stream_reads += h.otp.reads_of[stream_word(spec, kBadInterval, word)];
     std::printf("shifts %llu, reads of record 2's stream %d\n",
                 (unsigned long long)h.shifts_this_run, stream_reads);
-    if (h.errors()) std::printf("failing case: %s\n", bad.name.c_str());
+    if (h.errors()) {
+      print_reads(h);
+      std::printf("failing case: %s\n", bad.name.c_str());
+    }
     errors += h.errors();
   }
   return errors;
@@ -202,7 +216,7 @@ uint64_t good_word(const RunSpec& spec, const Topup& topup = kGoodTopup) {
 // the same way
 uint32_t placed_address(uint64_t seed) {
   std::mt19937_64 rng(seed);
-  RunSpec spec = topup_spec(seed, rng, {{2, 8}, {}, kGoodTopup});
+  RunSpec spec = topup_spec(seed, rng, kBadRecordRun);
   return spec.records[kBadInterval].stream_addr;
 }
 
@@ -308,7 +322,7 @@ int test_err_leftover(const TestContext& t) {
   const Topup topup{3, 2};
   for (int bit : {32, 47, 63}) {
     std::mt19937_64 rng(t.seed + uint64_t(bit));
-    RunSpec spec = topup_spec(t.seed, rng, {{2, 8}, {}, topup});
+    RunSpec spec = topup_spec(t.seed, rng, {{}, {}, topup});
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
     h.strict_timing = false;
     load_image(h, spec);
@@ -748,7 +762,7 @@ constexpr int kSlowLatency = 40;
 enum class StopAt {
   kMidWord,          // interval 0, window 1, halfway through a word
   kReadOutstanding,  // a deterministic slot waits on a slow stream read
-  kPrefetched,       // interval 1, after record 2's stream was read
+  kPrefetched,       // after record 2's stream was read, before interval 2
 };
 
 const char* stop_name(StopAt where) {
