@@ -396,6 +396,7 @@ module uvl_seq
       .stream_patterns_new(store_seq_record.head.det_patterns),
       .stream_channels_new(store_seq_record.head.channels),
       .stream_latch       (decide_reseed),
+      .stream_pending     (slot_stream_pending),
       .stream_needed      (stream_needed),
       .stream_first       (stream_first),
       .stream_first_last  (stream_first_last),
@@ -413,6 +414,7 @@ module uvl_seq
   logic                               slot_decomp_sample;
   logic                               slot_stream_step;
   logic                               slot_stream_last;
+  logic                               slot_stream_pending;
   seq_tester_t                        slot_tester_frame;
 
   uvl_seq_slot u_slot (
@@ -440,6 +442,7 @@ module uvl_seq
       .slot_decomp_sample      (slot_decomp_sample),
       .slot_stream_step        (slot_stream_step),
       .slot_stream_last        (slot_stream_last),
+      .slot_stream_pending     (slot_stream_pending),
       .slot_tester_frame       (slot_tester_frame)
   );
 

@@ -36,6 +36,7 @@ module uvl_seq_slot
     output logic                               slot_decomp_sample,
     output logic                               slot_stream_step,
     output logic                               slot_stream_last,
+    output logic                               slot_stream_pending,
     output seq_tester_t                        slot_tester_frame
 );
 
@@ -119,6 +120,7 @@ module uvl_seq_slot
   end
 
   assign slot_shift             = shift_pipe_q[SlotShiftTap];
+  assign slot_stream_pending    = (|stream_pipe_q) | stream_first_q;
   assign slot_step              = step_pipe_q[SlotStepTap] | prestep_q;
   assign slot_reseed            = reseed_q;
   assign slot_ring_clear        = clear_q;

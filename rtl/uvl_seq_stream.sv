@@ -20,6 +20,7 @@ module uvl_seq_stream
     input  logic [  TOPUP_D_W-1:0] stream_patterns_new,
     input  logic [  TOPUP_C_W-1:0] stream_channels_new,
     input  logic                   stream_latch,
+    input  logic                   stream_pending,
     output logic                   stream_needed,
     output logic                   stream_first,
     output logic                   stream_first_last,
@@ -73,7 +74,8 @@ module uvl_seq_stream
   assign stream_needed = stream_first || stream_next;
 
   // The decompressor needs C to say it is ready for the interval's first
-  // decision, which comes before the copy is taken
-  assign stream_channels = window_load ? stream_channels_new : channels_q;
+  // decision, which comes before the copy is taken. It switches only once
+  // the last stream step of the interval before has left the slot pipeline.
+  assign stream_channels = (window_load && !stream_pending) ? stream_channels_new : channels_q;
 
 endmodule
