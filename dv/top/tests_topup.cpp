@@ -192,15 +192,17 @@ int test_topup_otp_slow(const TestContext& t) {
   RunSpec spec = basic_spec(length, 2, patterns, t.seed);
   spec.cfg.diag_en = true;
   make_records(spec, rng, true, 0);
-  auto cubes = add_topup(spec, 0, patterns, 2, 30, rng);
+  // Eight words, twice the stream buffer, so the buffer cannot hold the
+  // whole stream before the interval starts
+  auto cubes = add_topup(spec, 0, patterns, 8, 30, rng);
   for (auto& record : spec.records) record.overrides = random_override_table(6, spec.cfg.pattern_last, rng);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
-    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
-  }
   good_diag_table(spec.cfg, spec.records, spec.part);
   place_tables(spec.records);
   good_signatures(spec.cfg, spec.records, spec.part);
+  for (int attempt = 0; attempt < 1024; ++attempt) {
+    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
+    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
+  }
   print_topup(spec);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
@@ -443,13 +445,13 @@ int run_topup_rate(const TestContext& t, int channels) {
   spec.records[0].cap = CaptureCfg{};
   auto cubes = add_topup(spec, 0, patterns, channels, 40, rng);
   spec.records[0].overrides = random_override_table(8 * patterns, spec.cfg.pattern_last, rng);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
-    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
-  }
   good_diag_table(spec.cfg, spec.records, spec.part);
   place_tables(spec.records);
   good_signatures(spec.cfg, spec.records, spec.part);
+  for (int attempt = 0; attempt < 1024; ++attempt) {
+    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
+    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
+  }
   print_topup(spec);
   const int rate = topup_rate_cycles(channels, true);
   std::printf("C %d: a word every %d cycles\n", channels, rate);
