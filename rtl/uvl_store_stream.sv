@@ -85,20 +85,22 @@ module uvl_store_stream
 
   logic                   walk_latch;
   logic                   walk_topup;
-  logic                   walk_finished;
+  logic                   walk_last_issue;
   logic                   walk_advance;
   logic                   walk_rewind;
 
   assign stream_interval = walk_interval_q;
 
   // A record without a stream is passed over as soon as it is staged. The
-  // walk moves on once every word of its stream has been requested, so the
-  // next stream starts while the buffer still holds the end of this one.
+  // walk moves on with the request of a stream's last word, so the next
+  // stream starts while the buffer still holds the end of this one, and a
+  // flush rewinds only a stream that still has words to request. The record
+  // check makes the length of a top-up stream at least 1.
   assign walk_latch      = stream_enable && !walk_active_q && !walk_done_q && desc_valid;
   assign walk_topup      = desc_topup.det_patterns != '0;
-  assign walk_finished   = walk_active_q && (walk_left_q == '0);
+  assign walk_last_issue = stream_req_issue && (walk_left_q == TOPUP_LEN_W'(1));
   assign walk_rewind     = stream_flush && walk_active_q;
-  assign walk_advance    = ((walk_latch && !walk_topup) || walk_finished) && !walk_rewind;
+  assign walk_advance    = (walk_latch && !walk_topup) || walk_last_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,16 +126,19 @@ module uvl_store_stream
       walk_len_q      <= desc_topup.stream_len;
       walk_left_q     <= desc_topup.stream_len;
       walk_last_bit_q <= desc_last_bit;
-    end else if (walk_advance) begin
-      walk_active_q <= 1'b0;
-      if (walk_interval_q == stream_last_index) begin
-        walk_done_q <= 1'b1;
-      end else begin
-        walk_interval_q <= walk_interval_q + 1'b1;
+    end else begin
+      if (stream_req_issue) begin
+        walk_addr_q <= walk_addr_q + 1'b1;
+        walk_left_q <= walk_left_q - 1'b1;
       end
-    end else if (stream_req_issue) begin
-      walk_addr_q <= walk_addr_q + 1'b1;
-      walk_left_q <= walk_left_q - 1'b1;
+      if (walk_advance) begin
+        walk_active_q <= 1'b0;
+        if (walk_interval_q == stream_last_index) begin
+          walk_done_q <= 1'b1;
+        end else begin
+          walk_interval_q <= walk_interval_q + 1'b1;
+        end
+      end
     end
   end
 

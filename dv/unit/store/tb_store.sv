@@ -14,7 +14,21 @@
 // X-mask stage, and at every pattern start the stage must hold exactly the
 // image's entries of that pattern, and in a diagnostic re-run the table word
 // of that pattern must come out one cycle later.
-module tb_store;
+//
+// The top-up phases use version 0x02 images, whose records carry word 12 and
+// a stream at an address of their own, and a decompressor model that pops
+// the stream buffer with a chosen delay. The stream model plans the run from
+// the image: the next stream word to be read and the next to be popped. Every
+// stream read is checked for its address, and for reading no more than four
+// words ahead of the pops. Every pop is checked for the word, its parity and
+// last flag and the stream status that follows. At every flush the stream
+// words of the image are drawn again, so that a word read before the flush
+// cannot pass for one read after it.
+//
+// TestCase keeps one case of the sequence, or every case when empty.
+module tb_store #(
+    parameter string TestCase = ""
+);
   timeunit 1ps; timeprecision 1ps;
   import uvl_pkg::*;
 
@@ -22,13 +36,16 @@ module tb_store;
   localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned CodeBits = 72;
   localparam int unsigned RecordWords = 12;
+  localparam int unsigned RecordWordsTopup = 13;
   localparam int unsigned NumRecords = 16;
   localparam int unsigned CaseTimeout = 20_000;
+  localparam int unsigned StreamTimeout = 400_000;
 
   // Clock, reset, seed
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
   longint unsigned cycle_count = 0;
+  longint unsigned case_start_cycle = 0;
   int unsigned     seed = 1;
   int unsigned     error_count = 0;
 
@@ -36,7 +53,7 @@ module tb_store;
 
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
-    if (cycle_count > WatchdogCycles) begin
+    if (cycle_count - case_start_cycle > WatchdogCycles) begin
       $display("FAIL: cycle watchdog after %0d cycles", cycle_count);
       $fatal(1);
     end
@@ -150,14 +167,25 @@ module tb_store;
   endfunction
 
   // OTP image and faults
-  logic        [OTP_DATA_W-1:0] image                [int unsigned];
-  logic        [  CodeBits-1:0] flip_mask            [int unsigned];
-  bit                           rerror_at            [int unsigned];
+  logic        [OTP_DATA_W-1:0] image                      [int unsigned];
+  logic        [  CodeBits-1:0] flip_mask                  [int unsigned];
+  bit                           rerror_at                  [int unsigned];
   logic        [OTP_ADDR_W-1:0] stuck_zero_mask = '0;
   int unsigned                  latency_min = 1;
   int unsigned                  latency_max = 6;
   int unsigned                  next_latency = 0;
   bit                           stray_enable = 1'b0;
+  int unsigned                  record_words = RecordWords;
+
+  // Top-up plan of every record, D of 0 for a pseudo-random one
+  localparam int unsigned StreamBase = 'h8000;
+  localparam int unsigned StreamStride = 'h0800;
+  localparam int unsigned BufferWords = 4;
+
+  int unsigned topup_d   [NumRecords];
+  int unsigned topup_c   [NumRecords];
+  int unsigned topup_addr[NumRecords];
+  int unsigned topup_len [NumRecords];
 
   function automatic int unsigned record_addr(input int unsigned index, input int unsigned word);
     return 16 * (index + 1) + word;
@@ -180,7 +208,12 @@ module tb_store;
     rerror_at.delete();
     stuck_zero_mask = '0;
     image[0]        = header_word(32'h5556_4C42, 8'h01, 5'(count));
+    record_words    = RecordWords;
     for (int unsigned r = 0; r < NumRecords; r++) begin
+      topup_d[r]               = 0;
+      topup_c[r]               = 0;
+      topup_addr[r]            = 0;
+      topup_len[r]             = 0;
       control                  = {$urandom(), $urandom()};
       control[3:0]             = 4'(r);
       control[7:4]             = '0;
@@ -199,13 +232,19 @@ module tb_store;
   bit                           model_pending;
   int unsigned                  model_wait;
   logic        [OTP_ADDR_W-1:0] model_addr;
+  logic        [OTP_DATA_W-1:0] model_data;
   bit                           port_pending;
   int unsigned                  read_count;
 
-  task automatic drive_response(input logic [OTP_ADDR_W-1:0] addr);
-    logic [OTP_DATA_W-1:0] data;
-    logic [  CodeBits-1:0] code;
-    data = image.exists(addr) ? image[addr] : {$urandom(), $urandom()};
+  function automatic logic [OTP_DATA_W-1:0] image_word(input logic [OTP_ADDR_W-1:0] addr);
+    return image.exists(addr) ? image[addr] : {$urandom(), $urandom()};
+  endfunction
+
+  // The data is taken when the read is requested, so a stream word drawn
+  // again at a flush does not change a read already in flight
+  task automatic drive_response(input logic [OTP_ADDR_W-1:0] addr,
+                                input logic [OTP_DATA_W-1:0] data);
+    logic [CodeBits-1:0] code;
     code = {secded_check(data), data};
     if (flip_mask.exists(addr)) begin
       code = code ^ flip_mask[addr];
@@ -246,6 +285,7 @@ module tb_store;
       if (otp_req) begin
         model_pending = 1'b1;
         model_addr    = otp_addr & ~stuck_zero_mask;
+        model_data    = image_word(model_addr);
         if (next_latency != 0) begin
           model_wait   = next_latency;
           next_latency = 0;
@@ -256,13 +296,224 @@ module tb_store;
       if (model_pending) begin
         model_wait--;
         if (model_wait == 0) begin
-          drive_response(model_addr);
+          drive_response(model_addr, model_data);
           model_pending = 1'b0;
         end
       end else if (stray_enable && !otp_req && ($urandom_range(0, 7) == 0)) begin
-        drive_response(16'($urandom_range(0, 16'h00FF)));
+        logic [OTP_ADDR_W-1:0] stray_addr;
+        stray_addr = 16'($urandom_range(0, 16'h00FF));
+        drive_response(stray_addr, image_word(stray_addr));
       end
     end
+  end
+
+  // Stream model
+  // read_interval and read_word name the next stream word that the store
+  // should read, pop_interval and pop_word the next word that should leave
+  // the buffer, -1 for none. reads_ahead counts the words read since the last
+  // flush, less the pops. A flush of its own rewinds the stream being read
+  // when that stream has words left to read, and drops everything read so far.
+  localparam int unsigned PopNever = 0;
+  localparam int unsigned PopAtOnce = 1;
+  localparam int unsigned PopRandom = 2;
+  localparam int unsigned PopCount = 3;
+  localparam int unsigned PriorityMargin = 12;
+
+  int unsigned     run_last;
+  bit              topup_run;
+  bit              restream_on_flush;
+  bit              priority_check;
+  int              read_interval = -1;
+  int unsigned     read_word;
+  int              pop_interval = -1;
+  int unsigned     pop_word;
+  int unsigned     reads_ahead;
+  int unsigned     stream_reads;
+  int unsigned     stream_pops;
+  bit              word12_seen         [NumRecords];
+  longint unsigned word12_cycle        [NumRecords];
+  longint unsigned stream_ready_cycle;
+  int unsigned     pop_mode = PopNever;
+  int unsigned     pop_delay_max = 6;
+  int unsigned     pop_delay;
+  int unsigned     pop_budget;
+  bit              pop_want;
+  bit              status_due;
+  stream_status_t  status_expected;
+
+  assign decomp_store_pop.pop = pop_want && store_decomp_stream.valid;
+
+  function automatic int next_topup(input int interval);
+    for (int r = interval; r <= int'(run_last); r++) begin
+      if (topup_d[r] != 0) return r;
+    end
+    return -1;
+  endfunction
+
+  // Stream words of record r, with the bits past the stream's end at 0
+  task automatic fill_stream(input int unsigned r);
+    int unsigned bits;
+    bits = topup_d[r] * store_len_cfg.shift_len * topup_c[r];
+    for (int unsigned k = 0; k < topup_len[r]; k++) begin
+      logic [OTP_DATA_W-1:0] word;
+      word = {$urandom(), $urandom()};
+      if (bits > 64 * k && bits - 64 * k < 64) begin
+        word = word & ((64'd1 << (bits - 64 * k)) - 1);
+      end
+      image[topup_addr[r]+k] = word;
+    end
+  endtask
+
+  task automatic restream();
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      if (topup_d[r] != 0) fill_stream(r);
+    end
+  endtask
+
+  task automatic stream_read_seen(input logic [OTP_ADDR_W-1:0] addr);
+    stream_reads++;
+    if (read_interval < 0) begin
+      report_error($sformatf("stream read 0x%04x with no stream word due", addr));
+      return;
+    end
+    if (addr != 16'(topup_addr[read_interval] + read_word)) begin
+      report_error(
+          $sformatf(
+          "stream read 0x%04x, expected stream %0d word %0d", addr, read_interval, read_word));
+    end
+    if (read_word == 0 && !word12_seen[read_interval]) begin
+      report_error($sformatf("stream %0d read before word 12 of its record", read_interval));
+    end
+    reads_ahead++;
+    if (reads_ahead > BufferWords) begin
+      report_error($sformatf("stream read %0d words ahead of the pops", reads_ahead));
+    end
+    read_word++;
+    if (read_word == topup_len[read_interval]) begin
+      read_interval = next_topup(read_interval + 1);
+      read_word     = 0;
+    end
+    stream_ready_cycle = cycle_count;
+  endtask
+
+  // A stream read must go ahead of any other read once the stream has a word
+  // to read and its record word 12 has been read, with room in the buffer
+  task automatic other_read_seen(input logic [OTP_ADDR_W-1:0] addr);
+    longint unsigned since;
+    if (!priority_check || read_interval < 0 || reads_ahead + 2 > BufferWords) return;
+    if (read_word == 0 && !word12_seen[read_interval]) return;
+    since = stream_ready_cycle;
+    if (read_word == 0 && word12_cycle[read_interval] > since) since = word12_cycle[read_interval];
+    if (cycle_count > since + latency_max + PriorityMargin) begin
+      report_error($sformatf(
+                   "read 0x%04x while stream %0d word %0d waited", addr, read_interval, read_word));
+    end
+  endtask
+
+  task automatic stream_pop_seen();
+    logic [OTP_DATA_W-1:0] word;
+    bit                    last;
+    stream_pops++;
+    if (pop_interval < 0) begin
+      report_error("pop with no stream word due");
+      return;
+    end
+    word = image[topup_addr[pop_interval]+pop_word];
+    last = pop_word + 1 == topup_len[pop_interval];
+    if (store_decomp_stream.data != word || store_decomp_stream.parity != ^word ||
+        store_decomp_stream.last != last) begin
+      report_error($sformatf("pop of stream %0d word %0d differs", pop_interval, pop_word));
+    end
+    if (reads_ahead == 0) begin
+      report_error("pop of a word that was not read");
+    end else begin
+      reads_ahead--;
+    end
+    status_expected = '{active: !last, interval: 4'(pop_interval), words: 16'(pop_word + 1)};
+    status_due      = 1'b1;
+    pop_word++;
+    if (last) begin
+      pop_interval = next_topup(pop_interval + 1);
+      pop_word     = 0;
+    end
+  endtask
+
+  task automatic stream_plan(input int unsigned first);
+    for (int unsigned r = 0; r < NumRecords; r++) word12_seen[r] = 1'b0;
+    read_interval = next_topup(int'(first));
+    read_word     = 0;
+    pop_interval  = read_interval;
+    pop_word      = 0;
+  endtask
+
+  // Stream reads and pops are taken before a flush sampled at the same edge,
+  // because the store made them before it saw the flush
+  always @(posedge clk) begin
+    bit clear_now;
+    if (!rst_n) begin
+      read_interval = -1;
+      pop_interval  = -1;
+      reads_ahead   = 0;
+      status_due    = 1'b0;
+    end else begin
+      if (status_due && store_access_stream != status_expected) begin
+        report_error($sformatf("stream status %h, expected %h", store_access_stream, status_expected
+                     ));
+      end
+      status_due = 1'b0;
+
+      if (otp_req && otp_addr >= StreamBase) begin
+        stream_read_seen(otp_addr);
+      end else if (otp_req) begin
+        other_read_seen(otp_addr);
+      end
+
+      clear_now = ctrl_stream_flush || ctrl_start || ctrl_restart || ctrl_stop;
+      if (decomp_store_pop.pop && !clear_now) begin
+        stream_pop_seen();
+      end
+      if (decomp_store_pop.pop && pop_budget != 0) begin
+        pop_budget--;
+      end
+
+      if (clear_now) begin
+        reads_ahead = 0;
+        if (ctrl_start) begin
+          run_last = ctrl_last;
+          if (store_len_cfg.mode == MODE_BIST) begin
+            stream_plan(ctrl_first);
+          end else begin
+            read_interval = -1;
+            pop_interval  = -1;
+          end
+        end else if (ctrl_restart) begin
+          stream_plan(ctrl_first);
+        end else if (ctrl_stop) begin
+          read_interval = -1;
+          pop_interval  = -1;
+        end else begin
+          read_word    = 0;
+          pop_interval = read_interval;
+          pop_word     = 0;
+        end
+        if (restream_on_flush) restream();
+      end
+    end
+
+    case (pop_mode)
+      PopNever:  pop_want <= 1'b0;
+      PopAtOnce: pop_want <= 1'b1;
+      PopCount:  pop_want <= pop_budget != 0;
+      default: begin
+        if (decomp_store_pop.pop) pop_delay = $urandom_range(0, pop_delay_max);
+        if (pop_delay != 0) begin
+          pop_delay--;
+          pop_want <= 1'b0;
+        end else begin
+          pop_want <= 1'b1;
+        end
+      end
+    endcase
   end
 
   // Expected fetch order
@@ -281,7 +532,9 @@ module tb_store;
   int unsigned diag_expect [$];
 
   always @(posedge clk) begin
-    if (rst_n && otp_req && !expect_header && otp_addr >= TableBase) begin
+    if (rst_n && otp_req && !expect_header && otp_addr >= StreamBase) begin
+      // The stream model follows stream reads
+    end else if (rst_n && otp_req && !expect_header && otp_addr >= TableBase) begin
       if (otp_addr >= DiagBase) begin
         if (diag_expect.size() == 0 || otp_addr != 16'(diag_expect[0])) begin
           report_error($sformatf("diagnostic read 0x%04x out of order", otp_addr));
@@ -313,7 +566,11 @@ module tb_store;
             report_error("record fetched with no free stage");
           end
         end
-        if (expect_word == RecordWords - 1) begin
+        if (expect_word == REC_WORD_TOPUP && expect_index < NumRecords) begin
+          word12_seen[expect_index]  = 1'b1;
+          word12_cycle[expect_index] = cycle_count;
+        end
+        if (expect_word == record_words - 1) begin
           expect_word = 0;
           expect_index++;
         end else begin
@@ -335,6 +592,7 @@ module tb_store;
     logic         [OTP_DATA_W-1:0] control;
     record_head_t                  head;
     logic         [NUM_CHAINS-1:0] mask;
+    logic         [OTP_DATA_W-1:0] topup;
     control = image[record_addr(index, 0)];
     head    = store_guard_record;
     for (int unsigned n = 0; n < 8; n++) begin
@@ -359,12 +617,31 @@ module tb_store;
     if (head.tp_word != image[record_addr(index, 11)][15:0]) begin
       report_error($sformatf("record %0d test-point word differs", index));
     end
+    if (record_words == RecordWordsTopup) begin
+      topup = image[record_addr(index, REC_WORD_TOPUP)];
+    end else begin
+      topup = '0;
+    end
+    if (head.topup.det_patterns != topup[8:0] || head.topup.channels != topup[19:16] ||
+        head.topup.stream_addr != topup[47:32] || head.topup.stream_len != topup[63:48]) begin
+      report_error($sformatf("record %0d top-up word differs", index));
+    end
     if (store_seq_record.head.capture != head.capture ||
         store_seq_record.head.low_toggle != head.low_toggle ||
-        store_seq_record.head.tp_word != head.tp_word) begin
+        store_seq_record.head.tp_word != head.tp_word ||
+        store_seq_record.head.det_patterns != topup[8:0] ||
+        store_seq_record.head.channels != topup[19:16]) begin
       report_error($sformatf("record %0d fields toward the sequencer differ", index));
     end
   endtask
+
+  // In a top-up run the sequencer frees record r only after it has loaded
+  // the first window of interval r, so every earlier stream has been taken
+  // and so has the first word of r's own stream
+  function automatic bit release_allowed(input int unsigned index);
+    if (!topup_run || pop_interval < 0 || pop_interval > int'(index)) return 1'b1;
+    return (pop_interval == int'(index)) && (pop_word != 0);
+  endfunction
 
   always @(posedge clk) begin
     ctrl_release <= 1'b0;
@@ -372,7 +649,9 @@ module tb_store;
       consumer_released = 1'b0;
     end else if (consumer_released) begin
       consumer_released = 1'b0;
-    end else if (consumer_enable && store_seq_record.head_valid) begin
+    end else if (consumer_enable && store_seq_record.head_valid && release_allowed(
+            consumer_next
+        )) begin
       if (consumer_delay == 0) begin
         check_head(consumer_next);
         consumer_next++;
@@ -434,9 +713,10 @@ module tb_store;
 
   task automatic send_start(input int unsigned first, input int unsigned last);
     clear_counts();
-    ctrl_start <= 1'b1;
-    ctrl_first <= 4'(first);
-    ctrl_last  <= 4'(last);
+    ctrl_start        <= 1'b1;
+    ctrl_stream_flush <= 1'b1;
+    ctrl_first        <= 4'(first);
+    ctrl_last         <= 4'(last);
     expect_header   = 1'b1;
     expect_index    = first;
     expect_word     = 0;
@@ -452,8 +732,9 @@ module tb_store;
     consumer_enable = 1'b0;
     repeat (2) @(posedge clk);
     presented_count = 0;
-    ctrl_restart <= 1'b1;
-    ctrl_first   <= 4'(first);
+    ctrl_restart      <= 1'b1;
+    ctrl_stream_flush <= 1'b1;
+    ctrl_first        <= 4'(first);
     consumer_next = first;
     @(posedge clk);
     idle_ctrl();
@@ -468,7 +749,8 @@ module tb_store;
   endtask
 
   task automatic send_stop();
-    ctrl_stop <= 1'b1;
+    ctrl_stop         <= 1'b1;
+    ctrl_stream_flush <= 1'b1;
     consumer_enable = 1'b0;
     @(posedge clk);
     idle_ctrl();
@@ -874,9 +1156,10 @@ module tb_store;
     started_valid_m            = 1'b0;
     expect_tables(first, last, -1);
     clear_counts();
-    ctrl_start <= 1'b1;
-    ctrl_first <= 4'(first);
-    ctrl_last  <= 4'(last);
+    ctrl_start        <= 1'b1;
+    ctrl_stream_flush <= 1'b1;
+    ctrl_first        <= 4'(first);
+    ctrl_last         <= 4'(last);
     expect_header  = 1'b1;
     expect_index   = first;
     expect_word    = 0;
@@ -890,10 +1173,11 @@ module tb_store;
     repeat (2) @(posedge clk);
     diag_index_m    = (diag && image[record_addr(first, 0)][63:48] != 0) ? int'(first) : -1;
     started_valid_m = 1'b0;
-    ctrl_restart     <= 1'b1;
-    ctrl_diag        <= diag;
-    ctrl_first       <= 4'(first);
-    ctrl_unload_next <= '0;
+    ctrl_restart      <= 1'b1;
+    ctrl_stream_flush <= 1'b1;
+    ctrl_diag         <= diag;
+    ctrl_first        <= 4'(first);
+    ctrl_unload_next  <= '0;
     @(posedge clk);
     idle_ctrl();
 
@@ -1102,6 +1386,719 @@ module tb_store;
     end
   endtask
 
+  // Top-up images
+  function automatic int unsigned stream_words(input int unsigned d, input int unsigned c);
+    return (d * store_len_cfg.shift_len * c + 63) / 64;
+  endfunction
+
+  function automatic int unsigned pick_channels();
+    int unsigned choice;
+    choice = $urandom_range(0, 3);
+    return 1 << choice;
+  endfunction
+
+  // Word 12 of record r as given, with the stream filled when D is not 0
+  task automatic put_topup(input int unsigned r, input int unsigned d, input int unsigned c,
+                           input int unsigned addr, input int unsigned len);
+    logic [OTP_DATA_W-1:0] word;
+    topup_d[r]                            = d;
+    topup_c[r]                            = c;
+    topup_addr[r]                         = addr;
+    topup_len[r]                          = len;
+    word                                  = '0;
+    word[8:0]                             = 9'(d);
+    word[19:16]                           = 4'(c);
+    word[47:32]                           = 16'(addr);
+    word[63:48]                           = 16'(len);
+    image[record_addr(r, REC_WORD_TOPUP)] = word;
+    if (d != 0) begin
+      image[record_addr(r, 0)][18:16] = '0;
+      fill_stream(r);
+    end
+  endtask
+
+  // A stream of the exact length at the record's own place
+  task automatic put_stream(input int unsigned r, input int unsigned d, input int unsigned c);
+    put_topup(r, d, c, StreamBase + StreamStride * r, stream_words(d, c));
+  endtask
+
+  task automatic put_random(input int unsigned r);
+    put_topup(r, 0, 0, 0, 0);
+  endtask
+
+  // Version 0x02 image whose records have a stream with percent chance
+  task automatic build_topup_image(input int unsigned count, input int unsigned patterns,
+                                   input int unsigned shift_len, input int unsigned percent);
+    build_image(count);
+    image[0]                   = header_word(32'h5556_4C42, 8'h02, 5'(count));
+    record_words               = RecordWordsTopup;
+    store_len_cfg.pattern_last = 8'(patterns - 1);
+    store_len_cfg.shift_len    = 8'(shift_len);
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      if ($urandom_range(0, 99) < percent) begin
+        put_stream(r, $urandom_range(1, patterns), pick_channels());
+      end else begin
+        put_random(r);
+      end
+    end
+  endtask
+
+  task automatic wait_streams(input string name);
+    int unsigned waited;
+    waited = 0;
+    while (pop_interval >= 0 && waited < StreamTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (pop_interval >= 0) begin
+      report_error($sformatf(
+                   "%s: stream %0d word %0d never left the buffer", name, pop_interval, pop_word));
+    end
+  endtask
+
+  // The status after the run shows the last stream of the run complete
+  task automatic check_final_status(input string name, input int unsigned first,
+                                    input int unsigned last);
+    stream_status_t expected;
+    expected = '0;
+    for (int unsigned r = first; r <= last; r++) begin
+      if (topup_d[r] != 0) begin
+        expected = '{active: 1'b0, interval: 4'(r), words: 16'(topup_len[r])};
+      end
+    end
+    if (store_access_stream != expected) begin
+      report_error(
+          $sformatf(
+          "%s: stream status %h after the run, expected %h", name, store_access_stream, expected));
+    end
+  endtask
+
+  // Runs records first to last with every stream, clean
+  task automatic run_topup(input string name, input int unsigned first, input int unsigned last,
+                           input int unsigned expect_corrected);
+    send_start(first, last);
+    wait_presented(name, last - first + 1);
+    wait_streams(name);
+    settle(60);
+    if (store_seq_record.head_valid) begin
+      report_error($sformatf("%s: a record past the last one", name));
+    end
+    if (store_decomp_stream.valid || read_interval >= 0) begin
+      report_error($sformatf("%s: stream words left", name));
+    end
+    if (uncorrectable_pulses + bad_header_pulses + index_error_pulses != 0) begin
+      report_error($sformatf("%s: unexpected error pulses", name));
+    end
+    if (corrected_pulses != expect_corrected) begin
+      report_error($sformatf(
+                   "%s: %0d corrections, expected %0d", name, corrected_pulses, expect_corrected));
+    end
+    check_final_status(name, first, last);
+    send_stop();
+    settle(20);
+    check_final_status($sformatf("%s, after the exit", name), first, last);
+  endtask
+
+  // Runs into a bad stream word of record bad_record, word bad_word
+  task automatic run_stream_error(input string name, input int unsigned last,
+                                  input int unsigned bad_record, input int unsigned bad_word,
+                                  input int unsigned expect_uncorrectable,
+                                  input int unsigned expect_bad);
+    int unsigned waited;
+    send_start(0, last);
+    waited = 0;
+    while (!error_seen && waited < StreamTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    settle(300);
+    if (uncorrectable_pulses != expect_uncorrectable || bad_header_pulses != expect_bad ||
+        index_error_pulses != 0) begin
+      report_error($sformatf(
+                   "%s: pulses uncorrectable %0d bad %0d index %0d",
+                   name,
+                   uncorrectable_pulses,
+                   bad_header_pulses,
+                   index_error_pulses
+                   ));
+    end
+    if (requests_after_error != 0) begin
+      report_error($sformatf("%s: %0d reads after the error", name, requests_after_error));
+    end
+    if (store_guard_state != STORE_ERROR) begin
+      report_error($sformatf("%s: state %b, expected error", name, store_guard_state));
+    end
+    if (pop_interval != int'(bad_record) || pop_word != bad_word) begin
+      report_error($sformatf(
+                   "%s: pops stopped at stream %0d word %0d, expected %0d word %0d",
+                   name,
+                   pop_interval,
+                   pop_word,
+                   bad_record,
+                   bad_word
+                   ));
+    end
+    send_stop();
+    settle(20);
+  endtask
+
+  task automatic topup_defaults();
+    apply_reset(2);
+    topup_run          = 1'b1;
+    restream_on_flush  = 1'b0;
+    priority_check     = 1'b0;
+    pop_mode           = PopRandom;
+    pop_delay_max      = 6;
+    latency_min        = 1;
+    latency_max        = 6;
+    consumer_delay_max = 8;
+  endtask
+
+  task automatic topup_done();
+    topup_run                  = 1'b0;
+    restream_on_flush          = 1'b0;
+    priority_check             = 1'b0;
+    pop_mode                   = PopNever;
+    latency_min                = 1;
+    latency_max                = 6;
+    consumer_delay_max         = 8;
+    store_len_cfg.pattern_last = 8'd255;
+    store_len_cfg.shift_len    = '0;
+    build_image(16);
+  endtask
+
+  // Legal top-up words, the streams in order, and images without streams
+  task automatic topup_records_case();
+    int unsigned shift_len;
+    topup_defaults();
+
+    // Start in the first cycle after reset, every record with a stream
+    build_topup_image(16, 4, 8, 100);
+    run_topup("every record top-up", 0, 15, 0);
+
+    // The edges of every field
+    build_topup_image(16, 6, 13, 0);
+    put_stream(0, 1, 1);
+    put_stream(1, 6, 8);
+    put_stream(2, 5, 1);
+    put_stream(4, 6, 2);
+    put_topup(5, 3, 4, 'h1_0000 - stream_words(3, 4), stream_words(3, 4));
+    put_stream(7, 6, 4);
+    image[record_addr(8, 0)][18:16] = 3'd5;
+    if (stream_words(1, 1) != 1 || stream_words(5, 1) != 2) begin
+      report_error("edge image: unexpected stream lengths");
+    end
+    run_topup("field edges", 0, 9, 0);
+
+    // D*L*C a multiple of 64, so the last word has no bit left over
+    build_topup_image(16, 8, 16, 0);
+    put_stream(0, 8, 8);
+    put_stream(1, 4, 1);
+    put_stream(2, 2, 2);
+    run_topup("whole words", 0, 3, 0);
+
+    // A version 0x02 image without a stream, and streams of every shift length
+    build_topup_image(16, 4, 8, 0);
+    stream_reads = 0;
+    run_topup("no stream", 0, 15, 0);
+    if (stream_reads != 0) report_error("no stream: a stream was read");
+    for (int unsigned trial = 0; trial < 6; trial++) begin
+      shift_len = (trial == 0) ? 200 : (trial == 1) ? 1 : $urandom_range(2, 199);
+      build_topup_image(16, 3, shift_len, 70);
+      run_topup($sformatf("shift length %0d", shift_len), 0, 5, 0);
+    end
+
+    // Version 0x01: word 12 is not read, even when the image holds one
+    build_topup_image(16, 4, 8, 100);
+    image[0]     = header_word(32'h5556_4C42, 8'h01, 5'd16);
+    record_words = RecordWords;
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      topup_d[r] = 0;
+    end
+    stream_reads = 0;
+    run_topup("version 0x01 with a word 12", 0, 15, 0);
+    if (stream_reads != 0) report_error("version 0x01: a stream was read");
+
+    // The status is 0 from START, with the streams of the last run behind it
+    build_topup_image(16, 4, 8, 100);
+    pop_mode = PopNever;
+    send_start(2, 5);
+    @(negedge clk);
+    if (store_access_stream != '0) report_error("stream status not cleared by START");
+    settle(300);
+    if (!store_seq_record.head_valid || reads_ahead == 0) begin
+      report_error("status at start: the first record and stream words did not come");
+    end
+    if (store_access_stream != '0) report_error("stream status before the first pop");
+    pop_mode = PopRandom;
+    wait_presented("status at start", 4);
+    wait_streams("status at start");
+    settle(40);
+    check_final_status("status at start", 2, 5);
+    send_stop();
+    settle(20);
+    apply_reset(2);
+    if (store_access_stream != '0) report_error("stream status not cleared by reset");
+    topup_done();
+  endtask
+
+  // Each illegal word 12, found at record 3 of a run of 0 to 7
+  task automatic topup_word_case();
+    int unsigned len;
+    int unsigned illegal_channels[7] = '{0, 3, 5, 6, 7, 9, 15};
+    int unsigned reserved_bits   [6] = '{9, 12, 15, 20, 25, 31};
+    topup_defaults();
+    pop_mode = PopAtOnce;
+
+    build_topup_image(16, 8, 8, 100);
+    put_stream(3, 9, 1);
+    run_error("D above P", 0, 7, 3, 0, 1, 0);
+    build_topup_image(16, 8, 8, 100);
+    put_topup(3, 511, 8, StreamBase + 3 * StreamStride, 511);
+    run_error("D of 511", 0, 7, 3, 0, 1, 0);
+    foreach (illegal_channels[n]) begin
+      build_topup_image(16, 8, 8, 100);
+      put_topup(3, 4, illegal_channels[n], StreamBase + 3 * StreamStride,
+                (illegal_channels[n] == 0) ? 1 : stream_words(4, illegal_channels[n]));
+      run_error($sformatf("C of %0d", illegal_channels[n]), 0, 7, 3, 0, 1, 0);
+    end
+
+    // D of 0 with any other bit set
+    for (int unsigned bit_index = 9; bit_index < 64; bit_index += 3) begin
+      build_topup_image(16, 8, 8, 100);
+      put_random(3);
+      image[record_addr(3, REC_WORD_TOPUP)][bit_index] = 1'b1;
+      run_error($sformatf("D of 0 with bit %0d", bit_index), 0, 7, 3, 0, 1, 0);
+    end
+
+    // Reserved bits with a stream
+    foreach (reserved_bits[n]) begin
+      build_topup_image(16, 8, 8, 100);
+      image[record_addr(3, REC_WORD_TOPUP)][reserved_bits[n]] = 1'b1;
+      run_error($sformatf("reserved bit %0d", reserved_bits[n]), 0, 7, 3, 0, 1, 0);
+    end
+
+    // Length 0, and a stream past the top of the OTP
+    build_topup_image(16, 8, 8, 100);
+    put_topup(3, 4, 2, StreamBase, 0);
+    run_error("length 0", 0, 7, 3, 0, 1, 0);
+    build_topup_image(16, 8, 8, 100);
+    len = stream_words(7, 8);
+    put_topup(3, 7, 8, 'h1_0000 - len + 1, len);
+    run_error("past the top", 0, 7, 3, 0, 1, 0);
+    build_topup_image(16, 8, 8, 100);
+    put_topup(3, 7, 8, 'hFFFF, len);
+    run_error("last address", 0, 7, 3, 0, 1, 0);
+
+    // LOW_TOGGLE with a stream, and without one
+    for (int unsigned share = 1; share < 8; share += 3) begin
+      build_topup_image(16, 8, 8, 100);
+      image[record_addr(3, 0)][18:16] = 3'(share);
+      run_error($sformatf("LOW_TOGGLE %0d with a stream", share), 0, 7, 3, 0, 1, 0);
+    end
+    build_topup_image(16, 8, 8, 100);
+    put_random(3);
+    image[record_addr(3, 0)][18:16] = 3'd7;
+    run_topup("LOW_TOGGLE 7 without a stream", 0, 7, 0);
+    topup_done();
+  endtask
+
+  // Lengths off by one word each way, for several products D*L*C
+  task automatic topup_length_case();
+    int unsigned d;
+    int unsigned c;
+    int unsigned len;
+    topup_defaults();
+    pop_mode = PopAtOnce;
+    for (int unsigned trial = 0; trial < 8; trial++) begin
+      int unsigned shift_len;
+      shift_len = (trial < 2) ? 64 : $urandom_range(3, 60);
+      build_topup_image(16, 8, shift_len, 100);
+      d   = (trial == 0) ? 1 : $urandom_range(1, 8);
+      c   = (trial == 0) ? 1 : pick_channels();
+      len = stream_words(d, c);
+      put_stream(2, d, c);
+      run_topup($sformatf("exact length %0d (D %0d L %0d C %0d)", len, d, shift_len, c), 0, 4, 0);
+      put_topup(2, d, c, StreamBase + 2 * StreamStride, len + 1);
+      run_error($sformatf("one word long (D %0d L %0d C %0d)", d, shift_len, c), 0, 4, 2, 0, 1, 0);
+      if (len > 1) begin
+        put_topup(2, d, c, StreamBase + 2 * StreamStride, len - 1);
+        run_error($sformatf("one word short (D %0d L %0d C %0d)", d, shift_len, c), 0, 4, 2, 0, 1,
+                  0);
+      end
+    end
+
+    // One bit over a whole word, and the lengths around the largest stream
+    build_topup_image(16, 5, 13, 0);
+    put_stream(1, 5, 1);
+    run_topup("one bit over a word", 0, 2, 0);
+    put_topup(1, 5, 1, StreamBase + StreamStride, 1);
+    run_error("one bit over a word, one word short", 0, 2, 1, 0, 1, 0);
+    build_topup_image(16, 256, 200, 0);
+    put_stream(0, 256, 8);
+    if (topup_len[0] != 6400) report_error("largest stream: length differs");
+    run_topup("largest stream", 0, 0, 0);
+    put_topup(0, 256, 8, StreamBase, 6401);
+    run_error("largest stream, one word long", 0, 1, 0, 0, 1, 0);
+    put_topup(0, 256, 8, StreamBase, 6399);
+    run_error("largest stream, one word short", 0, 1, 0, 0, 1, 0);
+    topup_done();
+  endtask
+
+  // A left-over bit of a stream's last word set, at the lowest and the
+  // highest position, and the last stream bit itself set
+  task automatic leftover_case();
+    int unsigned bits;
+    int unsigned last_bits;
+    topup_defaults();
+    pop_mode = PopAtOnce;
+    for (int unsigned trial = 0; trial < 6; trial++) begin
+      build_topup_image(16, 4, 12, 100);
+      put_stream(2, 3, 1);
+      bits      = 3 * 12 * 1;
+      last_bits = bits - 64 * (topup_len[2] - 1);
+      case (trial)
+        0:       image[topup_addr[2]+topup_len[2]-1][last_bits] = 1'b1;
+        1:       image[topup_addr[2]+topup_len[2]-1][63] = 1'b1;
+        default: image[topup_addr[2]+topup_len[2]-1][$urandom_range(last_bits, 63)] = 1'b1;
+      endcase
+      run_stream_error($sformatf("left-over bit, trial %0d", trial), 5, 2, topup_len[2] - 1, 0, 1);
+    end
+    build_topup_image(16, 4, 12, 100);
+    put_stream(2, 3, 4);
+    bits                                             = 3 * 12 * 4;
+    last_bits                                        = bits - 64 * (topup_len[2] - 1);
+    image[topup_addr[2]+topup_len[2]-1][last_bits-1] = 1'b1;
+    run_topup("last stream bit set", 0, 5, 0);
+    topup_done();
+  endtask
+
+  // Stream words with single-bit errors, uncorrectable words and read errors
+  task automatic stream_errors_case();
+    int unsigned flips;
+    topup_defaults();
+    build_topup_image(16, 6, 20, 100);
+    for (int unsigned r = 0; r < 8; r++) begin
+      flip_mask[topup_addr[r]+topup_len[r]-1] = one_bit($urandom_range(0, CodeBits - 1));
+    end
+    flip_mask[topup_addr[3]] = one_bit(70);
+    flips                    = flip_mask.num();
+    run_topup("single errors in streams", 0, 7, flips);
+
+    build_topup_image(16, 6, 20, 100);
+    put_stream(4, 6, 8);
+    flip_mask[topup_addr[4]+5] = one_bit(3) | one_bit(44);
+    run_stream_error("double error in a stream word", 7, 4, 5, 1, 0);
+    build_topup_image(16, 6, 20, 100);
+    put_stream(1, 6, 8);
+    rerror_at[topup_addr[1]] = 1'b1;
+    run_stream_error("read error on a stream's first word", 7, 1, 0, 1, 0);
+    build_topup_image(16, 6, 20, 100);
+    put_stream(6, 6, 8);
+    flip_mask[topup_addr[6]+topup_len[6]-1] = one_bit(64) | one_bit(65);
+    run_stream_error("double error in a stream's last word", 7, 6, topup_len[6] - 1, 1, 0);
+    topup_done();
+  endtask
+
+  // Streams of random plans, consumers and OTP speeds, in order
+  task automatic stream_order_case();
+    int unsigned first;
+    int unsigned last;
+    topup_defaults();
+    for (int unsigned trial = 0; trial < 12; trial++) begin
+      first              = $urandom_range(0, 10);
+      last               = $urandom_range(first, 15);
+      pop_delay_max      = (trial % 3 == 0) ? 0 : (trial % 3 == 1) ? 8 : 60;
+      consumer_delay_max = (trial % 2 == 0) ? 4 : 300;
+      build_topup_image(16, $urandom_range(1, 12), $urandom_range(1, 40), 60);
+      run_topup($sformatf("order, trial %0d", trial), first, last, 0);
+    end
+    topup_done();
+  endtask
+
+  // Stream words go ahead of table and record words
+  task automatic stream_priority_case();
+    bit stalled;
+    topup_defaults();
+    pop_mode        = PopAtOnce;
+    priority_check  = 1'b1;
+    started_valid_m = 1'b0;
+    diag_index_m    = -1;
+    for (int unsigned trial = 0; trial < 6; trial++) begin
+      build_topup_image(16, 6, 32, 80);
+      build_tables(6, 80, 4, 1'b0);
+      expect_tables(0, 7, -1);
+      stream_reads = 0;
+      run_topup($sformatf("priority, trial %0d", trial), 0, 7, 0);
+      if (stream_reads == 0) report_error("priority: no stream read");
+    end
+    topup_done();
+  endtask
+
+  // Streams are read up to four words ahead, across the end of a stream, and
+  // record reads go on while the buffer is full
+  task automatic stream_prefetch_case();
+    int unsigned ahead;
+    topup_defaults();
+    pop_mode           = PopNever;
+    consumer_delay_max = 0;
+
+    // Two short streams fill the buffer together
+    build_topup_image(16, 8, 16, 0);
+    put_stream(0, 2, 4);
+    put_stream(1, 3, 4);
+    put_stream(2, 8, 8);
+    if (topup_len[0] != 2 || topup_len[1] != 3) report_error("prefetch: lengths differ");
+    send_start(0, 3);
+    settle(400);
+    if (reads_ahead != 4 || read_interval != 1 || read_word != 2) begin
+      report_error($sformatf(
+                   "prefetch: %0d words ahead, next stream %0d word %0d",
+                   reads_ahead,
+                   read_interval,
+                   read_word
+                   ));
+    end
+    if (!word12_seen[1]) report_error("prefetch: record 1 not read with the buffer full");
+    for (int unsigned n = 0; n < 20; n++) begin
+      pop_budget = 1;
+      pop_mode   = PopCount;
+      settle(200);
+      ahead = 0;
+      for (int unsigned r = 0; r < 3; r++) begin
+        if (pop_interval >= 0 && int'(r) >= pop_interval) ahead += topup_len[r];
+      end
+      if (pop_interval >= 0) ahead -= pop_word;
+      if (ahead > BufferWords) ahead = BufferWords;
+      if (reads_ahead != ahead) begin
+        report_error($sformatf(
+                     "prefetch: %0d words ahead after pop %0d, expected %0d", reads_ahead, n, ahead
+                     ));
+      end
+    end
+    pop_mode = PopRandom;
+    wait_presented("prefetch", 4);
+    wait_streams("prefetch");
+    send_stop();
+    settle(20);
+
+    // The stream after a pseudo-random record waits for its own record
+    pop_mode = PopNever;
+    build_topup_image(16, 8, 16, 0);
+    put_stream(0, 1, 4);
+    put_random(1);
+    put_stream(2, 8, 2);
+    send_start(0, 3);
+    settle(400);
+    if (reads_ahead != 1 || read_interval != 2 || word12_seen[2]) begin
+      report_error($sformatf(
+                   "prefetch past a random record: %0d words ahead, next stream %0d",
+                   reads_ahead,
+                   read_interval
+                   ));
+    end
+    pop_mode = PopAtOnce;
+    settle(400);
+    if (read_interval == 2 && read_word == 0) begin
+      report_error("prefetch past a random record: stream 2 not read once its record came");
+    end
+    pop_mode = PopRandom;
+    wait_presented("prefetch past a random record", 4);
+    wait_streams("prefetch past a random record");
+    send_stop();
+    settle(20);
+    topup_done();
+  endtask
+
+  // Flushes at every event: with START, a retry, a re-run and an exit, on
+  // their own at random points, and a reset
+  int unsigned flush_in_flight;
+  int unsigned flush_full;
+  int unsigned flush_empty;
+  int unsigned flush_with_answer;
+  int unsigned flush_with_pop;
+  int unsigned flush_between;
+
+  // Coverage of the flush points only, no expectation is taken from here
+  always @(posedge clk) begin
+    if (rst_n && ctrl_stream_flush && topup_run) begin
+      if (u_dut.u_stream.inflight_q != 0) flush_in_flight++;
+      if (u_dut.u_stream.buffer_count_q == 4) flush_full++;
+      if (u_dut.u_stream.buffer_count_q == 0) flush_empty++;
+      if (u_dut.read_rsp_valid && u_dut.read_rsp_tag.kind == STORE_READ_STREAM) begin
+        flush_with_answer++;
+      end
+      if (decomp_store_pop.pop) flush_with_pop++;
+      if (!u_dut.u_stream.walk_active_q) flush_between++;
+    end
+  end
+
+  task automatic lone_flush();
+    ctrl_stream_flush <= 1'b1;
+    @(posedge clk);
+    ctrl_stream_flush <= 1'b0;
+  endtask
+
+  task automatic stream_flush_case();
+    stream_status_t status_before;
+    int unsigned    first;
+    topup_defaults();
+    restream_on_flush = 1'b1;
+    flush_in_flight   = 0;
+    flush_full        = 0;
+    flush_empty       = 0;
+    flush_with_answer = 0;
+    flush_with_pop    = 0;
+    flush_between     = 0;
+
+    // Flushes on their own, at random points of long streams
+    for (int unsigned trial = 0; trial < 8; trial++) begin
+      pop_delay_max = (trial % 2 == 0) ? 3 : 40;
+      build_topup_image(16, 8, 32, 80);
+      send_start(0, 7);
+      @(negedge clk);
+      for (int unsigned n = 0; n < 30 && pop_interval >= 0; n++) begin
+        settle($urandom_range(1, 60));
+        @(negedge clk);
+        status_before = store_access_stream;
+        lone_flush();
+        @(negedge clk);
+        if (store_decomp_stream.valid) report_error("flush: buffer not empty");
+        if (store_access_stream != status_before) report_error("flush: stream status changed");
+      end
+      wait_presented("flush on its own", 8);
+      wait_streams("flush on its own");
+      settle(40);
+      if (uncorrectable_pulses + bad_header_pulses + index_error_pulses != 0) begin
+        report_error("flush on its own: error pulses");
+      end
+      send_stop();
+      settle(20);
+    end
+
+    // A new START in mid-stream
+    for (int unsigned trial = 0; trial < 6; trial++) begin
+      build_topup_image(16, 6, 40, 80);
+      send_start(0, 9);
+      settle($urandom_range(20, 600));
+      send_stop();
+      settle(20);
+      first = $urandom_range(0, 5);
+      run_topup("START in mid-stream", first, first + 4, 0);
+    end
+
+    // An exit in mid-stream leaves nothing in the buffer and the status as
+    // it was
+    for (int unsigned trial = 0; trial < 6; trial++) begin
+      build_topup_image(16, 6, 40, 80);
+      send_start(0, 9);
+      settle($urandom_range(20, 600));
+      @(negedge clk);
+      status_before = store_access_stream;
+      send_stop();
+
+      // A read seen at the exit's own edge was made before it
+      @(negedge clk);
+      stream_reads = 0;
+      settle(200);
+      if (store_decomp_stream.valid || stream_reads != 0) begin
+        report_error("exit: stream words after the exit");
+      end
+      if (store_access_stream != status_before) report_error("exit: stream status changed");
+    end
+
+    // A reset in mid-stream
+    for (int unsigned trial = 0; trial < 4; trial++) begin
+      build_topup_image(16, 6, 40, 80);
+      send_start(0, 9);
+      settle($urandom_range(20, 600));
+      apply_reset($urandom_range(1, 3));
+      if (store_decomp_stream.valid || store_access_stream != '0) begin
+        report_error("reset: stream buffer or status not cleared");
+      end
+      run_topup("after a reset in mid-stream", 0, 5, 0);
+    end
+
+    $display(
+        "flushes: %0d with reads in flight, %0d full, %0d empty, %0d with an answer, %0d with a pop, %0d between streams",
+        flush_in_flight, flush_full, flush_empty, flush_with_answer, flush_with_pop, flush_between);
+    if (flush_in_flight == 0 || flush_full == 0 || flush_empty == 0 || flush_with_answer == 0 ||
+        flush_with_pop == 0 || flush_between == 0) begin
+      report_error("flush: a flush point was never reached");
+    end
+    topup_done();
+  endtask
+
+  // A retry or a re-run restarts the streams from the interval's own
+  task automatic stream_retry_case();
+    int unsigned retry_interval;
+    topup_defaults();
+    restream_on_flush = 1'b1;
+    for (int unsigned trial = 0; trial < 12; trial++) begin
+      bit rerun;
+      rerun = trial % 2 == 1;
+      build_topup_image(16, 6, 24, 80);
+      build_tables(6, 0, 1, rerun);
+      expect_tables(0, 7, -1);
+      send_start(0, 7);
+      wait_presented("retry lead-in", $urandom_range(1, 5));
+      settle($urandom_range(0, 80));
+      retry_interval = (consumer_next > 0) ? consumer_next - 1 : 0;
+      ctrl_diag <= rerun;
+      send_restart(retry_interval);
+      expect_tables(retry_interval, 7, rerun ? int'(retry_interval) : -1);
+      if (store_decomp_stream.valid) report_error("retry: buffer not empty after the restart");
+      wait_presented("after the retry", 8 - retry_interval);
+      wait_streams("after the retry");
+      settle(60);
+      if (uncorrectable_pulses + bad_header_pulses + index_error_pulses != 0) begin
+        report_error("retry: error pulses");
+      end
+      check_final_status("retry", retry_interval, 7);
+      if (rerun && diag_expect.size() != run_patterns - 1) begin
+        report_error("re-run: the first diagnostic word was not read");
+      end
+      send_stop();
+      settle(20);
+    end
+    topup_done();
+  endtask
+
+  // A slow OTP: the streams and records still come, in order
+  task automatic stream_slow_case();
+    topup_defaults();
+    latency_min = 40;
+    latency_max = 120;
+    for (int unsigned trial = 0; trial < 3; trial++) begin
+      pop_delay_max = (trial == 0) ? 0 : 200;
+      build_topup_image(16, 4, 16, 70);
+      run_topup($sformatf("slow OTP, trial %0d", trial), 2, 9, 0);
+    end
+    restream_on_flush = 1'b1;
+    build_topup_image(16, 4, 16, 100);
+    send_start(0, 5);
+    for (int unsigned n = 0; n < 10; n++) begin
+      settle($urandom_range(50, 400));
+      lone_flush();
+    end
+    wait_presented("slow OTP with flushes", 6);
+    wait_streams("slow OTP with flushes");
+    send_stop();
+    settle(200);
+    topup_done();
+  endtask
+
+  // Each case starts from a reset, with its own watchdog count
+  task automatic start_case(input string name);
+    $display("case %s", name);
+    case_start_cycle = cycle_count;
+    idle_ctrl();
+    consumer_enable = 1'b0;
+    clear_counts();
+    build_image(16);
+    apply_reset(5);
+  endtask
+
   // Test sequence
   initial begin
     int unsigned expected_count;
@@ -1115,9 +2112,15 @@ module tb_store;
     end
     void'($urandom(seed));
     $display("tb_store seed %0d", seed);
+    if (!(TestCase inside {"", "records", "errors", "restart", "saturation", "overrides",
+            "manufacturing", "topup_records", "topup_word", "topup_length", "leftover",
+            "stream_errors", "stream_order", "stream_priority", "stream_prefetch", "stream_flush",
+            "stream_retry", "stream_slow"})) begin
+      $display("FAIL: no case %s", TestCase);
+      $fatal(1);
+    end
     idle_ctrl();
     ctrl_release               = 1'b0;
-    decomp_store_pop           = '0;
     ctrl_unload_next           = '0;
     seq_unload_tag             = '0;
     store_len_cfg              = '0;
@@ -1129,205 +2132,284 @@ module tb_store;
     build_image(16);
     apply_reset(5);
 
-    // Start in the first cycle after reset
-    run_clean("first cycle start", 0, 3, 0);
+    if (TestCase inside {"", "records"}) begin
+      start_case("records");
+      // Start in the first cycle after reset
+      run_clean("first cycle start", 0, 3, 0);
 
-    // Release and prefetch order over 16 records, slow and fast consumers
-    consumer_delay_max = 40;
-    run_clean("slow release", 0, 15, 0);
-    consumer_delay_max = 400;
-    run_clean("stalled release", 0, 15, 0);
-    consumer_delay_max = 0;
-    run_clean("fast release", 0, 15, 0);
-    consumer_delay_max = 8;
-    run_clean("records 5 to 9", 5, 9, 0);
-    run_clean("single record", 15, 15, 0);
+      // Release and prefetch order over 16 records, slow and fast consumers
+      consumer_delay_max = 40;
+      run_clean("slow release", 0, 15, 0);
+      consumer_delay_max = 400;
+      run_clean("stalled release", 0, 15, 0);
+      consumer_delay_max = 0;
+      run_clean("fast release", 0, 15, 0);
+      consumer_delay_max = 8;
+      run_clean("records 5 to 9", 5, 9, 0);
+      run_clean("single record", 15, 15, 0);
 
-    // Stray answers with nothing outstanding
-    stray_enable = 1'b1;
-    run_clean("stray answers", 0, 15, 0);
-    stray_enable                  = 1'b0;
+      // Stray answers with nothing outstanding
+      stray_enable = 1'b1;
+      run_clean("stray answers", 0, 15, 0);
+      stray_enable                  = 1'b0;
 
-    // Single-bit errors in a seed, a signature and a control word
-    flip_mask[record_addr(2, 1)]  = one_bit(17);
-    flip_mask[record_addr(3, 2)]  = one_bit(63);
-    flip_mask[record_addr(4, 0)]  = one_bit(2);
-    flip_mask[0]                  = one_bit(70);
-    flip_mask[record_addr(5, 11)] = one_bit(7);
-    run_clean("single errors", 0, 7, 5);
-    if (store_guard_status.corrected_count != 5) begin
-      report_error($sformatf("corrected_count %0d, expected 5", store_guard_status.corrected_count
-                   ));
+      // Single-bit errors in a seed, a signature and a control word
+      flip_mask[record_addr(2, 1)]  = one_bit(17);
+      flip_mask[record_addr(3, 2)]  = one_bit(63);
+      flip_mask[record_addr(4, 0)]  = one_bit(2);
+      flip_mask[0]                  = one_bit(70);
+      flip_mask[record_addr(5, 11)] = one_bit(7);
+      run_clean("single errors", 0, 7, 5);
+      if (store_guard_status.corrected_count != 5) begin
+        report_error($sformatf("corrected_count %0d, expected 5", store_guard_status.corrected_count
+                     ));
+      end
+      expected_count = 5;
+
+      // Every single-bit position in a seed word
+      build_image(16);
+      for (int unsigned position = 0; position < CodeBits; position++) begin
+        flip_mask[record_addr(0, 1)] = one_bit(position);
+        run_clean($sformatf("bit %0d", position), 0, 0, 1);
+        expected_count++;
+      end
+
+      // Every single-bit position in a test-point word
+      build_image(16);
+      for (int unsigned position = 0; position < CodeBits; position++) begin
+        flip_mask[record_addr(0, 11)] = one_bit(position);
+        run_clean($sformatf("test-point bit %0d", position), 0, 0, 1);
+        expected_count++;
+      end
+      if (store_guard_status.corrected_count != 16'(expected_count)) begin
+        report_error(
+            $sformatf(
+            "corrected_count %0d, expected %0d", store_guard_status.corrected_count, expected_count
+            ));
+      end
+
     end
-    expected_count = 5;
 
-    // Every single-bit position in a seed word
-    build_image(16);
-    for (int unsigned position = 0; position < CodeBits; position++) begin
-      flip_mask[record_addr(0, 1)] = one_bit(position);
-      run_clean($sformatf("bit %0d", position), 0, 0, 1);
-      expected_count++;
+    if (TestCase inside {"", "errors"}) begin
+      start_case("errors");
+      // Double-bit errors and read failures
+      build_image(16);
+      flip_mask[record_addr(3, 1)] = one_bit(5) | one_bit(40);
+      run_error("double in seed", 0, 7, 3, 1, 0, 0);
+      build_image(16);
+      flip_mask[record_addr(2, 2)] = one_bit(64) | one_bit(71);
+      run_error("double in signature", 0, 7, 2, 1, 0, 0);
+      build_image(16);
+      flip_mask[record_addr(1, 0)] = one_bit(0) | one_bit(1);
+      run_error("double in control", 0, 7, 1, 1, 0, 0);
+      build_image(16);
+      flip_mask[record_addr(3, 11)] = one_bit(2) | one_bit(12);
+      run_error("double in test-point word", 0, 7, 3, 1, 0, 0);
+      build_image(16);
+      flip_mask[record_addr(6, 11)] = one_bit(30) | one_bit(67);
+      run_error("double in test-point word and check", 0, 7, 6, 1, 0, 0);
+      build_image(16);
+      flip_mask[record_addr(4, 7)] = one_bit(0) | one_bit(4) | one_bit(70);
+      run_error("syndrome above 71", 0, 7, 4, 1, 0, 0);
+      build_image(16);
+      rerror_at[record_addr(5, 9)] = 1'b1;
+      run_error("read error", 0, 7, 5, 1, 0, 0);
+      build_image(16);
+      flip_mask[0] = one_bit(33) | one_bit(34);
+      run_error("double in header", 0, 7, -1, 1, 0, 0);
+
+      // Bad header, each field
+      build_image(16);
+      image[0] = header_word(32'h5556_4C43, 8'h01, 5'd16);
+      run_error("bad magic", 0, 3, -1, 0, 1, 0);
+      image[0] = header_word(32'h5556_4C42, 8'h03, 5'd16);
+      run_error("bad version", 0, 3, -1, 0, 1, 0);
+      image[0] = header_word(32'h5556_4C42, 8'h00, 5'd16);
+      run_error("version 0", 0, 3, -1, 0, 1, 0);
+      image[0] = header_word(32'h5556_4C42, 8'h01, 5'd8);
+      run_error("count below", 0, 8, -1, 0, 1, 0);
+      image[0] = header_word(32'h5556_4C42, 8'h01, 5'd0);
+      run_error("count zero", 0, 0, -1, 0, 1, 0);
+      image[0] = header_word(32'h5556_4C42, 8'h01, 5'd9);
+      run_clean("count exact", 0, 8, 0);
+
+      // Record checks
+      build_image(16);
+      image[record_addr(6, 0)][3:0] = 4'd9;
+      run_error("index mismatch", 4, 10, 6, 0, 0, 1);
+      build_image(16);
+      stuck_zero_mask = 16'h0080;
+      run_error("stuck index bit", 8, 12, 8, 0, 0, 1);
+      build_image(16);
+      image[record_addr(3, 0)][15:13] = 3'd7;
+      run_error("stagger 7", 0, 5, 3, 0, 1, 0);
+
     end
 
-    // Every single-bit position in a test-point word
-    build_image(16);
-    for (int unsigned position = 0; position < CodeBits; position++) begin
-      flip_mask[record_addr(0, 11)] = one_bit(position);
-      run_clean($sformatf("test-point bit %0d", position), 0, 0, 1);
-      expected_count++;
-    end
-    if (store_guard_status.corrected_count != 16'(expected_count)) begin
-      report_error(
-          $sformatf(
-          "corrected_count %0d, expected %0d", store_guard_status.corrected_count, expected_count));
-    end
-
-    // Double-bit errors and read failures
-    build_image(16);
-    flip_mask[record_addr(3, 1)] = one_bit(5) | one_bit(40);
-    run_error("double in seed", 0, 7, 3, 1, 0, 0);
-    build_image(16);
-    flip_mask[record_addr(2, 2)] = one_bit(64) | one_bit(71);
-    run_error("double in signature", 0, 7, 2, 1, 0, 0);
-    build_image(16);
-    flip_mask[record_addr(1, 0)] = one_bit(0) | one_bit(1);
-    run_error("double in control", 0, 7, 1, 1, 0, 0);
-    build_image(16);
-    flip_mask[record_addr(3, 11)] = one_bit(2) | one_bit(12);
-    run_error("double in test-point word", 0, 7, 3, 1, 0, 0);
-    build_image(16);
-    flip_mask[record_addr(6, 11)] = one_bit(30) | one_bit(67);
-    run_error("double in test-point word and check", 0, 7, 6, 1, 0, 0);
-    build_image(16);
-    flip_mask[record_addr(4, 7)] = one_bit(0) | one_bit(4) | one_bit(70);
-    run_error("syndrome above 71", 0, 7, 4, 1, 0, 0);
-    build_image(16);
-    rerror_at[record_addr(5, 9)] = 1'b1;
-    run_error("read error", 0, 7, 5, 1, 0, 0);
-    build_image(16);
-    flip_mask[0] = one_bit(33) | one_bit(34);
-    run_error("double in header", 0, 7, -1, 1, 0, 0);
-
-    // Bad header, each field
-    build_image(16);
-    image[0] = header_word(32'h5556_4C43, 8'h01, 5'd16);
-    run_error("bad magic", 0, 3, -1, 0, 1, 0);
-    image[0] = header_word(32'h5556_4C42, 8'h03, 5'd16);
-    run_error("bad version", 0, 3, -1, 0, 1, 0);
-    image[0] = header_word(32'h5556_4C42, 8'h00, 5'd16);
-    run_error("version 0", 0, 3, -1, 0, 1, 0);
-    image[0] = header_word(32'h5556_4C42, 8'h01, 5'd8);
-    run_error("count below", 0, 8, -1, 0, 1, 0);
-    image[0] = header_word(32'h5556_4C42, 8'h01, 5'd0);
-    run_error("count zero", 0, 0, -1, 0, 1, 0);
-    image[0] = header_word(32'h5556_4C42, 8'h01, 5'd9);
-    run_clean("count exact", 0, 8, 0);
-
-    // Record checks
-    build_image(16);
-    image[record_addr(6, 0)][3:0] = 4'd9;
-    run_error("index mismatch", 4, 10, 6, 0, 0, 1);
-    build_image(16);
-    stuck_zero_mask = 16'h0080;
-    run_error("stuck index bit", 8, 12, 8, 0, 0, 1);
-    build_image(16);
-    image[record_addr(3, 0)][15:13] = 3'd7;
-    run_error("stagger 7", 0, 5, 3, 0, 1, 0);
-
-    // Restart in mid-fetch with the late answer ignored
-    build_image(16);
-    late_restarts = 0;
-    for (int unsigned trial = 0; trial < 20; trial++) begin
-      first = $urandom_range(0, 12);
-      last  = $urandom_range(first + 1, 15);
-      send_start(first, last);
-      wait_presented("restart lead-in", 1);
-      settle($urandom_range(0, 30));
-      next_latency = 60;
-      waited       = 0;
-      while (!otp_req && waited < 200) begin
+    if (TestCase inside {"", "restart"}) begin
+      start_case("restart");
+      // Restart in mid-fetch with the late answer ignored
+      build_image(16);
+      late_restarts = 0;
+      for (int unsigned trial = 0; trial < 20; trial++) begin
+        first = $urandom_range(0, 12);
+        last  = $urandom_range(first + 1, 15);
+        send_start(first, last);
+        wait_presented("restart lead-in", 1);
+        settle($urandom_range(0, 30));
+        next_latency = 60;
+        waited       = 0;
+        while (!otp_req && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (otp_req) begin
+          late_restarts++;
+        end
         @(posedge clk);
-        waited++;
+        settle($urandom_range(0, 20));
+        first = $urandom_range(0, last);
+        send_restart(first);
+        wait_presented("after restart", last - first + 1);
+        settle(80);
+        if (uncorrectable_pulses + bad_header_pulses + index_error_pulses != 0) begin
+          report_error("restart: error pulses");
+        end
+        send_stop();
+        settle(80);
       end
-      if (otp_req) begin
-        late_restarts++;
+
+      if (late_restarts < 10) begin
+        report_error($sformatf("only %0d restarts met a late answer", late_restarts));
       end
-      @(posedge clk);
-      settle($urandom_range(0, 20));
-      first = $urandom_range(0, last);
-      send_restart(first);
-      wait_presented("after restart", last - first + 1);
-      settle(80);
-      if (uncorrectable_pulses + bad_header_pulses + index_error_pulses != 0) begin
-        report_error("restart: error pulses");
+
+      // Stop in mid-fetch, then a new run
+      for (int unsigned trial = 0; trial < 10; trial++) begin
+        send_start(0, 15);
+        settle($urandom_range(1, 120));
+        send_stop();
+        settle($urandom_range(1, 10));
+        if (store_seq_record.head_valid) begin
+          report_error("head valid after stop");
+        end
+        run_clean("after stop", 2, 9, 0);
       end
-      send_stop();
-      settle(80);
+
+      // Reset in mid-read, then a start in the first cycle after reset
+      for (int unsigned trial = 0; trial < 10; trial++) begin
+        send_start(0, 15);
+        next_latency = 30;
+        settle($urandom_range(5, 200));
+        apply_reset($urandom_range(1, 4));
+        if (store_guard_status.corrected_count != 0 || store_guard_status.header_ok) begin
+          report_error("status not cleared by reset");
+        end
+        run_clean("after reset", 0, 15, 0);
+      end
+
     end
 
-    if (late_restarts < 10) begin
-      report_error($sformatf("only %0d restarts met a late answer", late_restarts));
-    end
-
-    // Stop in mid-fetch, then a new run
-    for (int unsigned trial = 0; trial < 10; trial++) begin
-      send_start(0, 15);
-      settle($urandom_range(1, 120));
-      send_stop();
-      settle($urandom_range(1, 10));
-      if (store_seq_record.head_valid) begin
-        report_error("head valid after stop");
+    if (TestCase inside {"", "saturation"}) begin
+      start_case("saturation");
+      // Saturation of the corrected count
+      build_image(16);
+      for (int unsigned r = 0; r < NumRecords; r++) begin
+        for (int unsigned w = 0; w < RecordWords; w++) begin
+          flip_mask[record_addr(r, w)] = one_bit($urandom_range(0, CodeBits - 1));
+        end
       end
-      run_clean("after stop", 2, 9, 0);
-    end
-
-    // Reset in mid-read, then a start in the first cycle after reset
-    for (int unsigned trial = 0; trial < 10; trial++) begin
-      send_start(0, 15);
-      next_latency = 30;
-      settle($urandom_range(5, 200));
-      apply_reset($urandom_range(1, 4));
-      if (store_guard_status.corrected_count != 0 || store_guard_status.header_ok) begin
-        report_error("status not cleared by reset");
+      flip_mask[0]       = one_bit(3);
+      latency_max        = 1;
+      consumer_delay_max = 0;
+      expected_count     = 0;
+      while (expected_count < 65600) begin
+        run_clean("saturation", 0, 15, NumRecords * RecordWords + 1);
+        expected_count += NumRecords * RecordWords + 1;
       end
-      run_clean("after reset", 0, 15, 0);
-    end
-
-    // Saturation of the corrected count
-    apply_reset(2);
-    build_image(16);
-    for (int unsigned r = 0; r < NumRecords; r++) begin
-      for (int unsigned w = 0; w < RecordWords; w++) begin
-        flip_mask[record_addr(r, w)] = one_bit($urandom_range(0, CodeBits - 1));
+      if (store_guard_status.corrected_count != 16'hFFFF) begin
+        report_error($sformatf(
+                     "corrected_count %0d, expected saturation", store_guard_status.corrected_count
+                     ));
       end
-    end
-    flip_mask[0]       = one_bit(3);
-    latency_max        = 1;
-    consumer_delay_max = 0;
-    expected_count     = 0;
-    while (expected_count < 65600) begin
-      run_clean("saturation", 0, 15, NumRecords * RecordWords + 1);
-      expected_count += NumRecords * RecordWords + 1;
-    end
-    if (store_guard_status.corrected_count != 16'hFFFF) begin
-      report_error($sformatf(
-                   "corrected_count %0d, expected saturation", store_guard_status.corrected_count));
+
     end
 
-    // Override tables and diagnostic words
-    apply_reset(2);
-    override_tests();
+    if (TestCase inside {"", "overrides"}) begin
+      start_case("overrides");
+      // Override tables and diagnostic words
+      override_tests();
 
-    // A start in manufacturing mode reads nothing
-    store_len_cfg.mode = MODE_MFG;
-    read_count         = 0;
-    send_start(0, 3);
-    consumer_enable = 1'b0;
-    settle(100);
-    if (read_count != 0 || store_guard_state != STORE_IDLE) begin
-      report_error("manufacturing start read from OTP");
     end
-    store_len_cfg.mode = MODE_BIST;
+
+    if (TestCase inside {"", "manufacturing"}) begin
+      start_case("manufacturing");
+      // A start in manufacturing mode reads nothing
+      store_len_cfg.mode = MODE_MFG;
+      read_count         = 0;
+      send_start(0, 3);
+      consumer_enable = 1'b0;
+      settle(100);
+      if (read_count != 0 || store_guard_state != STORE_IDLE) begin
+        report_error("manufacturing start read from OTP");
+      end
+      store_len_cfg.mode = MODE_BIST;
+    end
+
+    if (TestCase inside {"", "topup_records"}) begin
+      start_case("topup_records");
+      topup_records_case();
+    end
+
+    if (TestCase inside {"", "topup_word"}) begin
+      start_case("topup_word");
+      topup_word_case();
+    end
+
+    if (TestCase inside {"", "topup_length"}) begin
+      start_case("topup_length");
+      topup_length_case();
+    end
+
+    if (TestCase inside {"", "leftover"}) begin
+      start_case("leftover");
+      leftover_case();
+    end
+
+    if (TestCase inside {"", "stream_errors"}) begin
+      start_case("stream_errors");
+      stream_errors_case();
+    end
+
+    if (TestCase inside {"", "stream_order"}) begin
+      start_case("stream_order");
+      stream_order_case();
+    end
+
+    if (TestCase inside {"", "stream_priority"}) begin
+      start_case("stream_priority");
+      stream_priority_case();
+    end
+
+    if (TestCase inside {"", "stream_prefetch"}) begin
+      start_case("stream_prefetch");
+      stream_prefetch_case();
+    end
+
+    if (TestCase inside {"", "stream_flush"}) begin
+      start_case("stream_flush");
+      stream_flush_case();
+    end
+
+    if (TestCase inside {"", "stream_retry"}) begin
+      start_case("stream_retry");
+      stream_retry_case();
+    end
+
+    if (TestCase inside {"", "stream_slow"}) begin
+      start_case("stream_slow");
+      stream_slow_case();
+    end
+
 
     settle(10);
     $display("%0d OTP reads", read_count);
