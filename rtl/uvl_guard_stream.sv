@@ -2,11 +2,11 @@
 //
 // We fold the channel bits of every injected slice into a running parity per
 // stream word and compare it with the word's parity bit when the unpacker
-// leaves the word (cause 22). We also count the words that entered injection
-// in each attempt and check them, with the last-word flag, at the end of the
-// last shift of window D-1, and check every injection and every shift against
-// the deterministic slots of our own count (cause 23). Both errors hold until
-// rst_n and are kept true and complemented.
+// leaves the word (cause 22). We count the words that entered injection in
+// each attempt and check them, with the last-word flag, at the end of the last
+// shift of window D-1, and we check every injection and every deterministic
+// shift against the slots of our own count (cause 23). Each check fires for
+// one cycle, so both errors hold until rst_n, true and complemented.
 module uvl_guard_stream
   import uvl_pkg::*;
 (

@@ -9,6 +9,8 @@
 // specification. The test-point word is committed at each interval's first
 // shift as the sequencer does, and faults change the port against that model.
 // tp_mode follows our clock-controller state unless a case forces it.
+// Top-up streams are injected slice by slice as the unpacker would, from
+// streams built to the interface specification's bit numbering.
 // The last part forces the cause flops and reductions of one error rail at a
 // time.
 // TestCase keeps one case of the sequence, or every case when empty. It is a
