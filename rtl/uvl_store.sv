@@ -99,26 +99,27 @@ module uvl_store
   assign cmd_release = seq_store_ctrl.release_stage;
 
   // State
-  store_state_e                                 state_q;
-  store_state_e                                 state_d;
-  logic                                         header_requested_q;
-  logic                                         topup_image_q;
-  logic         [INTERVAL_W-1:0]                last_index_q;
-  logic         [INTERVAL_W-1:0]                fetch_index_q;
-  logic         [     WordW-1:0]                fetch_word_q;
-  logic                                         fetch_stage_q;
-  logic                                         head_stage_q;
-  logic         [ NumStages-1:0]                stage_busy_q;
-  logic         [ NumStages-1:0]                stage_valid_q;
-  record_t      [ NumStages-1:0]                stage_record_q;
-  logic         [ NumStages-1:0][BitIndexW-1:0] stage_last_bit_q;
+  store_state_e                                  state_q;
+  store_state_e                                  state_d;
+  logic                                          header_requested_q;
+  logic                                          topup_image_q;
+  logic          [INTERVAL_W-1:0]                last_index_q;
+  logic          [INTERVAL_W-1:0]                fetch_index_q;
+  logic          [     WordW-1:0]                fetch_word_q;
+  logic                                          fetch_stage_q;
+  logic                                          head_stage_q;
+  logic          [ NumStages-1:0]                stage_busy_q;
+  logic          [ NumStages-1:0]                stage_valid_q;
+  record_t       [ NumStages-1:0]                stage_record_q;
+  logic          [ NumStages-1:0][BitIndexW-1:0] stage_last_bit_q;
+  record_topup_t [ NumStages-1:0]                stage_guard_topup_q;
 
-  logic                                         state_idle;
-  logic                                         state_header;
-  logic                                         state_fetch;
-  logic                                         state_full;
-  logic                                         state_wait;
-  logic                                         state_error;
+  logic                                          state_idle;
+  logic                                          state_header;
+  logic                                          state_fetch;
+  logic                                          state_full;
+  logic                                          state_wait;
+  logic                                          state_error;
 
   assign state_idle   = state_q[$clog2(STORE_IDLE)];
   assign state_header = state_q[$clog2(STORE_HEADER)];
@@ -613,14 +614,40 @@ module uvl_store
     end
   end
 
+  // Guard's copy of the top-up word
+  // The guard checks the stream against D, C and the length, so it gets its
+  // own flops. A stuck bit in the sequencer's copy then shows up as an
+  // injection the guard does not expect, or one it misses.
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < NumStages; s++) begin
+      if (rsp_record && (read_rsp_tag.stage == s[0])) begin
+        if (read_rsp_tag.word == WordW'(REC_WORD_CONTROL)) begin
+          stage_guard_topup_q[s] <= '0;
+        end
+        if (read_rsp_tag.word == WordW'(REC_WORD_TOPUP)) begin
+          stage_guard_topup_q[s] <= '{
+              det_patterns: read_rsp_data[TopupDLsb+:TOPUP_D_W],
+              channels: read_rsp_data[TopupCLsb+:TOPUP_C_W],
+              stream_addr: read_rsp_data[TopupAddrLsb+:OTP_ADDR_W],
+              stream_len: read_rsp_data[TopupLenLsb+:TOPUP_LEN_W]
+          };
+        end
+      end
+    end
+  end
+
   assign store_seq_record.head_valid = stage_valid_q[head_stage_q];
-  assign store_guard_record = stage_record_q[head_stage_q].fields;
+  always_comb begin
+    store_guard_record       = stage_record_q[head_stage_q].fields;
+    store_guard_record.topup = stage_guard_topup_q[head_stage_q];
+  end
+
   assign store_seq_record.head = '{
-          capture: store_guard_record.capture,
-          low_toggle: store_guard_record.low_toggle,
-          tp_word: store_guard_record.tp_word,
-          det_patterns: store_guard_record.topup.det_patterns,
-          channels: store_guard_record.topup.channels
+          capture: stage_record_q[head_stage_q].fields.capture,
+          low_toggle: stage_record_q[head_stage_q].fields.low_toggle,
+          tp_word: stage_record_q[head_stage_q].fields.tp_word,
+          det_patterns: stage_record_q[head_stage_q].fields.topup.det_patterns,
+          channels: stage_record_q[head_stage_q].fields.topup.channels
       };
   assign store_prpg_seed = stage_record_q[head_stage_q].seed;
   assign store_xmask_base = stage_record_q[head_stage_q].mask;
