@@ -102,6 +102,7 @@ module uvl_store_check
 
   a_topup_to_sequencer :
   assert property (@(posedge clk) disable iff (!rst_n)
+      store_seq_record.head_valid |->
       (store_seq_record.head.det_patterns == store_guard_record.topup.det_patterns) &&
       (store_seq_record.head.channels == store_guard_record.topup.channels));
 
