@@ -382,6 +382,7 @@ module uvl_seq
   logic                 stream_next;
   logic                 stream_next_last;
   logic [TOPUP_C_W-1:0] stream_channels;
+  logic                 slot_stream_pending;
 
   uvl_seq_stream u_stream (
       .clk                (clk),
@@ -414,7 +415,6 @@ module uvl_seq
   logic                               slot_decomp_sample;
   logic                               slot_stream_step;
   logic                               slot_stream_last;
-  logic                               slot_stream_pending;
   seq_tester_t                        slot_tester_frame;
 
   uvl_seq_slot u_slot (
