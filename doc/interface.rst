@@ -829,7 +829,8 @@ Checks
 The guard folds the channel bits of every slice that the injection register
 puts into the ring from one word (the XOR of channels 0 to ``C-1`` over the
 word's slots) and compares the fold with the word's parity bit when the
-unpacker leaves the word. A difference is cause 22. A flush drops the partial
+unpacker leaves the word. A difference is cause 22, and so is a 1 on any of
+channels ``C`` to 7 in a deterministic slot. A flush drops the partial
 fold. A stuck bit in the stream buffer, the unpacker or the injection
 register is therefore a BIST fault, never a wrong fail of the partition.
 Because each channel enters the ring on two bits, the ring's own parity

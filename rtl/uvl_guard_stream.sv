@@ -101,8 +101,11 @@ module uvl_guard_stream
   assign stream_disarm = log_run_start | !log_in_run | count_retry_start_q | log_exit_run_q
                        | stream_flush_q1;
   assign stream_fold_next = stream_fold_q ^ stream_slice;
-  assign stream_parity_bad = stream_armed_q & stream_bist_inject & stream_word_done_q1
-                           & (stream_fold_next != stream_parity_q1);
+  // Channels C to 7 must inject 0. Their bits are not in the word's parity,
+  // and each enters the ring on two bits, so nothing else would see a stuck one.
+  assign stream_parity_bad = (stream_armed_q & stream_bist_inject & stream_word_done_q1
+                           & (stream_fold_next != stream_parity_q1))
+                           | (stream_bist_inject & (|(stream_channel_q1 & ~stream_channel_mask)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

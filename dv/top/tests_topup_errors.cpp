@@ -731,10 +731,14 @@ int test_err_buffer_stuck(const TestContext& t) {
                false},
               8,
               kStreamCauses},
+             // With C = 2 the streams are two words long, so entry 2 can
+             // hold a word of the next stream only, and bit 63 of its last
+             // word is a left-over bit that is never injected. The run may
+             // then pass with the model's signatures.
              {{"buffer entry 2 data bit 63 at 1 with C 2", kBufferEntries,
                entry_bit(2, kEntryData + 63), true},
               2,
-              kStreamCauses},
+              0},
              {{"buffer entry 3 parity at 1", kBufferEntries, entry_bit(3, kEntryParity), true},
               8,
               kStreamCauses},
