@@ -841,9 +841,18 @@ checks, from its own count of deterministic slots and its own copy of the
 record's ``D``, ``C`` and ``STREAM_LEN``, that the block has injected bits of
 exactly ``STREAM_LEN`` words and that the word being injected last is the
 stream's last word. A difference is cause 23, and so is an injection in a
-shift slot that is not a deterministic slot by the guard's own count. The
-guard's low-toggle check (cause 15) expects no held group in a top-up
-interval.
+shift slot that is not a deterministic slot by the guard's own count, or a
+deterministic slot without an injection. The guard takes ``D``, ``C`` and
+``STREAM_LEN`` from its own copy of the staged word 12, not from the
+sequencer's. The guard's low-toggle check (cause 15) expects no held group
+in a top-up interval. The fold starts again with the stream at each record
+commit, so after a flush in the middle of an attempt (an exit, a stop or a
+retry order) the words up to the next commit are not compared, while the
+length checks still run.
+
+Causes 22 and 23 are kept until ``rst_n``, because each check fires in one
+cycle only. After such a fault ``LOG_CLEAR`` logs the cause again, the error
+stays set and ``START`` stays blocked until the reset.
 
 OTP rate
 ~~~~~~~~
@@ -860,7 +869,10 @@ still wait, as in a pseudo-random interval.
 
 Register ``STREAM_STATUS`` shows the progress of the stream that the
 decompressor takes words from, and causes 5, 7, 8, 9, 22 and 23 in ``CAUSE``
-show its errors.
+show its errors. After a run that ends normally it shows the last top-up
+interval's stream with every word counted and ``ACTIVE`` at 0. After an
+abort, a stop or a BIST fault it shows whichever stream the decompressor
+took its last word from, which is unspecified.
 
 Manufacturing mode
 ------------------
