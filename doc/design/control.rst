@@ -10,8 +10,8 @@ them. The sequencer counts and compares small numbers (8-bit shift and
 pattern counters, 5-bit capture timer, an 8-bit selector), so every path is
 far shorter than a 32-bit add.
 
-The sequencer is five modules. ``uvl_seq`` holds the run state machine, the
-slot decision and the output flops, and instantiates the other four:
+The sequencer is six modules. ``uvl_seq`` holds the run state machine, the
+slot decision and the output flops, and instantiates the other five:
 
 .. list-table::
    :header-rows: 1
@@ -29,6 +29,9 @@ slot decision and the output flops, and instantiates the other four:
      - the slot pipeline that turns a decision into the per-slot strobes
    * - ``uvl_seq_toggle``
      - the low-toggle group selector
+   * - ``uvl_seq_stream``
+     - ``D`` and ``C`` of the interval and the stream slices that each slot
+       decision asks for
 
 Sequencer slots
 ^^^^^^^^^^^^^^^
@@ -57,6 +60,9 @@ phase.
    * - ``e-3``
      - ``seq_prpg_t.reseed`` and ``seq_guard_t.load_commit``
      - first slot of window ``i*P``, BIST mode
+   * - ``e-3``
+     - ``seq_decomp_t.stream_step`` for slot 0
+     - first slot of a top-up interval
    * - ``e-2``
      - ``seq_prpg_t.step`` for shift 0
      - first slot of window ``i*P``, BIST mode
@@ -66,6 +72,9 @@ phase.
    * - ``e+1``
      - ``seq_decomp_sample``
      - manufacturing mode, not in a sync slot
+   * - ``e+1``
+     - ``seq_decomp_t.stream_step`` for the next slot
+     - the next slot is a deterministic slot
    * - ``e+2``
      - ``seq_prpg_t.step`` for the next shift, with ``hold_groups``
      - ``seq_tester_t.sync`` instead in a sync slot
@@ -301,6 +310,56 @@ capture). ``uvl_store`` must therefore drop ``unload_ready`` within five
 cycles of a change of ``unload_next``, or the sequencer may take a stale
 ready.
 
+Deterministic slots
+^^^^^^^^^^^^^^^^^^^
+
+In a top-up interval the shift slots of windows 0 to ``D-1`` inject ``C``
+stream bits each. A slot's injection goes into the ring step that loads its
+chain inputs, and that step is not in the slot itself. For slot 0 it is the
+step after the reseed, and for every later slot ``s`` it is the step at
+``e+2`` of slot ``s-1``. So the decision of slot ``s-1`` sends the stream
+step for slot ``s``, one cycle ahead of the ring step, and the decision of
+an interval's first slot sends two: slot 0's with the reseed and slot 1's
+with its own step. The step of the last slot of window ``D-1`` carries no
+injection, because it prepares the first shift of the pseudo-random tail,
+which loads the phase shift of the ring as the last deterministic slot left
+it. ``stream_last`` marks the stream step of slot ``D*L-1``, which is sent by
+the decision of shift ``L-2`` of window ``D-1`` (or of window ``D-2`` when
+``L = 1``).
+
+``uvl_seq_stream`` takes ``D`` and ``C`` from the staged record at the
+reseed decision and keeps them for the interval. The first decision of an
+interval reads ``D`` from the staged record itself, since its copy is taken
+in that very cycle. ``seq_decomp_t.channels`` also has to be the new ``C``
+during that decision, because the decompressor's readiness depends on it.
+It switches to the staged record's ``C`` there, but only once the last
+stream step of the interval before has left the slot pipeline, and then
+stays until the next interval's first decision. The bound checker asserts
+that ``channels`` never changes in a cycle with a stream step.
+
+A slot that needs stream bits is decided only while ``decomp_seq_t.ready`` is
+high. The decompressor promises two slices with it (or one slice of the
+stream's last word), because the stream step of the previous decision is
+still in the slot pipeline when the next slot is decided four cycles later.
+When ready is low the slot waits at its boundary in ``SEQ_RECORD``, exactly
+like a slot waiting for its record, and is decided again at the next
+boundary. ``seq_guard_t.stream_wait`` is high through the wait. A retry, a
+stop, a droop pause and a missing record or override come first at the
+boundary, so a droop pause that meets a stream wait is a pause. The guard
+treats a stream wait as a record wait (see `Watchdogs`_), and the droop
+limit never counts it. A wait only delays the slot, so it changes no bit that
+is shifted.
+
+The sequencer flushes the stream buffer and the decompressor's unpacker
+together (``seq_store_t.stream_flush`` and ``seq_decomp_t.flush``, one flop)
+at every ``START``, every retry and re-run decision and the first step of
+every exit, which includes a stop and the exit of a BIST fault. ``rst_n``
+clears both. A stream step that meets the flush is dropped by the
+unpacker, and none follows it (the bound checker asserts both).
+
+Manufacturing mode ignores ``D`` and ``C``: no stream step is sent and
+``channels`` has no effect on the tester sample.
+
 Diagnostic re-run
 ^^^^^^^^^^^^^^^^^
 
@@ -502,6 +561,25 @@ missing record, unstaged overrides or a retry at its boundary.
    * - abort sweep
      - an abort in every cycle from a capture strobe to past the train's
        end, which meets the cycle in which a train ends by itself
+   * - top-up shapes (``topup_shapes``)
+     - against a decompressor model with its own stream, the stream steps of
+       every slot for ``D = 1`` and ``D = P``, a pseudo-random tail, a single
+       slot, ``L = 1``, ``L = 200`` at ``C = 1`` and 8 and random plans, with
+       the last mark and the ring data of every shift
+   * - top-up waits (``topup_wait``)
+     - a slow stream source, every waiting slot held at its boundary with
+       ``stream_wait`` high and the data unchanged
+   * - top-up retry (``topup_retry``)
+     - retries and re-runs of top-up intervals with waits, one restart each
+   * - top-up droop (``topup_droop``)
+     - droop pauses over stream waits and over the reseed of a top-up
+       interval
+   * - top-up flush (``topup_flush``)
+     - exits at many cycles, a stop and ``rst_n`` in mid-stream, exactly one
+       flush at the start and one at the end of each run, and the
+       decompressor controls at reset values under ``rst_n``
+   * - top-up fields in manufacturing mode (``topup_mfg``)
+     - no stream step with top-up records staged
 
 The OCC test checks the pulse placement of every legal capture setting, the
 gate latches, the handover gaps and the phase error cases directly on the

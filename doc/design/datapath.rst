@@ -94,6 +94,41 @@ ring bits ``8c`` and ``8c+4`` (``INJECT_STRIDE`` and ``INJECT_OFFSET``). The
 register holds its value between samples, and nothing is injected in a
 capture slot because no sample comes there.
 
+In a top-up interval the same register takes its bits from the unpacker
+instead. The unpacker holds one stream word with its parity bit and last
+flag, and takes the stream buffer's head (``decomp_store_t.pop``) whenever it
+holds none. Each ``seq_decomp_t.stream_step`` loads bits ``[C-1:0]`` of the
+word into channels 0 to ``C-1`` of the register, with channels ``C`` to 7 at
+0, and shifts the word down by ``C``. We shift rather than index with a bit
+pointer, so a slice is always the low bits and each word bit costs one
+four-way mux. A 7-bit pointer counts the bits taken. The valid flop follows
+the step as it follows a sample, so the slice enters the ring in the cycle of
+the ring step that the sequencer placed one cycle later.
+
+The unpacker leaves a word after its last ``C`` bits, and leaves the
+stream's last word at the step marked ``stream_last``, whatever bits are left
+in it. A last word whose bits run out before that step is kept with no bits,
+so the next stream's first word stays in the buffer and the unpacker is not
+ready again until a flush. It therefore never takes a word of the next
+stream before it has left the last word of the current one at the last slot.
+With ``C = 2``, ``L = 200`` and ``D = 3``, for example, the interval takes
+19 words, 32 slots from each of words 0 to 17 and 24 slots from word 18,
+whose bits 48 to 63 are never injected.
+
+``decomp_seq_t.ready`` is a flop computed from the unpacker's next state. It
+is high when the unpacker will hold two slices, or one slice and a next word
+of the same stream at the buffer's head, or one slice of the stream's last
+word, which can only be the last slot's. The sequencer decides the next slot
+while the step of the previous one may still be on its way, so a single
+slice would not be enough. A pseudo-random interval has ``C = 0`` toward the
+decompressor, which is never ready.
+
+For the guard, ``decomp_guard_t.word_done`` is high with the slice that
+leaves a word, with the word's parity bit and last flag, and ``flush`` with
+the flush. A flush empties the unpacker and drops a slice that was loaded
+just before it, so the exit's flush cycle, in which the ring no longer steps,
+injects nothing.
+
 uvl_xmask
 ^^^^^^^^^
 
@@ -364,7 +399,15 @@ first cycle after reset.
      - ``uvl_decomp`` with the real ring generator on the manufacturing slot
        schedule, each channel alone on its two ring bits, random channel
        words changing outside the sample window, capture slots without
-       injection, and resets in mid-traffic
+       injection, and resets in mid-traffic. The stream cases drive stream
+       steps on the sequencer's slot timing from a four-word buffer model:
+       every ``C`` over several words and streams back to back
+       (``stream_channels``), a slow source that makes slots wait
+       (``stream_slow``), the last slot leaving a partial last word
+       (``stream_last``), a last word that runs out before the last slot and
+       keeps the next stream out until a flush (``stream_run_out``), and
+       flushes with a word held, a slice in flight and an empty unpacker
+       (``stream_flush``)
    * - ``xmask``
      - after every valid sample the mask that the specification gives for the
        tag's pattern, with up to eight overrides per pattern, overrides on

@@ -23,6 +23,8 @@ reduction deep per stage.
        commit edges of the test-point word
    * - ``uvl_guard_stimulus``
      - low-toggle selection and capture trains, inside ``uvl_guard_count``
+   * - ``uvl_guard_stream``
+     - top-up stream fold and length checks, inside ``uvl_guard_count``
    * - ``uvl_guard_watchdog``
      - four watchdogs, each a ``uvl_guard_timer``
    * - ``uvl_guard_health``
@@ -229,6 +231,74 @@ never flagged. A train completed just before a stop is not checked either.
 For example, a setting of two A pulses, one B pulse and a stagger of 2 whose
 sequencer copy holds ``PULSES_B_M1`` at 1 gives a train with two B pulses,
 which is cause 14 at the next window's first shift.
+
+Top-up streams
+^^^^^^^^^^^^^^
+
+Each stream bit enters the ring on two bits (``8c`` and ``8c+4``), so the
+ring's parity prediction cannot see a wrong injected bit, and a fault in the
+stream buffer, the unpacker or the injection register would otherwise end as
+a wrong fail of the partition. ``uvl_guard_stream`` checks the stream path
+with the parity bit that each word carries from the decoder, and checks the
+amount injected against its own count of the slots.
+
+The guard works from its own copy of word 12. ``uvl_store`` keeps a second
+copy of each stage's word 12 in its own flops, loaded from the same decoded
+word, and presents it on ``store_guard_record.topup``. The sequencer and the
+stream reader use the other copy. ``uvl_guard_count`` takes ``D``, ``C`` and
+``STREAM_LEN`` from it at each record commit, and a run start sets it back to
+a pseudo-random interval. A stuck bit of ``D`` in the sequencer's copy
+therefore shows up as an injection that the guard does not expect, or one
+that it misses.
+
+The fold registers ``decomp_prpg_t.valid`` and bits ``8c`` of the injection
+for one cycle. In BIST mode every injection adds the XOR of channels 0 to
+``C-1`` to a running bit, and the slice that carries ``word_done`` compares
+the result with the word's parity bit and starts the next word from zero. A
+difference is cause 22. With ``C = 2``, for example, a word is left after 32
+slots, and the fold of its 64 injected bits must equal the parity of the 64
+corrected bits. A partial last word works only because its left-over bits are
+0, which the store checks when it reads the word. A 1 on any of channels
+``C`` to 7 in an injection is cause 22 as well, because those bits are in no
+word's parity and nothing else would see them.
+
+The fold is armed at each record commit, where the stream starts again at
+its base, and disarmed by every flush, a run start, a retry start, the exit
+order and the run's end. A disarmed fold is clear and compares nothing. A
+slice still in flight when the unpacker drops its word is then never compared
+against a fold that was cleared under it, but the words between a flush in
+the middle of an attempt and the next commit are not compared at all.
+
+Cause 23 has three checks, all against our own count of shifts and
+patterns:
+
+* an injection into a shift slot that our registered view does not show as
+  deterministic, checked two cycles after the injection (the next slot is
+  deterministic while the pattern count is below ``D``, or below ``D-1``
+  once the window has had its ``L`` shifts);
+* a shift of a deterministic slot with no injection since the shift before;
+* at the last shift of window ``D-1``, a count of words entered in the
+  attempt other than ``STREAM_LEN``, a word still open, or a last word left
+  without the last flag.
+
+A word enters with its first injected slice and is left at ``word_done``,
+which can come with that same slice. A record commit starts the count from
+zero, so each attempt is counted alone.
+
+Both errors are set in one cycle only, so both are kept until ``rst_n``,
+true and complemented, and feed both copies of the cause path. After such a
+fault a ``LOG_CLEAR`` logs the cause again, the error pair stays set and
+``START`` stays blocked until the reset. The low-toggle check expects no held
+group in a top-up interval, whatever its ``LOW_TOGGLE`` field says, so a
+held group there is cause 15.
+
+A stream wait needs no input of its own at the watchdogs. While a read is
+outstanding the OTP wait holds the progress and pulse timers and
+``WDOG_OTP`` bounds the read. With no read outstanding nothing holds them,
+so a stream that has run out ends as a progress timeout (cause 7) within
+``WDOG_PROGRESS`` cycles, or within the pulse timer's 1024 cycles when that
+is shorter. ``seq_guard_t.stream_wait``
+is not a droop pause, so ``DROOP.LIMIT`` never counts it.
 
 Watchdogs
 ^^^^^^^^^

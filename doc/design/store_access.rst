@@ -8,8 +8,9 @@ block and neither touches the scan data.
 OTP reader
 ^^^^^^^^^^
 
-``uvl_store`` is split in four modules, so that the override tables and the
-diagnostic words share the read path with the record fetch.
+``uvl_store`` is split in six modules, so that the override tables, the
+diagnostic words and the top-up streams share the read path with the record
+fetch.
 
 .. list-table::
    :header-rows: 1
@@ -22,6 +23,10 @@ diagnostic words share the read path with the record fetch.
      - the (72,64) decoder in two register stages
    * - ``uvl_store_table``
      - override table walk, entry checks, entry hold, diagnostic words
+   * - ``uvl_store_topup``
+     - the check of record word 12, over two cycles
+   * - ``uvl_store_stream``
+     - stream walker, stream buffer of four words and ``STREAM_STATUS``
    * - ``uvl_store``
      - header check, record assembly, staging buffer, state machine and the
        arbitration of the read engine
@@ -71,13 +76,15 @@ mode we latch ``last_index`` from the configuration's ``interval_last``,
 which the run lock holds for the whole run, read the header at 0x0000
 and check magic, version and a record count above ``last_index``. Then
 records ``first_index`` to ``last_index`` are read in order, word 0 to word
-11 at ``0x0010 + 16*i + w``. Each read carries a tag with the stage, the
+11 at ``0x0010 + 16*i + w``, and word 12 as well in an image of version
+0x02. Each read carries a tag with the stage, the
 record index it was read for and the word number, so the write side needs no
 counter of its own and the index check compares against the tag.
 
 The staging buffer has two stages of one ``record_t`` each, in flops. A
 stage becomes busy when word 0 of a record is requested for it and valid when
-word 11 has been written without an error. The stage under the head pointer
+its last word has been written without an error (word 11, or in version 0x02
+the cycle in which the check of word 12 finishes). The stage under the head pointer
 is presented in four parts. ``store_guard_record`` carries the fields that
 the guard reads (``record_head_t``, with the test-point word ``tp_word`` from
 bits [15:0] of word 11), ``store_seq_t.head`` only the capture setting, the
@@ -123,6 +130,12 @@ busy, so with a slow consumer at most two records are ahead.
        repeated within its pattern, or word 0 bits above 10 set
      - ``bad_header`` (bad record)
    * - uncorrectable override or diagnostic word
+     - ``uncorrectable``
+   * - word 12 breaking a rule of the top-up word, the length rule included
+     - ``bad_header`` (bad record)
+   * - a left-over bit set in the last word of a stream
+     - ``bad_header`` (bad record)
+   * - uncorrectable stream word
      - ``uncorrectable``
 
 An error flushes the read path and moves to ``STORE_ERROR``. A record with
@@ -209,6 +222,78 @@ runs every pattern with eight entries and a diagnostic word, at ``L = 200``
 and an OTP latency of 20 cycles, through a full run and a diagnostic re-run
 with the record reads in between. No window waited (0 cycles, measured by
 ``make test``, ``unit/store``).
+
+Top-up streams
+^^^^^^^^^^^^^^
+
+A top-up interval takes ``D*L*C`` stream bits from OTP, ``C`` per
+deterministic slot, and at ``C = 8`` a window uses a new word every eight
+slots. The store therefore reads the stream ahead into a buffer and gives
+stream reads the first place at the read engine.
+
+``uvl_store_topup`` checks word 12 as it leaves the decoder, in two register
+stages. The first registers the field checks (``D`` at most ``P``, ``C`` one
+of 1, 2, 4 and 8, ``STREAM_LEN`` not 0, ``STREAM_ADDR + STREAM_LEN`` at most
+0x1_0000, reserved bits 0, ``LOW_TOGGLE`` 0, and the whole word 0 when ``D``
+is 0) and the product ``D*L``. The second shifts the product by ``log2 C``,
+subtracts one to get the index of the stream's last bit and compares its
+upper bits with ``STREAM_LEN - 1``, which is the length rule
+``64*(STREAM_LEN-1) < D*L*C <= 64*STREAM_LEN`` with no divide. The low six
+bits are the last used bit of the last word, which the stage keeps for the
+reader. We split the check so that the multiply and the compare do not share
+a cycle, and the record becomes valid, or bad, with the second stage.
+
+For example, with ``C = 2``, ``L = 200`` and ``D = 3`` the interval injects
+1,200 bits. The last bit index is 1,199, which is bit 47 of word 18, so
+``STREAM_LEN`` must be 19 and bits 48 to 63 of word 18 must be 0. The last
+word carries 48 used bits.
+
+``uvl_store_stream`` walks the run's intervals in order, as the table reader
+does, and waits at each for a valid stage that holds its record. A
+pseudo-random record is passed over at once. For a top-up record the walker
+takes the stream address, the length and the last bit index, and requests
+the words in address order. Each read carries a tag with the interval, a
+first and a last flag and the last bit index. The walker moves to the next
+interval with the request of the last word, so the next top-up stream is
+read as soon as the current one has been read to its end and the next record
+is staged, while the buffer still holds the end of the current stream.
+
+The buffer has four entries. Entry 0 is the head register toward
+``uvl_decomp``, a pop shifts the others down, and an answer goes into the
+first entry left free. An entry holds the corrected word, its parity bit
+(the XOR of the 64 corrected bits), the last flag, and the first flag and
+interval for ``STREAM_STATUS``. A read leaves only while the words in the
+buffer and the reads in flight together leave room for it, so every answer
+has a place.
+
+The read engine serves a stream word while the buffer has room, then a
+diagnostic word or an override entry, then a record word. A stream word is
+needed within a few slots, an override a pattern ahead and a record an
+interval ahead, and a stream read never waits behind more than the one read
+outstanding.
+
+An answer for a stream's last word is checked before it is pushed: a bit
+above the last bit index is a bad record (cause 9), found at that read. An
+uncorrectable stream word is cause 8, and a stream read that is never
+answered is the OTP timeout of any read. Either error stops every read until
+the next start or stop, as for a record.
+
+``seq_store_t.stream_flush`` empties the buffer. The reads still in flight
+are counted as stale, and because the engine answers in order, the next that
+many stream answers are dropped and raise nothing (an uncorrectable one
+included, since it will be read again). A flush alone rewinds a stream that
+still has words to request to its base. In a run the sequencer raises the
+flush together with a start, a restart (retry or re-run) or a stop, which
+restart the walk from the run's or the retry's first interval, so a stream is
+read from its base every time its record is read for a load. No word read
+before a flush reaches the decompressor after it.
+
+``STREAM_STATUS`` counts the words that leave the head. A word flagged first
+starts the count again at 1 with its interval, so a retry or a re-run shows
+its own stream, and ``ACTIVE`` is 1 after a word that is not the stream's
+last. A flush leaves the register as it is. ``START`` and ``rst_n`` clear
+it. After an abort, a stop or a BIST fault it shows whichever stream the
+decompressor took its last word from.
 
 Register views
 ^^^^^^^^^^^^^^
@@ -485,7 +570,16 @@ pattern. It covers dense and sparse tables, one pattern per interval, entries
 on the last pattern only, a slow OTP that makes windows wait, diagnostic
 re-runs with and without a table, retries in mid-interval, each kind of
 broken table, an uncorrectable table and diagnostic word, the read budget
-above, and a start in manufacturing mode. ``dv/unit/access``
+above, and a start in manufacturing mode. The top-up cases (``topup_records``,
+``topup_word``, ``topup_length``, ``leftover``, ``stream_errors``,
+``stream_order``, ``stream_priority``, ``stream_prefetch``,
+``stream_flush``, ``stream_retry`` and ``stream_slow``) read version 0x02
+images against a decompressor model that pops at random, and check every
+stream word, its parity and last flag in order at the head, each illegal
+word 12 and each length one word off, left-over bits, stream read errors,
+the read order, prefetch across the end of a stream, flushes with reads in
+flight and a full or empty buffer, and retries and re-runs that restart the
+streams. ``dv/unit/access``
 drives ``uvl_access`` over APB and a second ``uvl_access_regs`` on both ports,
 and predicts every answer, the configuration, its complement, the
 manufacturing registers, every command and every FIFO pop from a register
