@@ -121,6 +121,42 @@ tells the sequencer to take the exit rather than the cancel when the run is
 still quiescing. ``guard_seq_t.retry`` with ``retry_interval`` and
 ``guard_seq_t.stop`` carry the retry policy.
 
+Top-up stream
+~~~~~~~~~~~~~
+
+A top-up interval injects ``C`` stream bits per shift slot of its windows 0
+to ``D-1`` into the ring, through the decompressor that manufacturing mode
+already has. The stream path runs through four units:
+
+.. code-block:: text
+
+   OTP ── uvl_store ── stream buffer (4 words, parity, last) ── head ──┐
+             │                                                  pop    │
+             └── word 12 ── uvl_seq ── stream_step, last, C ──► uvl_decomp
+                    │          ▲                                 │ │
+                    │          └──────── ready ──────────────────┘ │
+                    └── own copy ──► uvl_guard ◄── word_done ──────┤
+                                         ▲                         ▼
+                                         └───── inject ────── uvl_prpg
+
+* ``uvl_store`` checks word 12 when it reads it, reads the stream ahead
+  into a buffer of four words with a parity bit and a last flag each, and
+  gives stream reads the first place at the OTP port.
+* ``uvl_seq`` decides a deterministic slot only when ``decomp_seq_t.ready``
+  is high, and otherwise waits at the slot boundary as for a record. The
+  stream step for a slot goes one cycle before the ring step that loads the
+  slot's chain inputs, so ``uvl_prpg`` takes the injection exactly as in
+  manufacturing mode.
+* ``uvl_decomp`` unpacks the head word ``C`` bits at a time into its channel
+  register, and tells the guard when it leaves a word.
+* ``uvl_guard`` folds the injected bits per word against the word's parity
+  (cause 22) and checks the amount injected against its own slot count and
+  its own copy of word 12 (cause 23).
+
+The sequencer flushes the buffer and the unpacker at every ``START``, retry
+and re-run and at the first step of every exit, and the store reads a stream
+from its base every time its record is read for a load.
+
 Units
 -----
 
