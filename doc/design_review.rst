@@ -31,6 +31,10 @@ wrong pass or a log left at running (G2 to G4), and the known issue of the
 run lock in the fault window became G5. Tests written from the specification
 for their fixes added G6 and G7, a probe of a stuck result bit added G8, and
 the test-point change check that a ``LOG_CLEAR`` could drop added G9.
+The deterministic top-up intervals were read by a reviewer who took no part
+in them, with the requirements, the plan and the interface specification,
+which added TU1 to TU4, and three faults that the top-up tests found when
+the units were joined added TU5 to TU7.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -761,3 +765,120 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - ``top/gap_tp_commit_missed``, ``top/gap_tp_commit_missed_equal`` (no
        cause with equal words), ``unit/guard:tp_commit_lost``, the mutant
        rows of ``uvl_guard_health``
+   * - TU1
+     - ``D = 192``, ``C = 8``, ``L = 200`` and a stream of 4,800 words, with
+       bit 3 of the committed ``D`` stuck at 1. Windows 0 to 191 use every
+       word and window 192 waits for bits that never come. No read is
+       outstanding, so ``WDOG_OTP`` never starts, a wait that the progress
+       watchdog skips like a droop pause never times out, and the length
+       check at the end of window ``D-1`` is never reached. The partition
+       stays clamped with ``scan_en`` high, or ``DROOP.LIMIT`` ends the run
+       as aborted with a droop cause, and a legal slow OTP aborts whenever
+       the limit is short.
+     - high
+     - The store checks the length rule with the other rules of word 12
+       when it reads the record. A stream wait is a record wait:
+       ``WDOG_OTP`` bounds an outstanding read, the progress watchdog counts
+       every cycle with no read outstanding, and ``DROOP.LIMIT`` never counts
+       it, so a stream that runs out ends as a progress timeout. The guard
+       still checks the words injected at the end of window ``D-1`` (cause
+       23).
+     - ``top/topup_err_len_short``, ``top/topup_err_len_long``,
+       ``top/topup_err_d_stuck_seq``, ``top/topup_err_d_stuck_store`` (a
+       raised ``D`` ends in the progress timeout, a lowered one in cause 23,
+       both within 256 cycles of the detection),
+       ``top/topup_err_stream_timeout``, ``top/topup_slow_droop_limit``,
+       ``unit/store:topup_length``, ``unit/decomp:stream_run_out``,
+       ``unit/seq:topup_wait``, ``unit/guard:stream_wait``,
+       ``unit/guard:topup_length``
+   * - TU2
+     - ``STOP_ON_FAIL``, interval 14 pseudo-random and 15 top-up. Stream 15
+       is read ahead during interval 14, which fails, and the run stops. A
+       stop did not flush, so the next run injects the stale words first and
+       a good partition fails. Also a pseudo-random interval ``i`` that
+       mismatches before a top-up interval ``i+1``: the retry flushed, but
+       the reader restarted only a top-up interval's own stream, so the
+       replayed boundary window loaded pattern 0 of ``i+1`` from the wrong
+       words.
+     - medium
+     - Every ``START``, retry and re-run, the first step of every exit (a
+       stop and a BIST fault included) and ``rst_n`` flush the buffer and
+       the unpacker. The store drops the reads in flight at a flush and
+       restarts its walk with the record reads, so a stream is read from its
+       base every time its record is read for a load. The unpacker never
+       takes a word of the next stream before it has left the last word of
+       the current one at the last slot.
+     - ``top/topup_stop_prefetched``, ``top/topup_retry_before`` (passes as
+       intermittent with the model's signatures),
+       ``top/topup_retry_intermittent``, ``top/topup_rerun_prefetched``,
+       ``top/topup_abort_stream``, ``top/topup_rst_n_stream``,
+       ``top/topup_abort_flush``, ``top/topup_rst_n_flush``,
+       ``unit/store:stream_flush``, ``unit/store:stream_retry``,
+       ``unit/seq:topup_flush``, ``unit/seq:topup_retry``,
+       ``unit/decomp:stream_flush``, ``unit/guard:topup_flush``
+   * - TU3
+     - ``C = 1``, ``L = 200``, ``D = 1`` and a stream of four words. Window 0
+       injects words 0 to 2 and bits 0 to 7 of word 3. If bits 8 to 63 of
+       word 3 have odd parity, a check of the injected bits against the
+       word's parity fails a fault-free run. ``D*L*C`` is a multiple of 64
+       only for some ``D`` and ``C``, so partial last words are common.
+     - medium
+     - The left-over bits of a stream's last word must be 0, which the
+       store checks when it reads that word (a bad record otherwise). The
+       guard folds the slices injected from a word and compares the fold
+       with the word's parity when the unpacker leaves the word, which for
+       the last word is at the last slot, and a flush drops the partial
+       fold.
+     - ``top/topup_c1_partial``, ``top/topup_err_leftover``,
+       ``top/topup_stream_single_bit`` (a corrected left-over bit is no bad
+       record), ``top/topup_err_buffer_stuck``,
+       ``top/topup_err_inject_stuck``, ``unit/store:leftover``,
+       ``unit/decomp:stream_last``, ``unit/guard:topup_fold``
+   * - TU4
+     - The plan worked the OTP rates from an 814-cycle window, but the
+       shortest window is 804 cycles. At ``C = 1`` a window needs 20.125
+       words (3.125 stream words, 16 override words and a diagnostic word),
+       and 804 / 20.125 is 39.95, so an OTP that answers every 40 cycles
+       falls about six words behind over 256 patterns.
+     - low
+     - The specification states 39, 34, 27 and 19 cycles for ``C`` = 1, 2,
+       4 and 8, worked from the 804-cycle window, and the store reads stream
+       words first.
+     - ``top/topup_rate_c1``, ``top/topup_rate_c2``, ``top/topup_rate_c4``,
+       ``top/topup_rate_c8`` (the OTP at exactly the stated rate, 16
+       override words per pattern and a diagnostic re-run, windows 2 to
+       ``P-1`` of the first attempt without a wait),
+       ``model/model_selftest`` (the rates from the window length)
+   * - TU5
+     - The decompressor was given ``C`` only with the sequencer's copy of
+       the record, which is taken at the interval's first decision. That
+       decision waits for the decompressor's ready, which needs ``C``, so no
+       top-up interval ever started and every run with one ended in a
+       progress timeout.
+     - high
+     - The sequencer gives the decompressor the staged record's ``C``
+       during the interval's first decision, and switches it only once the
+       last stream step of the interval before has left the slot pipeline.
+     - every ``top/topup_*`` test that reaches a deterministic slot,
+       ``unit/seq:topup_shapes``
+   * - TU6
+     - ``C = 1`` with channel 5 of the injection register stuck at 1. Every
+       deterministic slot injects a 1 on ring bits 40 and 44, which no
+       word's parity contains and the ring's parity prediction cannot see,
+       so the fold passes and a good partition is classed fail.
+     - medium
+     - The guard raises cause 22 for a 1 on any of channels ``C`` to 7 in an
+       injection.
+     - ``top/topup_err_inject_stuck``
+   * - TU7
+     - The staged ``D`` reached the sequencer and the guard from the same
+       flops. A bit of it held at 0 after the record check ran the top-up
+       interval as a pseudo-random one in both views, so the guard's slot
+       checks saw nothing wrong and the interval was classed fail.
+     - medium
+     - ``uvl_store`` keeps a second copy of word 12 in each stage for the
+       guard, loaded from the decoded word in its own flops, and the guard
+       takes ``D``, ``C`` and ``STREAM_LEN`` from it. A held bit in either
+       copy now makes the injections differ from the guard's own slot count
+       (cause 23) or runs the stream out (cause 7).
+     - ``top/topup_err_d_stuck_store``
