@@ -784,9 +784,10 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        still checks the words injected at the end of window ``D-1`` (cause
        23).
      - ``top/topup_err_len_short``, ``top/topup_err_len_long``,
-       ``top/topup_err_d_stuck_seq``, ``top/topup_err_d_stuck_store`` (a
-       raised ``D`` ends in the progress timeout, a lowered one in cause 23,
-       both within 256 cycles of the detection),
+       ``top/topup_err_d_stuck_seq``, ``top/topup_err_d_stuck_store`` (``D``
+       raised and lowered, each a BIST fault with cause 7 or 23 and
+       ``rh_req`` within 256 cycles of the latest detection that the
+       specification allows),
        ``top/topup_err_stream_timeout``, ``top/topup_slow_droop_limit``,
        ``unit/store:topup_length``, ``unit/decomp:stream_run_out``,
        ``unit/seq:topup_wait``, ``unit/guard:stream_wait``,
