@@ -164,6 +164,33 @@ on the net and X in the data flop, and then whole runs:
   outputs of the release 1.0 model, ``TP_ENABLE`` at 0 gives the outputs of
   the partition without points, and a group that is on changes them.
 
+For top-up intervals the model reads word 12 and the stream of every
+record, applies the rules of the top-up word and the left-over check (a
+broken one is predicted as a bad record, cause 9), and gives the chain
+inputs of every shift of a deterministic pattern from ``SEED`` and the
+stream, ``R' = step(R) XOR inject`` with the chains loaded from ``R'``,
+and of the pseudo-random tail from the ring that the last deterministic slot
+left. Retries and re-runs load the same patterns again. It predicts
+``STREAM_STATUS`` after a run that ends normally and the OTP rates of the
+specification from the window length. The top-up solver takes one test cube
+per deterministic pattern and solves over GF(2) for ``SEED`` and the
+``D*L*C`` stream bits together, with the elimination of the manufacturing
+solver. It tries ``C`` = 1, 2, 4 and 8 in turn and keeps the smallest that
+encodes every cube, and it can leave a cube out, or split it over two
+patterns, when none does. Free bits take random values and the left-over
+bits of the last word are 0. The harness checks every care bit of every
+encoded cube at the chain loads, independently of the signature.
+``model_selftest`` compares the chain loads with a ring kept as a bit array
+and stepped bit by bit with the injection, for ``L`` = 1, 5 and 16 and every
+``C``, and the signature of a top-up interval with an independent walk
+through the partition model. It re-simulates the solver's seed and stream
+through that ring for every ``C`` and checks that every care bit is loaded
+and that the next smaller ``C`` does not encode the set the solver picked,
+and it checks each rule of
+word 12 at its edges, the left-over mask, the image scan, a retry that
+reloads the patterns, the rates of 39, 34, 27 and 19 cycles, and
+``STREAM_STATUS``.
+
 ``galois_check.py`` checks
 the ring, MISR and selector polynomials (``x^8 + x^4 + x^3 + x^2 + 1``,
 primitive, period 255) and their sequences with the ``galois`` package.
@@ -392,6 +419,13 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - the test-point monitor in every test, the ``tp_*`` tests (see `Test
        plan`_), unit tests ``seq``, ``occ``, ``guard``, ``store`` and
        ``access``, ``make formal`` (``tp``, ``occ``)
+   * - Deterministic top-up patterns stored compressed in OTP, later work
+       in the requirements: record word 12, the stream, its buffer and
+       waits, causes 22 and 23, ``STREAM_STATUS``
+     - Deterministic top-up intervals, Image format, Registers, Errors and
+       classification
+     - the ``topup_*`` tests (see `Test plan`_), unit tests ``store``,
+       ``seq``, ``decomp`` and ``guard``, ``make test-model``
    * - Watchdog minimums, a write below one refused
      - Registers
      - ``wdog_minimum_writes``, unit test ``access``, ``make formal``
@@ -715,7 +749,7 @@ Test plan
        inputs, emptied by ``LOG_CLEAR`` but for ``OTP_STATUS``),
        ``status_during_run``
    * - Registers and ownership
-     - ``registers`` (``VERSION`` 1.3 among the reset values),
+     - ``registers`` (``VERSION`` 1.5 among the reset values),
        ``registers_mfg`` (reset values and read-back of the
        ``MFG_*`` registers, ``MFG_OVR_COUNT`` above 8 and the holes at
        ``0x18C + 16e`` refused, run lock, reset on a new owner),
@@ -923,6 +957,71 @@ Test plan
        and in a run, cleared when the other side takes ownership, and held
        through a manufacturing run from the TAP), ``tp_bist_ignores_register``
        (a BIST run applies the record words with ``TP_ENABLE`` at 0xFFFF)
+   * - Top-up intervals
+     - Every run is checked against the model's results, every care bit of
+       every encoded cube at the chain loads, ``STREAM_STATUS`` after the
+       run, and that word 12 and every stream word were read.
+       ``topup_mixed`` (a top-up interval between pseudo-random ones),
+       ``topup_c1``, ``topup_c2``, ``topup_c4``, ``topup_c8`` (each ``C``
+       at ``L = 16``), ``topup_d1`` and ``topup_dp`` (``D = 1`` and
+       ``D = P``), ``topup_short_shift`` (``L = 3``), ``topup_c1_partial``
+       (30 bits in one partial word), ``topup_partition_fault`` (a stuck-at
+       fault that only the top-up pattern detects fails the interval, and
+       the same image passes without it), ``topup_version1`` (a version
+       0x01 image never reads word 12), ``topup_mfg_unchanged`` (a top-up
+       image in manufacturing mode reads nothing, the tester outputs as the
+       model gives them)
+   * - Top-up waits, rates, retries and stops
+     - ``topup_otp_slow`` (an OTP answering every 90 cycles with overrides
+       and a diagnostic re-run, a stream of twice the buffer, slots that
+       wait), ``topup_slow_droop_limit`` (an OTP answering every 120 cycles
+       with ``DROOP.LIMIT`` at 1 passes), ``topup_rate_c1`` to
+       ``topup_rate_c8`` (the OTP at exactly the rate the specification
+       states for ``C``, 16 override words per pattern and a diagnostic
+       re-run at ``L = 200``, windows 2 to ``P-1`` of the first attempt
+       without a wait and at the shortest capture distance),
+       ``topup_retry_intermittent`` (a mismatch in the first attempt of a
+       top-up interval passes on the retry, which reads the stream again),
+       ``topup_retry_before`` (a retry of the pseudo-random interval before
+       a top-up one), ``topup_rerun_prefetched`` (a re-run of a failing
+       top-up interval whose successor's stream is already in the buffer),
+       ``topup_stop_prefetched`` (``STOP_ON_FAIL`` after a failing interval
+       whose successor's stream is in the buffer, then a passing run),
+       ``topup_abort_stream``, ``topup_droop_stream``,
+       ``topup_rst_n_stream`` (an ``ABORT``, a droop pause or ``rst_n`` in
+       the middle of a stream, then a passing run), ``topup_droop_reseed``
+       (a droop pause over the reseed of a top-up interval),
+       ``topup_stream_status`` (``STREAM_STATUS`` sampled in every
+       deterministic window, after the run and after ``START``)
+   * - Top-up errors
+     - A bad word 12 ends the run as a BIST fault with cause 9 before the
+       interval starts: ``topup_err_d_above_p``, ``topup_err_d0_bits``,
+       ``topup_err_channels`` (every ``C`` other than 1, 2, 4 and 8),
+       ``topup_err_stream_wrap``, ``topup_err_len_zero``,
+       ``topup_err_low_toggle``, ``topup_err_reserved``,
+       ``topup_err_len_short``, ``topup_err_len_long``,
+       ``topup_err_leftover`` (a set left-over bit of the last word), and
+       ``topup_stream_at_top`` (a stream that ends at 0x1_0000 passes).
+       Stream reads: ``topup_stream_single_bit`` (corrected and counted, a
+       corrected left-over bit included), ``topup_err_stream_double_bit``
+       (two flipped bits and an OTP read error, cause 8),
+       ``topup_err_stream_timeout`` (a stream read never answered while a
+       slot waits, cause 5 with ``WDOG_PROGRESS`` below ``WDOG_OTP``).
+       Held sites end as a BIST fault with the handoff complete, never as a
+       pass or fail: ``topup_err_d_stuck_seq`` and
+       ``topup_err_d_stuck_store`` (``D`` raised and lowered in the
+       sequencer's copy and in the store's staged record, cause 7 or 23 and
+       ``rh_req`` within 256 cycles of the latest detection that the
+       specification allows), ``topup_err_buffer_stuck`` (data and parity
+       bits of the buffer entries, cause 22 or 23, and a left-over bit that
+       is never injected, which may also pass with the model's signatures),
+       ``topup_err_inject_stuck`` (channels of the injection register and
+       its valid flop, cause 22 or 23, and an unused channel at ``C = 1``,
+       which may end as a BIST fault of any cause or match the model).
+       Flushes: ``topup_abort_flush`` and ``topup_rst_n_flush`` (an
+       ``ABORT`` or ``rst_n`` in the middle of a word, with a stream read
+       outstanding and after the next stream was read ahead, then a passing
+       run from the same image)
 
 The same-cycle case cannot be aimed from the TAP directly, because a TAP
 request reaches the register file through the ``tck`` to ``clk`` handshake.
@@ -1506,7 +1605,7 @@ Unit tests
      - the TAP controller bit by bit against the testbench's own state
        machine, IDCODE, BYPASS, Capture-IR, ``REG_ACCESS`` reads and writes,
        the poll rule and ``OVERRUN``, ``trst_n`` in mid-access, a request
-       held through ``rst_n``, the stable answer, ``VERSION`` 1.3, and no
+       held through ``rst_n``, the stable answer, ``VERSION`` 1.5, and no
        ``OVERRUN`` or ``BUSY`` on any access of the register checks
    * - ``decomp``
      - the decompressor and the ring generator on the manufacturing slot
