@@ -1423,12 +1423,63 @@ tests that hit each property in ``build/coverage/covers.txt``.
        ``tp_stuck_bit``, ``tp_stuck_all_ones``, ``tp_seq_upset``,
        ``spec_tp_first_early``, ``spec_tp_first_late``,
        ``spec_tp_retry_late``, ``spec_tp_rerun_late``, unit test ``guard``
+   * - A stream word compared with its parity at each ``C``, and the
+       stream's last word compared
+     - ``uvl_cover_count.c_stream_fold_c1``, ``c_stream_fold_c2``,
+       ``c_stream_fold_c4``, ``c_stream_fold_c8``, ``c_stream_last_word``
+     - ``topup_c1``, ``topup_c2``, ``topup_c4``, ``topup_c8``, unit test
+       ``guard`` (``topup``)
+   * - A flush in a top-up interval
+     - ``uvl_cover_count.c_stream_flush``
+     - ``topup_retry_intermittent``, ``topup_abort_flush``, unit test
+       ``guard`` (``topup_flush``)
+   * - A deterministic shift, the last deterministic slot of an interval
+       with a pseudo-random tail, and the length check at the end of window
+       ``D-1``
+     - ``uvl_cover_count.c_stream_det_shift``, ``c_stream_tail_follows``,
+       ``c_stream_end_check``
+     - ``topup_mixed``, ``topup_d1``, unit test ``guard``
+   * - Each check of cause 23 failing (an injection outside the
+       deterministic slots, a deterministic slot without one, a wrong word
+       count at the end), and causes 22 and 23 set and logged
+     - ``uvl_guard_stream_check.c_outside_injection``,
+       ``c_missing_injection``, ``c_length_wrong``,
+       ``uvl_cover_count.c_stream_parity_error``,
+       ``c_stream_length_error``, ``uvl_cover_guard.c_cause_stream_parity``,
+       ``c_cause_stream_length``
+     - ``topup_err_buffer_stuck``, ``topup_err_inject_stuck``,
+       ``topup_err_d_stuck_seq``, ``topup_err_d_stuck_store``, unit test
+       ``guard`` (``topup_fold``, ``topup_length``, ``topup_slots``)
+   * - A stream wait in a run, one that a progress timeout ends, one that an
+       OTP timeout ends, and a ``LOG_CLEAR`` while cause 22 or 23 is held
+     - ``uvl_cover_guard.c_stream_wait``,
+       ``c_stream_wait_progress_timeout``, ``c_stream_wait_otp_timeout``,
+       ``c_clear_with_stream_cause``
+     - ``topup_otp_slow``, ``topup_err_d_stuck_seq``,
+       ``topup_err_stream_timeout``, unit test ``guard`` (``stream_wait``
+       and the top-up fault cases)
+   * - A deterministic slot waiting for stream bits, at a window's first
+       slot and at an interval's first slot, a droop pause over a stream
+       wait and over a top-up reseed, a top-up interval of one slot, a retry
+       order with a top-up ``C`` in force, and a flush while the
+       decompressor is ready
+     - ``uvl_cover_seq.c_stream_wait``, ``c_stream_wait_window_first``,
+       ``c_stream_wait_interval_first``, ``c_stream_wait_droop``,
+       ``c_stream_droop_reseed``, ``c_stream_single_slot``,
+       ``c_stream_retry``, ``c_stream_flush_word``
+     - unit test ``seq`` (``topup_wait``, ``topup_droop``,
+       ``topup_shapes``, ``topup_retry``, ``topup_flush``), and at the top
+       level ``topup_otp_slow``, ``topup_droop_reseed``,
+       ``topup_retry_intermittent`` and ``topup_abort_stream``
+
+The tests of the top-up rows are the ones written to reach each point. Which
+tests hit them in a run is in ``build/coverage/covers.txt``.
 
 Result classes and causes
 -------------------------
 
 Every code of ``RESULT`` and every bit of ``CAUSE`` is raised by a
-top-level test. The causes in bits 11 to 16 and 19 to 21 have no stimulus
+top-level test. The causes in bits 11 to 16 and 19 to 23 have no stimulus
 at the ports, because they report a fault inside the block. The top-level tests
 raise them by upsetting or holding a flop through VPI in the testbench
 build. The other reasons
@@ -1499,6 +1550,13 @@ issues ``LOG_CLEAR`` for one cycle per write, so the ports cannot hold it.
    * - 21 run record
      - ``run_record_form_*`` (held record form), ``run_record_running_idle``
        and ``run_record_ending_reset_pin`` (held log flags)
+   * - 22 stream word parity, 23 stream length
+     - ``topup_err_buffer_stuck``, ``topup_err_inject_stuck`` (held buffer
+       and injection register bits), ``topup_err_d_stuck_seq`` and
+       ``topup_err_d_stuck_store`` (held ``D``). These tests accept either
+       stream cause (or cause 7 for a raised ``D``), so each of 22 and 23
+       alone is raised by unit test ``guard`` (``topup_fold``,
+       ``topup_length``, ``topup_slots``)
 
 Unit tests
 ----------
@@ -1540,7 +1598,12 @@ Unit tests
        equal to the port. The runs use a different word in each interval and
        one interval at zero, with retries and re-runs, an ``ABORT`` at every
        cycle from a capture strobe to past the end of the train, and the safe
-       state forced in a window and inside a train
+       state forced in a window and inside a train. The top-up cases
+       (``topup_shapes``, ``topup_wait``, ``topup_retry``, ``topup_droop``,
+       ``topup_flush``, ``topup_mfg``) run against a decompressor model with
+       random stream delays and check the stream step of every slot, the
+       last mark, the ring data, every wait at a slot boundary, the flushes
+       and manufacturing runs with top-up records
    * - ``occ``
      - pulse placement for every legal setting, glitch-free gating, handover
        off time, stop at a pulse boundary, ``clk_b`` phase loss, and
@@ -1557,7 +1620,15 @@ Unit tests
        restart and stop, with 12-word records. Record word 11 reaches the
        sequencer with every one of its 72 code bits flipped in turn, and a
        double error in it, or in it and a check bit, is reported as
-       uncorrectable after the records before it have been presented
+       uncorrectable after the records before it have been presented. The
+       top-up cases read 13-word records and streams: legal top-up words
+       and streams in order (``topup_records``), every illegal word 12
+       (``topup_word``), lengths one word off (``topup_length``), left-over
+       bits (``leftover``), stream read errors (``stream_errors``), the
+       order, priority and prefetch of stream reads (``stream_order``,
+       ``stream_priority``, ``stream_prefetch``), flushes with reads in
+       flight and a full or empty buffer (``stream_flush``), retries and
+       re-runs (``stream_retry``) and a slow OTP (``stream_slow``)
    * - ``access``
      - reset values, refusals, ownership, run lock, same-cycle APB and TAP
        requests, an access in the first cycle after reset, watchdog writes
@@ -1594,7 +1665,15 @@ Unit tests
        missing B pulse, the order swapped, a wider stagger in either order)
        gives a BIST fault with exactly its cause, which comes back after
        ``LOG_CLEAR`` until ``rst_n``. A train that the exit cuts short is not
-       checked
+       checked. The top-up cases drive injections, ``word_done`` and
+       flushes from a stream model: clean runs at every ``C`` (``topup``), a
+       flipped slice, also in a partial last word (``topup_fold``), a word
+       short, a word over and a missing last flag (``topup_length``), an
+       injection into the tail or a pseudo-random interval and a missing one
+       (``topup_slots``), retries over a cut window (``topup_flush``), held
+       groups (``topup_toggle``) and stream waits with and without a read
+       outstanding and past the pulse limit (``stream_wait``). Each fault
+       gives exactly its cause, held through ``LOG_CLEAR`` until ``rst_n``
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset,
        ``rst_n`` swept in quarter ``clk`` periods over the cycle between the
@@ -1609,7 +1688,10 @@ Unit tests
        ``OVERRUN`` or ``BUSY`` on any access of the register checks
    * - ``decomp``
      - the decompressor and the ring generator on the manufacturing slot
-       schedule, the ring held at zero through the sync slots
+       schedule, the ring held at zero through the sync slots, and the
+       unpacker against a model that takes slot ``s`` from stream bits
+       ``s*C`` to ``s*C+C-1`` (``stream_channels``, ``stream_slow``,
+       ``stream_last``, ``stream_run_out``, ``stream_flush``)
    * - ``diag``
      - group parity accumulation against the testbench's own parity, the
        table compare, the fail FIFO full and dropping, a push and a pop in one
@@ -2240,6 +2322,12 @@ so ``clk`` runs at least four times as fast as ``tck``, at any phase. The
 clock gate keeps its latch model (``SYNTHESIS`` undefined), so the latched
 enable and the gated clocks are seen step by step.
 
+No proof covers the top-up stream path. There is no stream proof in
+``dv/formal``. The abort proof reads ``uvl_seq_stream`` and
+``uvl_guard_stream`` as parts of the sequencer and the guard, with the
+decompressor's bundles to the guard as free inputs, so it shows the abort
+bound with them and nothing about the stream itself.
+
 The free inputs are ports of the wrapper. We do not put ``(* anyseq *)`` on a
 variable, because with ``read_slang`` each read of such a variable got a value
 of its own, which let an early version of the ownership proof fail on a trace
@@ -2587,6 +2675,51 @@ compactor's check error sets the parity error), and ``a_stimulus_copies``,
 and ``a_train_error_logged`` in ``uvl_guard_check`` (each error is kept true
 and complemented, holds until ``rst_n`` and is in the log one cycle later as
 cause 15 or 14).
+
+The assertions of the top-up stream path have no proof behind them either.
+They are compiled into every build of ``make test``, with the top-up unit
+cases and the ``topup_*`` tests among the runs:
+
+* ``uvl_store_stream_check`` keeps its own queue of the stream reads in
+  flight and its own copy of the buffer, and asserts that exactly the fresh,
+  clean words with zero left-over bits enter the buffer, that the head is
+  always the oldest word of the copy, the occupancy and room rules, the
+  flush, and the read addresses from the stream's base with the first and
+  last flags (``a_push_exactly_fresh``, ``a_drop_exactly_stale``,
+  ``a_bad_exactly_leftover``, ``a_head_is_oldest``, ``a_flush_empties``,
+  ``a_read_address`` and eleven more);
+* ``uvl_store_check``: the top-up word of the head record is 0 in a version
+  0x01 image and when ``D`` is 0, legal otherwise, and the sequencer's
+  ``D`` and ``C`` equal the guard's copy while a record is staged
+  (``a_topup_only_version_2``, ``a_topup_zero_when_random``,
+  ``a_topup_legal``, ``a_topup_to_sequencer``);
+* ``uvl_decomp_check``: a stream step only with bits held, slices on
+  channels 0 to ``C-1`` only, ``word_done`` with an injection, a pop only
+  into an empty unpacker, a last word kept until the last slot and left
+  only there, ready only with bits held, and the flush
+  (``a_step_with_bits``, ``a_step_channels_only``, ``a_last_word_kept``,
+  ``a_leave_last_word_at_last``, ``a_ready_has_bits``,
+  ``a_flush_empties`` and five more);
+* ``uvl_seq_check``: stream steps in BIST mode only and one cycle ahead of a
+  ring step, slot 0's step with the reseed, exactly ``D*L`` steps an
+  attempt with the last one marked, no stream slot decided without ready,
+  decisions four cycles apart, a stream wait only in ``SEQ_RECORD``,
+  ``channels`` changing only at an interval's first decision and never
+  with a step, and the flush together with every start, restart and stop
+  (``a_stream_first_at_reseed``, ``a_stream_in_slots``,
+  ``a_stream_last_mark``, ``a_stream_no_step_without_ready``,
+  ``a_channels_at_interval``, ``a_flush_at_restarts`` and seven more);
+* ``uvl_guard_stream_check`` and ``uvl_guard_check``: the fold disarmed by a
+  flush and armed at a commit, a word counted once, the slot checks, both
+  errors kept true and complemented until ``rst_n`` and set only by a
+  failed check, and causes 22 and 23 in both check copies and in the log
+  one cycle later (``a_flush_disarms``, ``a_commit_arms``,
+  ``a_word_enters_once``, ``a_error_copies``, ``a_length_error_set``,
+  ``a_stream_causes_in_copies`` and others).
+
+No assertion covers the watchdog's counting of stream waits. Unit test
+``guard`` (``stream_wait``) checks it, and the stream-wait cover points of
+``uvl_cover_guard`` record it.
 
 Nor do the five assertions of ``uvl_guard_stimulus_check``, which is bound to
 ``uvl_guard_stimulus`` and described with the mutants (see `Mutants`_).
