@@ -3777,6 +3777,11 @@ rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
 ``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
 (``otp_header_ok_start``).
 
+The fault flow in ``dv/fault`` has no cube generator for top-up intervals
+in this tree. It reads no top-up record, so the coverage figures of ``make
+fault-coverage`` come from pseudo-random intervals with test points only,
+and no top-up interval is in its reference record set.
+
 The figures of the self-fault campaign come from the final netlists of this
 release. ``make coverage``, ``make mutants`` and the ``make formal`` times
 are from the two-core ``.ci/run`` of this release.

@@ -11,8 +11,9 @@ before the first shift and hands it to the reset controller at the end, and
 its self-checks are built to turn an internal fault into a reported BIST fault
 or a failing signature rather than a pass. Test points in the partition,
 switched per interval, bring the reference partition to both coverage
-targets. This is release 1.4, and the `VERSION` register reads 1.4.
-Release 1.4 changed the encoding of `RESULT` and of the interval classes in
+targets, and deterministic top-up intervals load test cubes compressed in
+OTP through the decompressor. This is release 1.5, and the `VERSION`
+register reads 1.5. Release 1.4 changed the encoding of `RESULT` and of the interval classes in
 `CLASS_LO` and `CLASS_HI` to four-bit codes (see the register header), so
 software written for earlier releases must be rebuilt against it.
 
@@ -23,12 +24,15 @@ software written for earlier releases must be rebuilt against it.
                  mfg masks    └── FIFO, DIAG_* ── uvl_diag │ counts, states,    │
                          │                          ▲      │ signatures         │
  OTP ── uvl_store ── record, overrides, diag words ─┤      │                    │
-                         │                          │      │                    │
-                      uvl_seq ── slot strobes, tag ─┼──────┘                    │
-                       │   ├── tp_en                │                           │
- tester_si ── uvl_decomp   └── uvl_occ ── part_clk_a, part_clk_b, tp_mode       │
-                  │            uvl_isol ── q_reqn, clamp_en, scan_en, rh_req ◄──┘
-                  ▼
+               │         │                          │      │                    │
+               │      uvl_seq ── slot strobes, tag ─┼──────┘                    │
+        stream buffer  │   ├── tp_en                │                           │
+               │       │   └── uvl_occ ── part_clk_a, part_clk_b, tp_mode       │
+               │       │       uvl_isol ── q_reqn, clamp_en, scan_en, rh_req ◄──┘
+               ▼       ▼
+ tester_si ──► uvl_decomp ── stream word parity, inject ──► uvl_guard
+                  │
+                  ▼  tester channels, or stream bits in BIST mode
               uvl_prpg ───────────────────────────────► chain_si[511:0]
  chain_so[511:0] ──► uvl_compact ◄── uvl_xmask
                         │  │  └── framing ─────────────► tester_so[7:0]
@@ -73,8 +77,8 @@ software written for earlier releases must be rebuilt against it.
   ignores the synchronized answers for two cycles after its own request
   edge, so a late answer to the last request never passes for the next one.
 - OTP reader with SECDED (72,64) correction and counting, header and record
-  checks, two-record staging with prefetch, override-table and
-  diagnostic-word reads.
+  checks, two-record staging with prefetch, override-table,
+  diagnostic-word and top-up stream reads.
 - Guard: dual compare trees and two error rails with their own cause flops
   kept apart through synthesis, a complemented second copy of the cause path
   (check flops, compare valid, mode and sticky causes) that feeds rail B and
@@ -99,6 +103,19 @@ software written for earlier releases must be rebuilt against it.
   which no pass code is shown, a bound of 32 idle cycles on a `RESULT` left
   at running, and `START` refused while the error is set as well as while
   `RESULT` is not 0.
+- Deterministic top-up intervals: a record of a version 0x02 image has a
+  word 12 with `D`, `C`, `STREAM_ADDR` and `STREAM_LEN`, checked when it is
+  read. Patterns 0 to `D-1` of such an interval are loaded from the seed and
+  a stream of OTP words, `C` bits (1, 2, 4 or 8 channels) per shift slot
+  injected into the ring as in manufacturing mode, and the rest of the
+  interval is a pseudo-random tail. The store reads the stream ahead into a
+  buffer of four corrected words, ahead of every other read, and a shift
+  slot that finds no stream bits waits at its boundary as for a record. The
+  guard folds the injected bits of each word against a parity bit that
+  travels with the word from the decoder (cause 22), and checks the words
+  injected against its own slot count and its own copy of word 12 (cause
+  23). `STREAM_STATUS` shows the progress of the stream. Images of version
+  0x01 still run, with every interval pseudo-random.
 - Test points: 16 group enables (`tp_en`) committed per interval from word 11
   of its record, or from `TP_ENABLE` in manufacturing mode, at the first
   shift of the interval's first window, and `tp_mode` from the clock
@@ -134,7 +151,7 @@ through the register header [sw/uvl_regs.h](sw/uvl_regs.h).
 | `rtl/check/` | checker modules with the concurrent assertions, cover checkers with the cover properties, and their binds |
 | `dv/unit/` | one self-checking testbench per unit |
 | `dv/top/` | the C++ Verilator harness, partition and environment models, top-level tests |
-| `dv/model/` | the C++ reference model, SECDED and OTP image builder, compressed-pattern solver, galois check |
+| `dv/model/` | the C++ reference model, SECDED and OTP image builder, compressed-pattern and top-up solvers, galois check |
 | `dv/tests/cases/` | the OpenOCD configuration and script of the TAP test |
 | `dv/refpart/` | the reference partition for the fault-coverage targets |
 | `dv/fault/` | the kyupy fault-simulation flow, its pattern dumper and self-test |
@@ -310,6 +327,24 @@ known to fail, each with its reason; they run and are reported but do not fail
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth.
+- A held bit on ring bit `8c+4` of the injection is seen by neither the
+  guard's fold, which reads ring bit `8c`, nor the ring's parity
+  prediction. In the RTL both ring bits of a channel come from one flop of
+  the injection register, so only a fault between the decompressor and the
+  ring can do this. It ends as a signature mismatch, not a BIST fault.
+- The stream word parity is one bit per word. A stuck channel bit that
+  flips an even number of a word's slices is not seen in that word, and a
+  stream made only of such words ends as a fail, not a BIST fault.
+- The guard's copies of `D`, `C` and `STREAM_LEN` are plain flops, not
+  complemented like its configuration copy.
+- The concurrent assertions do not cover the watchdog's counting of stream
+  waits. Unit test `guard` checks it, and cover points record it.
+- After a flush in the middle of an attempt (an exit, a stop or a retry
+  order) the guard does not compare the fold of the stream words until the
+  next record commit. The length checks still run.
+- After an abort, a stop or a BIST fault `STREAM_STATUS` shows whichever
+  stream the decompressor took its last word from, which the specification
+  leaves unspecified.
 - Three or more errors can still cancel in the MISR, as in any MISR (about
   2^-64 for random errors).
 - The backstop counts a Q-channel timeout only until the first fall of
