@@ -1713,13 +1713,15 @@ Errors and classification
      - exit
    * - 22
      - the fold of the bits injected from a top-up stream word differs from
-       the word's parity bit (see `Deterministic top-up intervals`_)
+       the word's parity bit, or a channel from ``C`` to 7 injects a 1 in a
+       deterministic slot (see `Deterministic top-up intervals`_)
      - BIST fault
      - exit
    * - 23
      - the words of a top-up stream injected by the end of window ``D-1``
-       are not exactly the stream's words, or a stream bit is injected
-       outside the deterministic slots
+       are not exactly the stream's words, a stream bit is injected
+       outside the deterministic slots, or a deterministic slot has no
+       injection
      - BIST fault
      - exit
 
