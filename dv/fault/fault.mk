@@ -40,7 +40,7 @@ MODEL_RESULTS += $(RESULTS)/model/fault_selftest
 .PHONY: fault-coverage fault-deps fault-netlist fault-testability
 
 $(FAULT_DUMPER): $(ABS_ROOT)/dv/fault/fault_patterns.cpp $(ABS_ROOT)/dv/model/uvl_datapath.cpp \
-    $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/model/uvl_tables.h $(ABS_ROOT)/dv/top/partition.h
+    $(ABS_ROOT)/dv/model/uvl_topup.cpp $(ABS_ROOT)/dv/model/uvl_model.h $(ABS_ROOT)/dv/model/uvl_tables.h $(ABS_ROOT)/dv/top/partition.h
 	@mkdir -p $(@D)
 	$(FAULT_CXX) $(FAULT_CXXFLAGS) -I$(ABS_ROOT)/dv/model -I$(ABS_ROOT)/dv/top $(filter %.cpp,$^) -o $@
 

@@ -941,7 +941,7 @@ def parse_listing(listing):
             if int(fields[fields.index('low_toggle') + 1]) != 0:
                 raise ValueError('LOW_TOGGLE must be 0')
             tp_words.append(int(fields[fields.index('tp') + 1], 16))
-            words = [int(word, 16) for word in fields[fields.index('mask') + 1:]]
+            words = [int(word, 16) for word in fields[fields.index('mask') + 1:fields.index('topup')]]
             masks.append(np.array([(words[chain // 64] >> (chain % 64)) & 1 for chain in range(CHAINS)],
                                   dtype=bool))
             windows.append([])
