@@ -12,6 +12,7 @@ ABS_ROOT ?= $(abspath $(ROOT))
 ABS_BUILD ?= $(abspath $(BUILD))
 RESULTS ?= $(ABS_BUILD)/results
 KYUPY_VERSION ?= 0.0.5
+PYSAT_VERSION ?= 1.8.dev30
 
 FAULT_CXX ?= g++
 FAULT_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
@@ -22,6 +23,8 @@ FAULT_SAMPLE ?= 0
 FAULT_ARGS ?=
 # FAULT_TP=0 measures the partition with its test points tied off, as the reference
 FAULT_TP ?= 1
+# FAULT_TOPUP=0 keeps interval 15 pseudo-random, as in release 1.2
+FAULT_TOPUP ?= 1
 TESTABILITY_ARGS ?=
 
 FAULT_TP_NETLIST := $(FAULT_BUILD)/uvl_rp_top.v
@@ -32,6 +35,9 @@ FAULT_WORK := $(FAULT_BUILD)/reference
 else
 FAULT_NETLIST := $(FAULT_TP_NETLIST)
 FAULT_WORK := $(FAULT_BUILD)
+endif
+ifeq ($(FAULT_TOPUP),0)
+FAULT_WORK := $(FAULT_WORK)/no-topup
 endif
 REFPART_SOURCES := $(ABS_ROOT)/dv/fault/synth.tcl $(ABS_ROOT)/dv/refpart/uvl_rp.f $(wildcard $(ABS_ROOT)/dv/refpart/*.sv)
 
@@ -56,12 +62,15 @@ $(FAULT_REF_NETLIST): $(REFPART_SOURCES)
 
 fault-netlist: $(FAULT_NETLIST)
 
-# kyupy and numba come from PyPI. A failed install is not fatal here, because
+# kyupy, python-sat and numba come from PyPI. A failed install is not fatal here, because
 # the flow and its self-test then fail on the import and say so.
 fault-deps:
 	@$(PYTHON) -c 'import kyupy' > /dev/null 2>&1 || \
 	  $(PYTHON) -m pip install --quiet kyupy==$(KYUPY_VERSION) || \
 	  echo "kyupy $(KYUPY_VERSION) could not be installed"
+	@$(PYTHON) -c 'import pysat' > /dev/null 2>&1 || \
+	  $(PYTHON) -m pip install --quiet python-sat==$(PYSAT_VERSION) || \
+	  echo "python-sat $(PYSAT_VERSION) could not be installed"
 	@$(PYTHON) -c 'import numba' > /dev/null 2>&1 || \
 	  $(PYTHON) -m pip install --quiet numba || \
 	  echo "numba could not be installed"
@@ -69,7 +78,7 @@ fault-deps:
 fault-coverage: fault-deps $(FAULT_DUMPER) $(FAULT_NETLIST)
 	@mkdir -p $(FAULT_WORK)
 	cd $(ABS_ROOT) && $(PYTHON) dv/fault/fault.py --netlist $(FAULT_NETLIST) --dumper $(FAULT_DUMPER) \
-	  --work $(FAULT_WORK) --sample $(FAULT_SAMPLE) $(FAULT_ARGS) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_WORK)/coverage.log
+	  --work $(FAULT_WORK) --sample $(FAULT_SAMPLE) $(if $(filter 0,$(FAULT_TOPUP)),--no-topup) $(FAULT_ARGS) 2>&1 | grep --line-buffered -v 'Cuda unavailable' | tee $(FAULT_WORK)/coverage.log
 
 # Signal probabilities, observabilities and held storage of the netlist; it only reads and reports
 fault-testability: fault-deps $(FAULT_NETLIST)

@@ -854,10 +854,7 @@ def run(args):
         mask[chain_of[reached]] = True
         words = [sum(1 << bit for bit in range(64) if mask[64 * group + bit]) for group in range(8)]
         records.append((interval, *capture, 0, seeds[interval], words, tp_words[interval]))
-    with open(f'{args.work}/records.txt', 'w') as out:
-        for index, pulses_a, pulses_b, b_first, stagger, low_toggle, seed, words, tp_word in records:
-            out.write(f'{index} {pulses_a} {pulses_b} {b_first} {stagger} {low_toggle} {seed:016x} ' +
-                      ' '.join(f'{word:016x}' for word in words) + f' {tp_word:04x}\n')
+    write_records(f'{args.work}/records.txt', records)
     listing = subprocess.run([args.dumper, 'loads', f'{args.work}/records.txt', str(PATTERNS_PER_INTERVAL),
                               str(shift_len), str(CAPTURE_K), f'{args.work}/loads.bin'],
                              check=True, capture_output=True, text=True).stdout
@@ -884,10 +881,14 @@ def run(args):
         print(f'{name}: {len(entry["faults"])} collapsed faults, {int(entry["proved"].sum())} proved '
               f'undetectable, {len(entry["chosen"])} simulated', flush=True)
 
-    # Intervals
+    # Intervals. With a top-up interval, the last interval is simulated as the
+    # pseudo-random interval of the records first, for the figures without it.
     rng = np.random.default_rng(args.seed)
     active = np.zeros((4, netlist.sim.c_len), dtype=bool)
+    last = args.intervals - 1
     for interval in range(args.intervals):
+        if args.topup and interval == last:
+            before = {name: entry['detected'].copy() for name, entry in lists.items()}
         loaded = chain_values(loads[interval], shift_len, chain_of, position_of)
         good, _ = good_frames(netlist, loaded, windows[interval], inputs_for(netlist, applied[interval]))
         active |= activity(good, windows[interval], args.launch == 'loaded')
@@ -902,21 +903,27 @@ def run(args):
             f'{name} {int(entry["detected"].sum())} detected' for name, entry in lists.items()) +
             f' ({time.time() - started:.0f} s)', flush=True)
 
+    if args.topup:
+        print('without the top-up interval:', flush=True)
+        for name, entry in lists.items():
+            print_coverage(name, entry)
+        without = {name: entry['detected'].copy() for name, entry in lists.items()}
+        for name, entry in lists.items():
+            entry['detected'][:] = before[name]
+        status = topup_interval(args, netlist, lists, records, shift_len, chain_of, position_of, windows[last],
+                                observed[last], inputs_for(netlist, applied[last]), loads, active, started)
+        if status:
+            return status
+        print('with the top-up interval:', flush=True)
+        for name, entry in lists.items():
+            gained = entry['detected'] & ~without[name]
+            lost = without[name] & ~entry['detected']
+            print(f'{name}: {int(gained.sum())} detected with the top-up interval and not without it, '
+                  f'{int(lost.sum())} the other way round', flush=True)
+
     # Figures
     for name, entry in lists.items():
-        total = len(entry['faults'])
-        proved = int(entry['proved'].sum())
-        chosen = entry['chosen']
-        detected = int(entry['detected'][chosen].sum())
-        if len(chosen) == total - proved:
-            print(f'{name} coverage {100 * detected / (total - proved):.2f}%: {detected} detected of the '
-                  f'{total - proved} faults not proved undetectable ({total} collapsed, {proved} proved '
-                  f'undetectable, {100 * detected / total:.2f}% of all)')
-        else:
-            low, high = wilson(detected, len(chosen))
-            print(f'{name} coverage {100 * detected / len(chosen):.2f}% (95% interval {100 * low:.2f}% to '
-                  f'{100 * high:.2f}%): {detected} detected of a uniform sample of {len(chosen)} faults not '
-                  f'proved undetectable ({total} collapsed, {proved} proved undetectable)')
+        print_coverage(name, entry)
         missed = entry['chosen'][~entry['detected'][entry['chosen']]]
         locations = netlist.loc[entry['lines'][missed]]
         kinds = entry['kinds'][missed]
@@ -930,6 +937,107 @@ def run(args):
         np.save(f'{args.work}/{name}_simulated.npy', entry['chosen'])
         write_undetected(f'{args.work}/{name}_undetected.txt', netlist, entry)
     print(f'run time {time.time() - started:.0f} s')
+    return 0
+
+
+def print_coverage(name, entry):
+    total = len(entry['faults'])
+    proved = int(entry['proved'].sum())
+    chosen = entry['chosen']
+    detected = int(entry['detected'][chosen].sum())
+    if len(chosen) == total - proved:
+        print(f'{name} coverage {100 * detected / (total - proved):.2f}%: {detected} detected of the '
+              f'{total - proved} faults not proved undetectable ({total} collapsed, {proved} proved '
+              f'undetectable, {100 * detected / total:.2f}% of all)', flush=True)
+    else:
+        low, high = wilson(detected, len(chosen))
+        print(f'{name} coverage {100 * detected / len(chosen):.2f}% (95% interval {100 * low:.2f}% to '
+              f'{100 * high:.2f}%): {detected} detected of a uniform sample of {len(chosen)} faults not '
+              f'proved undetectable ({total} collapsed, {proved} proved undetectable)', flush=True)
+
+
+def write_records(path, records):
+    with open(path, 'w') as out:
+        for index, pulses_a, pulses_b, b_first, stagger, low_toggle, seed, words, tp_word, *topup in records:
+            out.write(f'{index} {pulses_a} {pulses_b} {b_first} {stagger} {low_toggle} {seed:016x} ' +
+                      ' '.join(f'{word:016x}' for word in words) + f' {tp_word:04x}')
+            if topup:
+                patterns, channels, stream = topup
+                out.write(f' {patterns} {channels} ' + ' '.join(f'{word:016x}' for word in stream))
+            out.write('\n')
+
+
+def topup_interval(args, netlist, lists, records, shift_len, chain_of, position_of, window, observed, inputs, loads,
+                   active, started):
+    """Cubes for the faults left by the other intervals, encoded into the last interval's seed and stream."""
+    import cubes
+
+    def log(text):
+        print(text, flush=True)
+
+    patterns, members, found, outcome = cubes.generate(netlist, lists, window, inputs, observed, chain_of,
+                                                       position_of, args, log)
+    if not patterns:
+        print('top-up: no cube found, so the last interval stays pseudo-random')
+        return 1
+    solution = cubes.encode(args.dumper, args.work, patterns, shift_len, args.seed)
+    left = sum(len(members[pattern]) for pattern in solution['left_out'])
+    print(f'top-up encoding: D {solution["patterns"]}, C {solution["channels"]}, '
+          f'{len(solution["stream"])} stream words, {len(solution["left_out"])} patterns not encoded ({left} cubes), '
+          f'{solution["misses"]} care bits missed by the loads of the encoded patterns', flush=True)
+    if solution['misses']:
+        return 1
+
+    # Records with the top-up interval, and the chain loads read back through the image
+    last = len(records) - 1
+    records = list(records)
+    index, pulses_a, pulses_b, b_first, stagger, low_toggle, _, words, tp_word = records[last]
+    records[last] = (index, pulses_a, pulses_b, b_first, stagger, low_toggle, solution['seed'], words, tp_word,
+                     solution['patterns'], solution['channels'], solution['stream'])
+    write_records(f'{args.work}/records_topup.txt', records)
+    listing = subprocess.run([args.dumper, 'loads', f'{args.work}/records_topup.txt', str(PATTERNS_PER_INTERVAL),
+                              str(shift_len), str(CAPTURE_K), f'{args.work}/loads_topup.bin'],
+                             check=True, capture_output=True, text=True).stdout
+    topup_line = [line for line in listing.splitlines() if line.startswith(f'interval {last} ')][0].split()
+    words_read = int(topup_line[-1])
+    topup_loads = read_loads(f'{args.work}/loads_topup.bin', len(records), shift_len)
+    if not np.array_equal(topup_loads[:last], loads[:last]):
+        print('top-up: the loads of the pseudo-random intervals changed with the top-up image')
+        return 1
+    print(f'top-up stream: {words_read} OTP words at {solution["channels"]} channels for '
+          f'{solution["patterns"]} deterministic patterns', flush=True)
+
+    # The interval as the block loads it, its deterministic patterns alone and its tail alone
+    interval_loads = topup_loads[last]
+    count = solution['patterns']
+    open_faults = {name: entry['chosen'][~entry['detected'][entry['chosen']]] for name, entry in lists.items()}
+    parts = {}
+    deterministic = interval_loads.copy()
+    deterministic[count:] = interval_loads[np.arange(count, PATTERNS_PER_INTERVAL) % count]
+    parts['deterministic'] = deterministic
+    if count < PATTERNS_PER_INTERVAL:
+        tail = interval_loads.copy()
+        tail[:count] = interval_loads[count + np.arange(count) % (PATTERNS_PER_INTERVAL - count)]
+        parts['tail'] = tail
+    found_by = {}
+    for part, part_loads in parts.items():
+        loaded = chain_values(part_loads, shift_len, chain_of, position_of)
+        found_by[part] = cubes.simulate_loads(netlist, lists, loaded, window, inputs, observed, open_faults)
+
+    loaded = chain_values(interval_loads, shift_len, chain_of, position_of)
+    good, _ = good_frames(netlist, loaded, window, inputs)
+    active |= activity(good, window, args.launch == 'loaded')
+    simulate_interval(netlist, lists, good, window, observed, args.launch == 'loaded')
+    print(f'interval {last} (top-up): ' + ', '.join(
+        f'{name} {int(entry["detected"].sum())} detected' for name, entry in lists.items()) +
+        f' ({time.time() - started:.0f} s)', flush=True)
+    for name, entry in lists.items():
+        only = np.setdiff1d(found_by['deterministic'][name], found_by.get('tail', {}).get(name, []))
+        promised = [index for (list_name, index), state in outcome.items()
+                    if list_name == name and state in (cubes.DETECTED, 'simulated')]
+        missed = int((~entry['detected'][promised]).sum()) if promised else 0
+        print(f'{name}: {len(only)} detected only by the top-up patterns, {missed} of the {len(promised)} '
+              f'faults that a cube was found or simulated for are missed by the encoded patterns', flush=True)
     return 0
 
 
@@ -1007,6 +1115,14 @@ def main():
                         help='random replaces the chain loads by independent bits, for comparison only')
     parser.add_argument('--tp-words', type=word_list, default=TP_WORDS,
                         help='test-point word of each interval in hex, used in turn, "0" for none')
+    parser.add_argument('--no-topup', dest='topup', action='store_false',
+                        help='keep the last interval pseudo-random, as in release 1.2')
+    parser.add_argument('--topup-time', type=float, default=1500, help='seconds of cube generation at most')
+    parser.add_argument('--topup-conflicts', type=int, default=500, help='SAT conflicts per fault at most')
+    parser.add_argument('--topup-patterns', type=int, default=PATTERNS_PER_INTERVAL,
+                        help='deterministic patterns at most')
+    parser.add_argument('--topup-care', type=int, default=112, help='care bits per pattern at most')
+    parser.add_argument('--topup-batch', type=int, default=64, help='cubes fault-simulated together')
     parser.add_argument('--x-inputs', nargs='*', default=['irq_async'])
     parser.add_argument('--one-inputs', nargs='*', default=['rst_a_n', 'rst_b_n'])
     return run(parser.parse_args())

@@ -97,6 +97,26 @@ module observe(clk_a, a_in, b_in, c_in, tp_en, tp_mode, y_out);
 endmodule
 """
 
+# Flops a and b feed n = a & b and m = n & a into flop z. The branch of a into
+# m stuck at 1 leaves m = a & b, so no load detects it, while the branch of b
+# stuck at 0 is detected by a = b = 1. Both reach z, so only the SAT frames can
+# tell them apart.
+REDUNDANT = r"""
+module redundant(clk_a, a_in, b_in, z_out);
+  input clk_a;
+  input a_in;
+  input b_in;
+  output z_out;
+  wire a, b, n, m, z;
+  \$_DFF_P_ fa (.C(clk_a), .D(a_in), .Q(a));
+  \$_DFF_P_ fb (.C(clk_a), .D(b_in), .Q(b));
+  \$_AND_ g1 (.A(a), .B(b), .Y(n));
+  \$_AND_ g2 (.A(n), .B(a), .Y(m));
+  \$_DFF_P_ fz (.C(clk_a), .D(m), .Q(z));
+  assign z_out = z;
+endmodule
+"""
+
 RING_FEEDBACK = 0xB000_0000_0000_0001
 
 
@@ -261,6 +281,61 @@ def check_test_points(checks, work):
                       f'observe point with words {words}: n proved {proved}, detected {detected}')
 
 
+def branch_into(netlist, cell, pin):
+    """Line index of the branch that feeds a cell's input pin."""
+    return netlist.circuit.cells[cell].ins[pin].index
+
+
+def check_cubes(checks, work):
+    """SAT cubes: a found cube detects its fault in simulation, a redundant fault is proved, a given-up one counted."""
+    import cubes
+
+    netlist = netlist_from(REDUNDANT, work, 'redundant')
+    window = [(3, 1, 0)]
+    everything = np.ones(netlist.flop_count, dtype=bool)
+    inputs = fault.inputs_for(netlist, 0)
+    generator = cubes.CubeGenerator(netlist, window, inputs, everything, 1)
+
+    value = fault.constants(netlist)
+    lists = fault.fault_lists(netlist, value, fault.observable_lines(netlist, value, everything))
+    entry = lists['stuck-at']
+    testable = (branch_into(netlist, 'g1', 1), fault.SA0)
+    redundant = (branch_into(netlist, 'g2', 1), fault.SA1)
+    index = {(line, kind): number for number, (_, _, group) in enumerate(entry['faults'])
+             for line, kind in group}
+
+    result, cube = generator.target(*testable)
+    names = {netlist.flop_names[flop]: value for flop, value in cube.items()} if isinstance(cube, dict) else cube
+    checks.expect(result == cubes.DETECTED and names == {'fa': True, 'fb': True},
+                  f'cube for b stuck at 0 into n: {result} {names}')
+    if result == cubes.DETECTED:
+        loaded = cubes.fill_loads(netlist, [cube], np.random.default_rng(1))
+        found = cubes.simulate_loads(netlist, lists, loaded, window, inputs, everything,
+                                     {'stuck-at': np.array([index[testable]])})
+        checks.expect(found['stuck-at'].tolist() == [index[testable]], 'the cube detects its fault in simulation')
+
+    result, _ = generator.target(*redundant)
+    checks.expect(result == cubes.UNTESTABLE, f'redundant branch of a into m proved untestable: {result}')
+
+    class Options:
+        seed = 1
+        topup_patterns = 4
+        topup_care = 16
+        topup_batch = 4
+        topup_conflicts = 100
+        topup_time = 0
+
+    lines = []
+    patterns, _, found, outcome = cubes.generate(netlist, {'stuck-at': entry}, window, inputs, everything,
+                                                 np.zeros(netlist.flop_count, dtype=np.int64),
+                                                 np.arange(netlist.flop_count), Options, lines.append)
+    targets = len(entry['chosen']) - int(entry['detected'][entry['chosen']].sum())
+    given_up = sum(1 for state in outcome.values() if state == cubes.GIVEN_UP)
+    checks.expect(not patterns and given_up == targets and
+                  any(f'{targets} given up ({targets} time limit)' in line for line in lines),
+                  f'a target past the time limit is counted as given up: {lines}')
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--dumper', required=True)
@@ -273,6 +348,7 @@ def main():
     check_and_or(checks, args.work)
     check_toggle(checks, args.work)
     check_test_points(checks, args.work)
+    check_cubes(checks, args.work)
     print(f'{checks.passed} passed, {checks.failed} failed')
     return 0 if checks.failed == 0 else 1
 
