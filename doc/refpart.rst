@@ -435,8 +435,12 @@ Results
 
 With the test points and the words of `Test-point words`_, both targets are
 met. The partition without its test points stays where release 1.0 was. Every
-row below is one full run of 4,096 patterns over the whole fault lists, with
-the interleaved chain order and the capture settings of release 1.0.
+row below is one full run of 4,096 pseudo-random patterns over the whole
+fault lists, with the interleaved chain order and the capture settings of
+release 1.0. These are the figures of release 1.2, without the top-up
+interval of `Top-up interval`_. With test points, ``make fault-coverage
+FAULT_TOPUP=0`` was run again on this release and gave the same figures.
+The run with the test points tied off was not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -456,7 +460,7 @@ the interleaved chain order and the capture settings of release 1.0.
    * - With test points, detected
      - 152,766 (94.59%)
      - 182,711 (82.52%)
-     - ``make fault-coverage``
+     - ``make fault-coverage FAULT_TOPUP=0``
    * - Test points tied off, collapsed faults
      - 167,926
      - 237,434
@@ -468,7 +472,7 @@ the interleaved chain order and the capture settings of release 1.0.
    * - Test points tied off, detected
      - 137,212 (86.00%)
      - 105,882 (47.88%)
-     - ``make fault-coverage FAULT_TP=0``
+     - ``make fault-coverage FAULT_TP=0 FAULT_TOPUP=0``
    * - Target
      - 92%
      - 80%
@@ -577,6 +581,186 @@ the largest remainders are these, in faults (stuck-at, transition).
 
 The lists by register are written to ``build/fault/stuck-at_undetected.txt``
 and ``build/fault/transition_undetected.txt``.
+
+Top-up interval
+---------------
+
+Interval 15 of the reference record set is a top-up interval (see the
+interface specification, section "Deterministic top-up intervals"). Its
+first ``D`` patterns are test cubes for the faults that intervals 0 to 14
+leave undetected, compressed into the interval's ``SEED`` and a stream, and
+its other ``256-D`` patterns are the pseudo-random tail. The interval keeps
+everything else of its record: the capture setting of the odd intervals
+(four pulses per domain, domain B first, stagger 1), the word ``0x3FDB`` and
+its mask. The run still has 16 intervals of 256 patterns.
+
+Cube generation
+~~~~~~~~~~~~~~~
+
+The targets are the faults of both lists that intervals 0 to 14 leave
+undetected, taken in a random order (``dv/fault/cubes.py``). The window of
+interval 15 has six edges (B at offset 4, A at 5, both at 6, A at 7, both at
+8, B at 10). The SAT frames follow the usual tests. A stuck-at fault is
+tested in one frame per domain, the first two edges, so that domain A sees
+the B flops that the first edge captured. A transition fault is tested over
+two frames with its launch, the first three edges, so that a transition
+launched at offset 5 is captured at 6. The SAT model holds the fault-free
+frames from the scan load, built once, and per fault the frames of the
+faulty circuit on the lines that the fault can reach and that can still
+reach an observed flop by the last SAT edge. The fault acts as in the
+simulation kernel (a transition fault holds its slow value while an earlier
+edge within two ``clk`` periods saw the old one). The held inputs and the
+test-point inputs take interval 15's values, and the X inputs read 0, as in
+the simulation, because the mask already takes out every chain that an X
+reaches. The solver is CaDiCaL from python-sat, with a budget of conflicts
+per fault.
+
+The SAT frames end before the window does, and a later edge can overwrite a
+fault effect. Every solution is therefore checked by a three-valued
+simulation of the good and the faulty circuit over the whole window, with X
+on every flop that is not a care bit and on the X inputs. Care bits are then
+dropped while the check still detects the fault, 64 trials per simulation,
+so a cube detects its fault whatever the solver fills in elsewhere. A care
+bit names a scan cell by its block chain and its position from the scan
+input, in the flow's chain order.
+
+Each fault ends in one of three ways:
+
+* detected, by its own cube or by the fault simulation of a batch of 64
+  cubes (the flow's kernel, three random fills of the free bits, all of
+  which must detect it),
+* proved untestable in the top-up test, when no path reaches an observed
+  flop or the SAT frames are unsatisfiable. This proof covers only the
+  one-frame stuck-at and two-frame transition test of interval 15, so such a
+  fault is not counted as undetectable in the coverage figures,
+* given up, at one of these limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Value
+     - ``fault.py`` option
+   * - SAT conflicts per fault
+     - 500
+     - ``--topup-conflicts``
+   * - Cube generation time over all faults
+     - 1,500 s
+     - ``--topup-time``
+   * - Care bits per pattern
+     - 112
+     - ``--topup-care``
+   * - Deterministic patterns
+     - 256
+     - ``--topup-patterns``
+
+A solution that the whole-window check rejects with every flop loaded is
+also given up.
+
+Packing and encoding
+~~~~~~~~~~~~~~~~~~~~
+
+Each new cube goes into the first pattern whose care bits it does not
+contradict and that stays within the care-bit limit, or opens a new
+pattern. Cube generation stops when a cube fits in none of the 256
+patterns. ``fault_patterns encode`` hands the patterns to the reference
+model's top-up solver, which solves ``SEED`` and the stream bits together
+over GF(2) and takes the smallest ``C`` of 1, 2, 4 and 8 that encodes every
+pattern. A pattern that does not encode at ``C = 8`` is left out and its
+cubes are counted. We do not let the solver halve such a pattern, because a
+half would split the care bits of its cubes. ``D`` is the number of packed
+patterns. The dumper then writes the record set with interval 15's word 12
+and stream into an image of header version 0x02, reads it back, and takes
+the chain loads of interval 15 from the model, so the flow simulates exactly
+what the block shifts in. The loads of intervals 0 to 14 must come back
+unchanged from that image, and the run stops if they do not.
+
+A fault counts as detected only by the top-up patterns when the
+deterministic patterns detect it and neither intervals 0 to 14 nor the tail
+do.
+
+Results with the top-up interval
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One full run of ``make fault-coverage`` with the limits above gave the
+figures below. The cube step took 1,511 s of the run's 1,659 s, with four
+numba threads on a shared machine. It found 13 cubes, which packed into 12
+patterns of 39 to 97 care bits, so ``D`` is 12. The solver needed ``C = 8``
+and encoded every pattern, and the stream costs 24 OTP words besides the
+record's word 12.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Faults
+     - Stuck-at
+     - Transition
+     - Measured by
+   * - Left undetected by intervals 0 to 14 (targets)
+     - 8,978
+     - 39,760
+     - ``make fault-coverage``
+   * - Detected by their own cube
+     - 9
+     - 4
+     - ``make fault-coverage``
+   * - Detected by the fault simulation of another cube
+     - 867
+     - 503
+     - ``make fault-coverage``
+   * - Proved untestable in the top-up test
+     - 39
+     - 53
+     - ``make fault-coverage``
+   * - Given up at the conflict budget
+     - 106
+     - 662
+     - ``make fault-coverage``
+   * - Given up as not robust over the whole window
+     - 5
+     - 3
+     - ``make fault-coverage``
+   * - Given up with a cube above the care-bit limit
+     - 6
+     - 1
+     - ``make fault-coverage``
+   * - Given up at the time limit, never targeted
+     - 7,946
+     - 38,534
+     - ``make fault-coverage``
+   * - Detected only by the top-up patterns
+     - 508
+     - 155
+     - ``make fault-coverage``
+   * - Detected, with the top-up interval
+     - 153,212 (94.87%)
+     - 182,520 (82.43%)
+     - ``make fault-coverage``
+   * - Detected, interval 15 pseudo-random
+     - 152,766 (94.59%)
+     - 182,711 (82.52%)
+     - ``make fault-coverage FAULT_TOPUP=0``
+   * - Target
+     - 92%
+     - 80%
+     -
+
+Both targets stay met. The stuck-at figure gains 446 faults (639 gained, 193
+lost), and the transition figure loses 191 (734 gained, 925 lost). The loss
+comes from the tail. It starts from the ring state that the last
+deterministic slot leaves, after a new ``SEED``, so its 244 patterns are a
+different pseudo-random draw from the 256 patterns that interval 15 loads
+without the top-up, and the faults that only those patterns detected are
+lost.
+
+The generator settles few faults within its limits. Most targets are never
+tried before the time limit, because a SAT call on the shared model of the
+fault-free frames takes about a second and one that reaches its conflict
+budget several. The fault simulation of the cubes also overstates what the
+block's patterns detect. Of the 876 stuck-at and 507 transition faults that
+a cube was found or simulated for, 352 and 351 are missed by the encoded
+patterns, because a random fill of the free bits is not the solver's fill.
+Only the last two rows above come from the loads that the block shifts in.
 
 Release 1.0 without test points
 -------------------------------
@@ -836,8 +1020,10 @@ Running the flow
 ----------------
 
 ``make fault-coverage`` builds the dumper, synthesizes the partition
-(``dv/fault/synth.tcl``), installs kyupy 0.0.5 and numba into the Python that
-``PYTHON`` names if they are missing, and runs ``dv/fault/fault.py``. Its log
+(``dv/fault/synth.tcl``), installs kyupy 0.0.5, python-sat 1.8.dev30 and
+numba into the Python that ``PYTHON`` names if they are missing, and runs
+``dv/fault/fault.py``. ``FAULT_TOPUP=0`` (``--no-topup``) keeps interval 15
+pseudo-random, as in release 1.2, and writes to ``build/fault/no-topup/``. Its log
 and the per-register counts of undetected faults go to ``build/fault/``.
 ``FAULT_TP=0`` makes ``tp_en`` and ``tp_mode`` internal nets tied to zero
 before synthesis (``REFPART_TIE`` in ``synth.tcl``), so that Yosys removes the
@@ -854,4 +1040,6 @@ above. The plain name order, for example, is run with
 ``make fault-coverage FAULT_ARGS="--chain-order sequential"``. The numba
 kernel takes as many threads as ``NUMBA_NUM_THREADS`` allows, and a full run
 took 13 to 20 minutes with three threads on a shared machine before the test
-points and about 12.5 minutes (742 s) with four threads after them. In CI, ``make test`` runs the self-test as ``model/fault_selftest``.
+points and about 12.5 minutes (742 s) with four threads after them. On this
+release the run without the top-up interval took 214 s with two threads, and
+the run with it 1,659 s with four, most of it in the cube step. In CI, ``make test`` runs the self-test as ``model/fault_selftest``.
