@@ -7,6 +7,7 @@ rtl/check/uvl_misr_check.sv
 rtl/check/uvl_store_check.sv
 rtl/check/uvl_store_table_check.sv
 rtl/check/uvl_store_stream_check.sv
+rtl/check/uvl_store_inject_check.sv
 rtl/check/uvl_access_check.sv
 rtl/check/uvl_tap_check.sv
 rtl/check/uvl_seq_check.sv

@@ -10,6 +10,7 @@ bind uvl_misr uvl_misr_check u_misr_check (.*);
 bind uvl_store uvl_store_check u_store_check (.*);
 bind uvl_store_table uvl_store_table_check u_store_table_check (.*);
 bind uvl_store_stream uvl_store_stream_check u_store_stream_check (.*);
+bind uvl_decomp uvl_store_inject_check u_store_inject_check (.*);
 bind uvl_access uvl_access_check u_access_check (.*);
 bind uvl_tap uvl_tap_check u_tap_check (.*);
 bind uvl_isol uvl_isol_check #(.NUM_QPORTS(NUM_QPORTS)) u_isol_check (.*);

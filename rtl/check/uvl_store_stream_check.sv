@@ -47,6 +47,7 @@ module uvl_store_stream_check
   localparam int unsigned Entries = STREAM_BUFFER_WORDS;
   localparam int unsigned CountW = COUNT_W;
   localparam int unsigned WordW = OTP_DATA_W + 2;
+  localparam int unsigned PointerW = $clog2(Entries);
 
   logic buffer_clear;
 
@@ -79,8 +80,8 @@ module uvl_store_stream_check
         fresh = '0;
       end
       if (stream_req_issue && (count < CountW'(Entries))) begin
-        fresh[count] = 1'b1;
-        count        = count + 1'b1;
+        fresh[PointerW'(count)] = 1'b1;
+        count                   = count + 1'b1;
       end
       read_fresh_q <= fresh;
       read_count_q <= count;
