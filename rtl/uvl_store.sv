@@ -15,7 +15,10 @@ module uvl_store
     input logic rst_n,
 
     input seq_store_t    seq_store_ctrl,
+    // Only the mode, the pattern count and the last interval are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_len_t      access_store_len,
+    /* verilator lint_on UNUSEDSIGNAL */
     input seq_unload_t   seq_unload_tag,
     input decomp_store_t decomp_store_pop,
 
@@ -484,6 +487,7 @@ module uvl_store
   end
 
   // Header request and run bounds
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_requested_q <= 1'b0;
@@ -500,9 +504,9 @@ module uvl_store
         last_index_q <= access_store_len.interval_last;
       end
 
-      // Every start reads the header before any record, so the flag of the
-      // run before is never used
-      if (rsp_header && rsp_header_good) begin
+      if (cmd_start) begin
+        topup_image_q <= 1'b0;
+      end else if (rsp_header && rsp_header_good) begin
         topup_image_q <= rsp_header_version == OTP_VERSION_TOPUP;
       end
     end
