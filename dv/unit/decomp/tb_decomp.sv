@@ -460,6 +460,11 @@ module tb_decomp #(
     rst_n = 1'b0;
     quiet();
     repeat (3) @(negedge clk);
+
+    // Every output at its reset value
+    if (decomp_guard_stream !== '0 || decomp_seq_ready !== '0 || decomp_store_pop !== '0
+        || decomp_prpg_inject !== '0)
+      report_error("an output is not 0 in reset");
     rst_n = 1'b1;
 
     if (TestCase inside {"", "manufacturing"}) begin
