@@ -812,9 +812,18 @@ module tb_store #(
                            input int unsigned expect_bad_header,
                            input int unsigned expect_index_error);
     int unsigned good_records;
+    int unsigned waited;
     send_start(first, last);
     good_records = (bad < 0) ? 0 : bad - first;
     wait_presented(name, good_records);
+
+    // Stream words go ahead of record words, so a bad record can be read
+    // long after the records before it
+    waited = 0;
+    while (!error_seen && waited < StreamTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
     settle(200);
     if (presented_count != good_records) begin
       report_error($sformatf(
