@@ -3777,10 +3777,13 @@ rows I1, I2, I3 and G1 of the design review (``qdeny_no_answer``,
 ``abort_quiesce_no_answer``, ``qdeny_no_wake``) and of the header status
 (``otp_header_ok_start``).
 
-The fault flow in ``dv/fault`` has no cube generator for top-up intervals
-in this tree. It reads no top-up record, so the coverage figures of ``make
-fault-coverage`` come from pseudo-random intervals with test points only,
-and no top-up interval is in its reference record set.
+The fault flow in ``dv/fault`` generates test cubes with a SAT solver for
+the faults that intervals 0 to 14 leave undetected, packs them into the
+patterns of interval 15, and encodes them with the model's top-up solver,
+as the reference partition's document describes. Within its limits (500
+conflicts per fault and 1,500 s overall) it settled about 3% of its targets,
+so the top-up interval adds little coverage to the reference partition. Its
+figures are in that document, measured by ``make fault-coverage``.
 
 The figures of the self-fault campaign come from the final netlists of this
 release. ``make coverage``, ``make mutants`` and the ``make formal`` times
