@@ -2981,7 +2981,7 @@ error pair at ``(0, 1)``), ``part_clk_a`` must pulse on every ``clk`` edge and
 ``part_clk_b`` on every B edge. By the end of the reset the reset controller
 must have released the partition reset and every port must be awake. A safe
 state that misses any of these is no ending. For example, the sequencer fault
-of the safety list at site 1057 raises the isolation entry before ``START``,
+of the safety list at site 1510 raises the isolation entry before ``START``,
 which is then refused. The block logs a BIST fault (causes 7 and 11), raises ``rh_req``
 by itself, adds cause 14 and holds, so it ends in the safe state with
 ``RESULT`` at BIST fault.
@@ -3388,7 +3388,7 @@ earlier than in release 1.3's table because the harness no longer waits
      - exit, BIST fault (cause 14)
      - 52,616
      - pass
-   * - safety, ``uvl_seq``, site 1057, 0
+   * - safety, ``uvl_seq``, site 1510, 0
      - safe state, BIST fault (causes 7, 11, 14 and 20), ``START`` refused
      - 140
      - pass

@@ -16,6 +16,7 @@ rtl/check/uvl_isol_check.sv
 rtl/check/uvl_guard_check.sv
 rtl/check/uvl_guard_stimulus_check.sv
 rtl/check/uvl_guard_stream_check.sv
+rtl/check/uvl_guard_count_check.sv
 rtl/check/uvl_diag_check.sv
 rtl/check/uvl_fifo_check.sv
 rtl/check/uvl_top_check.sv

@@ -17,6 +17,7 @@ bind uvl_isol uvl_isol_check #(.NUM_QPORTS(NUM_QPORTS)) u_isol_check (.*);
 bind uvl_guard uvl_guard_check u_guard_check (.*);
 bind uvl_guard_stimulus uvl_guard_stimulus_check u_guard_stimulus_check (.*);
 bind uvl_guard_stream uvl_guard_stream_check u_guard_stream_check (.*);
+bind uvl_guard_count uvl_guard_count_check u_guard_count_check (.*);
 bind uvl_diag uvl_diag_check u_diag_check (.*);
 bind uvl_fifo uvl_fifo_check #(.DEPTH(DEPTH)) u_fifo_check (.*);
 bind uvl_seq uvl_seq_check #(.SCAN_EN_PART_STAGES(SCAN_EN_PART_STAGES)) u_seq_check (.*);

@@ -23,6 +23,8 @@ module uvl_guard_stream_check
     input logic                            stream_fold_q,
     input logic                            stream_armed_q,
     input logic                            stream_word_open_q,
+    input logic                            stream_last_seen_q,
+    input logic                            stream_last_q1,
     input logic                            stream_pending_q,
     input logic          [TOPUP_LEN_W-1:0] stream_words_q,
     input logic                            stream_parity_bad,
@@ -140,6 +142,22 @@ module uvl_guard_stream_check
       !stream_length_error_q ##1 stream_length_error_q |-> $past(
       stream_outside || stream_missing || stream_length_bad
   ));
+
+  // The last word seen is the flag of the last word left in this attempt
+  logic last_seen_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seen_expected_q <= 1'b0;
+    end else if (log_run_start || count_load_commit_q) begin
+      last_seen_expected_q <= 1'b0;
+    end else if (stream_bist_inject && stream_word_done_q1) begin
+      last_seen_expected_q <= stream_last_q1;
+    end
+  end
+
+  a_last_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_last_seen_q == last_seen_expected_q);
 
   // Each source of cause 23
   c_outside_injection :

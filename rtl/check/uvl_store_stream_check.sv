@@ -32,6 +32,10 @@ module uvl_store_stream_check
     input logic                                    stream_rsp_drop,
     input logic                                    stream_rsp_bad,
     input logic                                    walk_active_q,
+    input logic                                    walk_done_q,
+    input logic                                    walk_advance,
+    input logic          [         INTERVAL_W-1:0] walk_interval_q,
+    input logic          [         INTERVAL_W-1:0] stream_last_index,
     input logic          [         OTP_ADDR_W-1:0] walk_base_q,
     input logic          [        TOPUP_LEN_W-1:0] walk_len_q,
     input logic          [        TOPUP_LEN_W-1:0] walk_left_q,
@@ -197,6 +201,23 @@ module uvl_store_stream_check
       store_decomp_stream.valid && $stable(
       store_decomp_stream
   ));
+
+  // The walk is done only after a stop or after passing the run's last
+  // interval since the last start
+  logic walk_done_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_expected_q <= 1'b0;
+    end else if (stream_start || stream_stop) begin
+      walk_done_expected_q <= stream_stop;
+    end else if (walk_advance && (walk_interval_q == stream_last_index)) begin
+      walk_done_expected_q <= 1'b1;
+    end
+  end
+
+  a_walk_done :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done_q == walk_done_expected_q);
 
   // Reads in address order from the stream's base, last on its last word
   a_read_address :

@@ -16,6 +16,7 @@ rtl/uvl_guard.sv
 rtl/check/uvl_guard_check.sv
 rtl/check/uvl_guard_stimulus_check.sv
 rtl/check/uvl_guard_stream_check.sv
+rtl/check/uvl_guard_count_check.sv
 rtl/check/uvl_cover_guard.sv
 rtl/check/uvl_cover_health.sv
 rtl/check/uvl_cover_backstop.sv

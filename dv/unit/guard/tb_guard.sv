@@ -28,6 +28,7 @@ module tb_guard #(
   bind uvl_guard uvl_guard_check u_guard_check (.*);
   bind uvl_guard_stimulus uvl_guard_stimulus_check u_guard_stimulus_check (.*);
   bind uvl_guard_stream uvl_guard_stream_check u_guard_stream_check (.*);
+  bind uvl_guard_count uvl_guard_count_check u_guard_count_check (.*);
 
   localparam int unsigned ClkHalfPeriod = 1562;
   localparam longint unsigned WatchdogCycles = 3_000_000;

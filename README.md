@@ -278,7 +278,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   in the self-fault lists only when every property of the safe state holds
   for 16,384 cycles and `rst_n` then returns every control output to its
   reset value. The sequencer fault that raises the isolation entry with no
-  `START` (site 1057 of the list) ends this way. Site numbers and cone labels
+  `START` (site 1510 of the list) ends this way. Site numbers and cone labels
   of the self-fault lists move with every netlist change, so rows that name
   them need checking after RTL changes.
 - Single points left in the guard: the logic in front of each check flop
