@@ -14,6 +14,7 @@ module uvl_guard_stream_check
     input logic                            count_stream_shift_det_q,
     input logic                            count_stream_end_q,
     input logic                            log_run_start,
+    input logic                            log_in_run,
     input logic                            stream_inject_q1,
     input logic                            stream_word_done_q1,
     input logic                            stream_flush_q1,
@@ -158,6 +159,13 @@ module uvl_guard_stream_check
 
   a_last_seen :
   assert property (@(posedge clk) disable iff (!rst_n) stream_last_seen_q == last_seen_expected_q);
+
+  // The fold is armed only inside a run, and a run start begins unarmed
+  a_fold_unarmed_outside_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !log_in_run |=> !stream_armed_q);
+
+  a_fold_unarmed_at_run_start :
+  assert property (@(posedge clk) disable iff (!rst_n) log_run_start |=> !stream_armed_q);
 
   // Each source of cause 23
   c_outside_injection :
