@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 55,184 cells and 9,344
+PDK (RVT cells). Synthesized whole, the block has 60,402 cells and 10,093
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -423,30 +423,40 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 55,184
+     - 60,402
    * - Flops after synthesis
-     - 9,344 (4,956 with an asynchronous reset to 0 or 1, and 4,388
+     - 10,093 (5,257 with an asynchronous reset to 0 or 1, and 4,836
        without one), and 2 clock gates
    * - Cell area after synthesis
-     - 8,025.8 um2
+     - 8,714.1 um2
    * - Instances at the floorplan
-     - 55,169 after 15 unused instances are removed, then 5,075 tie cells
+     - 60,388 after 14 unused instances are removed, then 5,358 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +980.9 ps (total negative slack 0)
+     - +932.7 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +122.5 ps
+     - +0.3 ps
    * - Worst hold slack, slow and fast corner
      - +30.3 ps and -11.5 ps
 
 The floorplan ties every constant input to its own tie cell, and it removes
-15 instances whose outputs have no load.
+14 instances whose outputs have no load. Three of them are flops, so the
+timed netlist has 10,090 flops.
+
+With recovery checks the slack is only +0.3 ps, against +122.5 ps in
+release 1.4. Before placement the reset net reaches over 5,000 flops without
+a buffer, and the floorplan's timing repair starts from -28,459 ps on it and
+resizes 13 instances until it meets. Placement buffers the net, so the
+figure says little about the layout. The joined timing of the routed units
+has +2,420.4 ps of recovery slack at the slow corner (below).
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
-``tck``, so no RTL was changed for timing. The ten worst endpoints are all
-on ``clk``, start at ``apb_pprot[0]`` and end in the manufacturing mask
-registers of ``uvl_access`` (``access_xmask_mfg``), 17 logic levels at
-+980.9 ps. A path from a block input through one unit into another has no
-flop in the first unit, so the unit layouts leave it to the joined timing.
+``tck``, so no RTL was changed for timing in this release. The ten worst
+endpoints are all on ``clk``, start at ``apb_penable`` and end in the
+manufacturing mask registers of ``uvl_access`` (``access_xmask_mfg``), 20
+logic levels at +932.7 ps. In release 1.4 the same registers were the worst
+endpoints, reached from ``apb_pprot[0]`` through 17 levels at +980.9 ps.
+A path from a block input through one unit into another has no flop in the
+first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
 ``uvl_diag`` drops an entry, is again the worst path of the joined
@@ -461,45 +471,49 @@ timing.
      - Endpoint
    * - ``uvl_guard``
      - ``uvl_access``
-     - 1,884.7
+     - 1,932.8
      - ``access_xmask_mfg``
+   * - ``uvl_seq``
+     - ``uvl_decomp``
+     - 2,099.3
+     - ``decomp_seq_ready``
+   * - ``uvl_access``
+     - ``uvl_seq``
+     - 2,110.5
+     - ``tp_en``
    * - ``uvl_access``
      - ``uvl_diag``
-     - 2,212.9
+     - 2,120.7
      - ``u_fifo.fifo_entry_q``
    * - ``uvl_access``
-     - ``uvl_seq``
-     - 2,262.0
-     - ``tp_next_q``
-   * - ``uvl_access``
      - ``uvl_store``
-     - 2,266.3
+     - 2,141.3
      - ``u_table.diag_next_q``
-   * - ``uvl_guard``
-     - ``uvl_seq``
-     - 2,275.5
-     - ``tp_next_q``
    * - ``uvl_store``
      - ``uvl_seq``
-     - 2,280.4
-     - ``tp_next_q``
-   * - ``uvl_access``
-     - ``uvl_guard``
-     - 2,298.4
-     - ``u_watchdog.u_timer_qch.timer_count_q``
+     - 2,141.8
+     - ``tp_en``
+   * - ``uvl_store``
+     - ``uvl_decomp``
+     - 2,145.4
+     - ``decomp_seq_ready``
    * - ``uvl_access``
      - ``uvl_xmask``
-     - 2,310.3
+     - 2,151.0
      - ``xmask_run_pattern_q``
 
-The other 34 pairs of units that have a path between them have more than
-2,312 ps of slack. The guard to register file path is the one that this
-release lengthened: the log's cause copy decides the result code, which the
-register file decodes for its run lock in the cycle of a write.
+The other 39 pairs of units that have a path between them have 2,163.7 ps
+of slack or more. The guard to register file path is still the worst pair,
+with 48 ps more slack than in release 1.4 (1,884.7 ps). The top-up intervals
+add a new endpoint to the list, the decompressor's ready flag
+(``decomp_seq_ready``), which the sequencer reads before it decides a slot
+that needs stream bits. It is reached from ``uvl_seq``, ``uvl_store`` and
+``uvl_access``. The worst paths into the sequencer now end in its
+test-point output register (``tp_en``) rather than in ``tp_next_q``.
 
-The negative hold slack at the fast corner is found on 578 endpoints, and
-every one is a block output (every bit of ``chain_si``, ``apb_prdata``,
-``otp_addr`` and ``tester_so`` among them). Each leaves a flop with little
+The negative hold slack at the fast corner is found on 578 endpoints, as
+in release 1.4, and every one is a block output. The script counts these
+endpoints and does not name them. Each leaves a flop with little
 logic after it, while the -50 ps output minimum asks for 50 ps. With ideal
 clocks the launch flop sees no clock latency, so we take this figure as a
 reference only. The clock tree adds its latency to each of these paths, and
@@ -511,23 +525,37 @@ Layout results
 
 The table gives the figures of ``syn/pnr_report.tcl`` on each routed and
 extracted database, as ``make pnr`` printed them for this release's sources.
-Every unit was laid out again from those sources, up to five at a time with
+All 13 units were laid out in this checkout, up to about five at a time with
 two cores each, in three build folders whose routed units were then gathered
-into one, on a machine that also ran the self-fault campaign, the mutants
-and the unit and top-level tests. Each layout's fingerprint matches the
-synthesis of the current sources, so ``make pnr`` passes with every unit
-current and the joined timing run on them. The units whose sources did not
-change in this release (all but ``uvl_guard`` and ``uvl_access``) gave the
-same figures as in release 1.3.
+into one, on a machine that also ran other builds, the mutants and the unit
+and top-level tests. Each layout's fingerprint matches the synthesis of the
+current sources, so ``make pnr`` passes with every unit current and the
+joined timing run on them.
+
+This release changed five units for the deterministic top-up intervals:
+``uvl_store``, ``uvl_seq``, ``uvl_decomp``, ``uvl_guard`` and ``uvl_access``
+(the new ``STREAM_STATUS`` register). The other eight did not change. They
+were laid out again only because this checkout had no routed database of
+them, and they gave the same figures as in release 1.4 apart from the flow
+time. ``uvl_decomp`` grew from 66 to 881 cells with the stream unpacker,
+``uvl_store`` from 10,519 to 14,183 cells, and the worst setup slack of
+``uvl_seq`` fell from +792.6 to +617.9 ps. ``uvl_decomp`` has the least
+hold slack of any unit, +8.5 ps at the slow corner on its channel register.
 
 The joined timing reads the 13 routed units as ``uvl_top``. Its worst setup
-path at the slow corner has +478.4 ps, from ``apb_pstrb[3]`` through the
+path at the slow corner has +632.4 ps, from ``apb_pprot[0]`` through the
 register decode of ``uvl_access`` into an entry of the fail FIFO in
-``uvl_diag``, the path of release 1.1 with the write strobe as its start. The
-worst hold slack is +20.3 ps at the slow corner and +21.2 ps at the fast
-one, and the worst setup slack at the fast corner is +1,255.3 ps. Its only unconstrained endpoints
-are the two partition clock outputs and the first stages of the six
-synchronizers on asynchronous inputs.
+``uvl_diag``, the path of release 1.1 with the protection bit as its start.
+In release 1.4 it started at ``apb_pstrb[3]`` and had +478.4 ps. The worst
+hold slack is +9.0 ps at the slow corner, on the channel register of
+``uvl_decomp`` (``decomp_channel_q``), and +21.2 ps at the fast one, on the
+first stage of the synchronizer in ``uvl_occ`` that samples the ``clk_b``
+toggle. In release 1.4 they were +20.3 ps and +21.2 ps. The worst setup
+slack at the fast corner is +1,296.2 ps (+1,255.3 ps in release 1.4), into
+``access_xmask_mfg``, and the worst recovery slack at the slow corner is
++2,420.4 ps. No endpoint is unconstrained. The two partition clock outputs
+and the first stages of the six synchronizers on asynchronous inputs are
+counted apart, as intended.
 
 .. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
@@ -542,14 +570,14 @@ synchronizers on asynchronous inputs.
      - Unrouted nets
      - Flow time (min)
    * - ``uvl_access``
-     - 11,499
+     - 11,156
      - 1,630
-     - 1,615.1
-     - 484.3 / 1,041.7
-     - 32.5 / 20.5
+     - 1,564.9
+     - 631.8 / 1,120.7
+     - 32.5 / 19.4
      - 0
      - 0
-     - 120
+     - 55
    * - ``uvl_xmask``
      - 16,472
      - 1,569
@@ -558,16 +586,16 @@ synchronizers on asynchronous inputs.
      - 93.9 / 41.4
      - 0
      - 0
-     - 115
+     - 60
    * - ``uvl_store``
-     - 10,519
-     - 2,072
-     - 1,581.8
-     - 661.4 / 1,103.6
-     - 37.6 / 28.7
+     - 14,183
+     - 2,632
+     - 2,127.2
+     - 576.1 / 1,056.8
+     - 52.3 / 35.4
      - 0
      - 0
-     - 74
+     - 52
    * - ``uvl_compact``
      - 8,081
      - 762
@@ -576,16 +604,16 @@ synchronizers on asynchronous inputs.
      - 21.1 / 21.8
      - 0
      - 0
-     - 47
+     - 27
    * - ``uvl_guard``
-     - 5,920
-     - 1,151
-     - 974.5
-     - 813.3 / 1,210.8
-     - 62.8 / 26.8
+     - 6,446
+     - 1,235
+     - 1,056.7
+     - 758.9 / 1,182.5
+     - 63.5 / 27.8
      - 0
      - 0
-     - 44
+     - 13
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -594,7 +622,7 @@ synchronizers on asynchronous inputs.
      - 81.4 / 36.9
      - 0
      - 0
-     - 31
+     - 19
    * - ``uvl_prpg``
      - 3,958
      - 577
@@ -603,16 +631,16 @@ synchronizers on asynchronous inputs.
      - 128.3 / 63.0
      - 0
      - 0
-     - 30
+     - 10
    * - ``uvl_seq``
-     - 1,599
-     - 248
-     - 236.7
-     - 792.6 / 1,229.3
-     - 65.8 / 30.1
+     - 1,976
+     - 275
+     - 282.9
+     - 617.9 / 1,161.9
+     - 68.1 / 31.1
      - 0
      - 0
-     - 11
+     - 5
    * - ``uvl_isol``
      - 1,064
      - 137
@@ -621,7 +649,7 @@ synchronizers on asynchronous inputs.
      - 61.0 / 27.8
      - 0
      - 0
-     - 9
+     - 7
    * - ``uvl_occ``
      - 450
      - 62
@@ -630,7 +658,7 @@ synchronizers on asynchronous inputs.
      - 47.6 / 20.6
      - 0
      - 0
-     - 7
+     - 6
    * - ``uvl_misr``
      - 1,038
      - 151
@@ -639,16 +667,16 @@ synchronizers on asynchronous inputs.
      - 92.1 / 41.8
      - 0
      - 0
-     - 15
+     - 3
    * - ``uvl_decomp``
-     - 66
-     - 9
-     - 11.1
-     - 1,342.3 / 1,462.9
-     - 20.2 / 33.5
+     - 881
+     - 87
+     - 119.6
+     - 919.4 / 1,271.7
+     - 8.5 / 26.5
      - 0
      - 0
-     - 9
+     - 3
    * - ``uvl_reset_sync``
      - 9
      - 2
@@ -657,20 +685,20 @@ synchronizers on asynchronous inputs.
      - 74.5 / 34.3
      - 0
      - 0
-     - 9
+     - 3
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps, on a loaded machine. Together the rows have 66,059 cells, 9,360 flops
-and 9,354.0 um2 of cells, and 521 minutes of flow time.
+steps, on a loaded machine. Together the rows have 71,098 cells, 10,109
+flops and 10,086.1 um2 of cells, and 263 minutes of flow time.
 
 One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its
 tap cells, so it takes a fixed 16.2 um square die. ``uvl_seq`` used to need
 a low utilization for the 1,536 port bits of the mask base that it passed
 along. The mask base and the seed now go from ``uvl_store`` to ``uvl_xmask``
-and ``uvl_prpg`` directly, and with 451 port bits it is placed at the common
-utilization.
+and ``uvl_prpg`` directly, and with 362 port bits in this release's
+synthesized netlist it is placed at the common utilization.
 
 Netlist checks
 --------------
@@ -706,9 +734,11 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``clk`` edge for 400 cycles and must be 0 or 1, and so must ``tp_en`` and
 ``tp_mode``.
 
-The netlist checks ran on the release's sources. The failing run with the
-platform's sequential models was on an earlier netlist of 51,901 cells and
-8,884 flops.
+The passing results below are from release 1.4's netlist of 55,184 cells
+and 9,344 flops. They have not yet been repeated on this release's netlist
+of 60,402 cells and 10,093 flops. The failing run with the platform's
+sequential models was on an earlier netlist of 51,901 cells and 8,884
+flops.
 
 .. list-table:: Netlist check results
    :header-rows: 1
