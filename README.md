@@ -240,9 +240,9 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,168 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.4% to 92.9%); sequencer 60.6%, PRPG 94.7%, compactor 97.6%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (release 1.3's campaign; these four netlists have the same collapsed fault lists in this release and were not run again) |
 | Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,095 runs, none later than 256 | at most 256 | `make self-fault` (release 1.3's campaign) |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 20,104 collapsed faults of the final guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%); 0 wrong passes, 0 runs that did not end, 0 unknown outcomes, no run ending on a pass code; the 15 faults of `dv/selffault/guard.tsv` (the six of release 1.3's wrong passes and unended runs at their present sites, and every `RESULT` bit of the guard's output) all end with the fail or a self-check error | none | `make self-fault-guard` |
-| Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +484.3 ps slow (`uvl_access`) and +1,041.7 ps fast (`uvl_access`), worst hold +20.2 ps slow (`uvl_decomp`) and +20.5 ps fast (`uvl_access`); 66,059 cells and 9,360 flops after layout (logic cells without tie, tap and filler cells), 9,354.0 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
-| Joined timing of the routed units as `uvl_top` | worst setup +478.4 ps slow and +1,255.3 ps fast, worst hold +20.3 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
-| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 55,184 cells, 9,344 flops, 8,025.8 um2; worst setup +980.9 ps | no negative setup slack | `make synth` |
+| Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,056.8 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +19.4 ps fast (`uvl_access`); 71,098 cells and 10,109 flops after layout (logic cells without tie, tap and filler cells), 10,086.1 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,402 cells, 10,093 flops, 8,714.1 um2; worst setup +932.7 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | release 1.3: 33 min 49 s. This release's run passed format-check (3 s), lint (2 s), elab (25 s), test (2,781 s, 354 passed) and formal (576 s, beside test) while the other six cores ran layouts, mutants and a second full test run; its coverage and mutants had not ended when this was written (see the known issues) | under 60 minutes, and within CI's 120 | `.ci/run` |
@@ -323,10 +323,12 @@ known to fail, each with its reason; they run and are reported but do not fail
   synchronized levels resolve consistently rests on the wrapper's structure
   (the answer and flag settle a cycle before the acknowledge rises), which
   the handshake proof and its checker check as a precondition.
-- The synthesized block has 55,184 cells and 9,344 flops (`make synth`),
+- The synthesized block has 60,402 cells and 10,093 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
-  TAP and the guard's second copy account for most of the growth.
+  TAP and the guard's second copy account for most of the growth. The
+  top-up stream path of this release added 749 flops, most of them in
+  `uvl_store`.
 - A held bit on ring bit `8c+4` of the injection is seen by neither the
   guard's fold, which reads ring bit `8c`, nor the ring's parity
   prediction. In the RTL both ring bits of a channel come from one flop of
