@@ -3358,7 +3358,21 @@ changes of release 1.4 (the run-ended record in two forms, the idle bound on a
 Release 1.2's guard campaign drew 600 of the 18,608 faults of its netlist
 and saw 599 reported and no wrong pass.
 
-The lists of ``make test`` give these endings on the final sources of release 1.4
+The top-up intervals changed the sequencer's and the guard's netlists, so
+release 1.5 renamed the rows of both lists that named their faults by site
+or cone. The sequencer's shift counter is now named ``load_shift``, because
+the stream slots read it too, the record-wait bit of ``seq_guard_events``
+moved from bit 6 to bit 7, and sites 1510 and 2001 are the stems in the
+cones of ``state_d[3]`` and ``state_d[8]`` that sites 1057 and 1512 were.
+In the guard the stuck-at-0 of the AND tree of ``safe_err_n``'s cone is
+collapsed under ``rail_cause_d[1]`` again, and the AND of
+``u_log.log_ending_q``'s cone is named after the cone of
+``u_count.count_retries_q[3]`` again. Each renamed row was run against its
+candidates and took the site whose ending matched the list's class. With
+these names every row of the three lists ends as listed on this release's
+sources (10 runs of ``selffault/safety``, 16 of ``selffault/guard`` and 6
+of ``selffault/known``). The table below gives the endings that the lists
+had on the final sources of release 1.4
 (``selffault/known``, ``selffault/safety`` and ``selffault/guard``). Cycles
 count from ``START`` to the end of the exit (the partition's release), or to
 the first cycle in which the safe state was seen. The safe states are seen
