@@ -196,7 +196,7 @@ make mutants
 | `make tables` | regenerates the phase-shifter and compactor tables with their proofs (`make tables-check` compares them with the committed files) |
 | `make table-figures` | separation counts and the share of random cubes that encode in manufacturing mode |
 | `make top-full` | the full 16 x 256 run at L = 200 (about six minutes, outside CI) |
-| `make fault-coverage` | the coverage targets on the reference partition (outside CI, about ten minutes) |
+| `make fault-coverage` | the coverage targets on the reference partition, with the top-up cube generation of interval 15 (outside CI, about 30 minutes) |
 | `make self-fault` | the self-fault campaign: each BIST unit as a gate netlist with one stuck-at fault at a time, at the top level (outside CI; `make test` runs a few faults of known outcome) |
 | `make synth` | synthesis of the full-size design to ASAP7 and slow-corner timing after floorplan (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | layout unit by unit on the OpenROAD flow, joined timing and the pass check (outside CI, needs `FLOW_HOME`) |
@@ -224,26 +224,28 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Abort to `rh_req`, worst seen | 6 cycles | at most 256 | `make test` (`top/abort_*`, `top/mfg_abort_*`) |
 | BIST fault to `rh_req`, worst seen (uncorrectable OTP word, upset state bits, injected faults, a stuck `tp_en` bit) | 10 cycles | at most 256 | `make test` (`top/otp_double_bit`, `top/inject_*`, `top/tp_stuck_bit`) |
 | Abort or BIST fault to `rh_req`, proved for the sequencer, isolation unit and guard together at reduced sizes | at most 130 cycles through the backstop alone | at most 256 | `make formal` (`abort`) |
-| Full 16 x 256 run at L = 200, first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
+| Full 16 x 256 run at L = 200 with interval 15 a top-up interval (D = 8), first to last shift including the flush window | 3,318,556 cycles | 3,342,336 for 4,096 patterns | `make top-full` |
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
-| Tests | 354 passed, 0 failed, no known failure (14 unit tests, 334 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (733 of 737) and 100.0% of branches (736 of 736) | at least 90% each | `make coverage` |
-| Cover properties of the test plan | 199 of 199 hit | every one hit | `make coverage` |
+| Waits inside the steady-state windows of a top-up interval (windows 2 to P-1), L = 200, 16 override words and a diagnostic word per pattern, OTP answering every 39, 34, 27 and 19 cycles for C = 1, 2, 4 and 8 | 0 cycles | none (the rates the specification states) | `make test` (`top/topup_rate_c1` to `top/topup_rate_c8`) |
+| Tests | 401 passed, 0 failed, no known failure (14 unit tests, 381 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (830 of 834) and 100.0% of branches (822 of 822) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 227 of 227 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
 | Mutants (one-line RTL faults, deliberate test bugs) | 291 rows: 272 killed by tests, 18 proved equivalent, 1 waived (`isol-03`), on the final sources (1,059 s with six jobs on a loaded machine) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
-| Stuck-at coverage, reference partition (7,854 flops, 211 test points), 4,096 patterns, of the 161,501 collapsed faults not proved undetectable | 94.59% (86.00% with the test points tied off) | at least 92% | `make fault-coverage` (`FAULT_TP=0` for the figure without) |
-| Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.52% (47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
+| Stuck-at coverage, reference partition (7,854 flops, 211 test points), 4,096 patterns with interval 15 a top-up interval (D = 12, C = 8, 24 stream words), of the 161,501 collapsed faults not proved undetectable | 94.87% (94.59% with interval 15 pseudo-random, 86.00% with the test points tied off) | at least 92% | `make fault-coverage` (`FAULT_TOPUP=0` and `FAULT_TP=0 FAULT_TOPUP=0` for the figures without) |
+| Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.43% (82.52% with interval 15 pseudo-random, 47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
+| Faults that intervals 0 to 14 leave undetected, settled by the top-up cube generator within its limits (500 conflicts per fault, 1,500 s) | stuck-at: 876 detected by cubes, 39 proved untestable in the top-up test, 8,063 given up, 508 detected only by the top-up patterns; transition: 507, 53, 39,200 and 155 | none stated | `make fault-coverage` |
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,168 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.4% to 92.9%); sequencer 60.6%, PRPG 94.7%, compactor 97.6%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (release 1.3's campaign; these four netlists have the same collapsed fault lists in this release and were not run again) |
 | Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,095 runs, none later than 256 | at most 256 | `make self-fault` (release 1.3's campaign) |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 20,104 collapsed faults of the final guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%); 0 wrong passes, 0 runs that did not end, 0 unknown outcomes, no run ending on a pass code; the 15 faults of `dv/selffault/guard.tsv` (the six of release 1.3's wrong passes and unended runs at their present sites, and every `RESULT` bit of the guard's output) all end with the fail or a self-check error | none | `make self-fault-guard` |
 | Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,056.8 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +19.4 ps fast (`uvl_access`); 71,098 cells and 10,109 flops after layout (logic cells without tie, tap and filler cells), 10,086.1 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,402 cells, 10,093 flops, 8,714.1 um2; worst setup +932.7 ps | no negative setup slack | `make synth` |
-| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
+| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on this release's netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | release 1.3: 33 min 49 s. This release's run passed format-check (3 s), lint (2 s), elab (25 s), test (2,781 s, 354 passed) and formal (576 s, beside test) while the other six cores ran layouts, mutants and a second full test run; its coverage and mutants had not ended when this was written (see the known issues) | under 60 minutes, and within CI's 120 | `.ci/run` |
 
