@@ -375,7 +375,19 @@ known to fail, each with its reason; they run and are reported but do not fail
   loaded run is already past release 1.3's 33 min 49 s, and the 60-minute
   bound on two cores is not shown to hold until a run on an otherwise idle
   machine is timed. `make mutants` alone took 1,059 s with six jobs.
-- `make top-full` and `make fault-coverage` were not run for this release,
-  whose changes are in the guard's log and the register file only.
+- The top-up cube generator of the fault flow settles few of its targets
+  within its limits (`make fault-coverage`). Each SAT call takes one to two
+  seconds on the shared frames of the good circuit, so of the 8,978 stuck-at
+  and 39,760 transition faults that intervals 0 to 14 leave, 7,946 and
+  38,534 were never tried before the 1,500 s limit. The top-up interval
+  then gains 0.28 points of stuck-at coverage and loses 0.09 points of
+  transition coverage against a pseudo-random interval 15, whose tail is a
+  different random draw. Both targets stay met. The generator does not
+  split a merged pattern that fails to encode, and its proof of
+  untestability covers only its own one- and two-frame test.
+- The whole-block synthesis meets timing with recovery checks by +0.3 ps
+  only (`make synth`), after the floorplan's repair resized 13 instances.
+  The reset nets are not buffered before placement, and the routed units
+  have their resets buffered and timed by the layout.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
