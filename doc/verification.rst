@@ -2216,9 +2216,12 @@ the two-core ``.ci/run`` of this release.
      - none
      - none
 
-In all, 99.5% of lines (733 of 737) and 100.0% of branches (736 of 736)
+In all, 99.5% of lines (830 of 834) and 100.0% of branches (822 of 822)
 are covered, with 9 exclusions, over ``make test`` on the final sources of
-release 1.4 (the per-file rows above are release 1.3's). The package files and ``uvl_top.sv`` hold
+release 1.5 (the per-file rows above are release 1.3's). The new files of
+the top-up intervals (``uvl_store_stream.sv``, ``uvl_store_topup.sv``,
+``uvl_seq_stream.sv`` and ``uvl_guard_stream.sv``) have every line and
+branch covered. The package files and ``uvl_top.sv`` hold
 no points. Four points are
 missed, the two case items of ``is_mapped`` and ``is_config`` in
 ``uvl_access_regs.sv`` each, whose body is a ``return``. Every register
@@ -2227,7 +2230,7 @@ access runs them, but Verilator 5.052 places the counter after the
 left in the figures. Every branch is taken, the restart branch of
 ``uvl_store.sv`` that release 1.0 missed included.
 
-Every one of the 199 cover properties is hit, so ``make coverage`` passes.
+Every one of the 227 cover properties is hit, so ``make coverage`` passes.
 ``partition_selftest`` runs only the testbench's partition model and leaves
 no counts, so ``make coverage`` leaves it out.
 

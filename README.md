@@ -231,7 +231,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Tests | 401 passed, 0 failed, no known failure (14 unit tests, 381 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (830 of 834) and 100.0% of branches (822 of 822) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 227 of 227 hit | every one hit | `make coverage` |
-| Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, test-point enables bounded at 72 steps) | 7 of 7 proved | every one proved | `make formal` |
+| Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, the top-up stream from read to injection by k-induction at depth 8, test-point enables bounded at 72 steps) | 8 of 8 proved | every one proved | `make formal` |
 | Mutants (one-line RTL faults, deliberate test bugs) | 291 rows: 272 killed by tests, 18 proved equivalent, 1 waived (`isol-03`), on the final sources (1,059 s with six jobs on a loaded machine) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
