@@ -10,11 +10,11 @@
 # fifth of the time of smtbmc at depth 5 on the flattened guard.
 
 [gold]
-read_slang gold/uvl_table_pkg.sv gold/uvl_pkg.sv gold/uvl_guard_compare.sv gold/uvl_guard_timer.sv gold/uvl_guard_watchdog.sv gold/uvl_guard_health.sv gold/uvl_guard_count.sv gold/uvl_guard_stimulus.sv gold/uvl_guard_clear.sv gold/uvl_guard_rail.sv gold/uvl_guard_shadow.sv gold/uvl_guard_log.sv gold/uvl_guard_backstop.sv gold/uvl_guard.sv --top uvl_guard
+read_slang gold/uvl_table_pkg.sv gold/uvl_pkg.sv gold/uvl_guard_compare.sv gold/uvl_guard_timer.sv gold/uvl_guard_watchdog.sv gold/uvl_guard_health.sv gold/uvl_guard_stream.sv gold/uvl_guard_count.sv gold/uvl_guard_stimulus.sv gold/uvl_guard_clear.sv gold/uvl_guard_rail.sv gold/uvl_guard_shadow.sv gold/uvl_guard_log.sv gold/uvl_guard_backstop.sv gold/uvl_guard.sv --top uvl_guard
 prep -flatten -top uvl_guard
 
 [gate]
-read_slang rtl/uvl_table_pkg.sv rtl/uvl_pkg.sv rtl/uvl_guard_compare.sv rtl/uvl_guard_timer.sv rtl/uvl_guard_watchdog.sv rtl/uvl_guard_health.sv rtl/uvl_guard_count.sv rtl/uvl_guard_stimulus.sv rtl/uvl_guard_clear.sv rtl/uvl_guard_rail.sv rtl/uvl_guard_shadow.sv rtl/uvl_guard_log.sv rtl/uvl_guard_backstop.sv rtl/uvl_guard.sv --top uvl_guard
+read_slang rtl/uvl_table_pkg.sv rtl/uvl_pkg.sv rtl/uvl_guard_compare.sv rtl/uvl_guard_timer.sv rtl/uvl_guard_watchdog.sv rtl/uvl_guard_health.sv rtl/uvl_guard_stream.sv rtl/uvl_guard_count.sv rtl/uvl_guard_stimulus.sv rtl/uvl_guard_clear.sv rtl/uvl_guard_rail.sv rtl/uvl_guard_shadow.sv rtl/uvl_guard_log.sv rtl/uvl_guard_backstop.sv rtl/uvl_guard.sv --top uvl_guard
 prep -flatten -top uvl_guard
 
 [match uvl_guard]
