@@ -1832,8 +1832,36 @@ killed 272 by their tests and proved 18 equivalent with ``eqy``, ten of them
 new (``guard_log-08``, ``guard_log-13``, ``guard_health-29`` and seven rows
 of ``uvl_guard_shadow``, each a reset value or term that no legal run can
 reach). ``isol-03`` stays the one waived row. The guard bench gained the
-``backstop_lock`` case for the rows on the run lock term. The rows below
-are those of release 1.2.
+``backstop_lock`` case for the rows on the run lock term.
+
+Release 1.5 drew 68 rows on the new and changed lines of the top-up
+intervals: 24 in the store (``uvl_store_stream``, ``uvl_store_topup`` and
+the stage and stream wiring of ``uvl_store``), 14 in the sequencer
+(``uvl_seq_stream``, the stream lines of ``uvl_seq`` and its slot
+pipeline), 10 in the decompressor, 18 in the guard (``uvl_guard_stream``,
+the deterministic-slot count of ``uvl_guard_count`` and one line of
+``uvl_guard_stimulus``) and 2 in the register file, whose two new lines no
+operator reaches, so its two rows fell on older lines of the same range.
+The table now holds 359 rows, and the rows whose lines moved follow them;
+where a moved line's text now occurs twice in its file, the row took the
+occurrence with the same two lines in front of it as in release 1.4. Seven
+of the new rows first survived. ``decomp-05`` (the reset value of the
+word-done flag's last bit) is killed since the decompressor bench checks
+every output in reset. ``guard_stream-02`` and ``guard_count-13`` change
+reset values that a run start or the first edge overwrites before any read,
+and ``eqy`` proves them equivalent over ``uvl_guard_count`` with the stream
+checks. The other four are killed by new assertions in the bound checkers:
+the walk's done flag against the checker's own copy
+(``a_walk_done``, ``store_stream-01``), the guard's last-word flag against
+its copy (``a_last_seen``, ``guard_stream-04``), the fold unarmed outside a
+run and at a run start (``a_fold_unarmed_outside_run``,
+``guard_stream-10``), and no deterministic slot after the last shift of
+window ``D-1`` (``a_no_slot_after_last_window`` in the new
+``uvl_guard_count_check``, ``guard_count-14``). The 16 new guard rows that
+run a test name the bench case that kills each (``topup_length``,
+``topup_fold`` or ``topup_flush``) instead of the whole bench, which takes
+about four times as long. The proof of ``guard_compare-01`` now reads the
+guard's stream module as well. The rows below are those of release 1.2.
 
 .. list-table::
    :header-rows: 1
