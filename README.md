@@ -239,9 +239,9 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Stuck-at coverage, reference partition (7,854 flops, 211 test points), 4,096 patterns with interval 15 a top-up interval (D = 12, C = 8, 24 stream words), of the 161,501 collapsed faults not proved undetectable | 94.87% (94.59% with interval 15 pseudo-random, 86.00% with the test points tied off) | at least 92% | `make fault-coverage` (`FAULT_TOPUP=0` and `FAULT_TP=0 FAULT_TOPUP=0` for the figures without) |
 | Launch-on-capture transition coverage, same partition and patterns, of the 221,422 collapsed faults not proved undetectable | 82.43% (82.52% with interval 15 pseudo-random, 47.88% with the test points tied off) | at least 80% | `make fault-coverage` |
 | Faults that intervals 0 to 14 leave undetected, settled by the top-up cube generator within its limits (500 conflicts per fault, 1,500 s) | stuck-at: 876 detected by cubes, 39 proved untestable in the top-up test, 8,063 given up, 508 detected only by the top-up patterns; transition: 507, 53, 39,200 and 155 | none stated | `make fault-coverage` |
-| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,168 collapsed faults, weighted by collapsed faults | 92.1% (95% interval 91.4% to 92.9%); sequencer 60.6%, PRPG 94.7%, compactor 97.6%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (release 1.3's campaign; these four netlists have the same collapsed fault lists in this release and were not run again) |
-| Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,095 runs, none later than 256 | at most 256 | `make self-fault` (release 1.3's campaign) |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 20,104 collapsed faults of the final guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%); 0 wrong passes, 0 runs that did not end, 0 unknown outcomes, no run ending on a pass code; the 15 faults of `dv/selffault/guard.tsv` (the six of release 1.3's wrong passes and unended runs at their present sites, and every `RESULT` bit of the guard's output) all end with the fail or a self-check error | none | `make self-fault-guard` |
+| Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,980 collapsed faults, weighted by collapsed faults | 90.9% (95% interval 90.1% to 91.7%); sequencer 56.8%, PRPG 94.4%, compactor 97.5%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (this release's netlists, 73 minutes with five jobs on a shared machine) |
+| Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,047 runs, none later than 256 | at most 256 | `make self-fault` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 21,964 collapsed faults of the final guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%), 495 with the fail and 105 with a self-check error; 0 wrong passes, 0 runs that did not end, 0 unknown outcomes; the 16 faults of `dv/selffault/guard.tsv` all end with the fail or a self-check error | none | `make self-fault` |
 | Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,056.8 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +19.4 ps fast (`uvl_access`); 71,098 cells and 10,109 flops after layout (logic cells without tie, tap and filler cells), 10,086.1 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,402 cells, 10,093 flops, 8,714.1 um2; worst setup +932.7 ps | no negative setup slack | `make synth` |
@@ -263,10 +263,13 @@ known to fail, each with its reason; they run and are reported but do not fail
   start-from-X check in Icarus uses the platform models throughout.
 - The self-fault target is met over the four netlists together, but not by
   the sequencer alone (`make self-fault`). Weighted by collapsed faults,
-  92.1% (95% interval 91.4% to 92.9%) raise a self-check error or a
-  signature mismatch. The compactor carries half of that weight at 97.6%,
-  while the sequencer reaches 60.6% (57.5% to 63.6%), and the four units
-  averaged with equal weight reach 86.7%. Most of the sequencer's
+  90.9% (95% interval 90.1% to 91.7%) raise a self-check error or a
+  signature mismatch, down from 92.1% in release 1.3. The compactor carries
+  half of that weight at 97.5%, while the sequencer reaches 56.8% (53.7% to
+  59.8%, 60.6% before), and the four units averaged with equal weight reach
+  85.7%. The sequencer's netlist grew from 5,220 to 6,032 collapsed faults
+  with the stream slots, which the campaign's reference run, pseudo-random
+  only, never uses. Most of the sequencer's
   undetected faults sit in logic that the 64-pattern reference run does not
   use: capture settings, low-toggle shares, counter bits and manufacturing
   paths outside the run, the retry and diagnostic re-run path, watchdog-only
