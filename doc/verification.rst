@@ -3195,6 +3195,24 @@ moved.
 Results
 ~~~~~~~
 
+Release 1.5 ran the whole campaign again (``make self-fault``,
+``SELFFAULT_JOBS=5``, 73 minutes on a machine that also ran CI, mutants and
+tests) on its own netlists, because the top-up intervals changed the
+sequencer's and the guard's. With the same reference run, sample sizes and
+seed, 90.9% (95% interval 90.1% to 91.7%) of the 4,000 faults of the four
+units raise a self-check error or a signature mismatch, weighted by
+collapsed faults, so the target is still met. The sequencer's netlist grew
+from 5,220 to 6,032 collapsed faults with the stream slots, which the
+pseudo-random reference run never uses, and its figure fell to 56.8%
+(53.7% to 59.8%). The PRPG gave 94.4%, the compactor 97.5% and the MISR
+93.9%, the four averaged with equal weight 85.7%. No fault ended in a
+safety class, without the run's end or with an unknown outcome, and of
+the 3,047 detections that ended in the exit ``rh_req`` rose at most 11
+cycles after the detection. The guard's sample of 600 of its 21,964
+collapsed faults all ended with the fail (495) or a self-check error (105)
+reported, with no wrong pass, and the 16 runs of the named faults ended as
+listed.
+
 The four units' figures below come from ``make self-fault`` on the
 netlists of release 1.3, with the harness of that release. The four
 netlists of release 1.4 give the same collapsed fault lists. They were not run
