@@ -211,6 +211,9 @@ virtual environment with the `python3` on `PATH`, which is 3.11 here, so it
 installs 0.0.5, the newest release for that Python. `make fault-coverage`
 also installs numba from PyPI, which kyupy uses to compile its simulation
 kernels (without it the same flow runs in plain Python, many times slower).
+The flow's self-test in `make test` and `make fault-coverage` install
+python-sat 1.8.dev30 from PyPI, whose CaDiCaL solver the top-up cube
+generator uses.
 
 Tests take `SEED=N` (default 1). `dv/known_failures.txt` lists tests that are
 known to fail, each with its reason; they run and are reported but do not fail
