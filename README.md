@@ -235,7 +235,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (830 of 834) and 100.0% of branches (822 of 822) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 227 of 227 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, the top-up stream from read to injection by k-induction at depth 8, test-point enables bounded at 72 steps) | 8 of 8 proved | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 291 rows: 272 killed by tests, 18 proved equivalent, 1 waived (`isol-03`), on the final sources (1,059 s with six jobs on a loaded machine) | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 359 rows: 338 killed by tests, 20 proved equivalent, 1 waived (`isol-03`), on the final sources (2,124 s on two cores) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
@@ -250,7 +250,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,402 cells, 10,093 flops, 8,714.1 um2; worst setup +932.7 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on this release's netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty `HOME` | release 1.3: 33 min 49 s. This release's run passed format-check (3 s), lint (2 s), elab (25 s), test (2,781 s, 354 passed) and formal (576 s, beside test) while the other six cores ran layouts, mutants and a second full test run; its coverage and mutants had not ended when this was written (see the known issues) | under 60 minutes, and within CI's 120 | `.ci/run` |
+| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2), clean clone, empty `HOME` | 52 min 24 s: format-check 2 s, lint 2 s, elab 14 s, test 979 s (401 passed), formal 316 s (beside test), coverage 10 s, mutants 2,124 s; the other six cores ran the self-fault campaign and a second mutant run at the same time (release 1.3: 33 min 49 s) | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
 
@@ -373,14 +373,9 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Verilator places the line point of a `return` case item after the
   `return`, so a few such items in the register file count as missed
   although every access runs them.
-- The CI time of this release was not measured to its end. A `.ci/run`
-  pinned to two cores passed format-check, lint, elab, `make test` (2,781 s)
-  and `make formal` (576 s, beside the tests), on a machine whose other six
-  cores ran layouts, mutants and a second full test run at the same time,
-  and its coverage and mutants had not ended when this was written. That
-  loaded run is already past release 1.3's 33 min 49 s, and the 60-minute
-  bound on two cores is not shown to hold until a run on an otherwise idle
-  machine is timed. `make mutants` alone took 1,059 s with six jobs.
+- The two-core CI time of 52 min 24 s (`.ci/run`) leaves under eight
+  minutes to the 60-minute bound. The mutants take two thirds of it, and
+  every new row adds a unit build of about half a minute on one core.
 - The top-up cube generator of the fault flow settles few of its targets
   within its limits (`make fault-coverage`). Each SAT call takes one to two
   seconds on the shared frames of the good circuit, so of the 8,978 stuck-at
