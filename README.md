@@ -250,7 +250,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,402 cells, 10,093 flops, 8,714.1 um2; worst setup +932.7 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on this release's netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2), clean clone, empty `HOME` | 52 min 24 s: format-check 2 s, lint 2 s, elab 14 s, test 979 s (401 passed), formal 316 s (beside test), coverage 10 s, mutants 2,124 s; the other six cores ran the self-fault campaign and a second mutant run at the same time (release 1.3: 33 min 49 s) | under 60 minutes, and within CI's 120 | `.ci/run` |
+| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2), clean clone, empty `HOME` | 52 min 24 s: format-check 2 s, lint 2 s, elab 14 s, test 979 s (401 passed), formal 316 s (beside test), coverage 10 s, mutants 2,124 s; during its test and formal phases the other six cores ran the self-fault campaign (release 1.3: 33 min 49 s) | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
 
