@@ -734,11 +734,10 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``clk`` edge for 400 cycles and must be 0 or 1, and so must ``tp_en`` and
 ``tp_mode``.
 
-The passing results below are from release 1.4's netlist of 55,184 cells
-and 9,344 flops. They have not yet been repeated on this release's netlist
-of 60,402 cells and 10,093 flops. The failing run with the platform's
-sequential models was on an earlier netlist of 51,901 cells and 8,884
-flops.
+The passing results below are from this release's netlist of 60,402 cells
+and 10,093 flops, the same synthesis as ``make synth`` (its statistics are
+identical). The failing run with the platform's sequential models was on an
+earlier netlist of 51,901 cells and 8,884 flops.
 
 .. list-table:: Netlist check results
    :header-rows: 1
@@ -748,7 +747,7 @@ flops.
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 55,184 cells, 9,344 flops, 8,025.8 um2
+     - 60,402 cells, 10,093 flops, 8,714.1 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X
