@@ -32,6 +32,17 @@ void check_cubes(Harness& h, const RunSpec& spec, int interval, const std::vecto
 
 namespace {
 
+// A fault on a random flop over the given windows that makes the interval
+// fail, searched against the records as they stand
+void pick_failing_fault(RunSpec& spec, std::mt19937_64& rng, int interval, int first, int last,
+                        int attempts) {
+  for (int attempt = 0; attempt < attempts; ++attempt) {
+    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % spec.cfg.shift_len),
+                         first, last}};
+    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[size_t(interval)] == kResultFail) break;
+  }
+}
+
 void print_topup(const RunSpec& spec) {
   for (const IntervalRecord& record : spec.records) {
     if (!record.topup()) continue;
@@ -199,10 +210,7 @@ int test_topup_otp_slow(const TestContext& t) {
   good_diag_table(spec.cfg, spec.records, spec.part);
   place_tables(spec.records);
   good_signatures(spec.cfg, spec.records, spec.part);
-  for (int attempt = 0; attempt < 1024; ++attempt) {
-    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
-    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
-  }
+  pick_failing_fault(spec, rng, 0, 0, patterns - 1, 1024);
   print_topup(spec);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
@@ -265,11 +273,7 @@ int test_topup_rerun_prefetched(const TestContext& t) {
   make_records(spec, rng, true, 0);
   auto cubes1 = add_topup(spec, 1, 2, 1, 16, rng);
   auto cubes2 = add_topup(spec, 2, 2, 2, 16, rng);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), patterns,
-                         2 * patterns - 1}};
-    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[1] == kResultFail) break;
-  }
+  pick_failing_fault(spec, rng, 1, patterns, 2 * patterns - 1, 64);
   good_diag_table(spec.cfg, spec.records, spec.part);
   place_tables(spec.records);
   good_signatures(spec.cfg, spec.records, spec.part);
@@ -404,10 +408,7 @@ int test_topup_stop_prefetched(const TestContext& t) {
   spec.cfg.stop_on_fail = true;
   make_records(spec, rng, true, 0);
   auto cubes = add_topup(spec, 1, 2, 1, 16, rng);
-  for (int attempt = 0; attempt < 64; ++attempt) {
-    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
-    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
-  }
+  pick_failing_fault(spec, rng, 0, 0, patterns - 1, 64);
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
   h.strict_timing = false;
   RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
@@ -448,10 +449,7 @@ int run_topup_rate(const TestContext& t, int channels) {
   good_diag_table(spec.cfg, spec.records, spec.part);
   place_tables(spec.records);
   good_signatures(spec.cfg, spec.records, spec.part);
-  for (int attempt = 0; attempt < 1024; ++attempt) {
-    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % length), 0, patterns - 1}};
-    if (predict(spec.cfg, spec.records, faulty(spec)).interval_class[0] == kResultFail) break;
-  }
+  pick_failing_fault(spec, rng, 0, 0, patterns - 1, 1024);
   print_topup(spec);
   const int rate = topup_rate_cycles(channels, true);
   std::printf("C %d: a word every %d cycles\n", channels, rate);

@@ -808,20 +808,25 @@ RunSpec flush_spec(const TestContext& t, std::mt19937_64& rng) {
   return topup_spec(t.seed, rng, {{kPatterns, 8}, {}, {kPatterns, 4}});
 }
 
+// Starts the run of a flush case and brings it to the point of the stop
+bool start_flush_case(Harness& h, const RunSpec& spec, StopAt where, const char* stop) {
+  h.strict_timing = false;
+  load_image(h, spec);
+  if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, kSlowWord)] = kSlowLatency;
+  std::printf("--- %s %s\n", stop, stop_name(where));
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  return reach(h, spec, where);
+}
+
 int test_abort_flush(const TestContext& t) {
   int errors = 0;
   for (StopAt where : {StopAt::kMidWord, StopAt::kReadOutstanding, StopAt::kPrefetched}) {
     std::mt19937_64 rng(t.seed + uint64_t(where));
     RunSpec spec = flush_spec(t, rng);
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
-    h.strict_timing = false;
-    load_image(h, spec);
-    if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, kSlowWord)] = kSlowLatency;
-    std::printf("--- ABORT %s\n", stop_name(where));
-    h.power_on_reset();
-    configure(h, spec);
-    start(h);
-    if (!reach(h, spec, where)) {
+    if (!start_flush_case(h, spec, where, "ABORT")) {
       errors += h.errors();
       continue;
     }
@@ -851,14 +856,7 @@ int test_rst_n_flush(const TestContext& t) {
     std::mt19937_64 rng(t.seed + uint64_t(where));
     RunSpec spec = flush_spec(t, rng);
     Harness h(t.argc, t.argv, t.seed, faulty(spec));
-    h.strict_timing = false;
-    load_image(h, spec);
-    if (where == StopAt::kReadOutstanding) h.otp.latency_of[stream_word(spec, 0, kSlowWord)] = kSlowLatency;
-    std::printf("--- rst_n %s\n", stop_name(where));
-    h.power_on_reset();
-    configure(h, spec);
-    start(h);
-    if (!reach(h, spec, where)) {
+    if (!start_flush_case(h, spec, where, "rst_n")) {
       errors += h.errors();
       continue;
     }
