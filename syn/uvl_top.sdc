@@ -47,15 +47,42 @@ if {[uvl_has part_clk_b]} {
   lappend sync_clocks part_clk_b
 }
 
+# clk and clk_b alignment
+# The integrator keeps the clk_b edges within 50 ps of the clk edges they
+# coincide with, at the block's pins. That skew is uncertainty between every
+# clock of one domain and every clock of the other, so the same-edge hold
+# into the clk_b toggle synchronizer and the clock-gate check of the clk_b
+# gate are closed with it.
+set clk_b_skew 50
+foreach clock_a {clk part_clk_a} {
+  foreach clock_b {clk_b part_clk_b} {
+    if {[llength [get_clocks -quiet $clock_a]] > 0 && [llength [get_clocks -quiet $clock_b]] > 0} {
+      set_clock_uncertainty -from [get_clocks $clock_a] -to [get_clocks $clock_b] $clk_b_skew
+      set_clock_uncertainty -from [get_clocks $clock_b] -to [get_clocks $clock_a] $clk_b_skew
+    }
+  }
+}
+
 # tck and clk crossings
-# The only paths between tck and clk are inside the TAP handshake wrapper. The
-# request and acknowledge levels enter two-flop synchronizers, and each data
-# word (request towards clk, response towards tck) is held stable from before
-# its level rises until after the other side has seen it, so it is sampled at
-# least two destination cycles after it settles. No path between the two
-# clocks is timed.
+# The only paths between tck and clk are inside the TAP handshake wrapper.
+# The request and acknowledge levels and the stale flag enter two-flop
+# synchronizers, and each data word is held from before its level changes
+# until the other side has seen it. The request word reaches clk registers
+# through the register decode two clk edges after its level first meets a
+# synchronizer, the answer word is taken with the synchronized acknowledge,
+# and the stale flag must settle less than one clk period after the
+# acknowledge that follows it by one clk period. Every path in either
+# direction is therefore held to one clk period of wire and logic, clock
+# latency left out, and the pass check bounds the difference between the
+# stale flag and acknowledge paths. Hold has no meaning between the two.
 if {[uvl_has tck] && [llength $sync_clocks] > 0} {
-  set_clock_groups -asynchronous -group $sync_clocks -group {tck}
+  set crossing_bound $clk_period
+  set_max_delay -ignore_clock_latency $crossing_bound -from [get_clocks tck] \
+    -to [get_clocks $sync_clocks]
+  set_max_delay -ignore_clock_latency $crossing_bound -from [get_clocks $sync_clocks] \
+    -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks $sync_clocks]
+  set_false_path -hold -from [get_clocks $sync_clocks] -to [get_clocks tck]
 }
 
 set named_ports {clk clk_b tck part_clk_a part_clk_b}
@@ -147,8 +174,9 @@ if {[llength $chain_ports] > 0} {
 uvl_io_delay out clk $chain_delay $out_min {tp_en* tp_mode}
 
 # tp_en changes one edge before a shift edge, while scan enable is high, and
-# the first capture pulse that can use the new word comes three edges after
-# the change at the earliest (L = 1, one partition scan-enable stage, A first).
+# the first capture pulse that can use the new word comes four edges after
+# the change at the earliest (L = 1, one partition scan-enable stage, A first),
+# so three cycles are conservative.
 set tp_ports {}
 foreach port [uvl_ports {tp_en*}] {
   if {[get_property $port direction] eq "output"} {
@@ -168,10 +196,13 @@ uvl_io_delay in tck 6000 500 {tap_tms tap_tdi}
 uvl_io_delay out tck 6000 -500 {tap_tdo tap_tdo_en}
 
 # Resets
-# rst_b_n and trst_n are asserted asynchronously and released through their
-# own reset synchronizers, so the raw ports carry no timed path. The same
-# holds for rst_n of the whole block, but a unit receives rst_n from the
-# controller's reset synchronizer and times it as a port between units.
+# rst_b_n is asserted asynchronously and released through its own reset
+# synchronizer, and so is rst_n of the whole block, but a unit receives rst_n
+# from the controller's reset synchronizer and times it as a port between
+# units. trst_n releases only the TAP controller through a synchronizer. The
+# other tck flops see the raw release, which is safe because the controller
+# stays in Test-Logic-Reset for the first two rising edges after it, so they
+# keep their reset values. None of the raw ports carries a timed path.
 set whole_block [expr {[uvl_has apb_psel] && [uvl_has part_clk_a]}]
 uvl_io_delay in clk_b 1250 $in_min {rst_b_n}
 uvl_io_delay in tck 6000 500 {trst_n}
