@@ -1254,8 +1254,8 @@ is served in the first cycle after the reset ends.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0004
-     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.4)
+     - 0x0001_0005
+     - [31:16] ``MAJOR``, [15:0] ``MINOR`` (this release reads 1.5)
    * - 0x008
      - ``CTRL``
      - WO
