@@ -1114,18 +1114,17 @@ least one cycle after the request, with ``otp_rdata``, ``otp_rcheck`` and
 not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
 no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted.
 
-Records are prefetched into two stages. The stage of record ``i`` is freed
-in the first window of interval ``i``, and record ``i+2`` is read into it and
-needed at window ``(i+2)P``, so a run without overrides or diagnostics runs
-at full speed when a record's 12 reads, each taking the OTP latency plus one
-cycle, fit within ``2P-1`` windows. Otherwise the first window of an interval
-waits. A pattern needs at most 16 override words and one diagnostic word
-within its window, which is at least 804 cycles long at ``L = 200``, so the
-OTP must return a word every 47 cycles or faster to keep those windows from
-waiting. The record reads come on top, so at that rate the first windows of
-an interval with fewer than seven patterns, and the windows of a diagnostic
-re-run, can still wait. Reads are issued in the cycle after the previous
-response, in the order the words are needed.
+The block prefetches records into two stages. Records are read back to
+back, one per interval, so a run without overrides or diagnostics runs at full
+speed when a record's 12 reads (13 in an image of version 0x02), each taking
+the OTP latency plus one cycle, fit within ``P`` windows. Otherwise the first
+window of an interval waits. A pattern needs at most 16 override words and
+one diagnostic word within its window, which is at least 804 cycles long at
+``L = 200``, so the OTP must return a word every 47 cycles or faster to keep
+those windows from waiting. The record reads come on top, so at that rate the
+first two windows of an interval, and the windows of a diagnostic re-run, can
+still wait. Reads are issued in the cycle after the previous response, in the
+order the words are needed.
 
 SECDED code
 ~~~~~~~~~~~
