@@ -43,7 +43,8 @@ B edge below. Every other ``clk`` edge is a B edge.
 Each clock has its own active-low asynchronous reset: ``rst_n`` (controller),
 ``rst_b_n`` (the ``clk_b`` phase toggle) and ``trst_n`` (TAP). Resets are
 asserted asynchronously and released through a two-stage reset synchronizer,
-so the controller runs from the second ``clk`` edge after ``rst_n`` rises.
+so the synchronizer releases the controller at the second ``clk`` edge after
+``rst_n`` rises, and the controller acts from the third.
 What a reset of one domain alone does is given in `Reset of one domain`_.
 
 Top-level ports
@@ -1226,7 +1227,9 @@ Registers
 
 The registers are 32 bits wide at word addresses. APB has no wait states:
 ``apb_pready`` is high in every access phase once the controller is out of
-reset. ``apb_pslverr`` is high in the access phase of a refused access, and a
+reset. A transfer whose setup phase ends at or before the second ``clk`` edge
+after ``rst_n`` rises is served at the third, with ``apb_pready`` low until
+then. ``apb_pslverr`` is high in the access phase of a refused access, and a
 refused access changes nothing and returns read data 0. Read data of
 write-only fields is 0.
 
