@@ -367,18 +367,25 @@ with its clock skew.
        edges before the shift that loads it, and ``chain_so`` is sampled
        three edges after the shift that moves it.
    * - three-cycle setup (hold on the launch edge) through ``tp_en``
-     - A new word is shown one edge before a shift edge, with scan enable
-       high, and the first capture pulse that can use it comes three edges
-       after the change at the earliest (``L = 1``, one partition
-       scan-enable stage, domain A first). A shift edge does not sample it,
-       because every test point acts on the functional data path.
+     - A new word is shown one edge before the first shift edge of a
+       window, with scan enable high. The first capture pulse comes at least
+       ``K+1`` edges after the window's last shift edge (interface
+       specification, Capture window), so a pulse that can use the word
+       comes four edges after the change at the earliest (``L = 1``, one
+       partition scan-enable stage, domain A first), and the three-cycle
+       path is conservative. A shift edge does not sample it, because every
+       test point acts on the functional data path.
    * - false path from ``q_acceptn``, ``q_deny``, ``q_active``, ``rh_ack``,
        ``droop_warn``
      - They only enter two-flop synchronizers.
    * - false path from ``rst_b_n``, ``trst_n`` and the block's ``rst_n``
-     - Each is asserted asynchronously and released through its own reset
-       synchronizer. A unit's ``rst_n`` comes from the controller's reset
-       synchronizer and is timed as a port between units.
+     - Each is asserted asynchronously. ``rst_b_n`` and ``rst_n`` are
+       released through their own reset synchronizers, and ``trst_n`` through
+       one that holds only the TAP controller. The other ``tck`` flops see
+       the raw release, which is safe because the controller stays in
+       Test-Logic-Reset for the first two rising edges after it, so they keep
+       their reset values. A unit's ``rst_n`` comes from the controller's
+       reset synchronizer and is timed as a port between units.
    * - no hold check from a port from a sibling unit, in a unit alone
      - Hold on such a path depends on the launching and the capturing
        unit's clock trees together. Against an ideal launch clock the
