@@ -671,8 +671,8 @@ decides on the safe state, on the edge at which ``rh_req`` rises, and a
 capture pulse whose gate was already enabled can still land on that edge, but
 none follows it. ``TP_APPLIED`` reads the word on ``tp_en`` in the
 cycle in which the access is served. Bits [63:16] of word 11 are ignored.
-When an ``ABORT`` or a retry order meets a commit edge, the order of the two
-is free.
+When an ``ABORT``, a BIST fault or a retry order meets a commit edge, the
+order of the two is free.
 
 ``tp_mode`` rises in the cycle after the clock takeover of the entry ends,
 when the partition clocks pass only test pulses, and falls in the first cycle
@@ -1042,7 +1042,9 @@ accepted, the block leaves in this order:
 #. ``rh_req`` rises.
 #. The block waits for ``rh_ack`` high (the partition reset is asserted).
 #. The clocks are handed back: both gates off for at least four ``clk``
-   cycles, then both pass their clocks continuously.
+   cycles, then both pass their clocks continuously (skipped when the clocks
+   were never taken over, as after a Q-channel timeout of the entry, so they
+   keep running functionally).
 #. ``rh_req`` falls, and the block waits for ``rh_ack`` low (the reset
    controller has released the partition reset).
 #. ``clamp_en`` falls.
@@ -1948,6 +1950,9 @@ Requests that meet
        of the way taken.
    * - ``ABORT`` during the windows or the capture window
      - exit at the next pulse boundary, aborted, cause 1
+   * - ``ABORT`` from the flush window's last shift until the exit
+     - aborted (cause 1) or ignored as during the exit. When the last compare
+       orders a retry, aborted, and the retry does not run.
    * - ``ABORT`` during the exit
      - ignored, the run keeps the class it had
    * - ``ABORT`` at the end of a diagnostic re-run (``DIAG_RUN``,
