@@ -1365,8 +1365,8 @@ is served in the first cycle after the reset ends.
      - RO
      - 0
      - [15:0] ``RERUN``, interval ``n`` was re-run in bit ``n``; [31:16]
-       ``NO_TABLE``, interval ``n`` failed without a diagnostic table in bit
-       ``16+n``
+       ``NO_TABLE``, with ``DIAG_EN`` set, interval ``n`` failed without a
+       diagnostic table in bit ``16+n``
    * - 0x064
      - ``DIAG_CLEAN``
      - RO
