@@ -1918,9 +1918,12 @@ had served it before the reset, possibly with that answer (see `TAP`_).
 
 ``rst_b_n`` alone stops the ``clk_b`` toggle. Once the block has seen the
 toggle running, a missing toggle is a lost ``clk_b`` phase, a BIST fault: in a
-run the exit follows, and with no run active it is logged. A run that reaches
-the clock takeover while the toggle has never been seen also ends with a lost
-``clk_b`` phase, because the test clocks cannot be placed.
+run the exit follows, and with no run active it is logged. A lost phase is a
+level: while the toggle is missing, or runs on other ``clk`` edges than those
+learned after ``rst_n``, ``LOG_CLEAR`` logs cause 17 again. The phase is
+learned again only after ``rst_n``. A run that reaches the clock takeover
+while the toggle has never been seen also ends with a lost ``clk_b`` phase,
+because the test clocks cannot be placed.
 
 ``trst_n`` alone resets the TAP: the controller goes to Test-Logic-Reset, the
 instruction becomes ``IDCODE``, and ``BUSY``, ``OVERRUN``, ``ERROR`` and
