@@ -1085,12 +1085,15 @@ one edge before ``rh_req`` rises. ``STATUS.RUN_ACTIVE`` shows the run lock
 and reads 1 through the whole span.
 
 Each wait is bounded: ``WDOG_RESET`` for each ``rh_ack`` edge and
-``WDOG_QCH`` for the wake-up. A missing ``rh_ack`` rise leaves the block in
-the safe state (quiesced, clamped, ``rh_req`` high) with the error set and
-cause 6 logged. That run has not ended, so ``RESULT`` stays at running and
-``START`` is refused until ``rst_n``. A
-missing ``rh_ack`` fall or wake-up is logged as a BIST fault and the sequence
-goes on to its end.
+``WDOG_QCH`` for the wake-up. An ``rh_ack`` still high from an earlier
+handoff when ``rh_req`` rises is taken as the acknowledge. A reset controller
+that still holds it is logged again with cause 6 when the fall times out.
+A missing ``rh_ack`` rise leaves the partition quiesced and clamped with
+``rh_req`` high, the error set and cause 6 logged. That run has not ended, so
+``RESULT`` stays at running and ``START`` is refused until ``rst_n``.
+``LOG_CLEAR`` is refused there as well, as in any active run. A missing
+``rh_ack`` fall or wake-up is logged as a BIST fault and the sequence goes on
+to its end.
 
 Droop
 ~~~~~
