@@ -256,7 +256,8 @@ in a 4-state simulation.
      - 1
      - async
      -
-     - supply droop warning
+     - supply droop warning, seen only if high for at least two ``clk``
+       cycles
    * - ``otp_req``
      - out
      - 1
@@ -1099,7 +1100,8 @@ Droop
 ~~~~~
 
 In BIST mode a ``droop_warn`` seen during the windows pauses shifting at the
-next slot boundary. A capture train that has started completes. Shifting
+next slot boundary. A warning is seen only if ``droop_warn`` stays high for at
+least two ``clk`` cycles. A capture train that has started completes. Shifting
 resumes once the warning has been low for ``DROOP.RESUME`` consecutive cycles.
 A pause that lasts ``DROOP.LIMIT`` cycles aborts the run with the droop cause.
 A pause changes only timing, never the data shifted, compacted or compared,
