@@ -1824,7 +1824,9 @@ below), and ``START`` stays blocked until the reset.
 The error outputs are a complementary pair from two flops: ``(0, 1)`` means
 no error, ``(1, 0)`` means error, and equal values mean the block itself is
 broken. The error is set as soon as any class other than pass or complete is
-recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. ``LOG_CLEAR``
+recorded, and only ``LOG_CLEAR`` or ``rst_n`` clears it. A signature mismatch
+sets it at its compare, before any retry, because the interval can then only
+end as intermittent or fail. ``LOG_CLEAR``
 loads ``CAUSE`` with the causes found in the cycle of the clear, among them
 every cause that a check still holds, and the error with the same causes, so
 the clear leaves the error set exactly when it leaves ``CAUSE`` other than 0.
