@@ -1115,12 +1115,22 @@ OTP
 Read port
 ~~~~~~~~~
 
-The block raises ``otp_req`` for one cycle with ``otp_addr``. At most one read
-is outstanding. The OTP answers with ``otp_rvalid`` high for one cycle, at
-least one cycle after the request, with ``otp_rdata``, ``otp_rcheck`` and
-``otp_rerror``. A response with no read outstanding is ignored. A read that is
-not answered within ``WDOG_OTP`` cycles is an OTP timeout. The port carries
-no tag, so the OTP must drop a read in flight when ``rst_n`` is asserted.
+The block raises ``otp_req`` for one cycle with ``otp_addr``. The OTP answers
+with ``otp_rvalid`` high for one cycle, at least one cycle after the request,
+with ``otp_rdata``, ``otp_rcheck`` and ``otp_rerror``. A response with no read
+outstanding is ignored. A read that is not answered within ``WDOG_OTP`` cycles
+is an OTP timeout. The port carries no tag, so the block never issues a read
+while an earlier one is unanswered, not even across runs, and the OTP must
+drop a read in flight when ``rst_n`` is asserted.
+
+A run that starts while a read of an earlier run is still unanswered issues
+no read until that answer comes, and discards it. That wait is an OTP wait of
+the new run, and its ``WDOG_OTP`` bound restarts when the new run starts, so
+an answer that has not come within ``WDOG_OTP`` cycles ends the new run with
+cause 5, like any OTP timeout. An OTP that never answers a read therefore
+ends every later run with cause 5 until ``rst_n``. A read answered within
+``WDOG_OTP`` cycles of its own request never becomes a timeout of a later
+run.
 
 The block prefetches records into two stages. Records are read back to
 back, one per interval, so a run without overrides or diagnostics runs at full
