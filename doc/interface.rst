@@ -1003,8 +1003,20 @@ Isolation
 Entry
 ~~~~~
 
-``q_reqn`` falls on every port in the same cycle. Q-channel forbids
-withdrawing a request before the port has answered. When every port has
+``q_reqn`` falls only once every port is in ``Q_RUN`` (``q_acceptn`` high and
+``q_deny`` low, as the block's synchronizers show them), and then on every
+port in the same cycle. A run that starts while a port is still completing an
+earlier handshake (a slow wake-up in ``Q_EXIT``, a deny still held in
+``Q_CONTINUE``) waits for it, bounded by ``WDOG_QCH`` cycles. A port still
+out of ``Q_RUN`` at the bound ends the run as a BIST fault with cause 4
+(Q-channel timeout), without any ``q_reqn`` fall, clamp, clock takeover or
+reset handoff, as a quiesce cancel ends. An ``ABORT`` during this wait ends
+the run as aborted (cause 18) without any request, and a BIST fault ends it
+as a BIST fault in the same way. No answer given to an earlier request counts
+for the new one.
+
+Q-channel forbids withdrawing a request before the port has answered. When
+every port has
 answered with an accept, the block asserts ``clamp_en``, takes over the
 clocks and raises ``scan_en``, in that order, each step at least one cycle
 after the previous one.
@@ -1012,15 +1024,15 @@ after the previous one.
 Quiesce cancel
 ~~~~~~~~~~~~~~
 
-Before every port has accepted nothing in the partition has been touched. A
-deny from any port, an abort, or a BIST fault other than a Q-channel timeout
-in this phase cancels the quiesce: the block waits until every port has
-answered (bounded by the Q-channel timeout), raises ``q_reqn`` on every port,
-waits until every port has returned ``q_acceptn`` high and ``q_deny`` low, and
-ends the run as aborted (deny or abort) or BIST fault, without clamp, clock
-takeover or reset handoff. A port that does not return to run within
-``WDOG_QCH`` cycles of the ``q_reqn`` rise is logged as a Q-channel timeout,
-and the cancel still ends without clamp or handoff.
+Before every port has accepted nothing in the partition has been touched.
+After ``q_reqn`` has fallen, a deny from any port, an abort, or a BIST fault
+other than a Q-channel timeout cancels the quiesce: the block waits until
+every port has answered (bounded by the Q-channel timeout), raises ``q_reqn``
+on every port, waits until every port has returned ``q_acceptn`` high and
+``q_deny`` low, and ends the run as aborted (deny or abort) or BIST fault,
+without clamp, clock takeover or reset handoff. A port that does not return
+to run within ``WDOG_QCH`` cycles of the ``q_reqn`` rise is logged as a
+Q-channel timeout, and the cancel still ends without clamp or handoff.
 
 A port that does not answer within ``WDOG_QCH`` cycles is a Q-channel
 timeout, a BIST fault. The block then asserts ``clamp_en`` and takes the exit
@@ -1645,7 +1657,9 @@ Errors and classification
    * - 4
      - Q-channel timeout
      - BIST fault
-     - exit with ``q_reqn`` held low, or log only at wake-up
+     - exit with ``q_reqn`` held low, end without a request when a port is
+       not in ``Q_RUN`` at the start, or log only (wake-up, return after a
+       cancel)
    * - 5
      - OTP timeout
      - BIST fault
@@ -1759,7 +1773,8 @@ capture train, and every step of the run from one phase to the next (entry,
 settle, record wait, shifting, capture, the hold before the exit, the exit
 itself). It does not count while an
 OTP read is outstanding (that read has ``WDOG_OTP``), while the block waits
-for a Q-channel answer or for ``rh_ack`` (``WDOG_QCH``, ``WDOG_RESET``), or
+for a Q-channel answer, for a port to reach ``Q_RUN`` or for ``rh_ack``
+(``WDOG_QCH``, ``WDOG_RESET``), or
 during a droop pause (``DROOP.LIMIT``). A count that reaches
 ``WDOG_PROGRESS`` is a progress timeout. From the last accept of the quiesce
 until the flush window has ended, or an exit or stop was ordered, a run in
@@ -1789,7 +1804,8 @@ one that meets the last accept in the input synchronizers can still end in
 either a quiesce cancel or the exit. An OTP single-bit error is corrected and
 counted and has no class. Every answered read counts, including one whose word
 is dropped because a retry or a stop restarted the reads. Before every port has accepted, every cause other than a Q-channel
-timeout cancels the quiesce instead of taking the exit. With no run active, a
+timeout after the fall of ``q_reqn`` cancels the quiesce instead of taking
+the exit. With no run active, a
 BIST fault (a lost ``clk_b`` phase, say) is logged with result BIST fault and
 sets the error, but no handoff is requested, because the partition is working
 functionally.
@@ -1964,6 +1980,11 @@ Requests that meet
      - APB is served first, then the TAP request against the state APB left
        (for example both ``START`` while unowned: APB owns and starts, the TAP
        is refused)
+   * - ``START`` while a port is not in ``Q_RUN`` (an earlier handshake is
+       still completing)
+     - the run waits for the port before any ``q_reqn`` falls, bounded by
+       ``WDOG_QCH``. A port still out of ``Q_RUN`` at the bound ends the run
+       as a BIST fault, cause 4, without any request.
    * - ``ABORT`` during quiesce, before every port accepted
      - quiesce cancel, aborted, cause 18. An ``ABORT`` within the
        synchronizer delay of the last accept ends either way, with the cause
