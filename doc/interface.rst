@@ -37,8 +37,10 @@ Clocks and resets
      - asynchronous
      - the TAP
 
-A ``clk`` rising edge that coincides with a ``clk_b`` rising edge is called a
-B edge below. Every other ``clk`` edge is a B edge.
+The integrator keeps every ``clk_b`` rising edge within 50 ps of the ``clk``
+rising edge it coincides with, measured at the block's pins. A ``clk`` rising
+edge that coincides with a ``clk_b`` rising edge is called a B edge below.
+Every other ``clk`` edge is a B edge.
 
 Each clock has its own active-low asynchronous reset: ``rst_n`` (controller),
 ``rst_b_n`` (the ``clk_b`` phase toggle) and ``trst_n`` (TAP). Resets are
