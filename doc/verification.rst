@@ -362,8 +362,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - ``otp_single_bit``, ``otp_double_bit``, ``otp_read_error``,
        ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_table_no_answer``,
        ``otp_bad_header``,
-       ``record_index``, ``record_stagger7``, ``otp_slow``,
-       ``otp_stray_answer``, ``otp_header_ok_start``,
+       ``record_index``, ``record_stagger7``, ``reset_phase_record_*``,
+       ``otp_slow``, ``otp_stray_answer``, ``otp_header_ok_start``,
        ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
        (record word 11)
    * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, low-toggle
@@ -400,7 +400,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - APB4 slave
      - Registers, Reset of one domain
      - ``registers``, ``registers_mfg``, ``apb_refusal``, ``reset_apb_meets_rst_n``,
-       ``reset_apb_traffic``, ``reset_apb_other_domains``
+       ``reset_apb_traffic``, ``reset_apb_other_domains``, ``reset_phase_apb_*``
    * - IEEE 1149.1 TAP with ``REG_ACCESS``
      - TAP
      - ``tap_idcode_bypass``, ``tap_tck_40mhz``, ``tap_tck_slow``,
@@ -511,8 +511,9 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
    * - Abort or BIST fault to ``rh_req`` within 256 cycles
      - Exit
      - ``abort_*``, ``mfg_abort_*``, ``inject_*``, ``otp_double_bit``,
-       ``otp_prefetch_error``, ``tp_abort_launch_capture``,
-       ``tp_otp_double_bit``, ``tp_word_double_bit``, ``tp_stuck_bit``,
+       ``otp_prefetch_error``, ``reset_phase_record_*``,
+       ``tp_abort_launch_capture``, ``tp_otp_double_bit``,
+       ``tp_word_double_bit``, ``tp_stuck_bit``,
        ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
        ``progress_timeout``, ``parity_*``, ``guard_pipeline_toggle``,
        ``probe_*``; ``make formal`` (``abort``)
@@ -520,7 +521,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
      - Reset of one domain
      - ``reset_rst_n``, ``reset_rst_n_random*``, ``reset_rst_n_start``,
        ``reset_rst_n_otp``, ``reset_rst_n_inputs``, ``reset_apb_meets_rst_n``,
-       ``tap_rst_n_mid_access``, ``tap_rst_n_held``, ``tap_first_after_reset``,
+       ``reset_phase_apb_*``, ``tap_rst_n_mid_access``, ``tap_rst_n_held``, ``tap_first_after_reset``,
        ``mfg_reset_rst_n``, ``tp_rst_n_mid_run``
    * - ``rst_b_n`` alone, in mid-traffic, and an access right after it
      - Reset of one domain
@@ -633,7 +634,17 @@ Test plan
        bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
        with no read outstanding ignored), ``otp_header_ok_start``
        (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
-       with a bad header)
+       with a bad header). ``reset_phase_record_stagger7``,
+       ``reset_phase_record_index`` and ``reset_phase_record_uncorrectable``
+       put the bad word in word 0 of record 1 with an OTP latency of 1, so
+       that it is answered in the last few edges before window 0's first
+       shift. Each runs START on both ``clk_b`` phases with every Q-channel
+       latency from 1 to 6, which moves window 0 by a B edge against the
+       prefetch, and a good run of each setting places the first shift. Every
+       setting must end in the BIST fault with the cause of ``scan_image``,
+       ``rh_req`` within 256 cycles of the answer and the handoff complete,
+       and the sweep must answer the word seven or eight edges before the
+       first shift with START on each phase.
    * - Progress watchdog
      - ``progress_timeout`` (a sequencer stalled in mid-run by holding a bit
        of its slot phase, with ``WDOG_PROGRESS`` at its minimum of 64: the
@@ -740,6 +751,18 @@ Test plan
        ``mfg_reset_trst_n`` (each reset alone in a manufacturing run).
        ``reset_rst_n_inputs`` and ``mfg_reset_rst_n`` require ``chain_si``,
        which has no reset, to keep its value while ``rst_n`` is low.
+       ``reset_phase_apb_read`` (an ``ID`` read) and
+       ``reset_phase_apb_write`` (a ``DROOP`` write read back) let ``rst_n``
+       rise in the high half of a cycle, in the low half, or just before the
+       next edge, with the transfer's setup phase ending at the first to
+       fourth edge after the rise. A transfer set up by the second edge is
+       served at the third, with ``apb_pready`` low until then, and completes
+       at the fourth, and the next transfer has no wait state.
+       ``reset_phase_apb_mid_transfer`` asserts ``rst_n`` for one or four
+       cycles from the setup or the access phase of a read or write, and the
+       held transfer is served at the third edge after the rise against the
+       registers as the reset left them. Every case runs on its own harness
+       from power-on.
    * - Log, error pair and status during and after a run
      - ``error_first_fail`` (the error pair set as soon as interval 0 is
        classed a fail, ``RESULT`` at running while the run goes on),
