@@ -33,10 +33,16 @@ module uvl_access_check
 );
 
   // APB
+  // A setup phase that ends while the unit is still held by its reset
+  // synchronizer is served one edge late, so it gets exactly one wait state.
   a_zero_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && $past(
-      apb_psel && !apb_penable
+      apb_psel && !apb_penable && rst_n
   ) |-> apb_pready);
+
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && !apb_pready |=> apb_pready);
 
   a_slverr_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
