@@ -363,8 +363,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``otp_secded_corners``, ``otp_prefetch_error``, ``otp_table_no_answer``,
        ``otp_bad_header``,
        ``record_index``, ``record_stagger7``, ``otp_slow``,
-       ``otp_stray_answer``, ``otp_header_ok_start``,
-       ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
+       ``otp_stray_answer``, ``otp_header_ok_start``, ``otp_lost_header``,
+       ``otp_lost_read_late``, ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
        (record word 11)
    * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, low-toggle
        selection and capture-train checks, retry, classification, sticky log
@@ -633,7 +633,16 @@ Test plan
        bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
        with no read outstanding ignored), ``otp_header_ok_start``
        (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
-       with a bad header)
+       with a bad header), ``otp_lost_header`` and ``otp_lost_record_word``
+       (a read that is never answered times out in its own run, and the next
+       run issues no read and ends with cause 5 within ``WDOG_OTP`` of its
+       ``START`` through the normal exit), ``otp_lost_read_late`` and
+       ``otp_lost_read_near_bound`` (that read answered 300 cycles after its
+       request, or 32 cycles before the next run's bound, while the next run
+       waits: the answer is dropped and the run passes),
+       ``otp_abort_read_outstanding`` (an ``ABORT`` with a read outstanding
+       that is answered within ``WDOG_OTP``, and a ``START`` before the answer:
+       the run passes with no cause 5)
    * - Progress watchdog
      - ``progress_timeout`` (a sequencer stalled in mid-run by holding a bit
        of its slot phase, with ``WDOG_PROGRESS`` at its minimum of 64: the
