@@ -364,7 +364,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``otp_bad_header``,
        ``record_index``, ``record_stagger7``, ``otp_slow``,
        ``otp_stray_answer``, ``otp_header_ok_start``, ``otp_lost_header``,
-       ``otp_lost_read_late``, ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
+       ``otp_lost_read_late``, ``otp_order_overrides``, ``otp_read_spacing``,
+       ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
        (record word 11)
    * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, low-toggle
        selection and capture-train checks, retry, classification, sticky log
@@ -642,7 +643,14 @@ Test plan
        waits: the answer is dropped and the run passes),
        ``otp_abort_read_outstanding`` (an ``ABORT`` with a read outstanding
        that is answered within ``WDOG_OTP``, and a ``START`` before the answer:
-       the run passes with no cause 5)
+       the run passes with no cause 5), ``otp_order_overrides`` and
+       ``otp_order_diag`` (an OTP answering 46 cycles after each request at
+       ``L = 200`` with eight override entries on every pattern, and a
+       diagnostic re-run in the second: no record word is read while a table
+       word of the next window is unread, and windows 2 to 7 of every
+       interval's first attempt do not wait), ``otp_read_spacing`` (every
+       read follows the previous response by one cycle while words are
+       due)
    * - Progress watchdog
      - ``progress_timeout`` (a sequencer stalled in mid-run by holding a bit
        of its slot phase, with ``WDOG_PROGRESS`` at its minimum of 64: the

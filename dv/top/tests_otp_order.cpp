@@ -1,9 +1,12 @@
-// OTP reads left unanswered across runs
+// OTP reads across runs and the order of reads within a run
 #include <algorithm>
 #include <cstdio>
+#include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
+#include "Vuvl_top.h"
 #include "tests.h"
 
 namespace uvl {
@@ -180,12 +183,376 @@ int test_otp_abort_read_outstanding(const TestContext& t) {
   return h.errors();
 }
 
+// Order of the reads within a run
+
+enum class WordKind { kHeader, kRecord, kOverride, kDiag, kStream, kOther };
+
+struct WordUse {
+  WordKind kind = WordKind::kOther;
+  int interval = -1;
+  int index = -1;  // record word, override entry, diagnostic pattern or stream word
+};
+
+WordUse classify(const RunSpec& spec, uint32_t addr) {
+  const int record_words = image_version(spec.records) == kHeaderVersionTopup ? kRecordWordsTopup : kRecordWords;
+  const int patterns = spec.cfg.pattern_last + 1;
+  if (addr == 0) return WordUse{WordKind::kHeader, -1, 0};
+  for (const IntervalRecord& record : spec.records) {
+    const int i = record.index;
+    const uint32_t base = kRecordBase + kRecordStride * uint32_t(i);
+    if (addr >= base && addr < base + uint32_t(record_words)) return WordUse{WordKind::kRecord, i, int(addr - base)};
+    const uint32_t entries = uint32_t(override_entries(record));
+    if (entries && addr >= record.override_addr && addr < record.override_addr + 2 * entries)
+      return WordUse{WordKind::kOverride, i, int(addr - record.override_addr) / 2};
+    if (record.diag_addr && addr >= record.diag_addr && addr < record.diag_addr + uint32_t(patterns))
+      return WordUse{WordKind::kDiag, i, int(addr - record.diag_addr)};
+    const uint32_t stream = uint32_t(stream_length(record));
+    if (record.topup() && addr >= record.stream_addr && addr < record.stream_addr + stream)
+      return WordUse{WordKind::kStream, i, int(addr - record.stream_addr)};
+  }
+  return WordUse{};
+}
+
+const char* kind_letter(WordKind kind) {
+  switch (kind) {
+    case WordKind::kHeader: return "H";
+    case WordKind::kRecord: return "R";
+    case WordKind::kOverride: return "O";
+    case WordKind::kDiag: return "D";
+    case WordKind::kStream: return "S";
+    default: return "?";
+  }
+}
+
+// Words each window needs, from the model's window sequence. Window x loads
+// run pattern capture_patterns[x] and unloads what window x-1 loaded, except
+// window 0 and the first window of a re-run, whose unloads are invalid. A
+// re-run's unloads need the diagnostic word as well. Each interval's record
+// is needed by the window that loads its pattern 0.
+struct Demand {
+  uint32_t addr;
+  int window;
+  bool record;
+  bool first_pass;  // a record read of the first attempt, wanted from START
+  bool met = false;
+};
+
+std::vector<Demand> window_demands(const RunSpec& spec, const RunPrediction& p) {
+  const int patterns = spec.cfg.pattern_last + 1;
+  const int record_words = image_version(spec.records) == kHeaderVersionTopup ? kRecordWordsTopup : kRecordWords;
+  std::vector<Demand> demands;
+  std::vector<bool> loaded(spec.records.size(), false);
+  std::vector<int> reruns = p.diag_rerun_windows;
+  const int windows = int(p.capture_patterns.size()) + 1;
+  for (int x = 0; x < windows; ++x) {
+    if (x < int(p.capture_patterns.size()) && p.capture_patterns[size_t(x)] % patterns == 0) {
+      const int interval = p.capture_patterns[size_t(x)] / patterns;
+      const uint32_t base = kRecordBase + kRecordStride * uint32_t(interval);
+      for (int word = 0; word < record_words; ++word)
+        demands.push_back(Demand{base + uint32_t(word), x, true, !loaded[size_t(interval)]});
+      loaded[size_t(interval)] = true;
+    }
+    const bool rerun_start = std::count(reruns.begin(), reruns.end(), x) > 0;
+    if (x == 0 || rerun_start) continue;
+    const int unload = p.capture_patterns[size_t(x - 1)];
+    const int interval = unload / patterns, pattern = unload % patterns;
+    const IntervalRecord& record = spec.records[size_t(interval)];
+    bool rerun = false;
+    for (int first : reruns) rerun = rerun || (x > first && x <= first + patterns);
+    for (int e = 0; e < override_entries(record) && e < int(record.overrides.size()); ++e) {
+      if (record.overrides[size_t(e)].pattern != pattern) continue;
+      demands.push_back(Demand{record.override_addr + 2 * uint32_t(e), x, false, false});
+      demands.push_back(Demand{record.override_addr + 2 * uint32_t(e) + 1, x, false, false});
+    }
+    if (rerun && record.diag_addr) demands.push_back(Demand{record.diag_addr + uint32_t(pattern), x, false, false});
+  }
+  std::stable_sort(demands.begin(), demands.end(),
+                   [](const Demand& a, const Demand& b) { return a.window < b.window; });
+  return demands;
+}
+
+struct OtpRead {
+  uint32_t addr;
+  uint64_t request;     // cycle in which otp_req is high
+  uint64_t answer = 0;  // cycle in which otp_rvalid is high
+  int window;           // window in progress at the request
+};
+
+// Reader log and the checks made as the reads come. The reader must keep
+// the words of the next window ahead of every record word, and must not rest
+// after a response while such a word or a first-attempt record word is unread.
+struct ReadWatch {
+  Harness& h;
+  const RunSpec& spec;
+  std::vector<Demand> demands;
+  std::vector<OtpRead> reads;
+  std::map<uint32_t, std::deque<size_t>> open;  // unmet demands of each address, by window
+  bool check_order = true;
+  bool check_spacing = false;
+  int order_errors = 0;
+  int idle_errors = 0;
+  int early_records = 0;  // record words read ahead of a table word of an earlier window
+  bool due_after_answer = false;
+  uint64_t last_answer = 0;
+
+  ReadWatch(Harness& harness, const RunSpec& run_spec, const RunPrediction& p)
+      : h(harness), spec(run_spec), demands(window_demands(run_spec, p)) {
+    for (size_t n = 0; n < demands.size(); ++n) open[demands[n].addr].push_back(n);
+  }
+
+  // Captures seen so far, less one while a capture train runs: the window in
+  // progress, or the last one during a wait before the next
+  int window_now() const { return int(h.windows.size()) - (h.capture_open ? 1 : 0); }
+
+  // The first unmet table word (override or diagnostic) of a window up to last
+  const Demand* table_word_unread(int last) const {
+    for (const Demand& demand : demands) {
+      if (demand.window > last) break;
+      if (!demand.record && !demand.met) return &demand;
+    }
+    return nullptr;
+  }
+
+  bool first_pass_record_unread() const {
+    for (const Demand& demand : demands)
+      if (demand.record && demand.first_pass && !demand.met) return true;
+    return false;
+  }
+
+  // Words the reader has to fetch now
+  bool work_pending() const {
+    return first_pass_record_unread() || table_word_unread(std::max(window_now(), 0) + 1) != nullptr;
+  }
+
+  void on_request(uint32_t addr, uint64_t cycle) {
+    const int window = window_now();
+
+    // Which demand the read meets, and the order rule for record words
+    int need = 1 << 30;
+    auto queue = open.find(addr);
+    if (queue != open.end() && !queue->second.empty()) {
+      Demand& demand = demands[queue->second.front()];
+      queue->second.pop_front();
+      demand.met = true;
+      need = demand.window;
+    }
+    // Reading a record word while a table word of an earlier window is
+    // unread is allowed once the next window's table words are in, because
+    // the table staging may be full. Such reads are only counted.
+    if (classify(spec, addr).kind == WordKind::kRecord && need < (1 << 30) && table_word_unread(need - 1))
+      ++early_records;
+    if (check_order && classify(spec, addr).kind == WordKind::kRecord) {
+      const Demand* unread = table_word_unread(std::min(std::max(window, 0) + 1, need));
+      if (unread && ++order_errors <= 8) {
+        const WordUse record = classify(spec, addr), table = classify(spec, unread->addr);
+        h.error("record " + std::to_string(record.interval) + " word " + std::to_string(record.index) +
+                " read in window " + std::to_string(window) + " while " +
+                (table.kind == WordKind::kDiag ? "diagnostic word " : "override entry ") +
+                std::to_string(table.index) + " of interval " + std::to_string(table.interval) +
+                ", needed by window " + std::to_string(unread->window) + ", is unread");
+      }
+    }
+    reads.push_back(OtpRead{addr, cycle, 0, window});
+  }
+
+  void on_answer(uint64_t cycle) {
+    if (!reads.empty()) reads.back().answer = cycle;
+    last_answer = cycle;
+    due_after_answer = work_pending();
+  }
+
+  // Called once a cycle, after the falling edge, with the outputs and the
+  // response that the next rising edge sees
+  void step() {
+    const uint64_t cycle = h.cycle();
+    const bool request = h.pins().otp_req;
+    if (due_after_answer && cycle == last_answer + 1) {
+      if (!request && check_spacing && ++idle_errors <= 8)
+        h.error("no OTP read in the cycle after the response of cycle " + std::to_string(last_answer) +
+                " while words were due");
+      due_after_answer = false;
+    }
+    if (request) on_request(uint32_t(h.pins().otp_addr) & 0xFFFF, cycle);
+    if (h.pins().otp_rvalid) on_answer(cycle);
+  }
+
+  // Every read with its cycles, then the spacing of the requests
+  void report() const {
+    std::printf("OTP reads: request, answer, address, word, window in progress\n");
+    std::map<uint64_t, int> spacing;
+    for (size_t n = 0; n < reads.size(); ++n) {
+      const OtpRead& read = reads[n];
+      const WordUse use = classify(spec, read.addr);
+      std::printf("read %zu: %llu %llu 0x%04x %s%d.%d %d\n", n, (unsigned long long)read.request,
+                  (unsigned long long)read.answer, read.addr, kind_letter(use.kind), std::max(use.interval, 0),
+                  use.index, read.window);
+      if (n) ++spacing[read.request - reads[n - 1].request];
+    }
+    std::string text;
+    for (const auto& [cycles, count] : spacing) text += " " + std::to_string(cycles) + ":" + std::to_string(count);
+    std::printf("%zu reads, %d order errors, %d idle errors, request spacing (cycles:reads)%s\n", reads.size(),
+                order_errors, idle_errors, text.c_str());
+    std::printf("record words read ahead of a table word of an earlier window: %d\n", early_records);
+    int unmet = 0;
+    for (const Demand& demand : demands) unmet += demand.met ? 0 : 1;
+    if (unmet) h.error(std::to_string(unmet) + " needed words were never read");
+  }
+};
+
+// Capture x ends window x, which loads p.capture_patterns[x], and the next
+// shift starts window x+1. Windows 2 to P-1 of the first attempt of every
+// interval must neither wait before their first shift nor inside. A re-run's
+// windows may wait. The shifts of a window cut by a re-run order fall
+// between two captures, so the harness's own window split is not used here.
+void expect_steady_windows(Harness& h, const RunSpec& spec, const RunPrediction& p) {
+  const int patterns = spec.cfg.pattern_last + 1, length = spec.cfg.shift_len;
+  expect_eq(h, "capture windows", h.windows.size(), p.capture_patterns.size());
+  if (h.windows.size() != p.capture_patterns.size()) return;
+  auto distance_after = [&](size_t x) {
+    return capture_distance(spec.records[size_t(p.capture_patterns[x] / patterns)].cap, 0, kScanEnK);
+  };
+  std::string waits;
+  for (size_t x = 0; x < h.windows.size(); ++x)
+    waits += " " + std::to_string(h.windows[x].next_shift_offset - distance_after(x));
+  std::printf("wait before each window from window 1:%s\n", waits.c_str());
+
+  std::map<int, size_t> first_window;  // run pattern, first window that loads it
+  for (size_t x = 0; x < p.capture_patterns.size(); ++x) first_window.emplace(p.capture_patterns[x], x);
+  for (int interval = 0; interval <= spec.cfg.interval_last; ++interval) {
+    for (int pattern = 2; pattern < patterns; ++pattern) {
+      const size_t x = first_window[interval * patterns + pattern];
+      const CaptureWindow& before = h.windows[x - 1];
+      const long long wait = before.next_shift_offset - distance_after(x - 1);
+      const long long span = (long long)(h.windows[x].last_shift_cycle - before.last_shift_cycle) -
+                             before.next_shift_offset;
+      const std::string name = "window " + std::to_string(pattern) + " of interval " + std::to_string(interval) +
+                               " (run window " + std::to_string(x) + ")";
+      if (wait != 0) h.error(name + " waited " + std::to_string(wait) + " cycles before its first shift");
+      if (span != 4 * (length - 1))
+        h.error(name + " waited " + std::to_string(span - 4 * (length - 1)) + " cycles inside");
+    }
+  }
+}
+
+// A fault that makes interval 0 fail and leaves interval 1 passing
+bool pick_interval0_fault(RunSpec& spec, std::mt19937_64& rng) {
+  const int patterns = spec.cfg.pattern_last + 1;
+  for (int attempt = 0; attempt < 256; ++attempt) {
+    spec.faults = {Fault{Fault::Kind(rng() % 2), int(rng() % kNumChains), int(rng() % spec.cfg.shift_len), 0,
+                         patterns - 1}};
+    const RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+    if (p.interval_class[0] == kResultFail && p.interval_class[1] == kResultPass && !p.x_reached_misr) return true;
+  }
+  spec.faults.clear();
+  return false;
+}
+
+// BIST at L = 200, two intervals of eight patterns, eight override entries
+// for every pattern and an OTP answering 46 cycles after each request. With
+// diagnostics, interval 0 fails and is re-run with its diagnostic table.
+int run_read_order(const TestContext& t, bool diagnostics) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 8, intervals = 2, length = 200;
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  spec.cfg.diag_en = diagnostics;
+  make_records(spec, rng, true, 0);
+  for (IntervalRecord& record : spec.records) {
+    record.cap = CaptureCfg{};
+    record.overrides = random_override_table(kChainGroups * patterns, spec.cfg.pattern_last, rng);
+  }
+  if (diagnostics) good_diag_table(spec.cfg, spec.records, spec.part);
+  place_tables(spec.records);
+  good_signatures(spec.cfg, spec.records, spec.part);
+  const bool fault_found = !diagnostics || pick_interval0_fault(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (!fault_found) {
+    h.error("no fault found that fails interval 0 alone");
+    return h.errors();
+  }
+  h.strict_timing = false;
+  h.otp.latency = 46;
+  h.cycle_limit = 200000;
+
+  const RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_eq(h, "model result", p.result, diagnostics ? kResultFail : kResultPass);
+  if (diagnostics) expect_eq(h, "re-runs in the model", p.diag_rerun_windows.size(), 1);
+  for (int window : p.diag_rerun_windows) std::printf("re-run of interval 0 from window %d\n", window);
+  ReadWatch watch(h, spec, p);
+  h.cycle_watch = [&] { watch.step(); };
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(100000);
+  h.ticks(16);
+  h.cycle_watch = nullptr;
+  const Log log = read_log(h);
+  expect_prediction(h, log, p);
+  expect_idle_outputs(h);
+  if (!h.handoff_done && h.rh_req_rise_count) h.error("reset handoff did not complete");
+  if (diagnostics) expect_diag_log(h, p);
+  watch.report();
+  expect_steady_windows(h, spec, p);
+  return h.errors();
+}
+
+int test_otp_order_overrides(const TestContext& t) { return run_read_order(t, false); }
+
+int test_otp_order_diag(const TestContext& t) { return run_read_order(t, true); }
+
+// Short windows keep the reader behind from START to the last table word, so
+// every read but the first must follow the previous response by one cycle:
+// record, override and diagnostic words, through a re-run of interval 0.
+int test_otp_read_spacing(const TestContext& t) {
+  std::mt19937_64 rng(t.seed);
+  const int patterns = 4, intervals = 2, length = 8;
+  RunSpec spec = basic_spec(length, intervals, patterns, t.seed);
+  spec.cfg.diag_en = true;
+  make_records(spec, rng, true, 0);
+  for (IntervalRecord& record : spec.records)
+    record.overrides = random_override_table(4 * patterns, spec.cfg.pattern_last, rng);
+  good_diag_table(spec.cfg, spec.records, spec.part);
+  place_tables(spec.records);
+  good_signatures(spec.cfg, spec.records, spec.part);
+  const bool fault_found = pick_interval0_fault(spec, rng);
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  if (!fault_found) {
+    h.error("no fault found that fails interval 0 alone");
+    return h.errors();
+  }
+  h.strict_timing = false;
+  h.otp.latency = 46;
+  h.cycle_limit = 100000;
+
+  const RunPrediction p = predict(spec.cfg, spec.records, faulty(spec));
+  expect_eq(h, "re-runs in the model", p.diag_rerun_windows.size(), 1);
+  ReadWatch watch(h, spec, p);
+  watch.check_order = false;
+  watch.check_spacing = true;
+  h.cycle_watch = [&] { watch.step(); };
+  load_image(h, spec);
+  h.power_on_reset();
+  configure(h, spec);
+  start(h);
+  h.wait_run_end(60000);
+  h.ticks(16);
+  h.cycle_watch = nullptr;
+  expect_prediction(h, read_log(h), p);
+  expect_idle_outputs(h);
+  expect_diag_log(h, p);
+  watch.report();
+  return h.errors();
+}
+
 const bool registered = register_tests({
     {"otp_lost_header", test_otp_lost_header},
     {"otp_lost_record_word", test_otp_lost_record_word},
     {"otp_lost_read_late", test_otp_lost_read_late},
     {"otp_lost_read_near_bound", test_otp_lost_read_near_bound},
     {"otp_abort_read_outstanding", test_otp_abort_read_outstanding},
+    {"otp_order_overrides", test_otp_order_overrides},
+    {"otp_order_diag", test_otp_order_diag},
+    {"otp_read_spacing", test_otp_read_spacing},
 });
 
 }  // namespace

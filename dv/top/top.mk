@@ -49,7 +49,8 @@ TOP_SLOW_TESTS := diag_abort_rerun_l1 check_abort_every_cycle_diag tap_tck_slow 
                   probe_sequence_settings probe_sticky_tap_start wdog_minimum_writes \
                   probe_sticky_parity probe_sticky_parity_mfg probe_sticky_train probe_sticky_toggle \
                   probe_sticky_train_mfg probe_parity_idle deny_answer_at_bound check_abort_train \
-                  run_lock_window_tap inject_onehot_sweep check_droop_train abort_retry_gap
+                  run_lock_window_tap inject_onehot_sweep check_droop_train abort_retry_gap \
+                  otp_order_diag
 $(foreach line,$(TOP_TEST_LINES),$(eval \
   TOP_ARGS_$(firstword $(subst :, ,$(line))) := +test=$(firstword $(subst :, ,$(line))) \
     +seed=$(lastword $(subst :, ,$(line))) +verilator+seed+$(lastword $(subst :, ,$(line))) \
