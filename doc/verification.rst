@@ -364,6 +364,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``otp_bad_header``,
        ``record_index``, ``record_stagger7``, ``reset_phase_record_*``,
        ``otp_slow``, ``otp_stray_answer``, ``otp_header_ok_start``,
+       ``otp_lost_header``, ``otp_lost_read_late``, ``otp_order_overrides``,
+       ``otp_read_spacing``,
        ``tp_word_single_bit``, ``tp_word_double_bit``, ``tp_otp_double_bit``
        (record word 11)
    * - ``uvl_guard``: watchdogs, one-hot states, PRPG parity, low-toggle
@@ -634,7 +636,23 @@ Test plan
        bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
        with no read outstanding ignored), ``otp_header_ok_start``
        (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
-       with a bad header). ``reset_phase_record_stagger7``,
+       with a bad header), ``otp_lost_header`` and ``otp_lost_record_word``
+       (a read that is never answered times out in its own run, and the next
+       run issues no read and ends with cause 5 within ``WDOG_OTP`` of its
+       ``START`` through the normal exit), ``otp_lost_read_late`` and
+       ``otp_lost_read_near_bound`` (that read answered 300 cycles after its
+       request, or 32 cycles before the next run's bound, while the next run
+       waits: the answer is dropped and the run passes),
+       ``otp_abort_read_outstanding`` (an ``ABORT`` with a read outstanding
+       that is answered within ``WDOG_OTP``, and a ``START`` before the answer:
+       the run passes with no cause 5), ``otp_order_overrides`` and
+       ``otp_order_diag`` (an OTP answering 46 cycles after each request at
+       ``L = 200`` with eight override entries on every pattern, and a
+       diagnostic re-run in the second: no record word is read while a table
+       word of the next window is unread, and windows 2 to 7 of every
+       interval's first attempt do not wait), ``otp_read_spacing`` (every
+       read follows the previous response by one cycle while words are
+       due). ``reset_phase_record_stagger7``,
        ``reset_phase_record_index`` and ``reset_phase_record_uncorrectable``
        put the bad word in word 0 of record 1 with an OTP latency of 1, so
        that it is answered in the last few edges before window 0's first
