@@ -38,8 +38,9 @@ to it and an unrelated ``tck``. It contains:
   fault from random patterns and show it only under a point's enable;
 * an OTP model serving an image built by the reference model, with
   programmable latency, bit errors in chosen words and a no-answer mode;
-* a Q-channel model per bus port (accept, deny or no answer, with latency), a
-  reset controller model (acknowledge latency, or never) and a droop source;
+* a Q-channel model per bus port (accept, deny or no answer, with one
+  latency for the answer and another for the return to ``Q_RUN``), a reset
+  controller model (acknowledge latency, or never) and a droop source;
 * an APB4 driver and a cycle watchdog per test;
 * a tester model for manufacturing mode, which drives ``tester_si`` and
   strobes ``tester_so`` (see `Tester model`_).
@@ -69,11 +70,18 @@ Every cycle the harness checks the partition-side invariant: from the first
 shift pulse until the reset handoff completes, ``clamp_en`` is high and every
 ``q_reqn`` is low. It also checks the shift and capture timing, the exit
 order, the OTP port protocol and the test-point ports (see `Test-point
-monitor`_). After a deliberate upset inside the block the timing and OTP
+monitor`_). Each port model flags a ``q_reqn`` fall that finds it outside
+``Q_RUN`` (``q_acceptn`` low or ``q_deny`` high), which AMBA Q-channel
+forbids. The port then finishes its return and answers the request only
+after it, and ``clamp_en`` may rise only once every port has accepted the
+request in force, so an answer left from an earlier handshake never counts.
+
+After a deliberate upset inside the block the timing, OTP and ``Q_RUN``
 checks and the design's own assertions are printed as notes, because the
-specification then promises detection and the exit, not the slot timing.
-The quiesce and clamp invariant, the exit order, the test-point rules and
-the error pair stay errors.
+specification then promises detection and the exit, not the slot timing or
+the port protocol. The quiesce and clamp invariant (with the accept before
+``clamp_en``), the exit order, the test-point rules and the error pair stay
+errors.
 
 The harness also records ``tp_en`` and ``tp_mode`` as each capture pulse
 sees them, with a flag for a train in which either changed, and hands both

@@ -512,23 +512,49 @@ void Harness::tick() {
     last_pulse_b_cycle = pulse_b ? cycle_ : last_pulse_b_cycle;
   }
 
-  // Q-channel ports
+  // Q-channel ports. The protocol check compares the QREQn driven after this
+  // edge with the port's state before it, because a port that leaves Q_EXIT
+  // at the same edge was still outside Q_RUN when the controller decided.
   for (int port = 0; port < kNumQPorts; ++port) {
     QPortModel& q = qport[port];
-    bool reqn = (q_reqn_pre >> port) & 1;
+    bool reqn_before = (q_reqn_pre >> port) & 1;
+    bool reqn_after = (top_->q_reqn >> port) & 1;
+    if (rst_n_ && reqn_before && !reqn_after && !q.in_run()) {
+      ++q.requests_outside_run;
+      protocol_error("q_reqn fell on port " + std::to_string(port) + " outside Q_RUN (QACCEPTn " +
+                     std::to_string(int(q.acceptn)) + ", QDENY " + std::to_string(int(q.deny)) +
+                     ")");
+    }
+
+    bool reqn = reqn_before;
     if (reqn != q.seen_reqn) {
+      // A request withdrawn while held leaves the return in progress alone
+      bool withdrawn = reqn && q.request_held;
       q.seen_reqn = reqn;
-      q.countdown = q.latency;
+      q.accepted = false;
+      q.request_held = !reqn && !q.in_run();
+      if (!q.request_held && !withdrawn) {
+        q.countdown = reqn && q.wake_latency >= 0 ? q.wake_latency : q.latency;
+        q.waking = reqn;
+      }
     }
     if (q.countdown > 0 && --q.countdown == 0) {
       q.countdown = -1;
-      if (!reqn) {
-        if (q.mode == QMode::ACCEPT || q.mode == QMode::NO_WAKE) q.acceptn = false;
+      if (!q.waking) {
+        if (q.mode == QMode::ACCEPT || q.mode == QMode::NO_WAKE) {
+          q.acceptn = false;
+          q.accepted = true;
+        }
         if (q.mode == QMode::DENY) q.deny = true;
       } else if (q.mode != QMode::NO_WAKE) {
         q.acceptn = true;
         q.deny = false;
       }
+    }
+    if (q.request_held && q.countdown < 0 && q.in_run()) {
+      q.request_held = false;
+      q.countdown = q.latency;
+      q.waking = false;
     }
   }
 
@@ -835,8 +861,8 @@ void Harness::check_invariants() {
       bool timeout_case = qport[port].mode == QMode::NO_ANSWER || qch_timeout_clamp ||
                           (silent_port && qport[port].deny) ||
                           (clamp_on_timeout_with_deny && qport[port].mode == QMode::DENY);
-      if (!timeout_case && (qport[port].acceptn || qport[port].deny))
-        error("clamp_en rose before port " + std::to_string(port) + " accepted");
+      if (!timeout_case && !qport[port].accepted)
+        error("clamp_en rose before port " + std::to_string(port) + " accepted the request");
     }
     if (reqn != 0) error("clamp_en rose with q_reqn high");
   }

@@ -74,13 +74,24 @@ struct OtpModel {
 
 enum class QMode { ACCEPT, DENY, NO_ANSWER, NO_WAKE };
 
+// A port answers a QREQn fall after latency cycles and returns to Q_RUN
+// wake_latency cycles after the rise (latency when negative). A fall that
+// finds the port outside Q_RUN is a protocol error of the controller. The
+// port then finishes its return first and answers the request after it, so
+// an answer from the earlier handshake never stands for the new one.
 struct QPortModel {
   QMode mode = QMode::ACCEPT;
   int latency = 3;
+  int wake_latency = -1;
   bool acceptn = true;
   bool deny = false;
   bool seen_reqn = true;
   int countdown = -1;
+  bool waking = false;         // the countdown ends in the return to Q_RUN
+  bool accepted = false;       // QACCEPTn low in answer to the request in force
+  bool request_held = false;   // a request that came outside Q_RUN, served after the return
+  int requests_outside_run = 0;
+  bool in_run() const { return acceptn && !deny; }
 };
 
 enum class ResetMode { NORMAL, NEVER_ACK, NEVER_RELEASE };
