@@ -2198,6 +2198,29 @@ void check_topup_rules() {
 
 }  // namespace
 
+void check_start_wait() {
+  using uvl::StartWaitEnd;
+  const int slack = 8;
+  check(uvl::predict_start_wait(60, 0, -1, slack).end == StartWaitEnd::kRequest,
+        "START with every port in Q_RUN requests");
+  check(uvl::predict_start_wait(60, 52, -1, slack).end == StartWaitEnd::kRequest,
+        "a return slack cycles before the bound requests");
+  check(uvl::predict_start_wait(60, 56, -1, slack).end == StartWaitEnd::kUndecided,
+        "a return within slack of the bound is undecided");
+  const uvl::StartWaitPrediction late = uvl::predict_start_wait(60, 480, -1, slack);
+  check(late.end == StartWaitEnd::kTimeout && late.result == uvl::kResultBistFault &&
+            late.cause == uvl::kCauseQchTimeout,
+        "a late return is a BIST fault with the Q-channel timeout alone");
+  const uvl::StartWaitPrediction abort = uvl::predict_start_wait(1000, 480, 30, slack);
+  check(abort.end == StartWaitEnd::kAbort && abort.result == uvl::kResultAborted &&
+            abort.cause == uvl::kCauseAbortQuiesce,
+        "an ABORT in the wait ends aborted with cause 18 alone");
+  check(uvl::predict_start_wait(60, 480, 58, slack).end == StartWaitEnd::kUndecided,
+        "an ABORT at the bound is undecided");
+  check(uvl::predict_start_wait(60, 20, 100, slack).end == StartWaitEnd::kRequest,
+        "an ABORT after the request leaves the wait to the request");
+}
+
 int main() {
   check_tables();
   check_separation();
@@ -2228,6 +2251,7 @@ int main() {
   check_topup_loads();
   check_topup_solver();
   check_topup_rules();
+  check_start_wait();
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

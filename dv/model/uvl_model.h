@@ -549,6 +549,27 @@ uint16_t groups_always_on(const RunConfig& cfg, const std::vector<IntervalRecord
 // unless the two words are equal. Windows count as in window_words.
 uint32_t missed_commit_cause(const RunPrediction& prediction, int window);
 
+// START waits until every port is back in Q_RUN (q_acceptn high, q_deny
+// low) before it lowers q_reqn, for at most WDOG_QCH cycles. A port still out
+// of Q_RUN at the bound ends the run as a BIST fault with the Q-channel
+// timeout, and an ABORT in the wait ends it as aborted with the cause of an
+// ABORT that ends without the exit. Neither ending requests, clamps or hands
+// the partition to the reset controller. Times count in clk cycles from the
+// START access. An event within slack cycles of the bound, or an ABORT within
+// slack of the return, leaves the ending undecided.
+enum class StartWaitEnd { kRequest, kTimeout, kAbort, kUndecided };
+
+struct StartWaitPrediction {
+  StartWaitEnd end = StartWaitEnd::kUndecided;
+  int result = kResultRunning;  // RESULT of a run that ends in the wait
+  uint32_t cause = 0;
+};
+
+// last_return: cycles from START until the last port is back in Q_RUN, 0
+// when every port already is. abort_at: cycles from START to the ABORT,
+// negative for none.
+StartWaitPrediction predict_start_wait(int wdog_qch, int last_return, int abort_at, int slack);
+
 // Log registers that LOG_CLEAR acts on
 struct LogImage {
   int result = kResultNone;

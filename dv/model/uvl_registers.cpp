@@ -221,4 +221,27 @@ bool RegisterModel::control(RequestSide side, uint32_t command) {
   }
 }
 
+// Wait of START for the ports
+
+StartWaitPrediction predict_start_wait(int wdog_qch, int last_return, int abort_at, int slack) {
+  StartWaitPrediction prediction;
+  bool returns_in_time = last_return <= wdog_qch - slack;
+  bool returns_late = last_return >= wdog_qch + slack;
+  int ends_by = returns_in_time ? last_return : wdog_qch;
+  if (abort_at >= 0 && abort_at + slack <= ends_by && (returns_in_time || returns_late)) {
+    prediction.end = StartWaitEnd::kAbort;
+    prediction.result = kResultAborted;
+    prediction.cause = kCauseAbortQuiesce;
+  } else if (abort_at >= 0 && abort_at < ends_by + slack) {
+    prediction.end = StartWaitEnd::kUndecided;
+  } else if (returns_in_time) {
+    prediction.end = StartWaitEnd::kRequest;
+  } else if (returns_late) {
+    prediction.end = StartWaitEnd::kTimeout;
+    prediction.result = kResultBistFault;
+    prediction.cause = kCauseQchTimeout;
+  }
+  return prediction;
+}
+
 }  // namespace uvl
