@@ -607,7 +607,17 @@ Test plan
        224 cycles after the ``q_reqn`` fall with ``WDOG_QCH`` 200. Every
        run ends either as a cancel with cause 2 alone or in the timeout exit
        with causes 2 and 4, never in the safe state, and a later accept never
-       gives a cancel)
+       gives a cancel), ``qch_rerequest_*`` (a run leaves one port outside
+       ``Q_RUN``, slow to raise ``q_acceptn`` after a wake-up timeout or slow
+       to drop ``q_deny`` after a cancel, and ``LOG_CLEAR`` and ``START``
+       follow. ``START`` waits with ``q_reqn`` high. A port back at least 8
+       cycles inside ``WDOG_QCH`` of ``START`` gives a request within 16
+       cycles of its return and a pass. A port still out
+       at least 8 cycles past the bound ends the run as a BIST fault with
+       cause 4 alone, within 8 cycles of the bound, and an ``ABORT`` 30
+       cycles into the wait ends it as aborted with cause 18 alone. Neither
+       ending lowers ``q_reqn``, clamps or raises ``rh_req``, the partition
+       stays functional for 512 cycles after it, and the next run passes)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the

@@ -83,6 +83,13 @@ RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed);
 void pick_intermittent_fault(RunSpec& spec, std::mt19937_64& rng, int interval, int first,
                              int last);
 
+// After a run that ended without a handoff, the partition stays functional
+// and RESULT and the run lock stay released for four times the self-check's
+// safe-state delay
+void expect_functional_after(Harness& h);
+// LOG_CLEAR, then a run with every port accepting quickly, which must pass
+void expect_next_run(Harness& h, RunSpec& spec);
+
 // Fail FIFO through FIFO_HEAD and FIFO_POP, oldest first, until empty
 std::vector<DiagEntry> drain_fifo(Harness& h, int limit = 64);
 // DIAG_RUN, DIAG_CLEAN, FIFO_STATUS and the FIFO contents against the model

@@ -5,11 +5,8 @@
 
 namespace uvl {
 
-namespace {
-
 // Safe-state delay of the block's own self-check (Isolation, Exit)
 constexpr uint64_t kSafeStateCycles = 128;
-constexpr uint32_t kWdogQch = 200;
 
 // After the run the partition must stay functional for longer than the
 // safe-state delay, because a late safe state is the failure we look for
@@ -26,6 +23,7 @@ void expect_next_run(Harness& h, RunSpec& spec) {
   for (auto& q : h.qport) {
     q.mode = QMode::ACCEPT;
     q.latency = 3;
+    q.wake_latency = -1;
   }
   h.qch_timeout_clamp = false;
   if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
@@ -34,6 +32,10 @@ void expect_next_run(Harness& h, RunSpec& spec) {
   expect_eq(h, "model result of the next run", p.result, kResultPass);
   expect_error_pair(h, false);
 }
+
+namespace {
+
+constexpr uint32_t kWdogQch = 200;
 
 uint64_t wait_quiesce(Harness& h) {
   h.wait_for([&] { return h.q_reqn() == 0; }, 200, "q_reqn low");
