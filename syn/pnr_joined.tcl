@@ -50,6 +50,8 @@ foreach corner $::env(CORNERS) {
   puts "pnr_report hold_ws_$corner [format %.1f $hold]"
 }
 uvl_report_counts [uvl_unconstrained]
+uvl_report_tck_crossings
+uvl_report_clk_b
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 5 -format end
@@ -57,3 +59,4 @@ foreach corner $::env(CORNERS) {
 }
 report_checks -path_delay max -corner WC
 report_checks -path_delay min -corner BC
+uvl_log_crossings

@@ -69,6 +69,10 @@ foreach corner $::env(CORNERS) {
 # Unconstrained endpoints
 uvl_report_counts [uvl_unconstrained]
 
+# Clock crossings
+uvl_report_tck_crossings
+uvl_report_clk_b
+
 # Worst paths, for the log
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 3 -format end
@@ -76,3 +80,4 @@ foreach corner $::env(CORNERS) {
 }
 report_checks -path_delay max -corner WC -fields {fanout cap slew}
 report_checks -path_delay min -corner BC
+uvl_log_crossings
