@@ -157,7 +157,11 @@ def read_report(path):
         fields = line.split()
         if len(fields) != 3:
             raise ValueError(f"unparsed line in {path}: {line}")
-        values[fields[1]] = fields[2]
+        # A report can stop on more than one error line, and every one is kept
+        if fields[1] == "error" and "error" in values:
+            values["error"] += f" {fields[2]}"
+        else:
+            values[fields[1]] = fields[2]
     return values
 
 
@@ -219,11 +223,136 @@ def check_unit(build, fresh, unit):
     for key in ("cells", "sequential", "design_area_um2"):
         number(key)
 
+    misses += check_crossings(values, unit in TCK_UNITS, unit in CLK_B_UNITS)
+
     values["minutes"] = flow_minutes(logs)
     values["drc"] = route_violations(route_log)
     if values["drc"] != 0:
         misses.append(f"{values['drc']} router DRC violations")
     return misses, values
+
+
+# Clock crossings
+# Every report gives these keys, with "none" where the design lacks one of
+# the clocks. The TAP handshake is in uvl_access and the clk_b gate and toggle
+# synchronizer in uvl_occ, so there "none" fails, as it does in the joined
+# timing, which has both.
+TCK_UNITS = ("uvl_access",)
+CLK_B_UNITS = ("uvl_occ",)
+TCK_KEYS = (
+    "tck_to_clk_ws",
+    "clk_to_tck_ws",
+    "stale_arrival",
+    "ack_arrival",
+    "stale_ack_skew",
+    "stale_latency",
+    "ack_latency",
+    "stale_setup",
+    "ack_hold",
+)
+CLK_B_SLACKS = (
+    "ab_setup_ws",
+    "ab_hold_ws",
+    "clk_b_gate_setup_ws",
+    "clk_b_gate_hold_ws",
+    "clk_b_toggle_hold_ws",
+)
+# Rounding of the report's one-decimal figures
+ROUNDING = 0.15
+
+
+def crossing_figures(values, keys, needed, misses):
+    """Numbers of the given keys at each corner, None where the report says none."""
+    figures = {}
+    for corner in CORNERS:
+        for key in keys:
+            name = f"{key}_{corner}"
+            text = values.get(name)
+            if text is None:
+                misses.append(f"{name} missing from the report")
+            elif text == "none":
+                if key in needed:
+                    misses.append(f"{name} is none, but this design must have it")
+                figures[name] = None
+            else:
+                try:
+                    figures[name] = float(text)
+                except ValueError:
+                    misses.append(f"{name} unparsed: {text}")
+    return figures
+
+
+# Stale flag and acknowledge
+# The stale flag clears one clk period before the acknowledge rises, and the
+# tck side takes the two from separate synchronizers at the same edge, so the
+# flag must reach its first stage before any edge that can take the new
+# acknowledge. The SDC bounds each path alone, from its launching clock pin
+# to the first stage's data pin, so the report also gives what the bound
+# leaves out, and the margin taken from the period is:
+#   the stale stage's setup time, which the flag needs before that edge;
+#   the acknowledge stage's hold time (none when negative), since an
+#   acknowledge that arrives up to that long after the edge can still be
+#   taken;
+#   the difference between the two paths' launch-minus-capture clock
+#   latencies, whatever its sign. The report reads each launch latency as a
+#   late arrival and each capture latency as an early one, as a setup check
+#   would.
+# Only a stale path later than the acknowledge breaks the order, but we bound
+# the size of the difference, as the SDC bounds both directions alike.
+def check_handshake(values, figures, misses):
+    try:
+        period = float(values["clk_period"])
+    except (KeyError, ValueError):
+        misses.append(f"clk_period missing or unparsed: {values.get('clk_period', 'missing')}")
+        return
+    for corner in CORNERS:
+        stale = figures.get(f"stale_arrival_{corner}")
+        ack = figures.get(f"ack_arrival_{corner}")
+        skew = figures.get(f"stale_ack_skew_{corner}")
+        parts = [
+            figures.get(f"{key}_{corner}") for key in ("stale_latency", "ack_latency", "stale_setup", "ack_hold")
+        ]
+        if None in (stale, ack, skew) or None in parts:
+            misses.append(f"stale and acknowledge figures incomplete at {corner}")
+            continue
+        if abs(skew - (stale - ack)) > 2 * ROUNDING:
+            misses.append(f"stale_ack_skew_{corner} {skew} is not stale minus acknowledge arrival")
+        stale_latency, ack_latency, stale_setup, ack_hold = parts
+        margin = stale_setup + max(ack_hold, 0.0) + abs(stale_latency - ack_latency)
+        limit = period - margin
+        values[f"skew_limit_{corner}"] = f"{limit:.1f}"
+        if abs(skew) >= limit:
+            misses.append(
+                f"stale and acknowledge paths differ by {skew} ps at {corner}, "
+                f"limit {limit:.1f} ps (period {period} less margin {margin:.1f})"
+            )
+
+
+def check_crossings(values, needs_tck, needs_clk_b):
+    misses = []
+    tck = crossing_figures(values, TCK_KEYS, TCK_KEYS if needs_tck else (), misses)
+    clk_b = crossing_figures(values, CLK_B_SLACKS, CLK_B_SLACKS if needs_clk_b else (), misses)
+
+    # Figures and none together would come from a report that lost its way
+    known = [value for value in tck.values() if value is not None]
+    if known and None in tck.values():
+        misses.append("tck crossing figures partly none")
+    if known:
+        for corner in CORNERS:
+            for key in ("tck_to_clk_ws", "clk_to_tck_ws"):
+                slack = tck.get(f"{key}_{corner}")
+                if slack is not None and slack < 0:
+                    misses.append(f"{key}_{corner} is {slack} ps")
+                elif slack is not None and slack > NO_PATH:
+                    misses.append(f"{key}_{corner}: no timed path")
+        check_handshake(values, tck, misses)
+
+    for name, slack in clk_b.items():
+        if slack is not None and slack < 0:
+            misses.append(f"{name} is {slack} ps")
+        elif slack is not None and slack > NO_PATH:
+            misses.append(f"{name}: no timed path")
+    return misses
 
 
 # The joined timing is only as current as the layouts it read, so it keeps
@@ -259,6 +388,7 @@ def check_joined(build, units):
             misses.append(f"{key}: no timed path")
     if values.get("unconstrained_endpoints", "missing") != "0":
         misses.append(f"unconstrained endpoints: {values.get('unconstrained_endpoints', 'missing')}")
+    misses += check_crossings(values, True, True)
     return misses, values
 
 
@@ -294,8 +424,27 @@ def adopt(args):
     return 1 if failed else 0
 
 
+CROSSING_COLUMNS = (
+    ("tck_clk", "tck_to_clk_ws"),
+    ("clk_tck", "clk_to_tck_ws"),
+    ("skew", "stale_ack_skew"),
+    ("limit", "skew_limit"),
+    ("ab_setup", "ab_setup_ws"),
+    ("ab_hold", "ab_hold_ws"),
+    ("gate_setup", "clk_b_gate_setup_ws"),
+    ("gate_hold", "clk_b_gate_hold_ws"),
+    ("toggle_hold", "clk_b_toggle_hold_ws"),
+)
+
+
+def crossing_row(name, values):
+    figures = [str(values.get(f"{key}_{corner}", "-")) for corner in CORNERS for _, key in CROSSING_COLUMNS]
+    return " ".join([name] + figures)
+
+
 def check(args):
     failed = False
+    crossing_rows = []
     header = "unit layout cells flops area_um2 setup_WC hold_WC setup_BC hold_BC drc unrouted minutes"
     print(header)
     for unit in args.units:
@@ -323,6 +472,7 @@ def check(args):
         for miss in misses:
             print(f"  FAIL {unit}: {miss}")
         failed = failed or bool(misses)
+        crossing_rows.append(crossing_row(unit, values))
 
     try:
         misses, values = check_joined(args.build, args.units)
@@ -335,6 +485,15 @@ def check(args):
     for miss in misses:
         print(f"  FAIL joined: {miss}")
     failed = failed or bool(misses)
+    crossing_rows.append(crossing_row("joined", values))
+
+    # Clock crossings, ps
+    # skew is the stale flag's arrival less the acknowledge's at their first
+    # stages, and limit the clk period less the margin of check_handshake.
+    print()
+    print(" ".join(["unit"] + [f"{column}_{corner}" for corner in CORNERS for column, _ in CROSSING_COLUMNS]))
+    for row in crossing_rows:
+        print(row)
     print("pnr: FAIL" if failed else "pnr: PASS")
     return 1 if failed else 0
 
