@@ -71,6 +71,7 @@ module uvl_store_table
   logic                                   hold_busy_q;
   logic                                   hold_word_due_q;
   logic                                   hold_full_q;
+  logic                                   hold_next_q;
   override_entry_t                        hold_entry_q;
 
   // Stage as uvl_xmask holds it
@@ -102,15 +103,16 @@ module uvl_store_table
   assign tbl_advance   = tbl_exhausted && !table_start && !table_stop;
 
   // Requests, diagnostic words first, then the second word of an entry, then
-  // the first word of the next entry once the hold is free
+  // the first word of the next entry
   logic diag_req;
   logic word_req;
   logic key_req;
+  logic hold_free_next;
 
   assign diag_req = diag_run_q && diag_base_valid_q && !diag_off_q && !diag_busy_q &&
       !diag_requested_all_q;
   assign word_req = hold_word_due_q;
-  assign key_req = tbl_active_q && !hold_busy_q && (tbl_left_q != '0);
+  assign key_req = tbl_active_q && (tbl_left_q != '0) && (!hold_busy_q || hold_free_next);
 
   always_comb begin
     table_req_valid = table_enable && (diag_req || word_req || key_req);
@@ -165,6 +167,19 @@ module uvl_store_table
   assign mirror_consume = unload_start && mirror_valid_q && (mirror_key_q == unload_key);
   assign hold_push = hold_full_q && !mirror_consume &&
       (!mirror_valid_q || (mirror_key_q == hold_key));
+
+  // Next key ahead of the push
+  // We ask for the next entry's first word as soon as the held entry's second
+  // word has been asked for and nothing can stop its push, so that the read
+  // engine has our request in the cycle that word is answered. The answer to
+  // the new key lands at least two cycles after the held entry's push. The key
+  // of the held entry may land in this very cycle, so we compare the one coming
+  // in.
+  logic [KeyW-1:0] hold_key_now;
+
+  assign hold_key_now = rsp_key ? {tbl_interval_q, rsp_pattern} : hold_key;
+  assign hold_free_next = hold_busy_q && !hold_word_due_q && !hold_next_q &&
+      (!mirror_valid_q || (mirror_key_q == hold_key_now) || mirror_consume);
 
   // Table walk
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,13 +238,14 @@ module uvl_store_table
       hold_busy_q     <= 1'b0;
       hold_word_due_q <= 1'b0;
       hold_full_q     <= 1'b0;
+      hold_next_q     <= 1'b0;
     end else if (table_start || table_stop) begin
       hold_busy_q     <= 1'b0;
       hold_word_due_q <= 1'b0;
       hold_full_q     <= 1'b0;
+      hold_next_q     <= 1'b0;
     end else begin
       if (issue_key) begin
-        hold_busy_q     <= 1'b1;
         hold_word_due_q <= 1'b1;
       end else if (issue_word) begin
         hold_word_due_q <= 1'b0;
@@ -240,8 +256,19 @@ module uvl_store_table
       end
 
       if (hold_push) begin
-        hold_busy_q <= 1'b0;
         hold_full_q <= 1'b0;
+      end
+
+      if (issue_key) begin
+        hold_busy_q <= 1'b1;
+      end else if (hold_push && !hold_next_q) begin
+        hold_busy_q <= 1'b0;
+      end
+
+      if (hold_push) begin
+        hold_next_q <= 1'b0;
+      end else if (issue_key && hold_busy_q) begin
+        hold_next_q <= 1'b1;
       end
     end
   end

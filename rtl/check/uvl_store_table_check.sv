@@ -17,6 +17,7 @@ module uvl_store_table_check
     input logic         [          INTERVAL_W-1:0] tbl_interval_q,
     input logic         [           PATTERN_W-1:0] chk_pattern_q,
     input logic                                    hold_push,
+    input logic                                    rsp_key,
     input logic         [INTERVAL_W+PATTERN_W-1:0] hold_key,
     input logic                                    mirror_valid_q,
     input logic         [INTERVAL_W+PATTERN_W-1:0] mirror_key_q,
@@ -58,6 +59,11 @@ module uvl_store_table_check
 
   a_push_needs_full_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> hold_full_q && hold_busy_q);
+
+  // A key asked for ahead of the push never lands on an entry still held
+  a_key_lands_on_free_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_key && !table_cmd |-> !hold_full_q || hold_push);
 
   // Outputs
   a_push_and_clear_apart :

@@ -1064,6 +1064,7 @@ module tb_store #(
   int unsigned window_waits;
   int unsigned window_wait_max;
   int unsigned record_wait_max;
+  int unsigned window_wait_at  [int unsigned];
 
   task automatic quiet_unload();
     seq_unload_tag.sample = 1'b0;
@@ -1115,6 +1116,7 @@ module tb_store #(
         end
         if (waited != 0) window_waits++;
         if (waited > window_wait_max) window_wait_max = waited;
+        window_wait_at[w] = waited;
         if (!store_seq_record.unload_ready) begin
           if (!allow_stall) begin
             report_error($sformatf("unload of %0d.%0d never ready", unload_interval, unload_pattern
@@ -1393,6 +1395,115 @@ module tb_store #(
     if (override_check_count < 100 || diag_check_count < 10) begin
       report_error("too few override or diagnostic checks");
     end
+  endtask
+
+  // Read order at the slowest OTP rate
+  // The stage holds one pattern's entries and the hold the next pattern's
+  // first entry, so once u patterns of interval 0 have started to unload the
+  // reader can have read every word of patterns 0 to u and the first entry of
+  // pattern u+1. No word of record 1 may be read before those. We count the
+  // starts and the staging of record 0 only from two cycles before the read,
+  // the time the reader takes to ask.
+  localparam int unsigned RateLatency = 46;
+  localparam int unsigned RatePatterns = 8;
+  localparam int unsigned RateEntries = 8;
+
+  bit              order_check;
+  int unsigned     order_errors;
+  longint unsigned unload_start_cycle[$];
+  longint unsigned head_cycle;
+  bit              head_seen;
+
+  function automatic bit record_read(input logic [OTP_ADDR_W-1:0] addr, input int unsigned index);
+    return addr >= 16'(record_addr(index, 0)) && addr < 16'(record_addr(index, RecordWords));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!order_check) begin
+      unload_start_cycle.delete();
+      head_seen = 1'b0;
+    end else begin
+      if (!head_seen && store_seq_record.head_valid) begin
+        head_seen  = 1'b1;
+        head_cycle = cycle_count;
+      end
+      if (otp_req && record_read(otp_addr, 1) && head_seen && cycle_count >= head_cycle + 2) begin
+        int unsigned started;
+        int unsigned needed;
+        int unsigned read;
+        int unsigned word;
+        started = 0;
+        foreach (unload_start_cycle[k]) begin
+          if (unload_start_cycle[k] + 2 <= cycle_count) started++;
+        end
+        needed = 2 * RateEntries * (started + 1) + 2;
+        if (needed > 2 * table_size[0]) needed = 2 * table_size[0];
+        read = 2 * table_size[0];
+        foreach (table_expect[k]) begin
+          if (table_expect[k] < table_addr(1)) read--;
+        end
+        word = int'(otp_addr) - record_addr(1, 0);
+        if (read < needed) begin
+          order_errors++;
+          report_error($sformatf(
+                       "record 1 word %0d read with %0d of %0d table words of interval 0 read",
+                       word,
+                       read,
+                       needed
+                       ));
+        end
+      end
+      if (seq_unload_tag.sample && seq_unload_tag.tag.unload_valid &&
+          seq_unload_tag.tag.slot_first && seq_unload_tag.tag.interval == 4'd0) begin
+        unload_start_cycle.push_back(cycle_count);
+      end
+    end
+  end
+
+  task automatic table_rate_case();
+    bit          stalled;
+    int unsigned late_wait;
+    seq_unload_tag = '0;
+    ctrl_unload_next <= '0;
+    build_image(16);
+    build_tables(RatePatterns, 100, RateEntries, 1'b0);
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      table_size[r] = 0;
+      for (int unsigned p = 0; p < RatePatterns; p++) begin
+        exp_count[r][p]  = 0;
+        exp_groups[r][p] = '0;
+        for (int unsigned g = 0; g < RateEntries; g++) put_entry(r, p, (g + 3 * p) % 8, 1'b1);
+      end
+    end
+    latency_min     = RateLatency;
+    latency_max     = RateLatency;
+    window_wait_max = 0;
+    record_wait_max = 0;
+    window_wait_at.delete();
+    order_errors = 0;
+    order_check  = 1'b1;
+    table_start(0, 1, RatePatterns);
+    run_windows(0, 1, 200, '1, 1'b0, stalled);
+    order_check = 1'b0;
+    table_end("table rate", 1'b0);
+
+    // Only the first two windows of an interval may wait at this rate
+    late_wait = 0;
+    foreach (window_wait_at[w]) begin
+      $display("metric table_rate_window_wait %0d %0d", w, window_wait_at[w]);
+      if (w % RatePatterns >= 2 && window_wait_at[w] > late_wait) late_wait = window_wait_at[w];
+    end
+    $display(
+        "metric table_rate_late_window_wait_cycles %0d (8 entries per pattern, L = 200, OTP latency %0d)",
+        late_wait, RateLatency);
+    $display("metric table_rate_order_errors %0d", order_errors);
+    if (late_wait != 0) begin
+      report_error(
+          $sformatf(
+          "table rate: a window past the second of its interval waited %0d cycles", late_wait));
+    end
+    latency_min = 1;
+    latency_max = 6;
   endtask
 
   // Top-up images
@@ -2124,7 +2235,7 @@ module tb_store #(
     if (!(TestCase inside {"", "records", "errors", "restart", "saturation", "overrides",
             "manufacturing", "topup_records", "topup_word", "topup_length", "leftover",
             "stream_errors", "stream_order", "stream_priority", "stream_prefetch", "stream_flush",
-            "stream_retry", "stream_slow"})) begin
+            "stream_retry", "stream_slow", "table_rate"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -2348,6 +2459,11 @@ module tb_store #(
       // Override tables and diagnostic words
       override_tests();
 
+    end
+
+    if (TestCase inside {"", "table_rate"}) begin
+      start_case("table_rate");
+      table_rate_case();
     end
 
     if (TestCase inside {"", "manufacturing"}) begin
