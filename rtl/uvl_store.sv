@@ -654,7 +654,9 @@ module uvl_store
 
   // Unload ready, registered toward the sequencer
   // Nothing is staged before the header is checked or after an error. With no
-  // run of ours, as in manufacturing mode, nothing needs staging.
+  // run of ours, as in manufacturing mode, nothing needs staging. The ready
+  // stays low from the error on, also while no pattern is named, so that a
+  // name given after the error never meets a ready left over from before.
   logic unload_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -663,8 +665,8 @@ module uvl_store
     end else if (cmd_start || cmd_stop || restart_taken) begin
       unload_ready_q <= cmd_stop;
     end else begin
-      unload_ready_q <= state_idle || !seq_store_ctrl.unload_next.valid ||
-          (table_enable && table_unload_staged);
+      unload_ready_q <= !state_error && (state_idle || !seq_store_ctrl.unload_next.valid ||
+          (table_enable && table_unload_staged));
     end
   end
 

@@ -1506,6 +1506,53 @@ module tb_store #(
     latency_max = 6;
   endtask
 
+  // An error entered just before the next pattern is named
+  // The sequencer may name the next pattern in any cycle, also the one after
+  // the store has stopped at an error, and must then see no ready.
+  task automatic error_ready_case();
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      int unsigned waited;
+      build_image(16);
+      case (variant)
+        0:       image[record_addr(1, 0)][15:13] = 3'd7;
+        1:       image[record_addr(1, 0)][3:0] = 4'd9;
+        default: flip_mask[record_addr(1, 0)] = one_bit(4) | one_bit(40);
+      endcase
+      latency_min = 1;
+      latency_max = 1;
+      ctrl_unload_next <= '0;
+      send_start(0, 2);
+      consumer_enable = 1'b0;
+
+      waited          = 0;
+      @(negedge clk);
+      while (store_guard_state != STORE_ERROR && waited < CaseTimeout) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (store_guard_state != STORE_ERROR) begin
+        report_error($sformatf("error ready %0d: no error", variant));
+      end
+
+      // Second cycle in the error state
+      @(negedge clk);
+      ctrl_unload_next <= '{valid: 1'b1, interval: 4'd0, pattern: 8'd0};
+      repeat (4) begin
+        @(negedge clk);
+        if (store_seq_record.unload_ready) begin
+          report_error($sformatf("error ready %0d: unload ready in the error state", variant));
+        end
+      end
+      ctrl_unload_next <= '0;
+      send_stop();
+      settle(20);
+      if (!store_seq_record.unload_ready) begin
+        report_error($sformatf("error ready %0d: no unload ready after the stop", variant));
+      end
+    end
+    latency_max = 6;
+  endtask
+
   // Top-up images
   function automatic int unsigned stream_words(input int unsigned d, input int unsigned c);
     return (d * store_len_cfg.shift_len * c + 63) / 64;
@@ -2235,7 +2282,7 @@ module tb_store #(
     if (!(TestCase inside {"", "records", "errors", "restart", "saturation", "overrides",
             "manufacturing", "topup_records", "topup_word", "topup_length", "leftover",
             "stream_errors", "stream_order", "stream_priority", "stream_prefetch", "stream_flush",
-            "stream_retry", "stream_slow", "table_rate"})) begin
+            "stream_retry", "stream_slow", "table_rate", "error_ready"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -2464,6 +2511,11 @@ module tb_store #(
     if (TestCase inside {"", "table_rate"}) begin
       start_case("table_rate");
       table_rate_case();
+    end
+
+    if (TestCase inside {"", "error_ready"}) begin
+      start_case("error_ready");
+      error_ready_case();
     end
 
     if (TestCase inside {"", "manufacturing"}) begin
