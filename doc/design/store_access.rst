@@ -165,7 +165,12 @@ holds record ``k`` (it compares the index of both stages), copies the count
 and the table address, and reads the entries one at a time: word 0, checked
 on arrival, then word 1. A checked entry sits in a hold register until the
 X-mask stage takes it, which is when the stage is empty or holds the same
-pattern. After the last entry of a table it moves on to the next interval.
+pattern. Word 0 of the next entry is asked for as soon as word 1 of the held
+entry has been asked for and the stage is sure to take the held entry, so the
+read engine has the request in the cycle word 1 is answered and gives the
+port to a record word only when the reader really has to wait. The new word 0
+lands at least two cycles after the push. After the last entry of a table it
+moves on to the next interval.
 Record ``k`` is valid at the latest when the sequencer loads interval ``k``,
 and it is released one window later, so the walk always finds it in time.
 
@@ -570,7 +575,12 @@ pattern. It covers dense and sparse tables, one pattern per interval, entries
 on the last pattern only, a slow OTP that makes windows wait, diagnostic
 re-runs with and without a table, retries in mid-interval, each kind of
 broken table, an uncorrectable table and diagnostic word, the read budget
-above, and a start in manufacturing mode. The top-up cases (``topup_records``,
+above, and a start in manufacturing mode. Case ``table_rate`` runs two
+intervals of eight patterns with eight entries each at an OTP that answers
+every 47 cycles, checks that no word of the second record is read before the
+table words that the stage and the hold can take, and that no window past
+the second of an interval waits. Case ``error_ready`` names a pattern in the
+second cycle of an OTP error and expects no ``unload_ready``. The top-up cases (``topup_records``,
 ``topup_word``, ``topup_length``, ``leftover``, ``stream_errors``,
 ``stream_order``, ``stream_priority``, ``stream_prefetch``,
 ``stream_flush``, ``stream_retry`` and ``stream_slow``) read version 0x02
