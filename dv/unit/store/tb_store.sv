@@ -1403,12 +1403,15 @@ module tb_store #(
   // reader can have read every word of patterns 0 to u and the first entry of
   // pattern u+1. No word of record 1 may be read before those. We count the
   // starts and the staging of record 0 only from two cycles before the read,
-  // the time the reader takes to ask.
+  // the time the reader takes to ask. In a diagnostic re-run the word of
+  // pattern u+1 is asked for when pattern u starts, so the diagnostic words
+  // of patterns 0 to u must have been read too.
   localparam int unsigned RateLatency = 46;
   localparam int unsigned RatePatterns = 8;
   localparam int unsigned RateEntries = 8;
 
   bit              order_check;
+  bit              order_diag;
   int unsigned     order_errors;
   longint unsigned unload_start_cycle[$];
   longint unsigned head_cycle;
@@ -1443,6 +1446,16 @@ module tb_store #(
           if (table_expect[k] < table_addr(1)) read--;
         end
         word = int'(otp_addr) - record_addr(1, 0);
+        if (order_diag && RatePatterns - diag_expect.size() < started + 1 &&
+            diag_expect.size() != 0) begin
+          order_errors++;
+          report_error($sformatf(
+                       "record 1 word %0d read with %0d diagnostic words read after %0d starts",
+                       word,
+                       RatePatterns - diag_expect.size(),
+                       started
+                       ));
+        end
         if (read < needed) begin
           order_errors++;
           report_error($sformatf(
@@ -1460,13 +1473,27 @@ module tb_store #(
     end
   end
 
+  // Only the first two windows of an interval may wait at this rate
+  function automatic int unsigned rate_late_wait(input string name);
+    int unsigned late_wait;
+    late_wait = 0;
+    foreach (window_wait_at[w]) begin
+      $display("metric %s_window_wait %0d %0d", name, w, window_wait_at[w]);
+      if (w % RatePatterns >= 2 && window_wait_at[w] > late_wait) late_wait = window_wait_at[w];
+    end
+    $display(
+        "metric %s_late_window_wait_cycles %0d (8 entries per pattern, L = 200, OTP latency %0d)",
+        name, late_wait, RateLatency);
+    return late_wait;
+  endfunction
+
   task automatic table_rate_case();
     bit          stalled;
     int unsigned late_wait;
     seq_unload_tag = '0;
     ctrl_unload_next <= '0;
     build_image(16);
-    build_tables(RatePatterns, 100, RateEntries, 1'b0);
+    build_tables(RatePatterns, 100, RateEntries, 1'b1);
     for (int unsigned r = 0; r < NumRecords; r++) begin
       table_size[r] = 0;
       for (int unsigned p = 0; p < RatePatterns; p++) begin
@@ -1481,27 +1508,31 @@ module tb_store #(
     record_wait_max = 0;
     window_wait_at.delete();
     order_errors = 0;
+    order_diag   = 1'b0;
     order_check  = 1'b1;
     table_start(0, 1, RatePatterns);
     run_windows(0, 1, 200, '1, 1'b0, stalled);
     order_check = 1'b0;
-    table_end("table rate", 1'b0);
-
-    // Only the first two windows of an interval may wait at this rate
-    late_wait = 0;
-    foreach (window_wait_at[w]) begin
-      $display("metric table_rate_window_wait %0d %0d", w, window_wait_at[w]);
-      if (w % RatePatterns >= 2 && window_wait_at[w] > late_wait) late_wait = window_wait_at[w];
-    end
-    $display(
-        "metric table_rate_late_window_wait_cycles %0d (8 entries per pattern, L = 200, OTP latency %0d)",
-        late_wait, RateLatency);
-    $display("metric table_rate_order_errors %0d", order_errors);
+    late_wait   = rate_late_wait("table_rate");
     if (late_wait != 0) begin
       report_error(
           $sformatf(
           "table rate: a window past the second of its interval waited %0d cycles", late_wait));
     end
+
+    // Diagnostic re-run of interval 0 with a diagnostic word per pattern. The
+    // specification lets the windows of a re-run wait at this rate, so their
+    // waits are only measured.
+    window_wait_at.delete();
+    table_restart(0, 1, 1'b1);
+    order_diag  = 1'b1;
+    order_check = 1'b1;
+    run_windows(0, 1, 200, '1, 1'b0, stalled);
+    order_check = 1'b0;
+    order_diag  = 1'b0;
+    void'(rate_late_wait("table_rate_rerun"));
+    table_end("table rate", 1'b1);
+    $display("metric table_rate_order_errors %0d", order_errors);
     latency_min = 1;
     latency_max = 6;
   endtask
