@@ -1565,14 +1565,15 @@ module tb_store #(
         report_error($sformatf("error ready %0d: no error", variant));
       end
 
-      // Second cycle in the error state
+      // The name rises in the second cycle in the error state, and the
+      // sequencer samples it with the ready of that same cycle
       @(negedge clk);
       ctrl_unload_next <= '{valid: 1'b1, interval: 4'd0, pattern: 8'd0};
       repeat (4) begin
-        @(negedge clk);
         if (store_seq_record.unload_ready) begin
           report_error($sformatf("error ready %0d: unload ready in the error state", variant));
         end
+        @(negedge clk);
       end
       ctrl_unload_next <= '0;
       send_stop();
