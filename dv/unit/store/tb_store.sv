@@ -1064,6 +1064,7 @@ module tb_store #(
   int unsigned window_waits;
   int unsigned window_wait_max;
   int unsigned record_wait_max;
+  int unsigned window_wait_at  [int unsigned];
 
   task automatic quiet_unload();
     seq_unload_tag.sample = 1'b0;
@@ -1115,6 +1116,7 @@ module tb_store #(
         end
         if (waited != 0) window_waits++;
         if (waited > window_wait_max) window_wait_max = waited;
+        window_wait_at[w] = waited;
         if (!store_seq_record.unload_ready) begin
           if (!allow_stall) begin
             report_error($sformatf("unload of %0d.%0d never ready", unload_interval, unload_pattern
@@ -1393,6 +1395,194 @@ module tb_store #(
     if (override_check_count < 100 || diag_check_count < 10) begin
       report_error("too few override or diagnostic checks");
     end
+  endtask
+
+  // Read order at the slowest OTP rate
+  // The stage holds one pattern's entries and the hold the next pattern's
+  // first entry, so once u patterns of interval 0 have started to unload the
+  // reader can have read every word of patterns 0 to u and the first entry of
+  // pattern u+1. No word of record 1 may be read before those. We count the
+  // starts and the staging of record 0 only from two cycles before the read,
+  // the time the reader takes to ask. In a diagnostic re-run the word of
+  // pattern u+1 is asked for when pattern u starts, so the diagnostic words
+  // of patterns 0 to u must have been read too.
+  localparam int unsigned RateLatency = 46;
+  localparam int unsigned RatePatterns = 8;
+  localparam int unsigned RateEntries = 8;
+
+  bit              order_check;
+  bit              order_diag;
+  int unsigned     order_errors;
+  longint unsigned unload_start_cycle[$];
+  longint unsigned head_cycle;
+  bit              head_seen;
+
+  function automatic bit record_read(input logic [OTP_ADDR_W-1:0] addr, input int unsigned index);
+    return addr >= 16'(record_addr(index, 0)) && addr < 16'(record_addr(index, RecordWords));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!order_check) begin
+      unload_start_cycle.delete();
+      head_seen = 1'b0;
+    end else begin
+      if (!head_seen && store_seq_record.head_valid) begin
+        head_seen  = 1'b1;
+        head_cycle = cycle_count;
+      end
+      if (otp_req && record_read(otp_addr, 1) && head_seen && cycle_count >= head_cycle + 2) begin
+        int unsigned started;
+        int unsigned needed;
+        int unsigned read;
+        int unsigned word;
+        started = 0;
+        foreach (unload_start_cycle[k]) begin
+          if (unload_start_cycle[k] + 2 <= cycle_count) started++;
+        end
+        needed = 2 * RateEntries * (started + 1) + 2;
+        if (needed > 2 * table_size[0]) needed = 2 * table_size[0];
+        read = 2 * table_size[0];
+        foreach (table_expect[k]) begin
+          if (table_expect[k] < table_addr(1)) read--;
+        end
+        word = int'(otp_addr) - record_addr(1, 0);
+        if (order_diag && RatePatterns - diag_expect.size() < started + 1 &&
+            diag_expect.size() != 0) begin
+          order_errors++;
+          report_error($sformatf(
+                       "record 1 word %0d read with %0d diagnostic words read after %0d starts",
+                       word,
+                       RatePatterns - diag_expect.size(),
+                       started
+                       ));
+        end
+        if (read < needed) begin
+          order_errors++;
+          report_error($sformatf(
+                       "record 1 word %0d read with %0d of %0d table words of interval 0 read",
+                       word,
+                       read,
+                       needed
+                       ));
+        end
+      end
+      if (seq_unload_tag.sample && seq_unload_tag.tag.unload_valid &&
+          seq_unload_tag.tag.slot_first && seq_unload_tag.tag.interval == 4'd0) begin
+        unload_start_cycle.push_back(cycle_count);
+      end
+    end
+  end
+
+  // Only the first two windows of an interval may wait at this rate
+  function automatic int unsigned rate_late_wait(input string name);
+    int unsigned late_wait;
+    late_wait = 0;
+    foreach (window_wait_at[w]) begin
+      $display("metric %s_window_wait %0d %0d", name, w, window_wait_at[w]);
+      if (w % RatePatterns >= 2 && window_wait_at[w] > late_wait) late_wait = window_wait_at[w];
+    end
+    $display(
+        "metric %s_late_window_wait_cycles %0d (8 entries per pattern, L = 200, OTP latency %0d)",
+        name, late_wait, RateLatency);
+    return late_wait;
+  endfunction
+
+  task automatic table_rate_case();
+    bit          stalled;
+    int unsigned late_wait;
+    seq_unload_tag = '0;
+    ctrl_unload_next <= '0;
+    build_image(16);
+    build_tables(RatePatterns, 100, RateEntries, 1'b1);
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      table_size[r] = 0;
+      for (int unsigned p = 0; p < RatePatterns; p++) begin
+        exp_count[r][p]  = 0;
+        exp_groups[r][p] = '0;
+        for (int unsigned g = 0; g < RateEntries; g++) put_entry(r, p, (g + 3 * p) % 8, 1'b1);
+      end
+    end
+    latency_min     = RateLatency;
+    latency_max     = RateLatency;
+    window_wait_max = 0;
+    record_wait_max = 0;
+    window_wait_at.delete();
+    order_errors = 0;
+    order_diag   = 1'b0;
+    order_check  = 1'b1;
+    table_start(0, 1, RatePatterns);
+    run_windows(0, 1, 200, '1, 1'b0, stalled);
+    order_check = 1'b0;
+    late_wait   = rate_late_wait("table_rate");
+    if (late_wait != 0) begin
+      report_error(
+          $sformatf(
+          "table rate: a window past the second of its interval waited %0d cycles", late_wait));
+    end
+
+    // Diagnostic re-run of interval 0 with a diagnostic word per pattern. The
+    // specification lets the windows of a re-run wait at this rate, so their
+    // waits are only measured.
+    window_wait_at.delete();
+    table_restart(0, 1, 1'b1);
+    order_diag  = 1'b1;
+    order_check = 1'b1;
+    run_windows(0, 1, 200, '1, 1'b0, stalled);
+    order_check = 1'b0;
+    order_diag  = 1'b0;
+    void'(rate_late_wait("table_rate_rerun"));
+    table_end("table rate", 1'b1);
+    $display("metric table_rate_order_errors %0d", order_errors);
+    latency_min = 1;
+    latency_max = 6;
+  endtask
+
+  // An error entered just before the next pattern is named
+  // The sequencer may name the next pattern in any cycle, also the one after
+  // the store has stopped at an error, and must then see no ready.
+  task automatic error_ready_case();
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      int unsigned waited;
+      build_image(16);
+      case (variant)
+        0:       image[record_addr(1, 0)][15:13] = 3'd7;
+        1:       image[record_addr(1, 0)][3:0] = 4'd9;
+        default: flip_mask[record_addr(1, 0)] = one_bit(4) | one_bit(40);
+      endcase
+      latency_min = 1;
+      latency_max = 1;
+      ctrl_unload_next <= '0;
+      send_start(0, 2);
+      consumer_enable = 1'b0;
+
+      waited          = 0;
+      @(negedge clk);
+      while (store_guard_state != STORE_ERROR && waited < CaseTimeout) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (store_guard_state != STORE_ERROR) begin
+        report_error($sformatf("error ready %0d: no error", variant));
+      end
+
+      // The name rises in the second cycle in the error state, and the
+      // sequencer samples it with the ready of that same cycle
+      @(negedge clk);
+      ctrl_unload_next <= '{valid: 1'b1, interval: 4'd0, pattern: 8'd0};
+      repeat (4) begin
+        if (store_seq_record.unload_ready) begin
+          report_error($sformatf("error ready %0d: unload ready in the error state", variant));
+        end
+        @(negedge clk);
+      end
+      ctrl_unload_next <= '0;
+      send_stop();
+      settle(20);
+      if (!store_seq_record.unload_ready) begin
+        report_error($sformatf("error ready %0d: no unload ready after the stop", variant));
+      end
+    end
+    latency_max = 6;
   endtask
 
   // Top-up images
@@ -2124,7 +2314,7 @@ module tb_store #(
     if (!(TestCase inside {"", "records", "errors", "restart", "saturation", "overrides",
             "manufacturing", "topup_records", "topup_word", "topup_length", "leftover",
             "stream_errors", "stream_order", "stream_priority", "stream_prefetch", "stream_flush",
-            "stream_retry", "stream_slow"})) begin
+            "stream_retry", "stream_slow", "table_rate", "error_ready"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -2348,6 +2538,16 @@ module tb_store #(
       // Override tables and diagnostic words
       override_tests();
 
+    end
+
+    if (TestCase inside {"", "table_rate"}) begin
+      start_case("table_rate");
+      table_rate_case();
+    end
+
+    if (TestCase inside {"", "error_ready"}) begin
+      start_case("error_ready");
+      error_ready_case();
     end
 
     if (TestCase inside {"", "manufacturing"}) begin
