@@ -166,6 +166,7 @@ module uvl_guard
       .store_guard_status             (store_guard_status),
       .isol_guard_status              (isol_guard_status),
       .occ_guard_events               (occ_guard_events),
+      .log_run_start                  (log_run_start),
       .log_in_run                     (log_in_run),
       .log_exit_run_q                 (log_exit_run_q),
       .log_stop_q                     (log_stop_q),

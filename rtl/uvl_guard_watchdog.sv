@@ -1,12 +1,12 @@
 // Watchdogs on the run's waits
 //
 // Each configured wait has its own timer, restarted when the wait starts and,
-// for the OTP, on every read issued, because the limit is per read. The
-// progress timer runs through the whole run, restarts on every progress
-// strobe and is held, not cleared, during the other waits and droop pauses,
-// so a stall split by an OTP read still adds up. The pulse timer trusts only
-// the shift and capture pulses that the clock controller issued during the
-// windows, and its expiry is a progress timeout too.
+// for the OTP, on every read issued, because the limit is per read, and at
+// every run start. The progress timer runs through the whole run, restarts on
+// every progress strobe and is held, not cleared, during the other waits and
+// droop pauses, so a stall split by an OTP read still adds up. The pulse timer
+// trusts only the shift and capture pulses that the clock controller issued
+// during the windows, and its expiry is a progress timeout too.
 module uvl_guard_watchdog
   import uvl_pkg::*;
 (
@@ -21,6 +21,7 @@ module uvl_guard_watchdog
     input isol_guard_t  isol_guard_status,
     input occ_guard_t   occ_guard_events,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         log_run_start,
     input logic         log_in_run,
     input logic         log_exit_run_q,
     input logic         log_stop_q,
@@ -38,6 +39,7 @@ module uvl_guard_watchdog
 
   // Registered waits
   logic watchdog_qch_wait_q;
+  logic watchdog_run_start_q;
   logic watchdog_otp_wait_q;
   logic watchdog_otp_issue_q;
   logic watchdog_ack_wait_q;
@@ -57,6 +59,7 @@ module uvl_guard_watchdog
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_qch_wait_q   <= 1'b0;
+      watchdog_run_start_q  <= 1'b0;
       watchdog_otp_wait_q   <= 1'b0;
       watchdog_otp_issue_q  <= 1'b0;
       watchdog_ack_wait_q   <= 1'b0;
@@ -67,6 +70,7 @@ module uvl_guard_watchdog
       watchdog_pulse_q      <= 1'b0;
     end else begin
       watchdog_qch_wait_q   <= isol_guard_status.qch_wait;
+      watchdog_run_start_q  <= log_run_start;
       watchdog_otp_wait_q   <= store_guard_status.otp_wait;
       watchdog_otp_issue_q  <= store_guard_status.otp_issue;
       watchdog_ack_wait_q   <= isol_guard_status.ack_wait;
@@ -97,12 +101,15 @@ module uvl_guard_watchdog
       .timer_expired_inv_q(watchdog_qch_expired_inv_q)
   );
 
+  // A run can start while a read of the run before is still outstanding,
+  // and that read may already have fired the timer. The new run waits for it,
+  // so its bound restarts at the run start as well as at every read issued.
   uvl_guard_timer u_timer_otp (
       .clk                (clk),
       .rst_n              (rst_n),
       .timer_wait         (watchdog_otp_wait_q),
       .timer_hold         (1'b0),
-      .timer_restart      (watchdog_otp_issue_q),
+      .timer_restart      (watchdog_otp_issue_q | watchdog_run_start_q),
       .timer_limit        (access_unit_cfg.wdog_otp),
       .timer_expired_q    (watchdog_otp_expired_q),
       .timer_expired_inv_q(watchdog_otp_expired_inv_q)

@@ -3344,6 +3344,107 @@ module tb_guard #(
     $asserton;
   endtask
 
+  // OTP read left unanswered by the run before
+  // The port has no tag, so a run that starts while a read of an earlier run
+  // is outstanding waits for it. That wait is the new run's, and its WDOG_OTP
+  // counts from the run's start, also when the read has already timed out in
+  // the run before.
+  task automatic otp_carried_run(input string name, input int unsigned limit);
+    longint unsigned start_edge;
+    cfg.wdog_otp = WDOG_W'(limit);
+    clear_monitor();
+    start_run();
+    start_edge = cycle;
+    quiesce(4);
+    while (!exit_seen && cycle - start_edge < longint'(limit) + 20) step();
+    if (exit_seen) $display("%s: exit_run %0d cycles after START", name, exit_cycle - start_edge);
+    expect_true(
+        exit_seen && exit_cycle - start_edge > longint'(limit)
+                && exit_cycle - start_edge <= longint'(limit) + ExitLatencyMax + 2,
+        $sformatf(
+        "%s: exit_run %0d cycles after START with WDOG_OTP %0d, seen %0b",
+        name,
+        exit_cycle - start_edge,
+        limit,
+        exit_seen
+        ));
+    exit_sequence(STUCK_NONE);
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_OTP)
+                && safe_err_p && !safe_err_n && guard_log.error,
+        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    clear_log();
+  endtask
+
+  task automatic otp_carried_cases();
+    longint unsigned issue_edge;
+
+    // The header read is never answered: cause 5 WDOG_OTP after the request
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_otp = 16'd100;
+    clear_monitor();
+    start_run();
+    quiesce(4);
+    store_status.otp_issue = 1'b1;
+    store_status.otp_wait  = 1'b1;
+    step();
+    issue_edge             = cycle;
+    store_status.otp_issue = 1'b0;
+    while (!exit_seen && cycle - issue_edge < 120) step();
+    expect_true(exit_seen && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_OTP), $sformatf(
+                "unanswered header read: cause 0x%08h", guard_log.cause));
+    exit_sequence(STUCK_NONE);
+    clear_log();
+
+    // Every later run waits for the same read and times out from its own start
+    set_config(1, 2, 4, 0, 1'b0);
+    otp_carried_run("read of the run before, WDOG_OTP 1024", 1024);
+    otp_carried_run("read of the run before, WDOG_OTP 300", 300);
+    store_status.otp_wait = 1'b0;
+    apply_reset(3);
+
+    // A read of the run before that is answered within its own WDOG_OTP is
+    // no timeout of the next run, which then reads as usual
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_otp = 16'd150;
+    clear_monitor();
+    start_run();
+    quiesce(4);
+    store_status.otp_issue = 1'b1;
+    store_status.otp_wait  = 1'b1;
+    step();
+    issue_edge             = cycle;
+    store_status.otp_issue = 1'b0;
+    steps(10);
+    cmd.abort = 1'b1;
+    steps(int'(ExitLatencyMax));
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_ABORTED, $sformatf(
+                "abort with a read outstanding: result %0d", guard_log.result));
+    clear_log();
+    clear_monitor();
+    start_run();
+    quiesce(4);
+    while (cycle - issue_edge < 148) step();
+    store_status.otp_wait = 1'b0;
+    step();
+    for (int unsigned read = 0; read < 12; read++) begin
+      store_status.otp_issue = 1'b1;
+      store_status.otp_wait  = 1'b1;
+      step();
+      store_status.otp_issue = 1'b0;
+      steps(2);
+      store_status.otp_wait = 1'b0;
+      step();
+    end
+    steps(200);
+    expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
+                "read of the run before answered in time: cause 0x%08h", guard_log.cause));
+    apply_reset(3);
+  endtask
+
   // Run record and idle check
   // RESULT may read pass, intermittent or complete only with both forms of
   // the run record set, and must leave running at most GUARD_IDLE_CYCLES + 2
@@ -3694,7 +3795,8 @@ module tb_guard #(
                            "test_points", "stuck", "rerun", "rails", "stimulus", "random",
                            "tp_commit_lost", "log_clear_backstop", "run_record",
                            "backstop_lock", "topup", "topup_fold", "topup_length",
-                           "topup_slots", "topup_flush", "topup_toggle", "stream_wait"})) begin
+                           "topup_slots", "topup_flush", "topup_toggle", "stream_wait",
+                           "otp_carried"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -4227,6 +4329,8 @@ module tb_guard #(
       stream_wait_case("stream wait behind an OTP read", 1'b1, 1'b0);
       stream_wait_case("stream wait past the pulse limit", 1'b0, 1'b1);
     end
+
+    if (TestCase inside {"", "otp_carried"}) otp_carried_cases();
 
     // Random plans, every other one with ring steps and hold groups
     if (TestCase inside {"", "random"}) begin
