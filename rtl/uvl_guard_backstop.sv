@@ -8,9 +8,9 @@
 // counts as well, because a sequencer with a broken state can drop its run
 // flag without ever ordering the exit. A Q-channel timeout counts only while
 // the entry's answer wait is in force, because the one of a cancel's wake wait
-// ends the run without clamp or handoff. The register file holds its run lock
-// on our term while the isolation sequence runs, while we count and in the
-// safe state.
+// or of the wait for the ports before the request ends the run without clamp
+// or handoff. The register file holds its run lock on our term while the
+// isolation sequence runs, while we count and in the safe state.
 module uvl_guard_backstop
   import uvl_pkg::*;
 (
@@ -42,6 +42,7 @@ module uvl_guard_backstop
   logic                  backstop_exit_seen_q;
   logic                  backstop_qch_seen_q;
   logic                  backstop_qch_wait_q;
+  logic                  backstop_requested_q;
   logic                  backstop_answered_q;
   logic                  backstop_qch_answer;
   logic [BACKSTOP_W-1:0] backstop_count_q;
@@ -49,11 +50,13 @@ module uvl_guard_backstop
   logic                  backstop_isol_running;
 
   // Q-channel answer wait
-  // The answer wait ends at the first fall of qch_wait in a run. uvl_isol
-  // takes no answer once the guard's watchdog can have expired, so the timeout
-  // of an answer wait is logged before qch_wait falls, and any later one
-  // belongs to a wake wait.
-  assign backstop_qch_answer = log_qch_timeout_q && !backstop_answered_q;
+  // The answer wait starts at the first rise of qch_wait in a run and ends at
+  // its first fall. uvl_isol takes no answer once the guard's watchdog can
+  // have expired, so the timeout of an answer wait is logged before qch_wait
+  // falls, and any later one belongs to a wake wait. One logged before the
+  // rise belongs to the ready wait, in which no QREQn has fallen.
+  assign backstop_qch_answer = log_qch_timeout_q && !backstop_answered_q
+                             && (backstop_requested_q || isol_guard_status.qch_wait);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,12 +73,14 @@ module uvl_guard_backstop
       backstop_handoff_seen_q  <= 1'b0;
       backstop_exit_seen_q     <= 1'b0;
       backstop_qch_seen_q      <= 1'b0;
+      backstop_requested_q     <= 1'b0;
       backstop_answered_q      <= 1'b0;
     end else if (log_run_start) begin
       backstop_accepted_seen_q <= 1'b0;
       backstop_handoff_seen_q  <= 1'b0;
       backstop_exit_seen_q     <= 1'b0;
       backstop_qch_seen_q      <= 1'b0;
+      backstop_requested_q     <= 1'b0;
       backstop_answered_q      <= 1'b0;
     end else begin
       // A run that ends without the handoff counts as an exit order
@@ -84,6 +89,9 @@ module uvl_guard_backstop
       end
       if (backstop_qch_answer) begin
         backstop_qch_seen_q <= 1'b1;
+      end
+      if (isol_guard_status.qch_wait) begin
+        backstop_requested_q <= 1'b1;
       end
       if (backstop_qch_wait_q && !isol_guard_status.qch_wait) begin
         backstop_answered_q <= 1'b1;

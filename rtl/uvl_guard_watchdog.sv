@@ -39,6 +39,9 @@ module uvl_guard_watchdog
 
   // Registered waits
   logic watchdog_qch_wait_q;
+  logic watchdog_ready_wait_q;
+  logic watchdog_qch_timed;
+  logic watchdog_qch_request;
   logic watchdog_run_start_q;
   logic watchdog_otp_wait_q;
   logic watchdog_otp_issue_q;
@@ -59,6 +62,7 @@ module uvl_guard_watchdog
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_qch_wait_q   <= 1'b0;
+      watchdog_ready_wait_q <= 1'b0;
       watchdog_run_start_q  <= 1'b0;
       watchdog_otp_wait_q   <= 1'b0;
       watchdog_otp_issue_q  <= 1'b0;
@@ -70,6 +74,7 @@ module uvl_guard_watchdog
       watchdog_pulse_q      <= 1'b0;
     end else begin
       watchdog_qch_wait_q   <= isol_guard_status.qch_wait;
+      watchdog_ready_wait_q <= isol_guard_status.ready_wait;
       watchdog_run_start_q  <= log_run_start;
       watchdog_otp_wait_q   <= store_guard_status.otp_wait;
       watchdog_otp_issue_q  <= store_guard_status.otp_issue;
@@ -85,17 +90,24 @@ module uvl_guard_watchdog
   // A run counts as active from its start, so a sequencer that never raises
   // run_active still times out.
   assign watchdog_progress_wait = watchdog_run_active_q | log_in_run;
-  assign watchdog_progress_hold = watchdog_qch_wait_q
+  assign watchdog_progress_hold = watchdog_qch_timed
                                 | watchdog_otp_wait_q
                                 | watchdog_ack_wait_q
                                 | watchdog_pause_q;
 
+  // The Q-channel timer also bounds the wait for every port to be back in run
+  // before the request. uvl_isol goes from that wait straight into the answer
+  // wait, so the timer restarts when it sees qch_wait rise in the ready wait,
+  // and the answer wait gets its full bound from the QREQn fall.
+  assign watchdog_qch_timed = watchdog_qch_wait_q | watchdog_ready_wait_q;
+  assign watchdog_qch_request = watchdog_ready_wait_q & isol_guard_status.qch_wait;
+
   uvl_guard_timer u_timer_qch (
       .clk                (clk),
       .rst_n              (rst_n),
-      .timer_wait         (watchdog_qch_wait_q),
+      .timer_wait         (watchdog_qch_timed),
       .timer_hold         (1'b0),
-      .timer_restart      (1'b0),
+      .timer_restart      (watchdog_qch_request),
       .timer_limit        (access_unit_cfg.wdog_qch),
       .timer_expired_q    (watchdog_qch_expired_q),
       .timer_expired_inv_q(watchdog_qch_expired_inv_q)

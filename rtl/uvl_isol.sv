@@ -3,10 +3,12 @@
 // A one-hot state machine walks the partition from functional operation into
 // test (quiesce every bus port, clamp, clock takeover) and back out through the
 // reset handoff, or cancels the quiesce when a port denies or the run ends
-// before every port has accepted. The isolation outputs are flops decoded from
-// the next state, and the guard's force_safe enters their inputs directly. A
-// small droop block turns the synchronized warning into the shift pause or a
-// droop abort while the sequencer is in its windows.
+// before every port has accepted. A run asks for the quiesce only once every
+// port is back in run, and one that ends before that asks for nothing. The
+// isolation outputs are flops decoded from the next state, and the guard's
+// force_safe enters their inputs directly. A small droop block turns the
+// synchronized warning into the shift pause or a droop abort while the
+// sequencer is in its windows.
 module uvl_isol
   import uvl_pkg::*;
 #(
@@ -123,6 +125,7 @@ module uvl_isol
   // answer_fresh. Otherwise a late answer to the last request would pass for
   // the answer to the new one.
   logic answer_fresh;
+  logic port_ready_all;
   logic port_accept_all;
   logic port_answer_all;
   logic port_deny_any;
@@ -130,6 +133,10 @@ module uvl_isol
   logic reset_ack_high;
   logic reset_ack_low;
 
+  // The ready check needs no answer age, because it is made only with QREQn
+  // high. The synchronizers reset to the run values, which is true of a
+  // partition that is reset with rst_n.
+  assign port_ready_all  = (&port_acceptn_sync) & ~(|port_deny_sync);
   assign port_accept_all = answer_fresh & (&(~port_acceptn_sync));
   assign port_answer_all = answer_fresh & (&(~port_acceptn_sync | port_deny_sync));
   assign port_deny_any   = answer_fresh & (|port_deny_sync);
@@ -149,6 +156,7 @@ module uvl_isol
   isol_state_e                           state_d;
   logic                                  state_change;
   logic                                  busy_q;
+  logic                                  ready_wait_q;
   logic                                  wait_expired_q;
   logic                                  answer_in_time;
   logic                                  took_over_q;
@@ -169,9 +177,17 @@ module uvl_isol
   always_comb begin
     state_d = state_q;
     case (1'b1)
+      // Ready wait
+      // A port that is still leaving the last handshake must not see QREQn
+      // fall, and its old answer would pass for the new one. We wait in IDLE
+      // with the request high, and a run that ends here asks for nothing.
       state_decode[IdleBit]: begin
         if (seq_isol_ctrl.entry) begin
-          state_d = ISOL_QUIESCE;
+          if (run_end_request || wait_expired_q) begin
+            state_d = ISOL_CANCEL_DONE;
+          end else if (port_ready_all && (!ready_wait_q || answer_in_time)) begin
+            state_d = ISOL_QUIESCE;
+          end
         end
       end
 
@@ -333,14 +349,16 @@ module uvl_isol
   logic [WaitCountW-1:0] wait_limit;
 
   assign wait_bounded = state_decode[QuiesceBit] | state_decode[CancelWaitBit] | state_decode[CancelRunBit] |
-      state_decode[ReleaseBit] | state_decode[WakeBit];
+      state_decode[ReleaseBit] | state_decode[WakeBit] | (state_decode[IdleBit] & ready_wait_q);
   assign wait_restart = state_change & ~(state_decode[QuiesceBit] & state_d[CancelWaitBit]);
   assign wait_limit = state_decode[ReleaseBit] ? wait_limit_reset_q : wait_limit_qch_q;
 
   // The guard's watchdog expires when the answer wait has lasted WDOG_QCH
   // cycles as wait_count_q counts them. From then on CANCEL_WAIT takes no
   // answer and leaves through the exit, so a logged Q-channel timeout of the
-  // entry never ends in a cancel that the guard would then force safe.
+  // entry never ends in a cancel that the guard would then force safe. The
+  // ready wait takes no port back from then on either, so its timeout never
+  // meets a QREQn fall.
   assign answer_in_time = (wait_count_q < wait_limit_answer_q);
 
   // Configuration is locked during a run, so the limits are loaded while idle
@@ -507,6 +525,7 @@ module uvl_isol
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q       <= 1'b0;
+      ready_wait_q <= 1'b0;
       entry_done_q <= 1'b0;
       exit_done_q  <= 1'b0;
       cancelled_q  <= 1'b0;
@@ -516,6 +535,7 @@ module uvl_isol
       ack_wait_q   <= 1'b0;
     end else begin
       busy_q       <= ~state_d[IdleBit] | force_safe;
+      ready_wait_q <= state_d[IdleBit] & seq_isol_ctrl.entry;
       entry_done_q <= state_d[ActiveBit] & ~force_safe;
       exit_done_q  <= state_d[ExitDoneBit] & ~force_safe;
       cancelled_q  <= state_d[CancelDoneBit] & ~force_safe;
@@ -545,6 +565,7 @@ module uvl_isol
   always_comb begin
     isol_guard_status                 = '0;
     isol_guard_status.qch_wait        = qch_wait_q;
+    isol_guard_status.ready_wait      = ready_wait_q;
     isol_guard_status.ack_wait        = ack_wait_q;
     isol_guard_status.all_accepted    = accepted_q;
     isol_guard_status.handoff_request = rh_req_q;

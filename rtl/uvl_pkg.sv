@@ -637,6 +637,7 @@ package uvl_pkg;
   // uvl_isol -> uvl_guard
   typedef struct packed {
     logic qch_wait;
+    logic ready_wait;
     logic ack_wait;
     logic all_accepted;
     logic handoff_request;

@@ -285,24 +285,34 @@ module uvl_abort_formal
 
   // The backstop decides on the safe state only in a run whose ports have
   // all accepted, or whose entry answer wait has timed out (the answer wait
-  // ends at the first fall of qch_wait). The decision is checked rather than
-  // the rise of force_safe, because a START in the deciding cycle belongs to
-  // the next run.
+  // runs from the first rise of qch_wait to its first fall, so a timeout of
+  // the wait for the ports before the request does not count). The decision
+  // is checked rather than the rise of force_safe, because a START in the
+  // deciding cycle belongs to the next run.
   logic quiesced_q;
   logic qch_wait_past_q;
+  logic requested_q;
   logic answered_q;
+  logic qch_answer;
   logic decide_safe;
+
+  assign qch_answer = guard_seq_ctrl.qch_timeout && !answered_q
+      && (requested_q || isol_guard_status.qch_wait);
 
   always_ff @(posedge clk) begin
     qch_wait_past_q <= rst_n && isol_guard_status.qch_wait;
     if (!rst_n || cmd_q.start) begin
-      quiesced_q <= 1'b0;
-      answered_q <= 1'b0;
+      quiesced_q  <= 1'b0;
+      requested_q <= 1'b0;
+      answered_q  <= 1'b0;
     end else begin
+      if (isol_guard_status.qch_wait) begin
+        requested_q <= 1'b1;
+      end
       if (qch_wait_past_q && !isol_guard_status.qch_wait) begin
         answered_q <= 1'b1;
       end
-      if (isol_guard_status.all_accepted || (guard_seq_ctrl.qch_timeout && !answered_q)) begin
+      if (isol_guard_status.all_accepted || qch_answer) begin
         quiesced_q <= 1'b1;
       end
     end
@@ -324,16 +334,18 @@ module uvl_abort_formal
       assert (!backstop_force_past_q || rh_req);
       assert (qch_waited_q < Bound);
       assert (!(u_guard.u_log.log_in_run && answer_wait) || !u_guard.u_backstop.backstop_answered_q);
+      assert (!(u_guard.u_log.log_in_run && u_isol.ready_wait_q)
+              || !u_guard.u_backstop.backstop_answered_q);
       assert (!qch_waiting_q || u_guard.u_backstop.backstop_qch_seen_q
               || u_guard.u_backstop.backstop_qch_answer);
       assert (!qch_waiting_q || rh_req || backstop_force || (backstop_armed
               && BoundW'(backstop_count) + BoundW'(1) >= qch_waited_q));
       assert (qch_wait_past_q == u_guard.u_backstop.backstop_qch_wait_q);
       assert (answered_q == u_guard.u_backstop.backstop_answered_q);
+      assert (requested_q == u_guard.u_backstop.backstop_requested_q);
       assert (!u_guard.u_backstop.backstop_accepted_seen_q || quiesced_q);
       assert (!u_guard.u_backstop.backstop_qch_seen_q || quiesced_q);
-      assert (!decide_safe || quiesced_q || isol_guard_status.all_accepted
-              || (guard_seq_ctrl.qch_timeout && !answered_q));
+      assert (!decide_safe || quiesced_q || isol_guard_status.all_accepted || qch_answer);
     end
   end
 

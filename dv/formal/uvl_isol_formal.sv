@@ -238,12 +238,34 @@ module uvl_isol_formal
     state_past_q         <= isol_guard_state;
   end
 
+  // Ready wait: QREQn falls only on ports that are back in run, within
+  // WDOG_QCH of the entry request, and the wait has the answer wait's bound
+  logic                    ready_wait;
+  logic                    request_made;
+  logic [AnswerCountW-1:0] ready_cycles_q;
+  logic [AnswerCountW-1:0] ready_cycles_past_q;
+
+  assign ready_wait   = isol_guard_state == ISOL_IDLE && seq_isol_q.entry;
+  assign request_made = q_reqn_past_q == '1 && q_reqn == '0 && !guard_isol_q.force_safe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ready_wait) begin
+      ready_cycles_q <= '0;
+    end else if (ready_cycles_q != '1) begin
+      ready_cycles_q <= ready_cycles_q + 1'b1;
+    end
+    ready_cycles_past_q <= ready_cycles_q;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (!isolated_needed || (clamp_en && q_reqn == '0 && accepted_q == '1));
       assert (!(hold_q && !handoff_done) || (clamp_en && q_reqn == '0));
       assert (!answer_wait || answer_cycles_q <= answer_limit + AnswerMargin);
       assert (!cancel_run_entered || answer_cycles_past_q < answer_limit);
+      assert (!request_made || (q_acceptn_past_q == '1 && q_deny_past_q == '0));
+      assert (!request_made || ready_cycles_past_q <= answer_limit);
+      assert (!ready_wait || ready_cycles_q <= answer_limit + AnswerMargin + 1'b1);
     end
   end
 

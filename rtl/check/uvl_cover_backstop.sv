@@ -1,4 +1,4 @@
-// Backstop, run record and carried OTP wait cover points
+// Backstop, run record and carried wait cover points
 module uvl_cover_backstop
   import uvl_pkg::*;
 (
@@ -8,6 +8,7 @@ module uvl_cover_backstop
     /* verilator lint_off UNUSEDSIGNAL */
     input cmd_t                       access_unit_cmd,
     input guard_isol_t                guard_isol_force,
+    input isol_guard_t                isol_guard_status,
     input store_guard_t               store_guard_status,
     input logic         [CAUSE_W-1:0] check_cause,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,6 +34,16 @@ module uvl_cover_backstop
   // The second copy orders the exit for forms that split in a run
   c_record_exit :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(shadow_exit_inv_q));
+
+  // Wait for the ports before the request, ended by the request or by the
+  // Q-channel timeout
+  c_ready_wait_request :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      isol_guard_status.ready_wait
+  ) && isol_guard_status.qch_wait);
+  c_ready_wait_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      isol_guard_status.ready_wait && check_cause[CAUSE_TIMEOUT_QCH]);
 
   // A run that starts behind an OTP read of the run before, and one that
   // times out on it before issuing a read of its own

@@ -280,10 +280,11 @@ module uvl_guard_check
   // Once every port has accepted, or after a Q-channel timeout of the entry's
   // answer wait, an exit request reaches the reset handoff, by the isolation
   // unit or by the backstop, also when the run ends without its exit. The
-  // answer wait ends at the first fall of qch_wait, and a later timeout is a
-  // wake-up's, which a cancel only logs. exit_run follows its cause within 4
-  // cycles and rh_req follows force_safe by one, so 250 cycles here keeps the
-  // 256 of the specification.
+  // answer wait runs from the first rise of qch_wait to its first fall. A
+  // later timeout is a wake-up's, which a cancel only logs, and an earlier one
+  // is the ready wait's, which ends the run with no request. exit_run follows
+  // its cause within 4 cycles and rh_req follows force_safe by one, so 250
+  // cycles here keeps the 256 of the specification.
   localparam int unsigned EXIT_BOUND = 250;
 
   logic       in_run_q;
@@ -292,11 +293,13 @@ module uvl_guard_check
   logic       exit_seen_q;
   logic       qch_seen_q;
   logic       qch_wait_q;
+  logic       requested_q;
   logic       answered_q;
   logic       qch_answer;
   logic [8:0] exit_wait_q;
 
-  assign qch_answer = guard_seq_ctrl.qch_timeout && !answered_q;
+  assign qch_answer = guard_seq_ctrl.qch_timeout && !answered_q
+                    && (requested_q || isol_guard_status.qch_wait);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,6 +309,7 @@ module uvl_guard_check
       exit_seen_q     <= 1'b0;
       qch_seen_q      <= 1'b0;
       qch_wait_q      <= 1'b0;
+      requested_q     <= 1'b0;
       answered_q      <= 1'b0;
       exit_wait_q     <= '0;
     end else if (access_unit_cmd.start) begin
@@ -315,10 +319,12 @@ module uvl_guard_check
       exit_seen_q     <= 1'b0;
       qch_seen_q      <= 1'b0;
       qch_wait_q      <= isol_guard_status.qch_wait;
+      requested_q     <= 1'b0;
       answered_q      <= 1'b0;
       exit_wait_q     <= '0;
     end else begin
       qch_wait_q <= isol_guard_status.qch_wait;
+      requested_q <= requested_q | isol_guard_status.qch_wait;
       answered_q <= answered_q | (qch_wait_q & !isol_guard_status.qch_wait);
       in_run_q <= log_in_run;
       accepted_seen_q <= accepted_seen_q | (log_in_run & isol_guard_status.all_accepted);

@@ -11,6 +11,10 @@ module uvl_isol_check
     input cfg_t                         access_unit_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input guard_isol_t                  guard_isol_force,
+    // Only the entry request is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_isol_t                    seq_isol_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [NUM_QPORTS-1:0] q_reqn,
     input logic                         clamp_en,
     input logic                         scan_en,
@@ -92,6 +96,19 @@ module uvl_isol_check
       (~port_acceptn_sync | port_deny_sync) == '1
   ));
 
+  // Ready wait
+  // QREQn falls only on ports that the synchronizers show back in run, so no
+  // answer to an earlier request can pass for the new one, and with QREQn
+  // high until then a port cannot have left run since.
+  a_request_from_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      q_reqn[0]
+  ) && !$past(
+      force_safe || guard_isol_force.hold_quiesce
+  ) |-> $past(
+      port_acceptn_sync == '1 && port_deny_sync == '0 && q_acceptn == '1
+  ));
+
   // Answer wait
   // One bound from the q_reqn fall, also across QUIESCE -> CANCEL_WAIT. The
   // guard's watchdog expires once the wait has lasted WDOG_QCH cycles, and from
@@ -132,6 +149,35 @@ module uvl_isol_check
       state_q == ISOL_CANCEL_RUN
   ) |-> $past(
       answer_cycles_q < answer_limit_q
+  ));
+
+  // The ready wait has the same bound from the entry request, and QREQn does
+  // not fall once the guard's watchdog can have expired on it. The watchdog
+  // registers the wait one cycle after it starts here.
+  logic                    ready_wait;
+  logic [AnswerCountW-1:0] ready_cycles_q;
+
+  assign ready_wait = (state_q == ISOL_IDLE) && seq_isol_ctrl.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_cycles_q <= '0;
+    end else if (!ready_wait) begin
+      ready_cycles_q <= '0;
+    end else if (ready_cycles_q != '1) begin
+      ready_cycles_q <= ready_cycles_q + 1'b1;
+    end
+  end
+
+  a_ready_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_wait |-> ready_cycles_q <= answer_limit_q + AnswerMargin + 1'b1);
+
+  a_request_before_qch_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      state_q == ISOL_QUIESCE
+  ) |-> $past(
+      ready_cycles_q <= answer_limit_q
   ));
 
   // Guard overrides

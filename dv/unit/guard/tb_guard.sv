@@ -3445,6 +3445,123 @@ module tb_guard #(
     apply_reset(3);
   endtask
 
+  // Wait for every port to be back in run before the request
+  // uvl_isol reports the wait on ready_wait, from IDLE with the entry
+  // request high. The Q-channel watchdog bounds it by WDOG_QCH and restarts
+  // for the answer wait when QREQn falls. A timeout there ends the run with
+  // cause 4 and no request, like a quiesce cancel, so the backstop has
+  // nothing to force.
+  task automatic ready_wait_start();
+    clear_monitor();
+    step();
+    cmd.start = 1'b1;
+    step();
+    seq_events.run_active  = 1'b1;
+    seq_state              = SEQ_ENTRY;
+    isol_state             = ISOL_IDLE;
+    isol_status.ready_wait = 1'b1;
+  endtask
+
+  task automatic ready_wait_cancel(input bit qch_exit);
+    step();
+    seq_state = qch_exit ? SEQ_EXIT : SEQ_CANCEL;
+    steps(2);
+    isol_status.ready_wait = 1'b0;
+    isol_status.busy       = 1'b1;
+    isol_status.cancelled  = 1'b1;
+    isol_state             = ISOL_CANCEL_DONE;
+    steps(2);
+    seq_events.run_active = 1'b0;
+    seq_state             = SEQ_IDLE;
+    step();
+    isol_status.busy      = 1'b0;
+    isol_status.cancelled = 1'b0;
+    isol_state            = ISOL_IDLE;
+  endtask
+
+  task automatic ready_wait_cases();
+    longint unsigned wait_start;
+
+    // A ready wait and an answer wait of exactly WDOG_QCH each pass, and
+    // the progress watchdog is held through both
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_qch      = 16'd60;
+    cfg.wdog_progress = 16'd64;
+    ready_wait_start();
+    steps(60);
+    isol_status.ready_wait = 1'b0;
+    isol_status.qch_wait   = 1'b1;
+    isol_state             = ISOL_QUIESCE;
+    isol_status.busy       = 1'b1;
+    steps(60);
+    isol_status.qch_wait     = 1'b0;
+    isol_status.all_accepted = 1'b1;
+    isol_state               = ISOL_ACTIVE;
+    seq_state                = SEQ_SHIFT;
+    seq_events.progress      = 1'b1;
+    steps(8);
+    expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
+                "ready wait and answer wait of WDOG_QCH each: cause 0x%08h", guard_log.cause));
+    apply_reset(3);
+
+    // A port still out of run after WDOG_QCH: cause 4, no request, no
+    // forced safe state, and the error set as for any BIST fault
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_qch      = 16'd60;
+    cfg.wdog_progress = 16'd64;
+    ready_wait_start();
+    wait_start = cycle;
+    while (!exit_seen && cycle - wait_start < 80) step();
+    if (exit_seen) begin
+      $display("ready wait timeout: exit_run %0d cycles after the wait passed WDOG_QCH",
+               exit_cycle - (wait_start + 60));
+    end
+    expect_true(
+        exit_seen && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_QCH)
+                && guard_seq.qch_timeout && exit_cycle > wait_start + 60
+                && exit_cycle - (wait_start + 60) <= ExitLatencyMax,
+        $sformatf(
+        "ready wait timeout: exit %0b at %0d, cause 0x%08h, qch_timeout %0b",
+        exit_seen,
+        exit_cycle - wait_start,
+        guard_log.cause,
+        guard_seq.qch_timeout
+        ));
+    ready_wait_cancel(1'b1);
+    steps(int'(GUARD_BACKSTOP_CYCLES) + 40);
+    expect_true(!force_seen, "ready wait timeout: no forced safe state");
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_QCH)
+                && safe_err_p && !safe_err_n && guard_log.error && !guard_log.run_lock,
+        $sformatf(
+        "ready wait timeout: result %0d cause 0x%08h lock %0b",
+        guard_log.result,
+        guard_log.cause,
+        guard_log.run_lock
+        ));
+    clear_log();
+
+    // An abort in the ready wait ends the run as aborted with cause 18
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_qch = 16'd60;
+    ready_wait_start();
+    steps(20);
+    cmd.abort = 1'b1;
+    steps(int'(ExitLatencyMax));
+    expect_true(exit_seen && !guard_seq.qch_timeout, "abort in the ready wait: exit_run");
+    ready_wait_cancel(1'b0);
+    steps(int'(GUARD_BACKSTOP_CYCLES) + 40);
+    expect_true(!force_seen, "abort in the ready wait: no forced safe state");
+    expect_true(
+        guard_log.result == RESULT_ABORTED
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_ABORT_EARLY)
+                && safe_err_p && !safe_err_n,
+        $sformatf(
+        "abort in the ready wait: result %0d cause 0x%08h", guard_log.result, guard_log.cause));
+    clear_log();
+  endtask
+
   // Run record and idle check
   // RESULT may read pass, intermittent or complete only with both forms of
   // the run record set, and must leave running at most GUARD_IDLE_CYCLES + 2
@@ -3796,7 +3913,7 @@ module tb_guard #(
                            "tp_commit_lost", "log_clear_backstop", "run_record",
                            "backstop_lock", "topup", "topup_fold", "topup_length",
                            "topup_slots", "topup_flush", "topup_toggle", "stream_wait",
-                           "otp_carried"})) begin
+                           "otp_carried", "ready_wait"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -4331,6 +4448,7 @@ module tb_guard #(
     end
 
     if (TestCase inside {"", "otp_carried"}) otp_carried_cases();
+    if (TestCase inside {"", "ready_wait"}) ready_wait_cases();
 
     // Random plans, every other one with ring steps and hold groups
     if (TestCase inside {"", "random"}) begin

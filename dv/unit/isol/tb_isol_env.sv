@@ -21,6 +21,7 @@ module tb_isol_env
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned RandomRuns = 600;
   localparam int ExitToRequestMax = 8;
+  localparam int ReadyToRequestMax = 3;
   localparam int AnswerBoundMax = 20;
   localparam int Never = -1;
 
@@ -116,6 +117,7 @@ module tb_isol_env
   port_answer_e port_answer                                                            [NUM_QPORTS];
   bit           port_wake_stuck                                                        [NUM_QPORTS];
   int           port_latency_fixed                                                     [NUM_QPORTS];
+  int           port_wake_fixed                                                        [NUM_QPORTS];
   int           port_latency_max = 6;
   int           ack_latency_max = 6;
   bit           ack_never_rise = 0;
@@ -159,6 +161,7 @@ module tb_isol_env
       port_answer[p]        = PORT_ACCEPT;
       port_wake_stuck[p]    = 1'b0;
       port_latency_fixed[p] = -1;
+      port_wake_fixed[p]    = -1;
       port_count[p]         = 0;
       port_reset[p]         = 1'b0;
     end
@@ -216,20 +219,23 @@ module tb_isol_env
           end
           Q_ACCEPTED, Q_DENIED: begin
             if (q_reqn[p]) begin
-              port_count[p] = $urandom_range(0, port_latency_max);
+              port_count[p] = port_wake_fixed[p] >= 0 ? port_wake_fixed[p] :
+                  $urandom_range(0, port_latency_max);
               port_state[p] = port_wake_stuck[p] ? Q_STUCK : Q_EXITING;
             end
           end
-          Q_EXITING: begin
+          Q_EXITING, Q_STUCK: begin
             if (!q_reqn[p] && !forced) begin
               report_error($sformatf("port %0d: QREQn fell before the port returned to run", p));
             end
-            if (port_count[p] == 0) begin
-              q_acceptn[p]  = 1'b1;
-              q_deny[p]     = 1'b0;
-              port_state[p] = Q_RUN;
-            end else begin
-              port_count[p]--;
+            if (port_state[p] == Q_EXITING) begin
+              if (port_count[p] == 0) begin
+                q_acceptn[p]  = 1'b1;
+                q_deny[p]     = 1'b0;
+                port_state[p] = Q_RUN;
+              end else begin
+                port_count[p]--;
+              end
             end
           end
           default: begin
@@ -309,21 +315,31 @@ module tb_isol_env
   end
 
   // Guard: Q-channel watchdog
+  // The ready wait before the request counts like an answer wait, and the
+  // answer wait that follows it counts afresh from the QREQn fall. The guard
+  // expires on the ready wait one cycle later than this model does on the
+  // answer wait, which matters there because the unit still takes a port
+  // back until then.
   int qch_wait_count;
+  bit qch_wait_ready;
   bit qch_timeout;
 
   initial begin
     qch_wait_count = 0;
+    qch_wait_ready = 1'b0;
     qch_timeout    = 1'b0;
   end
 
   always @(negedge clk) begin
     if (!rst_n || !seq_ctrl.entry) begin
       qch_wait_count <= 0;
+      qch_wait_ready <= 1'b0;
       qch_timeout    <= 1'b0;
-    end else if (isol_guard.qch_wait) begin
-      qch_wait_count <= qch_wait_count + 1;
-      if (qch_wait_count + 1 >= int'(cfg.wdog_qch)) begin
+    end else if (isol_guard.qch_wait || isol_guard.ready_wait) begin
+      int count = (isol_guard.ready_wait == qch_wait_ready) ? qch_wait_count : 0;
+      qch_wait_ready <= isol_guard.ready_wait;
+      qch_wait_count <= count + 1;
+      if (count + 1 >= int'(cfg.wdog_qch) + int'(isol_guard.ready_wait)) begin
         qch_timeout <= 1'b1;
       end
     end else begin
@@ -445,11 +461,12 @@ module tb_isol_env
   int c_entry, c_req_fall, c_req_rise, c_clamp_rise, c_clamp_fall, c_takeover, c_test_clocks;
   int c_entry_done, c_exit, c_cancel, c_rh_rise, c_rh_fall, c_ack_rise, c_ack_fall;
   int c_handback, c_functional, c_done, c_ports_run, c_scan_last, c_force, c_hold;
-  int c_end_request;
+  int c_end_request, c_ready, ready_since;
   bit done_exit, done_cancel, req_bounced, run_open;
   int answer_wait_cycles;
   bit answer_wait_over;
   int count_exit, count_cancel, count_timeout_exit, count_pause, count_droop_abort;
+  int count_ready_wait, count_unrequested;
 
   logic [NUM_QPORTS-1:0] q_reqn_prev;
   logic clamp_prev, rh_req_prev, rh_ack_prev, entry_prev, seq_scan_en_prev;
@@ -458,6 +475,8 @@ module tb_isol_env
 
   initial begin
     {count_exit, count_cancel, count_timeout_exit, count_pause, count_droop_abort} = '0;
+    {count_ready_wait, count_unrequested}                                          = '0;
+    ready_since                                                                    = 0;
   end
 
   task automatic open_run();
@@ -468,6 +487,7 @@ module tb_isol_env
     {c_handback, c_functional, c_done, c_ports_run, c_scan_last, c_force} = {6{Never}};
     {c_hold, c_end_request} = {2{Never}};
     // verilog_format: on
+    c_ready            = ready_since;
 
     done_exit          = 1'b0;
     done_cancel        = 1'b0;
@@ -570,6 +590,16 @@ module tb_isol_env
 
   // Invariants and the run log
   always @(posedge clk) begin
+    bit ports_in_run;
+    ports_in_run = 1'b1;
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      ports_in_run &= port_state[p] == Q_RUN;
+    end
+    if (!ports_in_run) begin
+      ready_since = Never;
+    end else if (ready_since == Never) begin
+      ready_since = cycle;
+    end
     if (!rst_n) begin
       run_open <= 1'b0;
     end else begin
@@ -634,6 +664,9 @@ module tb_isol_env
       end
 
       if (run_open) begin
+        if (c_req_fall == Never && q_reqn == '1) begin
+          c_ready = ready_since;
+        end
         first(c_req_fall, q_reqn == '0 && q_reqn_prev != '0);
         if (c_req_fall != Never && q_reqn != '0 && q_reqn_prev == '0) begin
           if (c_req_rise != Never) begin
@@ -724,6 +757,33 @@ module tb_isol_env
     end
   endfunction
 
+  // A run that ends in the wait for the ports asks for nothing and ends as
+  // cancelled, on an abort, the guard's timeout after WDOG_QCH or the unit's
+  // own bound
+  function automatic void check_unrequested();
+    count_unrequested++;
+    expect_never(c_clamp_rise, "clamp_en");
+    expect_never(c_rh_rise, "rh_req");
+    expect_never(c_takeover, "takeover");
+    expect_never(c_entry_done, "entry_done");
+    if (!done_cancel) begin
+      report_error("run without a request did not end as cancelled");
+    end
+    if (c_scan_last != Never) begin
+      report_error("scan_en in a run without a request");
+    end
+    if (c_end_request == Never && c_done - c_entry < int'(cfg.wdog_qch) + 16) begin
+      report_error($sformatf("ready wait left after %0d cycles on no request", c_done - c_entry));
+    end
+    if (c_cancel == Never && c_exit != Never && c_exit - c_entry < int'(cfg.wdog_qch)) begin
+      report_error($sformatf("ready wait timed out after %0d cycles", c_exit - c_entry));
+    end
+    if (c_ready != Never && c_ready + ReadyToRequestMax < c_entry + int'(cfg.wdog_qch) - 2 &&
+        (c_end_request == Never || c_ready + ReadyToRequestMax < c_end_request)) begin
+      report_error("every port back in run in time, but no request");
+    end
+  endfunction
+
   function automatic void check_run();
     bit all_accepted = 1'b1;
     bit any_deny = 1'b0;
@@ -745,11 +805,36 @@ module tb_isol_env
       end
     end
 
-    // QREQn falls once, on every port, and rises once
+    // A port that returns to run later than the unit can see it has been
+    // left on the wait bound, like a stuck one
+    for (int p = 0; p < NUM_QPORTS; p++) begin
+      stuck_answered |= answer_at[p] != Never && (c_ports_run == Never || c_done - c_ports_run < 3);
+    end
+    if (c_req_fall == Never) begin
+      check_unrequested();
+      return;
+    end
+
+    // QREQn falls once, on every port, and rises once, and it falls as soon
+    // as every port has been back in run for the synchronizer delay
     expect_before(c_entry, c_req_fall, "entry before QREQn low");
     if (req_bounced) begin
       report_error("QREQn toggled more than once in a run");
     end
+    if (c_ready == Never || c_ready >= c_req_fall) begin
+      report_error("QREQn fell with a port out of run");
+    end else if (c_req_fall > c_entry + 1 && c_req_fall > c_ready + ReadyToRequestMax) begin
+      report_error($sformatf(
+                   "QREQn fell %0d cycles after entry and %0d after the ports were ready",
+                   c_req_fall - c_entry,
+                   c_req_fall - c_ready
+                   ));
+    end
+    if (c_req_fall - c_entry > int'(cfg.wdog_qch) + 1) begin
+      report_error($sformatf(
+                   "QREQn fell %0d cycles after entry, past WDOG_QCH", c_req_fall - c_entry));
+    end
+    count_ready_wait += int'(c_req_fall > c_entry + 1);
 
     if (c_clamp_rise == Never) begin
       // Quiesce cancel
@@ -891,6 +976,7 @@ module tb_isol_env
       port_answer[p]        = PORT_ACCEPT;
       port_wake_stuck[p]    = 1'b0;
       port_latency_fixed[p] = -1;
+      port_wake_fixed[p]    = -1;
     end
     port_latency_max   = $urandom_range(0, 12);
     ack_latency_max    = $urandom_range(1, 12);
@@ -1107,6 +1193,61 @@ module tb_isol_env
     run_one(3000);
     pulse_reset();
 
+    // A port still out of run from the last run when the next one starts: a
+    // wake or a deny that outlasts the wait bound, so the unit has ended its
+    // wake wait or cancel without it. The next run waits for the port, and
+    // runs normally once the port is back in run within WDOG_QCH.
+    scenario = "late return";
+    for (int i = 0; i < 2; i++) begin
+      int waits_before;
+      default_knobs();
+      cfg.wdog_qch                  = 16'd60;
+      port_answer[NUM_QPORTS-1]     = (i == 0) ? PORT_ACCEPT : PORT_DENY;
+      port_wake_fixed[NUM_QPORTS-1] = 60 + 16 + 40;
+      run_one(3000);
+      default_knobs();
+      waits_before = count_ready_wait;
+      run_one(3000);
+      if (count_ready_wait != waits_before + 1) begin
+        report_error("the run after a late return did not wait for the port");
+      end
+    end
+
+    // The same port back in run only after WDOG_QCH of the next run: that run
+    // ends without a request, by the guard's timeout, by the unit's own bound
+    // or by an abort, and a later run goes ahead once the port is back
+    scenario = "late return past the bound";
+    for (int i = 0; i < 3; i++) begin
+      int unrequested_before;
+      int runs;
+      bit requested;
+      default_knobs();
+      cfg.wdog_qch                  = 16'd60;
+      port_answer[NUM_QPORTS-1]     = (i == 1) ? PORT_DENY : PORT_ACCEPT;
+      port_wake_fixed[NUM_QPORTS-1] = 60 + 16 + 60 + 200;
+      run_one(3000);
+      unrequested_before = count_unrequested;
+      runs               = 0;
+      requested          = 1'b0;
+      while (!requested && runs < 8) begin
+        int unrequested_now;
+        unrequested_now = count_unrequested;
+        default_knobs();
+        guard_timeout_on = (i != 2);
+        abort_at         = (i == 2 && runs == 0) ? 10 : Never;
+        run_one(3000);
+        requested = count_unrequested == unrequested_now;
+        runs++;
+      end
+      if (count_unrequested == unrequested_before || !requested) begin
+        report_error($sformatf(
+                     "a late return gave %0d runs without a request in %0d runs",
+                     count_unrequested - unrequested_before,
+                     runs
+                     ));
+      end
+    end
+
     // Reset acknowledge that never rises leaves the partition safe
     scenario = "ack never rises";
     default_knobs();
@@ -1238,6 +1379,10 @@ module tb_isol_env
       seq_ignores_deny                                 = ($urandom_range(0, 3) == 0);
       ack_never_fall                                   = ($urandom_range(0, 15) == 0);
       port_wake_stuck[$urandom_range(0, NUM_QPORTS-1)] = ($urandom_range(0, 15) == 0);
+      if ($urandom_range(0, 7) == 0) begin
+        port_wake_fixed[$urandom_range(0, NUM_QPORTS-1)] =
+            $urandom_range(int'(cfg.wdog_qch), 4 * int'(cfg.wdog_qch));
+      end
       if (debug) begin
         $display("env%0d run %0d at %0d: answers %p stuck %p abort %0d guard %0b", NUM_QPORTS, i,
                  cycle, port_answer, port_wake_stuck, abort_at, guard_timeout_on);
@@ -1252,6 +1397,8 @@ module tb_isol_env
              run_count, count_exit, count_timeout_exit, count_cancel);
     $display("env %0d ports: %0d pause cycles, %0d droop aborts, %0d errors", NUM_QPORTS,
              count_pause, count_droop_abort, error_count);
+    $display("env %0d ports: %0d runs waited for a port, %0d ended without a request", NUM_QPORTS,
+             count_ready_wait, count_unrequested);
     finished = 1'b1;
   end
 
