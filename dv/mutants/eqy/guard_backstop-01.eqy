@@ -19,7 +19,7 @@ read_verilog -sv <<EOT
 module uvl_backstop_env (
 input clk,
 input rst_n,
-input [8:0] isol_guard_status,
+input [9:0] isol_guard_status,
 input log_run_start,
 input log_running,
 input log_run_end,
@@ -60,7 +60,7 @@ read_verilog -sv <<EOT
 module uvl_backstop_env (
 input clk,
 input rst_n,
-input [8:0] isol_guard_status,
+input [9:0] isol_guard_status,
 input log_run_start,
 input log_running,
 input log_run_end,
