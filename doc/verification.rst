@@ -370,7 +370,8 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        selection and capture-train checks, retry, classification, sticky log
      - Errors and classification, Retry
      - ``progress_timeout``, ``progress_fault_free``,
-       ``progress_table_wait``, ``otp_no_answer``, ``inject_*``,
+       ``progress_table_wait``, ``otp_no_answer``, ``otp_carried_timeout``,
+       ``inject_*``,
        ``retry_intermittent*``, ``retry_fail``, ``retry_replay_*``,
        ``error_first_fail``, ``log_sticky``, ``tp_stuck_bit``,
        ``tp_stuck_all_ones``, ``tp_seq_upset``, ``tp_mode_stuck``,
@@ -385,6 +386,7 @@ every cycle of every test, and the test-point monitor checks ``tp_en`` and
        ``qdeny_no_wake``, ``cancel_wake_timeout``, ``deny_late_silent_port``,
        ``abort_late_silent_port``, ``deny_answer_at_bound``,
        ``qch_timeout``, ``qch_wake_timeout``, ``qch_wake_slow``,
+       ``qch_ready_timeout``, ``qdeny_ready_wait``,
        ``abort_cancel``, ``abort_cancel_bist_fault``, ``rh_ack_never``,
        ``rh_ack_stuck``, ``droop_*``
    * - ``uvl_access``: APB and TAP views, run lock, ownership
@@ -599,7 +601,14 @@ Test plan
        224 cycles after the ``q_reqn`` fall with ``WDOG_QCH`` 200. Every
        run ends either as a cancel with cause 2 alone or in the timeout exit
        with causes 2 and 4, never in the safe state, and a later accept never
-       gives a cancel)
+       gives a cancel), ``qch_ready_timeout`` (a port slow to wake after the
+       first shift makes the exit's wake-up time out with ``WDOG_QCH`` 60,
+       and the next run, started while the port still holds ``q_acceptn``
+       low, ends as a BIST fault with cause 4 and no ``q_reqn`` fall, clamp
+       or handoff, and a run after the port's return passes),
+       ``qdeny_ready_wait`` (a denying port drops ``q_deny`` only 400 cycles
+       after the cancel raised ``q_reqn``, and the next run lowers ``q_reqn``
+       three cycles after the port is back in run and passes)
    * - Droop
      - ``droop_shift``, ``droop_reseed`` (a reseed that coincides with a
        pause, the warning raised at the interval's last shift so that the
@@ -633,7 +642,11 @@ Test plan
        bits with syndrome 72 uncorrectable), ``otp_stray_answer`` (answers
        with no read outstanding ignored), ``otp_header_ok_start``
        (``HEADER_OK`` cleared by a manufacturing ``START`` and by a ``START``
-       with a bad header)
+       with a bad header), ``otp_carried_timeout`` (the header read, or the
+       read of record 0 word 2, is never answered, and the two runs after it,
+       with ``WDOG_OTP`` 1024 and 300, issue no read and end with cause 5
+       within ``WDOG_OTP`` of their ``START``, and a run after ``rst_n``
+       passes)
    * - Progress watchdog
      - ``progress_timeout`` (a sequencer stalled in mid-run by holding a bit
        of its slot phase, with ``WDOG_PROGRESS`` at its minimum of 64: the
@@ -1387,6 +1400,15 @@ tests that hit each property in ``build/coverage/covers.txt``.
      - ``run_record_logged_stuck``, ``run_record_logged_in_run``,
        ``run_record_ending_high_power_up``, ``run_record_form_a_clear``,
        ``run_record_form_b_clear``
+   * - A run that waits for every port to be back in run before its
+       request, ending in the request and in the Q-channel timeout
+     - ``uvl_cover_backstop.c_ready_wait_request``, ``c_ready_wait_timeout``
+     - ``qdeny_ready_wait`` (the first), ``qch_ready_timeout`` (the
+       second), unit test ``guard`` (``ready_wait``)
+   * - A run that starts with an OTP read of the run before outstanding, and
+       one that times out on it before a read of its own
+     - ``uvl_cover_backstop.c_otp_wait_at_start``, ``c_otp_carried_timeout``
+     - ``otp_carried_timeout``, unit test ``guard`` (``otp_carried``)
    * - The two forms of the run-ended record disagreeing, and the guard's
        second copy ordering the exit for them in a run
      - ``uvl_cover_backstop.c_record_split``, ``c_record_exit``

@@ -317,11 +317,13 @@ log and ``exit_run`` within three cycles of the limit being passed.
      - Register
      - Cause
    * - Q-channel
-     - ``isol_guard_t.qch_wait``
+     - ``isol_guard_t.qch_wait`` or ``ready_wait``, restarted when
+       ``qch_wait`` rises during ``ready_wait``
      - ``WDOG_QCH``
      - 4, also raises ``qch_timeout``
    * - OTP
-     - ``store_guard_t.otp_wait``
+     - ``store_guard_t.otp_wait``, restarted by every read issued and by
+       every ``START``
      - ``WDOG_OTP``
      - 5
    * - reset acknowledge
@@ -340,6 +342,26 @@ log and ``exit_run`` within three cycles of the limit being passed.
        from ``uvl_occ``
      - ``GUARD_PULSE_CYCLES`` (1024)
      - 7
+
+The OTP port has no tag, so ``uvl_store`` keeps a read outstanding until it
+is answered, also past the end of the run that issued it, and the next run
+issues nothing until then. That wait is the new run's, so the OTP timer
+restarts at ``START`` as well. Without the restart, a read that had already
+timed out in the run before would leave the new run waiting with no bound at
+all, because a timer fires once per wait and the OTP wait holds the progress
+and pulse timers. An OTP that never answers therefore ends every later run
+with cause 5, ``WDOG_OTP`` cycles after its ``START``, and a read answered
+within ``WDOG_OTP`` of its own request is never a timeout of the next run,
+whose bound starts later.
+
+The ready wait of ``uvl_isol`` (every port back in run before ``q_reqn``
+falls) shares the Q-channel timer with the answer wait that follows it. The
+two are back to back, so the timer restarts in the cycle in which it sees
+``qch_wait`` rise while its registered ``ready_wait`` is still high, and the
+answer wait keeps its full bound from the ``q_reqn`` fall. The ready wait
+holds the progress and pulse timers like the other Q-channel waits. Its
+timeout is cause 4 with ``qch_timeout``, and the run ends in a cancel with
+nothing requested.
 
 The pulse timer covers a sequencer that keeps raising ``progress`` without
 issuing pulses, for example one whose state toggles between two window
@@ -885,9 +907,9 @@ Backstop
 
 The backstop arms when a run in which every port accepted has ``exit_run``
 raised or has ended, or after a Q-channel timeout of the entry's answer wait
-(one logged before the first fall of ``qch_wait`` in the run), as long as
-``handoff_request`` has not been seen in this run. It is a level, so a port
-that accepts after the exit was ordered still arms it. The exit order and the
+(one logged between the first rise and the first fall of ``qch_wait`` in the
+run), as long as ``handoff_request`` has not been seen in this run. It is a
+level, so a port that accepts after the exit was ordered still arms it. The exit order and the
 end of the run are remembered until the next ``START``, because a sequencer
 whose state is broken can drop ``run_active`` without ever starting the exit,
 which ends the run for the log and clears ``exit_run`` while the partition is
@@ -904,7 +926,10 @@ found by the health checks adds their two register stages, which is still far
 inside the specification's 256 cycles. A quiesce cancel never arms it, because
 nothing was clamped, and neither does a cause after the handoff, such as a
 wake-up timeout. A wake-up timeout of a quiesce cancel does not arm it
-either, because that run ends without clamp or handoff.
+either, because that run ends without clamp or handoff, and nor does a
+timeout of the ready wait, which is logged before ``qch_wait`` ever rises in
+the run. Forcing the safe state there would lower ``q_reqn`` on a port that
+is still out of run.
 
 The log must explain the clamped partition for as long as it stays clamped.
 While ``force_safe`` is set, ``uvl_guard`` ORs cause 14 into the check causes
@@ -992,8 +1017,9 @@ must only ever be forced on a partition that its own run has quiesced. The
 isolation checker's clamp invariant is off while ``force_safe`` holds, so the
 guard checker asserts this instead: ``force_safe`` rises only after a cycle in
 which every port of the run had accepted, or the entry's answer wait had
-timed out. The abort proof (``make formal-abort``) proves the same for the
-cycle in which the backstop decides, by k-induction at depth 4, with
+timed out after ``qch_wait`` rose. The abort proof (``make formal-abort``)
+proves the same for the cycle in which the backstop decides, by k-induction
+at depth 4, with
 ``uvl_seq``, ``uvl_isol`` and ``uvl_guard`` at one Q-channel port, two
 intervals of two patterns and shift lengths up to 2.
 

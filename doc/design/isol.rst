@@ -54,8 +54,9 @@ State machine
      - Leaves when
      - Next
    * - ``IDLE``
-     - ``entry``
-     - ``QUIESCE``
+     - ``entry`` with every port back in run / ``entry`` with ``exit`` or
+       ``cancel``, or wait bound
+     - ``QUIESCE`` / ``CANCEL_DONE``
    * - ``QUIESCE``
      - ``exit`` or wait bound / deny or ``cancel`` / every port accepted
      - ``SE_OFF`` / ``CANCEL_WAIT`` / ``CLAMP``
@@ -129,6 +130,20 @@ the sequencer's ``cancel``. The cancel raises ``q_reqn`` only after every
 port has answered, because Q-channel does not allow a request to be
 withdrawn.
 
+``WAKE`` and ``CANCEL_RUN`` leave on their bound with a port that is still
+out of run, so the next run can find a port in ``Q_EXIT`` (``q_acceptn``
+still low) or ``Q_CONTINUE`` (``q_deny`` still high). Lowering ``q_reqn``
+then would break the protocol, and the port's old ``q_acceptn`` low would
+pass for an accept of the new request. We therefore leave ``IDLE`` for
+``QUIESCE`` only once the synchronizers show every port back in run. With
+the ports in run that is the first cycle of ``entry``, so the request comes
+one edge after the entry request, as it always did. The check needs no
+answer age: ``q_reqn`` is high throughout, so a port that the synchronizers
+show in run is still in run, and after ``rst_n`` they hold the run values,
+which is right for a partition that is reset with the block. A run that ends
+during this ready wait goes to ``CANCEL_DONE`` with nothing requested, and
+the sequencer sees ``cancelled`` as after a quiesce cancel.
+
 Design choices
 ^^^^^^^^^^^^^^
 
@@ -154,6 +169,11 @@ Design choices
   high. A port that denied in a timeout exit still has ``q_deny`` high when
   ``q_reqn`` rises, and a new request before it drops would break the
   Q-channel protocol.
+* The ready wait is ``IDLE`` with ``entry`` high rather than a state of its
+  own. Nothing is requested or clamped in it, ``busy`` stays low, and a state
+  vector that is not one-hot there goes back to ``IDLE`` through the default
+  branch and keeps waiting, where a busy state would cancel a quiesce that
+  was never requested. The state vector also keeps its 16 bits.
 
 Wait bounds
 ^^^^^^^^^^^
@@ -163,8 +183,10 @@ The guard owns the watchdogs and logs the timeouts from ``qch_wait`` and
 missing wake-up to be logged and the sequence to go on to its end, and a
 sequencer that holds ``cancel`` must not leave the unit waiting for a port
 that never answers. We therefore keep one 17-bit counter that bounds the
-waits in ``QUIESCE``, ``CANCEL_WAIT``, ``CANCEL_RUN``, ``WAKE`` (``WDOG_QCH``)
-and ``RELEASE`` (``WDOG_RESET``). The bound is 16 cycles longer than the
+waits in the ready wait, ``QUIESCE``, ``CANCEL_WAIT``, ``CANCEL_RUN``,
+``WAKE`` (``WDOG_QCH``) and ``RELEASE`` (``WDOG_RESET``). In the ready wait
+it counts from the cycle in which ``ready_wait`` rises, which is how the
+answer wait counts from ``qch_wait``. The bound is 16 cycles longer than the
 watchdog, so the guard always sees its timeout first and the unit only moves
 on afterwards. The counter restarts at every state change except ``QUIESCE``
 to ``CANCEL_WAIT``, because the guard's watchdog runs on across that step and
@@ -177,12 +199,19 @@ Between the guard's timeout and our own bound the two disagree for 16 cycles.
 ``WDOG_QCH``, which is exactly the cycle from which the guard's watchdog can
 have expired (it registers ``qch_wait`` once and counts ``WDOG_QCH`` cycles).
 A logged timeout of the answer wait then always ends in the exit, and the
-backstop, which counts only a timeout seen before the first fall of
-``qch_wait``, never meets a cancel that it would force safe.
+backstop, which counts only a timeout seen between the first rise and the
+first fall of ``qch_wait``, never meets a cancel that it would force safe.
 ``top/deny_answer_at_bound`` sweeps the last accept across that cycle. ``HANDOFF`` and
 ``HANDBACK`` have no bound: a missing ``rh_ack`` rise leaves the partition
 quiesced, clamped and with ``rh_req`` high, which is the safe state, and
 releasing it without functional clocks would leave it in test mode.
+
+The ready wait likewise takes no port back once the counter has reached
+``WDOG_QCH``, so a logged timeout of the ready wait always ends in
+``CANCEL_DONE`` with ``q_reqn`` still high, and the backstop, which has seen
+no ``qch_wait`` in that run, leaves it alone. The guard times both waits on one Q-channel timer, which
+restarts when ``qch_wait`` rises during the ready wait, so the answer wait
+still has its full ``WDOG_QCH`` from the ``q_reqn`` fall.
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +222,9 @@ releasing it without functional clocks would leave it in test mode.
      - in ``QUIESCE`` and ``CANCEL_WAIT``, and in ``CANCEL_RUN`` and ``WAKE``
        from their second cycle, so the guard restarts its Q-channel
        watchdog for the wake-up
+   * - ``ready_wait``
+     - in ``IDLE`` with ``entry`` high from the second cycle, that is while
+       the unit waits for the ports before the request
    * - ``ack_wait``
      - in ``HANDOFF``, ``RELEASE``, and in ``SAFE`` while ``rh_ack`` is low
    * - ``all_accepted``
@@ -238,17 +270,30 @@ a port that never returns to run, random latencies), a reset controller
 (random latency, no rise, no fall), an OCC, a sequencer and the guard's
 Q-channel watchdog. Each run is logged as event cycles and checked at its end
 against the order of the interface specification (sections Isolation and
-Droop). The pause and the droop abort are compared every cycle with a model of
-the synchronizer and the two delays. Directed cases cover an entry in the
-first cycle after reset, deny on one port, aborts in and around the quiesce,
-both kinds of Q-channel timeout, a deny or abort late in the answer wait
-with a silent port, a last accept swept across ``WDOG_QCH`` after a deny,
+Droop). Every run checks that ``q_reqn`` falls only once every port is back
+in run, and within three cycles of that or one cycle of the entry request,
+whichever is later. A run that never requests must end as cancelled with no
+clamp, handoff or takeover, on an abort, after ``WDOG_QCH`` on the guard's
+timeout or on the unit's own bound. The pause and the droop abort are
+compared every cycle with a model of the synchronizer and the two delays.
+Directed cases cover an entry in the first cycle after reset, deny on one
+port, aborts in and around the quiesce, both kinds of Q-channel timeout, a
+deny or abort late in the answer wait with a silent port, a last accept
+swept across ``WDOG_QCH`` after a deny, a port that returns to run after the
+wake or cancel bound (within the next run's ``WDOG_QCH``, or past it with the
+guard's timeout, the unit's own bound or an abort ending the next run),
 ``rh_ack`` that never rises or falls,
 ``hold_quiesce``, ``force_safe`` entered from every state, ``force_safe`` with
 the next-state logic forced stuck, droop in both modes, and ``rst_n`` in mid
-sequence. 600 random runs per copy follow. ``uvl_isol_check`` is bound to the
+sequence. 600 random runs per copy follow, one in eight with a port that
+takes one to four times ``WDOG_QCH`` to return to run, so that the next run
+meets it. ``uvl_isol_check`` is bound to the
 unit and checks the isolation order (``scan_en`` only while clamped and
 quiesced, ``clamp_en`` only while quiesced unless ``force_safe``, ``rh_req``
 only after ``clamp_en`` and after ``scan_en`` has fallen), one-hot state, the
 cancel rule, the answer-wait bound from the ``q_reqn`` fall, no cancel after
-``WDOG_QCH`` cycles of answer wait, and the guard overrides.
+``WDOG_QCH`` cycles of answer wait, ``q_reqn`` falling only on ports that the
+synchronizers show back in run, the ready-wait bound and no request after
+``WDOG_QCH`` cycles of ready wait, and the guard overrides. The isolation
+proof (``make formal-isol``) asserts the same three points of the ready
+wait on free Q-channel ports.
