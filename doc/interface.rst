@@ -1482,8 +1482,9 @@ and ``STATUS.ERROR`` keep their values until a ``LOG_CLEAR`` or ``rst_n``.
 ``START``.
 
 ``STATUS.ISOLATED`` is 1 while the isolation sequence of a run is in
-progress, from its request after an accepted ``START`` until the exit or the
-quiesce cancel has ended. That is longer than the partition is clamped, which
+progress, from its request after an accepted ``START`` (which includes the
+wait for every port to be in ``Q_RUN``) until the exit or the quiesce cancel
+has ended. That is longer than the partition is clamped, which
 ``clamp_en`` shows. In the safe state that the self-check of `Exit`_ forces
 the exit never ends, so after an accepted ``START`` the bit stays 1 there
 until ``rst_n``.
@@ -1987,6 +1988,9 @@ Requests that meet
      - the run waits for the port before any ``q_reqn`` falls, bounded by
        ``WDOG_QCH``. A port still out of ``Q_RUN`` at the bound ends the run
        as a BIST fault, cause 4, without any request.
+   * - ``START`` while an OTP read of an earlier run is unanswered
+     - the run issues no read until that answer comes and drops it. No answer
+       within ``WDOG_OTP`` cycles of ``START`` ends the run with cause 5.
    * - ``ABORT`` during quiesce, before every port accepted
      - quiesce cancel, aborted, cause 18. An ``ABORT`` within the
        synchronizer delay of the last accept ends either way, with the cause
