@@ -109,6 +109,7 @@ module uvl_store
   logic                                          fetch_stage_q;
   logic                                          head_stage_q;
   logic          [ NumStages-1:0]                stage_busy_q;
+  logic          [ NumStages-1:0]                stage_read_q;
   logic          [ NumStages-1:0]                stage_valid_q;
   record_t       [ NumStages-1:0]                stage_record_q;
   logic          [ NumStages-1:0][BitIndexW-1:0] stage_last_bit_q;
@@ -275,13 +276,19 @@ module uvl_store
   assign table_start  = cmd_start || restart_taken;
 
   // The record of the table being read is whichever stage holds its index
+  // The walk may take a record whose words have all been asked for but not yet
+  // checked, so that its first key waits at the read engine when the record's
+  // last word is answered. Word 0, which holds the count and the addresses,
+  // was checked long before. A later word that fails flushes the key read
+  // before its answer leaves the decoder, and stops the walk.
   always_comb begin
     table_desc_valid     = 1'b0;
     table_desc_count     = stage_record_q[0].fields.override_count;
     table_desc_addr      = stage_record_q[0].fields.override_addr;
     table_desc_diag_addr = stage_record_q[0].fields.diag_addr;
     for (int unsigned s = 0; s < NumStages; s++) begin
-      if (stage_valid_q[s] && (stage_record_q[s].fields.index == table_interval)) begin
+      if ((stage_valid_q[s] || stage_read_q[s]) &&
+          (stage_record_q[s].fields.index == table_interval)) begin
         table_desc_valid     = 1'b1;
         table_desc_count     = stage_record_q[s].fields.override_count;
         table_desc_addr      = stage_record_q[s].fields.override_addr;
@@ -543,20 +550,26 @@ module uvl_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_busy_q  <= '0;
+      stage_read_q  <= '0;
       stage_valid_q <= '0;
       head_stage_q  <= 1'b0;
     end else if (drop_stages) begin
       stage_busy_q  <= '0;
+      stage_read_q  <= '0;
       stage_valid_q <= '0;
       head_stage_q  <= 1'b0;
     end else begin
       for (int unsigned s = 0; s < NumStages; s++) begin
         if (head_release && (head_stage_q == s[0])) begin
           stage_busy_q[s]  <= 1'b0;
+          stage_read_q[s]  <= 1'b0;
           stage_valid_q[s] <= 1'b0;
         end else begin
           if (fetch_issue && (fetch_word_q == '0) && (fetch_stage_q == s[0])) begin
             stage_busy_q[s] <= 1'b1;
+          end
+          if (fetch_issue && fetch_last_word && (fetch_stage_q == s[0])) begin
+            stage_read_q[s] <= 1'b1;
           end
           if (rsp_record_done && (rsp_record_stage == s[0])) begin
             stage_valid_q[s] <= 1'b1;

@@ -1411,6 +1411,7 @@ module tb_store #(
   localparam int unsigned RateEntries = 8;
 
   bit              order_check;
+  bit              order_strict;
   bit              order_diag;
   int unsigned     order_errors;
   longint unsigned unload_start_cycle[$];
@@ -1430,7 +1431,9 @@ module tb_store #(
         head_seen  = 1'b1;
         head_cycle = cycle_count;
       end
-      if (otp_req && record_read(otp_addr, 1) && head_seen && cycle_count >= head_cycle + 2) begin
+      if (otp_req && record_read(
+              otp_addr, 1
+          ) && (order_strict || (head_seen && cycle_count >= head_cycle + 2))) begin
         int unsigned started;
         int unsigned needed;
         int unsigned read;
@@ -1487,7 +1490,9 @@ module tb_store #(
     return late_wait;
   endfunction
 
-  task automatic table_rate_case();
+  // With strict set, record 1 is held to the table order from the start of
+  // the run, also before record 0 is staged
+  task automatic table_rate_case(input string name, input bit strict);
     bit          stalled;
     int unsigned late_wait;
     seq_unload_tag = '0;
@@ -1509,15 +1514,16 @@ module tb_store #(
     window_wait_at.delete();
     order_errors = 0;
     order_diag   = 1'b0;
+    order_strict = strict;
     order_check  = 1'b1;
     table_start(0, 1, RatePatterns);
     run_windows(0, 1, 200, '1, 1'b0, stalled);
     order_check = 1'b0;
-    late_wait   = rate_late_wait("table_rate");
+    late_wait   = rate_late_wait(name);
     if (late_wait != 0) begin
-      report_error(
-          $sformatf(
-          "table rate: a window past the second of its interval waited %0d cycles", late_wait));
+      report_error($sformatf(
+                   "%s: a window past the second of its interval waited %0d cycles", name, late_wait
+                   ));
     end
 
     // Diagnostic re-run of interval 0 with a diagnostic word per pattern. The
@@ -1528,11 +1534,12 @@ module tb_store #(
     order_diag  = 1'b1;
     order_check = 1'b1;
     run_windows(0, 1, 200, '1, 1'b0, stalled);
-    order_check = 1'b0;
-    order_diag  = 1'b0;
-    void'(rate_late_wait("table_rate_rerun"));
-    table_end("table rate", 1'b1);
-    $display("metric table_rate_order_errors %0d", order_errors);
+    order_check  = 1'b0;
+    order_diag   = 1'b0;
+    order_strict = 1'b0;
+    void'(rate_late_wait({name, "_rerun"}));
+    table_end(name, 1'b1);
+    $display("metric %s_order_errors %0d", name, order_errors);
     latency_min = 1;
     latency_max = 6;
   endtask
@@ -2314,7 +2321,7 @@ module tb_store #(
     if (!(TestCase inside {"", "records", "errors", "restart", "saturation", "overrides",
             "manufacturing", "topup_records", "topup_word", "topup_length", "leftover",
             "stream_errors", "stream_order", "stream_priority", "stream_prefetch", "stream_flush",
-            "stream_retry", "stream_slow", "table_rate", "error_ready"})) begin
+            "stream_retry", "stream_slow", "table_rate", "table_start_order", "error_ready"})) begin
       $display("FAIL: no case %s", TestCase);
       $fatal(1);
     end
@@ -2542,7 +2549,12 @@ module tb_store #(
 
     if (TestCase inside {"", "table_rate"}) begin
       start_case("table_rate");
-      table_rate_case();
+      table_rate_case("table_rate", 1'b0);
+    end
+
+    if (TestCase inside {"", "table_start_order"}) begin
+      start_case("table_start_order");
+      table_rate_case("table_start_order", 1'b1);
     end
 
     if (TestCase inside {"", "error_ready"}) begin
