@@ -395,6 +395,13 @@ module uvl_store
   logic fetch_issue;
   logic header_issue;
   logic table_want;
+  logic fetch_open;
+
+  // Record 0 leaves in the cycle after the header answer, while the header
+  // is still in the decoder. A bad header flushes it before its answer is
+  // used, and nothing is asked for a run with no record to read.
+  assign fetch_open = state_fetch ||
+      (state_header && header_requested_q && (fetch_index_q <= last_index_q));
 
   assign table_want = table_enable && table_req_valid;
   assign fetch_stage_free = (fetch_word_q != '0) || !stage_busy_q[fetch_stage_q];
@@ -403,7 +410,7 @@ module uvl_store
   assign header_issue = state_header && !header_requested_q && read_req_ready && !read_flush;
   assign stream_req_issue = stream_req_valid && read_req_ready && !read_flush;
   assign table_req_issue = table_want && !stream_req_valid && read_req_ready && !read_flush;
-  assign fetch_issue = state_fetch && fetch_stage_free && !table_want && !stream_req_valid &&
+  assign fetch_issue = fetch_open && fetch_stage_free && !table_want && !stream_req_valid &&
       read_req_ready && !read_flush;
 
   always_comb begin
@@ -411,8 +418,8 @@ module uvl_store
     read_req_addr     = OTP_HEADER_ADDR;
     read_req_tag      = '0;
     read_req_tag.kind = STORE_READ_HEADER;
-    if (state_header) begin
-      read_req_valid = !header_requested_q && !read_flush;
+    if (state_header && !header_requested_q) begin
+      read_req_valid = !read_flush;
     end else if (stream_req_valid) begin
       read_req_valid               = !read_flush;
       read_req_addr                = stream_req_addr;
@@ -425,7 +432,7 @@ module uvl_store
       read_req_valid    = !read_flush;
       read_req_addr     = table_req_addr;
       read_req_tag.kind = table_req_kind;
-    end else if (state_fetch) begin
+    end else if (fetch_open) begin
       read_req_valid     = fetch_stage_free && !read_flush;
       read_req_addr      = OTP_RECORD_BASE + OTP_ADDR_W'({fetch_index_q, fetch_word_q});
       read_req_tag.kind  = STORE_READ_RECORD;
