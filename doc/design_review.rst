@@ -34,7 +34,10 @@ the test-point change check that a ``LOG_CLEAR`` could drop added G9.
 The deterministic top-up intervals were read by a reviewer who took no part
 in them, with the requirements, the plan and the interface specification,
 which added TU1 to TU4, and three faults that the top-up tests found when
-the units were joined added TU5 to TU7.
+the units were joined added TU5 to TU7. Cases worked through the laid-out
+release 1.5, with tests written from the specification, added L1 to L5, and
+a reading of its constraints against the handshake wrapper and the ``clk_b``
+phase logic added L6 and L7.
 Each row gives
 the failing case, its severity, the fix now in the specification or the
 design, and the test or run that covers it. A test named
@@ -883,3 +886,90 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        copy now makes the injections differ from the guard's own slot count
        (cause 23) or runs the stream out (cause 7).
      - ``top/topup_err_d_stuck_store``
+   * - L1
+     - A run whose OTP read is never answered ends with cause 5, but the read
+       stays outstanding. The next run quiesces, clamps and raises
+       ``scan_en``, then can issue no read, and the OTP timer, which fired
+       once for that wait, never fires again. The run hangs with the
+       partition isolated.
+     - high
+     - A read is never issued while an earlier one is unanswered, also
+       across runs, and the answer of an earlier run's read is dropped. The
+       guard restarts its OTP timer at every run start, so that wait ends
+       the new run with cause 5 within ``WDOG_OTP`` cycles of ``START``.
+     - ``top/otp_lost_header``, ``top/otp_lost_record_word``,
+       ``top/otp_carried_timeout``, ``top/otp_lost_read_late``,
+       ``top/otp_lost_read_near_bound``, ``top/otp_abort_read_outstanding``,
+       ``unit/guard:otp_carried``
+   * - L2
+     - A wake-up or a quiesce cancel times out with one port still in
+       ``Q_EXIT`` or ``Q_CONTINUE``. A ``START`` then lowers ``q_reqn`` on
+       that port, which Q-channel forbids, and the old ``q_acceptn`` low is
+       taken as its accept, so the partition is tested with that bus port
+       not quiesced.
+     - high
+     - The isolation unit lowers ``q_reqn`` only once every port is seen in
+       ``Q_RUN``. The wait is bounded by ``WDOG_QCH``, and a port still out
+       at the bound ends the run as a BIST fault with cause 4 without any
+       request, clamp or handoff. The backstop does not force the safe state
+       for that ending.
+     - ``top/qch_rerequest_*``, ``top/qch_ready_timeout``,
+       ``top/qdeny_ready_wait``, ``unit/isol``, ``unit/guard:ready_wait``,
+       ``formal/isol`` (``q_reqn`` falls only on ports in ``Q_RUN``), and
+       the harness's Q-channel monitor in every top-level test
+   * - L3
+     - At an OTP answering every 47 cycles, with 16 override words per
+       pattern, the reader alternates two override words with one word of
+       the next record. Pattern 0's words take 24 reads, and windows 1 and 2
+       wait 412 and 100 cycles.
+     - medium
+     - The table reader asks for the next entry in the cycle its
+       predecessor's last word is answered, its walk starts once every word
+       of the record has been asked for, and record word 0 is read beside
+       the header check. One record word can still be read between the
+       tables of two intervals (see the README's known issues).
+     - ``top/otp_order_overrides``, ``top/otp_order_diag``,
+       ``top/otp_read_spacing``, ``unit/store:table_rate``,
+       ``unit/store:table_start_order``
+   * - L4
+     - A bad record 1 found a few edges before window 0's first shift, at
+       the other ``clk_b`` phase. The store's unload ready stays high for
+       one cycle after the error, and a checker stops the simulation,
+       although the run ends correctly.
+     - low
+     - The unload ready is held low from an OTP error on.
+     - ``top/reset_phase_record_stagger7``, ``top/reset_phase_record_index``,
+       ``top/reset_phase_record_uncorrectable``, ``unit/store:error_ready``
+   * - L5
+     - ``rst_n`` rises between two ``clk`` edges and an APB setup phase ends
+       at the second edge after it, which the access unit does not yet
+       serve. The transfer completes with one wait state, but a checker
+       requires zero wait states and stops the simulation.
+     - low
+     - The checker excuses a setup phase sampled while the unit was in reset
+       and bounds such a transfer to one wait state. The interface
+       specification states the wait state.
+     - ``top/reset_phase_apb_read``, ``top/reset_phase_apb_write``,
+       ``top/reset_phase_apb_mid_transfer``
+   * - L6
+     - The SDC declared ``tck`` and ``clk`` asynchronous and timed no path
+       between them. The stale flag and the acknowledge of the TAP handshake
+       cross through separate synchronizers and are used together, and the
+       request and answer words must settle within a bound, so a long route
+       could answer ``ERROR`` for an access that ran or pass a word that had
+       not settled.
+     - medium
+     - Every path between ``tck`` and the synchronous clocks is held to one
+       ``clk`` period without clock latency, and the pass check bounds the
+       difference between the stale flag and acknowledge paths.
+     - ``make pnr`` (unit and joined reports, ``syn/pnr_check.py``)
+   * - L7
+     - ``clk`` and ``clk_b`` were timed as ideally aligned. The same-edge
+       hold into the ``clk_b`` toggle synchronizer had +21.2 ps at the fast
+       corner, so a larger skew between the two at the block's pins could
+       make the clock controller learn the wrong ``clk_b`` phase.
+     - medium
+     - The specification gives the integrator a bound of 50 ps, and the SDC
+       carries it as uncertainty between the two domains for setup, hold
+       and the clock-gate check.
+     - ``make pnr`` (``uvl_occ`` and joined reports, ``syn/pnr_check.py``)
