@@ -36,6 +36,18 @@ any logic outside the units), applies the same SDC and reports the slack of
 the whole block. ``syn/pnr_check.py`` reads these reports and the router's
 violation count and fails on any miss.
 
+Both reports also give the clock crossings at each corner: the worst slack
+of the bounded paths from ``tck`` to the synchronous clocks and back, the
+stale flag and acknowledge paths described below, and the worst setup and
+hold slack between the ``clk`` and ``clk_b`` domains, with the enable of the
+``clk_b`` clock gate and the ``clk_b`` toggle synchronizer given on their
+own. A unit without the clocks reports ``none``. The report finds the flops
+by their RTL names, which the flattened unit netlists keep inside the
+instance names (``u_tap_handshake.u_stale_sync.sync_stage_q[0]``) and the
+joined netlist places under the unit instance (``u_access/...``). When a flop
+that must be there is not found, or a crossing path is not on the bound, the
+report stops with an error line rather than print a figure.
+
 A unit passes when its layout matches the current sources (see the next
 section), every net is routed, the detailed router ends with no DRC
 violation, no endpoint is unconstrained, and the worst setup and hold slack
@@ -44,6 +56,12 @@ corner libraries) and the fast (``BC``, FF) corner. Two kinds of endpoint
 carry no timing by design and are counted apart: the partition clock outputs
 and the first stage of each synchronizer on an asynchronous input. The joined
 timing passes on the same slack and endpoint rules.
+
+A unit and the joined timing also fail on a negative slack of a bounded
+``tck`` crossing or of a path between the ``clk`` and ``clk_b`` domains at
+either corner, and on a stale flag and acknowledge skew past its limit.
+``uvl_access`` must report the ``tck`` figures, ``uvl_occ`` the ``clk_b``
+figures, and the joined timing both.
 
 Keeping layouts between releases
 --------------------------------
@@ -247,13 +265,14 @@ ports are absent is skipped.
      - reference
    * - ``clk_b``
      - 6,250 ps (160 MHz)
-     - synchronous to ``clk``, rising edges aligned, timed with it
+     - synchronous to ``clk``, rising edges aligned within 50 ps, timed
+       with it
    * - ``part_clk_a``, ``part_clk_b``
      - as ``clk``, ``clk_b``
      - generated clocks at the OCC's clock-gate outputs
    * - ``tck``
      - 25,000 ps (40 MHz)
-     - asynchronous, its own clock group
+     - asynchronous, every crossing bounded to one ``clk`` period
 
 Every port but the clocks has a maximum and a minimum delay. An input
 minimum of 50 ps is the clock-to-output time of a driving flop at the fast
@@ -356,11 +375,30 @@ with its clock skew.
 
    * - Exception
      - Reason
-   * - ``tck`` asynchronous to ``clk``, ``clk_b`` and the partition clocks
-     - The only crossings are in the TAP handshake wrapper, whose request
-       and acknowledge levels enter two-flop synchronizers and whose data
-       words are held stable from before the level rises until the other
-       side has seen it.
+   * - at most 3,125 ps (one ``clk`` period) of data path, clock latency
+       left out, on every path in either direction between ``tck`` and
+       ``clk``, ``clk_b`` and the partition clocks, with no hold check
+       between them
+     - The only crossings are in the TAP handshake wrapper. The request and
+       acknowledge levels and the stale flag enter two-flop synchronizers,
+       and each data word is held from before its level changes until the
+       other side has seen it. The request word reaches ``clk`` registers
+       through the register decode two ``clk`` edges after its level first
+       meets a synchronizer, and the answer word is taken with the
+       synchronized acknowledge, so one period is enough for both. The bound
+       counts from the launching clock pin (``set_max_delay
+       -ignore_clock_latency``), so it does not depend on how the ``tck`` and
+       ``clk`` trees are balanced. The order of the stale flag and the
+       acknowledge needs more than the bound and is checked by ``make pnr``
+       (see below).
+   * - 50 ps of clock uncertainty, setup and hold, between ``clk`` or
+       ``part_clk_a`` and ``clk_b`` or ``part_clk_b``
+     - The integrator keeps the ``clk_b`` edges within 50 ps of the ``clk``
+       edges they coincide with, at the block's pins. Two paths depend on
+       it: the ``clk_b`` toggle into the first flop of its ``clk``
+       synchronizer in ``uvl_occ``, a hold check on the same edge, and the
+       ``clk`` flop that enables the ``clk_b`` clock gate, checked against
+       the gate cell's own setup and hold.
    * - two-cycle setup (hold on the launch edge) through ``chain_si`` and
        ``chain_so``
      - Shift edges are four ``clk`` edges apart. ``chain_si`` settles two
@@ -397,8 +435,39 @@ with its clock skew.
      - Such a path has no flop in the unit, so the two budgets leave it
        nothing. The joined timing times it whole.
 
-The ``tck`` crossings are declared from the structure of the handshake
-wrapper. No CDC tool has checked them.
+The stale flag and the acknowledge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The handshake wrapper relies on an order that a bound on each path alone
+cannot give. The stale flag clears one ``clk`` period before the acknowledge
+rises, and the ``tck`` side uses the outputs of their two synchronizers at
+the same edge, so the flag must reach its first stage before any ``tck``
+edge that can take the new acknowledge. Each path may take up to 3,125 ps
+under the SDC, so on its own the bound would allow a stale path that is
+later than the acknowledge path by almost a whole period.
+
+The report therefore gives, at each corner, the arrival of each of the two
+paths at its first stage as the bound measures it, from the launching clock
+pin. It also gives what the bound leaves out: the launch latency less the
+capture latency of each path (launch as a late arrival, capture as an early
+one, as a setup check takes them), the setup time of the stale flag's first
+stage and the hold time of the acknowledge's first stage. The pass check
+fails when the two arrivals differ by at least the ``clk`` period less a
+margin, which is the sum of
+
+* the setup time, which the stale flag needs before the edge,
+* the hold time (zero when negative), since an acknowledge that arrives up
+  to that long after the edge can still be taken, and
+* the difference of the two latency terms, whatever its sign.
+
+With a setup time of 35 ps, a hold time of 15 ps and latency terms that
+differ by 20 ps, for example, the two arrivals may differ by less than
+3,055 ps. Only a stale path later than the acknowledge breaks the order, but
+the check bounds the difference either way, as the SDC bounds both
+directions alike.
+
+Which paths cross, and why one period is enough, comes from the structure
+of the handshake wrapper. No CDC tool has checked the crossings.
 
 Synthesis and timing of the whole block
 ---------------------------------------
