@@ -2423,6 +2423,11 @@ module tb_store #(
       build_image(16);
       flip_mask[0] = one_bit(33) | one_bit(34);
       run_error("double in header", 0, 7, -1, 1, 0, 0);
+      // Both errors in the check bits leave a good header in the data bits,
+      // which must not pass for a read header
+      build_image(16);
+      flip_mask[0] = one_bit(64) | one_bit(65);
+      run_error("double in header check bits", 0, 7, -1, 1, 0, 0);
 
       // Bad header, each field
       build_image(16);
