@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 60,402 cells and 10,093
+PDK (RVT cells). Synthesized whole, the block has 60,649 cells and 10,100
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -215,8 +215,8 @@ step times from them.
 
 The flow's logs (about 0.3 MB a unit) and its reports, mostly images of the
 placement and routing (about 9 MB a unit), stay in ``logs`` and ``reports``.
-The disk taken was measured on this release's layouts of two units. Of the
-183 MB that the flow wrote for ``uvl_compact`` (8,081 cells), 33 MB is kept,
+The disk taken was measured on layouts of two units. Of
+the 183 MB that the flow wrote for ``uvl_compact`` (8,081 cells), 33 MB is kept,
 24 MB of it results (13 MB ``6_final.odb`` and 9 MB ``6_final.spef``). Of the
 169 MB for ``uvl_guard`` (5,693 cells), 30 MB is kept. The two smallest units
 keep 2 MB each. The kept results grow with the cell count, so we expect about
@@ -466,6 +466,10 @@ differ by 20 ps, for example, the two arrivals may differ by less than
 the check bounds the difference either way, as the SDC bounds both
 directions alike.
 
+In the current layout of ``uvl_access`` (``make pnr``) the stale path arrives
+12.8 ps later than the acknowledge path at the slow corner and 5.8 ps later
+at the fast one, against limits of 3,073.0 ps and 3,098.4 ps.
+
 Which paths cross, and why one period is enough, comes from the structure
 of the handshake wrapper. No CDC tool has checked the crossings.
 
@@ -490,7 +494,7 @@ pair of units. The second list is the one to hold against the joined timing
 of the routed units, since each unit layout sees its sibling units only
 through a half-cycle budget.
 
-The figures below come from this release's RTL and SDC. The synthesized
+The figures below come from the current RTL and SDC. The synthesized
 netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
 
 .. list-table:: Whole-block synthesis (``make synth``)
@@ -499,44 +503,39 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 60,402
+     - 60,649
    * - Flops after synthesis
-     - 10,093 (5,257 with an asynchronous reset to 0 or 1, and 4,836
-       without one), and 2 clock gates
+     - 10,100 (5,264 with an asynchronous reset to 0 or 1, and 4,836
+       without one, of which 4,793 are ``DFFHQ`` and 43 ``DFFLQ``), and
+       2 clock gates
    * - Cell area after synthesis
-     - 8,714.1 um2
+     - 8,788.6 um2
    * - Instances at the floorplan
-     - 60,388 after 14 unused instances are removed, then 5,358 tie cells
+     - 60,632 after 17 unused instances are removed, then 5,365 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +932.7 ps (total negative slack 0)
+     - +1,034.7 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
-     - +0.3 ps
+     - +191.8 ps
    * - Worst hold slack, slow and fast corner
-     - +30.3 ps and -11.5 ps
+     - +24.2 ps and -15.8 ps
 
 The floorplan ties every constant input to its own tie cell, and it removes
-14 instances whose outputs have no load. Three of them are flops, so the
-timed netlist has 10,090 flops.
+17 instances whose outputs have no load. Three of them are flops, so the
+timed netlist has 10,097 flops.
 
-With recovery checks the slack is only +0.3 ps, against +122.5 ps in
-release 1.4. Before placement the reset net reaches over 5,000 flops without
-a buffer, and the floorplan's timing repair starts from -28,459 ps on it and
-resizes 13 instances until it meets. Placement buffers the net, so the
-figure says little about the layout. The joined timing of the routed units
-has +2,420.4 ps of recovery slack at the slow corner (below).
+The recovery figure says little about the layout. Before placement the
+reset net reaches over 5,000 flops without a buffer, and the floorplan's
+timing repair resizes 14 instances. Placement buffers the net.
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
-``tck``, so no RTL was changed for timing in this release. The ten worst
-endpoints are all on ``clk``, start at ``apb_penable`` and end in the
-manufacturing mask registers of ``uvl_access`` (``access_xmask_mfg``), 20
-logic levels at +932.7 ps. In release 1.4 the same registers were the worst
-endpoints, reached from ``apb_pprot[0]`` through 17 levels at +980.9 ps.
+``tck``. The worst endpoint is on ``clk``. Its path starts at
+``apb_penable`` and ends in the manufacturing mask registers of
+``uvl_access`` (``access_xmask_mfg``) after 18 logic levels.
 A path from a block input through one unit into another has no flop in the
 first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
 is decoded in ``uvl_access`` and decides in the same cycle whether
-``uvl_diag`` drops an entry, is again the worst path of the joined
-timing.
+``uvl_diag`` drops an entry, is the worst path of the joined timing.
 
 .. list-table:: Least slack between units, register to register (``make synth``)
    :header-rows: 1
@@ -579,59 +578,29 @@ timing.
      - ``xmask_run_pattern_q``
 
 The other 39 pairs of units that have a path between them have 2,163.7 ps
-of slack or more. The guard to register file path is still the worst pair,
-with 48 ps more slack than in release 1.4 (1,884.7 ps). The top-up intervals
-add a new endpoint to the list, the decompressor's ready flag
-(``decomp_seq_ready``), which the sequencer reads before it decides a slot
-that needs stream bits. It is reached from ``uvl_seq``, ``uvl_store`` and
-``uvl_access``. The worst paths into the sequencer now end in its
-test-point output register (``tp_en``) rather than in ``tp_next_q``.
+of slack or more. The decompressor's ready flag (``decomp_seq_ready``),
+which the sequencer reads before it decides a slot that needs stream bits,
+is reached from ``uvl_seq``, ``uvl_store`` and ``uvl_access``. The worst
+paths into the sequencer end in its test-point output register
+(``tp_en``).
 
-The negative hold slack at the fast corner is found on 578 endpoints, as
-in release 1.4, and every one is a block output. The script counts these
-endpoints and does not name them. Each leaves a flop with little
-logic after it, while the -50 ps output minimum asks for 50 ps. With ideal
-clocks the launch flop sees no clock latency, so we take this figure as a
-reference only. The clock tree adds its latency to each of these paths, and
-the hold repair of the layout buffers what is left, so every unit has
-positive hold slack after layout (below).
+The negative hold slack at the fast corner is found on 580 endpoints, and
+578 of them are block outputs. The script counts these endpoints and does
+not name them. An output leaves a flop with little logic after it, while
+the -50 ps output minimum asks for 50 ps. With ideal clocks the launch flop
+sees no clock latency, so we take this figure as a reference only. The
+clock tree adds its latency to each of these paths, and the hold repair of
+the layout buffers what is left, so every unit has positive hold slack
+after layout (below).
 
 Layout results
 --------------
 
 The table gives the figures of ``syn/pnr_report.tcl`` on each routed and
-extracted database, as ``make pnr`` printed them for this release's sources.
-All 13 units were laid out in this checkout, up to about five at a time with
-two cores each, in three build folders whose routed units were then gathered
-into one, on a machine that also ran other builds, the mutants and the unit
-and top-level tests. Each layout's fingerprint matches the synthesis of the
-current sources, so ``make pnr`` passes with every unit current and the
-joined timing run on them.
-
-This release changed five units for the deterministic top-up intervals:
-``uvl_store``, ``uvl_seq``, ``uvl_decomp``, ``uvl_guard`` and ``uvl_access``
-(the new ``STREAM_STATUS`` register). The other eight did not change. They
-were laid out again only because this checkout had no routed database of
-them, and they gave the same figures as in release 1.4 apart from the flow
-time. ``uvl_decomp`` grew from 66 to 881 cells with the stream unpacker,
-``uvl_store`` from 10,519 to 14,183 cells, and the worst setup slack of
-``uvl_seq`` fell from +792.6 to +617.9 ps. ``uvl_decomp`` has the least
-hold slack of any unit, +8.5 ps at the slow corner on its channel register.
-
-The joined timing reads the 13 routed units as ``uvl_top``. Its worst setup
-path at the slow corner has +632.4 ps, from ``apb_pprot[0]`` through the
-register decode of ``uvl_access`` into an entry of the fail FIFO in
-``uvl_diag``, the path of release 1.1 with the protection bit as its start.
-In release 1.4 it started at ``apb_pstrb[3]`` and had +478.4 ps. The worst
-hold slack is +9.0 ps at the slow corner, on the channel register of
-``uvl_decomp`` (``decomp_channel_q``), and +21.2 ps at the fast one, on the
-first stage of the synchronizer in ``uvl_occ`` that samples the ``clk_b``
-toggle. In release 1.4 they were +20.3 ps and +21.2 ps. The worst setup
-slack at the fast corner is +1,296.2 ps (+1,255.3 ps in release 1.4), into
-``access_xmask_mfg``, and the worst recovery slack at the slow corner is
-+2,420.4 ps. No endpoint is unconstrained. The two partition clock outputs
-and the first stages of the six synchronizers on asynchronous inputs are
-counted apart, as intended.
+extracted database, as ``make pnr`` printed them for the current sources.
+All 13 units were laid out from these sources. Each layout's fingerprint
+matches their synthesis, so ``make pnr`` passes with every unit current and
+the joined timing run on them.
 
 .. list-table:: Routed units (``make pnr``, ``syn/pnr_check.py``)
    :header-rows: 1
@@ -653,7 +622,7 @@ counted apart, as intended.
      - 32.5 / 19.4
      - 0
      - 0
-     - 55
+     - 48
    * - ``uvl_xmask``
      - 16,472
      - 1,569
@@ -662,16 +631,16 @@ counted apart, as intended.
      - 93.9 / 41.4
      - 0
      - 0
-     - 60
+     - 53
    * - ``uvl_store``
-     - 14,183
-     - 2,632
-     - 2,127.2
-     - 576.1 / 1,056.8
-     - 52.3 / 35.4
+     - 14,378
+     - 2,635
+     - 2,130.9
+     - 594.3 / 1,057.7
+     - 55.8 / 34.9
      - 0
      - 0
-     - 52
+     - 23
    * - ``uvl_compact``
      - 8,081
      - 762
@@ -680,16 +649,16 @@ counted apart, as intended.
      - 21.1 / 21.8
      - 0
      - 0
-     - 27
+     - 23
    * - ``uvl_guard``
-     - 6,446
-     - 1,235
-     - 1,056.7
-     - 758.9 / 1,182.5
-     - 63.5 / 27.8
+     - 6,323
+     - 1,238
+     - 1,047.5
+     - 668.5 / 1,166.1
+     - 68.9 / 28.7
      - 0
      - 0
-     - 13
+     - 11
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -698,7 +667,7 @@ counted apart, as intended.
      - 81.4 / 36.9
      - 0
      - 0
-     - 19
+     - 16
    * - ``uvl_prpg``
      - 3,958
      - 577
@@ -707,7 +676,7 @@ counted apart, as intended.
      - 128.3 / 63.0
      - 0
      - 0
-     - 10
+     - 9
    * - ``uvl_seq``
      - 1,976
      - 275
@@ -716,25 +685,25 @@ counted apart, as intended.
      - 68.1 / 31.1
      - 0
      - 0
-     - 5
+     - 4
    * - ``uvl_isol``
-     - 1,064
-     - 137
-     - 151.7
-     - 1,008.4 / 1,310.8
-     - 61.0 / 27.8
+     - 1,050
+     - 138
+     - 151.1
+     - 1,068.5 / 1,336.2
+     - 60.1 / 27.3
      - 0
      - 0
-     - 7
+     - 3
    * - ``uvl_occ``
-     - 450
+     - 453
      - 62
-     - 65.1
-     - 997.7 / 1,303.4
-     - 47.6 / 20.6
+     - 65.3
+     - 997.7 / 1,303.1
+     - 63.2 / 4.3
      - 0
      - 0
-     - 6
+     - 3
    * - ``uvl_misr``
      - 1,038
      - 151
@@ -761,20 +730,83 @@ counted apart, as intended.
      - 74.5 / 34.3
      - 0
      - 0
-     - 3
+     - 1
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps, on a loaded machine. Together the rows have 71,098 cells, 10,109
-flops and 10,086.1 um2 of cells, and 263 minutes of flow time.
+steps. Together the rows have 71,159 cells, 10,116 flops and 10,080.2 um2
+of cells, and 200 minutes of flow time. ``uvl_decomp`` has the least hold
+slack at the slow corner, on its channel register, and ``uvl_occ`` at the
+fast corner, on the first stage of the synchronizer that samples the
+``clk_b`` toggle.
 
 One unit needs its own floorplan settings. ``uvl_reset_sync`` has two
 flops, and a floorplan sized by utilization has no room for a row with its
-tap cells, so it takes a fixed 16.2 um square die. ``uvl_seq`` used to need
-a low utilization for the 1,536 port bits of the mask base that it passed
-along. The mask base and the seed now go from ``uvl_store`` to ``uvl_xmask``
-and ``uvl_prpg`` directly, and with 362 port bits in this release's
-synthesized netlist it is placed at the common utilization.
+tap cells, so it takes a fixed 16.2 um square die.
+
+The joined timing reads the 13 routed units as ``uvl_top``.
+
+.. list-table:: Joined timing of the routed units (``make pnr-joined``)
+   :header-rows: 1
+
+   * - Figure
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - +632.4 ps
+     - +1,296.2 ps
+   * - Worst hold slack
+     - +9.0 ps
+     - +4.9 ps
+
+The worst setup path at the slow corner starts at ``apb_pprot[0]`` and runs
+through the register decode of ``uvl_access`` into an entry of the fail
+FIFO in ``uvl_diag``. At the fast corner the worst setup endpoint is in
+``access_xmask_mfg``. The worst hold endpoint is the channel register of ``uvl_decomp``
+(``decomp_channel_q``) at the slow corner and the first stage of the
+``clk_b`` toggle synchronizer in ``uvl_occ`` at the fast one. No endpoint is
+unconstrained. The two partition clock outputs and the first stages of the
+six synchronizers on asynchronous inputs are counted apart, as intended.
+
+The crossings are reported by the units that hold them and again by the
+joined timing. Every slack below is positive, so the crossings pass at both
+corners.
+
+.. list-table:: Clock crossings, worst slack (ps)
+   :header-rows: 1
+
+   * - Report
+     - Paths
+     - Slow
+     - Fast
+   * - ``uvl_access`` (``make pnr``)
+     - ``tck`` to ``clk``, bounded
+     - 937.5
+     - 1,280.6
+   * - ``uvl_access`` (``make pnr``)
+     - ``clk`` to ``tck``, bounded
+     - 2,949.3
+     - 3,044.6
+   * - ``uvl_occ`` (``make pnr``)
+     - ``clk_b`` toggle into its ``clk`` synchronizer, hold
+     - 66.1
+     - 4.3
+   * - ``uvl_occ`` (``make pnr``)
+     - enable of the ``clk_b`` clock gate, hold
+     - 123.0
+     - 29.5
+   * - joined (``make pnr-joined``)
+     - ``tck`` to ``clk``, bounded
+     - 1,856.2
+     - 2,529.4
+   * - joined (``make pnr-joined``)
+     - ``clk_b`` toggle into its ``clk`` synchronizer, hold
+     - 66.8
+     - 4.9
+   * - joined (``make pnr-joined``)
+     - enable of the ``clk_b`` clock gate, hold
+     - 122.5
+     - 29.0
 
 Netlist checks
 --------------
@@ -810,10 +842,10 @@ idle. From the release on, ``clamp_en``, ``q_reqn``, ``scan_en``, ``rh_req``,
 ``clk`` edge for 400 cycles and must be 0 or 1, and so must ``tp_en`` and
 ``tp_mode``.
 
-The passing results below are from this release's netlist of 60,402 cells
-and 10,093 flops, the same synthesis as ``make synth`` (its statistics are
-identical). The failing run with the platform's sequential models was on an
-earlier netlist of 51,901 cells and 8,884 flops.
+The passing results below are from the netlist of the current sources,
+the same synthesis as ``make synth`` (its statistics are identical). The
+failing run with the platform's sequential models was on an earlier netlist
+of 51,901 cells and 8,884 flops.
 
 .. list-table:: Netlist check results
    :header-rows: 1
@@ -823,7 +855,7 @@ earlier netlist of 51,901 cells and 8,884 flops.
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 60,402 cells, 10,093 flops, 8,714.1 um2
+     - 60,649 cells, 10,100 flops, 8,788.6 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X
