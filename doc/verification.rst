@@ -1699,10 +1699,11 @@ Unit tests
        backstop from every state, droop pause, resume and limit
    * - ``store``
      - SECDED on every bit position, single and double errors in seed,
-       signature and control words, header and record checks, prefetch,
-       restart and stop, with 12-word records. Record word 11 reaches the
-       sequencer with every one of its 72 code bits flipped in turn, and a
-       double error in it, or in it and a check bit, is reported as
+       signature and control words, header and record checks (a double
+       error in the header's check bits must leave ``header_ok`` low),
+       prefetch, restart and stop, with 12-word records. Record word 11
+       reaches the sequencer with every one of its 72 code bits flipped in
+       turn, and a double error in it, or in it and a check bit, is reported as
        uncorrectable after the records before it have been presented. The
        top-up cases read 13-word records and streams: legal top-up words
        and streams in order (``topup_records``), every illegal word 12
@@ -1864,7 +1865,7 @@ and added six rows on its lines (``guard_rail-02``, ``guard_rail-03``,
 ``access_regs-09``). A further 79 rows, one on every other new or changed line
 of the release that an operator of the list reaches, were then chosen line by
 line instead of drawn, so that every line of the new checks has a row. They
-follow a comment line at the end of the table, which now holds 183 rows. Lines that no operator reaches
+follow a comment line at the end of the table, which then held 183 rows. Lines that no operator reaches
 (declarations, port connections, the narrower ``RISE_W`` and the unary parity
 reductions) have no row.
 
@@ -1910,7 +1911,7 @@ Release 1.4 drew 85 rows on the new and changed lines of the guard's log,
 second copy, health checks and backstop, and of the register file's lock
 (``scripts/mutant_draw.sh`` with ``MUTANT_LINES``, and one row on every other
 such line that an operator reaches), and the rows whose lines moved follow
-them. The table now holds 291 rows. On the final sources ``make mutants``
+them. The table then held 291 rows. On the final sources ``make mutants``
 killed 272 by their tests and proved 18 equivalent with ``eqy``, ten of them
 new (``guard_log-08``, ``guard_log-13``, ``guard_health-29`` and seven rows
 of ``uvl_guard_shadow``, each a reset value or term that no legal run can
@@ -1925,10 +1926,10 @@ pipeline), 10 in the decompressor, 18 in the guard (``uvl_guard_stream``,
 the deterministic-slot count of ``uvl_guard_count`` and one line of
 ``uvl_guard_stimulus``) and 2 in the register file, whose two new lines no
 operator reaches, so its two rows fell on older lines of the same range.
-The table now holds 359 rows, and the rows whose lines moved follow them;
-where a moved line's text now occurs twice in its file, the row took the
-occurrence with the same two lines in front of it as in release 1.4. Seven
-of the new rows first survived. ``decomp-05`` (the reset value of the
+The rows whose lines moved follow them. Where a moved line's text now
+occurs twice in its file, the row took the occurrence with the same two
+lines in front of it as in release 1.4. Seven of the new rows first
+survived. ``decomp-05`` (the reset value of the
 word-done flag's last bit) is killed since the decompressor bench checks
 every output in reset. ``guard_stream-02`` and ``guard_count-13`` change
 reset values that a run start or the first edge overwrites before any read,
@@ -1944,7 +1945,17 @@ window ``D-1`` (``a_no_slot_after_last_window`` in the new
 run a test name the bench case that kills each (``topup_length``,
 ``topup_fold`` or ``topup_flush``) instead of the whole bench, which takes
 about four times as long. The proof of ``guard_compare-01`` now reads the
-guard's stream module as well. The rows below are those of release 1.2.
+guard's stream module as well.
+
+On the current sources the table holds 360 rows. ``guard_watchdog-02`` left
+it because its line is gone. ``guard_watchdog-03`` and ``guard_watchdog-04``
+were added on the restart of the OTP timer at a run start and of the
+Q-channel timer at a request, and each is killed by the guard bench case
+that it names (``otp_carried`` and ``ready_wait``). ``store-02`` names the
+store bench case ``errors``, whose sub-case with both errors in the header's
+check bits and a good header in the data bits kills it.
+
+The rows below are those of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -2327,9 +2338,9 @@ the two-core ``.ci/run`` of this release.
      - none
      - none
 
-In all, 99.5% of lines (830 of 834) and 100.0% of branches (822 of 822)
-are covered, with 9 exclusions, over ``make test`` on the final sources of
-release 1.5 (the per-file rows above are release 1.3's). The new files of
+In all, 99.5% of lines (833 of 837) and 100.0% of branches (834 of 834)
+are covered, with 9 exclusions, over ``make test`` on the current sources
+(the per-file rows above are release 1.3's). The new files of
 the top-up intervals (``uvl_store_stream.sv``, ``uvl_store_topup.sv``,
 ``uvl_seq_stream.sv`` and ``uvl_guard_stream.sv``) have every line and
 branch covered. The package files and ``uvl_top.sv`` hold
@@ -2341,7 +2352,7 @@ access runs them, but Verilator 5.052 places the counter after the
 left in the figures. Every branch is taken, the restart branch of
 ``uvl_store.sv`` that release 1.0 missed included.
 
-Every one of the 227 cover properties is hit, so ``make coverage`` passes.
+Every one of the 231 cover properties is hit, so ``make coverage`` passes.
 ``partition_selftest`` runs only the testbench's partition model and leaves
 no counts, so ``make coverage`` leaves it out.
 
