@@ -3283,8 +3283,8 @@ file stuck either way, with the partition fault. Each must end with the
 fail or a self-check error, and ``RESULT`` must not end at pass,
 intermittent or complete whatever the error pair shows. Net labels change
 with the netlist, so the list names each fault by the label of its
-collapsed class in the present netlist, and its comment names the rows that
-moved.
+collapsed class in the present netlist, and its comment says which labels
+name several faults.
 
 Results
 ~~~~~~~
@@ -3302,10 +3302,22 @@ pseudo-random reference run never uses, and its figure fell to 56.8%
 93.9%, the four averaged with equal weight 85.7%. No fault ended in a
 safety class, without the run's end or with an unknown outcome, and of
 the 3,047 detections that ended in the exit ``rh_req`` rose at most 11
-cycles after the detection. The guard's sample of 600 of its 21,964
-collapsed faults all ended with the fail (495) or a self-check error (105)
-reported, with no wrong pass, and the 16 runs of the named faults ended as
-listed.
+cycles after the detection. These four netlists are unchanged since.
+
+The guard's netlist changed with the OTP timer's run-start restart and the
+ready wait, so its campaign ran again on the current netlist (``make
+self-fault-guard``, ``SELFFAULT_JOBS=3``, 17 minutes). The sample of 600
+of its 21,906 collapsed faults all ended with the fail (494) or a
+self-check error (106) reported, with no wrong pass, no fault in a safety
+class, no run that did not end and no unknown outcome, and the 16 runs of
+the named faults ended as listed. All 600 end in the exit, 20 already show
+a result before ``START``, which the register file refuses, and six end
+with cause 21. One self-check error is a fault that raises the safe state
+after a good exit. With a net in the input cone of the backstop's handoff
+flag stuck at 1 (site 3639), the run completes its exit and handoff, and
+139 cycles later ``rh_req`` and ``clamp_en`` rise again with cause 14. The
+campaign watches 16 cycles past that point, so the rest of that run was not
+watched.
 
 The four units' figures below come from ``make self-fault`` on the
 netlists of release 1.3, with the harness of that release. The four

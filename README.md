@@ -73,12 +73,16 @@ software written for earlier releases must be rebuilt against it.
   6 edges, glitch-free clock gating and the functional and test clock
   handover.
 - Q-channel quiesce on every bus port with the quiesce cancel, clamp,
-  pipelined scan enable, four-phase reset handoff and droop pause. Every wait
-  ignores the synchronized answers for two cycles after its own request
-  edge, so a late answer to the last request never passes for the next one.
+  pipelined scan enable, four-phase reset handoff and droop pause. A run
+  lowers `q_reqn` only once every port is back in `Q_RUN`, waiting for it
+  within `WDOG_QCH`, and every wait ignores the synchronized answers for two
+  cycles after its own request edge, so a late answer to the last request
+  never passes for the next one.
 - OTP reader with SECDED (72,64) correction and counting, header and record
   checks, two-record staging with prefetch, override-table,
-  diagnostic-word and top-up stream reads.
+  diagnostic-word and top-up stream reads in the order the words are
+  needed. A read left unanswered by one run holds the next run's reads until
+  it is answered, within that run's `WDOG_OTP`.
 - Guard: dual compare trees and two error rails with their own cause flops
   kept apart through synthesis, a complemented second copy of the cause path
   (check flops, compare valid, mode and sticky causes) that feeds rail B and
@@ -231,9 +235,9 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
 | Waits inside the steady-state windows of a top-up interval (windows 2 to P-1), L = 200, 16 override words and a diagnostic word per pattern, OTP answering every 39, 34, 27 and 19 cycles for C = 1, 2, 4 and 8 | 0 cycles | none (the rates the specification states) | `make test` (`top/topup_rate_c1` to `top/topup_rate_c8`) |
-| Tests | 401 passed, 0 failed, no known failure (14 unit tests, 381 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
-| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (830 of 834) and 100.0% of branches (822 of 822) | at least 90% each | `make coverage` |
-| Cover properties of the test plan | 227 of 227 hit | every one hit | `make coverage` |
+| Tests | 425 passed, 0 failed, no known failure (14 unit tests, 405 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
+| Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (833 of 837) and 100.0% of branches (834 of 834) | at least 90% each | `make coverage` |
+| Cover properties of the test plan | 231 of 231 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, the top-up stream from read to injection by k-induction at depth 8, test-point enables bounded at 72 steps) | 8 of 8 proved | every one proved | `make formal` |
 | Mutants (one-line RTL faults, deliberate test bugs) | 359 rows: 338 killed by tests, 20 proved equivalent, 1 waived (`isol-03`), on the final sources (2,124 s on two cores) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
@@ -244,11 +248,12 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Faults that intervals 0 to 14 leave undetected, settled by the top-up cube generator within its limits (500 conflicts per fault, 1,500 s) | stuck-at: 876 detected by cubes, 39 proved untestable in the top-up test, 8,063 given up, 508 detected only by the top-up patterns; transition: 507, 53, 39,200 and 155 | none stated | `make fault-coverage` |
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,980 collapsed faults, weighted by collapsed faults | 90.9% (95% interval 90.1% to 91.7%); sequencer 56.8%, PRPG 94.4%, compactor 97.5%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (this release's netlists, 73 minutes with five jobs on a shared machine) |
 | Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,047 runs, none later than 256 | at most 256 | `make self-fault` |
-| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 21,964 collapsed faults of the final guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%), 495 with the fail and 105 with a self-check error; 0 wrong passes, 0 runs that did not end, 0 unknown outcomes; the 16 faults of `dv/selffault/guard.tsv` all end with the fail or a self-check error | none | `make self-fault` |
-| Layout, unit by unit, 13 units, all laid out from this release's sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,056.8 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +19.4 ps fast (`uvl_access`); 71,098 cells and 10,109 flops after layout (logic cells without tie, tap and filler cells), 10,086.1 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
-| Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +21.2 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
-| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,402 cells, 10,093 flops, 8,714.1 um2; worst setup +932.7 ps | no negative setup slack | `make synth` |
-| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on this release's netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
+| Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 21,906 collapsed faults of the current guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%), 494 with the fail and 106 with a self-check error; 0 wrong passes, 0 runs that did not end, 0 unknown outcomes; the 16 faults of `dv/selffault/guard.tsv` all end with the fail or a self-check error | none | `make self-fault-guard` (17 minutes with three jobs) |
+| Layout, unit by unit, 13 units, all laid out from the current sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,057.7 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +4.3 ps fast (`uvl_occ`); 71,159 cells and 10,116 flops after layout (logic cells without tie, tap and filler cells), 10,080.2 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +4.9 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
+| Crossings in the layout: every path between `tck` and `clk` within one `clk` period, stale flag against acknowledge, and the `clk_b` toggle and gate paths with 50 ps of skew between `clk` and `clk_b` | slack slow / fast: `tck` to `clk` +937.5 / +1,280.6 ps in `uvl_access` and +1,856.2 / +2,529.4 ps joined, `clk` to `tck` +2,949.3 / +3,044.6 ps; stale flag and acknowledge arrivals 12.8 / 5.8 ps apart against limits of 3,073.0 / 3,098.4 ps; `clk_b` toggle hold +66.1 / +4.3 ps in `uvl_occ` (+66.8 / +4.9 ps joined), gate hold +123.0 / +29.5 ps (+122.5 / +29.0 ps joined) | no negative slack, skew within its limit | `make pnr` (`syn/pnr_check.py`) |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,649 cells, 10,100 flops, 8,788.6 um2; worst setup +1,034.7 ps, recovery +191.8 ps | no negative setup slack | `make synth` |
+| Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the current netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 6,7`, `nproc` 2), clean clone, empty `HOME` | 52 min 24 s: format-check 2 s, lint 2 s, elab 14 s, test 979 s (401 passed), formal 316 s (beside test), coverage 10 s, mutants 2,124 s; during its test and formal phases the other six cores ran the self-fault campaign (release 1.3: 33 min 49 s) | under 60 minutes, and within CI's 120 | `.ci/run` |
 
@@ -281,6 +286,14 @@ known to fail, each with its reason; they run and are reported but do not fail
   sits after the last shift, so a fault that only lengthens a capture window
   passes. The groups of undetected faults were sorted for release 1.2's
   campaign and not again for this one.
+- A single guard fault can raise the safe state after a completed exit.
+  With a net in the input cone of the backstop's handoff flag stuck at 1
+  (site 3639 of the guard's fault list), the run completes its exit and
+  handoff, and 139 cycles later `rh_req` and `clamp_en` rise again without
+  a Q-channel request, with cause 14 and the error set. `make
+  self-fault-guard` counts it as a self-check error and watches only 16
+  cycles past that, so how long the partition stays clamped was not
+  checked. The safe state holds until `rst_n`.
 - A fault that leaves the block in the safe state (clamped and quiesced,
   `rh_req` high, error set, held until `rst_n`) counts as a self-check error
   in the self-fault lists only when every property of the safe state holds
@@ -327,11 +340,14 @@ known to fail, each with its reason; they run and are reported but do not fail
 - With the stale flag of the `tck` handshake now synchronized like the
   acknowledge, a TAP access that the `clk` side served before `rst_n` may
   answer with its own result or with `ERROR`, as the interface specification
-  allows. No simulation models metastable settling, so that the two
+  allows. No simulation models metastable settling. That the two
   synchronized levels resolve consistently rests on the wrapper's structure
   (the answer and flag settle a cycle before the acknowledge rises), which
-  the handshake proof and its checker check as a precondition.
-- The synthesized block has 60,402 cells and 10,093 flops (`make synth`),
+  the handshake proof and its checker check as a precondition, and on the
+  layout, where `make pnr` bounds every path between `tck` and `clk` to one
+  `clk` period and checks that the stale flag and acknowledge paths differ by
+  less than one `clk` period less the setup, hold and clock latency margins.
+- The synthesized block has 60,649 cells and 10,100 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth. The
@@ -386,9 +402,24 @@ known to fail, each with its reason; they run and are reported but do not fail
   different random draw. Both targets stay met. The generator does not
   split a merged pattern that fails to encode, and its proof of
   untestability covers only its own one- and two-frame test.
-- The whole-block synthesis meets timing with recovery checks by +0.3 ps
-  only (`make synth`), after the floorplan's repair resized 13 instances.
-  The reset nets are not buffered before placement, and the routed units
-  have their resets buffered and timed by the layout.
+- The whole-block synthesis is timed with ideal clocks and no hold repair,
+  so its fast corner shows -15.8 ps of hold slack on 580 endpoints, 578 of
+  them ports (`make synth`). The reset nets are not buffered before
+  placement. The routed units have their resets buffered, their hold
+  repaired and both timed by the layout.
+- A record word of a later interval is read whenever the table reader has
+  no request, also while table words of windows after the next are still
+  unread, for example between the last override entry of one interval's
+  table and the first entry of the next. The order tests
+  (`top/otp_order_overrides`, `top/otp_order_diag`) count 5 such reads in
+  each run and fail only on a record word read while a table word of the
+  next window is unread, of which there are none. No window of those runs
+  waits except the first window of interval 1 (148 cycles) and re-run
+  windows, which the specification allows, but a strict reading of "in the
+  order the words are needed" would forbid these 5 reads.
+- A run that starts while a read of an earlier run is unanswered counts that
+  wait against its own `WDOG_OTP` from its `START`. If `WDOG_OTP` was lowered
+  between the runs, a read answered within the earlier run's limit can still
+  end the new run with cause 5.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
