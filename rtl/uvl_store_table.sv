@@ -172,9 +172,9 @@ module uvl_store_table
   // We ask for the next entry's first word as soon as the held entry's second
   // word has been asked for and nothing can stop its push, so that the read
   // engine has our request in the cycle that word is answered. The answer to
-  // the new key lands at least two cycles after the held entry's push. The key
-  // of the held entry may land in this very cycle, so we compare the one coming
-  // in.
+  // the new key lands at least one cycle after the held entry's push, also
+  // when a pattern start delays that push. The key of the held entry may land
+  // in this very cycle, so we compare the one coming in.
   logic [KeyW-1:0] hold_key_now;
 
   assign hold_key_now = rsp_key ? {tbl_interval_q, rsp_pattern} : hold_key;
