@@ -143,8 +143,11 @@ $(RESULTS)/unit-case/%: FORCE
 
 # Top-level tests
 # dv/top/top.mk sets TOP_TESTS, TOP_BIN and a rule that builds TOP_BIN, and may
-# set TOP_ARGS_<test>. Each test runs TOP_BIN with its arguments.
+# set TOP_ARGS_<test>. Each test runs TOP_BIN with its arguments. It may also
+# set TOP_CONFIG_RESULTS, results of other parameter values with their own
+# build and rules.
 TOP_TESTS :=
+TOP_CONFIG_RESULTS :=
 TOP_MK_MISSING :=
 ifneq ($(wildcard $(ROOT)/dv/top/.),)
 ifneq ($(wildcard $(ROOT)/dv/top/top.mk),)
@@ -226,20 +229,24 @@ echo "$$pass passed, $$fail failed"; \
 [ $$fail -eq 0 ]
 endef
 
-ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(MODEL_RESULTS) $(EXTRA_RESULTS)
+ALL_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(TOP_CONFIG_RESULTS) $(MODEL_RESULTS) $(EXTRA_RESULTS)
 
 # Start order under make -j: the harness builds and the guard bench, then the
-# self-fault lists, the slowest unit benches and the top-level lines longest
-# first, then the rest in list order. .WAIT holds the runs until the builds are
-# done, because make puts a job whose build is still running behind all others.
+# second top-level build, the self-fault lists, the slowest unit benches and
+# the top-level lines longest first, then the rest in list order, and the
+# second build's tests last. .WAIT holds the runs until the builds are done,
+# because make puts a job whose build is still running behind all others.
+# The second build starts after the first, so that ccache serves it the
+# objects that do not depend on the parameters.
 TEST_BUILDS := $(if $(TOP_BIN),$(RESULTS)/top-build) \
   $(if $(filter $(RESULTS)/selffault/%,$(EXTRA_RESULTS)),$(RESULTS)/selffault-build) \
   $(filter $(RESULTS)/unit/guard,$(UNIT_RESULTS))
 UNIT_SLOW_NAMES := store tap access
-TEST_ORDER := $(TEST_BUILDS) .WAIT $(EXTRA_RESULTS) \
+TEST_ORDER := $(TEST_BUILDS) .WAIT $(if $(TOP_CONFIG_RESULTS),$(RESULTS)/top-config-build) \
+  $(EXTRA_RESULTS) \
   $(foreach name,$(UNIT_SLOW_NAMES),$(filter $(RESULTS)/unit/$(name),$(UNIT_RESULTS))) \
   $(foreach name,$(TOP_SLOW_TESTS),$(filter $(RESULTS)/top/$(name),$(TOP_RESULTS))) \
-  $(MODEL_RESULTS) $(TOP_RESULTS) $(UNIT_RESULTS)
+  $(MODEL_RESULTS) $(TOP_RESULTS) $(UNIT_RESULTS) $(TOP_CONFIG_RESULTS)
 
 test: $(TEST_ORDER)
 	$(call summarize,$(ALL_RESULTS))
@@ -247,8 +254,8 @@ test: $(TEST_ORDER)
 test-unit: $(UNIT_RESULTS)
 	$(call summarize,$(UNIT_RESULTS))
 
-test-top: $(TOP_RESULTS)
-	$(call summarize,$(TOP_RESULTS))
+test-top: $(TOP_RESULTS) $(TOP_CONFIG_RESULTS)
+	$(call summarize,$(TOP_RESULTS) $(TOP_CONFIG_RESULTS))
 
 test-model: $(MODEL_RESULTS)
 	$(call summarize,$(MODEL_RESULTS))

@@ -486,9 +486,11 @@ void Harness::tick() {
       error("functional part_clk_b missed a B edge");
   }
 
-  // Partition-side scan-enable stage, then the partition
-  bool scan_en_seen = scan_en_stage_;
-  scan_en_stage_ = scan_en_pre;
+  // Partition-side scan-enable stages, then the partition
+  bool scan_en_seen = scan_en_stage_[kScanEnPartStages - 1];
+  for (int stage = kScanEnPartStages - 1; stage > 0; --stage)
+    scan_en_stage_[stage] = scan_en_stage_[stage - 1];
+  scan_en_stage_[0] = scan_en_pre;
   Bits512 si_now = chain_si_now();
   si_history_[2] = si_history_[1];
   si_history_[1] = si_pre;
@@ -644,13 +646,18 @@ void Harness::tick() {
   apb_step_post_edge();
   check_invariants();
   tp_monitor.step(*this);
-  if (trace)
-    std::printf("%llu: a%d b%d se%d clamp%d rh_req%d rh_ack%d q_reqn%x acc%d%d deny%d%d otp_req%d "
+  if (trace) {
+    std::string accept, deny;
+    for (int port = 0; port < kNumQPorts; ++port) {
+      accept += qport[port].acceptn ? '1' : '0';
+      deny += qport[port].deny ? '1' : '0';
+    }
+    std::printf("%llu: a%d b%d se%d clamp%d rh_req%d rh_ack%d q_reqn%x acc%s deny%s otp_req%d "
                 "rvalid%d\n",
                 (unsigned long long)cycle_, pulse_a, pulse_b, int(top_->scan_en),
                 int(top_->clamp_en), int(top_->rh_req), int(resetctl.ack), unsigned(top_->q_reqn),
-                int(qport[0].acceptn), int(qport[1].acceptn), int(qport[0].deny),
-                int(qport[1].deny), int(top_->otp_req), int(top_->otp_rvalid));
+                accept.c_str(), deny.c_str(), int(top_->otp_req), int(top_->otp_rvalid));
+  }
   prev_rh_req_ = top_->rh_req;
   prev_clamp_ = top_->clamp_en;
   prev_q_reqn_ = top_->q_reqn;

@@ -21,8 +21,16 @@ class VerilatedContext;
 
 namespace uvl {
 
-constexpr int kNumQPorts = 2;
-constexpr int kScanEnPartStages = 1;
+// uvl_top parameters of the build under test. A build with other values
+// than the shipped ones must pass the same values here with -D.
+#ifndef UVL_NUM_QPORTS
+#define UVL_NUM_QPORTS 2
+#endif
+#ifndef UVL_SCAN_EN_PART_STAGES
+#define UVL_SCAN_EN_PART_STAGES 1
+#endif
+constexpr int kNumQPorts = UVL_NUM_QPORTS;
+constexpr int kScanEnPartStages = UVL_SCAN_EN_PART_STAGES;
 constexpr int kScanEnK = 1 + kScanEnPartStages;
 
 struct ApbResult {
@@ -293,8 +301,8 @@ class Harness {
   uint16_t tp_en_edge_ = 0;
   bool tp_mode_edge_ = false;
 
-  // Partition-side scan-enable stage
-  bool scan_en_stage_ = false;
+  // Partition-side scan-enable stages, [0] nearest the block
+  std::array<bool, kScanEnPartStages> scan_en_stage_{};
   bool prev_part_clk_a_ = false;
   bool prev_part_clk_b_ = false;
   Bits512 si_history_[3];

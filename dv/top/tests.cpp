@@ -221,6 +221,7 @@ RunSpec basic_spec(int length, int intervals, int patterns, uint64_t seed) {
   spec.cfg.interval_last = intervals - 1;
   spec.cfg.pattern_last = patterns - 1;
   spec.cfg.x_seed = seed;
+  spec.cfg.scan_en_part_stages = kScanEnPartStages;
   spec.part.length = length;
   spec.part.logic_seed = seed * 977 + 3;
   return spec;
@@ -1417,7 +1418,7 @@ int test_reset_rst_b_n_held(const TestContext& t) {
 struct StressSetup {
   RunSpec spec;
   int otp_latency = 2;
-  int q_latency[kNumQPorts] = {3, 3};
+  std::vector<int> q_latency = std::vector<int>(kNumQPorts, 3);
   int reset_latency = 6;
   std::map<uint32_t, uint64_t> data_flip;
   std::map<uint32_t, uint8_t> check_flip;
@@ -1520,10 +1521,12 @@ StressSetup random_setup(std::mt19937_64& rng, uint64_t seed) {
 
 void print_setup(const StressSetup& s) {
   const RunSpec& spec = s.spec;
-  std::printf("L %d I %d P %d retry %d stop_on_fail %d otp %d q %d %d rh_ack %d droop 0x%08x\n",
+  std::string q_latencies;
+  for (int latency : s.q_latency) q_latencies += " " + std::to_string(latency);
+  std::printf("L %d I %d P %d retry %d stop_on_fail %d otp %d q%s rh_ack %d droop 0x%08x\n",
               spec.cfg.shift_len, spec.cfg.interval_last + 1, spec.cfg.pattern_last + 1,
-              spec.cfg.retry_limit, int(spec.cfg.stop_on_fail), s.otp_latency, s.q_latency[0],
-              s.q_latency[1], s.reset_latency, spec.droop);
+              spec.cfg.retry_limit, int(spec.cfg.stop_on_fail), s.otp_latency, q_latencies.c_str(),
+              s.reset_latency, spec.droop);
   for (auto& record : spec.records)
     std::printf("record %d: A %d B %d b_first %d stagger %d\n", record.index, record.cap.pulses_a,
                 record.cap.pulses_b, int(record.cap.b_first), record.cap.stagger);

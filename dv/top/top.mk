@@ -24,15 +24,16 @@ TOP_CPP := $(sort $(wildcard $(TOP_ROOT)/dv/top/*.cpp)) \
 VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user $(TOP_ROOT)/dv/coverage/scope.vlt
 TOP_CCACHE := $(shell command -v ccache 2> /dev/null)
 TOP_VL_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 $(if $(TOP_CCACHE),-MAKEFLAGS OBJCACHE=ccache)
-TOP_VL_FLAGS := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
-                --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
-                $(VL_COVERAGE_FLAGS) $(TOP_VL_OPT) \
-                -CFLAGS "-std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model"
+TOP_VL_COMMON := --cc --exe --build --top-module uvl_top -O2 --assert --vpi \
+                 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style
+TOP_CFLAGS := -std=c++17 -I$(TOP_ROOT)/dv/top -I$(TOP_ROOT)/dv/model
+TOP_VL_FLAGS := $(TOP_VL_COMMON) $(VL_COVERAGE_FLAGS) $(TOP_VL_OPT) -CFLAGS "$(TOP_CFLAGS)"
 
 # Test list, "name seed" per line. A line without a seed gets an argument that
 # the runner refuses, so it fails instead of running with a default.
-TOP_TEST_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" ($$2 == "" ? "none" : $$2)}' \
-                    $(TOP_ROOT)/dv/top/tests.txt 2>/dev/null)
+top_list_lines = $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" ($$2 == "" ? "none" : $$2)}' \
+                   $(1) 2>/dev/null)
+TOP_TEST_LINES := $(call top_list_lines,$(TOP_ROOT)/dv/top/tests.txt)
 TOP_TESTS := $(foreach line,$(TOP_TEST_LINES),$(firstword $(subst :, ,$(line))))
 ifeq ($(strip $(TOP_TESTS)),)
 # A missing or empty list runs a test name the runner does not know, which fails
@@ -56,7 +57,7 @@ $(foreach line,$(TOP_TEST_LINES),$(eval \
     +seed=$(lastword $(subst :, ,$(line))) +verilator+seed+$(lastword $(subst :, ,$(line))) \
     +verilator+rand+reset+2))
 
-.PHONY: top-build top-metrics FORCE
+.PHONY: top-build top-config-build top-metrics FORCE
 
 $(TOP_BIN): FORCE
 	@mkdir -p $(TOP_BUILD)/obj
@@ -64,6 +65,31 @@ $(TOP_BIN): FORCE
 	  $(TOP_ROOT)/dv/top/inject.vlt -f $(TOP_F) -f $(CHECK_F) $(TOP_CPP)
 
 top-build: $(TOP_BIN)
+
+# Second configuration: two partition-side scan-enable stages and three
+# Q-channel ports, with the same values given to the harness. It runs the
+# tests of tests_config.txt and leaves no coverage counts, so make coverage
+# measures the shipped build alone.
+TOP_CONFIG_BUILD := $(abspath $(BUILD))/top-config
+TOP_CONFIG_BIN := $(TOP_CONFIG_BUILD)/obj/Vuvl_top_harness
+TOP_CONFIG_VL_FLAGS := $(TOP_VL_COMMON) $(TOP_VL_OPT) -GSCAN_EN_PART_STAGES=2 -GNUM_QPORTS=3 \
+                       -CFLAGS "$(TOP_CFLAGS) -DUVL_SCAN_EN_PART_STAGES=2 -DUVL_NUM_QPORTS=3"
+TOP_CONFIG_LINES := $(call top_list_lines,$(TOP_ROOT)/dv/top/tests_config.txt)
+ifeq ($(strip $(TOP_CONFIG_LINES)),)
+TOP_CONFIG_LINES := missing_config_list:1
+endif
+TOP_CONFIG_TESTS := $(foreach line,$(TOP_CONFIG_LINES),$(firstword $(subst :, ,$(line))))
+$(foreach line,$(TOP_CONFIG_LINES),$(eval \
+  TOP_CONFIG_ARGS_$(firstword $(subst :, ,$(line))) := +test=$(firstword $(subst :, ,$(line))) \
+    +seed=$(lastword $(subst :, ,$(line))) +verilator+seed+$(lastword $(subst :, ,$(line))) \
+    +verilator+rand+reset+2))
+
+$(TOP_CONFIG_BIN): FORCE
+	@mkdir -p $(TOP_CONFIG_BUILD)/obj
+	cd $(TOP_ROOT) && $(VERILATOR) $(TOP_CONFIG_VL_FLAGS) --Mdir $(TOP_CONFIG_BUILD)/obj \
+	  -o $(TOP_CONFIG_BIN) $(TOP_ROOT)/dv/top/inject.vlt -f $(TOP_F) -f $(CHECK_F) $(TOP_CPP)
+
+top-config-build: $(TOP_CONFIG_BIN)
 
 # The default run size (16 intervals of 256 patterns, L = 200) for the cycle
 # budget. It takes several minutes, so it is not in the test list.
@@ -98,16 +124,21 @@ ifeq ($(origin VL_SIM_FLAGS),undefined)
 # Standalone use, make -f dv/top/top.mk test-top
 SHELL := bash
 .PHONY: test-top
-test-top: $(TOP_BIN)
+test-top: $(TOP_BIN) $(TOP_CONFIG_BIN)
 	@fail=0; known=$$(awk '!/^[[:space:]]*(#|$$)/ {print $$1}' $(TOP_ROOT)/dv/known_failures.txt 2>/dev/null); \
-	for line in $(TOP_TEST_LINES); do \
-	  name=$${line%%:*}; seed=$${line##*:}; mkdir -p $(TOP_BUILD)/$$name; \
-	  if (cd $(TOP_BUILD)/$$name && $(TOP_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed \
-	      +verilator+rand+reset+2 > run.log 2>&1) && [ "$$(tail -n 1 $(TOP_BUILD)/$$name/run.log)" = PASS ]; then \
-	    echo "$$name: PASS"; \
-	  elif grep -qx "top/$$name" <<< "$$known"; then echo "$$name: FAIL (known failure)"; \
-	  else echo "$$name: FAIL (log in $(TOP_BUILD)/$$name/run.log)"; fail=$$((fail + 1)); fi; \
-	done; \
+	run_list() { \
+	  local bin=$$1 dir=$$2 group=$$3 line name seed; shift 3; \
+	  for line in "$$@"; do \
+	    name=$${line%%:*}; seed=$${line##*:}; mkdir -p $$dir/$$name; \
+	    if (cd $$dir/$$name && $$bin +test=$$name +seed=$$seed +verilator+seed+$$seed \
+	        +verilator+rand+reset+2 > run.log 2>&1) && [ "$$(tail -n 1 $$dir/$$name/run.log)" = PASS ]; then \
+	      echo "$$group/$$name: PASS"; \
+	    elif grep -qx "$$group/$$name" <<< "$$known"; then echo "$$group/$$name: FAIL (known failure)"; \
+	    else echo "$$group/$$name: FAIL (log in $$dir/$$name/run.log)"; fail=$$((fail + 1)); fi; \
+	  done; \
+	}; \
+	run_list $(TOP_BIN) $(TOP_BUILD) top $(TOP_TEST_LINES); \
+	run_list $(TOP_CONFIG_BIN) $(TOP_CONFIG_BUILD) top-config $(TOP_CONFIG_LINES); \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) top-metrics; \
 	[ $$fail -eq 0 ]
 FORCE:
@@ -115,4 +146,27 @@ else
 # Print the measured figures after the project's test-top summary inputs
 top-metrics: $(TOP_TESTS:%=$(RESULTS)/top/%)
 test-top: top-metrics
+
+# Results of the second configuration, run as the top/ results are
+TOP_CONFIG_RESULTS := $(TOP_CONFIG_TESTS:%=$(RESULTS)/top-config/%)
+
+$(RESULTS)/top-config-build: FORCE
+	@mkdir -p $(@D) $(TOP_CONFIG_BUILD)
+	@if $(MAKE) --no-print-directory $(TOP_CONFIG_BIN) > $(TOP_CONFIG_BUILD)/build.log 2>&1; then \
+	  echo pass > $@; else echo no-build > $@; fi
+
+$(RESULTS)/top-config/%: $(RESULTS)/top-config-build FORCE
+	@mkdir -p $(@D) $(TOP_CONFIG_BUILD)/$*
+	@rm -f $@
+	@log=$(TOP_CONFIG_BUILD)/$*; \
+	if [ "$$(cat $<)" != pass ]; then echo no-build > $@; \
+	else \
+	  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) $(TOP_CONFIG_BIN) \
+	    $(if $(TOP_CONFIG_ARGS_$*),$(TOP_CONFIG_ARGS_$*),+test=$* +seed=none)) > $$log/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
+	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
+	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
+	  else echo fail > $@; fi; \
+	fi; \
+	echo "top-config/$*: $$(cat $@) (logs in $$log)"
 endif
