@@ -299,28 +299,56 @@ int test_reset_phase_apb_read(const TestContext& t) {
   return errors;
 }
 
-// A DROOP write set up in each of the first four cycles after rst_n rises,
-// read back with no wait state
-int test_reset_phase_apb_write(const TestContext& t) {
+// A write set up in each of the first four cycles after rst_n rises, read
+// back with no wait state. value_of gives the word for each rise point and
+// setup edge, and after adds checks of its own.
+int apb_write_sweep(const TestContext& t, const char* name, uint32_t addr,
+                    const std::function<uint32_t(int, int)>& value_of,
+                    const std::function<void(Harness&, const std::string&)>& after = nullptr) {
   int errors = 0;
   for (int point = 0; point < 3; ++point) {
     for (int setup_edge = 1; setup_edge <= 4; ++setup_edge) {
-      const std::string what = rise_case("DROOP write", point, setup_edge);
-      const uint32_t value = 0x20000000u | uint32_t(0x100 + 16 * point + setup_edge);
+      const std::string what = rise_case((std::string(name) + " write").c_str(), point, setup_edge);
+      const uint32_t value = value_of(point, setup_edge);
       errors += run_case(t, what, [&](Harness& h) {
         reset_controller(h);
         timed_transfer(
-            h, RisePoint(point), setup_edge, [&] { h.start_apb(true, kRegDroop, value); }, what);
+            h, RisePoint(point), setup_edge, [&] { h.start_apb(true, addr, value); }, what);
 
-        ApbResult back = h.apb(false, kRegDroop, 0);
-        expect_eq(h, (what + ": DROOP read back").c_str(), back.rdata, value);
+        ApbResult back = h.apb(false, addr, 0);
+        expect_eq(h, (what + ": " + name + " read back").c_str(), back.rdata, value);
         expect_eq(h, (what + ": wait states of the read back").c_str(),
                   uint64_t(back.wait_cycles), 0);
         expect_eq(h, (what + ": OWNER").c_str(), h.read(kRegStatus) & 3, 1);
+        if (after) after(h, what);
       });
     }
   }
   return errors;
+}
+
+int test_reset_phase_apb_write(const TestContext& t) {
+  return apb_write_sweep(t, "DROOP", kRegDroop, [](int point, int setup_edge) {
+    return 0x20000000u | uint32_t(0x100 + 16 * point + setup_edge);
+  });
+}
+
+// A RUN write with SHIFT_LEN from 1 to 200 is legal before any run and
+// starts nothing, so the block must still be idle after it
+int test_reset_phase_apb_write_run(const TestContext& t) {
+  auto value_of = [](int point, int setup_edge) {
+    const uint32_t interval_last = uint32_t(4 * point + setup_edge);
+    const uint32_t pattern_last = uint32_t(0x40 + 16 * point + setup_edge);
+    const uint32_t shift_len = uint32_t(100 + 10 * point + setup_edge);
+    return interval_last | pattern_last << 8 | shift_len << 16;
+  };
+  auto idle = [](Harness& h, const std::string& what) {
+    expect_eq(h, (what + ": RUN_ACTIVE").c_str(), h.read(kRegStatus) & UVL_STATUS_RUN_ACTIVE, 0);
+    expect_eq(h, (what + ": RESULT").c_str(), h.read(kRegResult), 0);
+    expect_eq(h, (what + ": q_reqn").c_str(), h.q_reqn(), (1u << kNumQPorts) - 1);
+    expect_eq(h, (what + ": clamp_en").c_str(), h.clamp_en(), 0);
+  };
+  return apb_write_sweep(t, "RUN", kRegRun, value_of, idle);
 }
 
 // rst_n asserted in the setup or the access phase of a transfer, held for one
@@ -372,6 +400,7 @@ const bool registered = register_tests({
     {"reset_phase_record_uncorrectable", test_reset_phase_record_uncorrectable},
     {"reset_phase_apb_read", test_reset_phase_apb_read},
     {"reset_phase_apb_write", test_reset_phase_apb_write},
+    {"reset_phase_apb_write_run", test_reset_phase_apb_write_run},
     {"reset_phase_apb_mid_transfer", test_reset_phase_apb_mid_transfer},
 });
 
