@@ -26,8 +26,8 @@ to it and an unrelated ``tck``. It contains:
   domains, clocked by ``part_clk_a`` and ``part_clk_b``, a pseudo-random
   next-state function with paths inside and across the domains, X sources at
   declared flops driven with random values, stuck-at and transition faults
-  active over a chosen range of captures, and one partition-side scan-enable
-  stage;
+  active over a chosen range of captures, and as many partition-side
+  scan-enable stages as the build's ``SCAN_EN_PART_STAGES``;
 * test points in that model, declared like the X sources: a net is the AND
   of chosen flops and is XORed into the capture of a target flop, or reaches
   no flop at all. A control point of group ``g`` forces some of the net's
@@ -56,6 +56,15 @@ to it and an unrelated ``tck``. It contains:
   injection tests and the self-fault run only. The testbench build makes the
   flops public (``--vpi`` and a Verilator configuration file in ``dv/top``),
   which changes nothing in the design.
+
+The harness is built twice. The first build has the shipped parameters and
+runs every top-level test. The second has ``SCAN_EN_PART_STAGES`` = 2 and
+``NUM_QPORTS`` = 3, given to ``uvl_top`` and to the harness alike, and runs
+the tests of ``dv/top/tests_config.txt`` (results ``top-config/NAME``): the
+Q-channel waits for ports outside ``Q_RUN``, the OTP reads left unanswered
+across runs, ``bist_short`` and ``abort_quiesce``. It leaves no coverage
+counts. Tests that build their run settings without the common helper keep
+the model's one scan-enable stage, so they run in the first build only.
 
 The partition model captures 64 flops at a time. ``partition_selftest``
 compares it with a flop-by-flop reference that draws the same gates, on 160
