@@ -140,7 +140,7 @@ module uvl_isol
   assign port_accept_all = answer_fresh & (&(~port_acceptn_sync));
   assign port_answer_all = answer_fresh & (&(~port_acceptn_sync | port_deny_sync));
   assign port_deny_any   = answer_fresh & (|port_deny_sync);
-  assign port_run_all    = answer_fresh & (&port_acceptn_sync) & ~(|port_deny_sync);
+  assign port_run_all    = answer_fresh & port_ready_all;
   assign reset_ack_high  = answer_fresh & reset_ack_sync;
   assign reset_ack_low   = answer_fresh & ~reset_ack_sync;
 
