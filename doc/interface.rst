@@ -1137,11 +1137,13 @@ is an OTP timeout. The port carries no tag, so the block never issues a read
 while an earlier one is unanswered, not even across runs, and the OTP must
 drop a read in flight when ``rst_n`` is asserted.
 
-A run that starts while a read of an earlier run is still unanswered issues
-no read until that answer comes, and discards it. That wait is an OTP wait of
-the new run, and its ``WDOG_OTP`` bound restarts when the new run starts, so
-an answer that has not come within ``WDOG_OTP`` cycles ends the new run with
-cause 5, like any OTP timeout. An OTP that never answers a read therefore
+The OTP timeout is timed only while a run is in force. A read that a run
+leaves unanswered when it ends is not timed between runs, and no timeout of
+it is logged there. A run that starts while a read of an earlier run is
+still unanswered issues no read until that answer comes, and discards it.
+That wait is an OTP wait of the new run, and its ``WDOG_OTP`` bound restarts
+when the new run starts, so an answer that has not come within ``WDOG_OTP``
+cycles ends the new run with cause 5, like any OTP timeout. An OTP that never answers a read therefore
 ends every later run with cause 5 until ``rst_n``. A read answered within
 ``WDOG_OTP`` cycles of its own request never becomes a timeout of a later
 run.
