@@ -1,12 +1,12 @@
 // Watchdogs on the run's waits
 //
-// Each configured wait has its own timer, restarted when the wait starts and,
-// for the OTP, on every read issued, because the limit is per read, and at
-// every run start. The progress timer runs through the whole run, restarts on
-// every progress strobe and is held, not cleared, during the other waits and
-// droop pauses, so a stall split by an OTP read still adds up. The pulse timer
-// trusts only the shift and capture pulses that the clock controller issued
-// during the windows, and its expiry is a progress timeout too.
+// Each configured wait has its own timer, restarted when the wait starts and, for
+// the OTP, on every read issued, because the limit is per read, and at every run
+// start. The OTP count is held between runs. The progress timer runs through the
+// whole run, restarts on every progress strobe and is held, not cleared, during
+// the other waits and droop pauses, so a stall split by an OTP read still adds
+// up. The pulse timer trusts only the shift and capture pulses that the clock
+// controller issued in the windows, and its expiry is a progress timeout too.
 module uvl_guard_watchdog
   import uvl_pkg::*;
 (
@@ -116,11 +116,14 @@ module uvl_guard_watchdog
   // A run can start while a read of the run before is still outstanding,
   // and that read may already have fired the timer. The new run waits for it,
   // so its bound restarts at the run start as well as at every read issued.
+  // We hold the count between runs, because the register file takes START
+  // against the log of the cycle before and an expiry just ahead of the START
+  // would be logged into the new run.
   uvl_guard_timer u_timer_otp (
       .clk                (clk),
       .rst_n              (rst_n),
       .timer_wait         (watchdog_otp_wait_q),
-      .timer_hold         (1'b0),
+      .timer_hold         (!log_in_run),
       .timer_restart      (watchdog_otp_issue_q | watchdog_run_start_q),
       .timer_limit        (access_unit_cfg.wdog_otp),
       .timer_expired_q    (watchdog_otp_expired_q),

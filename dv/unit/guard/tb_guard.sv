@@ -3443,6 +3443,91 @@ module tb_guard #(
     expect_true(!exit_seen && guard_log.cause == '0, $sformatf(
                 "read of the run before answered in time: cause 0x%08h", guard_log.cause));
     apply_reset(3);
+
+    for (int offset = -4; offset <= 8; offset++) otp_carried_start_case(offset);
+  endtask
+
+  // START around the carried read's own bound
+  // The read of an aborted run is never answered, and the next START comes
+  // offset cycles from the edge at which that read has waited WDOG_OTP. The
+  // read is not timed between runs, so the log stays clear for the START. The
+  // new run logs nothing until its own WDOG_OTP has passed from START, and
+  // times out at that bound, wherever the old count stood.
+  task automatic otp_carried_start_case(input int offset);
+    localparam int unsigned Limit = 100;
+    longint unsigned issue_edge;
+    longint unsigned start_edge;
+    bit              log_clear_between;
+    string           name;
+    name = $sformatf("START %0d cycles from the carried read's bound", offset);
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_otp = WDOG_W'(Limit);
+    clear_monitor();
+
+    // Read left outstanding by an aborted run
+    start_run();
+    quiesce(4);
+    store_status.otp_issue = 1'b1;
+    store_status.otp_wait  = 1'b1;
+    step();
+    issue_edge             = cycle;
+    store_status.otp_issue = 1'b0;
+    steps(10);
+    cmd.abort = 1'b1;
+    steps(int'(ExitLatencyMax));
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_ABORTED, $sformatf(
+                "%s: first run result %0d", name, guard_log.result));
+    clear_log();
+
+    // Log between the runs
+    log_clear_between = 1'b1;
+    while (cycle + 1 < issue_edge + longint'(Limit) + longint'(offset)) begin
+      step();
+      if (guard_log.result != RESULT_NONE || guard_log.error) log_clear_between = 1'b0;
+    end
+    expect_true(
+        log_clear_between && !exit_seen, $sformatf(
+        "%s: log between the runs, result %0d cause 0x%08h", name, guard_log.result, guard_log.cause
+        ));
+
+    // Next run, the read still unanswered
+    watch_cause(CAUSE_TIMEOUT_OTP);
+    cmd.start = 1'b1;
+    step();
+    start_edge            = cycle;
+    seq_events.run_active = 1'b1;
+    seq_state             = SEQ_ENTRY;
+    isol_state            = ISOL_QUIESCE;
+    quiesce(4);
+    while (!exit_seen && cycle - start_edge < longint'(Limit) + 20) step();
+    $display("%s: cause 5 logged %0d and exit_run %0d cycles after START", name,
+             longint'(cause_logged_cycle) - longint'(start_edge), exit_cycle - start_edge);
+    expect_true(cause_logged_cycle > start_edge + longint'(Limit), $sformatf(
+                "%s: cause 5 logged %0d cycles after START with WDOG_OTP %0d",
+                name,
+                longint'(cause_logged_cycle) - longint'(start_edge),
+                Limit
+                ));
+    expect_true(
+        exit_seen && exit_cycle - start_edge > longint'(Limit)
+                && exit_cycle - start_edge <= longint'(Limit) + ExitLatencyMax + 2,
+        $sformatf(
+        "%s: exit_run %0d cycles after START with WDOG_OTP %0d, seen %0b",
+        name,
+        exit_cycle - start_edge,
+        Limit,
+        exit_seen
+        ));
+    exit_sequence(STUCK_NONE);
+    expect_true(
+        guard_log.result == RESULT_BIST_FAULT
+                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_OTP)
+                && safe_err_p && !safe_err_n && guard_log.error,
+        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
+    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    cause_watch = -1;
+    apply_reset(3);
   endtask
 
   // Wait for every port to be back in run before the request
