@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -146,6 +147,25 @@ int test_otp_lost_read_late(const TestContext& t) { return run_lost_read_late(t,
 // first run's bound for that read
 int test_otp_lost_read_near_bound(const TestContext& t) { return run_lost_read_late(t, 0, kLongWdogOtp - 32); }
 
+// First run, aborted once clamp_en rises while the read of record 0 word 2 is
+// outstanding. The caller makes the OTP slow or silent on that word. Returns
+// the request cycle of that read, 0 when the case was not reached.
+uint64_t abort_with_read_outstanding(Harness& h, const RunSpec& spec) {
+  h.otp.latency = 1;
+  begin(h, spec);
+  h.cycle_limit = h.cycle() + kRunCycles;
+  if (!h.wait_for([&] { return h.otp.reads_of[kFourthRead] > 0; }, 2000, "read of the slow word")) return 0;
+  const uint64_t request = h.cycle();
+  h.otp.latency_of.erase(kFourthRead);
+  if (!h.wait_for([&] { return h.clamp_en(); }, 400, "clamp_en")) return 0;
+  if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
+  StopExpect stop{kResultAborted, kCauseAbort};
+  stop.shifted = false;
+  stop.max_cycles = 2000;
+  expect_stopped_run(h, stop);
+  return request;
+}
+
 // An ABORT while a read is outstanding that the OTP answers 600 cycles after
 // its request, within WDOG_OTP. The next run starts at once, waits for that
 // answer, drops it and passes with no OTP timeout.
@@ -154,23 +174,9 @@ int test_otp_abort_read_outstanding(const TestContext& t) {
   RunSpec spec = small_spec(t.seed, rng);
   spec.wdog_otp = kLongWdogOtp;
   Harness h(t.argc, t.argv, t.seed, faulty(spec));
-  h.otp.latency = 1;
   h.otp.latency_of[kFourthRead] = 600;
-  load_image(h, spec);
-  h.power_on_reset();
-  configure(h, spec);
-  start(h);
-  h.cycle_limit = h.cycle() + kRunCycles;
-  if (!h.wait_for([&] { return h.otp.reads_of[kFourthRead] > 0; }, 2000, "read of the slow word"))
-    return h.errors();
-  const uint64_t request = h.cycle();
-  h.otp.latency_of.erase(kFourthRead);
-  if (!h.wait_for([&] { return h.clamp_en(); }, 400, "clamp_en")) return h.errors();
-  if (h.apb(true, kRegCtrl, kCtrlAbort).slverr) h.error("ABORT refused");
-  StopExpect stop{kResultAborted, kCauseAbort};
-  stop.shifted = false;
-  stop.max_cycles = 2000;
-  expect_stopped_run(h, stop);
+  const uint64_t request = abort_with_read_outstanding(h, spec);
+  if (!request) return h.errors();
 
   if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
   start(h);
@@ -181,6 +187,175 @@ int test_otp_abort_read_outstanding(const TestContext& t) {
     h.error("the slow read was answered before the next START, so the case was not reached");
   expect_second_run_passes(h, spec);
   return h.errors();
+}
+
+// Read of an aborted run that the OTP drops, with its own WDOG_OTP bound near
+// the next START. A run that starts before that read times out must wait its
+// own WDOG_OTP from START: cause 5 no sooner than START + WDOG_OTP less the 16
+// cycles that the watchdog registers leave to the block's own part of a wait,
+// no later than 16 cycles after it, and rh_req within the exit's 256 cycles
+// of the cause. START takes effect at the access edge of its APB write, two
+// edges after the write begins, and the request is counted at the edge that
+// sees otp_req.
+constexpr int kSweepReach = 8;
+// Leaves room for the first run's exit, its log read and LOG_CLEAR before the
+// earliest START of the sweep
+constexpr uint32_t kSweepWdogOtp = 200;
+constexpr uint64_t kWdogAllowance = 16;
+constexpr uint64_t kApbEdges = 2;
+
+struct SweepResult {
+  int offset = 0;
+  uint64_t start_edge = 0;
+  uint64_t idle_error_cycle = 0;  // last rise of the error pair before START
+  bool error_before_start = false;  // the pair as START's access edge sees it
+  uint64_t error_cycle = 0;       // first rise from the START edge on
+  uint64_t rh_req_cycle = 0;
+  bool started = false;
+  int errors = 0;
+};
+
+// A START refused because the lost read timed out with no run active just
+// before it. That timeout is a BIST fault outside a run, and the log it fills
+// refuses START, so it stands when it comes within the allowance of the
+// read's own bound.
+void expect_timeout_between_runs(Harness& h, const SweepResult& result, uint64_t bound) {
+  if (!result.error_before_start) {
+    h.error("START refused with the log clear");
+    return;
+  }
+  if (result.idle_error_cycle + kWdogAllowance < bound || result.idle_error_cycle > bound + kWdogAllowance)
+    h.error("OTP timeout with no run active outside WDOG_OTP of the lost read's request");
+  const Log log = read_log(h);
+  expect_eq(h, "RESULT after the timeout between runs", result_code(log.result), kResultBistFault);
+  expect_eq(h, "CAUSE after the timeout between runs", log.cause, kCauseOtpTimeout);
+  expect_eq(h, "STATUS.RUN_ACTIVE after the refused START", log.status & kStatusRunActive, 0);
+  expect_eq(h, "rh_req rises without a run", h.rh_req_rise_count, 0);
+  expect_idle_outputs(h);
+  expect_error_pair(h, true);
+}
+
+SweepResult run_carried_start(const TestContext& t, int offset) {
+  std::mt19937_64 rng(t.seed);
+  RunSpec spec = small_spec(t.seed, rng);
+  spec.wdog_otp = kSweepWdogOtp;
+  Harness h(t.argc, t.argv, t.seed, faulty(spec));
+  h.otp.silent.insert(kFourthRead);
+  SweepResult result;
+  result.offset = offset;
+  std::printf("--- offset %+d\n", offset);
+
+  // Run 1 aborted with the read lost
+  const uint64_t request = abort_with_read_outstanding(h, spec);
+  if (!request) {
+    result.errors = h.errors();
+    return result;
+  }
+  if (h.otp.read_order.empty() || h.otp.read_order.back() != kFourthRead)
+    h.error("first run: a read was issued after the lost one");
+  if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR refused");
+  expect_error_pair(h, false);
+
+  // LOG_CLEAR and START back to back, START at the bound plus offset
+  const uint64_t bound = request + spec.wdog_otp;
+  result.start_edge = uint64_t((long long)bound + offset);
+  if (h.cycle() + 2 * kApbEdges > result.start_edge) {
+    h.error("test setup: the first run and LOG_CLEAR end at cycle " + std::to_string(h.cycle()) +
+            ", too late for a START edge at " + std::to_string(result.start_edge));
+    result.errors = h.errors();
+    return result;
+  }
+  bool error_seen = false;
+  h.cycle_watch = [&] {
+    const bool error = h.safe_err_p() || !h.safe_err_n();
+    if (error && !error_seen) {
+      if (h.cycle() < result.start_edge) result.idle_error_cycle = h.cycle();
+      else if (!result.error_cycle) result.error_cycle = h.cycle();
+    }
+    if (h.cycle() + 1 == result.start_edge) result.error_before_start = error;
+    error_seen = error;
+  };
+  h.ticks(int(result.start_edge - 2 * kApbEdges - h.cycle()));
+  if (!h.write(kRegCtrl, kCtrlLogClear)) h.error("LOG_CLEAR before START refused");
+  h.begin_run();
+  result.started = h.write(kRegCtrl, kCtrlStart);
+  h.cycle_limit = h.cycle() + kRunCycles;
+  if (h.cycle() != result.start_edge) h.error("test setup: START edge not at the planned cycle");
+  std::printf("lost read at %llu, its bound at %llu, START edge at %llu\n", (unsigned long long)request,
+              (unsigned long long)bound, (unsigned long long)result.start_edge);
+  if (result.idle_error_cycle)
+    std::printf("error pair set with no run active at %llu (bound %+lld), %s at the START edge\n",
+                (unsigned long long)result.idle_error_cycle, (long long)result.idle_error_cycle - (long long)bound,
+                result.error_before_start ? "still set" : "cleared");
+  if (!result.started) {
+    std::printf("START refused\n");
+    expect_timeout_between_runs(h, result, bound);
+    h.cycle_watch = nullptr;
+    result.errors = h.errors();
+    return result;
+  }
+
+  // Run 2 ends with cause 5 through the exit, with no read of its own
+  StopExpect stop{kResultBistFault, kCauseOtpTimeout};
+  stop.shifted = false;
+  stop.max_cycles = 4000;
+  expect_stopped_run(h, stop);
+  h.cycle_watch = nullptr;
+  expect_eq(h, "OTP reads of the second run", h.otp.read_order.size(), 0);
+  result.rh_req_cycle = h.rh_req_rise_count ? h.rh_req_rise_cycle : 0;
+
+  const uint64_t earliest = result.start_edge + spec.wdog_otp - kWdogAllowance;
+  const uint64_t latest = result.start_edge + spec.wdog_otp + kWdogAllowance;
+  const long long from_start = (long long)result.error_cycle - (long long)result.start_edge;
+  std::printf("error pair at %llu (START %+lld), rh_req at %llu, expected error pair in [%llu, %llu] and "
+              "rh_req by %llu\n",
+              (unsigned long long)result.error_cycle, from_start, (unsigned long long)result.rh_req_cycle,
+              (unsigned long long)earliest, (unsigned long long)latest, (unsigned long long)(latest + kExitLimit));
+  if (result.error_before_start) h.error("second run: START accepted with the error pair set");
+  if (!result.error_cycle) {
+    h.error("second run: the error pair never showed the OTP timeout");
+  } else if (result.error_cycle < earliest) {
+    h.error("second run: OTP timeout " + std::to_string(from_start) + " cycles after START, before WDOG_OTP");
+  } else if (result.error_cycle > latest) {
+    h.error("second run: OTP timeout " + std::to_string(from_start) + " cycles after START, after WDOG_OTP");
+  }
+  if (result.rh_req_cycle && result.error_cycle && result.rh_req_cycle > result.error_cycle + kExitLimit)
+    h.error("second run: rh_req more than 256 cycles after the OTP timeout");
+  result.errors = h.errors();
+  return result;
+}
+
+// Run 2's START edge at every cycle from 8 before to 8 after the lost read's
+// own WDOG_OTP bound, one fresh pair of runs per offset
+int test_otp_carried_start_sweep(const TestContext& t) {
+  std::vector<SweepResult> results;
+  for (int offset = -kSweepReach; offset <= kSweepReach; ++offset) {
+    try {
+      results.push_back(run_carried_start(t, offset));
+    } catch (const std::runtime_error& failure) {
+      std::printf("offset %+d stopped: %s\n", offset, failure.what());
+      SweepResult stopped;
+      stopped.offset = offset;
+      stopped.errors = 1;
+      results.push_back(stopped);
+    }
+  }
+
+  std::printf("offset, START edge, START, error pair between runs from the bound, error pair and rh_req from "
+              "START, errors\n");
+  int errors = 0;
+  for (const SweepResult& result : results) {
+    auto after = [](uint64_t cycle, uint64_t from) {
+      return cycle ? std::to_string((long long)cycle - (long long)from) : std::string("none");
+    };
+    const uint64_t bound = result.start_edge - uint64_t((long long)result.offset);
+    std::printf("sweep %+d %llu %s %s %s %s %d\n", result.offset, (unsigned long long)result.start_edge,
+                result.started ? "accepted" : "refused", after(result.idle_error_cycle, bound).c_str(),
+                after(result.error_cycle, result.start_edge).c_str(),
+                after(result.rh_req_cycle, result.start_edge).c_str(), result.errors);
+    errors += result.errors;
+  }
+  return errors;
 }
 
 // Order of the reads within a run
@@ -550,6 +725,7 @@ const bool registered = register_tests({
     {"otp_lost_read_late", test_otp_lost_read_late},
     {"otp_lost_read_near_bound", test_otp_lost_read_near_bound},
     {"otp_abort_read_outstanding", test_otp_abort_read_outstanding},
+    {"otp_carried_start_sweep", test_otp_carried_start_sweep},
     {"otp_order_overrides", test_otp_order_overrides},
     {"otp_order_diag", test_otp_order_diag},
     {"otp_read_spacing", test_otp_read_spacing},
