@@ -219,22 +219,6 @@ struct SweepResult {
 // before it. That timeout is a BIST fault outside a run, and the log it fills
 // refuses START, so it stands when it comes within the allowance of the
 // read's own bound.
-void expect_timeout_between_runs(Harness& h, const SweepResult& result, uint64_t bound) {
-  if (!result.error_before_start) {
-    h.error("START refused with the log clear");
-    return;
-  }
-  if (result.idle_error_cycle + kWdogAllowance < bound || result.idle_error_cycle > bound + kWdogAllowance)
-    h.error("OTP timeout with no run active outside WDOG_OTP of the lost read's request");
-  const Log log = read_log(h);
-  expect_eq(h, "RESULT after the timeout between runs", result_code(log.result), kResultBistFault);
-  expect_eq(h, "CAUSE after the timeout between runs", log.cause, kCauseOtpTimeout);
-  expect_eq(h, "STATUS.RUN_ACTIVE after the refused START", log.status & kStatusRunActive, 0);
-  expect_eq(h, "rh_req rises without a run", h.rh_req_rise_count, 0);
-  expect_idle_outputs(h);
-  expect_error_pair(h, true);
-}
-
 SweepResult run_carried_start(const TestContext& t, int offset) {
   std::mt19937_64 rng(t.seed);
   RunSpec spec = small_spec(t.seed, rng);
@@ -287,9 +271,11 @@ SweepResult run_carried_start(const TestContext& t, int offset) {
     std::printf("error pair set with no run active at %llu (bound %+lld), %s at the START edge\n",
                 (unsigned long long)result.idle_error_cycle, (long long)result.idle_error_cycle - (long long)bound,
                 result.error_before_start ? "still set" : "cleared");
+  // The lost read is not timed between runs, so nothing is logged there and
+  // the START is taken
+  if (result.idle_error_cycle) h.error("OTP timeout logged with no run active");
   if (!result.started) {
-    std::printf("START refused\n");
-    expect_timeout_between_runs(h, result, bound);
+    h.error("START refused with the log clear");
     h.cycle_watch = nullptr;
     result.errors = h.errors();
     return result;
