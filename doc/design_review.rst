@@ -895,12 +895,15 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - high
      - A read is never issued while an earlier one is unanswered, also
        across runs, and the answer of an earlier run's read is dropped. The
-       guard restarts its OTP timer at every run start, so that wait ends
-       the new run with cause 5 within ``WDOG_OTP`` cycles of ``START``.
+       guard times the OTP wait only while a run is in force and restarts
+       its OTP timer at every run start, so that wait ends the new run with
+       cause 5 within ``WDOG_OTP`` cycles of ``START``, wherever the ``START``
+       falls against the earlier read's own bound.
      - ``top/otp_lost_header``, ``top/otp_lost_record_word``,
        ``top/otp_carried_timeout``, ``top/otp_lost_read_late``,
        ``top/otp_lost_read_near_bound``, ``top/otp_abort_read_outstanding``,
-       ``unit/guard:otp_carried``
+       ``top/otp_carried_start_sweep``, ``unit/guard:otp_carried``, and the
+       first five in the second harness build
    * - L2
      - A wake-up or a quiesce cancel times out with one port still in
        ``Q_EXIT`` or ``Q_CONTINUE``. A ``START`` then lowers ``q_reqn`` on
@@ -914,7 +917,9 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        request, clamp or handoff. The backstop does not force the safe state
        for that ending.
      - ``top/qch_rerequest_*``, ``top/qch_ready_timeout``,
-       ``top/qdeny_ready_wait``, ``unit/isol``, ``unit/guard:ready_wait``,
+       ``top/qdeny_ready_wait`` (also in the second harness build with three
+       ports and two scan-enable stages), ``unit/isol``,
+       ``unit/guard:ready_wait``,
        ``formal/isol`` (``q_reqn`` falls only on ports in ``Q_RUN``), and
        the harness's Q-channel monitor in every top-level test
    * - L3
@@ -950,7 +955,7 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
        and bounds such a transfer to one wait state. The interface
        specification states the wait state.
      - ``top/reset_phase_apb_read``, ``top/reset_phase_apb_write``,
-       ``top/reset_phase_apb_mid_transfer``
+       ``top/reset_phase_apb_write_run``, ``top/reset_phase_apb_mid_transfer``
    * - L6
      - The SDC declared ``tck`` and ``clk`` asynchronous and timed no path
        between them. The stale flag and the acknowledge of the TAP handshake

@@ -687,7 +687,13 @@ Test plan
        waits: the answer is dropped and the run passes),
        ``otp_abort_read_outstanding`` (an ``ABORT`` with a read outstanding
        that is answered within ``WDOG_OTP``, and a ``START`` before the answer:
-       the run passes with no cause 5), ``otp_order_overrides`` and
+       the run passes with no cause 5), ``otp_carried_start_sweep`` (an
+       ``ABORT`` with a read that is never answered, then ``LOG_CLEAR`` and
+       ``START`` with the ``START`` edge at each cycle from 8 before to 8
+       after that read's own ``WDOG_OTP`` bound: nothing is logged between
+       the runs, and every second run ends with cause 5 alone within 16
+       cycles of ``WDOG_OTP`` after its ``START``, through the exit),
+       ``otp_order_overrides`` and
        ``otp_order_diag`` (an OTP answering 46 cycles after each request at
        ``L = 200`` with eight override entries on every pattern, and a
        diagnostic re-run in the second: no record word is read while a table
@@ -811,8 +817,10 @@ Test plan
        ``mfg_reset_trst_n`` (each reset alone in a manufacturing run).
        ``reset_rst_n_inputs`` and ``mfg_reset_rst_n`` require ``chain_si``,
        which has no reset, to keep its value while ``rst_n`` is low.
-       ``reset_phase_apb_read`` (an ``ID`` read) and
-       ``reset_phase_apb_write`` (a ``DROOP`` write read back) let ``rst_n``
+       ``reset_phase_apb_read`` (an ``ID`` read),
+       ``reset_phase_apb_write`` (a ``DROOP`` write read back) and
+       ``reset_phase_apb_write_run`` (a ``RUN`` write read back, with the
+       block still idle) let ``rst_n``
        rise in the high half of a cycle, in the low half, or just before the
        next edge, with the transfer's setup phase ending at the first to
        fourth edge after the rise. A transfer set up by the second edge is
@@ -1766,7 +1774,12 @@ Unit tests
        (``topup_slots``), retries over a cut window (``topup_flush``), held
        groups (``topup_toggle``) and stream waits with and without a read
        outstanding and past the pulse limit (``stream_wait``). Each fault
-       gives exactly its cause, held through ``LOG_CLEAR`` until ``rst_n``
+       gives exactly its cause, held through ``LOG_CLEAR`` until ``rst_n``.
+       An OTP read carried into the next run is timed from that run's start
+       and not between runs, with the ``START`` swept from 4 cycles before
+       to 8 after the read's own bound (``otp_carried``), and the wait for
+       every port to return to ``Q_RUN`` shares the Q-channel bound with the
+       answer wait, restarted at the request (``ready_wait``)
    * - ``wrap``
      - clock gate without glitches, four-phase handshake under every reset,
        ``rst_n`` swept in quarter ``clk`` periods over the cycle between the
