@@ -193,7 +193,7 @@ make mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build with the checkers; waivers with their reasons are in `lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and fails on any latch other than the clock gate's, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every unit test, every top-level test, the model self-test, the galois check of the tables, the fault flow's self-test and the self-fault flow's known outcomes; prints `N passed, N failed` |
+| `make test` | every unit test, every top-level test (17 of them again on a second build with two partition-side scan-enable stages and three Q-channel ports), the model self-test, the galois check of the tables, the fault flow's self-test and the self-fault flow's known outcomes; prints `N passed, N failed` |
 | `make coverage` | line, branch and cover-property coverage of the shipped RTL over the counts of `make test`; fails below 90% or on an unhit cover property |
 | `make formal` | the SymbiYosys proofs; fails on a failed, undecided or timed-out proof |
 | `make mutants` | runs each row of `dv/mutants/table.tsv` on a copy of the RTL against its test, or runs its `eqy` equivalence proof |
@@ -420,6 +420,8 @@ known to fail, each with its reason; they run and are reported but do not fail
 - A run that starts while a read of an earlier run is unanswered counts that
   wait against its own `WDOG_OTP` from its `START`. If `WDOG_OTP` was lowered
   between the runs, a read answered within the earlier run's limit can still
-  end the new run with cause 5.
+  end the new run with cause 5. The OTP wait is not timed between runs, so an
+  OTP that stops answering after an `ABORT` or a stop is reported only by the
+  next run.
 - CI runs only shortened runs. The full 16 x 256 run is `make top-full`,
   which is run by hand.
