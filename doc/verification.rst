@@ -3326,20 +3326,19 @@ safety class, without the run's end or with an unknown outcome, and of
 the 3,047 detections that ended in the exit ``rh_req`` rose at most 11
 cycles after the detection. These four netlists are unchanged since.
 
-The guard's netlist changed with the OTP timer's run-start restart and the
-ready wait, so its campaign ran again on the current netlist (``make
-self-fault-guard``, ``SELFFAULT_JOBS=3``, 17 minutes). The sample of 600
-of its 21,906 collapsed faults all ended with the fail (494) or a
-self-check error (106) reported, with no wrong pass, no fault in a safety
-class, no run that did not end and no unknown outcome, and the 16 runs of
-the named faults ended as listed. All 600 end in the exit, 20 already show
-a result before ``START``, which the register file refuses, and six end
-with cause 21. One self-check error is a fault that raises the safe state
-after a good exit. With a net in the input cone of the backstop's handoff
-flag stuck at 1 (site 3639), the run completes its exit and handoff, and
-139 cycles later ``rh_req`` and ``clamp_en`` rise again with cause 14. The
-campaign watches 16 cycles past that point, so the rest of that run was not
-watched.
+The guard's netlist changed with the OTP timer's run-start restart, its
+hold between runs and the ready wait, so its campaign ran again on the
+current netlist (``make self-fault-guard``, ``SELFFAULT_JOBS=3``, 17
+minutes). The sample of 600 of its 21,906 collapsed faults all ended with
+the fail (490) or a self-check error (110) reported, with no wrong pass, no
+fault in a safety class, no run that did not end and no unknown outcome, and
+the 16 runs of the named faults ended as listed. All of them end in the
+exit. One self-check error of the guard's list, outside this sample, is a
+fault that raises the safe state after a good exit. With a net in the input
+cone of the backstop's handoff flag stuck at 1 (site 3635), the run completes
+its exit and handoff, and 139 cycles later ``rh_req`` and ``clamp_en`` rise
+again with cause 14. The campaign watches 16 cycles past that point, so the
+rest of that run was not watched.
 
 The four units' figures below come from ``make self-fault`` on the
 netlists of release 1.3, with the harness of that release. The four
