@@ -3410,20 +3410,7 @@ module tb_guard #(
     set_config(1, 2, 4, 0, 1'b0);
     cfg.wdog_otp = 16'd150;
     clear_monitor();
-    start_run();
-    quiesce(4);
-    store_status.otp_issue = 1'b1;
-    store_status.otp_wait  = 1'b1;
-    step();
-    issue_edge             = cycle;
-    store_status.otp_issue = 1'b0;
-    steps(10);
-    cmd.abort = 1'b1;
-    steps(int'(ExitLatencyMax));
-    exit_sequence(STUCK_NONE);
-    expect_true(guard_log.result == RESULT_ABORTED, $sformatf(
-                "abort with a read outstanding: result %0d", guard_log.result));
-    clear_log();
+    abort_with_read_outstanding("abort with a read outstanding", issue_edge);
     clear_monitor();
     start_run();
     quiesce(4);
@@ -3447,6 +3434,26 @@ module tb_guard #(
     for (int offset = -4; offset <= 8; offset++) otp_carried_start_case(offset);
   endtask
 
+  // Run aborted with an OTP read left outstanding
+  // The read is issued once the ports have accepted and is not answered, and
+  // the log is cleared after the exit.
+  task automatic abort_with_read_outstanding(input string name, output longint unsigned issue_edge);
+    start_run();
+    quiesce(4);
+    store_status.otp_issue = 1'b1;
+    store_status.otp_wait  = 1'b1;
+    step();
+    issue_edge             = cycle;
+    store_status.otp_issue = 1'b0;
+    steps(10);
+    cmd.abort = 1'b1;
+    steps(int'(ExitLatencyMax));
+    exit_sequence(STUCK_NONE);
+    expect_true(guard_log.result == RESULT_ABORTED, $sformatf(
+                "%s: first run result %0d", name, guard_log.result));
+    clear_log();
+  endtask
+
   // START around the carried read's own bound
   // The read of an aborted run is never answered, and the next START comes
   // offset cycles from the edge at which that read has waited WDOG_OTP. The
@@ -3464,21 +3471,7 @@ module tb_guard #(
     cfg.wdog_otp = WDOG_W'(Limit);
     clear_monitor();
 
-    // Read left outstanding by an aborted run
-    start_run();
-    quiesce(4);
-    store_status.otp_issue = 1'b1;
-    store_status.otp_wait  = 1'b1;
-    step();
-    issue_edge             = cycle;
-    store_status.otp_issue = 1'b0;
-    steps(10);
-    cmd.abort = 1'b1;
-    steps(int'(ExitLatencyMax));
-    exit_sequence(STUCK_NONE);
-    expect_true(guard_log.result == RESULT_ABORTED, $sformatf(
-                "%s: first run result %0d", name, guard_log.result));
-    clear_log();
+    abort_with_read_outstanding(name, issue_edge);
 
     // Log between the runs
     log_clear_between = 1'b1;
