@@ -2,7 +2,7 @@ Implementation
 ==============
 
 Uvarovite-LBIST is laid out with the stock OpenROAD flow scripts on the ASAP7
-PDK (RVT cells). Synthesized whole, the block has 60,649 cells and 10,100
+PDK (RVT cells). Synthesized whole, the block has 61,682 cells and 10,100
 flops (the synthesis step of ``make synth``), which is past the size
 that the flow routes in the time we have, so we lay it out unit by unit.
 Every unit instantiated in ``uvl_top`` is its own top, taken from the same
@@ -503,24 +503,24 @@ netlist is the one that ``make netlist-test`` and ``make netlist-x`` run.
    * - Figure
      - Measured
    * - Cells after synthesis (Yosys statistics)
-     - 60,649
+     - 61,682
    * - Flops after synthesis
      - 10,100 (5,264 with an asynchronous reset to 0 or 1, and 4,836
        without one, of which 4,793 are ``DFFHQ`` and 43 ``DFFLQ``), and
        2 clock gates
    * - Cell area after synthesis
-     - 8,788.6 um2
+     - 8,759.3 um2
    * - Instances at the floorplan
-     - 60,632 after 17 unused instances are removed, then 5,365 tie cells
+     - 61,666 after 16 unused instances are removed, then 5,365 tie cells
    * - Worst setup slack, data paths, slow corner
-     - +1,034.7 ps (total negative slack 0)
+     - +994.9 ps (total negative slack 0)
    * - Worst setup slack with recovery checks, slow corner
      - +191.8 ps
    * - Worst hold slack, slow and fast corner
      - +24.2 ps and -15.8 ps
 
 The floorplan ties every constant input to its own tie cell, and it removes
-17 instances whose outputs have no load. Three of them are flops, so the
+16 instances whose outputs have no load. Three of them are flops, so the
 timed netlist has 10,097 flops.
 
 The recovery figure says little about the layout. Before placement the
@@ -529,8 +529,8 @@ timing repair resizes 14 instances. Placement buffers the net.
 
 Every path meets 320 MHz on ``clk``, 160 MHz on ``clk_b`` and 40 MHz on
 ``tck``. The worst endpoint is on ``clk``. Its path starts at
-``apb_penable`` and ends in the manufacturing mask registers of
-``uvl_access`` (``access_xmask_mfg``) after 18 logic levels.
+``apb_pprot[0]`` and ends in the manufacturing mask registers of
+``uvl_access`` (``access_xmask_mfg``) after 19 logic levels.
 A path from a block input through one unit into another has no flop in the
 first unit, so the unit layouts leave it to the joined timing.
 The worst of these, an APB access to the pop register of the fail FIFO that
@@ -546,38 +546,38 @@ is decoded in ``uvl_access`` and decides in the same cycle whether
      - Endpoint
    * - ``uvl_guard``
      - ``uvl_access``
-     - 1,932.8
+     - 1,952.8
      - ``access_xmask_mfg``
-   * - ``uvl_seq``
-     - ``uvl_decomp``
-     - 2,099.3
-     - ``decomp_seq_ready``
    * - ``uvl_access``
      - ``uvl_seq``
-     - 2,110.5
+     - 2,145.3
      - ``tp_en``
-   * - ``uvl_access``
-     - ``uvl_diag``
-     - 2,120.7
-     - ``u_fifo.fifo_entry_q``
+   * - ``uvl_store``
+     - ``uvl_seq``
+     - 2,188.0
+     - ``tp_en``
    * - ``uvl_access``
      - ``uvl_store``
-     - 2,141.3
-     - ``u_table.diag_next_q``
-   * - ``uvl_store``
-     - ``uvl_seq``
-     - 2,141.8
-     - ``tp_en``
+     - 2,189.7
+     - ``u_topup.first_product_q``
    * - ``uvl_store``
      - ``uvl_decomp``
-     - 2,145.4
+     - 2,190.7
      - ``decomp_seq_ready``
    * - ``uvl_access``
-     - ``uvl_xmask``
-     - 2,151.0
-     - ``xmask_run_pattern_q``
+     - ``uvl_diag``
+     - 2,197.8
+     - ``u_fifo.fifo_entry_q``
+   * - ``uvl_access``
+     - ``uvl_decomp``
+     - 2,207.6
+     - ``decomp_seq_ready``
+   * - ``uvl_seq``
+     - ``uvl_decomp``
+     - 2,213.8
+     - ``decomp_seq_ready``
 
-The other 39 pairs of units that have a path between them have 2,163.7 ps
+The other 39 pairs of units that have a path between them have 2,220.7 ps
 of slack or more. The decompressor's ready flag (``decomp_seq_ready``),
 which the sequencer reads before it decides a slot that needs stream bits,
 is reached from ``uvl_seq``, ``uvl_store`` and ``uvl_access``. The worst
@@ -855,7 +855,7 @@ of 51,901 cells and 8,884 flops.
      - Result
      - Make target
    * - ``bist_short`` (seed 2) on the netlist
-     - 60,649 cells, 10,100 flops, 8,788.6 um2
+     - 61,682 cells, 10,100 flops, 8,759.3 um2
      - pass
      - ``make netlist-test``
    * - control outputs known after reset from X

@@ -252,7 +252,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Layout, unit by unit, 13 units, all laid out from the current sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,057.7 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +4.3 ps fast (`uvl_occ`); 71,159 cells and 10,116 flops after layout (logic cells without tie, tap and filler cells), 10,080.2 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +4.9 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Crossings in the layout: every path between `tck` and `clk` within one `clk` period, stale flag against acknowledge, and the `clk_b` toggle and gate paths with 50 ps of skew between `clk` and `clk_b` | slack slow / fast: `tck` to `clk` +937.5 / +1,280.6 ps in `uvl_access` and +1,856.2 / +2,529.4 ps joined, `clk` to `tck` +2,949.3 / +3,044.6 ps; stale flag and acknowledge arrivals 12.8 / 5.8 ps apart against limits of 3,073.0 / 3,098.4 ps; `clk_b` toggle hold +66.1 / +4.3 ps in `uvl_occ` (+66.8 / +4.9 ps joined), gate hold +123.0 / +29.5 ps (+122.5 / +29.0 ps joined) | no negative slack, skew within its limit | `make pnr` (`syn/pnr_check.py`) |
-| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 60,649 cells, 10,100 flops, 8,788.6 um2; worst setup +1,034.7 ps, recovery +191.8 ps | no negative setup slack | `make synth` |
+| Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 61,682 cells, 10,100 flops, 8,759.3 um2; worst setup +994.9 ps, recovery +191.8 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the current netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
 | CI time on 2 cores (`taskset -c 6,7`, `nproc` 2), clean clone, empty `HOME` | 52 min 24 s: format-check 2 s, lint 2 s, elab 14 s, test 979 s (401 passed), formal 316 s (beside test), coverage 10 s, mutants 2,124 s; during its test and formal phases the other six cores ran the self-fault campaign (release 1.3: 33 min 49 s) | under 60 minutes, and within CI's 120 | `.ci/run` |
@@ -347,7 +347,7 @@ known to fail, each with its reason; they run and are reported but do not fail
   layout, where `make pnr` bounds every path between `tck` and `clk` to one
   `clk` period and checks that the stale flag and acknowledge paths differ by
   less than one `clk` period less the setup, hold and clock latency margins.
-- The synthesized block has 60,649 cells and 10,100 flops (`make synth`),
+- The synthesized block has 61,682 cells and 10,100 flops (`make synth`),
   over the plan's budget of about 5,000 flops. The manufacturing mask and
   override registers, the override stage of the X-mask, the fail FIFO, the
   TAP and the guard's second copy account for most of the growth. The
