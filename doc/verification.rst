@@ -1969,13 +1969,21 @@ run a test name the bench case that kills each (``topup_length``,
 about four times as long. The proof of ``guard_compare-01`` now reads the
 guard's stream module as well.
 
-On the current sources the table holds 360 rows. ``guard_watchdog-02`` left
+On the current sources the table holds 366 rows. ``guard_watchdog-02`` left
 it because its line is gone. ``guard_watchdog-03`` and ``guard_watchdog-04``
 were added on the restart of the OTP timer at a run start and of the
 Q-channel timer at a request, and each is killed by the guard bench case
 that it names (``otp_carried`` and ``ready_wait``). ``store-02`` names the
 store bench case ``errors``, whose sub-case with both errors in the header's
-check bits and a good header in the data bits kills it.
+check bits and a good header in the data bits kills it. Two rows each on
+the changed lines of ``uvl_store``, ``uvl_store_table`` and
+``uvl_guard_backstop`` (``store-10``, ``store-11``, ``store_table-02``,
+``store_table-03``, ``guard_backstop-07`` and ``guard_backstop-08``) were
+drawn on those lines alone, and each is killed by the case it names. The
+hold of the OTP timer between runs is on a line that no operator of the
+table reaches. ``make mutants`` on two cores took 1,920 s and printed
+``366 mutants, 365 killed, 0 problems``: 345 rows killed by their tests, 20
+proved equivalent and ``isol-03`` waived.
 
 The rows below are those of release 1.2.
 

@@ -235,11 +235,11 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Window waits for override entries, 8 entries and a diagnostic word per pattern, L = 200, OTP latency 20 cycles | 0 cycles | none | `make test` (`unit/store`) |
 | Diagnostic re-run of one interval, L = 200, P = 16 | 13,716 cycles | none stated | `make test` (`top/diag_cost`) |
 | Waits inside the steady-state windows of a top-up interval (windows 2 to P-1), L = 200, 16 override words and a diagnostic word per pattern, OTP answering every 39, 34, 27 and 19 cycles for C = 1, 2, 4 and 8 | 0 cycles | none (the rates the specification states) | `make test` (`top/topup_rate_c1` to `top/topup_rate_c8`) |
-| Tests | 425 passed, 0 failed, no known failure (14 unit tests, 405 top-level tests, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
+| Tests | 444 passed, 0 failed, no known failure (14 unit tests, 407 top-level tests, 17 top-level tests on the second configuration, the 3 model and fault-flow checks and the 3 self-fault lists) | all pass | `make test` |
 | Line and branch coverage of the shipped RTL (Verilator's line and branch points), with 9 exclusions | 99.5% of lines (833 of 837) and 100.0% of branches (834 of 834) | at least 90% each | `make coverage` |
 | Cover properties of the test plan | 231 of 231 hit | every one hit | `make coverage` |
 | Formal proofs (OCC pulse count and `tp_mode`, isolation order, abort bound and the backstop's quiesced run, ownership, clk and tck handshake, fail FIFO, the top-up stream from read to injection by k-induction at depth 8, test-point enables bounded at 72 steps) | 8 of 8 proved | every one proved | `make formal` |
-| Mutants (one-line RTL faults, deliberate test bugs) | 359 rows: 338 killed by tests, 20 proved equivalent, 1 waived (`isol-03`), on the final sources (2,124 s on two cores) | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants (one-line RTL faults, deliberate test bugs) | 366 rows: 345 killed by tests, 20 proved equivalent, 1 waived (`isol-03`), on the current sources (1,920 s on two cores) | every row killed or proved, at most 2 waived | `make mutants` |
 | Phase-shifter chain pairs repeating within 2,000 ring steps, and compactor pairs cancelling within a 200-shift unload | 0 and 0 (8,716 on the earlier table) | none stated | `make table-figures` |
 | Closest phase-shifter pair in ring steps, and closest compactor pair in shifts | 84,099,668,584,799 and 105,491,498,941,968 | more than 51,200 and 200 | `make test` (`model/galois_check`) |
 | Random cubes encoded in manufacturing mode, L = 200, 20, 40 and 60 care bits | 100%, 100% and 100% (99.98%, 99.71% and 99.37% on the earlier table) | none stated | `make table-figures` |
@@ -255,7 +255,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 61,682 cells, 10,100 flops, 8,759.3 um2; worst setup +994.9 ps, recovery +191.8 ps | no negative setup slack | `make synth` |
 | Synthesized netlist in a top-level test (`bist_short`), and started from X in Icarus (`tp_en` and `tp_mode` among the outputs checked) | `bist_short` passes on the current netlist; start from X passes (799 samples, none unknown) | both pass | `make netlist-test`, `make netlist-x` |
 | CI time on 8 cores, clean clone, empty `HOME` | release 1.3: 8 min 52 s; not measured for this release | about 30 minutes | `.ci/run` |
-| CI time on 2 cores (`taskset -c 6,7`, `nproc` 2), clean clone, empty `HOME` | 52 min 24 s: format-check 2 s, lint 2 s, elab 14 s, test 979 s (401 passed), formal 316 s (beside test), coverage 10 s, mutants 2,124 s; during its test and formal phases the other six cores ran the self-fault campaign (release 1.3: 33 min 49 s) | under 60 minutes, and within CI's 120 | `.ci/run` |
+| CI time on 2 cores (`taskset -c 4,5`, `nproc` 2), clean clone, empty `HOME` | 47 min 25 s: format-check 2 s, lint 1 s, elab 13 s, test 898 s (444 passed), formal 344 s (beside test), coverage 11 s, mutants 1,920 s; the other six cores ran layouts, the guard's self-fault campaign and synthesis meanwhile | under 60 minutes, and within CI's 120 | `.ci/run` |
 
 ## Known issues
 
@@ -389,7 +389,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 - Verilator places the line point of a `return` case item after the
   `return`, so a few such items in the register file count as missed
   although every access runs them.
-- The two-core CI time of 52 min 24 s (`.ci/run`) leaves under eight
+- The two-core CI time of 47 min 25 s (`.ci/run`) leaves under 13
   minutes to the 60-minute bound. The mutants take two thirds of it, and
   every new row adds a unit build of about half a minute on one core.
 - The top-up cube generator of the fault flow settles few of its targets
