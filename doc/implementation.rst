@@ -214,14 +214,12 @@ step times from them.
      - written by the unit report
 
 The flow's logs (about 0.3 MB a unit) and its reports, mostly images of the
-placement and routing (about 9 MB a unit), stay in ``logs`` and ``reports``.
-The disk taken was measured on layouts of two units. Of
-the 183 MB that the flow wrote for ``uvl_compact`` (8,081 cells), 33 MB is kept,
-24 MB of it results (13 MB ``6_final.odb`` and 9 MB ``6_final.spef``). Of the
-169 MB for ``uvl_guard`` (5,693 cells), 30 MB is kept. The two smallest units
-keep 2 MB each. The kept results grow with the cell count, so we expect about
-220 MB of results and 100 MB of reports for all 13 units, a figure scaled
-from these two and not measured.
+placement and routing (about 6 MB a unit), stay in ``logs`` and ``reports``.
+For the current layouts of all 13 units, ``make pnr`` keeps 254 MB of
+results, 83 MB of reports and 4 MB of logs under ``build/pnr``, measured
+with ``du``. The largest results are those of ``uvl_xmask`` (62 MB),
+``uvl_store`` (49 MB) and ``uvl_access`` (46 MB), and the smallest units
+keep 1 to 2 MB.
 
 Units and what stays untimed
 ----------------------------
@@ -622,7 +620,7 @@ the joined timing run on them.
      - 32.5 / 19.4
      - 0
      - 0
-     - 48
+     - 55
    * - ``uvl_xmask``
      - 16,472
      - 1,569
@@ -631,7 +629,7 @@ the joined timing run on them.
      - 93.9 / 41.4
      - 0
      - 0
-     - 53
+     - 64
    * - ``uvl_store``
      - 14,378
      - 2,635
@@ -640,7 +638,7 @@ the joined timing run on them.
      - 55.8 / 34.9
      - 0
      - 0
-     - 23
+     - 50
    * - ``uvl_compact``
      - 8,081
      - 762
@@ -649,16 +647,16 @@ the joined timing run on them.
      - 21.1 / 21.8
      - 0
      - 0
-     - 23
+     - 27
    * - ``uvl_guard``
-     - 6,323
+     - 6,468
      - 1,238
-     - 1,047.5
-     - 668.5 / 1,166.1
-     - 68.9 / 28.7
+     - 1,061.4
+     - 744.3 / 1,185.2
+     - 68.6 / 29.1
      - 0
      - 0
-     - 11
+     - 10
    * - ``uvl_diag``
      - 5,384
      - 990
@@ -667,7 +665,7 @@ the joined timing run on them.
      - 81.4 / 36.9
      - 0
      - 0
-     - 16
+     - 19
    * - ``uvl_prpg``
      - 3,958
      - 577
@@ -676,7 +674,7 @@ the joined timing run on them.
      - 128.3 / 63.0
      - 0
      - 0
-     - 9
+     - 14
    * - ``uvl_seq``
      - 1,976
      - 275
@@ -685,16 +683,16 @@ the joined timing run on them.
      - 68.1 / 31.1
      - 0
      - 0
-     - 4
+     - 7
    * - ``uvl_isol``
-     - 1,050
+     - 1,078
      - 138
-     - 151.1
-     - 1,068.5 / 1,336.2
-     - 60.1 / 27.3
+     - 155.5
+     - 945.7 / 1,285.2
+     - 67.4 / 30.7
      - 0
      - 0
-     - 3
+     - 4
    * - ``uvl_occ``
      - 453
      - 62
@@ -712,7 +710,7 @@ the joined timing run on them.
      - 92.1 / 41.8
      - 0
      - 0
-     - 3
+     - 4
    * - ``uvl_decomp``
      - 881
      - 87
@@ -721,7 +719,7 @@ the joined timing run on them.
      - 8.5 / 26.5
      - 0
      - 0
-     - 3
+     - 4
    * - ``uvl_reset_sync``
      - 9
      - 2
@@ -734,8 +732,9 @@ the joined timing run on them.
 
 Cells are the logic cells after layout, without tie, tap and filler cells.
 Area is the cell area. The flow time adds up the elapsed time of the flow's
-steps. Together the rows have 71,159 cells, 10,116 flops and 10,080.2 um2
-of cells, and 200 minutes of flow time. ``uvl_decomp`` has the least hold
+steps, on a machine that ran other builds beside them. Together the rows
+have 71,332 cells, 10,116 flops and 10,098.5 um2 of cells, and 262 minutes
+of flow time. ``uvl_decomp`` has the least hold
 slack at the slow corner, on its channel register, and ``uvl_occ`` at the
 fast corner, on the first stage of the synchronizer that samples the
 ``clk_b`` toggle.

@@ -249,7 +249,7 @@ known to fail, each with its reason; they run and are reported but do not fail
 | Stuck-at faults of the sequencer, PRPG, compactor and MISR netlists that raise a self-check error or a signature mismatch, on the reference run of the verification plan (64 patterns at L = 200), 1,000 faults sampled from each netlist, 4,000 of 44,980 collapsed faults, weighted by collapsed faults | 90.9% (95% interval 90.1% to 91.7%); sequencer 56.8%, PRPG 94.4%, compactor 97.5%, MISR 93.9% | at least 90% (lower bound of the interval) | `make self-fault` (this release's netlists, 73 minutes with five jobs on a shared machine) |
 | Detections of that campaign that end in the exit, BIST fault to `rh_req` | at most 11 cycles over 3,047 runs, none later than 256 | at most 256 | `make self-fault` |
 | Guard faults that end with the fail or a self-check reported, with a partition fault present, sample of 600 of 21,906 collapsed faults of the current guard netlist, each run watched until the handoff completes or the safe state is decided | 100.0% (95% interval 99.4% to 100.0%), 490 with the fail and 110 with a self-check error; 0 wrong passes, 0 runs that did not end, 0 unknown outcomes; the 16 faults of `dv/selffault/guard.tsv` all end with the fail or a self-check error | none | `make self-fault-guard` (17 minutes with three jobs) |
-| Layout, unit by unit, 13 units, all laid out from the current sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,057.7 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +4.3 ps fast (`uvl_occ`); 71,159 cells and 10,116 flops after layout (logic cells without tie, tap and filler cells), 10,080.2 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
+| Layout, unit by unit, 13 units, all laid out from the current sources | every unit routed with no DRC violation and no unrouted net; worst setup over the units +558.3 ps slow (`uvl_diag`) and +1,057.7 ps fast (`uvl_store`), worst hold +8.5 ps slow (`uvl_decomp`) and +4.3 ps fast (`uvl_occ`); 71,332 cells and 10,116 flops after layout (logic cells without tie, tap and filler cells), 10,098.5 um2 of cells | every unit and the joined timing pass | `make pnr` (`syn/pnr_check.py`) |
 | Joined timing of the routed units as `uvl_top` | worst setup +632.4 ps slow and +1,296.2 ps fast, worst hold +9.0 ps slow and +4.9 ps fast | no negative slack | `make pnr` (`make pnr-joined`) |
 | Crossings in the layout: every path between `tck` and `clk` within one `clk` period, stale flag against acknowledge, and the `clk_b` toggle and gate paths with 50 ps of skew between `clk` and `clk_b` | slack slow / fast: `tck` to `clk` +937.5 / +1,280.6 ps in `uvl_access` and +1,856.2 / +2,529.4 ps joined, `clk` to `tck` +2,949.3 / +3,044.6 ps; stale flag and acknowledge arrivals 12.8 / 5.8 ps apart against limits of 3,073.0 / 3,098.4 ps; `clk_b` toggle hold +66.1 / +4.3 ps in `uvl_occ` (+66.8 / +4.9 ps joined), gate hold +123.0 / +29.5 ps (+122.5 / +29.0 ps joined) | no negative slack, skew within its limit | `make pnr` (`syn/pnr_check.py`) |
 | Whole block after synthesis, floorplan netlist at the slow corner with ideal clocks | 61,682 cells, 10,100 flops, 8,759.3 um2; worst setup +994.9 ps, recovery +191.8 ps | no negative setup slack | `make synth` |
