@@ -3349,15 +3349,11 @@ module tb_guard #(
   // is outstanding waits for it. That wait is the new run's, and its WDOG_OTP
   // counts from the run's start, also when the read has already timed out in
   // the run before.
-  task automatic otp_carried_run(input string name, input int unsigned limit);
-    longint unsigned start_edge;
-    cfg.wdog_otp = WDOG_W'(limit);
-    clear_monitor();
-    start_run();
-    start_edge = cycle;
-    quiesce(4);
-    while (!exit_seen && cycle - start_edge < longint'(limit) + 20) step();
-    if (exit_seen) $display("%s: exit_run %0d cycles after START", name, exit_cycle - start_edge);
+  // Run ended by an OTP timeout
+  // exit_run comes after WDOG_OTP and within the exit latency from START, and
+  // the exit leaves a BIST fault with cause 5 alone and no forced safe state.
+  task automatic expect_otp_timeout_end(input string name, input longint unsigned start_edge,
+                                        input int unsigned limit);
     expect_true(
         exit_seen && exit_cycle - start_edge > longint'(limit)
                 && exit_cycle - start_edge <= longint'(limit) + ExitLatencyMax + 2,
@@ -3375,6 +3371,18 @@ module tb_guard #(
                 && safe_err_p && !safe_err_n && guard_log.error,
         $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
     expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+  endtask
+
+  task automatic otp_carried_run(input string name, input int unsigned limit);
+    longint unsigned start_edge;
+    cfg.wdog_otp = WDOG_W'(limit);
+    clear_monitor();
+    start_run();
+    start_edge = cycle;
+    quiesce(4);
+    while (!exit_seen && cycle - start_edge < longint'(limit) + 20) step();
+    if (exit_seen) $display("%s: exit_run %0d cycles after START", name, exit_cycle - start_edge);
+    expect_otp_timeout_end(name, start_edge, limit);
     clear_log();
   endtask
 
@@ -3502,23 +3510,7 @@ module tb_guard #(
                 longint'(cause_logged_cycle) - longint'(start_edge),
                 Limit
                 ));
-    expect_true(
-        exit_seen && exit_cycle - start_edge > longint'(Limit)
-                && exit_cycle - start_edge <= longint'(Limit) + ExitLatencyMax + 2,
-        $sformatf(
-        "%s: exit_run %0d cycles after START with WDOG_OTP %0d, seen %0b",
-        name,
-        exit_cycle - start_edge,
-        Limit,
-        exit_seen
-        ));
-    exit_sequence(STUCK_NONE);
-    expect_true(
-        guard_log.result == RESULT_BIST_FAULT
-                && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_OTP)
-                && safe_err_p && !safe_err_n && guard_log.error,
-        $sformatf("%s: result %0d cause 0x%08h", name, guard_log.result, guard_log.cause));
-    expect_true(!force_seen, $sformatf("%s: no forced safe state", name));
+    expect_otp_timeout_end(name, start_edge, Limit);
     cause_watch = -1;
     apply_reset(3);
   endtask
