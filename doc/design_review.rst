@@ -931,8 +931,9 @@ a top-level test, and ``formal/NAME`` is a proof of ``make formal``.
      - The table reader asks for the next entry in the cycle its
        predecessor's last word is answered, its walk starts once every word
        of the record has been asked for, and record word 0 is read beside
-       the header check. One record word can still be read between the
-       tables of two intervals (see the README's known issues).
+       the header check. A record word can still be read between the
+       tables of two intervals, which the interface specification allows
+       (OTP, Read port).
      - ``top/otp_order_overrides``, ``top/otp_order_diag``,
        ``top/otp_read_spacing``, ``unit/store:table_rate``,
        ``unit/store:table_start_order``

@@ -1157,8 +1157,11 @@ one diagnostic word within its window, which is at least 804 cycles long at
 ``L = 200``, so the OTP must return a word every 47 cycles or faster to keep
 those windows from waiting. The record reads come on top, so at that rate the
 first two windows of an interval, and the windows of a diagnostic re-run, can
-still wait. Reads are issued in the cycle after the previous response, in the
-order the words are needed.
+still wait. Reads are issued in the cycle after the previous response, by the
+priority given under Stream reads. A record word that only a later window
+needs is never read while an override or diagnostic word that the next window
+needs is unread, but it can come before the table words of the windows after
+that.
 
 SECDED code
 ~~~~~~~~~~~

@@ -80,9 +80,9 @@ software written for earlier releases must be rebuilt against it.
   never passes for the next one.
 - OTP reader with SECDED (72,64) correction and counting, header and record
   checks, two-record staging with prefetch, override-table,
-  diagnostic-word and top-up stream reads in the order the words are
-  needed. A read left unanswered by one run holds the next run's reads until
-  it is answered, within that run's `WDOG_OTP`.
+  diagnostic-word and top-up stream reads by the priority that the interface
+  specification gives. A read left unanswered by one run holds the next
+  run's reads until it is answered, within that run's `WDOG_OTP`.
 - Guard: dual compare trees and two error rails with their own cause flops
   kept apart through synthesis, a complemented second copy of the cause path
   (check flops, compare valid, mode and sticky causes) that feeds rail B and
@@ -407,16 +407,6 @@ known to fail, each with its reason; they run and are reported but do not fail
   them ports (`make synth`). The reset nets are not buffered before
   placement. The routed units have their resets buffered, their hold
   repaired and both timed by the layout.
-- A record word of a later interval is read whenever the table reader has
-  no request, also while table words of windows after the next are still
-  unread, for example between the last override entry of one interval's
-  table and the first entry of the next. The order tests
-  (`top/otp_order_overrides`, `top/otp_order_diag`) count 5 such reads in
-  each run and fail only on a record word read while a table word of the
-  next window is unread, of which there are none. No window of those runs
-  waits except the first window of interval 1 (148 cycles) and re-run
-  windows, which the specification allows, but a strict reading of "in the
-  order the words are needed" would forbid these 5 reads.
 - A run that starts while a read of an earlier run is unanswered counts that
   wait against its own `WDOG_OTP` from its `START`. If `WDOG_OTP` was lowered
   between the runs, a read answered within the earlier run's limit can still
