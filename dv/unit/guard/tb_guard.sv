@@ -3344,11 +3344,6 @@ module tb_guard #(
     $asserton;
   endtask
 
-  // OTP read left unanswered by the run before
-  // The port has no tag, so a run that starts while a read of an earlier run
-  // is outstanding waits for it. That wait is the new run's, and its WDOG_OTP
-  // counts from the run's start, also when the read has already timed out in
-  // the run before.
   // Run ended by an OTP timeout
   // exit_run comes after WDOG_OTP and within the exit latency from START, and
   // the exit leaves a BIST fault with cause 5 alone and no forced safe state.
@@ -3386,13 +3381,10 @@ module tb_guard #(
     clear_log();
   endtask
 
-  task automatic otp_carried_cases();
-    longint unsigned issue_edge;
-
-    // The header read is never answered: cause 5 WDOG_OTP after the request
-    set_config(1, 2, 4, 0, 1'b0);
-    cfg.wdog_otp = 16'd100;
-    clear_monitor();
+  // Run started with an OTP read that is not answered
+  // The read is issued once the ports have accepted; issue_edge is its
+  // request edge.
+  task automatic start_run_read_unanswered(output longint unsigned issue_edge);
     start_run();
     quiesce(4);
     store_status.otp_issue = 1'b1;
@@ -3400,6 +3392,21 @@ module tb_guard #(
     step();
     issue_edge             = cycle;
     store_status.otp_issue = 1'b0;
+  endtask
+
+  // OTP read left unanswered by the run before
+  // The port has no tag, so a run that starts while a read of an earlier run
+  // is outstanding waits for it. That wait is the new run's, and its WDOG_OTP
+  // counts from the run's start, also when the read has already timed out in
+  // the run before.
+  task automatic otp_carried_cases();
+    longint unsigned issue_edge;
+
+    // The header read is never answered: cause 5 WDOG_OTP after the request
+    set_config(1, 2, 4, 0, 1'b0);
+    cfg.wdog_otp = 16'd100;
+    clear_monitor();
+    start_run_read_unanswered(issue_edge);
     while (!exit_seen && cycle - issue_edge < 120) step();
     expect_true(exit_seen && guard_log.cause == (CAUSE_W'(1) << CAUSE_TIMEOUT_OTP), $sformatf(
                 "unanswered header read: cause 0x%08h", guard_log.cause));
@@ -3443,16 +3450,9 @@ module tb_guard #(
   endtask
 
   // Run aborted with an OTP read left outstanding
-  // The read is issued once the ports have accepted and is not answered, and
-  // the log is cleared after the exit.
+  // The log is cleared after the exit.
   task automatic abort_with_read_outstanding(input string name, output longint unsigned issue_edge);
-    start_run();
-    quiesce(4);
-    store_status.otp_issue = 1'b1;
-    store_status.otp_wait  = 1'b1;
-    step();
-    issue_edge             = cycle;
-    store_status.otp_issue = 1'b0;
+    start_run_read_unanswered(issue_edge);
     steps(10);
     cmd.abort = 1'b1;
     steps(int'(ExitLatencyMax));
