@@ -125,12 +125,20 @@ elif ! ( $(call unit_build,$(1),$(2),$(3)) ) > $$log/build.log 2>&1; then \
   echo no-build > $@; \
 else \
   rc=0; (cd $$log && timeout $(TEST_TIMEOUT) ./Vtb_$(1) $(VL_RUN_ARGS)) > $$log/run.log 2>&1 || rc=$$?; \
-  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
-  if [ $$rc -eq 124 ]; then echo timeout > $@; \
-  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
-  else echo fail > $@; fi; \
+  $(call sim_verdict,$$log/run.log); \
 fi; \
 echo "$(patsubst $(RESULTS)/%,%,$@): $$(cat $@) (logs in $$log)"
+endef
+
+# The result of a simulation whose exit code is in the shell variable rc and
+# whose output is in the log $(1): timeout on exit 124, pass on exit 0 with
+# PASS as the last line that is neither blank nor a Verilator statistics line
+# ("- ..."), fail otherwise.
+define sim_verdict
+last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $(1) | tail -n 1 || true); \
+if [ $$rc -eq 124 ]; then echo timeout > $@; \
+elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
+else echo fail > $@; fi
 endef
 
 $(RESULTS)/unit/%: FORCE
@@ -171,20 +179,22 @@ $(RESULTS)/top-build: FORCE
 	@if $(MAKE) --no-print-directory $(TOP_BIN) > $(ABS_BUILD)/top/build.log 2>&1; then \
 	  echo pass > $@; else echo no-build > $@; fi
 
+# A top-level test whose build result is the first prerequisite. $(1) is its
+# log folder, $(2) the simulator and $(3) its arguments.
+define top_result
+@mkdir -p $(@D) $(1)
+@rm -f $@
+@log=$(1); \
+if [ "$$(cat $<)" != pass ]; then echo no-build > $@; \
+else \
+  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) $(2) $(3)) > $$log/run.log 2>&1 || rc=$$?; \
+  $(call sim_verdict,$$log/run.log); \
+fi; \
+echo "$(patsubst $(RESULTS)/%,%,$@): $$(cat $@) (logs in $$log)"
+endef
+
 $(RESULTS)/top/%: $(RESULTS)/top-build FORCE
-	@mkdir -p $(@D) $(ABS_BUILD)/top/$*
-	@rm -f $@
-	@log=$(ABS_BUILD)/top/$*; \
-	if [ "$$(cat $<)" != pass ]; then echo no-build > $@; \
-	else \
-	  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) $(abspath $(TOP_BIN)) \
-	    $(if $(TOP_ARGS_$*),$(TOP_ARGS_$*),+test=$* +seed=$(SEED))) > $$log/run.log 2>&1 || rc=$$?; \
-	  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
-	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
-	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
-	  else echo fail > $@; fi; \
-	fi; \
-	echo "top/$*: $$(cat $@) (logs in $$log)"
+	$(call top_result,$(ABS_BUILD)/top/$*,$(abspath $(TOP_BIN)),$(if $(TOP_ARGS_$*),$(TOP_ARGS_$*),+test=$* +seed=$(SEED)))
 
 # Python model checks
 MODEL_NAMES := $(sort $(basename $(notdir $(wildcard $(ROOT)/dv/model/*.py))))

@@ -156,17 +156,5 @@ $(RESULTS)/top-config-build: FORCE
 	  echo pass > $@; else echo no-build > $@; fi
 
 $(RESULTS)/top-config/%: $(RESULTS)/top-config-build FORCE
-	@mkdir -p $(@D) $(TOP_CONFIG_BUILD)/$*
-	@rm -f $@
-	@log=$(TOP_CONFIG_BUILD)/$*; \
-	if [ "$$(cat $<)" != pass ]; then echo no-build > $@; \
-	else \
-	  rc=0; (cd $$log && timeout $(TEST_TIMEOUT) $(TOP_CONFIG_BIN) \
-	    $(if $(TOP_CONFIG_ARGS_$*),$(TOP_CONFIG_ARGS_$*),+test=$* +seed=none)) > $$log/run.log 2>&1 || rc=$$?; \
-	  last=$$(grep -v -e '^[[:space:]]*$$' -e '^- ' $$log/run.log | tail -n 1 || true); \
-	  if [ $$rc -eq 124 ]; then echo timeout > $@; \
-	  elif [ $$rc -eq 0 ] && [ "$$last" = PASS ]; then echo pass > $@; \
-	  else echo fail > $@; fi; \
-	fi; \
-	echo "top-config/$*: $$(cat $@) (logs in $$log)"
+	$(call top_result,$(TOP_CONFIG_BUILD)/$*,$(TOP_CONFIG_BIN),$(if $(TOP_CONFIG_ARGS_$*),$(TOP_CONFIG_ARGS_$*),+test=$* +seed=none))
 endif
